@@ -65,4 +65,366 @@ module acb_top
   output logic                      rst_status_o
 );
 
+  localparam int unsigned LINK_REQ_SRC = NUM_SLICES;
+  localparam int unsigned LINK_SNP_SRC = NUM_SLICES;
+  localparam int unsigned LINK_RSP_SRC = NUM_SLICES * 2;
+  localparam int unsigned LINK_DAT_SRC = NUM_SLICES * 2;
+  localparam int unsigned DIE_REQ_SRC = NUM_SLICES * 2;
+  localparam int unsigned DIE_SNP_SRC = NUM_SLICES;
+  localparam int unsigned DIE_RSP_SRC = NUM_SLICES * 3;
+  localparam int unsigned DIE_DAT_SRC = NUM_SLICES * 3;
+
+  logic rst_n;
+  logic ready;
+  logic [NUM_SLICES-1:0] sweep_done;
+
+  // configuration
+  acb_route_range_t [ROUTE_RANGES-1:0] route_range;
+  logic [ROUTE_INTLV-1:0][SOCKET_W-1:0] route_intlv;
+  logic [5:0] route_shift;
+  acb_quota_t [NP-1:0] ht_quota;
+  acb_quota_t [NP-1:0] rt_quota;
+  logic [NP-1:0][QOS_WEIGHT_W-1:0] weight;
+  logic recovery_done;
+  logic route_err;
+
+  // unpacker to slices
+  logic [NP-1:0][NUM_SLICES-1:0] fup_req_valid;
+  acb_msg_t [NP-1:0] fup_req_msg;
+  logic [NP-1:0][NUM_SLICES-1:0] fup_req_ready;
+  logic [NP-1:0][NUM_SLICES-1:0] fup_snp_valid;
+  acb_msg_t [NP-1:0] fup_snp_msg;
+  logic [NP-1:0][NUM_SLICES-1:0] fup_snp_ready;
+  logic [NP-1:0][NUM_SLICES-1:0] fup_rsp_valid;
+  acb_msg_t [NP-1:0] fup_rsp_msg;
+  logic [NP-1:0][NUM_SLICES-1:0] fup_dat_valid;
+  acb_beat_t [NP-1:0] fup_dat_beat;
+  acb_credit_ret_t [NP-1:0] peer_credit;
+  acb_credit_ret_t [NP-1:0] owe;
+  acb_credit_ret_t [NP-1:0] owe_taken;
+  logic [NP-1:0] proto_err;
+
+  // slices to packers
+  logic [NP-1:0][LINK_REQ_SRC-1:0] fpk_req_valid;
+  acb_msg_t [NP-1:0][LINK_REQ_SRC-1:0] fpk_req_msg;
+  logic [NP-1:0][LINK_REQ_SRC-1:0] fpk_req_ready;
+  logic [NP-1:0][LINK_SNP_SRC-1:0] fpk_snp_valid;
+  acb_msg_t [NP-1:0][LINK_SNP_SRC-1:0] fpk_snp_msg;
+  logic [NP-1:0][LINK_SNP_SRC-1:0] fpk_snp_ready;
+  logic [NP-1:0][LINK_RSP_SRC-1:0] fpk_rsp_valid;
+  acb_msg_t [NP-1:0][LINK_RSP_SRC-1:0] fpk_rsp_msg;
+  logic [NP-1:0][LINK_RSP_SRC-1:0] fpk_rsp_ready;
+  logic [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_valid;
+  acb_beat_t [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_beat;
+  logic [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_ready;
+  logic [NP-1:0] stat_flit;
+  logic [NP-1:0] stat_data_flit;
+
+  // on-die port and slices
+  logic [NUM_SLICES-1:0] odp_req_valid;
+  acb_msg_t [NUM_SLICES-1:0] odp_req_msg;
+  logic [NUM_SLICES-1:0][PEER_W-1:0] odp_req_peer;
+  logic [NUM_SLICES-1:0][NP-1:0][1:0] rt_free_count;
+  logic [NUM_SLICES-1:0] odp_snp_valid;
+  acb_msg_t [NUM_SLICES-1:0] odp_snp_msg;
+  logic [NUM_SLICES-1:0] odp_snp_ready;
+  logic [NUM_SLICES-1:0][NP-1:0] odp_rsp_valid;
+  acb_msg_t [NP-1:0] odp_rsp_msg;
+  logic [NUM_SLICES-1:0][NP-1:0] odp_dat_valid;
+  acb_beat_t [NP-1:0] odp_dat_beat;
+  logic [DIE_REQ_SRC-1:0] out_req_valid;
+  acb_msg_t [DIE_REQ_SRC-1:0] out_req_msg;
+  logic [DIE_REQ_SRC-1:0] out_req_ready;
+  logic [DIE_SNP_SRC-1:0] out_snp_valid;
+  acb_msg_t [DIE_SNP_SRC-1:0] out_snp_msg;
+  logic [DIE_SNP_SRC-1:0] out_snp_ready;
+  logic [DIE_RSP_SRC-1:0] out_rsp_valid;
+  acb_msg_t [DIE_RSP_SRC-1:0] out_rsp_msg;
+  logic [DIE_RSP_SRC-1:0] out_rsp_ready;
+  logic [DIE_DAT_SRC-1:0] out_dat_valid;
+  acb_beat_t [DIE_DAT_SRC-1:0] out_dat_beat;
+  logic [DIE_DAT_SRC-1:0] out_dat_ready;
+
+  // reset
+  acb_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  // credits and valids wait for the snoop-filter sweep of both slices
+  assign ready = &sweep_done;
+  assign rst_status_o = !ready;
+
+  // registers
+  acb_regs #(
+    .NUM_SOCKETS(NUM_SOCKETS),
+    .HT_DEPTH   (HT_DEPTH),
+    .RT_DEPTH   (RT_DEPTH),
+    .SF_ENTRIES (SF_ENTRIES),
+    .SF_WAYS    (SF_WAYS)
+  ) u_regs (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .socket_id_i     (socket_id_i),
+    .ready_i         (ready),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pwrite_i        (pwrite_i),
+    .paddr_i         (paddr_i),
+    .pwdata_i        (pwdata_i),
+    .pstrb_i         (pstrb_i),
+    .pprot_i         (pprot_i),
+    .prdata_o        (prdata_o),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .route_range_o   (route_range),
+    .route_intlv_o   (route_intlv),
+    .route_shift_o   (route_shift),
+    .ht_quota_o      (ht_quota),
+    .rt_quota_o      (rt_quota),
+    .weight_o        (weight),
+    .recovery_done_o (recovery_done),
+    .stat_flit_i     (stat_flit),
+    .stat_data_flit_i(stat_data_flit),
+    .route_err_i     (route_err),
+    .irq_o           (irq_o)
+  );
+
+  // on-die port
+  acb_odp #(
+    .NUM_SOCKETS(NUM_SOCKETS),
+    .RT_DEPTH   (RT_DEPTH),
+    .REQ_SRC    (DIE_REQ_SRC),
+    .SNP_SRC    (DIE_SNP_SRC),
+    .RSP_SRC    (DIE_RSP_SRC),
+    .DAT_SRC    (DIE_DAT_SRC)
+  ) u_odp (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .socket_id_i     (socket_id_i),
+    .start_i         (ready),
+    .die_req_valid_i (die_req_valid_i),
+    .die_req_msg_i   (die_req_msg_i),
+    .die_req_credit_o(die_req_credit_o),
+    .die_snp_valid_i (die_snp_valid_i),
+    .die_snp_msg_i   (die_snp_msg_i),
+    .die_snp_credit_o(die_snp_credit_o),
+    .die_rsp_valid_i (die_rsp_valid_i),
+    .die_rsp_msg_i   (die_rsp_msg_i),
+    .die_rsp_credit_o(die_rsp_credit_o),
+    .die_dat_valid_i (die_dat_valid_i),
+    .die_dat_beat_i  (die_dat_beat_i),
+    .die_dat_credit_o(die_dat_credit_o),
+    .die_req_valid_o (die_req_valid_o),
+    .die_req_msg_o   (die_req_msg_o),
+    .die_req_credit_i(die_req_credit_i),
+    .die_snp_valid_o (die_snp_valid_o),
+    .die_snp_msg_o   (die_snp_msg_o),
+    .die_snp_credit_i(die_snp_credit_i),
+    .die_rsp_valid_o (die_rsp_valid_o),
+    .die_rsp_msg_o   (die_rsp_msg_o),
+    .die_rsp_credit_i(die_rsp_credit_i),
+    .die_dat_valid_o (die_dat_valid_o),
+    .die_dat_beat_o  (die_dat_beat_o),
+    .die_dat_credit_i(die_dat_credit_i),
+    .route_range_i   (route_range),
+    .route_intlv_i   (route_intlv),
+    .route_shift_i   (route_shift),
+    .rt_quota_i      (rt_quota),
+    .req_valid_o     (odp_req_valid),
+    .req_msg_o       (odp_req_msg),
+    .req_peer_o      (odp_req_peer),
+    .rt_free_count_i (rt_free_count),
+    .snp_valid_o     (odp_snp_valid),
+    .snp_msg_o       (odp_snp_msg),
+    .snp_ready_i     (odp_snp_ready),
+    .rsp_valid_o     (odp_rsp_valid),
+    .rsp_msg_o       (odp_rsp_msg),
+    .dat_valid_o     (odp_dat_valid),
+    .dat_beat_o      (odp_dat_beat),
+    .out_req_valid_i (out_req_valid),
+    .out_req_msg_i   (out_req_msg),
+    .out_req_ready_o (out_req_ready),
+    .out_snp_valid_i (out_snp_valid),
+    .out_snp_msg_i   (out_snp_msg),
+    .out_snp_ready_o (out_snp_ready),
+    .out_rsp_valid_i (out_rsp_valid),
+    .out_rsp_msg_i   (out_rsp_msg),
+    .out_rsp_ready_o (out_rsp_ready),
+    .out_dat_valid_i (out_dat_valid),
+    .out_dat_beat_i  (out_dat_beat),
+    .out_dat_ready_o (out_dat_ready),
+    .route_err_o     (route_err)
+  );
+
+  // links
+  for (genvar p = 0; p < NP; p++) begin : g_link
+    acb_fup #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+    ) u_fup (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .start_i      (ready),
+      .link_up_i    (link_up_i[p]),
+      .rx_valid_i   (link_rx_valid_i[p]),
+      .rx_flit_i    (link_rx_flit_i[p]),
+      .peer_credit_o(peer_credit[p]),
+      .owe_o        (owe[p]),
+      .owe_taken_i  (owe_taken[p]),
+      .req_valid_o  (fup_req_valid[p]),
+      .req_msg_o    (fup_req_msg[p]),
+      .req_ready_i  (fup_req_ready[p]),
+      .snp_valid_o  (fup_snp_valid[p]),
+      .snp_msg_o    (fup_snp_msg[p]),
+      .snp_ready_i  (fup_snp_ready[p]),
+      .rsp_valid_o  (fup_rsp_valid[p]),
+      .rsp_msg_o    (fup_rsp_msg[p]),
+      .dat_valid_o  (fup_dat_valid[p]),
+      .dat_beat_o   (fup_dat_beat[p]),
+      .proto_err_o  (proto_err[p])
+    );
+
+    acb_fpk #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .REQ_SRC    (LINK_REQ_SRC),
+      .SNP_SRC    (LINK_SNP_SRC),
+      .RSP_SRC    (LINK_RSP_SRC),
+      .DAT_SRC    (LINK_DAT_SRC)
+    ) u_fpk (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .link_up_i       (link_up_i[p]),
+      .tx_valid_o      (link_tx_valid_o[p]),
+      .tx_flit_o       (link_tx_flit_o[p]),
+      .tx_ready_i      (link_tx_ready_i[p]),
+      .peer_credit_i   (peer_credit[p]),
+      .owe_i           (owe[p]),
+      .owe_taken_o     (owe_taken[p]),
+      .req_valid_i     (fpk_req_valid[p]),
+      .req_msg_i       (fpk_req_msg[p]),
+      .req_ready_o     (fpk_req_ready[p]),
+      .snp_valid_i     (fpk_snp_valid[p]),
+      .snp_msg_i       (fpk_snp_msg[p]),
+      .snp_ready_o     (fpk_snp_ready[p]),
+      .rsp_valid_i     (fpk_rsp_valid[p]),
+      .rsp_msg_i       (fpk_rsp_msg[p]),
+      .rsp_ready_o     (fpk_rsp_ready[p]),
+      .dat_valid_i     (fpk_dat_valid[p]),
+      .dat_beat_i      (fpk_dat_beat[p]),
+      .dat_ready_o     (fpk_dat_ready[p]),
+      .stat_flit_o     (stat_flit[p]),
+      .stat_data_flit_o(stat_data_flit[p])
+    );
+  end
+
+  // slices
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    logic [NP-1:0] link_req_valid_in;
+    logic [NP-1:0] link_req_ready_out;
+    logic [NP-1:0] link_snp_valid_in;
+    logic [NP-1:0] link_snp_ready_out;
+    logic [NP-1:0] link_rsp_valid_in;
+    logic [NP-1:0] link_dat_valid_in;
+    logic [NP-1:0] link_req_valid_out;
+    acb_msg_t [NP-1:0] link_req_msg_out;
+    logic [NP-1:0] link_req_ready_in;
+    logic [NP-1:0] link_snp_valid_out;
+    acb_msg_t [NP-1:0] link_snp_msg_out;
+    logic [NP-1:0] link_snp_ready_in;
+    logic [NP-1:0][1:0] link_rsp_valid_out;
+    acb_msg_t [NP-1:0][1:0] link_rsp_msg_out;
+    logic [NP-1:0][1:0] link_rsp_ready_in;
+    logic [NP-1:0][1:0] link_dat_valid_out;
+    acb_beat_t [NP-1:0][1:0] link_dat_beat_out;
+    logic [NP-1:0][1:0] link_dat_ready_in;
+
+    for (genvar p = 0; p < NP; p++) begin : g_port
+      assign link_req_valid_in[p] = fup_req_valid[p][s];
+      assign fup_req_ready[p][s] = link_req_ready_out[p];
+      assign link_snp_valid_in[p] = fup_snp_valid[p][s];
+      assign fup_snp_ready[p][s] = link_snp_ready_out[p];
+      assign link_rsp_valid_in[p] = fup_rsp_valid[p][s];
+      assign link_dat_valid_in[p] = fup_dat_valid[p][s];
+
+      assign fpk_req_valid[p][s] = link_req_valid_out[p];
+      assign fpk_req_msg[p][s] = link_req_msg_out[p];
+      assign link_req_ready_in[p] = fpk_req_ready[p][s];
+      assign fpk_snp_valid[p][s] = link_snp_valid_out[p];
+      assign fpk_snp_msg[p][s] = link_snp_msg_out[p];
+      assign link_snp_ready_in[p] = fpk_snp_ready[p][s];
+      for (genvar k = 0; k < 2; k++) begin : g_source
+        assign fpk_rsp_valid[p][s*2+k] = link_rsp_valid_out[p][k];
+        assign fpk_rsp_msg[p][s*2+k] = link_rsp_msg_out[p][k];
+        assign link_rsp_ready_in[p][k] = fpk_rsp_ready[p][s*2+k];
+        assign fpk_dat_valid[p][s*2+k] = link_dat_valid_out[p][k];
+        assign fpk_dat_beat[p][s*2+k] = link_dat_beat_out[p][k];
+        assign link_dat_ready_in[p][k] = fpk_dat_ready[p][s*2+k];
+      end
+    end
+
+    acb_slice #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_DEPTH   (HT_DEPTH),
+      .RT_DEPTH   (RT_DEPTH),
+      .SF_ENTRIES (SF_ENTRIES),
+      .SF_WAYS    (SF_WAYS),
+      .SLICE      (1'(s))
+    ) u_slice (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .socket_id_i     (socket_id_i),
+      .sweep_done_o    (sweep_done[s]),
+      .ht_quota_i      (ht_quota),
+      .recovery_done_i (recovery_done),
+      .link_req_valid_i(link_req_valid_in),
+      .link_req_msg_i  (fup_req_msg),
+      .link_req_ready_o(link_req_ready_out),
+      .link_snp_valid_i(link_snp_valid_in),
+      .link_snp_msg_i  (fup_snp_msg),
+      .link_snp_ready_o(link_snp_ready_out),
+      .link_rsp_valid_i(link_rsp_valid_in),
+      .link_rsp_msg_i  (fup_rsp_msg),
+      .link_dat_valid_i(link_dat_valid_in),
+      .link_dat_beat_i (fup_dat_beat),
+      .link_req_valid_o(link_req_valid_out),
+      .link_req_msg_o  (link_req_msg_out),
+      .link_req_ready_i(link_req_ready_in),
+      .link_snp_valid_o(link_snp_valid_out),
+      .link_snp_msg_o  (link_snp_msg_out),
+      .link_snp_ready_i(link_snp_ready_in),
+      .link_rsp_valid_o(link_rsp_valid_out),
+      .link_rsp_msg_o  (link_rsp_msg_out),
+      .link_rsp_ready_i(link_rsp_ready_in),
+      .link_dat_valid_o(link_dat_valid_out),
+      .link_dat_beat_o (link_dat_beat_out),
+      .link_dat_ready_i(link_dat_ready_in),
+      .die_req_valid_i (odp_req_valid[s]),
+      .die_req_msg_i   (odp_req_msg[s]),
+      .die_req_peer_i  (odp_req_peer[s]),
+      .rt_free_count_o (rt_free_count[s]),
+      .die_snp_valid_i (odp_snp_valid[s]),
+      .die_snp_msg_i   (odp_snp_msg[s]),
+      .die_snp_ready_o (odp_snp_ready[s]),
+      .die_rsp_valid_i (odp_rsp_valid[s]),
+      .die_rsp_msg_i   (odp_rsp_msg),
+      .die_dat_valid_i (odp_dat_valid[s]),
+      .die_dat_beat_i  (odp_dat_beat),
+      .die_req_valid_o (out_req_valid[s*2+:2]),
+      .die_req_msg_o   (out_req_msg[s*2+:2]),
+      .die_req_ready_i (out_req_ready[s*2+:2]),
+      .die_snp_valid_o (out_snp_valid[s]),
+      .die_snp_msg_o   (out_snp_msg[s]),
+      .die_snp_ready_i (out_snp_ready[s]),
+      .die_rsp_valid_o (out_rsp_valid[s*3+:3]),
+      .die_rsp_msg_o   (out_rsp_msg[s*3+:3]),
+      .die_rsp_ready_i (out_rsp_ready[s*3+:3]),
+      .die_dat_valid_o (out_dat_valid[s*3+:3]),
+      .die_dat_beat_o  (out_dat_beat[s*3+:3]),
+      .die_dat_ready_i (out_dat_ready[s*3+:3])
+    );
+  end
+
+  // weights and protocol errors are used by the containment and arbitration units that follow
+
 endmodule

@@ -1,0 +1,32 @@
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+# shipped builds: default and the low ends of every parameter range
+BUILDS := default small two three
+PARAMS_default :=
+PARAMS_small := -GHT_DEPTH=64 -GRT_DEPTH=64 -GSF_ENTRIES=1024 -GSF_WAYS=4
+PARAMS_two := -GNUM_SOCKETS=2 -GHT_DEPTH=96 -GRT_DEPTH=128 -GSF_ENTRIES=4096 -GSF_WAYS=8
+PARAMS_three := -GNUM_SOCKETS=3 -GHT_DEPTH=320 -GRT_DEPTH=256 -GSF_ENTRIES=65536 -GSF_WAYS=16
+
+RTL_F := rtl/acb_top.f
+MODELS_F := rtl/models.f
+
+.PHONY: all lint test elab model synth clean
+
+all: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module acb_top $(PARAMS_$*) \
+	  -f $(MODELS_F) -f $(RTL_F) rtl/lint_waivers.vlt
+	slang --top acb_top $(PARAMS_$*) -f $(MODELS_F) -f $(RTL_F) -Wextra -Werror=implicit-net-port \
+	  --quiet
+
+include tools/flow.mk
+-include model/model.mk
+
+clean:
+	rm -rf $(BUILD)

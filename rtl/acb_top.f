@@ -1,0 +1,25 @@
++incdir+rtl/common
+rtl/acb_pkg.sv
+rtl/common/acb_fifo.sv
+rtl/common/acb_fifo_ram.sv
+rtl/common/acb_credit_counter.sv
+rtl/common/acb_credit_return.sv
+rtl/common/acb_rr_arb.sv
+rtl/common/acb_wrr_arb.sv
+rtl/common/acb_find_first.sv
+rtl/common/acb_find_first_pipe.sv
+rtl/common/acb_rst_sync.sv
+rtl/common/acb_ram_sp.sv
+rtl/common/acb_ram_1r1w.sv
+rtl/acb_qos.sv
+rtl/acb_regs.sv
+rtl/acb_odp.sv
+rtl/acb_fup.sv
+rtl/acb_fpk.sv
+rtl/acb_sf.sv
+rtl/acb_seq.sv
+rtl/acb_ht.sv
+rtl/acb_snp.sv
+rtl/acb_rt.sv
+rtl/acb_slice.sv
+rtl/acb_top.sv
