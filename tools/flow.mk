@@ -1,0 +1,16 @@
+# simulator, synthesizer and equivalence checker steps
+
+SIM_RUN := python3 tools/run_tests.py
+
+test:
+	$(SIM_RUN) --jobs $(JOBS) --suites ci,known
+
+test-ext:
+	$(SIM_RUN) --jobs $(JOBS) --suites ext
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	gatesyn lint --top acb_top --rules chip --no-latches --check-all \
+	  --ours syn/macros_blackbox.v --empty-blackboxes -f $(RTL_F) -D SYNTHESIS \
+	  --lists $(BUILD)/elab/ 2>&1 | tee $(BUILD)/elab/elab.log; \
+	  test $${PIPESTATUS[0]} -eq 0
