@@ -1,0 +1,893 @@
+Acrylic-CB interface specification
+==================================
+
+Acrylic-CB is the coherence bridge of one socket in a server of two to four
+sockets. It sits between the socket's on-die fabric and one point-to-point link
+to every other socket, and makes the sockets one coherent MOESI memory. The
+home side of the bridge serves peers' requests for lines homed in its own
+socket and appears to the local home nodes as one caching agent. The requester
+side serves local requests for lines homed in other sockets and appears to the
+local caching agents as the home of those lines. A remote snoop filter on the
+home side records which peers may hold each locally homed line.
+
+This document fixes everything seen at the ports and registers of ``acb_top``.
+A reference model and top-level tests are written from it alone. Names of
+fields, opcodes, states and constants are those of the package ``acb_pkg``.
+
+Terms
+-----
+
+The following names are used throughout.
+
+============ =================================================================
+Term         Meaning
+============ =================================================================
+H            The home socket of a line, given by the routing table.
+R            A socket that requests a line homed elsewhere.
+P, Q         Other peers of H that may hold the line.
+HN           A home node on the die of H, the serialization point of its lines
+             on die. It is a testbench model.
+CD           The caching domain of a socket. The socket's caching agents, seen
+             by the bridge as one MOESI cache with many request agents. It is
+             a testbench model.
+peer p       Peer index p (0 to NUM_SOCKETS-2) names link p and socket
+             (own + 1 + p) mod NUM_SOCKETS (``peer_of``, ``socket_of``).
+la           Line address, ``paddr[45:6]``, 40 bits. Messages carry ``la``.
+record       The snoop-filter entry of a line (``acb_sf_rec_t``).
+present      The set of peers that the record lists as possible holders.
+owner        The peer that may hold the line dirty or exclusive
+             (``owner_valid``, ``owner``).
+bridge state The state in which the bridge holds the line toward the HN
+             (``bridge_state``). It covers the copies of all peers.
+============ =================================================================
+
+Parameters
+----------
+
+======================= ========== ============================== ==============================
+Parameter               Default    Range                          Notes
+======================= ========== ============================== ==============================
+``NUM_SOCKETS``         4          2 to 4                         NP = NUM_SOCKETS-1 links and lanes
+``HT_DEPTH``            384        64 to 384, multiple of 32      home entries, half per slice
+``RT_DEPTH``            384        64 to 384, multiple of 32      requester entries, half per slice
+``SF_ENTRIES``          262144     1024 to 262144, power of two   snoop-filter entries
+``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
+``NUM_SLICES``          2          fixed                          address-interleaved slices
+``SF_VB_DEPTH``         8          fixed                          victim-buffer records per slice
+======================= ========== ============================== ==============================
+
+Ports
+-----
+
+There is one clock (``clk_i``, 533 MHz) and one active-low asynchronous reset.
+Inputs are sampled and outputs change at the rising edge of
+``clk_i``. Lane and link arrays are indexed by peer index p.
+
+On-die channels carry one transfer per cycle when valid is high. They have no
+ready. A sender may assert valid only while it holds a credit for that lane and
+channel, and each transfer uses one credit. The receiver returns one credit
+per cycle at most, as a one-cycle pulse on the credit wire.
+
+=========================== ============================= ====== ============================================= ==================================================
+Port                        Width                         Dir    Meaning                                       Timing
+=========================== ============================= ====== ============================================= ==================================================
+``clk_i``                   1                             in     clock
+``rst_ni``                  1                             in     reset, active low                             asynchronous assertion, synchronized release
+``socket_id_i``             ``SOCKET_W`` (2)              in     own socket number, below NUM_SOCKETS          strap, stable from reset onward
+``die_req_valid_i``         NP                            in     request from the die on lane p                one per cycle per lane, needs a credit
+``die_req_msg_i``           NP x ``acb_msg_t``            in     the request                                   with valid
+``die_req_credit_o``        NP                            out    request credit returned to the die            pulse, one credit
+``die_snp_valid_i``         NP                            in     snoop from an HN                              as request
+``die_snp_msg_i``           NP x ``acb_msg_t``            in     the snoop                                     with valid
+``die_snp_credit_o``        NP                            out    snoop credit returned                         pulse, one credit
+``die_rsp_valid_i``         NP                            in     response from the die                         as request
+``die_rsp_msg_i``           NP x ``acb_msg_t``            in     the response                                  with valid
+``die_rsp_credit_o``        NP                            out    response credit returned                      pulse, one credit
+``die_dat_valid_i``         NP                            in     data beat from the die                        as request
+``die_dat_beat_i``          NP x ``acb_beat_t``           in     the beat with its tag                         with valid
+``die_dat_credit_o``        NP                            out    data credit returned                          pulse, one credit
+``die_req_valid_o``         NP                            out    request to an HN                              one per cycle per lane, uses a credit
+``die_req_msg_o``           NP x ``acb_msg_t``            out    the request                                   with valid
+``die_req_credit_i``        NP                            in     request credit from the die                   pulse, one credit
+``die_snp_valid_o``         NP                            out    snoop to the CD                               as request
+``die_snp_msg_o``           NP x ``acb_msg_t``            out    the snoop                                     with valid
+``die_snp_credit_i``        NP                            in     snoop credit from the die                     pulse, one credit
+``die_rsp_valid_o``         NP                            out    response to the die                           as request
+``die_rsp_msg_o``           NP x ``acb_msg_t``            out    the response                                  with valid
+``die_rsp_credit_i``        NP                            in     response credit from the die                  pulse, one credit
+``die_dat_valid_o``         NP                            out    data beat to the die                          as request
+``die_dat_beat_o``          NP x ``acb_beat_t``           out    the beat with its tag                         with valid
+``die_dat_credit_i``        NP                            in     data credit from the die                      pulse, one credit
+``link_tx_valid_o``         NP                            out    flit to peer p                                held with the flit until ready
+``link_tx_flit_o``          NP x ``acb_flit_t``           out    the flit                                      stable while valid and not ready
+``link_tx_ready_i``         NP                            in     link layer takes the flit                     transfer when valid and ready
+``link_rx_valid_i``         NP                            in     flit from peer p                              no ready, always taken
+``link_rx_flit_i``          NP x ``acb_flit_t``           in     the flit                                      with valid
+``link_up_i``               NP                            in     link p can carry flits                        level
+``psel_i``                  1                             in     APB select                                    APB4
+``penable_i``               1                             in     APB enable                                    APB4
+``pwrite_i``                1                             in     APB write                                     APB4
+``paddr_i``                 12                            in     APB byte address                              APB4
+``pwdata_i``                32                            in     APB write data                                APB4
+``pstrb_i``                 4                             in     APB write strobes                             APB4
+``pprot_i``                 3                             in     APB protection, ignored                       APB4
+``prdata_o``                32                            out    APB read data                                 valid with pready on a read
+``pready_o``                1                             out    APB ready                                     low in reset and sweep
+``pslverr_o``               1                             out    APB error                                     valid with pready
+``irq_o``                   1                             out    interrupt                                     level
+``rst_status_o``            1                             out    bridge in reset or sweeping                   level
+=========================== ============================= ====== ============================================= ==================================================
+
+On-die lanes are bandwidth only. Any message may use any lane in either
+direction, and the two beats of a line may use different lanes. Lane p has no
+relation to peer p.
+
+Messages
+--------
+
+A request, snoop or response is one ``acb_msg_t`` of 128 bits, the same on
+die and in a link message slot. Fields are listed from the most significant
+bit.
+
+================ ========= ===========================================================================
+Field            Bits      Meaning
+================ ========= ===========================================================================
+``opcode``       127:122   ``acb_opcode_e``
+``resp``         121:120   ``RESP_OK`` or ``RESP_ERR``, in COMP only, else ``RESP_OK``
+``state``        119:117   ``acb_state_e``, see the opcode table
+``data_follows`` 116       two beats follow this message (GRANT, SNP_RESP with data)
+``dirty``        115       the following data is dirty (SNP_RESP)
+``device``       114       the request is to a device range (RD_DEVICE, WR_DEVICE)
+``ordered``      113       ordered device write, commit buffer (not yet built), else 0
+``granted``      112       request resent after CREDIT_GRANT
+``src_socket``   111:110   sending socket, on the link
+``dst_socket``   109:108   receiving socket on the link, home socket in RETRY and CREDIT_GRANT
+``agent``        107:102   die-side agent, see identifiers
+``txn``          101:90    transaction id, see identifiers
+``rtxn``         89:78     responder id for the reply, see identifiers
+``ord_src``      77:72     ordering source, commit buffer (not yet built), else 0
+``ord_seq``      71:64     ordering stamp, commit buffer (not yet built), else 0
+``addr``         63:24     line address ``la``
+``rsvd``         23:0      zero
+================ ========= ===========================================================================
+
+A data beat is one ``acb_beat_t`` of 308 bits, a 52-bit tag over 256 data bits.
+
+============ ========= =======================================================================
+Field        Bits      Meaning
+============ ========= =======================================================================
+``agent``    307:302   die-side agent, as in the message the beat belongs to
+``txn``      301:290   receiver's id for the line
+``beat``     289       0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
+``poison``   288       the data is poisoned
+``byte_en``  287:256   byte enables, all ones except in WR_DEVICE beats
+``data``     255:0     data, byte 0 of the half line in bits 7:0
+============ ========= =======================================================================
+
+A line always moves as exactly two beats, one with ``beat`` 0 and one with
+``beat`` 1, in either order and interleaved with beats of other lines. Unused
+fields are zero. Fields a receiver does not use for an opcode are ignored by
+it.
+
+Identifiers
+~~~~~~~~~~~
+
+A bridge id is an ``acb_txn_t`` of 12 bits: ``unit`` (11:10), ``slice`` (9)
+and ``index`` (8:0).
+
+============ ========================================================================================
+Unit         Entries
+============ ========================================================================================
+``UNIT_HT``  home entries, index below HT_DEPTH/2
+``UNIT_RT``  requester entries, index below RT_DEPTH/2
+``UNIT_SNP`` snoop engine. Index i below HT_DEPTH/2 is the gather slot of home entry i. Higher
+             indexes are the engine's own entries for on-die snoops and evictions.
+``UNIT_RTS`` requester snoop entries, which serve snoops arriving from the links
+============ ========================================================================================
+
+The rules for ``txn`` and ``rtxn`` are the same on die and on the link.
+
+* A request or snoop carries the sender's own id in ``txn``.
+* A response carries the receiver's id in ``txn``. GRANT, COMP and WR_GO carry
+  the request's ``txn``, and the responder's entry id in ``rtxn``. ACK carries
+  the ``rtxn`` of the GRANT or COMP it acknowledges. SNP_RESP carries the
+  snoop's ``txn``.
+* A beat carries the receiver's id in ``tag.txn``. Read data carries the
+  request's ``txn``. Write data carries the ``rtxn`` of the WR_GO. Snoop data
+  carries the snoop's ``txn``.
+* The bridge steers inbound responses and beats by ``txn.unit`` and
+  ``txn.slice``, and inbound requests and snoops by ``slice_of(addr)``.
+
+On die, ``agent`` names the die-side agent. In a message from the die it is the
+sender (a caching agent or an HN). In a message from the bridge it is the
+target. Requests from the bridge to an HN and snoops from the bridge to the CD
+carry agent 0, because the die routes the first by address and sends the second
+to every caching agent. In ACK, SNP_RESP and beats sent to an HN, the bridge
+echoes the agent of the HN message they answer. Ids chosen by the die (CD and
+HN ``txn``) are 12 bits of the die's own numbering, and the bridge returns them
+unchanged.
+
+On the link, ``src_socket`` and ``dst_socket`` are set on all messages, and
+``agent`` is carried from the requesting caching agent for information only.
+
+Opcodes
+~~~~~~~
+
+``vc_of(opcode)`` gives the link VC. On die the same class selects the channel
+(request, snoop, response). Data beats use the data channel and the data VC.
+
+=================== ====== ======== ============================ ============================================================
+Opcode              Value  VC       Sent by                      Meaning
+=================== ====== ======== ============================ ============================================================
+``OP_RD_SHARED``    0x01   req      CD to R, R to H, H to HN     read a shared copy
+``OP_RD_UNIQUE``    0x02   req      CD to R, R to H, H to HN     read a unique copy
+``OP_CLEAN_UNIQUE`` 0x03   req      CD to R, R to H              upgrade a held copy to unique (H sends RD_UNIQUE to the HN)
+``OP_RD_DEVICE``    0x04   req      CD to R, R to H, H to HN     uncached read of a device line
+``OP_WR_DEVICE``    0x05   req      CD to R, R to H, H to HN     unordered device write, with byte enables
+``OP_WB_DIRTY``     0x06   req      CD to R, R to H, H to HN     write back a dirty line, ``state`` is the sender's new state
+``OP_WB_CLEAN``     0x07   req      CD to R, R to H, H to HN     drop a clean line, ``state`` is the sender's new state
+``OP_FENCE``        0x08   req      CD to R                      commit buffer (not yet built)
+``OP_SNP_SHARED``   0x10   snp      H to peer, R to CD, HN to H  keep a shared copy, return dirty data
+``OP_SNP_UNIQUE``   0x11   snp      H to peer, R to CD, HN to H  invalidate, return dirty data
+``OP_SNP_INV``      0x12   snp      H to peer, R to CD, HN to H  invalidate for an eviction, return dirty data
+``OP_GRANT``        0x20   rsp      H to R, R to CD, HN to H     read granted, ``state`` granted, two beats follow
+``OP_COMP``         0x21   rsp      any responder                completion without data, ``state`` for CLEAN_UNIQUE
+``OP_WR_GO``        0x22   rsp      H to R, R to CD, HN to H     send the write data now
+``OP_ACK``          0x23   rsp      CD to R, R to H, H to HN     grant received and installed
+``OP_SNP_RESP``     0x24   rsp      snooped party                snoop answer, ``state`` is the snooped party's new state
+``OP_RETRY``        0x25   rsp      R to CD                      request refused for want of an entry
+``OP_CREDIT_GRANT`` 0x26   rsp      R to CD                      an entry is reserved, resend one retried request
+=================== ====== ======== ============================ ============================================================
+
+``OP_NOP`` (0) is never sent. Any other value is a protocol error. The HN
+never sends RETRY or CREDIT_GRANT to the bridge and holds the bridge's
+requests back only by its credits.
+
+Dependency order is request, then snoop, then response and data. A response or
+beat is always accepted, because its receiver reserved the entry and the line
+buffer before it sent the message that causes it. A snoop is always accepted
+into an entry reserved for snoops. Only requests are held back.
+
+On-die protocol
+---------------
+
+Each of the NP lanes has four channels in each direction: request, snoop,
+response and data. A channel is a valid with a message (or beat) and a
+one-bit credit return from the receiver. One credit is one message or one
+beat.
+
+A sender's credit count starts at 0 after reset. The receiver advertises
+its initial credits by returning them, one pulse per cycle, and then returns
+one credit for each message or beat it frees. The bridge starts its returns
+only after reset and the snoop-filter sweep (``rst_status_o`` low). The
+bridge advertises the following per lane and channel.
+
+=================== ======= ===================================
+Constant            Value   Channel, die to bridge
+=================== ======= ===================================
+``ODP_CREDITS_REQ`` 16      request
+``ODP_CREDITS_SNP`` 16      snoop
+``ODP_CREDITS_RSP`` 32      response
+``ODP_CREDITS_DAT`` 32      data
+=================== ======= ===================================
+
+The die model advertises its own credits toward the bridge in the same way. It
+may advertise from 1 to 63 per lane and channel (``ODP_CREDIT_W`` is 6). A
+credit pulse received in cycle t can be used for a transfer in cycle t+1.
+
+Requests the CD sends to the bridge are for lines homed in other sockets. The
+die sends requests for own-homed lines to its HN, never to the bridge.
+
+Link protocol
+-------------
+
+Link p carries flits between this bridge and peer p. The link layer below the
+flit port delivers flits in order and without error, or drops ``link_up_i``.
+While ``link_up_i`` is low, the bridge sends no flit and ignores
+``link_rx_valid_i``. The link model raises ``link_up_i`` only after both
+bridges on the link have ``rst_status_o`` low, and keeps it low while either
+is in reset.
+
+Flit format
+~~~~~~~~~~~
+
+A flit (``acb_flit_t``, 581 bits) is a 325-bit header over a 256-bit body.
+
+================ ========= ========================================================================
+Field            Bits      Meaning
+================ ========= ========================================================================
+``kind``         580       ``FLIT_MSG`` (0) or ``FLIT_DATA`` (1)
+``credit.req``   579:577   request credits returned, 0 to 7
+``credit.snp``   576:574   snoop credits returned, 0 to 7
+``credit.rsp``   573:571   response credits returned, 0 to 7
+``credit.dat``   570:568   data credits returned, 0 to 7
+``hdr_valid``    567:566   header slot i holds a message
+``hdr_msg[1]``   565:438   header message slot 1
+``hdr_msg[0]``   437:310   header message slot 0
+``body_valid``   309:308   body slot i holds a message, message flits only
+``tag``          307:256   tag of the beat, data flits only
+``body``         255:0     a beat (data flit), or body slot i in ``body[128*i +: 128]`` (message flit)
+================ ========= ========================================================================
+
+A data flit carries one beat in its body, the beat's tag in ``tag`` and up to
+two messages in the header slots. Its ``body_valid`` is zero. A message flit
+carries up to four messages, two in the header and two in the body, and its
+``tag`` is zero. Any message of any VC may use any slot.
+
+Slot order is send order: header slot 0, header slot 1, body slot 0, body
+slot 1. The bridge fills valid slots from the front. The receiver takes the
+valid slots in that order whatever the pattern. No order is kept between VCs,
+and none between a data flit's beat and its messages. Within one VC the link
+keeps the send order, but only the commit buffer (not yet built) relies on it.
+
+Link credits
+~~~~~~~~~~~~
+
+Credits are kept per link and per VC. One credit is one message (request,
+snoop or response VC) or one beat (data VC). The sender's counts start at 0
+and the receiver advertises the values below after its reset and sweep, by
+returning them in flit headers, up to 7 per VC per flit.
+
+==================== ======= ============================================
+Constant             Value   Buffer at the receiver
+==================== ======= ============================================
+``LINK_CREDITS_REQ`` 32      request FIFO of the link
+``LINK_CREDITS_SNP`` 32      snoop FIFO of the link
+``LINK_CREDITS_RSP`` 64      response buffer
+``LINK_CREDITS_DAT`` 128     data ingress FIFO (beats)
+==================== ======= ============================================
+
+A flit header returns whatever credits are owed, up to the field limit. A
+receiver that owes credits and has no message or beat to send sends a message
+flit with no valid slot. A response or beat frees its credit when the slice
+takes it. A request frees its credit when it leaves the link's request FIFO
+for a home entry. A message or beat sent without a credit is a protocol error.
+
+Packing and priority
+~~~~~~~~~~~~~~~~~~~~
+
+A flit is sent when a beat or a message has both a credit and a place in the
+flit, or when credits are owed. A beat with a data credit always goes into a
+data flit, whose two header slots carry waiting messages. Only when no beat is
+ready does a message flit carry up to four messages. Among messages the packer
+takes responses first, then snoops, then requests, and fills the slots in that
+order. A request without a credit waits aside and does not block a snoop or
+response behind it, so responses and beats do not wait for requests. Sources of
+one VC (the two slices, and the home and requester sides) are served in round
+robin.
+
+Routing
+-------
+
+The home socket and device attribute of a line come from the routing table,
+which is the same in all sockets. Page number ``pg = paddr[45:12] = la[39:6]``.
+
+1. The eight range entries are checked first. Entry i matches when it is valid
+   and ``base <= pg <= limit`` (4 KiB pages, limit inclusive). The lowest
+   matching index gives the home and the device attribute.
+2. Otherwise ``home = intlv[la[shift +: 4]]`` and the line is normal memory.
+   ``intlv`` is the 16-entry interleave table and ``shift`` the route shift.
+3. A home at or above NUM_SOCKETS (possible only from a range entry) is a
+   routing error.
+
+The requester routes each CD request. A request ends with COMP ``RESP_ERR``
+(see errors) in the following cases. The home trusts the requester's routing
+and does not route again.
+
+* routing error
+* home equal to the own socket
+* device range with an opcode other than RD_DEVICE or WR_DEVICE
+* normal range with RD_DEVICE or WR_DEVICE
+* FENCE, a write with ``ordered`` 1 (until the commit buffer is built), or an
+  opcode that is not a request
+
+Each such request increments ``ROUTE_ERRS``.
+
+Slices
+------
+
+Each bridge has two slices, and slice ``slice_of(la) = la[0]^la[11]^la[22]^la[33]``
+owns the line. A slice holds its own home entries, requester entries,
+sequencer, snoop engine and snoop-filter half. Quotas are per slice.
+
+Coherence states and snoops
+---------------------------
+
+The CD of each socket holds lines in MOESI states. A clean
+copy (S or E) may be dropped silently or by WB_CLEAN. A dirty copy (M or O)
+leaves only by WB_DIRTY. E may become M silently. The snoop filter is
+therefore a superset of the real holders.
+
+=============== ======== ============== =================================
+Snoop           Before   After          Answer
+=============== ======== ============== =================================
+``SNP_SHARED``  M, O     O              data, ``dirty`` 1
+``SNP_SHARED``  E, S     S              no data
+``SNP_SHARED``  I        I              no data
+``SNP_UNIQUE``  M, O     I              data, ``dirty`` 1
+``SNP_UNIQUE``  E, S, I  I              no data
+``SNP_INV``     M, O     I              data, ``dirty`` 1
+``SNP_INV``     E, S, I  I              no data
+=============== ======== ============== =================================
+
+SNP_RESP carries the snooped party's new state in ``state`` and, with data,
+``data_follows`` 1 and ``dirty`` 1. Snoop data is always dirty. When the new
+state is O the snooped party keeps the dirty copy. When it is S or I, the
+receiver of the answer takes the dirty data over.
+
+Flows
+-----
+
+Each step below is one message. "Beats" means the two beats of the line. The
+steps name the CD's id CDid, the requester entry RTid, the home entry HTid,
+the snoop-engine id SNPid, the requester snoop entry RTSid and the HN's entry
+HNid.
+
+Requester side
+~~~~~~~~~~~~~~
+
+The requester accepts a CD request into a requester entry of the line's slice
+or answers RETRY. At most one requester entry per line is active toward the
+home. A second local request for the same line is accepted but parked until
+the first entry frees.
+
+**Read** (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE, RD_DEVICE):
+
+1. CD to R: request, txn CDid, agent.
+2. R to H: the same opcode, txn RTid.
+3. H to R: GRANT (``state``, rtxn HTid) and beats tagged RTid, or COMP
+   (CLEAN_UNIQUE still held, or any error).
+4. R to CD: GRANT or COMP with the same state and resp, txn CDid, rtxn RTid,
+   beats tagged CDid and the CD's agent.
+5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats. Not sent
+   for RD_DEVICE or an error COMP.
+6. R to H: ACK, txn HTid. Sent only after step 5. The entry then frees.
+
+For RD_DEVICE and for an error COMP the entry frees after step 4.
+
+**Write** (WR_DEVICE with ``ordered`` 0, WB_DIRTY):
+
+1. CD to R: request, txn CDid.
+2. R to CD: WR_GO, txn CDid, rtxn RTid.
+3. CD to R: beats tagged RTid. From step 1 a written-back line is I in the CD.
+4. R to H: request, txn RTid.
+5. H to R: WR_GO, txn RTid, rtxn HTid.
+6. R to H: beats tagged HTid.
+7. H to R: COMP, txn RTid.
+8. R to CD: COMP, txn CDid. The entry frees.
+
+Steps 4 and 5 may come before or after steps 2 and 3 (order free). Step 6 is
+sent only once the data is in.
+
+**WB_CLEAN**:
+
+1. CD to R: WB_CLEAN, txn CDid.
+2. R to H: WB_CLEAN, txn RTid.
+3. H to R: COMP, txn RTid.
+4. R to CD: COMP, txn CDid.
+
+**Snoop from a remote home** (RTS entry, one reserved pool per link):
+
+1. H to R: SNP_SHARED, SNP_UNIQUE or SNP_INV, txn SNPid (H's id).
+2. R to CD: the same snoop, txn RTSid, agent 0.
+3. CD to R: SNP_RESP, txn RTSid, with beats tagged RTSid if it gives data.
+4. R to H: SNP_RESP with the CD's new state, txn SNPid, and the data as beats
+   tagged SNPid.
+
+If the CD gives no data and a requester WB_DIRTY entry of the same line holds,
+or is still to receive, the CD's data, R answers with that data (``dirty`` 1)
+and with the CD's state. The writeback still runs and reaches H stale. A snoop
+never waits for a local read whose grant has not arrived. H sends no snoop to R
+for a line before R has acknowledged its last grant of the line, so a snoop
+never meets a local grant on its way to the CD.
+
+Home side, cacheable reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each request from a peer passes the home sequencer of its slice. The first
+transaction on a line owns it. Later ones park with a stamp taken when they
+first reached the sequencer, and the oldest is given the line when the owner
+frees it. For RD_SHARED, RD_UNIQUE and CLEAN_UNIQUE from R:
+
+1. R to H: request, txn RTid.
+2. H to HN: RD_SHARED for RD_SHARED, RD_UNIQUE for RD_UNIQUE and CLEAN_UNIQUE,
+   txn HTid, agent 0. It is sent always, whatever the bridge holds, so the
+   read does not depend on a listed owner that may prove clean.
+3. HN to H: GRANT with beats, txn HTid, rtxn HNid.
+4. H to HN: ACK, txn HNid, at once.
+5. H looks up the record, allocating one if needed (see snoop filter).
+6. H to each peer to snoop: RD_SHARED sends SNP_SHARED to the owner when it is
+   valid and not R. RD_UNIQUE and CLEAN_UNIQUE send SNP_UNIQUE to every present
+   peer other than R. Txn is H's gather slot SNPid.
+7. Each snooped peer to H: SNP_RESP, with beats if it gives data.
+8. H to R: GRANT with beats tagged RTid, or COMP, with the state below. The
+   data is a snooped peer's dirty data if any, else the HN's data. Poison is
+   kept.
+9. R to H: ACK, txn HTid.
+10. H writes the record and frees the line.
+
+The state granted to R:
+
+============== ================================================================== ==========
+Request        Condition                                                          R gets
+============== ================================================================== ==========
+RD_SHARED      the snooped owner answered O                                       S
+RD_SHARED      dirty data from an owner that answered I (writeback crossing)      O, or M when no other peer remains present
+RD_SHARED      no dirty data, no other peer remains present                       the HN's state if E or M, else S
+RD_SHARED      no dirty data, another peer remains present                        S
+RD_UNIQUE      dirty data was forwarded, or the HN granted M                      M
+RD_UNIQUE      otherwise                                                          E
+CLEAN_UNIQUE   R still present, COMP with no data                                 M when dirty data was gathered or the HN granted M, else E
+CLEAN_UNIQUE   R no longer present, GRANT with data                               as RD_UNIQUE
+============== ================================================================== ==========
+
+The record written at step 10:
+
+* For RD_SHARED, R is added to present and a snooped owner that answered I
+  leaves it. The owner is the snooped owner if it answered O, or R if R got
+  E, O or M, else none.
+* For RD_UNIQUE and CLEAN_UNIQUE, present is R alone and the owner is R.
+* ``bridge_state`` is the state the HN granted, or M when dirty data passed
+  through the bridge while it held E.
+
+As an example of dirty forwarding, B holds X in M and is its owner, the
+bridge holds X in E, and C sends RD_UNIQUE for X.
+
+1. C to A: RD_UNIQUE, txn C's RTid.
+2. A to HN: RD_UNIQUE, txn HTid.
+3. HN to A: GRANT (state E) with beats from memory.
+4. A to HN: ACK.
+5. A to B: SNP_UNIQUE, txn SNPid.
+6. B to A: SNP_RESP (state I, ``data_follows`` 1, ``dirty`` 1) with beats
+   tagged SNPid.
+7. A to C: GRANT (state M) with B's data in beats tagged C's RTid. The HN's
+   data is discarded.
+8. C to A: ACK, txn HTid.
+9. A writes the record with C alone present, C as owner and ``bridge_state`` M.
+
+The HN grants the bridge S or E for RD_SHARED when the bridge held I or S,
+and re-grants the bridge's own state when it held E, O or M. For RD_UNIQUE it
+grants E, or M when the bridge held O or M. It does not hand the bridge dirty
+data in a fresh grant. A peer that holds the line M or O implies a bridge
+state of E, O or M.
+
+Home side, other requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These pass the sequencer like reads. Device requests never touch the snoop
+filter, and a writeback never allocates a record.
+
+**RD_DEVICE**:
+
+1. R to H: RD_DEVICE, txn RTid.
+2. H to HN: RD_DEVICE, txn HTid.
+3. HN to H: GRANT (state I) with beats tagged HTid.
+4. H to R: GRANT (state I) with beats tagged RTid. No ACK follows.
+
+**WR_DEVICE** (unordered):
+
+1. R to H: WR_DEVICE, txn RTid.
+2. H to R: WR_GO, rtxn HTid.
+3. R to H: beats tagged HTid.
+4. H to HN: WR_DEVICE, txn HTid.
+5. HN to H: WR_GO, rtxn HNid.
+6. H to HN: beats tagged HNid, with the CD's byte enables.
+7. HN to H: COMP.
+8. H to R: COMP.
+
+**WB_DIRTY** from R:
+
+1. R to H: WB_DIRTY, txn RTid.
+2. H to R: WR_GO, rtxn HTid.
+3. R to H: beats tagged HTid.
+4. H reads the record. If R is the owner, H sends WB_DIRTY to the HN with
+   ``state`` S when other peers remain present, else I, receives WR_GO, sends
+   the beats and receives COMP. If R is not the owner (a snoop overtook the
+   writeback), the data is dropped and nothing goes to the HN.
+5. H writes the record. After a writeback to the HN, R is not present, there
+   is no owner and ``bridge_state`` is the state sent. After a dropped
+   writeback, only R is removed from present, and the owner and
+   ``bridge_state`` are kept.
+6. H to R: COMP.
+
+**WB_CLEAN** from R: H removes R from present and clears the owner if it was R,
+then sends COMP. Nothing goes to the HN.
+
+A record in a way whose present set becomes empty while ``bridge_state`` is I
+is freed. A record in the victim buffer is freed by its eviction.
+
+Snoops from the home node
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The HN snoops the bridge (SNP_SHARED, SNP_UNIQUE or SNP_INV, txn HNid) only for
+a line the bridge holds, and only after the bridge has acknowledged its last
+grant of it. It has at most one snoop per line outstanding to the bridge.
+SNP_INV is handled as SNP_UNIQUE. The snoop takes an own entry of the snoop
+engine.
+
+1. The snoop reacts only to the transaction that owns its line in the
+   sequencer, never to parked ones, and takes no round. It waits for a read
+   past its HN grant until that read frees, for a peer writeback's beats, or
+   for an eviction's snoop answers, and never otherwise.
+2. H reads the record, in a way or in the victim buffer.
+3. H snoops peers. SNP_UNIQUE sends SNP_UNIQUE to every present peer. SNP_SHARED
+   sends SNP_SHARED to the owner if there is one. A peer whose writeback owns
+   the line at H is not snooped. Its answer is state I with the writeback's
+   data, taken once the beats are in.
+4. H gathers the answers and writes the record. After SNP_UNIQUE the record is
+   freed and the bridge holds I. After SNP_SHARED a peer that answered I leaves
+   present, the owner is kept only if it answered O, and ``bridge_state``
+   becomes O if it did, else S.
+5. H to HN: SNP_RESP, txn HNid, agent echoed, ``state`` the bridge's new state,
+   with ``data_follows`` and ``dirty`` and beats tagged HNid when a peer gave
+   dirty data.
+
+A snoop that finds no record is answered SNP_RESP state I with no data. Until
+software sets ``CTRL.recovery_done`` after a reset of this bridge, it is
+answered instead with two poisoned beats (``data_follows`` 1, ``dirty`` 1,
+state I).
+
+The HN treats a WB_DIRTY from the bridge that arrives after it snooped the
+bridge out of the line as stale. It completes it (WR_GO, beats, COMP) and drops
+the data. Otherwise it accepts a WB_DIRTY from the bridge whatever state it
+lists the bridge in. A WB_CLEAN from the bridge for a line the bridge no
+longer holds is completed with COMP.
+
+Snoop filter and evictions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice holds SF_ENTRIES/2 records in four banks of SF_WAYS ways. With
+``S = SF_ENTRIES/(8*SF_WAYS)`` sets per bank:
+
+=========== ==============================================
+Item        Bits of ``la``
+=========== ==============================================
+slice       ``la[0]^la[11]^la[22]^la[33]``
+bank        ``la[2:1]``
+set         ``la[3 +: log2(S)]``
+tag         ``{la[39 : 3+log2(S)], la[0]}``
+=========== ==============================================
+
+At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
+slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
+example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
+stay clear of bits 11, 22 and 33. An allocation takes an invalid way first,
+else a way by tree pseudo-LRU. Which valid way is chosen is not part of the
+interface.
+
+A record is allocated only for a cacheable read from a peer, after its HN
+grant. When the set is full, the victim's record moves to the victim buffer
+(``SF_VB_DEPTH`` records per slice) and an eviction is created, stamped, and
+registered in the sequencer under the victim's line. A record is always in
+exactly one place, a way or the victim buffer. When the victim buffer is full,
+the allocation waits.
+
+When the eviction owns its line:
+
+1. H to every present peer: SNP_INV, txn SNPid (engine entry).
+2. Each peer to H: SNP_RESP, with beats if it held the line dirty.
+3. H to HN: WB_DIRTY (state I) with the dirty data if a peer gave dirty data,
+   else WB_CLEAN (state I).
+4. The HN completes the writeback (WR_GO, beats and COMP, or COMP).
+5. The victim-buffer record is freed.
+
+If the record was emptied before the eviction owns its line (no present peer
+and the bridge I, after a writeback or an HN snoop), the eviction snoops
+nobody and still sends WB_CLEAN, which the HN completes with COMP.
+
+Retry and credit grant on die
+-----------------------------
+
+A CD request is accepted only if the slice of its line has a requester entry
+free toward its home, within the per-home floor, shared pool and cap of
+``RT_QUOTA_p``, and no retried request for that home is still waiting.
+Otherwise the bridge answers RETRY (txn CDid, agent, addr, ``dst_socket`` the
+home) and records (agent, slice) in arrival order for that home.
+
+When the oldest record of home h can take an entry in its slice s, the entry is
+reserved for it and the bridge sends CREDIT_GRANT: agent, ``dst_socket`` h,
+and ``txn`` with ``slice`` s and the other bits zero. The CD then resends its
+retried request for home h and slice s with ``granted`` 1, and the bridge
+accepts it. The CD must resend, because a reservation is held until it is
+used. Records of one home are granted strictly in arrival order, and a new
+request for that home is retried while any record for it waits. A request with
+``granted`` 1 and no reservation for its agent, home and slice is a protocol
+error.
+
+An agent that holds a retried request for a home and slice sends no other
+request for that home and slice until its CREDIT_GRANT arrives. The bridge
+therefore keeps at most one record per agent, home and slice.
+
+On the link, a peer's request that finds no home entry for that peer waits in
+the link's request FIFO and is not retried. Home entries are given by
+``HT_QUOTA_p`` floors and caps per slice, and the shared pool is divided among
+peers by weighted round robin. Requests to the HNs on behalf of different peers
+are issued by weighted round robin as well.
+
+Errors and poison
+-----------------
+
+An error ends a request with COMP ``RESP_ERR`` and no data. A read so ended is
+not acknowledged. A write so ended gets no WR_GO and its data is never sent. A
+writeback so ended loses its data. An error COMP from the HN ends the home
+entry the same way and is passed on to R, with no snoop and no record change.
+
+Poison is a beat's ``poison`` bit. It travels with the data through all
+forwards and buffers and is never cleared by the bridge. Poisoned beats carry
+zero data when the bridge makes them. The bridge makes poisoned data only for
+an on-die snoop that finds no record before recovery-done, and (with
+containment) for lines a fenced peer owned dirty.
+
+Reset
+-----
+
+``rst_status_o`` is high while ``rst_ni`` is low and afterwards until the
+snoop-filter sweep ends. The sweep writes all sets of all banks to invalid,
+one set per bank per cycle, so it takes about S cycles (2048 at the default
+size). While ``rst_status_o`` is high the bridge returns no credit, drives no
+valid on the die or link, ignores inputs on the die lanes and links, and holds
+``pready_o`` low. An APB access in progress is stretched until the sweep ends
+and then completes. ``socket_id_i`` is sampled during reset.
+
+When ``rst_status_o`` rises, the die agents end everything they had
+outstanding at the bridge with an error, and the credit counts of all lanes on
+both sides return to 0. When it falls, the bridge advertises its on-die
+credits on all lanes and channels and, once ``link_up_i`` is high, its link
+credits. The die likewise advertises its full credits again to the bridge.
+The first message after reset is therefore the first one the bridge's
+credits allow, and it is served with an empty snoop filter. The registers hold
+their reset values.
+
+A reset of this bridge while the rest of the system runs makes each peer see
+link-down on its link to this bridge. The HN keeps listing the bridge as a
+holder of lines that peers held, and its snoops of those lines are answered with
+poison until software sets ``CTRL.recovery_done``. Peers fence this bridge
+(containment, not yet built).
+
+Same-address and same-resource outcomes
+---------------------------------------
+
+Each case names what the bridge guarantees. "Order free" means either order is
+correct and a test must accept both.
+
+============================================ ==============================================================================================
+Case                                         Outcome
+============================================ ==============================================================================================
+Two peers request one line at H              The sequencer serializes them in the order they reach it, which is free. The second is
+                                             served after the first entry frees (after the first ACK) and sees the first result,
+                                             so it snoops the first requester when its request needs it.
+Two local requests to one line at R          The second parks in R until the first entry frees. Each socket has at most one request per
+                                             line on the link.
+HN snoop meets a read before its HN grant    The snoop does not wait. It is answered from the record as it stands. The HN orders the
+                                             read after the snoop, so the read reads the record after the snoop has written it.
+HN snoop meets a read after its HN grant     The snoop waits until the read's entry frees (after R's ACK) and then snoops the record
+                                             written by the read, which includes R.
+HN snoop meets a peer WB_DIRTY at H          When the writeback owns the line, the snoop waits for its beats if they are not in yet and
+                                             takes that peer's answer from the writeback's buffer. Other present peers are snooped
+                                             as usual. The writeback is then either dropped at H or reaches the HN stale (order
+                                             free). A parked writeback is ignored, and R answers from its own writeback entry.
+HN snoop meets a peer WB_CLEAN at H          Order free. Either way the record ends without R.
+HN snoop meets an eviction owning the line   The snoop waits only for the eviction's SNP_INV answers, is answered from the
+                                             eviction's buffer with the bridge left I, and the eviction's writeback reaches the HN stale.
+Peer snoop meets a CD writeback at R         R answers with the writeback's data, dirty, with the CD's new state (I). The writeback
+                                             reaches H, where R is no longer owner, and its data is dropped.
+Peer read and a peer writeback at H          Order free. If the writeback goes first, its data reaches the HN and the read gets it from
+                                             the HN. If the read goes first, the writer's R answers from its writeback buffer, the
+                                             reader gets the dirty data, and the writeback's data is dropped at H.
+Eviction crosses a peer writeback            Order free. If the writeback owns the line first, it writes the line to the HN and clears R
+                                             from the record, and the eviction then invalidates the remaining peers and sends its own
+                                             writeback (WB_CLEAN if no dirty data is left). If the eviction goes first, R answers its SNP_INV from the writeback
+                                             buffer, the eviction writes the data to the HN, and the writeback then finds no record and
+                                             is dropped.
+Every socket requests one line at once       Local requests at H go to the HN directly and are ordered there. Peer requests are granted
+                                             the line oldest stamp first. Each is granted within four rounds of the sequencer. The
+                                             order among peers is free, and the final holders follow the order taken.
+Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
+                                             header slots of data flits. Only the requests wait.
+Retries competing for a requester entry      Retried requesters of one home are granted in arrival order, each when its slice has an
+                                             entry. A granted resend is always accepted.
+Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted round robin up to
+                                             the peer's cap. A peer's own requests are taken in link order.
+CLEAN_UNIQUE after R lost its copy           H finds R no longer present and answers GRANT with data, as for RD_UNIQUE.
+Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
+HN snoop meets a parked eviction             Order free. If the snoop goes first, the record is emptied and the eviction later sends
+                                             only WB_CLEAN. Otherwise it is handled as an eviction that owns the line.
+============================================ ==============================================================================================
+
+Units not yet built
+-------------------
+
+The following rules belong to units still to be built. Tests for them wait for
+those units.
+
+Commit buffer
+~~~~~~~~~~~~~
+
+FENCE and WR_DEVICE with ``ordered`` 1 carry ``ord_src`` (source) and
+``ord_seq`` (per-source stamp). Until the commit buffer is built they end with
+COMP ``RESP_ERR`` at the requester, like a routing error.
+
+* The requester accepts a source's ordered writes only in stamp order. While
+  one is retried for want of an entry, the later ones are retried too, so they
+  never hold entries an earlier one needs.
+* A write retried only because an earlier one of its source was retried is
+  recorded apart from the entry-retry records. Once its predecessor is
+  accepted, an entry is reserved for the next write in stamp order and its
+  CREDIT_GRANT (``ordered`` 1, ``ord_src``, ``ord_seq``) is sent.
+* Writes of one source to one home go onto the link in stamp order, numbered
+  per source and home in ``ord_seq``, without waiting for completions. A write
+  to another home waits until the source's earlier writes have completed.
+* The home releases one source's writes to the HN in ``ord_seq`` order.
+* Write and fence completions are returned to the source in stamp order.
+
+Containment
+~~~~~~~~~~~
+
+* Timers measure an entry's wait on one party and stop while it is parked.
+  There are three limits, in rising order: snoop response, HN, and remote home.
+* The home times a peer's ACK after GRANT and a peer's write data after WR_GO
+  with the snoop-response limit, and fences that peer on expiry.
+* The remote-home limit must exceed the home side's worst case, which is the
+  request-FIFO wait plus four rounds, each an HN wait and two peer waits (the
+  snoop answers, then the ACK or write data), plus a round trip. A register
+  write that breaks this order is refused and logged.
+* A timed-out wait ends its transaction with ``RESP_ERR`` and fences the party
+  it waited on if that is a peer. A peer is also fenced on link-down, on a
+  protocol error in its traffic, or by software.
+* Fencing a peer completes with error every transaction waiting on it, drops
+  its traffic both ways and answers new local requests homed there with
+  ``RESP_ERR``. Its presence bits are ignored from then on, and a line it owned
+  dirty is poisoned when next touched.
+* When home h is fenced, every line homed at h that a local caching agent holds
+  must be discarded, because h goes on serving the other peers and ignores this
+  socket's presence bits. The fence raises ``irq_o`` and is logged, and
+  software invalidates those lines in the local caches. The on-die protocol has
+  no message that names an address range, so the discard is not done by the
+  bridge.
+* Each event enters the error log. A fenced peer is not re-admitted without
+  a reset of the system.
+
+Registers
+---------
+
+The registers are reached through APB4 with 32-bit data and 12-bit byte
+addresses. Once the bridge is ready, each access has one wait state, so
+``pready`` rises in the second cycle of the access phase. An access to an unmapped address, a write to a read-only register or a
+refused write gives ``pslverr`` and changes nothing. A write takes the bytes
+whose ``pstrb`` bit is set, and the checks apply to the merged value.
+``pprot`` is ignored. p runs over peers 0 to NP-1.
+
+===================== ================= ====== =====================================================================================
+Offset                Name              Access Fields
+===================== ================= ====== =====================================================================================
+0x000                 ID                RO     ``0x0ACB0001``
+0x004                 CONFIG            RO     [2:0] NUM_SOCKETS, [5:4] socket id, [13:8] HT_DEPTH/32, [21:16] RT_DEPTH/32,
+                                               [28:24] log2(SF_ENTRIES), [31:29] log2(SF_WAYS)-2
+0x008                 STATUS            RO     [0] ready (sweep done), [1] recovery_done
+0x00C                 CTRL              RW     [0] recovery_done, reset 0
+0x010                 ROUTE_SHIFT       RW     [5:0] shift, reset 0. A value above 36 is refused.
+0x014                 ROUTE_INTLV       RW     entry i at [2i+1:2i], reset i mod NUM_SOCKETS. A value at or above NUM_SOCKETS is refused.
+0x100 + 16i, i < 8    RANGE_i_BASE      RW     [31:0] base page [31:0], reset 0
+0x104 + 16i           RANGE_i_LIMIT     RW     [31:0] limit page [31:0], inclusive, reset 0
+0x108 + 16i           RANGE_i_HI        RW     [1:0] base page [33:32], [9:8] limit page [33:32], reset 0
+0x10C + 16i           RANGE_i_CTRL      RW     [0] valid, [1] device, [5:4] home socket, reset 0
+0x200 + 8p            HT_QUOTA_p        RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
+0x204 + 8p            RT_QUOTA_p        RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
+0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p, reset 1, 0 counts as 1 (not yet connected)
+0x300 + 8p            FLITS_p           RO     flits sent on link p, credit-only flits included, 32 bits, wraps
+0x304 + 8p            DATA_FLITS_p      RO     data flits sent on link p, 32 bits, wraps
+0x330                 ROUTE_ERRS        RO     requests ended with a routing error, saturates
+===================== ================= ====== =====================================================================================
+
+With E = DEPTH/2 entries per slice, each quota resets to floor
+``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
+depth that is floor 32 and cap 128. A quota write is refused if cap is below
+floor, cap is above E, or the floors of all peers would sum above E.
+
+The weights are stored and read back, but the units that arbitrate among
+peers do not yet take them. Until they do, every peer is served as with
+weight 1, which is also the reset value.
+
+``irq_o`` is high while ``ROUTE_ERRS`` is not zero, and only a reset clears it.
+The error log, interrupt enables and clearing, and the timeout limits come
+with containment.
