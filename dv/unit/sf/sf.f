@@ -1,0 +1,2 @@
+dv/unit/sf/tb_sf_bench.sv
+dv/unit/sf/tb_sf.sv
