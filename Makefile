@@ -10,6 +10,9 @@ PARAMS_two := -GNUM_SOCKETS=2 -GHT_DEPTH=96 -GRT_DEPTH=128 -GSF_ENTRIES=4096 -GS
 PARAMS_three := -GNUM_SOCKETS=3 -GHT_DEPTH=320 -GRT_DEPTH=256 -GSF_ENTRIES=65536 -GSF_WAYS=16
 
 RTL_F := rtl/acb_top.f
+
+# casts that are no-ops at one parameter set are needed at another
+SLANG_WAIVERS := -Wno-useless-cast
 MODELS_F := rtl/models.f
 
 .PHONY: all lint test elab model synth clean
@@ -22,8 +25,7 @@ lint-%:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module acb_top $(PARAMS_$*) \
 	  -f $(MODELS_F) -f $(RTL_F) rtl/lint_waivers.vlt
-	slang --top acb_top $(PARAMS_$*) -f $(MODELS_F) -f $(RTL_F) -Wextra -Werror=implicit-net-port \
-	  --quiet
+	slang --top acb_top $(PARAMS_$*) -f $(MODELS_F) -f $(RTL_F) -Wextra $(SLANG_WAIVERS) -Werror --quiet
 
 include tools/flow.mk
 -include model/model.mk

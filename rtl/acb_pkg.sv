@@ -238,7 +238,7 @@ package acb_pkg;
 
   // helpers
   function automatic acb_vc_e vc_of(acb_opcode_e opcode);
-    unique case (opcode)
+    case (opcode)
       OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE, OP_WR_DEVICE, OP_WB_DIRTY,
       OP_WB_CLEAN, OP_FENCE: return VC_REQ;
       OP_SNP_SHARED, OP_SNP_UNIQUE, OP_SNP_INV: return VC_SNP;

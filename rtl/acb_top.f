@@ -13,13 +13,23 @@ rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
 rtl/acb_qos.sv
 rtl/acb_regs.sv
+rtl/acb_odp_route.sv
+rtl/acb_odp_out.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv
+rtl/acb_sf_bank.sv
 rtl/acb_sf.sv
 rtl/acb_seq.sv
+rtl/acb_ht_lb.sv
+rtl/acb_ht_pick.sv
 rtl/acb_ht.sv
 rtl/acb_snp.sv
+rtl/acb_rt_alloc.sv
+rtl/acb_rt_buf.sv
+rtl/acb_rt_pick.sv
+rtl/acb_rt_rts.sv
+rtl/acb_rt_link.sv
 rtl/acb_rt.sv
 rtl/acb_slice.sv
 rtl/acb_top.sv
