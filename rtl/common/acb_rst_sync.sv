@@ -1,0 +1,22 @@
+module acb_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  // the released reset also reaches disable iff in the assertions downstream
+  // verilator lint_off SYNCASYNCNET
+  logic [1:0] stage_q;
+  // verilator lint_on SYNCASYNCNET
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[1];
+
+endmodule

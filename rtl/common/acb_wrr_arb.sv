@@ -1,0 +1,82 @@
+module acb_wrr_arb #(
+    parameter int unsigned N = 4,
+    parameter int unsigned WEIGHT_W = 4,
+    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic                             clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input  logic                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic [      N-1:0]               req_i,
+    input  logic [      N-1:0][WEIGHT_W-1:0] weight_i,
+    output logic [      N-1:0]               grant_o,
+    output logic [INDEX_W-1:0]               grant_index_o,
+    input  logic                             advance_i
+);
+
+  `include "acb_assert.svh"
+
+  logic [       N-1:0] mask_q;
+  logic [ INDEX_W-1:0] holder_q;
+  logic [WEIGHT_W-1:0] used_q;
+  logic [WEIGHT_W-1:0] used;
+  logic [WEIGHT_W-1:0] weight;
+  logic                masked_found;
+  logic [ INDEX_W-1:0] masked_index;
+  logic [       N-1:0] masked_grant;
+  logic [ INDEX_W-1:0] plain_index;
+  logic [       N-1:0] plain_grant;
+
+  acb_find_first #(
+      .N(N)
+  ) u_masked (
+      .req_i   (req_i & mask_q),
+      .found_o (masked_found),
+      .index_o (masked_index),
+      .onehot_o(masked_grant)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_find_first #(
+      .N(N)
+  ) u_plain (
+      .req_i   (req_i),
+      .found_o (),
+      .index_o (plain_index),
+      .onehot_o(plain_grant)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign grant_o       = masked_found ? masked_grant : plain_grant;
+  assign grant_index_o = masked_found ? masked_index : plain_index;
+
+  // grants used by the current holder, counting this one
+  assign weight        = (weight_i[grant_index_o] == '0) ? WEIGHT_W'(1) : weight_i[grant_index_o];
+  assign used          = (grant_index_o == holder_q) ? used_q + 1'b1 : WEIGHT_W'(1);
+
+  // the pointer stays on the holder until its weight is used up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q   <= '1;
+      holder_q <= '0;
+      used_q   <= '0;
+    end else if (advance_i && (req_i != '0)) begin
+      holder_q <= grant_index_o;
+      if (used >= weight) begin
+        mask_q <= ~N'({grant_o, 1'b0} - 1'b1);
+        used_q <= '0;
+      end else begin
+        mask_q <= ~(grant_o - 1'b1);
+        used_q <= used;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(grant_onehot, $onehot0(grant_o))
+  `ACB_ASSERT(grant_requested, (grant_o & ~req_i) == '0)
+  `ACB_ASSERT(grant_when_request, (req_i != '0) |-> (grant_o != '0))
+`endif
+
+endmodule
