@@ -1,40 +1,402 @@
 module acb_fpk
   import acb_pkg::*;
 #(
-  parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
-  parameter int unsigned REQ_SRC = 2,
-  parameter int unsigned SNP_SRC = 2,
-  parameter int unsigned RSP_SRC = 4,
-  parameter int unsigned DAT_SRC = 4
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned REQ_SRC = 2,
+    parameter int unsigned SNP_SRC = 2,
+    parameter int unsigned RSP_SRC = 4,
+    parameter int unsigned DAT_SRC = 4
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          link_up_i,
+    input logic clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic link_up_i,
 
-  output logic                          tx_valid_o,
-  output acb_flit_t                     tx_flit_o,
-  input  logic                          tx_ready_i,
+    output logic      tx_valid_o,
+    output acb_flit_t tx_flit_o,
+    input  logic      tx_ready_i,
 
-  input  acb_credit_ret_t               peer_credit_i,
-  input  acb_credit_ret_t               owe_i,
-  output acb_credit_ret_t               owe_taken_o,
+    input  acb_credit_ret_t peer_credit_i,
+    input  acb_credit_ret_t owe_i,
+    output acb_credit_ret_t owe_taken_o,
 
-  input  logic [REQ_SRC-1:0]            req_valid_i,
-  input  acb_msg_t [REQ_SRC-1:0]        req_msg_i,
-  output logic [REQ_SRC-1:0]            req_ready_o,
-  input  logic [SNP_SRC-1:0]            snp_valid_i,
-  input  acb_msg_t [SNP_SRC-1:0]        snp_msg_i,
-  output logic [SNP_SRC-1:0]            snp_ready_o,
-  input  logic [RSP_SRC-1:0]            rsp_valid_i,
-  input  acb_msg_t [RSP_SRC-1:0]        rsp_msg_i,
-  output logic [RSP_SRC-1:0]            rsp_ready_o,
-  input  logic [DAT_SRC-1:0]            dat_valid_i,
-  input  acb_beat_t [DAT_SRC-1:0]       dat_beat_i,
-  output logic [DAT_SRC-1:0]            dat_ready_o,
+    input  logic      [REQ_SRC-1:0] req_valid_i,
+    input  acb_msg_t  [REQ_SRC-1:0] req_msg_i,
+    output logic      [REQ_SRC-1:0] req_ready_o,
+    input  logic      [SNP_SRC-1:0] snp_valid_i,
+    input  acb_msg_t  [SNP_SRC-1:0] snp_msg_i,
+    output logic      [SNP_SRC-1:0] snp_ready_o,
+    input  logic      [RSP_SRC-1:0] rsp_valid_i,
+    input  acb_msg_t  [RSP_SRC-1:0] rsp_msg_i,
+    output logic      [RSP_SRC-1:0] rsp_ready_o,
+    input  logic      [DAT_SRC-1:0] dat_valid_i,
+    input  acb_beat_t [DAT_SRC-1:0] dat_beat_i,
+    output logic      [DAT_SRC-1:0] dat_ready_o,
 
-  // counters for the data-slot figure
-  output logic                          stat_flit_o,
-  output logic                          stat_data_flit_o
+    // counters for the data-slot figure
+    output logic stat_flit_o,
+    output logic stat_data_flit_o
 );
+
+  `include "acb_assert.svh"
+
+  // Each message queue is two interleaved banks so that two messages of one VC can leave in a
+  // flit. Two entries per bank and two beats cover a flit every cycle.
+  localparam int unsigned MSG_VCS = 3;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = 2;
+  localparam int unsigned DAT_DEPTH = 2;
+  localparam int unsigned TAKE_W = 2;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned REQ_INDEX_W = (REQ_SRC > 1) ? $clog2(REQ_SRC) : 1;
+  localparam int unsigned SNP_INDEX_W = (SNP_SRC > 1) ? $clog2(SNP_SRC) : 1;
+  localparam int unsigned RSP_INDEX_W = (RSP_SRC > 1) ? $clog2(RSP_SRC) : 1;
+  localparam int unsigned DAT_INDEX_W = (DAT_SRC > 1) ? $clog2(DAT_SRC) : 1;
+  localparam int unsigned CREDIT_SUM_W = LINK_CREDIT_W + 1;
+
+  typedef logic [LINK_CREDIT_W-1:0] credit_count_t;
+
+  localparam credit_count_t CREDIT_LIMIT[NUM_VCS] = '{
+      credit_count_t'(LINK_CREDITS_REQ),
+      credit_count_t'(LINK_CREDITS_SNP),
+      credit_count_t'(LINK_CREDITS_RSP),
+      credit_count_t'(LINK_CREDITS_DAT)
+  };
+
+  // source arbitration, one message per VC per cycle
+  logic     [    MSG_VCS-1:0] in_valid;
+  acb_msg_t [    MSG_VCS-1:0] in_msg;
+  logic     [    MSG_VCS-1:0] in_full;
+  logic     [    MSG_VCS-1:0] in_push;
+
+  logic     [    REQ_SRC-1:0] req_grant;
+  logic     [REQ_INDEX_W-1:0] req_grant_index;
+  logic     [    SNP_SRC-1:0] snp_grant;
+  logic     [SNP_INDEX_W-1:0] snp_grant_index;
+  logic     [    RSP_SRC-1:0] rsp_grant;
+  logic     [RSP_INDEX_W-1:0] rsp_grant_index;
+  logic     [    DAT_SRC-1:0] dat_grant;
+  logic     [DAT_INDEX_W-1:0] dat_grant_index;
+
+  assign in_valid[VC_REQ] = |req_valid_i;
+  assign in_valid[VC_SNP] = |snp_valid_i;
+  assign in_valid[VC_RSP] = |rsp_valid_i;
+  assign in_msg[VC_REQ]   = req_msg_i[req_grant_index];
+  assign in_msg[VC_SNP]   = snp_msg_i[snp_grant_index];
+  assign in_msg[VC_RSP]   = rsp_msg_i[rsp_grant_index];
+  assign in_push          = in_valid & ~in_full;
+
+  assign req_ready_o      = in_full[VC_REQ] ? '0 : req_grant;
+  assign snp_ready_o      = in_full[VC_SNP] ? '0 : snp_grant;
+  assign rsp_ready_o      = in_full[VC_RSP] ? '0 : rsp_grant;
+
+  acb_rr_arb #(
+      .N(REQ_SRC)
+  ) u_req_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (req_valid_i),
+      .grant_o      (req_grant),
+      .grant_index_o(req_grant_index),
+      .advance_i    (in_push[VC_REQ])
+  );
+
+  acb_rr_arb #(
+      .N(SNP_SRC)
+  ) u_snp_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (snp_valid_i),
+      .grant_o      (snp_grant),
+      .grant_index_o(snp_grant_index),
+      .advance_i    (in_push[VC_SNP])
+  );
+
+  acb_rr_arb #(
+      .N(RSP_SRC)
+  ) u_rsp_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (rsp_valid_i),
+      .grant_o      (rsp_grant),
+      .grant_index_o(rsp_grant_index),
+      .advance_i    (in_push[VC_RSP])
+  );
+
+  // data queue
+  logic      dat_full;
+  logic      dat_empty;
+  logic      dat_push;
+  logic      dat_pop;
+  acb_beat_t dat_head;
+
+  assign dat_push    = (|dat_valid_i) && !dat_full;
+  assign dat_ready_o = dat_full ? '0 : dat_grant;
+
+  acb_rr_arb #(
+      .N(DAT_SRC)
+  ) u_dat_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (dat_valid_i),
+      .grant_o      (dat_grant),
+      .grant_index_o(dat_grant_index),
+      .advance_i    (dat_push)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo #(
+      .T    (acb_beat_t),
+      .DEPTH(DAT_DEPTH)
+  ) u_dat_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (dat_push),
+      .data_i (dat_beat_i[dat_grant_index]),
+      .full_o (dat_full),
+      .pop_i  (dat_pop),
+      .data_o (dat_head),
+      .empty_o(dat_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // message queues
+  logic     [MSG_VCS-1:0][ BANKS-1:0] head_valid;
+  acb_msg_t [MSG_VCS-1:0][ BANKS-1:0] head_msg;
+  logic     [MSG_VCS-1:0][TAKE_W-1:0] take;
+
+  for (genvar vc = 0; vc < MSG_VCS; vc++) begin : g_queue
+    logic                 write_sel_q;
+    logic                 read_sel_q;
+    logic     [BANKS-1:0] bank_push;
+    logic     [BANKS-1:0] bank_pop;
+    logic     [BANKS-1:0] bank_full;
+    logic     [BANKS-1:0] bank_empty;
+    acb_msg_t [BANKS-1:0] bank_head;
+
+    assign in_full[vc] = bank_full[write_sel_q];
+
+    always_comb begin
+      bank_push = '0;
+      bank_pop = '0;
+      bank_push[write_sel_q] = in_push[vc];
+      bank_pop[read_sel_q] = (take[vc] != '0);
+      bank_pop[!read_sel_q] = (take[vc] == TAKE_W'(2));
+    end
+
+    assign head_valid[vc][0] = !bank_empty[read_sel_q];
+    assign head_valid[vc][1] = !bank_empty[read_sel_q] && !bank_empty[!read_sel_q];
+    assign head_msg[vc][0]   = bank_head[read_sel_q];
+    assign head_msg[vc][1]   = bank_head[!read_sel_q];
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      // verilator lint_off PINCONNECTEMPTY
+      acb_fifo #(
+          .T    (acb_msg_t),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .push_i (bank_push[bank]),
+          .data_i (in_msg[vc]),
+          .full_o (bank_full[bank]),
+          .pop_i  (bank_pop[bank]),
+          .data_o (bank_head[bank]),
+          .empty_o(bank_empty[bank]),
+          .count_o()
+      );
+      // verilator lint_on PINCONNECTEMPTY
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_sel_q <= 1'b0;
+        read_sel_q  <= 1'b0;
+      end else begin
+        if (in_push[vc]) begin
+          write_sel_q <= !write_sel_q;
+        end
+        if (take[vc] == TAKE_W'(1)) begin
+          read_sel_q <= !read_sel_q;
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(take_within_queue,
+                take[vc] <= TAKE_W'(head_valid[vc][0]) + TAKE_W'(head_valid[vc][1]))
+    `ACB_ASSERT(banks_balanced, bank_empty[read_sel_q] |-> bank_empty[!read_sel_q])
+`endif
+  end
+
+  // credit counters for the peer receive buffers
+  credit_count_t [NUM_VCS-1:0] credit_q;
+  logic [NUM_VCS-1:0][CREDIT_RET_W-1:0] credit_return;
+  logic [NUM_VCS-1:0][TAKE_W-1:0] credit_used;
+  logic [CREDIT_SUM_W-1:0] credit_sum[NUM_VCS];
+
+  assign credit_return[VC_REQ] = peer_credit_i.req;
+  assign credit_return[VC_SNP] = peer_credit_i.snp;
+  assign credit_return[VC_RSP] = peer_credit_i.rsp;
+  assign credit_return[VC_DAT] = peer_credit_i.dat;
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_credit
+    assign credit_sum[vc] = CREDIT_SUM_W'(credit_q[vc]) + CREDIT_SUM_W'(credit_return[vc])
+                            - CREDIT_SUM_W'(credit_used[vc]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[vc] <= '0;
+      end else begin
+        credit_q[vc] <= LINK_CREDIT_W'(credit_sum[vc]);
+      end
+    end
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(credit_in_range, credit_sum[vc] <= CREDIT_SUM_W'(CREDIT_LIMIT[vc]))
+    `ACB_ASSERT(credit_held, LINK_CREDIT_W'(credit_used[vc]) <= credit_q[vc])
+`endif
+  end
+
+  // packing: responses, then snoops, then requests, each limited by queue and credits
+  logic [MSG_VCS-1:0][TAKE_W-1:0] avail;
+  logic                           data_go;
+  logic [ SLOT_W-1:0]             slots;
+  logic [ SLOT_W-1:0]             slots_left_rsp;
+  logic [ SLOT_W-1:0]             slots_left_snp;
+  logic [ SLOT_W-1:0]             taken;
+  logic [MSG_VCS-1:0][TAKE_W-1:0] want;
+
+  for (genvar vc = 0; vc < MSG_VCS; vc++) begin : g_avail
+    logic [TAKE_W-1:0] queued;
+    logic [TAKE_W-1:0] credited;
+
+    assign queued    = TAKE_W'(head_valid[vc][0]) + TAKE_W'(head_valid[vc][1]);
+    assign credited  = (credit_q[vc] >= 2) ? TAKE_W'(2) : TAKE_W'(credit_q[vc]);
+    assign avail[vc] = (queued < credited) ? queued : credited;
+  end
+
+  function automatic logic [TAKE_W-1:0] fit(input logic [TAKE_W-1:0] count,
+                                            input logic [SLOT_W-1:0] room);
+    return (SLOT_W'(count) <= room) ? count : TAKE_W'(room);
+  endfunction
+
+  always_comb begin
+    data_go        = !dat_empty && (credit_q[VC_DAT] != '0);
+    slots          = data_go ? SLOT_W'(HDR_SLOTS) : SLOT_W'(FLIT_SLOTS);
+    want[VC_RSP]   = fit(avail[VC_RSP], slots);
+    slots_left_rsp = slots - SLOT_W'(want[VC_RSP]);
+    want[VC_SNP]   = fit(avail[VC_SNP], slots_left_rsp);
+    slots_left_snp = slots_left_rsp - SLOT_W'(want[VC_SNP]);
+    want[VC_REQ]   = fit(avail[VC_REQ], slots_left_snp);
+    taken          = SLOT_W'(want[VC_RSP]) + SLOT_W'(want[VC_SNP]) + SLOT_W'(want[VC_REQ]);
+  end
+
+  // slot order: responses, snoops, requests, oldest first within each
+  acb_msg_t [FLIT_SLOTS-1:0] slot_msg;
+  logic     [FLIT_SLOTS-1:0] slot_valid;
+
+  always_comb begin
+    automatic logic        [SLOT_W-1:0] position;
+    automatic int unsigned              vc;
+    slot_msg = '0;
+    for (int unsigned rank = 0; rank < MSG_VCS; rank++) begin
+      vc = (rank == 0) ? int'(VC_RSP) : (rank == 1) ? int'(VC_SNP) : int'(VC_REQ);
+      position = (rank == 0) ? '0 : (rank == 1) ? SLOT_W'(want[VC_RSP])
+               : SLOT_W'(want[VC_RSP]) + SLOT_W'(want[VC_SNP]);
+      for (int unsigned entry = 0; entry < BANKS; entry++) begin
+        for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+          if ((TAKE_W'(entry) < want[vc]) && (position + SLOT_W'(entry) == SLOT_W'(slot))) begin
+            slot_msg[slot] = slot_msg[slot] | head_msg[vc][entry];
+          end
+        end
+      end
+    end
+    for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+      slot_valid[slot] = SLOT_W'(slot) < taken;
+    end
+  end
+
+  // next flit
+  acb_flit_t next_flit;
+  logic      next_valid;
+
+  always_comb begin
+    next_flit                = '0;
+    next_flit.hdr.kind       = data_go ? FLIT_DATA : FLIT_MSG;
+    next_flit.hdr.credit     = owe_i;
+    next_flit.hdr.hdr_valid  = slot_valid[HDR_SLOTS-1:0];
+    next_flit.hdr.hdr_msg[0] = slot_msg[0];
+    next_flit.hdr.hdr_msg[1] = slot_msg[1];
+    if (data_go) begin
+      next_flit.hdr.tag = dat_head.tag;
+      next_flit.body    = dat_head.data;
+    end else begin
+      next_flit.hdr.body_valid = slot_valid[FLIT_SLOTS-1:HDR_SLOTS];
+      next_flit.body           = {slot_msg[3], slot_msg[2]};
+    end
+    next_valid = link_up_i && (data_go || (taken != '0) || (owe_i != '0));
+  end
+
+  // output register: the flit holds until the link takes it
+  logic      out_valid_q;
+  acb_flit_t out_flit_q;
+  logic      accept;
+  logic      load;
+
+  assign tx_valid_o = out_valid_q && link_up_i;
+  assign tx_flit_o  = out_flit_q;
+  assign accept     = tx_valid_o && tx_ready_i;
+  assign load       = next_valid && (!out_valid_q || accept);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (load) begin
+      out_valid_q <= 1'b1;
+    end else if (accept) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      out_flit_q <= next_flit;
+    end
+  end
+
+  // commit what the loaded flit carries
+  always_comb begin
+    for (int unsigned vc = 0; vc < MSG_VCS; vc++) begin
+      take[vc]        = load ? want[vc] : '0;
+      credit_used[vc] = take[vc];
+    end
+    dat_pop             = load && data_go;
+    credit_used[VC_DAT] = TAKE_W'(dat_pop);
+    owe_taken_o         = load ? owe_i : '0;
+  end
+
+  assign stat_flit_o      = accept;
+  assign stat_data_flit_o = accept && (out_flit_q.hdr.kind == FLIT_DATA);
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(flit_held, out_valid_q && !accept |=> out_valid_q && $stable(out_flit_q))
+  `ACB_ASSERT(no_send_link_down, !link_up_i |-> !tx_valid_o)
+  `ACB_ASSERT(dat_credit_used, dat_pop |-> credit_q[VC_DAT] != '0)
+  `ACB_ASSERT(
+      flit_not_empty,
+      tx_valid_o |-> out_flit_q.hdr.kind == FLIT_DATA || out_flit_q.hdr.hdr_valid != '0 || out_flit_q.hdr.credit != '0)
+  `ACB_ASSERT(
+      sockets_in_range,
+      tx_valid_o |-> (!out_flit_q.hdr.hdr_valid[0] || 32'(out_flit_q.hdr.hdr_msg[0].dst_socket) < NUM_SOCKETS))
+  `ACB_ASSERT(req_ready_valid, (req_ready_o & ~req_valid_i) == '0)
+  `ACB_ASSERT(snp_ready_valid, (snp_ready_o & ~snp_valid_i) == '0)
+  `ACB_ASSERT(rsp_ready_valid, (rsp_ready_o & ~rsp_valid_i) == '0)
+  `ACB_ASSERT(dat_ready_valid, (dat_ready_o & ~dat_valid_i) == '0)
+  `ACB_ASSERT(owe_taken_whole, owe_taken_o == '0 || owe_taken_o == owe_i)
+`endif
 
 endmodule

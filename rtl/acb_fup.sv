@@ -1,36 +1,367 @@
 module acb_fup
   import acb_pkg::*;
 #(
-  parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          start_i,
-  input  logic                          link_up_i,
+    input logic clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic start_i,
+    input logic link_up_i,
 
-  input  logic                          rx_valid_i,
-  input  acb_flit_t                     rx_flit_i,
+    input logic      rx_valid_i,
+    input acb_flit_t rx_flit_i,
 
-  // credits the peer returned for our own sends, to the packer of this link
-  output acb_credit_ret_t               peer_credit_o,
-  // credits this receiver owes the peer, carried by the packer of this link
-  output acb_credit_ret_t               owe_o,
-  input  acb_credit_ret_t               owe_taken_i,
+    // credits the peer returned for our own sends, to the packer of this link
+    output acb_credit_ret_t peer_credit_o,
+    // credits this receiver owes the peer, carried by the packer of this link
+    output acb_credit_ret_t owe_o,
+    input  acb_credit_ret_t owe_taken_i,
 
-  // steered to the slices
-  output logic [NUM_SLICES-1:0]         req_valid_o,
-  output acb_msg_t                      req_msg_o,
-  input  logic [NUM_SLICES-1:0]         req_ready_i,
-  output logic [NUM_SLICES-1:0]         snp_valid_o,
-  output acb_msg_t                      snp_msg_o,
-  input  logic [NUM_SLICES-1:0]         snp_ready_i,
-  output logic [NUM_SLICES-1:0]         rsp_valid_o,
-  output acb_msg_t                      rsp_msg_o,
-  output logic [NUM_SLICES-1:0]         dat_valid_o,
-  output acb_beat_t                     dat_beat_o,
+    // steered to the slices
+    output logic      [NUM_SLICES-1:0] req_valid_o,
+    output acb_msg_t                   req_msg_o,
+    input  logic      [NUM_SLICES-1:0] req_ready_i,
+    output logic      [NUM_SLICES-1:0] snp_valid_o,
+    output acb_msg_t                   snp_msg_o,
+    input  logic      [NUM_SLICES-1:0] snp_ready_i,
+    output logic      [NUM_SLICES-1:0] rsp_valid_o,
+    output acb_msg_t                   rsp_msg_o,
+    output logic      [NUM_SLICES-1:0] dat_valid_o,
+    output acb_beat_t                  dat_beat_o,
 
-  // unknown opcode, credit overflow or a message of the wrong class
-  output logic                          proto_err_o
+    // unknown opcode, credit overflow or a message of the wrong class
+    output logic proto_err_o
 );
+
+  `include "acb_assert.svh"
+
+  // Every message slot of a flit can hold the same VC, so each message FIFO is four banks written
+  // in rotation. Bank occupancies then differ by at most one and the credits cover each bank.
+  localparam int unsigned MSG_VCS = 3;
+  localparam int unsigned BANKS = FLIT_SLOTS;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned PENDING_SUM_W = LINK_CREDIT_W + 1;
+  localparam logic [CREDIT_RET_W-1:0] RETURN_MAX = '1;
+
+  typedef logic [LINK_CREDIT_W-1:0] credit_count_t;
+
+  localparam credit_count_t CREDIT_INIT[NUM_VCS] = '{
+      credit_count_t'(LINK_CREDITS_REQ),
+      credit_count_t'(LINK_CREDITS_SNP),
+      credit_count_t'(LINK_CREDITS_RSP),
+      credit_count_t'(LINK_CREDITS_DAT)
+  };
+
+  function automatic logic opcode_known(input acb_opcode_e opcode);
+    case (opcode)
+      OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE, OP_WR_DEVICE, OP_WB_DIRTY,
+      OP_WB_CLEAN, OP_FENCE, OP_SNP_SHARED, OP_SNP_UNIQUE, OP_SNP_INV, OP_GRANT, OP_COMP,
+      OP_WR_GO, OP_ACK, OP_SNP_RESP, OP_RETRY, OP_CREDIT_GRANT:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // input register
+  logic      rx_valid_q;
+  acb_flit_t rx_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+    end else begin
+      rx_valid_q <= rx_valid_i && link_up_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rx_valid_i && link_up_i) begin
+      rx_flit_q <= rx_flit_i;
+    end
+  end
+
+  assign peer_credit_o = rx_valid_q ? rx_flit_q.hdr.credit : '0;
+
+  // slot decode
+  acb_msg_t [FLIT_SLOTS-1:0] slot_msg;
+  logic     [FLIT_SLOTS-1:0] slot_valid;
+  logic     [FLIT_SLOTS-1:0] slot_good;
+  logic     [FLIT_SLOTS-1:0] slot_bad;
+  logic     [FLIT_SLOTS-1:0] slot_vc_match[MSG_VCS];
+  logic                      rx_data;
+  logic                      body_misuse;
+
+  assign rx_data     = rx_valid_q && (rx_flit_q.hdr.kind == FLIT_DATA);
+  assign body_misuse = rx_data && (rx_flit_q.hdr.body_valid != '0);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < HDR_SLOTS; slot++) begin
+      slot_msg[slot]   = rx_flit_q.hdr.hdr_msg[slot];
+      slot_valid[slot] = rx_valid_q && rx_flit_q.hdr.hdr_valid[slot];
+    end
+    for (int unsigned slot = 0; slot < BODY_SLOTS; slot++) begin
+      slot_msg[HDR_SLOTS+slot] = rx_flit_q.body[slot*MSG_W+:MSG_W];
+      slot_valid[HDR_SLOTS+slot] = rx_valid_q && (rx_flit_q.hdr.kind == FLIT_MSG)
+                                   && rx_flit_q.hdr.body_valid[slot];
+    end
+    for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+      slot_good[slot] = slot_valid[slot] && opcode_known(slot_msg[slot].opcode) &&
+          (32'(slot_msg[slot].src_socket) < NUM_SOCKETS) &&
+          (32'(slot_msg[slot].dst_socket) < NUM_SOCKETS);
+      slot_bad[slot] = slot_valid[slot] && !slot_good[slot];
+      for (int unsigned vc = 0; vc < MSG_VCS; vc++) begin
+        slot_vc_match[vc][slot] = slot_good[slot] &&
+            (vc_of(slot_msg[slot].opcode) == acb_vc_e'(vc));
+      end
+    end
+  end
+
+  // message FIFOs
+  logic     [MSG_VCS-1:0] queue_empty;
+  acb_msg_t [MSG_VCS-1:0] queue_head;
+  logic     [MSG_VCS-1:0] queue_pop;
+  logic     [MSG_VCS-1:0] queue_overflow;
+
+  for (genvar vc = 0; vc < MSG_VCS; vc++) begin : g_queue
+    localparam int unsigned CREDITS = (vc == VC_REQ) ? LINK_CREDITS_REQ
+                                    : (vc == VC_SNP) ? LINK_CREDITS_SNP : LINK_CREDITS_RSP;
+    localparam int unsigned BANK_DEPTH = (CREDITS + BANKS - 1) / BANKS;
+
+    logic     [BANK_W-1:0] write_sel_q;
+    logic     [BANK_W-1:0] read_sel_q;
+    logic     [BANK_W-1:0] slot_bank   [FLIT_SLOTS];
+    logic     [  BANK_W:0] push_count;
+    logic     [ BANKS-1:0] bank_push;
+    logic     [ BANKS-1:0] bank_write;
+    logic     [ BANKS-1:0] bank_pop;
+    logic     [ BANKS-1:0] bank_full;
+    logic     [ BANKS-1:0] bank_empty;
+    acb_msg_t [ BANKS-1:0] bank_in;
+    acb_msg_t [ BANKS-1:0] bank_head;
+
+    // the n-th message of this VC in the flit goes to bank write_sel + n
+    always_comb begin
+      automatic logic [BANK_W-1:0] rank = '0;
+      push_count = '0;
+      bank_push  = '0;
+      bank_in    = '0;
+      for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+        slot_bank[slot] = write_sel_q + rank;
+        if (slot_vc_match[vc][slot]) begin
+          bank_push[slot_bank[slot]] = 1'b1;
+          bank_in[slot_bank[slot]]   = slot_msg[slot];
+          rank                       = rank + 1'b1;
+          push_count                 = push_count + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      bank_pop             = '0;
+      bank_pop[read_sel_q] = queue_pop[vc];
+    end
+
+    // a message beyond the credits is dropped and reported
+    assign bank_write         = bank_push & ~(bank_full & ~bank_pop);
+    assign queue_overflow[vc] = (bank_push & bank_full & ~bank_pop) != '0;
+    assign queue_empty[vc]    = bank_empty[read_sel_q];
+    assign queue_head[vc]     = bank_head[read_sel_q];
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      // verilator lint_off PINCONNECTEMPTY
+      acb_fifo #(
+          .T    (acb_msg_t),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .push_i (bank_write[bank]),
+          .data_i (bank_in[bank]),
+          .full_o (bank_full[bank]),
+          .pop_i  (bank_pop[bank]),
+          .data_o (bank_head[bank]),
+          .empty_o(bank_empty[bank]),
+          .count_o()
+      );
+      // verilator lint_on PINCONNECTEMPTY
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_sel_q <= '0;
+        read_sel_q  <= '0;
+      end else begin
+        write_sel_q <= write_sel_q + BANK_W'(push_count);
+        if (queue_pop[vc]) begin
+          read_sel_q <= read_sel_q + 1'b1;
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(pop_not_empty, queue_pop[vc] |-> !queue_empty[vc])
+    `ACB_ASSERT(empty_means_all_empty, queue_empty[vc] |-> bank_empty == '1)
+`endif
+  end
+
+  // requests and snoops by address, the head waits for its slice
+  logic req_slice;
+  logic snp_slice;
+
+  assign req_slice = slice_of(queue_head[VC_REQ].addr);
+  assign snp_slice = slice_of(queue_head[VC_SNP].addr);
+
+  always_comb begin
+    req_valid_o            = '0;
+    snp_valid_o            = '0;
+    req_valid_o[req_slice] = !queue_empty[VC_REQ];
+    snp_valid_o[snp_slice] = !queue_empty[VC_SNP];
+  end
+
+  assign req_msg_o         = queue_head[VC_REQ];
+  assign snp_msg_o         = queue_head[VC_SNP];
+  assign queue_pop[VC_REQ] = (req_valid_o & req_ready_i) != '0;
+  assign queue_pop[VC_SNP] = (snp_valid_o & snp_ready_i) != '0;
+
+  // responses by transaction slice, always taken
+  // only the slice field steers
+  // verilator lint_off UNUSEDSIGNAL
+  acb_txn_t rsp_txn;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign rsp_txn           = txn_unpack(queue_head[VC_RSP].txn);
+  assign rsp_msg_o         = queue_head[VC_RSP];
+  assign queue_pop[VC_RSP] = !queue_empty[VC_RSP];
+
+  always_comb begin
+    rsp_valid_o                = '0;
+    rsp_valid_o[rsp_txn.slice] = !queue_empty[VC_RSP];
+  end
+
+  // data FIFO, beat in RAM and tag in flops, always taken
+  // A malformed data flit is dropped, so it returns no credit.
+  logic          dat_push;
+  logic          dat_full;
+  logic          dat_empty;
+  logic          dat_pop;
+  logic          dat_overflow;
+  acb_beat_tag_t dat_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  acb_txn_t      dat_txn;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign dat_pop      = !dat_empty;
+  assign dat_overflow = rx_data && dat_full && !dat_pop;
+  assign dat_push     = rx_data && !body_misuse && !dat_overflow;
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo_ram #(
+      .WIDTH(BEAT_W),
+      .DEPTH(LINK_CREDITS_DAT),
+      .TAG_T(acb_beat_tag_t)
+  ) u_dat_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (dat_push),
+      .data_i (rx_flit_q.body),
+      .tag_i  (rx_flit_q.hdr.tag),
+      .full_o (dat_full),
+      .pop_i  (dat_pop),
+      .data_o (dat_beat_o.data),
+      .tag_o  (dat_tag),
+      .empty_o(dat_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign dat_beat_o.tag = dat_tag;
+  assign dat_txn        = txn_unpack(dat_tag.txn);
+
+  always_comb begin
+    dat_valid_o                = '0;
+    dat_valid_o[dat_txn.slice] = !dat_empty;
+  end
+
+  // credits owed to the peer: freed entries, plus the initial grant once started
+  logic                                                started_q;
+  credit_count_t [      NUM_VCS-1:0]                   pending_q;
+  logic          [      NUM_VCS-1:0]                   freed;
+  logic          [      NUM_VCS-1:0][CREDIT_RET_W-1:0] owe;
+  logic          [      NUM_VCS-1:0][CREDIT_RET_W-1:0] owe_taken;
+  logic          [PENDING_SUM_W-1:0]                   pending_sum[NUM_VCS];
+
+  assign freed[VC_REQ] = queue_pop[VC_REQ];
+  assign freed[VC_SNP] = queue_pop[VC_SNP];
+  assign freed[VC_RSP] = queue_pop[VC_RSP];
+  assign freed[VC_DAT] = dat_pop;
+
+  assign owe_taken[VC_REQ] = owe_taken_i.req;
+  assign owe_taken[VC_SNP] = owe_taken_i.snp;
+  assign owe_taken[VC_RSP] = owe_taken_i.rsp;
+  assign owe_taken[VC_DAT] = owe_taken_i.dat;
+
+  assign owe_o.req = owe[VC_REQ];
+  assign owe_o.snp = owe[VC_SNP];
+  assign owe_o.rsp = owe[VC_RSP];
+  assign owe_o.dat = owe[VC_DAT];
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_owe
+    assign owe[vc] = (pending_q[vc] > credit_count_t'(RETURN_MAX)) ? RETURN_MAX
+                   : CREDIT_RET_W'(pending_q[vc]);
+
+    always_comb begin
+      pending_sum[vc] = PENDING_SUM_W'(pending_q[vc]) + PENDING_SUM_W'(freed[vc])
+                        - PENDING_SUM_W'(owe_taken[vc]);
+      if (start_i && !started_q) begin
+        pending_sum[vc] = pending_sum[vc] + PENDING_SUM_W'(CREDIT_INIT[vc]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[vc] <= '0;
+      end else begin
+        pending_q[vc] <= LINK_CREDIT_W'(pending_sum[vc]);
+      end
+    end
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(owe_taken_in_range, owe_taken[vc] <= owe[vc])
+    `ACB_ASSERT(pending_in_range, pending_sum[vc] <= PENDING_SUM_W'(CREDIT_INIT[vc]))
+`endif
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (start_i) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // protocol errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      proto_err_o <= 1'b0;
+    end else begin
+      proto_err_o <= (slot_bad != '0) || body_misuse || (queue_overflow != '0) || dat_overflow;
+    end
+  end
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(req_onehot, $onehot0(req_valid_o))
+  `ACB_ASSERT(snp_onehot, $onehot0(snp_valid_o))
+  `ACB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
+  `ACB_ASSERT(dat_onehot, $onehot0(dat_valid_o))
+  `ACB_ASSERT(req_held, (req_valid_o & ~req_ready_i) != '0 |=> $stable(req_valid_o) && $stable
+                        (req_msg_o))
+  `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> $stable(snp_valid_o) && $stable
+                        (snp_msg_o))
+  `ACB_ASSERT(no_credit_before_start, !started_q |-> owe_o == '0)
+  `ACB_ASSERT(no_receive_link_down, !link_up_i |=> !rx_valid_q)
+`endif
 
 endmodule

@@ -1,0 +1,596 @@
+module tb_common;
+
+  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned WATCHDOG = 2000;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned last_progress;
+  int unsigned errors;
+  int unsigned ram_fills;
+  int unsigned sp_reads;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic fail(input string message);
+    $error("cycle %0d: %s", cycle, message);
+    errors++;
+  endtask
+
+  // reset synchronizer
+  logic rst_sync_n;
+
+  acb_rst_sync u_rst_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
+  );
+
+  // flop fifo
+  typedef logic [15:0] word_t;
+
+  logic        fifo_push;
+  word_t       fifo_data_in;
+  logic        fifo_full;
+  logic        fifo_pop;
+  word_t       fifo_data_out;
+  logic        fifo_empty;
+  logic  [2:0] fifo_count;
+  word_t       fifo_model    [$];
+
+  acb_fifo #(
+      .T    (word_t),
+      .DEPTH(5)
+  ) u_fifo (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .push_i (fifo_push),
+      .data_i (fifo_data_in),
+      .full_o (fifo_full),
+      .pop_i  (fifo_pop),
+      .data_o (fifo_data_out),
+      .empty_o(fifo_empty),
+      .count_o(fifo_count)
+  );
+
+  // single entry fifo
+  logic one_push;
+  word_t one_data_in;
+  logic one_full;
+  logic one_pop;
+  word_t one_data_out;
+  logic one_empty;
+  logic one_count;
+  word_t one_model[$];
+
+  acb_fifo #(
+      .T    (word_t),
+      .DEPTH(1)
+  ) u_fifo_one (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .push_i (one_push),
+      .data_i (one_data_in),
+      .full_o (one_full),
+      .pop_i  (one_pop),
+      .data_o (one_data_out),
+      .empty_o(one_empty),
+      .count_o(one_count)
+  );
+
+  // ram fifo on macros
+  localparam int unsigned RAM_FIFO_DEPTH = 128;
+  typedef logic [255:0] beat_t;
+  typedef logic [7:0] tag_t;
+  typedef struct packed {
+    tag_t  tag;
+    beat_t data;
+  } tagged_t;
+
+  logic          ram_push;
+  beat_t         ram_data_in;
+  tag_t          ram_tag_in;
+  logic          ram_full;
+  logic          ram_pop;
+  beat_t         ram_data_out;
+  tag_t          ram_tag_out;
+  logic          ram_empty;
+  logic    [7:0] ram_count;
+  tagged_t       ram_model    [$];
+
+  acb_fifo_ram #(
+      .WIDTH(256),
+      .DEPTH(RAM_FIFO_DEPTH),
+      .TAG_T(tag_t)
+  ) u_fifo_ram (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .push_i (ram_push),
+      .data_i (ram_data_in),
+      .tag_i  (ram_tag_in),
+      .full_o (ram_full),
+      .pop_i  (ram_pop),
+      .data_o (ram_data_out),
+      .tag_o  (ram_tag_out),
+      .empty_o(ram_empty),
+      .count_o(ram_count)
+  );
+
+  // ram fifo on flops
+  logic        small_push;
+  word_t       small_data_in;
+  tag_t        small_tag_in;
+  logic        small_full;
+  logic        small_pop;
+  word_t       small_data_out;
+  tag_t        small_tag_out;
+  logic        small_empty;
+  logic  [2:0] small_count;
+  word_t       small_model    [$];
+  tag_t        small_tag_model[$];
+
+  acb_fifo_ram #(
+      .WIDTH(16),
+      .DEPTH(4),
+      .TAG_T(tag_t)
+  ) u_fifo_small (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .push_i (small_push),
+      .data_i (small_data_in),
+      .tag_i  (small_tag_in),
+      .full_o (small_full),
+      .pop_i  (small_pop),
+      .data_o (small_data_out),
+      .tag_o  (small_tag_out),
+      .empty_o(small_empty),
+      .count_o(small_count)
+  );
+
+  // credit counter
+  localparam int unsigned CREDIT_MAX = 20;
+
+  logic [2:0] credit_return;
+  logic       credit_take;
+  logic       credit_available;
+  logic [4:0] credit_count;
+  int         credit_model;
+
+  acb_credit_counter #(
+      .MAX  (CREDIT_MAX),
+      .RET_W(3)
+  ) u_credit_counter (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .return_i   (credit_return),
+      .take_i     (credit_take),
+      .available_o(credit_available),
+      .count_o    (credit_count)
+  );
+
+  // credit return
+  localparam int unsigned RETURN_INIT = 24;
+
+  logic       return_start;
+  logic [1:0] return_free;
+  logic [2:0] return_credits;
+  logic [4:0] return_pending;
+  logic       return_started;
+  int         return_held;
+  int         return_sender;
+  int         return_total;
+  int         return_freed;
+
+  acb_credit_return #(
+      .INIT  (RETURN_INIT),
+      .RET_W (3),
+      .FREE_W(2)
+  ) u_credit_return (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .start_i  (return_start),
+      .free_i   (return_free),
+      .return_o (return_credits),
+      .pending_o(return_pending)
+  );
+
+  // round robin
+  logic [3:0] rr_req;
+  logic [3:0] rr_grant;
+  logic [1:0] rr_index;
+  int         rr_wait  [4];
+
+  acb_rr_arb #(
+      .N(4)
+  ) u_rr_arb (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_i        (rr_req),
+      .grant_o      (rr_grant),
+      .grant_index_o(rr_index),
+      .advance_i    (1'b1)
+  );
+
+  // weighted round robin
+  logic [3:0]      wrr_req;
+  logic [3:0][3:0] wrr_weight;
+  logic [3:0]      wrr_grant;
+  logic [1:0]      wrr_index;
+  int              wrr_grants     [4];
+  int              wrr_run_index;
+  int              wrr_run_length;
+
+  acb_wrr_arb #(
+      .N       (4),
+      .WEIGHT_W(4)
+  ) u_wrr_arb (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_i        (wrr_req),
+      .weight_i     (wrr_weight),
+      .grant_o      (wrr_grant),
+      .grant_index_o(wrr_index),
+      .advance_i    (1'b1)
+  );
+
+  // find first
+  logic [63:0] ff_req;
+  logic        ff_found;
+  logic [ 5:0] ff_index;
+  logic [63:0] ff_onehot;
+  logic [ 6:0] ff7_req;
+  logic        ff7_found;
+  logic [ 2:0] ff7_index;
+  logic [ 6:0] ff7_onehot;
+
+  acb_find_first #(
+      .N(64)
+  ) u_find_first (
+      .req_i   (ff_req),
+      .found_o (ff_found),
+      .index_o (ff_index),
+      .onehot_o(ff_onehot)
+  );
+
+  acb_find_first #(
+      .N(7)
+  ) u_find_first_7 (
+      .req_i   (ff7_req),
+      .found_o (ff7_found),
+      .index_o (ff7_index),
+      .onehot_o(ff7_onehot)
+  );
+
+  logic [383:0] pipe_req;
+  logic [383:0] pipe_req_q;
+  logic         pipe_found;
+  logic [  8:0] pipe_index;
+
+  acb_find_first_pipe #(
+      .N    (384),
+      .GROUP(64)
+  ) u_find_first_pipe (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .req_i  (pipe_req),
+      .found_o(pipe_found),
+      .index_o(pipe_index)
+  );
+
+  // single port ram on macros, two rows
+  logic        sp_en;
+  logic        sp_we;
+  logic [11:0] sp_addr;
+  logic [38:0] sp_wdata;
+  logic [38:0] sp_rdata;
+  logic [38:0] sp_model  [4096];
+  logic        sp_valid  [4096];
+  logic        sp_check;
+  logic [38:0] sp_expect;
+
+  acb_ram_sp #(
+      .DEPTH(4096),
+      .WIDTH(39)
+  ) u_ram_sp (
+      .clk_i  (clk),
+      .en_i   (sp_en),
+      .we_i   (sp_we),
+      .addr_i (sp_addr),
+      .wdata_i(sp_wdata),
+      .rdata_o(sp_rdata)
+  );
+
+  // reference first set bit
+  function automatic int first_set(input logic [383:0] bits, input int width);
+    for (int position = 0; position < width; position++) begin
+      if (bits[position]) begin
+        return position;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t beat;
+    for (int word = 0; word < 8; word++) begin
+      beat[word*32+:32] = $urandom;
+    end
+    return beat;
+  endfunction
+
+  // stimulus on the falling edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      fifo_push     <= 1'b0;
+      fifo_pop      <= 1'b0;
+      one_push      <= 1'b0;
+      one_pop       <= 1'b0;
+      ram_push      <= 1'b0;
+      ram_pop       <= 1'b0;
+      small_push    <= 1'b0;
+      small_pop     <= 1'b0;
+      credit_return <= '0;
+      credit_take   <= 1'b0;
+      return_start  <= 1'b0;
+      return_free   <= '0;
+      rr_req        <= '0;
+      wrr_req       <= '0;
+      sp_en         <= 1'b0;
+      sp_we         <= 1'b0;
+    end else begin
+      automatic int phase = (cycle / 2000) % 3;
+      automatic int credit_room;
+      automatic int push_odds = (phase == 0) ? 3 : (phase == 1) ? 1 : 2;
+
+      // fifos: phases bias toward filling, draining and mixed
+      fifo_push     <= ($urandom % 4 < push_odds) && (!fifo_full || fifo_pop);
+      fifo_data_in  <= word_t'($urandom);
+      fifo_pop      <= ($urandom % 4 >= push_odds) && !fifo_empty;
+      one_push      <= $urandom % 2 == 0 && (!one_full || one_pop);
+      one_data_in   <= word_t'($urandom);
+      one_pop       <= $urandom % 2 == 0 && !one_empty;
+      ram_push      <= ($urandom % 4 < push_odds) && !ram_full;
+      ram_data_in   <= random_beat();
+      ram_tag_in    <= tag_t'($urandom);
+      ram_pop       <= ($urandom % 4 >= push_odds) && !ram_empty;
+      small_push    <= ($urandom % 2 == 0) && !small_full;
+      small_data_in <= word_t'($urandom);
+      small_tag_in  <= tag_t'($urandom);
+      small_pop     <= ($urandom % 3 != 0) && !small_empty;
+
+      // credits
+      credit_room = CREDIT_MAX - credit_model;
+      credit_take <= credit_available && ($urandom % 3 != phase);
+      credit_return <= 3'(($urandom % 3 == 0) ? $urandom % ((credit_room > 7 ? 7 : credit_room) + 1) : 0);
+
+      // the sender uses returned credits and the receiver frees what it holds
+      return_start <= return_start || (cycle > 40);
+      return_free <= 2'(return_held > 0 ? $urandom % ((return_held > 3 ? 3 : return_held) + 1) : 0);
+
+      // arbiters: hold the first phase full to check the rotation
+      rr_req <= (phase == 0) ? 4'hf : 4'($urandom);
+      wrr_req <= 4'hf;
+
+      // find first, sparse and dense
+      ff_req <= {$urandom, $urandom} & ((cycle % 2 == 0) ? 64'(1) << ($urandom % 64) : '1);
+      ff7_req <= 7'($urandom) & 7'($urandom);
+      for (int word = 0; word < 12; word++) begin
+        pipe_req[word*32+:32] <= (($urandom % 4) == 0) ? $urandom : '0;
+      end
+
+      // single port ram
+      sp_en    <= $urandom % 4 != 0;
+      sp_we    <= $urandom % 2 == 0;
+      sp_addr  <= 12'($urandom % 64) | (12'($urandom % 2) << 11);
+      sp_wdata <= {7'($urandom), $urandom};
+    end
+  end
+
+  // checks on the rising edge, before the registers move
+  // The reference models are updated with blocking assignments in the same step as the checks.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_model.delete();
+      one_model.delete();
+      ram_model.delete();
+      small_model.delete();
+      small_tag_model.delete();
+      credit_model   = 0;
+      return_started = 1'b0;
+      return_held    = 0;
+      return_sender  = 0;
+      return_total   = 0;
+      return_freed   = 0;
+      rr_wait        = '{default: 0};
+      wrr_grants     = '{default: 0};
+      wrr_run_index  = -1;
+      wrr_run_length = 0;
+      sp_check       = 1'b0;
+      for (int index = 0; index < 4096; index++) begin
+        sp_valid[index] = 1'b0;
+      end
+    end else begin
+      cycle++;
+
+      // flop fifo
+      if (fifo_count != 3'(fifo_model.size())) fail("fifo count");
+      if (fifo_empty != (fifo_model.size() == 0)) fail("fifo empty");
+      if (fifo_full != (fifo_model.size() == 5)) fail("fifo full");
+      if (fifo_pop) begin
+        if (fifo_data_out !== fifo_model.pop_front()) fail("fifo data");
+        last_progress = cycle;
+      end
+      if (fifo_push) fifo_model.push_back(fifo_data_in);
+
+      if (one_empty != (one_model.size() == 0)) fail("depth 1 fifo empty");
+      if (one_count != (one_model.size() == 1)) fail("depth 1 fifo count");
+      if (one_pop) begin
+        if (one_data_out !== one_model.pop_front()) fail("depth 1 fifo data");
+      end
+      if (one_push) one_model.push_back(one_data_in);
+
+      // ram fifos
+      if (ram_count != 8'(ram_model.size())) fail("ram fifo count");
+      if (ram_full != (ram_model.size() == RAM_FIFO_DEPTH)) fail("ram fifo full");
+      if (!ram_empty) begin
+        if (ram_data_out !== ram_model[0].data) fail("ram fifo head data");
+        if (ram_tag_out !== ram_model[0].tag) fail("ram fifo head tag");
+      end
+      if (ram_full) ram_fills++;
+      if (ram_pop) void'(ram_model.pop_front());
+      if (ram_push) ram_model.push_back('{tag: ram_tag_in, data: ram_data_in});
+
+      if (small_count != 3'(small_model.size())) fail("small ram fifo count");
+      if (!small_empty) begin
+        if (small_data_out !== small_model[0]) fail("small ram fifo head data");
+        if (small_tag_out !== small_tag_model[0]) fail("small ram fifo head tag");
+      end
+      if (small_pop) begin
+        void'(small_model.pop_front());
+        void'(small_tag_model.pop_front());
+      end
+      if (small_push) begin
+        small_model.push_back(small_data_in);
+        small_tag_model.push_back(small_tag_in);
+      end
+
+      // credit counter
+      if (credit_count != 5'(credit_model)) fail("credit count");
+      if (credit_available != (credit_model != 0)) fail("credit available");
+      credit_model = credit_model + int'(credit_return) - int'(credit_take);
+
+      // credit return: returned credits reach the sender, which fills the receiver
+      if (!return_start && return_credits != 0) fail("credits returned before start");
+      if (return_pending != 5'((return_started ? RETURN_INIT : 0) + return_freed - return_total))
+        fail("credit return pending");
+      return_started = return_started || return_start;
+      return_total += int'(return_credits);
+      return_freed += int'(return_free);
+      return_held -= int'(return_free);
+      return_sender += int'(return_credits);
+      if (return_sender > 0 && $urandom % 2 == 0) begin
+        return_sender--;
+        return_held++;
+      end
+      if (return_total > RETURN_INIT + return_freed) fail("more credits returned than owed");
+
+      // round robin: a steady requester waits at most three grants
+      if (rr_req != 0) begin
+        if (!$onehot(rr_grant) || (rr_grant & ~rr_req) != 0) fail("rr grant not one-hot");
+        if (rr_grant[rr_index] !== 1'b1) fail("rr index");
+        for (int index = 0; index < 4; index++) begin
+          if (rr_grant[index]) begin
+            rr_wait[index] = 0;
+          end else if (rr_req[index]) begin
+            rr_wait[index]++;
+            if (rr_wait[index] > 3) fail($sformatf("rr requester %0d starved", index));
+          end else begin
+            rr_wait[index] = 0;
+          end
+        end
+      end
+
+      // weighted round robin: runs as long as the weight
+      if (wrr_req != 0) begin
+        automatic int expected;
+        expected = (wrr_weight[wrr_run_index < 0 ? 0 : wrr_run_index] == 0) ? 1 :
+          int'(wrr_weight[wrr_run_index < 0 ? 0 : wrr_run_index]);
+        if (wrr_grant != 4'(1) << wrr_index) fail("wrr grant");
+        wrr_grants[wrr_index]++;
+        if (int'(wrr_index) == wrr_run_index) begin
+          wrr_run_length++;
+        end else begin
+          if (wrr_run_index >= 0 && wrr_run_length != expected)
+            fail($sformatf(
+                 "wrr run of %0d for requester %0d with weight %0d",
+                 wrr_run_length,
+                 wrr_run_index,
+                 expected
+                 ));
+          if (wrr_run_index >= 0 && int'(wrr_index) != (wrr_run_index + 1) % 4) fail("wrr order");
+          wrr_run_index  = int'(wrr_index);
+          wrr_run_length = 1;
+        end
+      end
+
+      // find first
+      if (ff_found != (ff_req != 0)) fail("find first found");
+      if (ff_req != 0 && int'(ff_index) != first_set(384'(ff_req), 64)) fail("find first index");
+      if (ff_onehot != ((ff_req != 0) ? 64'(1) << first_set(384'(ff_req), 64) : '0))
+        fail("find first onehot");
+      if (ff7_found != (ff7_req != 0)) fail("find first 7 found");
+      if (ff7_req != 0 && int'(ff7_index) != first_set(384'(ff7_req), 7))
+        fail("find first 7 index");
+      if (ff7_onehot != ((ff7_req != 0) ? 7'(1) << first_set(384'(ff7_req), 7) : '0))
+        fail("find first 7 onehot");
+      if (cycle > 2) begin
+        if (pipe_found != (pipe_req_q != 0)) fail("pipelined find first found");
+        if (pipe_req_q != 0 && int'(pipe_index) != first_set(pipe_req_q, 384))
+          fail("pipelined find first index");
+      end
+      pipe_req_q <= pipe_req;
+
+      // single port ram
+      if (sp_check && sp_rdata !== sp_expect) fail("single port ram read");
+      if (sp_check) sp_reads++;
+      sp_check = 1'b0;
+      if (sp_en && sp_we) begin
+        sp_model[sp_addr] = sp_wdata;
+        sp_valid[sp_addr] = 1'b1;
+      end else if (sp_en && sp_valid[sp_addr]) begin
+        sp_check  = 1'b1;
+        sp_expect = sp_model[sp_addr];
+      end
+    end
+  end
+
+  // verilator lint_on BLKSEQ
+
+  // reset synchronizer: released on the second edge
+  initial begin
+    wrr_weight = {4'd0, 4'd3, 4'd2, 4'd1};
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2;
+    if (rst_sync_n !== 1'b0) fail("reset synchronizer released early");
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (rst_sync_n !== 1'b0) fail("reset synchronizer released after one edge");
+    @(posedge clk);
+    #1;
+    if (rst_sync_n !== 1'b1) fail("reset synchronizer not released");
+  end
+
+  // watchdog and end
+  initial begin
+    last_progress = 0;
+    wait (rst_n);
+    while (cycle < CYCLES) begin
+      @(posedge clk);
+      if (cycle - last_progress > WATCHDOG) begin
+        $fatal(1, "watchdog: no fifo traffic for %0d cycles", WATCHDOG);
+      end
+    end
+
+    // every returned credit is at the sender, held or freed again
+    if (return_total != return_sender + return_held + return_freed) fail("credit conservation");
+    if (wrr_grants[1] < 2 * wrr_grants[0] - 4 || wrr_grants[2] < 3 * wrr_grants[0] - 6)
+      fail("wrr shares");
+    $display("wrr grants %0d %0d %0d %0d", wrr_grants[0], wrr_grants[1], wrr_grants[2],
+             wrr_grants[3]);
+    if (ram_fills == 0) fail("ram fifo never filled");
+    if (sp_reads < 1000) fail("too few single port ram reads checked");
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("PASS common");
+    $finish;
+  end
+
+endmodule

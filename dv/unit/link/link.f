@@ -1,0 +1,1 @@
+dv/unit/link/tb_link.sv
