@@ -1,0 +1,1 @@
+dv/unit/odp/tb_odp.sv

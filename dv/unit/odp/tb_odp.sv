@@ -1,0 +1,1126 @@
+module tb_odp;
+  import acb_pkg::*;
+
+  localparam int unsigned NUM_SOCKETS = 4;
+  localparam int unsigned NP = NUM_SOCKETS - 1;
+  localparam int unsigned HT_DEPTH = 128;
+  localparam int unsigned RT_DEPTH = 64;
+  localparam int unsigned SF_ENTRIES = 1024;
+  localparam int unsigned SF_WAYS = 4;
+  localparam int unsigned REQ_SRC = 4;
+  localparam int unsigned SNP_SRC = 2;
+  localparam int unsigned RSP_SRC = 6;
+  localparam int unsigned DAT_SRC = 6;
+  localparam logic [SOCKET_W-1:0] OWN = 2'd1;
+  localparam int unsigned RT_LIMIT = RT_DEPTH / 2;
+  localparam int unsigned HT_LIMIT = HT_DEPTH / 2;
+  localparam int unsigned RT_FLOOR = RT_LIMIT / (2 * NP);
+  localparam int unsigned RT_CAP = RT_LIMIT - (NP - 1) * RT_FLOOR;
+  localparam int unsigned HT_FLOOR = HT_LIMIT / (2 * NP);
+  localparam int unsigned HT_CAP = HT_LIMIT - (NP - 1) * HT_FLOOR;
+  localparam int unsigned DIE_ADVERTISED = 4;
+  localparam int unsigned WATCHDOG_CYCLES = 4000;
+  localparam int unsigned REQUESTS = 600;
+  localparam int unsigned SIDE_MESSAGES = 300;
+  localparam int unsigned CD_OUTSTANDING = 60;
+
+  typedef enum int {
+    CH_REQ = 0,
+    CH_SNP = 1,
+    CH_RSP = 2,
+    CH_DAT = 3
+  } channel_e;
+
+  logic                                                       clk;
+  logic                                                       rst_n;
+  logic                                                       ready;
+
+  // apb
+  logic                                                       psel;
+  logic                                                       penable;
+  logic                                                       pwrite;
+  logic             [  APB_ADDR_W-1:0]                        paddr;
+  logic             [  APB_DATA_W-1:0]                        pwdata;
+  logic             [APB_DATA_W/8-1:0]                        pstrb;
+  logic             [  APB_DATA_W-1:0]                        prdata;
+  logic                                                       pready;
+  logic                                                       pslverr;
+
+  // configuration
+  acb_route_range_t [ROUTE_RANGES-1:0]                        route_range;
+  logic             [ ROUTE_INTLV-1:0][    SOCKET_W-1:0]      route_intlv;
+  logic             [             5:0]                        route_shift;
+  acb_quota_t       [          NP-1:0]                        ht_quota;
+  acb_quota_t       [          NP-1:0]                        rt_quota;
+  logic             [          NP-1:0][QOS_WEIGHT_W-1:0]      weight;
+  logic                                                       recovery_done;
+  logic             [          NP-1:0]                        stat_flit;
+  logic             [          NP-1:0]                        stat_data_flit;
+  logic                                                       route_err;
+  logic                                                       irq;
+
+  // die lanes
+  logic             [          NP-1:0]                        die_req_valid_in;
+  acb_msg_t         [          NP-1:0]                        die_req_msg_in;
+  logic             [          NP-1:0]                        die_req_credit_out;
+  logic             [          NP-1:0]                        die_snp_valid_in;
+  acb_msg_t         [          NP-1:0]                        die_snp_msg_in;
+  logic             [          NP-1:0]                        die_snp_credit_out;
+  logic             [          NP-1:0]                        die_rsp_valid_in;
+  acb_msg_t         [          NP-1:0]                        die_rsp_msg_in;
+  logic             [          NP-1:0]                        die_rsp_credit_out;
+  logic             [          NP-1:0]                        die_dat_valid_in;
+  acb_beat_t        [          NP-1:0]                        die_dat_beat_in;
+  logic             [          NP-1:0]                        die_dat_credit_out;
+  logic             [          NP-1:0]                        die_req_valid_out;
+  acb_msg_t         [          NP-1:0]                        die_req_msg_out;
+  logic             [          NP-1:0]                        die_req_credit_in;
+  logic             [          NP-1:0]                        die_snp_valid_out;
+  acb_msg_t         [          NP-1:0]                        die_snp_msg_out;
+  logic             [          NP-1:0]                        die_snp_credit_in;
+  logic             [          NP-1:0]                        die_rsp_valid_out;
+  acb_msg_t         [          NP-1:0]                        die_rsp_msg_out;
+  logic             [          NP-1:0]                        die_rsp_credit_in;
+  logic             [          NP-1:0]                        die_dat_valid_out;
+  acb_beat_t        [          NP-1:0]                        die_dat_beat_out;
+  logic             [          NP-1:0]                        die_dat_credit_in;
+
+  // slices
+  logic             [  NUM_SLICES-1:0]                        req_valid;
+  acb_msg_t         [  NUM_SLICES-1:0]                        req_msg;
+  logic             [  NUM_SLICES-1:0][      PEER_W-1:0]      req_peer;
+  logic             [  NUM_SLICES-1:0][          NP-1:0][1:0] rt_free_count;
+  logic             [  NUM_SLICES-1:0]                        snp_valid;
+  acb_msg_t         [  NUM_SLICES-1:0]                        snp_msg;
+  logic             [  NUM_SLICES-1:0]                        snp_ready;
+  logic             [  NUM_SLICES-1:0][          NP-1:0]      rsp_valid;
+  acb_msg_t         [          NP-1:0]                        rsp_msg;
+  logic             [  NUM_SLICES-1:0][          NP-1:0]      dat_valid;
+  acb_beat_t        [          NP-1:0]                        dat_beat;
+
+  // outbound sources
+  logic             [     REQ_SRC-1:0]                        out_req_valid;
+  acb_msg_t         [     REQ_SRC-1:0]                        out_req_msg;
+  logic             [     REQ_SRC-1:0]                        out_req_ready;
+  logic             [     SNP_SRC-1:0]                        out_snp_valid;
+  acb_msg_t         [     SNP_SRC-1:0]                        out_snp_msg;
+  logic             [     SNP_SRC-1:0]                        out_snp_ready;
+  logic             [     RSP_SRC-1:0]                        out_rsp_valid;
+  acb_msg_t         [     RSP_SRC-1:0]                        out_rsp_msg;
+  logic             [     RSP_SRC-1:0]                        out_rsp_ready;
+  logic             [     DAT_SRC-1:0]                        out_dat_valid;
+  acb_beat_t        [     DAT_SRC-1:0]                        out_dat_beat;
+  logic             [     DAT_SRC-1:0]                        out_dat_ready;
+
+  acb_regs #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_DEPTH   (HT_DEPTH),
+      .RT_DEPTH   (RT_DEPTH),
+      .SF_ENTRIES (SF_ENTRIES),
+      .SF_WAYS    (SF_WAYS)
+  ) u_regs (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .socket_id_i     (OWN),
+      .ready_i         (ready),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'b010),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .route_range_o   (route_range),
+      .route_intlv_o   (route_intlv),
+      .route_shift_o   (route_shift),
+      .ht_quota_o      (ht_quota),
+      .rt_quota_o      (rt_quota),
+      .weight_o        (weight),
+      .recovery_done_o (recovery_done),
+      .stat_flit_i     (stat_flit),
+      .stat_data_flit_i(stat_data_flit),
+      .route_err_i     (route_err),
+      .irq_o           (irq)
+  );
+
+  acb_odp #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .RT_DEPTH   (RT_DEPTH),
+      .REQ_SRC    (REQ_SRC),
+      .SNP_SRC    (SNP_SRC),
+      .RSP_SRC    (RSP_SRC),
+      .DAT_SRC    (DAT_SRC)
+  ) u_odp (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .socket_id_i     (OWN),
+      .start_i         (ready),
+      .die_req_valid_i (die_req_valid_in),
+      .die_req_msg_i   (die_req_msg_in),
+      .die_req_credit_o(die_req_credit_out),
+      .die_snp_valid_i (die_snp_valid_in),
+      .die_snp_msg_i   (die_snp_msg_in),
+      .die_snp_credit_o(die_snp_credit_out),
+      .die_rsp_valid_i (die_rsp_valid_in),
+      .die_rsp_msg_i   (die_rsp_msg_in),
+      .die_rsp_credit_o(die_rsp_credit_out),
+      .die_dat_valid_i (die_dat_valid_in),
+      .die_dat_beat_i  (die_dat_beat_in),
+      .die_dat_credit_o(die_dat_credit_out),
+      .die_req_valid_o (die_req_valid_out),
+      .die_req_msg_o   (die_req_msg_out),
+      .die_req_credit_i(die_req_credit_in),
+      .die_snp_valid_o (die_snp_valid_out),
+      .die_snp_msg_o   (die_snp_msg_out),
+      .die_snp_credit_i(die_snp_credit_in),
+      .die_rsp_valid_o (die_rsp_valid_out),
+      .die_rsp_msg_o   (die_rsp_msg_out),
+      .die_rsp_credit_i(die_rsp_credit_in),
+      .die_dat_valid_o (die_dat_valid_out),
+      .die_dat_beat_o  (die_dat_beat_out),
+      .die_dat_credit_i(die_dat_credit_in),
+      .route_range_i   (route_range),
+      .route_intlv_i   (route_intlv),
+      .route_shift_i   (route_shift),
+      .rt_quota_i      (rt_quota),
+      .req_valid_o     (req_valid),
+      .req_msg_o       (req_msg),
+      .req_peer_o      (req_peer),
+      .rt_free_count_i (rt_free_count),
+      .snp_valid_o     (snp_valid),
+      .snp_msg_o       (snp_msg),
+      .snp_ready_i     (snp_ready),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_msg_o       (rsp_msg),
+      .dat_valid_o     (dat_valid),
+      .dat_beat_o      (dat_beat),
+      .out_req_valid_i (out_req_valid),
+      .out_req_msg_i   (out_req_msg),
+      .out_req_ready_o (out_req_ready),
+      .out_snp_valid_i (out_snp_valid),
+      .out_snp_msg_i   (out_snp_msg),
+      .out_snp_ready_o (out_snp_ready),
+      .out_rsp_valid_i (out_rsp_valid),
+      .out_rsp_msg_i   (out_rsp_msg),
+      .out_rsp_ready_o (out_rsp_ready),
+      .out_dat_valid_i (out_dat_valid),
+      .out_dat_beat_i  (out_dat_beat),
+      .out_dat_ready_o (out_dat_ready),
+      .route_err_o     (route_err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // watchdog
+  int unsigned idle_cycles;
+  int unsigned cycle;
+  int unsigned errors;
+
+  always @(negedge clk) begin
+    cycle++;
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+    end
+    idle_cycles++;
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // apb master
+  logic [APB_DATA_W-1:0] read_data;
+  logic                  read_error;
+
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] data, input logic [3:0] strb);
+    @(negedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= write ? strb : 4'h0;
+    @(negedge clk);
+    penable <= 1'b1;
+    do begin
+      @(negedge clk);
+    end while (!pready);
+    read_data  = prdata;
+    read_error = pslverr;
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    idle_cycles = 0;
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           input logic expect_error);
+    apb_access(1'b1, addr, data, 4'hF);
+    if (read_error != expect_error) begin
+      fail($sformatf(
+           "write 0x%03x = 0x%08x: pslverr %0b, expected %0b", addr, data, read_error, expect_error
+           ));
+    end
+  endtask
+
+  task automatic apb_check(input logic [APB_ADDR_W-1:0] addr,
+                           input logic [APB_DATA_W-1:0] expected);
+    apb_access(1'b0, addr, '0, 4'h0);
+    if (read_error || (read_data !== expected)) begin
+      fail($sformatf(
+           "read 0x%03x = 0x%08x (err %0b), expected 0x%08x", addr, read_data, read_error, expected
+           ));
+    end
+  endtask
+
+  // reference routing
+  logic        [  PAGE_W-1:0] ref_base  [ROUTE_RANGES];
+  logic        [  PAGE_W-1:0] ref_limit [ROUTE_RANGES];
+  logic                       ref_valid [ROUTE_RANGES];
+  logic                       ref_device[ROUTE_RANGES];
+  logic        [SOCKET_W-1:0] ref_home  [ROUTE_RANGES];
+  logic        [SOCKET_W-1:0] ref_intlv [ ROUTE_INTLV];
+  int unsigned                ref_shift;
+
+  function automatic void expect_route(input acb_msg_t msg, output logic [SOCKET_W-1:0] home,
+                                       output logic error);
+    logic [PAGE_W-1:0] page;
+    logic              device;
+    logic              found;
+    page   = msg.addr[LINE_ADDR_W-1:6];
+    found  = 1'b0;
+    home   = '0;
+    device = 1'b0;
+    for (int r = 0; r < ROUTE_RANGES; r++) begin
+      if (!found && ref_valid[r] && page >= ref_base[r] && page <= ref_limit[r]) begin
+        found  = 1'b1;
+        home   = ref_home[r];
+        device = ref_device[r];
+      end
+    end
+    if (!found) begin
+      home = ref_intlv[4'(msg.addr>>ref_shift)];
+    end
+    error = (home == OWN) || msg.ordered || (msg.opcode == OP_FENCE);
+    if ((msg.opcode == OP_RD_DEVICE) || (msg.opcode == OP_WR_DEVICE)) begin
+      error = error || !device;
+    end else begin
+      error = error || device;
+    end
+  endfunction
+
+  function automatic int peer_index(logic [SOCKET_W-1:0] home);
+    return (int'(home) - int'(OWN) - 1 + NUM_SOCKETS) % NUM_SOCKETS;
+  endfunction
+
+  // request scoreboard, keyed by txn
+  acb_msg_t                     pending_req       [int];
+  logic        [  SOCKET_W-1:0] pending_home      [int];
+  logic                         pending_error     [int];
+  acb_msg_t                     retried           [        NP] [ $];
+  acb_msg_t                     resend            [         $];
+  acb_msg_t                     lane_queue        [        NP] [ $];
+  int unsigned                  next_txn;
+  int unsigned                  requests_sent;
+  int unsigned                  forwarded;
+  int unsigned                  retries;
+  int unsigned                  grants;
+  int unsigned                  route_errors;
+  int unsigned                  granted_forwarded;
+  int unsigned                  lane_request_count[        NP];
+
+  // rt model
+  int                           rt_held           [NUM_SLICES] [NP];
+  int                           rt_free_at        [NUM_SLICES] [NP]  [$];
+  int                           rt_peak           [NUM_SLICES] [NP];
+  logic                         rt_hold_long;
+
+  // die side credits
+  int                           die_credit        [         4] [NP];
+  int                           odp_credit        [         4] [NP];
+  int                           odp_return_wait   [         4] [NP]  [$];
+  int unsigned                  advertise_left    [         4] [NP];
+  int unsigned                  lane_out_count    [         4] [NP];
+
+  // snoops, responses and beats into the odp
+  acb_msg_t                     snp_expected      [int];
+  int unsigned                  snp_sent;
+  logic        [NUM_SLICES-1:0] snp_ready_next;
+  int unsigned                  snp_seen;
+  int unsigned                  side_sent;
+
+  // outbound sources
+  int unsigned                  out_expected      [         4] [int];
+  int unsigned                  out_next_id;
+  int unsigned                  out_sent;
+  int unsigned                  out_seen;
+  logic                         traffic_on;
+  int unsigned                  request_limit;
+  logic                         side_on;
+
+  function automatic acb_msg_t make_request();
+    acb_msg_t                 msg;
+    int unsigned              kind;
+    logic        [PAGE_W-1:0] page;
+    int unsigned              pick;
+    msg  = '0;
+    kind = $urandom % 100;
+    pick = $urandom % 8;
+    unique case (pick)
+      0: msg.opcode = OP_RD_SHARED;
+      1: msg.opcode = OP_RD_UNIQUE;
+      2: msg.opcode = OP_CLEAN_UNIQUE;
+      3: msg.opcode = OP_RD_DEVICE;
+      4: msg.opcode = OP_WR_DEVICE;
+      5: msg.opcode = OP_WB_DIRTY;
+      6: msg.opcode = OP_WB_CLEAN;
+      default: msg.opcode = OP_RD_SHARED;
+    endcase
+    if (kind < 3) begin
+      msg.opcode = OP_FENCE;
+    end else if (kind < 6) begin
+      msg.opcode  = OP_WR_DEVICE;
+      msg.ordered = 1'b1;
+    end
+    pick = $urandom % 5;
+    unique case (pick)
+      0: page = PAGE_W'(34'h1000 + 34'($urandom % 4096));
+      1: page = PAGE_W'(34'h2000 + 34'($urandom % 512));
+      2: page = PAGE_W'(34'h0800 + 34'($urandom % 256));
+      3: page = {2'b11, 32'($urandom)};
+      default: page = PAGE_W'({$urandom, $urandom});
+    endcase
+    if (msg.opcode inside {OP_RD_DEVICE, OP_WR_DEVICE} && ($urandom % 3 != 0)) begin
+      page = PAGE_W'(34'h2000 + 34'($urandom % 256));
+    end
+    msg.addr  = {page, 6'($urandom)};
+    msg.agent = AGENT_W'($urandom);
+    return msg;
+  endfunction
+
+  // the caching domain keeps a bounded number of requests open
+  function automatic int unsigned outstanding();
+    int unsigned count;
+    count = pending_req.size() + resend.size();
+    for (int l = 0; l < NP; l++) begin
+      count += retried[l].size() + lane_queue[l].size();
+    end
+    return count;
+  endfunction
+
+  // die request driver
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      die_req_valid_in <= '0;
+    end else begin
+      // one resend on a random lane first
+      if (resend.size() != 0) begin
+        int l;
+        l = $urandom % NP;
+        lane_queue[l].push_back(resend.pop_front());
+      end
+      for (int l = 0; l < NP; l++) begin
+        if (traffic_on && requests_sent < request_limit && lane_queue[l].size() == 0
+            && outstanding() < CD_OUTSTANDING
+            && ($urandom % 4 != 0)) begin
+          lane_queue[l].push_back(make_request());
+          requests_sent++;
+        end
+      end
+      die_req_valid_in <= '0;
+      for (int l = 0; l < NP; l++) begin
+        if (lane_queue[l].size() != 0 && die_credit[CH_REQ][l] > 0) begin
+          acb_msg_t msg;
+          logic [SOCKET_W-1:0] home;
+          logic error;
+          msg = lane_queue[l].pop_front();
+          next_txn++;
+          msg.txn = TXN_W'(next_txn);
+          expect_route(msg, home, error);
+          pending_req[int'(msg.txn)]   = msg;
+          pending_home[int'(msg.txn)]  = home;
+          pending_error[int'(msg.txn)] = error;
+          die_credit[CH_REQ][l]--;
+          die_req_valid_in[l] <= 1'b1;
+          die_req_msg_in[l]   <= msg;
+          lane_request_count[l]++;
+        end
+      end
+
+      // a returned credit is usable from the next cycle
+      for (int l = 0; l < NP; l++) begin
+        if (die_req_credit_out[l]) begin
+          die_credit[CH_REQ][l]++;
+        end
+      end
+    end
+  end
+
+  // requester tracker model
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      rt_free_count <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (req_valid[s]) begin
+          acb_msg_t msg;
+          int       txn;
+          int       p;
+          msg = req_msg[s];
+          txn = int'(msg.txn);
+          idle_cycles = 0;
+          if (!pending_req.exists(txn)) begin
+            fail($sformatf("rt %0d: unknown txn %0d", s, txn));
+          end else begin
+            p = peer_index(pending_home[txn]);
+            if (pending_error[txn]) begin
+              fail($sformatf("rt %0d: txn %0d should have ended with an error", s, txn));
+            end
+            if (slice_of(msg.addr) != s[0]) begin
+              fail($sformatf("rt %0d: txn %0d belongs to slice %0d", s, txn, slice_of(msg.addr)));
+            end
+            if (msg.dst_socket != pending_home[txn] || msg.src_socket != OWN
+                || int'(req_peer[s]) != p) begin
+              fail($sformatf(
+                   "rt %0d: txn %0d routed to %0d peer %0d, expected %0d",
+                   s,
+                   txn,
+                   msg.dst_socket,
+                   req_peer[s],
+                   pending_home[txn]
+                   ));
+            end
+            if (msg.addr != pending_req[txn].addr || msg.opcode != pending_req[txn].opcode
+                || msg.agent != pending_req[txn].agent) begin
+              fail($sformatf("rt %0d: txn %0d altered", s, txn));
+            end
+            if (msg.granted) begin
+              granted_forwarded++;
+            end
+            pending_req.delete(txn);
+            pending_home.delete(txn);
+            pending_error.delete(txn);
+            forwarded++;
+            rt_held[s][p]++;
+            if (rt_held[s][p] > rt_peak[s][p]) begin
+              rt_peak[s][p] = rt_held[s][p];
+            end
+            if (rt_held[s][p] > int'(rt_quota[p].cap)) begin
+              fail($sformatf(
+                   "rt %0d: peer %0d holds %0d entries, cap %0d",
+                   s,
+                   p,
+                   rt_held[s][p],
+                   rt_quota[p].cap
+                   ));
+            end
+            rt_free_at[s][p].push_back(
+                cycle + (rt_hold_long ? 40 + $urandom % 80 : 2 + $urandom % 10));
+          end
+        end
+      end
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int p = 0; p < NP; p++) begin
+          int count;
+          int kept  [$];
+          count = 0;
+          kept.delete();
+          for (int i = 0; i < rt_free_at[s][p].size(); i++) begin
+            if (rt_free_at[s][p][i] <= int'(cycle) && count < 3) begin
+              count++;
+            end else begin
+              kept.push_back(rt_free_at[s][p][i]);
+            end
+          end
+          rt_free_at[s][p] = kept;
+          rt_held[s][p] -= count;
+          rt_free_count[s][p] <= 2'(count);
+        end
+      end
+    end
+  end
+
+  // die receiver: credits out, responses back
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      die_req_credit_in <= '0;
+      die_snp_credit_in <= '0;
+      die_rsp_credit_in <= '0;
+      die_dat_credit_in <= '0;
+      for (int c = 0; c < 4; c++) begin
+        for (int l = 0; l < NP; l++) begin
+          advertise_left[c][l] = DIE_ADVERTISED;
+        end
+      end
+    end else begin
+      logic [3:0][NP-1:0] valid_out;
+      logic [3:0][NP-1:0] credit;
+      valid_out = {die_dat_valid_out, die_rsp_valid_out, die_snp_valid_out, die_req_valid_out};
+      for (int c = 0; c < 4; c++) begin
+        for (int l = 0; l < NP; l++) begin
+          credit[c][l] = 1'b0;
+          if (valid_out[c][l]) begin
+            if (odp_credit[c][l] == 0) begin
+              fail($sformatf("channel %0d lane %0d: sent without a credit", c, l));
+            end
+            odp_credit[c][l]--;
+            lane_out_count[c][l]++;
+            odp_return_wait[c][l].push_back(cycle + $urandom % 6);
+          end
+          if (ready && advertise_left[c][l] != 0) begin
+            advertise_left[c][l]--;
+            credit[c][l] = 1'b1;
+          end else if (odp_return_wait[c][l].size() != 0 && odp_return_wait[c][l][0] <= cycle) begin
+            void'(odp_return_wait[c][l].pop_front());
+            credit[c][l] = 1'b1;
+          end
+          if (credit[c][l]) begin
+            odp_credit[c][l]++;
+          end
+        end
+      end
+      die_req_credit_in <= credit[CH_REQ];
+      die_snp_credit_in <= credit[CH_SNP];
+      die_rsp_credit_in <= credit[CH_RSP];
+      die_dat_credit_in <= credit[CH_DAT];
+    end
+  end
+
+  // outbound checks
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < NP; l++) begin
+        if (die_req_valid_out[l]) begin
+          check_out(CH_REQ, int'(die_req_msg_out[l].rsvd));
+        end
+        if (die_snp_valid_out[l]) begin
+          check_out(CH_SNP, int'(die_snp_msg_out[l].rsvd));
+        end
+        if (die_dat_valid_out[l]) begin
+          check_out(CH_DAT, int'(die_dat_beat_out[l].data[31:0]));
+        end
+        if (die_rsp_valid_out[l]) begin
+          acb_msg_t msg;
+          msg = die_rsp_msg_out[l];
+          if (msg.opcode != OP_ACK) begin
+            idle_cycles = 0;
+          end
+          unique case (msg.opcode)
+            OP_ACK:  check_out(CH_RSP, int'(msg.rsvd));
+            OP_COMP: begin
+              int txn;
+              txn = int'(msg.txn);
+              if (msg.resp != RESP_ERR || !pending_req.exists(txn) || !pending_error[txn]) begin
+                fail($sformatf("unexpected COMP for txn %0d", txn));
+              end else if (msg.agent != pending_req[txn].agent) begin
+                fail($sformatf("COMP for txn %0d: agent not echoed", txn));
+              end else begin
+                pending_req.delete(txn);
+                pending_home.delete(txn);
+                pending_error.delete(txn);
+                route_errors++;
+              end
+            end
+            OP_RETRY: begin
+              int txn;
+              txn = int'(msg.txn);
+              if (!pending_req.exists(txn) || pending_error[txn]) begin
+                fail($sformatf("unexpected RETRY for txn %0d", txn));
+              end else if (pending_req[txn].granted) begin
+                fail($sformatf("granted txn %0d was retried", txn));
+              end else if (msg.agent != pending_req[txn].agent) begin
+                fail($sformatf("RETRY for txn %0d: agent not echoed", txn));
+              end else begin
+                retried[peer_index(pending_home[txn])].push_back(pending_req[txn]);
+                pending_req.delete(txn);
+                pending_home.delete(txn);
+                pending_error.delete(txn);
+                retries++;
+              end
+            end
+            OP_CREDIT_GRANT: begin
+              int p;
+              p = peer_index(msg.dst_socket);
+              if (msg.dst_socket == OWN || retried[p].size() == 0) begin
+                fail($sformatf("CREDIT_GRANT toward %0d with nobody waiting", msg.dst_socket));
+              end else if (retried[p][0].agent != msg.agent) begin
+                fail($sformatf(
+                     "CREDIT_GRANT toward %0d for agent %0d, oldest is %0d",
+                     msg.dst_socket,
+                     msg.agent,
+                     retried[p][0].agent
+                     ));
+              end else begin
+                acb_msg_t again;
+                again = retried[p].pop_front();
+                again.granted = 1'b1;
+                resend.push_back(again);
+                grants++;
+              end
+            end
+            default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
+          endcase
+        end
+      end
+    end
+  end
+
+  function automatic void check_out(channel_e channel, int id);
+    if (!out_expected[channel].exists(id)) begin
+      fail($sformatf("channel %0d: unexpected or repeated id %0d", channel, id));
+    end else begin
+      out_expected[channel].delete(id);
+      out_seen++;
+    end
+  endfunction
+
+  // Ready depends on the valids driven at the falling edge, so the handshake is
+  // sampled shortly before the rising edge.
+  logic [REQ_SRC-1:0] out_req_fire;
+  logic [SNP_SRC-1:0] out_snp_fire;
+  logic [RSP_SRC-1:0] out_rsp_fire;
+  logic [DAT_SRC-1:0] out_dat_fire;
+
+  always @(negedge clk) begin
+    #2;
+    out_req_fire = out_req_valid & out_req_ready;
+    out_snp_fire = out_snp_valid & out_snp_ready;
+    out_rsp_fire = out_rsp_valid & out_rsp_ready;
+    out_dat_fire = out_dat_valid & out_dat_ready;
+  end
+
+  // outbound sources
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      out_req_valid <= '0;
+      out_snp_valid <= '0;
+      out_rsp_valid <= '0;
+      out_dat_valid <= '0;
+    end else begin
+      logic [REQ_SRC-1:0] req_valid_next;
+      logic [SNP_SRC-1:0] snp_valid_next;
+      logic [RSP_SRC-1:0] rsp_valid_next;
+      logic [DAT_SRC-1:0] dat_valid_next;
+      req_valid_next = out_req_valid & ~out_req_fire;
+      snp_valid_next = out_snp_valid & ~out_snp_fire;
+      rsp_valid_next = out_rsp_valid & ~out_rsp_fire;
+      dat_valid_next = out_dat_valid & ~out_dat_fire;
+      for (int i = 0; i < REQ_SRC; i++) begin
+        if (side_on && !req_valid_next[i] && $urandom % 2 == 0) begin
+          acb_msg_t msg;
+          msg = '0;
+          msg.opcode = OP_RD_SHARED;
+          msg.rsvd = MSG_RSVD_W'(++out_next_id);
+          out_expected[CH_REQ][int'(msg.rsvd)] = 1;
+          req_valid_next[i] = 1'b1;
+          out_req_msg[i] <= msg;
+        end
+      end
+      for (int i = 0; i < SNP_SRC; i++) begin
+        if (side_on && !snp_valid_next[i] && $urandom % 2 == 0) begin
+          acb_msg_t msg;
+          msg = '0;
+          msg.opcode = OP_SNP_SHARED;
+          msg.rsvd = MSG_RSVD_W'(++out_next_id);
+          out_expected[CH_SNP][int'(msg.rsvd)] = 1;
+          snp_valid_next[i] = 1'b1;
+          out_snp_msg[i] <= msg;
+        end
+      end
+      for (int i = 0; i < RSP_SRC; i++) begin
+        if (side_on && !rsp_valid_next[i] && $urandom % 2 == 0) begin
+          acb_msg_t msg;
+          msg = '0;
+          msg.opcode = OP_ACK;
+          msg.rsvd = MSG_RSVD_W'(++out_next_id);
+          out_expected[CH_RSP][int'(msg.rsvd)] = 1;
+          rsp_valid_next[i] = 1'b1;
+          out_rsp_msg[i] <= msg;
+        end
+      end
+      for (int i = 0; i < DAT_SRC; i++) begin
+        if (side_on && !dat_valid_next[i] && $urandom % 2 == 0) begin
+          acb_beat_t beat;
+          beat = '0;
+          beat.data[31:0] = ++out_next_id;
+          out_expected[CH_DAT][int'(beat.data[31:0])] = 1;
+          dat_valid_next[i] = 1'b1;
+          out_dat_beat[i] <= beat;
+        end
+      end
+      out_req_valid <= req_valid_next;
+      out_snp_valid <= snp_valid_next;
+      out_rsp_valid <= rsp_valid_next;
+      out_dat_valid <= dat_valid_next;
+    end
+  end
+
+  // snoops, responses and beats from the die
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      die_snp_valid_in <= '0;
+      die_rsp_valid_in <= '0;
+      die_dat_valid_in <= '0;
+      snp_ready        <= '0;
+    end else begin
+
+      // engine side
+      snp_ready_next = NUM_SLICES'($urandom);
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (snp_valid[s] && snp_ready_next[s]) begin
+          int txn;
+          txn = int'(snp_msg[s].txn);
+          if (!snp_expected.exists(txn)) begin
+            fail($sformatf("snoop %0d unexpected at slice %0d", txn, s));
+          end else if (slice_of(snp_msg[s].addr) != s[0]) begin
+            fail($sformatf("snoop %0d at the wrong slice", txn));
+          end else begin
+            snp_expected.delete(txn);
+            snp_seen++;
+          end
+        end
+      end
+      snp_ready <= snp_ready_next;
+
+      for (int l = 0; l < NP; l++) begin
+        logic [NUM_SLICES-1:0] rsp_at;
+        logic [NUM_SLICES-1:0] dat_at;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          rsp_at[s] = rsp_valid[s][l];
+          dat_at[s] = dat_valid[s][l];
+        end
+        if (die_rsp_valid_in[l]) begin
+          if (rsp_at != (NUM_SLICES'(1) << txn_unpack(
+                  die_rsp_msg_in[l].txn
+              ).slice) || rsp_msg[l] != die_rsp_msg_in[l]) begin
+            fail($sformatf("lane %0d: response not steered by its txn", l));
+          end
+        end else if (rsp_at != '0) begin
+          fail($sformatf("lane %0d: response out of nowhere", l));
+        end
+        if (die_dat_valid_in[l]) begin
+          if (dat_at != (NUM_SLICES'(1) << txn_unpack(
+                  die_dat_beat_in[l].tag.txn
+              ).slice) || dat_beat[l] != die_dat_beat_in[l]) begin
+            fail($sformatf("lane %0d: beat not steered by its txn", l));
+          end
+        end else if (dat_at != '0) begin
+          fail($sformatf("lane %0d: beat out of nowhere", l));
+        end
+      end
+
+      die_snp_valid_in <= '0;
+      die_rsp_valid_in <= '0;
+      die_dat_valid_in <= '0;
+      for (int l = 0; l < NP; l++) begin
+        if (side_on && side_sent < SIDE_MESSAGES && die_credit[CH_SNP][l] > 0 && $urandom % 2 == 0) begin
+          acb_msg_t msg;
+          msg = '0;
+          msg.opcode = OP_SNP_UNIQUE;
+          msg.addr   = 40'($urandom) ^ (40'($urandom) << 20);
+          msg.txn    = TXN_W'(++snp_sent);
+          snp_expected[int'(msg.txn)] = msg;
+          die_credit[CH_SNP][l]--;
+          die_snp_valid_in[l] <= 1'b1;
+          die_snp_msg_in[l]   <= msg;
+          side_sent++;
+        end
+        if (side_on && die_credit[CH_RSP][l] > 0 && $urandom % 4 != 0) begin
+          acb_msg_t msg;
+          msg = '0;
+          msg.opcode = OP_ACK;
+          msg.txn    = TXN_W'($urandom);
+          die_credit[CH_RSP][l]--;
+          die_rsp_valid_in[l] <= 1'b1;
+          die_rsp_msg_in[l]   <= msg;
+        end
+        if (side_on && die_credit[CH_DAT][l] > 0 && $urandom % 4 != 0) begin
+          acb_beat_t beat;
+          beat = '0;
+          beat.tag.txn = TXN_W'($urandom);
+          beat.data[31:0] = $urandom;
+          die_credit[CH_DAT][l]--;
+          die_dat_valid_in[l] <= 1'b1;
+          die_dat_beat_in[l]  <= beat;
+        end
+      end
+
+      for (int l = 0; l < NP; l++) begin
+        if (die_snp_credit_out[l]) die_credit[CH_SNP][l]++;
+        if (die_rsp_credit_out[l]) die_credit[CH_RSP][l]++;
+        if (die_dat_credit_out[l]) die_credit[CH_DAT][l]++;
+      end
+    end
+  end
+
+  // reset values
+  task automatic check_reset_values();
+    logic [31:0] config_value;
+    config_value = {
+      3'($clog2(SF_WAYS) - 2),
+      5'($clog2(SF_ENTRIES)),
+      2'b0,
+      6'(RT_DEPTH / 32),
+      2'b0,
+      6'(HT_DEPTH / 32),
+      2'b0,
+      OWN,
+      1'b0,
+      3'(NUM_SOCKETS)
+    };
+    apb_check(12'h000, 32'h0ACB_0001);
+    apb_check(12'h004, config_value);
+    apb_check(12'h008, 32'h1);
+    apb_check(12'h00C, 32'h0);
+    apb_check(12'h010, 32'h0);
+    begin
+      logic [31:0] intlv;
+      for (int i = 0; i < ROUTE_INTLV; i++) begin
+        intlv[2*i+:2] = 2'(i % NUM_SOCKETS);
+      end
+      apb_check(12'h014, intlv);
+    end
+    for (int i = 0; i < ROUTE_RANGES; i++) begin
+      for (int w = 0; w < 4; w++) begin
+        apb_check(12'(32'h100 + 16 * i + 4 * w), 32'h0);
+      end
+    end
+    for (int p = 0; p < NP; p++) begin
+      apb_check(12'(32'h200 + 8 * p), {7'b0, 9'(HT_CAP), 7'b0, 9'(HT_FLOOR)});
+      apb_check(12'(32'h204 + 8 * p), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)});
+      apb_check(12'(32'h240 + 4 * p), 32'h1);
+      apb_check(12'(32'h300 + 8 * p), 32'h0);
+      apb_check(12'(32'h304 + 8 * p), 32'h0);
+    end
+    apb_check(12'h330, 32'h0);
+  endtask
+
+  // refused and partial writes
+  task automatic check_write_rules();
+    logic [31:0] quota_value;
+    quota_value = {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)};
+    apb_write(12'h204, {7'b0, 9'(RT_LIMIT + 1), 7'b0, 9'd1}, 1'b1);
+    apb_write(12'h204, {7'b0, 9'd2, 7'b0, 9'd3}, 1'b1);
+    apb_write(12'h204, {7'b0, 9'(RT_LIMIT), 7'b0, 9'(RT_LIMIT - 2 * RT_FLOOR + 1)}, 1'b1);
+    apb_check(12'h204, quota_value);
+    apb_write(12'h200, {7'b0, 9'(HT_LIMIT + 1), 7'b0, 9'd1}, 1'b1);
+    apb_check(12'h200, {7'b0, 9'(HT_CAP), 7'b0, 9'(HT_FLOOR)});
+    apb_write(12'h208, {7'b0, 9'(HT_LIMIT), 7'b0, 9'd0}, 1'b0);
+    apb_check(12'h208, {7'b0, 9'(HT_LIMIT), 7'b0, 9'd0});
+    apb_write(12'h208, {7'b0, 9'(HT_CAP), 7'b0, 9'(HT_FLOOR)}, 1'b0);
+    apb_write(12'h204, {7'b0, 9'(RT_LIMIT), 7'b0, 9'(RT_LIMIT - 2 * RT_FLOOR)}, 1'b0);
+    apb_check(12'h204, {7'b0, 9'(RT_LIMIT), 7'b0, 9'(RT_LIMIT - 2 * RT_FLOOR)});
+    apb_write(12'h204, quota_value, 1'b0);
+    apb_write(12'h010, 32'd37, 1'b1);
+    apb_check(12'h010, 32'h0);
+    apb_write(12'h014, 32'h0000_0030, 1'b0);
+    apb_write(12'h000, 32'h0, 1'b1);
+    apb_write(12'h330, 32'h0, 1'b1);
+    apb_write(12'h0F0, 32'h0, 1'b1);
+    apb_write(12'h018, 32'h0, 1'b1);
+    apb_write(12'h218, 32'h0, 1'b1);
+    apb_write(12'h24C, 32'h0, 1'b1);
+    apb_write(12'h102, 32'h0, 1'b1);
+    apb_access(1'b0, 12'h400, '0, 4'h0);
+    if (!read_error) begin
+      fail("read of an unmapped offset without pslverr");
+    end
+    apb_access(1'b1, 12'h100, 32'hA5A5_A5A5, 4'b0101);
+    apb_check(12'h100, 32'h00A5_00A5);
+    apb_access(1'b1, 12'h100, 32'h0000_0000, 4'b1111);
+    apb_write(12'h00C, 32'h1, 1'b0);
+    apb_check(12'h008, 32'h3);
+    apb_write(12'h248, 32'h7, 1'b0);
+    apb_check(12'h248, 32'h7);
+  endtask
+
+  task automatic program_range(int index, logic [PAGE_W-1:0] base, logic [PAGE_W-1:0] limit,
+                               logic [SOCKET_W-1:0] home, logic device);
+    apb_write(12'(32'h100 + 16 * index), base[31:0], 1'b0);
+    apb_write(12'(32'h104 + 16 * index), limit[31:0], 1'b0);
+    apb_write(12'(32'h108 + 16 * index), {22'b0, limit[33:32], 6'b0, base[33:32]}, 1'b0);
+    apb_write(12'(32'h10C + 16 * index), {26'b0, home, 2'b0, device, 1'b1}, 1'b0);
+    ref_base[index]   = base;
+    ref_limit[index]  = limit;
+    ref_home[index]   = home;
+    ref_device[index] = device;
+    ref_valid[index]  = 1'b1;
+  endtask
+
+  task automatic program_routes();
+    logic [31:0] intlv;
+    program_range(0, 34'h1000, 34'h1FFF, 2'd2, 1'b0);
+    program_range(1, 34'h2000, 34'h20FF, 2'd3, 1'b1);
+    program_range(2, 34'h0800, 34'h08FF, OWN, 1'b0);
+    program_range(3, 34'h0000, 34'h3FFF, 2'd0, 1'b0);
+    program_range(5, 34'h3_0000_0000, 34'h3_FFFF_FFFF, 2'd3, 1'b0);
+    for (int i = 0; i < ROUTE_INTLV; i++) begin
+      ref_intlv[i]  = 2'((i * 7 + 2) % NUM_SOCKETS);
+      intlv[2*i+:2] = ref_intlv[i];
+    end
+    apb_write(12'h014, intlv, 1'b0);
+    apb_write(12'h010, 32'd5, 1'b0);
+    ref_shift = 5;
+    apb_check(12'h010, 32'd5);
+    apb_check(12'h014, intlv);
+  endtask
+
+  task automatic wait_drained();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(negedge clk);
+      if (pending_req.size() == 0 && resend.size() == 0 && retried[0].size() == 0
+          && retried[1].size() == 0 && retried[2].size() == 0
+          && lane_queue[0].size() == 0 && lane_queue[1].size() == 0 && lane_queue[2].size() == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  initial begin
+    psel           = 1'b0;
+    penable        = 1'b0;
+    pwrite         = 1'b0;
+    paddr          = '0;
+    pwdata         = '0;
+    pstrb          = '0;
+    ready          = 1'b0;
+    rst_n          = 1'b0;
+    traffic_on     = 1'b0;
+    side_on        = 1'b0;
+    rt_hold_long   = 1'b0;
+    stat_flit      = '0;
+    stat_data_flit = '0;
+    idle_cycles    = 0;
+    cycle          = 0;
+    errors         = 0;
+    for (int r = 0; r < ROUTE_RANGES; r++) begin
+      ref_valid[r] = 1'b0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+
+    // pready held low until the sweep ends
+    @(negedge clk);
+    psel   <= 1'b1;
+    pwrite <= 1'b0;
+    paddr  <= 12'h000;
+    @(negedge clk);
+    penable <= 1'b1;
+    repeat (20) begin
+      @(negedge clk);
+      if (pready) begin
+        fail("pready high before the sweep ended");
+      end
+    end
+    ready <= 1'b1;
+    do begin
+      @(negedge clk);
+    end while (!pready);
+    if (prdata != 32'h0ACB_0001 || pslverr) begin
+      fail("first access after the sweep returned the wrong ID");
+    end
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+
+    check_reset_values();
+    check_write_rules();
+    program_routes();
+
+    // stat counters
+    @(negedge clk);
+    stat_flit      <= 3'b101;
+    stat_data_flit <= 3'b100;
+    @(negedge clk);
+    stat_flit      <= 3'b001;
+    stat_data_flit <= 3'b000;
+    @(negedge clk);
+    stat_flit <= '0;
+    apb_check(12'h300, 32'd2);
+    apb_check(12'h308, 32'd0);
+    apb_check(12'h310, 32'd1);
+    apb_check(12'h314, 32'd1);
+
+    // traffic with default quotas
+    request_limit = REQUESTS / 2;
+    traffic_on    = 1'b1;
+    side_on       = 1'b1;
+    while (requests_sent < request_limit) begin
+      @(negedge clk);
+    end
+    wait_drained();
+
+    // tight quotas and long-lived entries to force retries
+    rt_hold_long = 1'b1;
+    for (int p = 0; p < NP; p++) begin
+      apb_write(12'(32'h204 + 8 * p), {7'b0, 9'd3, 7'b0, 9'd1}, 1'b0);
+    end
+    request_limit = REQUESTS;
+    while (requests_sent < request_limit) begin
+      @(negedge clk);
+    end
+    wait_drained();
+    side_on = 1'b0;
+    repeat (300) @(negedge clk);
+
+    apb_check(12'h330, 32'(route_errors));
+    if (irq != (route_errors != 0)) begin
+      fail("irq does not follow the route error count");
+    end
+
+    // summary checks
+    if (retries == 0 || grants != retries || granted_forwarded != grants) begin
+      fail($sformatf(
+           "retries %0d, grants %0d, granted forwarded %0d", retries, grants, granted_forwarded));
+    end
+    if (route_errors == 0 || forwarded == 0) begin
+      fail($sformatf("forwarded %0d, route errors %0d", forwarded, route_errors));
+    end
+    for (int c = 0; c < 4; c++) begin
+      if (out_expected[c].size() != 0) begin
+        fail($sformatf("channel %0d: %0d messages never left", c, out_expected[c].size()));
+      end
+      for (int l = 0; l < NP; l++) begin
+        if (lane_out_count[c][l] == 0) begin
+          fail($sformatf("channel %0d: lane %0d never used", c, l));
+        end
+      end
+    end
+    if (snp_expected.size() != 0 || snp_seen == 0) begin
+      fail($sformatf("snoops: %0d seen, %0d missing", snp_seen, snp_expected.size()));
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (u_odp.g_req_slice[0].u_qos.used_o[p] != 0 || u_odp.g_req_slice[1].u_qos.used_o[p] != 0) begin
+        fail($sformatf(
+             "peer %0d: quota counts %0d and %0d after drain",
+             p,
+             u_odp.g_req_slice[0].u_qos.used_o[p],
+             u_odp.g_req_slice[1].u_qos.used_o[p]
+             ));
+      end
+    end
+
+    $display("odp: %0d requests, %0d forwarded, %0d retried, %0d granted, %0d route errors",
+             next_txn, forwarded, retries, grants, route_errors);
+    $display("odp: %0d outbound messages, %0d snoops", out_seen, snp_seen);
+    if (errors == 0) begin
+      $display("PASS odp");
+    end else begin
+      $fatal(1, "odp: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+#ifndef ACB_REGS_H
+#define ACB_REGS_H
+
+/* byte offsets from the bridge APB base */
+#define ACB_ID                      0x000u
+#define ACB_CONFIG                  0x004u
+#define ACB_STATUS                  0x008u
+#define ACB_CTRL                    0x00Cu
+#define ACB_ROUTE_SHIFT             0x010u
+#define ACB_ROUTE_INTLV             0x014u
+#define ACB_RANGE_BASE(i)           (0x100u + 16u * (i))
+#define ACB_RANGE_LIMIT(i)          (0x104u + 16u * (i))
+#define ACB_RANGE_HI(i)             (0x108u + 16u * (i))
+#define ACB_RANGE_CTRL(i)           (0x10Cu + 16u * (i))
+#define ACB_HT_QUOTA(p)             (0x200u + 8u * (p))
+#define ACB_RT_QUOTA(p)             (0x204u + 8u * (p))
+#define ACB_WEIGHT(p)               (0x240u + 4u * (p))
+#define ACB_FLITS(p)                (0x300u + 8u * (p))
+#define ACB_DATA_FLITS(p)           (0x304u + 8u * (p))
+#define ACB_ROUTE_ERRS              0x330u
+
+#define ACB_ROUTE_RANGES            8u
+#define ACB_ROUTE_INTLV_ENTRIES     16u
+
+/* ID */
+#define ACB_ID_VALUE                0x0ACB0001u
+
+/* CONFIG */
+#define ACB_CONFIG_NUM_SOCKETS_MASK 0x00000007u
+#define ACB_CONFIG_NUM_SOCKETS_SHIFT 0
+#define ACB_CONFIG_SOCKET_ID_MASK   0x00000030u
+#define ACB_CONFIG_SOCKET_ID_SHIFT  4
+#define ACB_CONFIG_HT_DEPTH32_MASK  0x00003F00u
+#define ACB_CONFIG_HT_DEPTH32_SHIFT 8
+#define ACB_CONFIG_RT_DEPTH32_MASK  0x003F0000u
+#define ACB_CONFIG_RT_DEPTH32_SHIFT 16
+#define ACB_CONFIG_SF_ENTRIES_LOG2_MASK  0x1F000000u
+#define ACB_CONFIG_SF_ENTRIES_LOG2_SHIFT 24
+#define ACB_CONFIG_SF_WAYS_LOG2_M2_MASK  0xE0000000u
+#define ACB_CONFIG_SF_WAYS_LOG2_M2_SHIFT 29
+
+/* STATUS */
+#define ACB_STATUS_READY            0x00000001u
+#define ACB_STATUS_RECOVERY_DONE    0x00000002u
+
+/* CTRL */
+#define ACB_CTRL_RECOVERY_DONE      0x00000001u
+
+/* ROUTE_SHIFT, values above ACB_ROUTE_SHIFT_MAX are refused */
+#define ACB_ROUTE_SHIFT_MASK        0x0000003Fu
+#define ACB_ROUTE_SHIFT_MAX         36u
+
+/* ROUTE_INTLV, entry i at bits 2i+1:2i */
+#define ACB_ROUTE_INTLV_MASK(i)     (0x3u << (2u * (i)))
+#define ACB_ROUTE_INTLV_SHIFT(i)    (2u * (i))
+
+/* RANGE_HI */
+#define ACB_RANGE_HI_BASE_MASK      0x00000003u
+#define ACB_RANGE_HI_BASE_SHIFT     0
+#define ACB_RANGE_HI_LIMIT_MASK     0x00000300u
+#define ACB_RANGE_HI_LIMIT_SHIFT    8
+
+/* RANGE_CTRL */
+#define ACB_RANGE_CTRL_VALID        0x00000001u
+#define ACB_RANGE_CTRL_DEVICE       0x00000002u
+#define ACB_RANGE_CTRL_HOME_MASK    0x00000030u
+#define ACB_RANGE_CTRL_HOME_SHIFT   4
+
+/* HT_QUOTA and RT_QUOTA, per slice */
+#define ACB_QUOTA_FLOOR_MASK        0x000001FFu
+#define ACB_QUOTA_FLOOR_SHIFT       0
+#define ACB_QUOTA_CAP_MASK          0x01FF0000u
+#define ACB_QUOTA_CAP_SHIFT         16
+
+/* WEIGHT */
+#define ACB_WEIGHT_MASK             0x0000000Fu
+
+#endif
