@@ -14,3 +14,9 @@ elab:
 	  --ours syn/macros_blackbox.v --empty-blackboxes -f $(RTL_F) -D SYNTHESIS \
 	  --lists $(BUILD)/elab/ 2>&1 | tee $(BUILD)/elab/elab.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# mutants of the units whose own tests pass
+MUTANT_UNITS := common,link,sf
+
+mutants:
+	python3 tools/run_mutants.py --jobs $(JOBS) --units $(MUTANT_UNITS)

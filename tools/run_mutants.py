@@ -1,0 +1,72 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the project and run the test that must catch it."""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+
+
+def rows(units):
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    for line in lines[1:]:
+        row = dict(zip(header, line.split("\t")))
+        if not units or row["unit"] in units:
+            yield row
+
+
+def mutate(row, build):
+    copy = build / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    for folder in ("rtl", "dv", "tools"):
+        shutil.copytree(ROOT / folder, copy / folder, ignore=shutil.ignore_patterns("mutants"))
+    target = copy / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(text) or text[number].strip() != row["old"]:
+        return "line gone", ""
+    text[number] = text[number].replace(row["old"], row["new"], 1)
+    target.write_text("".join(text))
+    build_check = subprocess.run(["poppy", "sim", "--lint-only", "-f", "rtl/models.f", "-f", "rtl/acb_top.f",
+                                  "--top", "acb_top"], cwd=copy, capture_output=True, text=True)
+    if build_check.returncode != 0:
+        return "build error", build_check.stdout + build_check.stderr
+    result = subprocess.run([sys.executable, "tools/run_tests.py", "--only", row["test"], "--suites",
+                             "ci,known,ext", "--jobs", "1", "--build", "build/test"],
+                            cwd=copy, capture_output=True, text=True)
+    log = (copy / "build/test" / row["test"] / "sim.log")
+    output = log.read_text() if log.exists() else result.stdout + result.stderr
+    if "wall-clock limit" in output:
+        return "timeout (not a kill)", output
+    return ("killed" if result.returncode != 0 else "SURVIVED"), output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    build = ROOT / "build/mutants"
+    build.mkdir(parents=True, exist_ok=True)
+    selected = list(rows(set(filter(None, args.units.split(",")))))
+    if not selected:
+        sys.exit("no mutants selected")
+    survivors = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (state, _) in zip(selected, pool.map(lambda r: mutate(r, build), selected)):
+            print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {state}", flush=True)
+            if state != "killed":
+                survivors += 1
+    print(f"{len(selected) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
