@@ -21,9 +21,11 @@ rtl/acb_fpk.sv
 rtl/acb_sf_bank.sv
 rtl/acb_sf.sv
 rtl/acb_seq.sv
+rtl/acb_ht_alloc.sv
 rtl/acb_ht_lb.sv
 rtl/acb_ht_pick.sv
 rtl/acb_ht.sv
+rtl/acb_snp_gather.sv
 rtl/acb_snp.sv
 rtl/acb_rt_alloc.sv
 rtl/acb_rt_buf.sv
