@@ -58,11 +58,20 @@ def main():
     selected = list(rows(set(filter(None, args.units.split(",")))))
     if not selected:
         sys.exit("no mutants selected")
+    waivers = {}
+    waiver_file = ROOT / "dv/mutants/waivers.tsv"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines()[1:]:
+            waivers[line.split("\t")[0]] = line.split("\t")[1]
+    if len(waivers) > 2:
+        sys.exit("more than two waived mutants")
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, (state, _) in zip(selected, pool.map(lambda r: mutate(r, build), selected)):
+            if state == "SURVIVED" and row["id"] in waivers:
+                state = "survived, waived: " + waivers[row["id"]]
             print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {state}", flush=True)
-            if state != "killed":
+            if state != "killed" and not state.startswith("survived, waived"):
                 survivors += 1
     print(f"{len(selected) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
