@@ -1,30 +1,235 @@
 module acb_seq
   import acb_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 192,
-  parameter int unsigned LOOKUPS = 1,
-  localparam int unsigned ID_W = $clog2(ENTRIES)
+    parameter int unsigned ENTRIES = 192,
+    parameter int unsigned LOOKUPS = 1,
+    localparam int unsigned ID_W = $clog2(ENTRIES)
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // new transactions ask for their lines, one per port per cycle
-  input  logic [LOOKUPS-1:0]               lookup_valid_i,
-  input  logic [LOOKUPS-1:0][ID_W-1:0]     lookup_id_i,
-  input  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_addr_i,
+    // new transactions ask for their lines, one per port per cycle
+    input logic [LOOKUPS-1:0]                  lookup_valid_i,
+    input logic [LOOKUPS-1:0][       ID_W-1:0] lookup_id_i,
+    input logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_addr_i,
 
-  // lookup results, a fixed number of cycles later, in lookup order per port
-  output logic [LOOKUPS-1:0]               result_valid_o,
-  output logic [LOOKUPS-1:0][ID_W-1:0]     result_id_o,
-  output logic [LOOKUPS-1:0]               result_owner_o,
+    // lookup results, a fixed number of cycles later, in lookup order per port
+    output logic [LOOKUPS-1:0]           result_valid_o,
+    output logic [LOOKUPS-1:0][ID_W-1:0] result_id_o,
+    output logic [LOOKUPS-1:0]           result_owner_o,
 
-  // the owner gives the line up
-  input  logic                             release_valid_i,
-  input  logic [ID_W-1:0]                  release_id_i,
+    // the owner gives the line up
+    input logic            release_valid_i,
+    input logic [ID_W-1:0] release_id_i,
 
-  // the oldest parked transaction on a released line now owns it
-  output logic                             wake_valid_o,
-  output logic [ID_W-1:0]                  wake_id_o
+    // the oldest parked transaction on a released line now owns it
+    output logic            wake_valid_o,
+    output logic [ID_W-1:0] wake_id_o
 );
+
+  `include "acb_assert.svh"
+
+  // entries: a line's members form a chain from its owner to its tail
+  logic [ENTRIES-1:0]                  valid_q;
+  logic [ENTRIES-1:0]                  owner_q;
+  logic [ENTRIES-1:0]                  linked_q;
+  logic [ENTRIES-1:0][       ID_W-1:0] next_q;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] addr_q;
+
+  // compare stage
+  logic [LOOKUPS-1:0][    ENTRIES-1:0] match;
+  logic [LOOKUPS-1:0]                  forward;
+  logic [LOOKUPS-1:0][       ID_W-1:0] forward_id;
+
+  // reduce stage
+  logic [LOOKUPS-1:0]                  reduce_valid_q;
+  logic [LOOKUPS-1:0][       ID_W-1:0] reduce_id_q;
+  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] reduce_addr_q;
+  logic [LOOKUPS-1:0][    ENTRIES-1:0] reduce_match_q;
+  logic [LOOKUPS-1:0]                  reduce_forward_q;
+  logic [LOOKUPS-1:0][       ID_W-1:0] reduce_forward_id_q;
+  logic [LOOKUPS-1:0][    ENTRIES-1:0] tail_match;
+  logic [LOOKUPS-1:0]                  hit;
+  logic [LOOKUPS-1:0][       ID_W-1:0] tail_id;
+
+  logic                                wake_valid_q;
+  logic [   ID_W-1:0]                  wake_id_q;
+  logic [LOOKUPS-1:0]                  result_valid_q;
+  logic [LOOKUPS-1:0][       ID_W-1:0] result_id_q;
+  logic [LOOKUPS-1:0]                  result_owner_q;
+
+  // cam compare
+  always_comb begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        match[port][entry] = valid_q[entry] && (addr_q[entry] == lookup_addr_i[port]);
+      end
+    end
+  end
+
+  // Lookups one stage ahead, and lower ports of the same cycle, are not in the cam yet. The
+  // youngest of them on the same line becomes the tail, so later candidates override earlier ones.
+  always_comb begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      forward[port]    = 1'b0;
+      forward_id[port] = '0;
+      for (int unsigned older = 0; older < LOOKUPS; older++) begin
+        if (reduce_valid_q[older] && (reduce_addr_q[older] == lookup_addr_i[port])) begin
+          forward[port]    = 1'b1;
+          forward_id[port] = reduce_id_q[older];
+        end
+      end
+      for (int unsigned older = 0; older < port; older++) begin
+        if (lookup_valid_i[older] && (lookup_addr_i[older] == lookup_addr_i[port])) begin
+          forward[port]    = 1'b1;
+          forward_id[port] = lookup_id_i[older];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reduce_valid_q <= '0;
+    end else begin
+      reduce_valid_q <= lookup_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reduce_id_q         <= lookup_id_i;
+    reduce_addr_q       <= lookup_addr_i;
+    reduce_match_q      <= match;
+    reduce_forward_q    <= forward;
+    reduce_forward_id_q <= forward_id;
+  end
+
+  // Only a tail that is still valid and unlinked counts. A tail released in this very cycle
+  // leaves the line free, so the lookup becomes the owner instead of linking to it.
+  always_comb begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      tail_match[port] = reduce_match_q[port] & valid_q & ~linked_q;
+      tail_id[port]    = '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        tail_id[port] = tail_id[port] | ({ID_W{tail_match[port][entry]}} & ID_W'(entry));
+      end
+      hit[port] = |tail_match[port];
+      if (reduce_forward_q[port]) begin
+        tail_id[port] = reduce_forward_id_q[port];
+        hit[port]     = 1'b1;
+      end
+      if (release_valid_i && (release_id_i == tail_id[port])) begin
+        hit[port] = 1'b0;
+      end
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      owner_q  <= '0;
+      linked_q <= '0;
+    end else begin
+      if (release_valid_i) begin
+        valid_q[release_id_i]  <= 1'b0;
+        owner_q[release_id_i]  <= 1'b0;
+        linked_q[release_id_i] <= 1'b0;
+        if (linked_q[release_id_i]) begin
+          owner_q[next_q[release_id_i]] <= 1'b1;
+        end
+      end
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (reduce_valid_q[port]) begin
+          valid_q[reduce_id_q[port]]  <= 1'b1;
+          owner_q[reduce_id_q[port]]  <= !hit[port];
+          linked_q[reduce_id_q[port]] <= 1'b0;
+        end
+      end
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (reduce_valid_q[port] && hit[port]) begin
+          linked_q[tail_id[port]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      if (reduce_valid_q[port]) begin
+        addr_q[reduce_id_q[port]] <= reduce_addr_q[port];
+        if (hit[port]) begin
+          next_q[tail_id[port]] <= reduce_id_q[port];
+        end
+      end
+    end
+  end
+
+  // results and wake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= '0;
+      result_owner_q <= '0;
+      result_id_q    <= '0;
+      wake_valid_q   <= 1'b0;
+      wake_id_q      <= '0;
+    end else begin
+      result_valid_q <= reduce_valid_q;
+      result_owner_q <= ~hit;
+      result_id_q    <= reduce_id_q;
+      wake_valid_q   <= release_valid_i && linked_q[release_id_i];
+      wake_id_q      <= next_q[release_id_i];
+    end
+  end
+
+  assign result_valid_o = result_valid_q;
+  assign result_id_o    = result_id_q;
+  assign result_owner_o = result_owner_q & result_valid_q;
+  assign wake_valid_o   = wake_valid_q;
+  assign wake_id_o      = wake_id_q;
+
+`ifndef SYNTHESIS
+  logic [LOOKUPS-1:0] owner_clash;
+  logic               wake_clash;
+  logic [   ID_W-1:0] woken;
+
+  assign woken = next_q[release_id_i];
+
+  // a new owner must be alone on its line
+  always_comb begin
+    wake_clash = 1'b0;
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      owner_clash[port] = 1'b0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (reduce_valid_q[port] && !hit[port] && valid_q[entry] && owner_q[entry]
+            && (addr_q[entry] == reduce_addr_q[port])
+            && !(release_valid_i && (release_id_i == ID_W'(entry)))) begin
+          owner_clash[port] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (release_valid_i && linked_q[release_id_i] && valid_q[entry] && owner_q[entry]
+          && (ID_W'(entry) != release_id_i) && (addr_q[entry] == addr_q[woken])) begin
+        wake_clash = 1'b1;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < LOOKUPS; port++) begin : g_check
+    `ACB_ASSERT(lookup_id_idle, lookup_valid_i[port] |-> !valid_q[lookup_id_i[port]])
+    if (ENTRIES < (2 ** ID_W)) begin : g_range
+      `ACB_ASSERT(lookup_id_range, lookup_valid_i[port] |-> (lookup_id_i[port] < ID_W'(ENTRIES)))
+    end
+    `ACB_ASSERT(one_owner_per_line, !owner_clash[port])
+  end
+
+  `ACB_ASSERT(release_of_owner,
+              release_valid_i |-> (valid_q[release_id_i] && owner_q[release_id_i]))
+  `ACB_ASSERT(wake_of_parked,
+              release_valid_i && linked_q[release_id_i] |-> (valid_q[woken] && !owner_q[woken]))
+  `ACB_ASSERT(wake_alone_on_line, !wake_clash)
+  `ACB_ASSERT(wake_owner_set, wake_valid_o |-> (valid_q[wake_id_o] && owner_q[wake_id_o]))
+`endif
 
 endmodule
