@@ -1,0 +1,1 @@
+dv/unit/rt/tb_rt.sv
