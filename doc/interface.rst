@@ -474,9 +474,14 @@ sent only once the data is in.
 4. R to H: SNP_RESP with the CD's new state, txn SNPid, and the data as beats
    tagged SNPid.
 
-If the CD gives no data and a requester WB_DIRTY entry of the same line holds,
-or is still to receive, the CD's data, R answers with that data (``dirty`` 1)
-and with the CD's state. The writeback still runs and reaches H stale. A snoop
+A CD keeps the data of its own WB_DIRTY until it has sent the beats after
+WR_GO. A snoop that meets such a writeback in the CD, whether the request is
+still on its way, was retried or waits for WR_GO, is answered with that data
+(``dirty`` 1, state I), and the writeback still runs. Without this rule a
+writeback still inside the on-die port would lose its data, because the
+requester tracker cannot see it. If the CD gives no data and a requester
+WB_DIRTY entry of the same line holds, or is still to receive, the CD's data,
+R answers with that data (``dirty`` 1) and with the CD's state. The writeback still runs and reaches H stale. A snoop
 never waits for a local read whose grant has not arrived. H sends no snoop to R
 for a line before R has acknowledged its last grant of the line, so a snoop
 never meets a local grant on its way to the CD.
