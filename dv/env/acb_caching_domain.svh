@@ -1,0 +1,639 @@
+localparam int OP_LOAD = 0;
+localparam int OP_STORE = 1;
+localparam int OP_EVICT = 2;
+localparam int OP_DEV_READ = 3;
+localparam int OP_DEV_WRITE = 4;
+
+class acb_caching_domain;
+  acb_die die;
+  acb_cfg cfg;
+  acb_scoreboard sb;
+  acb_route_model route;
+  int socket;
+
+  acb_state_e state[longint];
+  int value[longint];
+  bit poison[longint];
+  bit busy[longint];
+  bit awaiting_ack[longint];
+  int wb_value[longint];
+  bit wb_poison[longint];
+  int valid_count;
+  int filling;
+
+  acb_slot retry_wait[int][$];
+  int pending_grants[int];
+
+  // stimulus
+  longint lines[$];
+  longint device_lines[$];
+  longint device_write_lines[$];
+  bit stream;
+  longint stream_count;
+  bit running;
+  int outstanding[int];
+  int active_ops;
+  int agents_live;
+  int epoch;
+
+  function new(acb_die die);
+    this.die = die;
+    cfg = die.cfg;
+    sb = die.sb;
+    route = die.route;
+    socket = die.socket;
+  endfunction
+
+  function acb_state_e state_of(longint la);
+    if (state.exists(la)) return state[la];
+    return ST_I;
+  endfunction
+
+  function void set_line(longint la, acb_state_e next, int data, bit bad);
+    acb_state_e prev;
+    prev = state_of(la);
+    if (prev != ST_I) valid_count--;
+    if (next == ST_I) begin
+      state.delete(la);
+      value.delete(la);
+      poison.delete(la);
+    end else begin
+      valid_count++;
+      state[la] = next;
+      value[la] = data;
+      if (bad) poison[la] = 1;
+      else poison.delete(la);
+    end
+    sb.set_state(socket, la, next);
+  endfunction
+
+  function int value_of(longint la);
+    if (value.exists(la)) return value[la];
+    return 0;
+  endfunction
+
+  function bit idle();
+    return active_ops == 0;
+  endfunction
+
+  // the bridge reset ends every transaction; a system reset also empties the cache
+  function void on_reset();
+    epoch++;
+    retry_wait.delete();
+    pending_grants.delete();
+    wb_value.delete();
+    wb_poison.delete();
+    awaiting_ack.delete();
+    busy.delete();
+    filling = 0;
+  endfunction
+
+  function void clear_cache();
+    foreach (state[la]) sb.set_state(socket, la, ST_I);
+    state.delete();
+    value.delete();
+    poison.delete();
+    valid_count = 0;
+  endfunction
+
+  task automatic lock(longint la, output bit ok);
+    int start_epoch;
+    start_epoch = epoch;
+    while (busy.exists(la)) begin
+      @(posedge die.vif.clk);
+      if (epoch != start_epoch) begin
+        ok = 0;
+        return;
+      end
+    end
+    busy[la] = 1;
+    ok = 1;
+  endtask
+
+  function void unlock(longint la);
+    busy.delete(la);
+  endfunction
+
+  // snoops from the own HN for own-homed lines
+  function void internal_snoop(longint la, bit exclusive, output bit dirty, output int data, output bit bad);
+    acb_state_e prev;
+    acb_state_e next;
+    prev = state_of(la);
+    next = snoop_next(exclusive ? OP_SNP_UNIQUE : OP_SNP_SHARED, prev, dirty);
+    data = value_of(la);
+    bad = poison.exists(la);
+    if (next != prev) set_line(la, next, data, bad);
+  endfunction
+
+  function void local_install(longint la, acb_opcode_e opcode, acb_state_e grant, int data, bit bad, bit write);
+    acb_state_e prev;
+    prev = state_of(la);
+    if (opcode != OP_RD_SHARED && prev != ST_I) begin
+      set_line(la, prev inside {ST_O, ST_M} ? ST_M : ST_E, value_of(la), poison.exists(la));
+    end else begin
+      sb.check_value(socket, la, data, bad, "local fill");
+      set_line(la, grant, data, bad);
+    end
+    if (write) store_now(la);
+  endfunction
+
+  // a store is performed as the grant is installed, before anything can snoop the line
+  function void store_now(longint la);
+    if (!(state_of(la) inside {ST_M, ST_E})) begin
+      sb.fail($sformatf("s%0d CD: line %h is %s after a unique request", socket, la, state_name(state_of(la))));
+      return;
+    end
+    set_line(la, ST_M, value_of(la), 0);
+    value[la] = sb.store(socket, la);
+  endfunction
+
+  // snoops from remote homes through the bridge
+  function void receive_snoop(acb_msg_t m);
+    fork
+      handle_snoop(m);
+    join_none
+  endfunction
+
+  task automatic handle_snoop(acb_msg_t m);
+    acb_msg_t r;
+    acb_state_e prev;
+    acb_state_e next;
+    longint la;
+    int home;
+    int start_epoch;
+    bit data;
+    start_epoch = epoch;
+    repeat (rand_range(0, cfg.snoop_delay_max)) @(posedge die.vif.clk);
+    if (epoch != start_epoch) return;
+    la = m.addr;
+    home = route.home(la);
+    if (home == socket || home < 0) sb.fail($sformatf("s%0d CD: %s for line %h homed at %0d", socket,
+                                                      m.opcode.name(), la, home));
+    if (m.agent != 0) sb.fail($sformatf("s%0d CD: snoop with agent %0d", socket, m.agent));
+    if (awaiting_ack.exists(la)) sb.fail($sformatf("s%0d CD: %s of %h before the CD acknowledged its grant",
+                                                   socket, m.opcode.name(), la));
+    prev = state_of(la);
+    next = snoop_next(m.opcode, prev, data);
+    r = new_msg(OP_SNP_RESP, m.txn, la, SNOOP_AGENT);
+    r.state = next;
+    r.data_follows = data;
+    r.dirty = data;
+
+    // the snoop answer could overtake a WB_DIRTY still on its way to the bridge, so
+    // the CD gives the data itself until the bridge has answered the writeback
+    if (prev == ST_I && wb_value.exists(la)) begin
+      r.data_follows = 1;
+      r.dirty = 1;
+      die.send(CH_RSP, r);
+      die.send_line(m.txn, SNOOP_AGENT, die.coherent_line(la, wb_value[la]), wb_poison[la]);
+      sb.snoops_to_cd++;
+      return;
+    end
+    die.send(CH_RSP, r);
+    if (data) die.send_line(m.txn, SNOOP_AGENT, die.coherent_line(la, value_of(la)), poison.exists(la));
+    if (next != prev) set_line(la, next, value_of(la), poison.exists(la));
+    sb.snoops_to_cd++;
+  endtask
+
+  function void receive_credit_grant(acb_msg_t m);
+    acb_txn_t txn;
+    int key;
+    txn = acb_txn_t'(m.txn);
+    key = int'(m.agent) * 16 + int'(m.dst_socket) * 2 + int'(txn.slice);
+    if (retry_wait.exists(key) && retry_wait[key].size() != 0) begin
+      acb_slot slot;
+      slot = retry_wait[key].pop_front();
+      void'(slot.msgs.try_put(m));
+    end else begin
+      if (pending_grants.exists(key)) pending_grants[key]++;
+      else pending_grants[key] = 1;
+    end
+  endfunction
+
+  // one request to the bridge, through retry and credit grant, up to its response
+  task automatic bridge_txn(int agent, acb_opcode_e opcode, longint la, bit expect_err, acb_line_t wdata,
+                            logic [63:0] wmask, bit wpoison, output acb_msg_t resp, output acb_line_t rdata,
+                            output bit rpoison, output int status, input bit release_at_wr_go = 0);
+    acb_slot slot;
+    acb_msg_t m;
+    acb_msg_t r;
+    logic [63:0] byte_en;
+    int id;
+    int home;
+    int key;
+    bit granted;
+    slot = new(OWNER_CD, la);
+    id = die.alloc_id(slot);
+    home = route.home(la);
+    m = new_msg(opcode, id, la, agent);
+    m.src_socket = SOCKET_W'(socket);
+    m.dst_socket = SOCKET_W'(home < 0 ? 0 : home);
+    m.device = opcode inside {OP_RD_DEVICE, OP_WR_DEVICE};
+    m.state = ST_I;
+    granted = 0;
+    status = 0;
+    rpoison = 0;
+    rdata = '0;
+    forever begin
+      m.granted = granted;
+      die.send(CH_REQ, m);
+      slot.msgs.get(r);
+      if (slot.aborted) begin
+        status = 2;
+        return;
+      end
+      if (r.opcode != OP_RETRY) break;
+      sb.retries++;
+      if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
+      if (r.agent != agent || int'(r.dst_socket) != home) sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d",
+                                                                            socket, la, r.agent, r.dst_socket));
+      key = agent * 16 + home * 2 + int'(slice_of(la));
+      if (pending_grants.exists(key) && pending_grants[key] > 0) begin
+        pending_grants[key]--;
+      end else begin
+        retry_wait[key].push_back(slot);
+        slot.msgs.get(r);
+        if (slot.aborted) begin
+          status = 2;
+          return;
+        end
+      end
+      granted = 1;
+    end
+    resp = r;
+    if (r.agent != agent) sb.fail($sformatf("s%0d CD: %s for %h with agent %0d, expected %0d", socket,
+                                            r.opcode.name(), la, r.agent, agent));
+    if (r.opcode == OP_COMP && r.resp == RESP_ERR) begin
+      sb.error_resps++;
+      if (!expect_err) sb.fail($sformatf("s%0d CD: %s of %h ended with an error", socket, opcode.name(), la));
+      status = 1;
+      die.free_id(id);
+      return;
+    end
+    if (expect_err) sb.fail($sformatf("s%0d CD: %s of %h did not end with an error", socket, opcode.name(), la));
+    case (opcode)
+      OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE: begin
+        if (r.opcode == OP_GRANT) begin
+          if (!r.data_follows) sb.fail($sformatf("s%0d CD: GRANT of %h without data_follows", socket, la));
+          die.get_line(slot, id, agent, 1, rdata, rpoison, byte_en);
+          if (slot.aborted) begin
+            status = 2;
+            return;
+          end
+        end else if (!(r.opcode == OP_COMP && opcode == OP_CLEAN_UNIQUE)) begin
+          sb.fail($sformatf("s%0d CD: %s answered %s", socket, opcode.name(), r.opcode.name()));
+        end
+      end
+      OP_WR_DEVICE, OP_WB_DIRTY: begin
+        if (r.opcode != OP_WR_GO) begin
+          sb.fail($sformatf("s%0d CD: %s of %h answered %s", socket, opcode.name(), la, r.opcode.name()));
+        end else begin
+          acb_beat_t b;
+          for (int n = 0; n < 2; n++) begin
+            b = new_beat(r.rtxn, agent, n, wdata[BEAT_W*n +: BEAT_W], wpoison);
+            b.tag.byte_en = wmask[32*n +: 32];
+            die.send_beat(b);
+          end
+          if (release_at_wr_go) unlock(la);
+          if (opcode == OP_WB_DIRTY) begin
+            wb_value.delete(la);
+            wb_poison.delete(la);
+          end
+          slot.msgs.get(r);
+          if (slot.aborted) begin
+            status = 2;
+            return;
+          end
+          if (r.opcode != OP_COMP || r.resp != RESP_OK) sb.fail($sformatf("s%0d CD: %s of %h ended with %s", socket,
+                                                                          opcode.name(), la, r.opcode.name()));
+        end
+      end
+      default: begin
+        if (r.opcode != OP_COMP) sb.fail($sformatf("s%0d CD: %s of %h answered %s", socket, opcode.name(), la,
+                                                   r.opcode.name()));
+      end
+    endcase
+    die.free_id(id);
+  endtask
+
+  // a cacheable read or upgrade through the bridge, installed and acknowledged
+  task automatic remote_read(int agent, acb_opcode_e opcode, longint la, bit write, output int status);
+    acb_msg_t r;
+    acb_msg_t a;
+    acb_line_t line;
+    acb_state_e prev;
+    acb_state_e next;
+    int data;
+    int start_epoch;
+    bit bad;
+    start_epoch = epoch;
+    bridge_txn(agent, opcode, la, 0, '0, '0, 0, r, line, bad, status);
+    if (status != 0) return;
+    prev = state_of(la);
+    if (r.opcode == OP_GRANT) begin
+      if (opcode == OP_RD_SHARED && r.state == ST_I) sb.fail($sformatf("s%0d CD: RD_SHARED of %h granted I", socket, la));
+      if (opcode != OP_RD_SHARED && !(r.state inside {ST_E, ST_M})) begin
+        sb.fail($sformatf("s%0d CD: %s of %h granted %s", socket, opcode.name(), la, state_name(r.state)));
+      end
+      data = 0;
+      if (!bad && !die.decode_line(la, line, data)) sb.fail($sformatf("s%0d CD: fill data of %h corrupt: %s", socket, la,
+                                                                                    describe_line(line)));
+      sb.check_value(socket, la, data, bad, "fill");
+      set_line(la, r.state, data, bad);
+    end else begin
+      if (!(r.state inside {ST_E, ST_M})) sb.fail($sformatf("s%0d CD: CLEAN_UNIQUE of %h completed %s", socket, la,
+                                                            state_name(r.state)));
+      if (!(prev inside {ST_S, ST_O})) begin
+        sb.fail($sformatf("s%0d CD: CLEAN_UNIQUE of %h completed without data while the line is %s", socket, la,
+                          state_name(prev)));
+      end
+      next = (prev == ST_O || r.state == ST_M) ? ST_M : ST_E;
+      set_line(la, next, value_of(la), poison.exists(la));
+    end
+    if (write) store_now(la);
+
+    // acknowledge after install
+    awaiting_ack[la] = 1;
+    repeat (rand_range(0, cfg.ack_delay_max)) @(posedge die.vif.clk);
+    if (epoch != start_epoch) begin
+      status = 2;
+      return;
+    end
+    awaiting_ack.delete(la);
+    a = new_msg(OP_ACK, r.rtxn, la, agent);
+    die.send(CH_RSP, a);
+    sb.cd_ack(socket, r.rtxn);
+  endtask
+
+  task automatic make_room(longint la);
+    int start_epoch;
+    start_epoch = epoch;
+    while (valid_count + filling >= cfg.cache_lines && epoch == start_epoch) begin
+      longint victims[$];
+      longint victim;
+      foreach (state[line]) begin
+        if (!busy.exists(line) && line != la) victims.push_back(line);
+      end
+      if (victims.size() == 0) begin
+        @(posedge die.vif.clk);
+        continue;
+      end
+      victim = victims[$urandom % victims.size()];
+      busy[victim] = 1;
+      if (!evict_line(SNOOP_AGENT + 1, victim)) unlock(victim);
+    end
+  endtask
+
+  // the caller holds the line; a writeback keeps it until the bridge has accepted it, because a
+  // later request for the line could otherwise overtake it on another lane
+  function bit evict_line(int agent, longint la);
+    acb_state_e prev;
+    int data;
+    bit bad;
+    bit local_home;
+    prev = state_of(la);
+    data = value_of(la);
+    bad = poison.exists(la);
+    local_home = route.home(la) == socket;
+    if (prev == ST_I) return 0;
+    set_line(la, ST_I, 0, 0);
+    if (prev inside {ST_M, ST_O}) begin
+      if (local_home) begin
+        die.hn.local_writeback(la, data, bad);
+        return 0;
+      end
+      wb_value[la] = data;
+      wb_poison[la] = bad;
+      fork
+        automatic int fork_epoch = epoch;
+        writeback(agent, OP_WB_DIRTY, la, data, bad, fork_epoch);
+      join_none
+      return 1;
+    end
+    if (!local_home && !chance(cfg.silent_drop_pct)) begin
+      fork
+        automatic int fork_epoch = epoch;
+        writeback(agent, OP_WB_CLEAN, la, data, bad, fork_epoch);
+      join_none
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic writeback(int agent, acb_opcode_e opcode, longint la, int data, bit bad, int start_epoch);
+    longint t;
+    acb_msg_t r;
+    acb_line_t line;
+    bit rbad;
+    int status;
+    if (epoch != start_epoch) return;
+    active_ops++;
+    t = sb.open_txn(socket, opcode.name());
+    bridge_txn(agent, opcode, la, 0, die.coherent_line(la, data), '1, bad, r, line, rbad, status, 1);
+    if (epoch == start_epoch && (opcode == OP_WB_CLEAN || status == 1)) unlock(la);
+    if (status != 0 && opcode == OP_WB_DIRTY) begin
+      wb_value.delete(la);
+      wb_poison.delete(la);
+    end
+    sb.close_txn(t, status == 2);
+    active_ops--;
+  endtask
+
+  // agent operations
+  task automatic do_op(int agent, int kind, longint la);
+    longint t;
+    int status;
+    int home;
+    bit ok;
+    bit handed;
+    active_ops++;
+    handed = 0;
+    lock(la, ok);
+    if (!ok) begin
+      active_ops--;
+      return;
+    end
+    t = sb.open_txn(socket, "op");
+    home = route.home(la);
+    status = 0;
+    case (kind)
+      OP_LOAD: load(agent, la, home, status);
+      OP_STORE: begin
+        if (sb.poisoned.exists(la)) load(agent, la, home, status);
+        else store(agent, la, home, status);
+      end
+      OP_EVICT: handed = evict_line(agent, la);
+      OP_DEV_READ: device_read(agent, la, home, status);
+      OP_DEV_WRITE: device_write(agent, la, home, status);
+      default: ;
+    endcase
+    if (!handed) unlock(la);
+    sb.close_txn(t, status == 2);
+    active_ops--;
+  endtask
+
+  task automatic load(int agent, longint la, int home, output int status);
+    int start_epoch;
+    status = 0;
+    start_epoch = epoch;
+    if (state_of(la) != ST_I) begin
+      sb.check_value(socket, la, value_of(la), poison.exists(la), "load");
+      return;
+    end
+    make_room(la);
+    if (epoch != start_epoch) begin
+      status = 2;
+      return;
+    end
+    filling++;
+    if (home == socket) die.hn.local_request(OP_RD_SHARED, la, 0, status);
+    else remote_read(agent, OP_RD_SHARED, la, 0, status);
+    if (filling > 0) filling--;
+    if (status == 0 && state_of(la) != ST_I) sb.check_value(socket, la, value_of(la), poison.exists(la), "load");
+  endtask
+
+  task automatic store(int agent, longint la, int home, output int status);
+    acb_state_e prev;
+    acb_opcode_e opcode;
+    int start_epoch;
+    status = 0;
+    start_epoch = epoch;
+    prev = state_of(la);
+    if (prev inside {ST_M, ST_E}) begin
+      store_now(la);
+      return;
+    end
+    if (prev inside {ST_S, ST_O}) begin
+      opcode = chance(cfg.rd_unique_upgrade_pct) ? OP_RD_UNIQUE : OP_CLEAN_UNIQUE;
+    end else begin
+      opcode = OP_RD_UNIQUE;
+      make_room(la);
+      if (epoch != start_epoch) begin
+        status = 2;
+        return;
+      end
+    end
+    filling++;
+    if (home == socket) die.hn.local_request(opcode, la, 1, status);
+    else remote_read(agent, opcode, la, 1, status);
+    if (filling > 0) filling--;
+  endtask
+
+  task automatic device_read(int agent, longint la, int home, output int status);
+    acb_msg_t r;
+    acb_line_t line;
+    bit bad;
+    int first;
+    status = 0;
+    first = sb.dev_read_begin(la);
+    if (home == socket) begin
+      sb.dev_check(socket, la, die.hn.device(la), first);
+      return;
+    end
+    bridge_txn(agent, OP_RD_DEVICE, la, 0, '0, '0, 0, r, line, bad, status);
+    if (status != 0) return;
+    if (r.state != ST_I) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h granted %s", socket, la, state_name(r.state)));
+    if (bad) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h poisoned", socket, la));
+    sb.dev_check(socket, la, line, first);
+  endtask
+
+  task automatic device_write(int agent, longint la, int home, output int status);
+    acb_msg_t r;
+    acb_line_t line;
+    acb_line_t data;
+    logic [63:0] mask;
+    bit bad;
+    status = 0;
+    data = {random_beat(), random_beat()};
+    mask = {$urandom, $urandom};
+    sb.dev_write_begin(la, data, mask);
+    if (home == socket) die.hn.write_device(la, data, mask);
+    else bridge_txn(agent, OP_WR_DEVICE, la, 0, data, mask, 0, r, line, bad, status);
+    if (status == 0) sb.dev_write_end(la);
+  endtask
+
+  // a request the bridge must end with an error
+  task automatic error_request(int agent, acb_opcode_e opcode, longint la);
+    longint t;
+    acb_msg_t r;
+    acb_line_t line;
+    bit bad;
+    int status;
+    active_ops++;
+    t = sb.open_txn(socket, "error");
+    bridge_txn(agent, opcode, la, 1, '0, '1, 0, r, line, bad, status);
+    sb.close_txn(t, status == 2);
+    active_ops--;
+  endtask
+
+  // random traffic from one agent
+  function longint next_stream_line();
+    int home;
+    int low;
+    do begin
+      low = $urandom % 16;
+      home = route.intlv[low];
+    end while (home == socket);
+    stream_count++;
+    return (longint'(1) << 38) | (longint'(socket) << 34) | (stream_count << 4) | longint'(low);
+  endfunction
+
+  function void pick(output int kind, output longint la);
+    int roll;
+    roll = $urandom % 100;
+    if (stream) begin
+      kind = roll < cfg.store_pct ? OP_STORE : OP_LOAD;
+      la = next_stream_line();
+      return;
+    end
+    la = lines[$urandom % lines.size()];
+    if (roll < cfg.store_pct) kind = OP_STORE;
+    else if (roll < cfg.store_pct + cfg.evict_pct) kind = OP_EVICT;
+    else if (roll < cfg.store_pct + cfg.evict_pct + cfg.dev_read_pct && device_lines.size() != 0) begin
+      kind = OP_DEV_READ;
+      la = device_lines[$urandom % device_lines.size()];
+    end else if (roll < cfg.store_pct + cfg.evict_pct + cfg.dev_read_pct + cfg.dev_write_pct &&
+                 device_write_lines.size() != 0) begin
+      kind = OP_DEV_WRITE;
+      la = device_write_lines[$urandom % device_write_lines.size()];
+    end else kind = OP_LOAD;
+  endfunction
+
+  task automatic agent_loop(int agent, int ops);
+    outstanding[agent] = 0;
+    for (int n = 0; n < ops && running; n++) begin
+      int kind;
+      longint la;
+      while (outstanding[agent] >= cfg.agent_outstanding) @(posedge die.vif.clk);
+      if (!running) break;
+      pick(kind, la);
+      outstanding[agent]++;
+      fork
+        automatic int op_agent = agent;
+        automatic int op_kind = kind;
+        automatic longint op_line = la;
+        begin
+          do_op(op_agent, op_kind, op_line);
+          outstanding[op_agent]--;
+        end
+      join_none
+      repeat (rand_range(0, cfg.issue_gap_max)) @(posedge die.vif.clk);
+    end
+    while (outstanding[agent] != 0) @(posedge die.vif.clk);
+  endtask
+
+  task automatic traffic(int ops);
+    running = 1;
+    for (int a = 0; a < cfg.num_agents; a++) begin
+      agents_live++;
+      fork
+        automatic int agent = a + 1;
+        begin
+          agent_loop(agent, ops);
+          agents_live--;
+        end
+      join_none
+    end
+    while (agents_live != 0) @(posedge die.vif.clk);
+  endtask
+endclass

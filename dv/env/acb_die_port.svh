@@ -1,0 +1,213 @@
+typedef class acb_die;
+
+class acb_rx_item;
+  acb_msg_t msg;
+  acb_beat_t beat;
+  int lane;
+endclass
+
+class acb_die_port;
+  virtual acb_die_if vif;
+  acb_cfg cfg;
+  acb_scoreboard sb;
+  acb_die die;
+  int socket;
+  int lanes;
+
+  // die to bridge
+  acb_msg_t tx_queue[3][$];
+  acb_beat_t tx_beats[$];
+  int tx_credit[4][PEERS_MAX];
+  int tx_limit[4];
+
+  // bridge to die
+  acb_rx_item rx_queue[4][$];
+  int rx_room[4][PEERS_MAX];
+  int rx_owed[4][PEERS_MAX];
+
+  bit ready;
+  bit in_reset;
+  longint cycle;
+  longint sent[4];
+  longint received[4];
+  bit hold_rx[4];
+
+  function new(virtual acb_die_if vif, acb_cfg cfg, acb_scoreboard sb, int socket);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.sb = sb;
+    this.socket = socket;
+    lanes = cfg.num_sockets - 1;
+    tx_limit[CH_REQ] = ODP_CREDITS_REQ;
+    tx_limit[CH_SNP] = ODP_CREDITS_SNP;
+    tx_limit[CH_RSP] = ODP_CREDITS_RSP;
+    tx_limit[CH_DAT] = ODP_CREDITS_DAT;
+    in_reset = 1;
+    clear();
+  endfunction
+
+  function void clear();
+    for (int ch = 0; ch < 4; ch++) begin
+      if (ch < 3) tx_queue[ch].delete();
+      rx_queue[ch].delete();
+      for (int l = 0; l < PEERS_MAX; l++) begin
+        tx_credit[ch][l] = 0;
+        rx_room[ch][l] = 0;
+        rx_owed[ch][l] = 0;
+      end
+    end
+    tx_beats.delete();
+  endfunction
+
+  function void send(int ch, acb_msg_t m);
+    tx_queue[ch].push_back(m);
+  endfunction
+
+  function void send_beat(acb_beat_t b);
+    tx_beats.push_back(b);
+  endfunction
+
+  function bit idle();
+    for (int ch = 0; ch < 4; ch++) begin
+      if (rx_queue[ch].size() != 0) return 0;
+      if (ch < 3 && tx_queue[ch].size() != 0) return 0;
+    end
+    return tx_beats.size() == 0;
+  endfunction
+
+  task run();
+    vif.tx_valid = '0;
+    vif.tx_dat_valid = '0;
+    vif.rx_credit = '0;
+    vif.rx_dat_credit = '0;
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      sample();
+      @(negedge vif.clk);
+      drive();
+    end
+  endtask
+
+  function void sample();
+    bit status;
+    status = vif.rst_status || !vif.rst_n;
+
+    // reset entry and exit
+    if (status && !in_reset) begin
+      in_reset = 1;
+      ready = 0;
+      clear();
+      die.on_reset();
+    end else if (!status && in_reset) begin
+      in_reset = 0;
+      ready = 1;
+      for (int ch = 0; ch < 4; ch++) begin
+        for (int l = 0; l < lanes; l++) rx_owed[ch][l] = cfg.die_credits;
+      end
+    end
+
+    // credits from the bridge
+    for (int l = 0; l < lanes; l++) begin
+      for (int ch = 0; ch < 4; ch++) begin
+        logic pulse;
+        pulse = ch == CH_DAT ? vif.tx_dat_credit[l] : vif.tx_credit[ch][l];
+        if (pulse === 1'b1) begin
+          if (status) sb.fail($sformatf("s%0d lane %0d: credit returned on channel %0d during reset or sweep",
+                                        socket, l, ch));
+          else if (tx_credit[ch][l] >= tx_limit[ch]) sb.fail($sformatf("s%0d lane %0d: bridge returned more than %0d credits on channel %0d",
+                                                                       socket, l, tx_limit[ch], ch));
+          else tx_credit[ch][l]++;
+        end else if (pulse !== 1'b0 && !status) begin
+          sb.fail($sformatf("s%0d lane %0d: credit return unknown on channel %0d", socket, l, ch));
+        end
+      end
+    end
+
+    // arrivals from the bridge
+    for (int l = 0; l < lanes; l++) begin
+      for (int ch = 0; ch < 4; ch++) begin
+        logic valid;
+        acb_rx_item item;
+        valid = ch == CH_DAT ? vif.rx_dat_valid[l] : vif.rx_valid[ch][l];
+        if (valid === 1'b0) continue;
+        if (valid !== 1'b1) begin
+          if (!status) sb.fail($sformatf("s%0d lane %0d: valid unknown on channel %0d", socket, l, ch));
+          continue;
+        end
+        if (status) begin
+          sb.fail($sformatf("s%0d lane %0d: valid on channel %0d during reset or sweep", socket, l, ch));
+          continue;
+        end
+        if (rx_room[ch][l] == 0) begin
+          sb.fail($sformatf("s%0d lane %0d: bridge sent on channel %0d without a credit", socket, l, ch));
+          continue;
+        end
+        rx_room[ch][l]--;
+        item = new();
+        item.lane = l;
+        if (ch == CH_DAT) item.beat = vif.rx_dat_beat[l];
+        else item.msg = vif.rx_msg[ch][l];
+        rx_queue[ch].push_back(item);
+        received[ch]++;
+      end
+    end
+
+    // hand arrivals to the die, freeing their credits
+    for (int ch = 0; ch < 4; ch++) begin
+      for (int n = 0; n < lanes && rx_queue[ch].size() != 0; n++) begin
+        acb_rx_item item;
+        if (chance(cfg.die_rx_stall_pct)) break;
+        item = rx_queue[ch].pop_front();
+        rx_owed[ch][item.lane]++;
+        if (ch == CH_DAT) die.receive_beat(item.beat);
+        else die.receive(ch, item.msg);
+      end
+    end
+  endfunction
+
+  function void drive();
+    int start;
+    logic [2:0][PEERS_MAX-1:0] valid;
+    logic [PEERS_MAX-1:0] dat_valid;
+    logic [2:0][PEERS_MAX-1:0] credit;
+    logic [PEERS_MAX-1:0] dat_credit;
+    valid = '0;
+    dat_valid = '0;
+    credit = '0;
+    dat_credit = '0;
+    if (ready) begin
+      start = $urandom % lanes;
+      for (int n = 0; n < lanes; n++) begin
+        int l;
+        l = (start + n) % lanes;
+        for (int ch = 0; ch < 3; ch++) begin
+          if (tx_queue[ch].size() != 0 && tx_credit[ch][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
+            valid[ch][l] = 1'b1;
+            vif.tx_msg[ch][l] = tx_queue[ch].pop_front();
+            tx_credit[ch][l]--;
+            sent[ch]++;
+          end
+        end
+        if (tx_beats.size() != 0 && tx_credit[CH_DAT][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
+          dat_valid[l] = 1'b1;
+          vif.tx_dat_beat[l] = tx_beats.pop_front();
+          tx_credit[CH_DAT][l]--;
+          sent[CH_DAT]++;
+        end
+        for (int ch = 0; ch < 4; ch++) begin
+          if (rx_owed[ch][l] > 0 && !hold_rx[ch] && !(ch == CH_REQ && cfg.hold_rx_req)) begin
+            rx_owed[ch][l]--;
+            rx_room[ch][l]++;
+            if (ch == CH_DAT) dat_credit[l] = 1'b1;
+            else credit[ch][l] = 1'b1;
+          end
+        end
+      end
+    end
+    vif.tx_valid = valid;
+    vif.tx_dat_valid = dat_valid;
+    vif.rx_credit = credit;
+    vif.rx_dat_credit = dat_credit;
+  endfunction
+endclass

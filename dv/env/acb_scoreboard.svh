@@ -1,0 +1,321 @@
+class acb_link_req;
+  acb_opcode_e opcode;
+  longint la;
+  int requester;
+  int home;
+  int rt_txn;
+endclass
+
+class acb_scoreboard;
+  int num_sockets;
+  acb_cfg cfg;
+  acb_route_model route;
+
+  // reference: line values in global write order, states per socket
+  int latest[longint];
+  int stores[longint];
+  bit poisoned[longint];
+  acb_state_e cd_state[SOCKETS_MAX][longint];
+
+  // device lines
+  acb_line_t dev_versions[longint][$];
+  int dev_committed[longint];
+
+  // transactions issued by the die agents
+  int open_txns[longint];
+  longint next_txn;
+  longint issued;
+  longint completed;
+  longint aborted;
+  longint error_resps;
+
+  // link protocol tracking, keyed by socket * 4096 + id
+  acb_link_req link_reqs[longint];
+  acb_link_req link_acks[longint];
+  acb_link_req link_snoops[longint];
+  int cd_acks[longint];
+  longint stale_writebacks;
+  longint snoops_to_cd;
+  longint back_invalidations;
+  longint retries;
+  longint hn_snoops;
+
+  longint progress;
+  int errors;
+  bit allow_poison_any;
+
+  function new(acb_cfg cfg, acb_route_model route);
+    this.cfg = cfg;
+    this.route = route;
+    num_sockets = cfg.num_sockets;
+    void'($value$plusargs("TRACE=%h", trace_line));
+  endfunction
+
+  longint trace_line = -1;
+
+  function void trace(longint la, string text);
+    if (la == trace_line) $display("[trace %0t] %h %s", $time, la, text);
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    $error("[sb] %s", text);
+    if (errors >= cfg.max_errors) $fatal(1, "[sb] too many errors");
+  endfunction
+
+  function void kick();
+    progress++;
+  endfunction
+
+  // transactions
+  function longint open_txn(int socket, string what);
+    longint id;
+    id = next_txn++;
+    open_txns[id] = socket;
+    issued++;
+    return id;
+  endfunction
+
+  function void close_txn(longint id, bit was_aborted = 0);
+    if (!open_txns.exists(id)) begin
+      fail($sformatf("transaction %0d completed twice or never issued", id));
+      return;
+    end
+    open_txns.delete(id);
+    if (was_aborted) aborted++;
+    else completed++;
+    progress++;
+  endfunction
+
+  // coherence state and single writer or many readers
+  function acb_state_e state_of(int socket, longint la);
+    if (cd_state[socket].exists(la)) return cd_state[socket][la];
+    return ST_I;
+  endfunction
+
+  function void set_state(int socket, longint la, acb_state_e state);
+    int writers;
+    int owners;
+    int holders;
+    string text;
+    if (state == ST_I) cd_state[socket].delete(la);
+    else cd_state[socket][la] = state;
+    trace(la, $sformatf("s%0d CD -> %s", socket, state_name(state)));
+    text = "";
+    for (int s = 0; s < num_sockets; s++) begin
+      acb_state_e st;
+      st = state_of(s, la);
+      text = {text, $sformatf(" s%0d=%s", s, state_name(st))};
+      if (st != ST_I) holders++;
+      if (st inside {ST_M, ST_E}) writers++;
+      if (st inside {ST_M, ST_E, ST_O}) owners++;
+    end
+    if ((writers > 0 && holders > 1) || owners > 1) begin
+      fail($sformatf("line %h: more than one writer or a writer beside readers:%s", la, text));
+    end
+  endfunction
+
+  function int latest_of(longint la);
+    if (latest.exists(la)) return latest[la];
+    return 0;
+  endfunction
+
+  function int store(int socket, longint la);
+    if (state_of(socket, la) != ST_M) begin
+      fail($sformatf("s%0d stores line %h in state %s", socket, la, state_name(state_of(socket, la))));
+    end
+    latest[la] = latest_of(la) + 1;
+    if (stores.exists(la)) stores[la]++;
+    else stores[la] = 1;
+    progress++;
+    return latest[la];
+  endfunction
+
+  function void check_value(int socket, longint la, int value, bit poison, string where);
+    if (poisoned.exists(la)) begin
+      if (!poison) fail($sformatf("s%0d %s line %h: poison lost", socket, where, la));
+      return;
+    end
+    if (poison) begin
+      if (!allow_poison_any) fail($sformatf("s%0d %s line %h: poison on a clean line", socket, where, la));
+      return;
+    end
+    if (value != latest_of(la)) begin
+      fail($sformatf("s%0d %s line %h: value %0d, latest write %0d", socket, where, la, value,
+                     latest_of(la)));
+    end
+  endfunction
+
+  function void poison(longint la);
+    poisoned[la] = 1;
+  endfunction
+
+  // device lines: one writer socket per line, so the versions of a line form a list
+  function void dev_touch(longint la);
+    if (!dev_versions.exists(la)) begin
+      dev_versions[la].push_back(device_init(la));
+      dev_committed[la] = 0;
+    end
+  endfunction
+
+  function int dev_read_begin(longint la);
+    dev_touch(la);
+    return dev_committed[la];
+  endfunction
+
+  function void dev_write_begin(longint la, acb_line_t data, logic [63:0] mask);
+    acb_line_t line;
+    dev_touch(la);
+    line = dev_versions[la][dev_versions[la].size() - 1];
+    for (int k = 0; k < 64; k++) begin
+      if (mask[k]) line[8*k +: 8] = data[8*k +: 8];
+    end
+    dev_versions[la].push_back(line);
+  endfunction
+
+  function void dev_rebase(longint la, acb_line_t line);
+    dev_versions[la].delete();
+    dev_versions[la].push_back(line);
+    dev_committed[la] = 0;
+  endfunction
+
+  function void dev_write_end(longint la);
+    dev_committed[la]++;
+  endfunction
+
+  // a read may see any version current at some time while it was outstanding
+  function void dev_check(int socket, longint la, acb_line_t data, int first);
+    dev_touch(la);
+    for (int k = first; k < dev_versions[la].size(); k++) begin
+      if (data == dev_versions[la][k]) return;
+    end
+    fail($sformatf("s%0d device read %h: %h matches no version written since the read was issued", socket, la,
+                   data));
+  endfunction
+
+  // link messages, checked as the sending bridge puts them on the link
+  function void link_msg(int src, int dst, acb_msg_t m);
+    longint key;
+    acb_opcode_e opcode;
+    acb_link_req r;
+    opcode = m.opcode;
+    trace(m.addr, $sformatf("link %0d->%0d %s txn %h rtxn %h state %s", src, dst, opcode.name(), m.txn, m.rtxn,
+                            state_name(m.state)));
+    if (m.src_socket != src || m.dst_socket != dst) begin
+      fail($sformatf("link %0d->%0d: %s with src %0d dst %0d", src, dst, opcode.name(), m.src_socket,
+                     m.dst_socket));
+    end
+    if (is_request(opcode)) begin
+      key = longint'(src) * 4096 + m.txn;
+      if (link_reqs.exists(key)) fail($sformatf("link %0d->%0d: request id %h reused while open", src, dst, m.txn));
+      if (route.home(m.addr) != dst) fail($sformatf("link %0d->%0d: %s %h sent to a socket that is not its home",
+                                                    src, dst, opcode.name(), m.addr));
+      r = new();
+      r.opcode = opcode;
+      r.la = m.addr;
+      r.requester = src;
+      r.home = dst;
+      r.rt_txn = m.txn;
+      link_reqs[key] = r;
+      return;
+    end
+    // one gather slot snoops every peer with the same id, so snoops are keyed by target too
+    if (is_snoop(opcode)) begin
+      key = (longint'(src) * 4096 + m.txn) * 4 + dst;
+      if (link_snoops.exists(key)) fail($sformatf("link %0d->%0d: snoop id %h reused while open", src, dst, m.txn));
+      if (route.home(m.addr) != src) fail($sformatf("link %0d->%0d: snoop %h from a socket that is not its home",
+                                                    src, dst, m.addr));
+      r = new();
+      r.opcode = opcode;
+      r.la = m.addr;
+      r.requester = dst;
+      r.home = src;
+      link_snoops[key] = r;
+      if (opcode == OP_SNP_INV) back_invalidations++;
+      return;
+    end
+    case (opcode)
+      OP_GRANT, OP_COMP, OP_WR_GO: begin
+        key = longint'(dst) * 4096 + m.txn;
+        if (!link_reqs.exists(key)) begin
+          fail($sformatf("link %0d->%0d: %s for no open request (txn %h)", src, dst, opcode.name(), m.txn));
+          return;
+        end
+        r = link_reqs[key];
+        if (r.home != src) fail($sformatf("link %0d->%0d: %s from a socket that is not the home", src, dst,
+                                          opcode.name()));
+        if (opcode == OP_WR_GO) begin
+          if (!(r.opcode inside {OP_WR_DEVICE, OP_WB_DIRTY})) fail($sformatf("link: WR_GO for %s", r.opcode.name()));
+          return;
+        end
+        link_reqs.delete(key);
+        if (opcode == OP_COMP && m.resp == RESP_ERR) return;
+        if (opcode == OP_GRANT) begin
+          if (!(r.opcode inside {OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE})) begin
+            fail($sformatf("link: GRANT for %s", r.opcode.name()));
+          end
+          if (r.opcode == OP_RD_DEVICE) return;
+        end else if (r.opcode != OP_CLEAN_UNIQUE) begin
+          if (!(r.opcode inside {OP_WR_DEVICE, OP_WB_DIRTY, OP_WB_CLEAN})) fail($sformatf("link: COMP for %s", r.opcode.name()));
+          return;
+        end
+        key = longint'(src) * 4096 + m.rtxn;
+        if (link_acks.exists(key)) fail($sformatf("link %0d->%0d: grant id %h reused before its ACK", src, dst, m.rtxn));
+        link_acks[key] = r;
+      end
+      OP_ACK: begin
+        key = longint'(dst) * 4096 + m.txn;
+        if (!link_acks.exists(key)) begin
+          fail($sformatf("link %0d->%0d: ACK for no open grant (txn %h)", src, dst, m.txn));
+          return;
+        end
+        r = link_acks[key];
+        link_acks.delete(key);
+        if (r.requester != src) fail($sformatf("link %0d->%0d: ACK from a socket that was not granted", src, dst));
+        key = longint'(src) * 4096 + r.rt_txn;
+        if (!cd_acks.exists(key)) begin
+          fail($sformatf("s%0d acknowledged line %h to its home before its caching domain did", src, r.la));
+        end else if (--cd_acks[key] == 0) begin
+          cd_acks.delete(key);
+        end
+      end
+      OP_SNP_RESP: begin
+        key = (longint'(dst) * 4096 + m.txn) * 4 + src;
+        if (!link_snoops.exists(key)) begin
+          fail($sformatf("link %0d->%0d: SNP_RESP for no open snoop (txn %h)", src, dst, m.txn));
+          return;
+        end
+        r = link_snoops[key];
+        link_snoops.delete(key);
+        if (r.requester != src) fail($sformatf("link %0d->%0d: SNP_RESP from a socket not snooped", src, dst));
+      end
+      default: fail($sformatf("link %0d->%0d: opcode %h not allowed on the link", src, dst, m.opcode));
+    endcase
+  endfunction
+
+  function void cd_ack(int socket, int rt_txn);
+    longint key;
+    key = longint'(socket) * 4096 + rt_txn;
+    if (cd_acks.exists(key)) cd_acks[key]++;
+    else cd_acks[key] = 1;
+  endfunction
+
+  // everything that crosses the bridges is lost in a reset of all sockets
+  function void reset_links();
+    link_reqs.delete();
+    link_acks.delete();
+    link_snoops.delete();
+    cd_acks.delete();
+  endfunction
+
+  function void final_check(string test);
+    if (open_txns.size() != 0) fail($sformatf("%0d transactions never completed", open_txns.size()));
+    if (link_reqs.size() != 0) fail($sformatf("%0d link requests never completed", link_reqs.size()));
+    if (link_acks.size() != 0) fail($sformatf("%0d link grants never acknowledged", link_acks.size()));
+    if (link_snoops.size() != 0) fail($sformatf("%0d link snoops never answered", link_snoops.size()));
+    $display("[sb] %s: issued %0d completed %0d aborted %0d error responses %0d retries %0d", test, issued,
+             completed, aborted, error_resps, retries);
+    $display("[sb] %s: snoops to caching domains %0d, back-invalidations %0d, HN snoops %0d, stale writebacks %0d",
+             test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
+  endfunction
+endclass
