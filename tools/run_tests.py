@@ -13,6 +13,39 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 SIM = ["poppy", "sim"]
 
 
+def short(params):
+    keys = {"NUM_SOCKETS": "n", "HT_DEPTH": "h", "RT_DEPTH": "r", "SF_ENTRIES": "sf", "SF_WAYS": "w"}
+    parts = []
+    for word in params:
+        name, _, value = word[2:].partition("=")
+        parts.append(keys.get(name, name.lower()) + value)
+    return "_".join(parts)
+
+
+def parse_top(list_file, suites):
+    """Top-level list: name | parameters | plusargs | seed | suite | initial state."""
+    tests = []
+    names = {"extended": "ext"}
+    for number, line in enumerate(list_file.read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        cells = [cell.strip() for cell in line.split("|")]
+        if len(cells) != 6:
+            sys.exit(f"{list_file}:{number}: expected six cells")
+        name, params, plusargs, seed, suite, start = cells
+        suite = names.get(suite, suite)
+        if suite not in ("ci", "ext", "known"):
+            sys.exit(f"{list_file}:{number}: unknown suite {suite}")
+        params = params.split()
+        extra = params + ([] if plusargs == "-" else plusargs.split()) + [f"+TEST={name}", f"+SEED={seed}"]
+        if start == "random":
+            extra += [f"--two-state=random:{seed}", "--two-state-module", "acb_top"]
+        test_id = f"top_{name}_{short(params)}_s{seed}"
+        if suite in suites:
+            tests.append((test_id, suite, "tb_top", ["dv/tests/tb_top.f"], seed, extra))
+    return tests
+
+
 def parse(list_file, suites):
     tests = []
     for number, line in enumerate(list_file.read_text().splitlines(), 1):
@@ -55,18 +88,25 @@ def run(test, build, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", default="dv/test_list.txt")
+    parser.add_argument("--top-list", default="dv/tests/test_list.txt")
     parser.add_argument("--suites", default="ci,known")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--only", default="")
+    parser.add_argument("--print", action="store_true")
     args = parser.parse_args()
 
     tests = parse(ROOT / args.list, args.suites.split(","))
+    tests += parse_top(ROOT / args.top_list, args.suites.split(","))
     if args.only:
         tests = [t for t in tests if t[0] in args.only.split(",")]
     if not tests:
         sys.exit("no tests selected")
+    if args.print:
+        for test in tests:
+            print(test[0], test[1])
+        return 0
     build = ROOT / args.build
     failed, known_failed, passed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
