@@ -481,7 +481,10 @@ still on its way, was retried or waits for WR_GO, is answered with that data
 writeback still inside the on-die port would lose its data, because the
 requester tracker cannot see it. If the CD gives no data and a requester
 WB_DIRTY entry of the same line holds, or is still to receive, the CD's data,
-R answers with that data (``dirty`` 1) and with the CD's state. The writeback still runs and reaches H stale. A snoop
+R answers with that data (``dirty`` 1) and with the CD's state. A writeback
+entry's data answers one snoop at most, because that answer hands the
+ownership of the data to the home. A later snoop of the same line is answered
+from the CD alone. The writeback still runs and reaches H stale. A snoop
 never waits for a local read whose grant has not arrived. H sends no snoop to R
 for a line before R has acknowledged its last grant of the line, so a snoop
 never meets a local grant on its way to the CD.
@@ -517,7 +520,7 @@ The state granted to R:
 Request        Condition                                                          R gets
 ============== ================================================================== ==========
 RD_SHARED      the snooped owner answered O                                       S
-RD_SHARED      dirty data from an owner that answered I (writeback crossing)      O, or M when no other peer remains present
+RD_SHARED      dirty data from an owner that answered I (writeback crossing)      M when no other peer remains present and the HN granted E or M, else O
 RD_SHARED      no dirty data, no other peer remains present                       the HN's state if E or M, else S
 RD_SHARED      no dirty data, another peer remains present                        S
 RD_UNIQUE      dirty data was forwarded, or the HN granted M                      M
