@@ -3,7 +3,7 @@ interface acb_die_if (
 );
   import acb_pkg::*;
 
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic rst_status;
 
   // die to bridge, message channels indexed request, snoop, response

@@ -113,9 +113,12 @@ class acb_die_port;
         logic pulse;
         pulse = ch == CH_DAT ? vif.tx_dat_credit[l] : vif.tx_credit[ch][l];
         if (pulse === 1'b1) begin
-          if (status) sb.fail($sformatf("s%0d lane %0d: credit returned on channel %0d during reset or sweep",
-                                        socket, l, ch));
-          else if (tx_credit[ch][l] >= tx_limit[ch]) sb.fail($sformatf("s%0d lane %0d: bridge returned more than %0d credits on channel %0d",
+          // the first edge samples flops that the level reset holds clear in silicon but that a
+          // random-start simulation only clears at that edge, so checking starts one edge later
+          if (status) begin
+            if (cycle > 1) sb.fail($sformatf("s%0d lane %0d: credit returned on channel %0d during reset or sweep",
+                                             socket, l, ch));
+          end else if (tx_credit[ch][l] >= tx_limit[ch]) sb.fail($sformatf("s%0d lane %0d: bridge returned more than %0d credits on channel %0d",
                                                                        socket, l, tx_limit[ch], ch));
           else tx_credit[ch][l]++;
         end else if (pulse !== 1'b0 && !status) begin
@@ -136,7 +139,7 @@ class acb_die_port;
           continue;
         end
         if (status) begin
-          sb.fail($sformatf("s%0d lane %0d: valid on channel %0d during reset or sweep", socket, l, ch));
+          if (cycle > 1) sb.fail($sformatf("s%0d lane %0d: valid on channel %0d during reset or sweep", socket, l, ch));
           continue;
         end
         if (rx_room[ch][l] == 0) begin
