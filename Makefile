@@ -28,6 +28,7 @@ lint-%:
 	slang --top acb_top $(PARAMS_$*) -f $(MODELS_F) -f $(RTL_F) -Wextra $(SLANG_WAIVERS) -Werror --quiet
 
 include tools/flow.mk
+include tools/synth.mk
 -include model/model.mk
 
 clean:
