@@ -1,0 +1,42 @@
+# synthesis and timing at the slow corner
+
+SYNTH_DIR := $(BUILD)/synth
+ASAP7_DIR := $(or $(FLOW_HOME),/opt/orfs/flow)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+
+# RVT SS cells of the stock WC corner, macros last since the first library sets the units
+SYNTH_LIBS := \
+  $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/fakeram7_2048x39.lib \
+  $(ASAP7_LIB)/fakeregfile_128x64.lib
+SYNTH_LEFS := \
+  $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(ASAP7_DIR)/lef/fakeram7_2048x39.lef \
+  $(ASAP7_DIR)/lef/fakeregfile_128x64.lef
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_LATCH_CELLS := DHL* DLL*
+
+# The link ingress FIFO keeps its beat tags in flops (128 x 52 bits), which is
+# over the synthesizer's default memory limit of 4096 bits.
+SYNTH_MEMORY_BITS := 8192
+
+synth_run = mkdir -p $(1) && \
+  SYNTH_TOP=acb_top SYNTH_OUT=$(1) SYNTH_FILES=$(RTL_F) SYNTH_BLACKBOXES=syn/macros_blackbox.v \
+  SYNTH_SDC=syn/acb_top.sdc SYNTH_PARAMS="$(2)" SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_LEFS="$(SYNTH_LEFS)" \
+  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_LATCH_CELLS="$(SYNTH_LATCH_CELLS)" \
+  SYNTH_MEMORY_BITS=$(SYNTH_MEMORY_BITS) SYNTH_THREADS=$(JOBS) \
+  gatesyn tools/synth.tcl 2>&1 | tee $(1)/synth.log; test $${PIPESTATUS[0]} -eq 0 && \
+  { grep -q 'FLOW-040.* is met ' $(1)/synth.log || { echo "synth: negative setup slack by the layout estimate" >&2; false; }; }
+
+.PHONY: synth-small
+
+synth:
+	$(call synth_run,$(SYNTH_DIR))
+
+synth-small:
+	$(call synth_run,$(SYNTH_DIR)/small,HT_DEPTH=64 RT_DEPTH=64 SF_ENTRIES=1024 SF_WAYS=4)
