@@ -1,75 +1,565 @@
 module acb_slice
   import acb_pkg::*;
 #(
-  parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
-  parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
-  parameter int unsigned RT_DEPTH = DEF_RT_DEPTH,
-  parameter int unsigned SF_ENTRIES = DEF_SF_ENTRIES,
-  parameter int unsigned SF_WAYS = DEF_SF_WAYS,
-  parameter logic SLICE = 1'b0,
-  localparam int unsigned NP = NUM_SOCKETS - 1
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
+    parameter int unsigned RT_DEPTH = DEF_RT_DEPTH,
+    parameter int unsigned SF_ENTRIES = DEF_SF_ENTRIES,
+    parameter int unsigned SF_WAYS = DEF_SF_WAYS,
+    parameter logic SLICE = 1'b0,
+    localparam int unsigned NP = NUM_SOCKETS - 1
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic [SOCKET_W-1:0]           socket_id_i,
-  output logic                          sweep_done_o,
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [SOCKET_W-1:0] socket_id_i,
+    output logic                sweep_done_o,
 
-  // configuration
-  input  acb_quota_t [NP-1:0]           ht_quota_i,
-  input  logic                          recovery_done_i,
+    // configuration
+    input acb_quota_t [NP-1:0] ht_quota_i,
+    input logic                recovery_done_i,
 
-  // from the unpackers, per link
-  input  logic [NP-1:0]                 link_req_valid_i,
-  input  acb_msg_t [NP-1:0]             link_req_msg_i,
-  output logic [NP-1:0]                 link_req_ready_o,
-  input  logic [NP-1:0]                 link_snp_valid_i,
-  input  acb_msg_t [NP-1:0]             link_snp_msg_i,
-  output logic [NP-1:0]                 link_snp_ready_o,
-  input  logic [NP-1:0]                 link_rsp_valid_i,
-  input  acb_msg_t [NP-1:0]             link_rsp_msg_i,
-  input  logic [NP-1:0]                 link_dat_valid_i,
-  input  acb_beat_t [NP-1:0]            link_dat_beat_i,
+    // from the unpackers, per link
+    input  logic      [NP-1:0] link_req_valid_i,
+    input  acb_msg_t  [NP-1:0] link_req_msg_i,
+    output logic      [NP-1:0] link_req_ready_o,
+    input  logic      [NP-1:0] link_snp_valid_i,
+    input  acb_msg_t  [NP-1:0] link_snp_msg_i,
+    output logic      [NP-1:0] link_snp_ready_o,
+    input  logic      [NP-1:0] link_rsp_valid_i,
+    input  acb_msg_t  [NP-1:0] link_rsp_msg_i,
+    input  logic      [NP-1:0] link_dat_valid_i,
+    input  acb_beat_t [NP-1:0] link_dat_beat_i,
 
-  // to the packers, per link: req from rt, snp from snp, rsp and dat from ht (0) and rt (1)
-  output logic [NP-1:0]                 link_req_valid_o,
-  output acb_msg_t [NP-1:0]             link_req_msg_o,
-  input  logic [NP-1:0]                 link_req_ready_i,
-  output logic [NP-1:0]                 link_snp_valid_o,
-  output acb_msg_t [NP-1:0]             link_snp_msg_o,
-  input  logic [NP-1:0]                 link_snp_ready_i,
-  output logic [NP-1:0][1:0]            link_rsp_valid_o,
-  output acb_msg_t [NP-1:0][1:0]        link_rsp_msg_o,
-  input  logic [NP-1:0][1:0]            link_rsp_ready_i,
-  output logic [NP-1:0][1:0]            link_dat_valid_o,
-  output acb_beat_t [NP-1:0][1:0]       link_dat_beat_o,
-  input  logic [NP-1:0][1:0]            link_dat_ready_i,
+    // to the packers, per link: req from rt, snp from snp, rsp and dat from ht (0) and rt (1)
+    output logic      [NP-1:0]      link_req_valid_o,
+    output acb_msg_t  [NP-1:0]      link_req_msg_o,
+    input  logic      [NP-1:0]      link_req_ready_i,
+    output logic      [NP-1:0]      link_snp_valid_o,
+    output acb_msg_t  [NP-1:0]      link_snp_msg_o,
+    input  logic      [NP-1:0]      link_snp_ready_i,
+    output logic      [NP-1:0][1:0] link_rsp_valid_o,
+    output acb_msg_t  [NP-1:0][1:0] link_rsp_msg_o,
+    input  logic      [NP-1:0][1:0] link_rsp_ready_i,
+    output logic      [NP-1:0][1:0] link_dat_valid_o,
+    output acb_beat_t [NP-1:0][1:0] link_dat_beat_o,
+    input  logic      [NP-1:0][1:0] link_dat_ready_i,
 
-  // from the on-die port
-  input  logic                          die_req_valid_i,
-  input  acb_msg_t                      die_req_msg_i,
-  input  logic [PEER_W-1:0]             die_req_peer_i,
-  output logic [NP-1:0][1:0]            rt_free_count_o,
-  input  logic                          die_snp_valid_i,
-  input  acb_msg_t                      die_snp_msg_i,
-  output logic                          die_snp_ready_o,
-  input  logic [NP-1:0]                 die_rsp_valid_i,
-  input  acb_msg_t [NP-1:0]             die_rsp_msg_i,
-  input  logic [NP-1:0]                 die_dat_valid_i,
-  input  acb_beat_t [NP-1:0]            die_dat_beat_i,
+    // from the on-die port
+    input  logic                        die_req_valid_i,
+    input  acb_msg_t                    die_req_msg_i,
+    input  logic      [PEER_W-1:0]      die_req_peer_i,
+    output logic      [    NP-1:0][1:0] rt_free_count_o,
+    input  logic                        die_snp_valid_i,
+    input  acb_msg_t                    die_snp_msg_i,
+    output logic                        die_snp_ready_o,
+    input  logic      [    NP-1:0]      die_rsp_valid_i,
+    input  acb_msg_t  [    NP-1:0]      die_rsp_msg_i,
+    input  logic      [    NP-1:0]      die_dat_valid_i,
+    input  acb_beat_t [    NP-1:0]      die_dat_beat_i,
 
-  // to the on-die port: req from ht (0) and snp (1); snp from rt; rsp and dat from rt (0), ht (1), snp (2)
-  output logic [1:0]                    die_req_valid_o,
-  output acb_msg_t [1:0]                die_req_msg_o,
-  input  logic [1:0]                    die_req_ready_i,
-  output logic                          die_snp_valid_o,
-  output acb_msg_t                      die_snp_msg_o,
-  input  logic                          die_snp_ready_i,
-  output logic [2:0]                    die_rsp_valid_o,
-  output acb_msg_t [2:0]                die_rsp_msg_o,
-  input  logic [2:0]                    die_rsp_ready_i,
-  output logic [2:0]                    die_dat_valid_o,
-  output acb_beat_t [2:0]               die_dat_beat_o,
-  input  logic [2:0]                    die_dat_ready_i
+    // to the on-die port: req from ht (0) and snp (1); snp from rt; rsp and dat from rt (0), ht (1), snp (2)
+    output logic      [1:0] die_req_valid_o,
+    output acb_msg_t  [1:0] die_req_msg_o,
+    input  logic      [1:0] die_req_ready_i,
+    output logic            die_snp_valid_o,
+    output acb_msg_t        die_snp_msg_o,
+    input  logic            die_snp_ready_i,
+    output logic      [2:0] die_rsp_valid_o,
+    output acb_msg_t  [2:0] die_rsp_msg_o,
+    input  logic      [2:0] die_rsp_ready_i,
+    output logic      [2:0] die_dat_valid_o,
+    output acb_beat_t [2:0] die_dat_beat_o,
+    input  logic      [2:0] die_dat_ready_i
 );
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned HT_ENTRIES = HT_DEPTH / 2;
+  localparam int unsigned HT_INDEX_W = $clog2(HT_ENTRIES);
+  localparam int unsigned DIE_SNOOPS = 4;
+  localparam int unsigned SNP_OWN = DIE_SNOOPS + SF_VB_DEPTH;
+  localparam int unsigned SNP_OWN_W = $clog2(SNP_OWN);
+  localparam int unsigned SEQ_ENTRIES = HT_ENTRIES + SF_VB_DEPTH;
+  localparam int unsigned SEQ_ID_W = $clog2(SEQ_ENTRIES);
+  localparam int unsigned LB_LINES = HT_ENTRIES + SNP_OWN;
+  localparam int unsigned LINE_W = $clog2(LB_LINES);
+  localparam int unsigned VB_W = $clog2(SF_VB_DEPTH);
+  localparam int unsigned READERS = NP + 2;
+  localparam int unsigned BANKS = 3;
+
+  function automatic logic is_home(logic [TXN_W-1:0] txn);
+    acb_unit_e unit;
+    unit = txn_unpack(txn).unit;
+    return (unit == UNIT_HT) || (unit == UNIT_SNP);
+  endfunction
+
+  function automatic logic is_unit(logic [TXN_W-1:0] txn, acb_unit_e unit);
+    return txn_unpack(txn).unit == unit;
+  endfunction
+
+  // inbound steering by unit
+  logic [NP-1:0] ht_link_rsp_valid;
+  logic [NP-1:0] snp_link_rsp_valid;
+  logic [NP-1:0] rt_link_rsp_valid;
+  logic [NP-1:0] home_link_dat_valid;
+  logic [NP-1:0] rt_link_dat_valid;
+  logic [NP-1:0] ht_die_rsp_valid;
+  logic [NP-1:0] snp_die_rsp_valid;
+  logic [NP-1:0] rt_die_rsp_valid;
+  logic [NP-1:0] home_die_dat_valid;
+  logic [NP-1:0] rt_die_dat_valid;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      ht_link_rsp_valid[port] = link_rsp_valid_i[port] &&
+          is_unit(link_rsp_msg_i[port].txn, UNIT_HT);
+      snp_link_rsp_valid[port] = link_rsp_valid_i[port] &&
+          is_unit(link_rsp_msg_i[port].txn, UNIT_SNP);
+      rt_link_rsp_valid[port] = link_rsp_valid_i[port] && !is_home(link_rsp_msg_i[port].txn);
+      home_link_dat_valid[port] = link_dat_valid_i[port] && is_home(link_dat_beat_i[port].tag.txn);
+      rt_link_dat_valid[port] = link_dat_valid_i[port] && !is_home(link_dat_beat_i[port].tag.txn);
+      ht_die_rsp_valid[port] = die_rsp_valid_i[port] && is_unit(die_rsp_msg_i[port].txn, UNIT_HT);
+      snp_die_rsp_valid[port] = die_rsp_valid_i[port] && is_unit(die_rsp_msg_i[port].txn, UNIT_SNP);
+      rt_die_rsp_valid[port] = die_rsp_valid_i[port] && !is_home(die_rsp_msg_i[port].txn);
+      home_die_dat_valid[port] = die_dat_valid_i[port] && is_home(die_dat_beat_i[port].tag.txn);
+      rt_die_dat_valid[port] = die_dat_valid_i[port] && !is_home(die_dat_beat_i[port].tag.txn);
+    end
+  end
+
+  // line buffer
+  logic      [  BANKS-1:0]              written_valid;
+  logic      [  BANKS-1:0][ LINE_W-1:0] written_line;
+  logic      [  BANKS-1:0]              written_beat;
+  logic      [READERS-1:0]              lb_read_valid;
+  logic      [READERS-1:0]              lb_read_ready;
+  logic      [READERS-1:0][ LINE_W-1:0] lb_read_line;
+  logic      [READERS-1:0][AGENT_W-1:0] lb_read_agent;
+  logic      [READERS-1:0][  TXN_W-1:0] lb_read_txn;
+  logic      [READERS-1:0]              lb_read_poison;
+  logic      [READERS-1:0]              lb_read_keep_mask;
+  logic      [READERS-1:0]              lb_out_valid;
+  acb_beat_t [READERS-1:0]              lb_out_beat;
+  logic      [READERS-1:0]              lb_out_ready;
+
+  acb_ht_lb #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .LINES      (LB_LINES),
+      .READERS    (READERS)
+  ) u_lb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .link_dat_valid_i(home_link_dat_valid),
+      .link_dat_beat_i (link_dat_beat_i),
+      .die_dat_valid_i (home_die_dat_valid),
+      .die_dat_beat_i  (die_dat_beat_i),
+      .written_valid_o (written_valid),
+      .written_line_o  (written_line),
+      .written_beat_o  (written_beat),
+      .read_valid_i    (lb_read_valid),
+      .read_ready_o    (lb_read_ready),
+      .read_line_i     (lb_read_line),
+      .read_agent_i    (lb_read_agent),
+      .read_txn_i      (lb_read_txn),
+      .read_poison_i   (lb_read_poison),
+      .read_keep_mask_i(lb_read_keep_mask),
+      .out_valid_o     (lb_out_valid),
+      .out_beat_o      (lb_out_beat),
+      .out_ready_i     (lb_out_ready)
+  );
+
+  // sequencer: port 0 tracker requests, port 1 evictions
+  logic [         1:0]                  seq_lookup_valid;
+  logic [         1:0][   SEQ_ID_W-1:0] seq_lookup_id;
+  logic [         1:0][LINE_ADDR_W-1:0] seq_lookup_addr;
+  logic [         1:0]                  seq_result_valid;
+  logic [         1:0][   SEQ_ID_W-1:0] seq_result_id;
+  logic [         1:0]                  seq_result_owner;
+  logic                                 seq_release_valid;
+  logic [SEQ_ID_W-1:0]                  seq_release_id;
+  logic                                 seq_wake_valid;
+  logic [SEQ_ID_W-1:0]                  seq_wake_id;
+  logic                                 seq_wake_ht;
+  logic                                 ht_release_valid;
+  logic [SEQ_ID_W-1:0]                  ht_release_id;
+  logic                                 snp_release_valid;
+  logic [SEQ_ID_W-1:0]                  snp_release_id;
+
+  acb_seq #(
+      .ENTRIES(SEQ_ENTRIES),
+      .LOOKUPS(2)
+  ) u_seq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lookup_valid_i (seq_lookup_valid),
+      .lookup_id_i    (seq_lookup_id),
+      .lookup_addr_i  (seq_lookup_addr),
+      .result_valid_o (seq_result_valid),
+      .result_id_o    (seq_result_id),
+      .result_owner_o (seq_result_owner),
+      .release_valid_i(seq_release_valid),
+      .release_id_i   (seq_release_id),
+      .wake_valid_o   (seq_wake_valid),
+      .wake_id_o      (seq_wake_id)
+  );
+
+  // evictions release ahead of tracker entries so that a victim-buffer index is free for reuse
+  assign seq_release_valid = snp_release_valid || ht_release_valid;
+  assign seq_release_id    = snp_release_valid ? snp_release_id : ht_release_id;
+  assign seq_wake_ht       = (seq_wake_id < SEQ_ID_W'(HT_ENTRIES));
+
+  // snoop filter, shared by the tracker and the snoop engine
+  logic                          ht_sf_valid;
+  logic                          ht_sf_ready;
+  acb_sf_op_e                    ht_sf_op;
+  logic        [LINE_ADDR_W-1:0] ht_sf_addr;
+  acb_sf_rec_t                   ht_sf_rec;
+  logic        [ HT_INDEX_W-1:0] ht_sf_index;
+  logic                          snp_sf_valid;
+  logic                          snp_sf_ready;
+  acb_sf_op_e                    snp_sf_op;
+  logic        [LINE_ADDR_W-1:0] snp_sf_addr;
+  acb_sf_rec_t                   snp_sf_rec;
+  logic        [  SNP_OWN_W-1:0] snp_sf_index;
+  logic                          sf_grant_index;
+  logic                          sf_req_valid;
+  logic                          sf_req_ready;
+  acb_sf_op_e                    sf_req_op;
+  logic        [LINE_ADDR_W-1:0] sf_req_addr;
+  acb_sf_rec_t                   sf_req_rec;
+  logic        [    SF_ID_W-1:0] sf_req_id;
+  logic                          sf_rsp_valid;
+  logic        [    SF_ID_W-1:0] sf_rsp_id;
+  logic                          sf_rsp_hit;
+  logic                          sf_rsp_retry;
+  acb_sf_rec_t                   sf_rsp_rec;
+  logic                          sf_evict_valid;
+  logic        [LINE_ADDR_W-1:0] sf_evict_addr;
+  acb_sf_rec_t                   sf_evict_rec;
+  logic        [       VB_W-1:0] sf_evict_vb_index;
+
+  // The snoop engine goes first. A tracker access registered after an engine update must
+  // reach the snoop filter after it, because the engine decided on the record without it.
+  assign sf_grant_index = snp_sf_valid;
+  assign sf_req_valid = (snp_sf_valid || ht_sf_valid) && sf_req_ready;
+  assign sf_req_op = sf_grant_index ? snp_sf_op : ht_sf_op;
+  assign sf_req_addr = sf_grant_index ? snp_sf_addr : ht_sf_addr;
+  assign sf_req_rec = sf_grant_index ? snp_sf_rec : ht_sf_rec;
+  assign sf_req_id    = sf_grant_index ? {1'b1, (SF_ID_W - 1)'(snp_sf_index)}
+                                       : {1'b0, (SF_ID_W - 1)'(ht_sf_index)};
+  assign ht_sf_ready = sf_req_ready && !snp_sf_valid;
+  assign snp_sf_ready = sf_req_ready;
+
+  // outputs not needed here are left open
+  // verilator lint_off PINCONNECTEMPTY
+  acb_sf #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .SF_ENTRIES (SF_ENTRIES),
+      .SF_WAYS    (SF_WAYS),
+      .VB_DEPTH   (SF_VB_DEPTH)
+  ) u_sf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sweep_done_o    (sweep_done_o),
+      .req_valid_i     (sf_req_valid),
+      .req_ready_o     (sf_req_ready),
+      .req_op_i        (sf_req_op),
+      .req_addr_i      (sf_req_addr),
+      .req_rec_i       (sf_req_rec),
+      .req_id_i        (sf_req_id),
+      .rsp_valid_o     (sf_rsp_valid),
+      .rsp_id_o        (sf_rsp_id),
+      .rsp_hit_o       (sf_rsp_hit),
+      .rsp_retry_o     (sf_rsp_retry),
+      .rsp_rec_o       (sf_rsp_rec),
+      .evict_valid_o   (sf_evict_valid),
+      .evict_addr_o    (sf_evict_addr),
+      .evict_rec_o     (sf_evict_rec),
+      .evict_vb_index_o(sf_evict_vb_index),
+      .vb_busy_o       ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // tracker and snoop engine
+  logic        [         NP-1:0]                  ht_link_rsp_valid_out;
+  acb_msg_t    [         NP-1:0]                  ht_link_rsp_msg_out;
+  logic        [         NP-1:0]                  ht_link_rsp_ready_in;
+  logic                                           job_valid;
+  logic        [ HT_INDEX_W-1:0]                  job_index;
+  logic        [         NP-1:0]                  job_peers;
+  acb_opcode_e                                    job_opcode;
+  logic        [ HT_ENTRIES-1:0]                  gather_done;
+  logic        [ HT_ENTRIES-1:0]                  gather_dirty;
+  logic        [ HT_ENTRIES-1:0]                  gather_owned;
+  logic        [ HT_ENTRIES-1:0][         NP-1:0] gather_gone;
+  logic        [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr;
+  logic        [ HT_ENTRIES-1:0]                  entry_hold;
+  logic        [ HT_ENTRIES-1:0]                  entry_wb;
+  logic        [ HT_ENTRIES-1:0]                  entry_wb_data;
+  logic        [ HT_ENTRIES-1:0][     PEER_W-1:0] entry_peer;
+  logic                                           ht_free_valid;
+  logic        [ HT_ENTRIES-1:0]                  entry_rmw;
+  logic        [ HT_ENTRIES-1:0]                  entry_writeback;
+  logic        [ HT_ENTRIES-1:0]                  entry_pin;
+  logic                                           ht_alloc_valid;
+  logic        [ HT_INDEX_W-1:0]                  ht_alloc_index;
+  logic        [LINE_ADDR_W-1:0]                  ht_alloc_addr;
+  logic        [SF_VB_DEPTH-1:0]                  evict_busy;
+  logic        [SF_VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
+  logic        [ HT_INDEX_W-1:0]                  ht_free_index;
+
+  acb_ht #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_DEPTH   (HT_DEPTH),
+      .SLICE      (SLICE),
+      .SEQ_ID_W   (SEQ_ID_W),
+      .LINE_W     (LINE_W)
+  ) u_ht (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .socket_id_i        (socket_id_i),
+      .ht_quota_i         (ht_quota_i),
+      .link_req_valid_i   (link_req_valid_i),
+      .link_req_msg_i     (link_req_msg_i),
+      .link_req_ready_o   (link_req_ready_o),
+      .link_rsp_valid_i   (ht_link_rsp_valid),
+      .link_rsp_msg_i     (link_rsp_msg_i),
+      .die_rsp_valid_i    (ht_die_rsp_valid),
+      .die_rsp_msg_i      (die_rsp_msg_i),
+      .written_valid_i    (written_valid),
+      .written_line_i     (written_line),
+      .written_beat_i     (written_beat),
+      .lb_read_valid_o    (lb_read_valid[NP:0]),
+      .lb_read_ready_i    (lb_read_ready[NP:0]),
+      .lb_read_line_o     (lb_read_line[NP:0]),
+      .lb_read_agent_o    (lb_read_agent[NP:0]),
+      .lb_read_txn_o      (lb_read_txn[NP:0]),
+      .lb_read_keep_mask_o(lb_read_keep_mask[NP:0]),
+      .link_rsp_valid_o   (ht_link_rsp_valid_out),
+      .link_rsp_msg_o     (ht_link_rsp_msg_out),
+      .link_rsp_ready_i   (ht_link_rsp_ready_in),
+      .die_req_valid_o    (die_req_valid_o[0]),
+      .die_req_msg_o      (die_req_msg_o[0]),
+      .die_req_ready_i    (die_req_ready_i[0]),
+      .die_rsp_valid_o    (die_rsp_valid_o[1]),
+      .die_rsp_msg_o      (die_rsp_msg_o[1]),
+      .die_rsp_ready_i    (die_rsp_ready_i[1]),
+      .seq_lookup_valid_o (seq_lookup_valid[0]),
+      .seq_lookup_id_o    (seq_lookup_id[0]),
+      .seq_lookup_addr_o  (seq_lookup_addr[0]),
+      .seq_result_valid_i (seq_result_valid[0]),
+      .seq_result_id_i    (seq_result_id[0]),
+      .seq_result_owner_i (seq_result_owner[0]),
+      .seq_wake_valid_i   (seq_wake_valid && seq_wake_ht),
+      .seq_wake_id_i      (seq_wake_id),
+      .seq_release_valid_o(ht_release_valid),
+      .seq_release_id_o   (ht_release_id),
+      .seq_release_ready_i(!snp_release_valid),
+      .sf_req_valid_o     (ht_sf_valid),
+      .sf_req_ready_i     (ht_sf_ready),
+      .sf_req_op_o        (ht_sf_op),
+      .sf_req_addr_o      (ht_sf_addr),
+      .sf_req_rec_o       (ht_sf_rec),
+      .sf_req_index_o     (ht_sf_index),
+      .sf_rsp_valid_i     (sf_rsp_valid && !sf_rsp_id[SF_ID_W-1]),
+      .sf_rsp_index_i     (HT_INDEX_W'(sf_rsp_id)),
+      .sf_rsp_hit_i       (sf_rsp_hit),
+      .sf_rsp_retry_i     (sf_rsp_retry),
+      .sf_rsp_rec_i       (sf_rsp_rec),
+      .job_valid_o        (job_valid),
+      .job_index_o        (job_index),
+      .job_peers_o        (job_peers),
+      .job_opcode_o       (job_opcode),
+      .gather_done_i      (gather_done),
+      .gather_dirty_i     (gather_dirty),
+      .gather_owned_i     (gather_owned),
+      .gather_gone_i      (gather_gone),
+      .entry_addr_o       (entry_addr),
+      .entry_hold_o       (entry_hold),
+      .entry_wb_o         (entry_wb),
+      .entry_wb_data_o    (entry_wb_data),
+      .entry_peer_o       (entry_peer),
+      .evict_busy_i       (evict_busy),
+      .evict_addr_i       (evict_addr),
+      .entry_pin_i        (entry_pin),
+      .entry_writeback_o  (entry_writeback),
+      .entry_rmw_o        (entry_rmw),
+      .alloc_valid_o      (ht_alloc_valid),
+      .alloc_index_o      (ht_alloc_index),
+      .alloc_addr_o       (ht_alloc_addr),
+      .free_valid_o       (ht_free_valid),
+      .free_index_o       (ht_free_index)
+  );
+
+  assign lb_read_poison[NP:0] = '0;
+
+  acb_snp #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_DEPTH   (HT_DEPTH),
+      .SLICE      (SLICE),
+      .DIE_ENTRIES(DIE_SNOOPS),
+      .VB_DEPTH   (SF_VB_DEPTH),
+      .SEQ_ID_W   (SEQ_ID_W),
+      .LINE_W     (LINE_W)
+  ) u_snp (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .socket_id_i        (socket_id_i),
+      .recovery_done_i    (recovery_done_i),
+      .job_valid_i        (job_valid),
+      .job_index_i        (job_index),
+      .job_peers_i        (job_peers),
+      .job_opcode_i       (job_opcode),
+      .gather_done_o      (gather_done),
+      .gather_dirty_o     (gather_dirty),
+      .gather_owned_o     (gather_owned),
+      .gather_gone_o      (gather_gone),
+      .ht_addr_i          (entry_addr),
+      .ht_hold_i          (entry_hold),
+      .ht_wb_i            (entry_wb),
+      .ht_wb_data_i       (entry_wb_data),
+      .ht_peer_i          (entry_peer),
+      .ht_pin_o           (entry_pin),
+      .ht_writeback_i     (entry_writeback),
+      .ht_rmw_i           (entry_rmw),
+      .ht_alloc_valid_i   (ht_alloc_valid),
+      .ht_alloc_index_i   (ht_alloc_index),
+      .ht_alloc_addr_i    (ht_alloc_addr),
+      .ht_free_valid_i    (ht_free_valid),
+      .ht_free_index_i    (ht_free_index),
+      .link_snp_valid_o   (link_snp_valid_o),
+      .link_snp_msg_o     (link_snp_msg_o),
+      .link_snp_ready_i   (link_snp_ready_i),
+      .link_rsp_valid_i   (snp_link_rsp_valid),
+      .link_rsp_msg_i     (link_rsp_msg_i),
+      .written_valid_i    (written_valid),
+      .written_line_i     (written_line),
+      .die_snp_valid_i    (die_snp_valid_i),
+      .die_snp_msg_i      (die_snp_msg_i),
+      .die_snp_ready_o    (die_snp_ready_o),
+      .die_rsp_valid_i    (snp_die_rsp_valid),
+      .die_rsp_msg_i      (die_rsp_msg_i),
+      .die_req_valid_o    (die_req_valid_o[1]),
+      .die_req_msg_o      (die_req_msg_o[1]),
+      .die_req_ready_i    (die_req_ready_i[1]),
+      .die_rsp_valid_o    (die_rsp_valid_o[2]),
+      .die_rsp_msg_o      (die_rsp_msg_o[2]),
+      .die_rsp_ready_i    (die_rsp_ready_i[2]),
+      .lb_read_valid_o    (lb_read_valid[NP+1]),
+      .lb_read_ready_i    (lb_read_ready[NP+1]),
+      .lb_read_line_o     (lb_read_line[NP+1]),
+      .lb_read_agent_o    (lb_read_agent[NP+1]),
+      .lb_read_txn_o      (lb_read_txn[NP+1]),
+      .lb_read_poison_o   (lb_read_poison[NP+1]),
+      .sf_req_valid_o     (snp_sf_valid),
+      .sf_req_ready_i     (snp_sf_ready),
+      .sf_req_op_o        (snp_sf_op),
+      .sf_req_addr_o      (snp_sf_addr),
+      .sf_req_rec_o       (snp_sf_rec),
+      .sf_req_index_o     (snp_sf_index),
+      .sf_rsp_valid_i     (sf_rsp_valid && sf_rsp_id[SF_ID_W-1]),
+      .sf_rsp_index_i     (SNP_OWN_W'(sf_rsp_id)),
+      .sf_rsp_hit_i       (sf_rsp_hit),
+      .sf_rsp_retry_i     (sf_rsp_retry),
+      .sf_rsp_rec_i       (sf_rsp_rec),
+      .sf_evict_valid_i   (sf_evict_valid),
+      .sf_evict_addr_i    (sf_evict_addr),
+      .sf_evict_rec_i     (sf_evict_rec),
+      .sf_evict_vb_index_i(sf_evict_vb_index),
+      .evict_busy_o       (evict_busy),
+      .evict_addr_o       (evict_addr),
+      .seq_lookup_valid_o (seq_lookup_valid[1]),
+      .seq_lookup_id_o    (seq_lookup_id[1]),
+      .seq_lookup_addr_o  (seq_lookup_addr[1]),
+      .seq_result_valid_i (seq_result_valid[1]),
+      .seq_result_id_i    (seq_result_id[1]),
+      .seq_result_owner_i (seq_result_owner[1]),
+      .seq_wake_valid_i   (seq_wake_valid && !seq_wake_ht),
+      .seq_wake_id_i      (seq_wake_id),
+      .seq_release_valid_o(snp_release_valid),
+      .seq_release_id_o   (snp_release_id)
+  );
+
+  assign lb_read_keep_mask[NP+1] = 1'b0;
+
+  // requester side
+  logic      [NP-1:0] rt_link_rsp_valid_out;
+  acb_msg_t  [NP-1:0] rt_link_rsp_msg_out;
+  logic      [NP-1:0] rt_link_rsp_ready_in;
+  logic      [NP-1:0] rt_link_dat_valid_out;
+  acb_beat_t [NP-1:0] rt_link_dat_beat_out;
+  logic      [NP-1:0] rt_link_dat_ready_in;
+
+  acb_rt #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .RT_DEPTH   (RT_DEPTH),
+      .SLICE      (SLICE)
+  ) u_rt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .socket_id_i     (socket_id_i),
+      .req_valid_i     (die_req_valid_i),
+      .req_msg_i       (die_req_msg_i),
+      .req_peer_i      (die_req_peer_i),
+      .free_count_o    (rt_free_count_o),
+      .link_snp_valid_i(link_snp_valid_i),
+      .link_snp_msg_i  (link_snp_msg_i),
+      .link_snp_ready_o(link_snp_ready_o),
+      .link_rsp_valid_i(rt_link_rsp_valid),
+      .link_rsp_msg_i  (link_rsp_msg_i),
+      .link_dat_valid_i(rt_link_dat_valid),
+      .link_dat_beat_i (link_dat_beat_i),
+      .die_rsp_valid_i (rt_die_rsp_valid),
+      .die_rsp_msg_i   (die_rsp_msg_i),
+      .die_dat_valid_i (rt_die_dat_valid),
+      .die_dat_beat_i  (die_dat_beat_i),
+      .link_req_valid_o(link_req_valid_o),
+      .link_req_msg_o  (link_req_msg_o),
+      .link_req_ready_i(link_req_ready_i),
+      .link_rsp_valid_o(rt_link_rsp_valid_out),
+      .link_rsp_msg_o  (rt_link_rsp_msg_out),
+      .link_rsp_ready_i(rt_link_rsp_ready_in),
+      .link_dat_valid_o(rt_link_dat_valid_out),
+      .link_dat_beat_o (rt_link_dat_beat_out),
+      .link_dat_ready_i(rt_link_dat_ready_in),
+      .die_snp_valid_o (die_snp_valid_o),
+      .die_snp_msg_o   (die_snp_msg_o),
+      .die_snp_ready_i (die_snp_ready_i),
+      .die_rsp_valid_o (die_rsp_valid_o[0]),
+      .die_rsp_msg_o   (die_rsp_msg_o[0]),
+      .die_rsp_ready_i (die_rsp_ready_i[0]),
+      .die_dat_valid_o (die_dat_valid_o[0]),
+      .die_dat_beat_o  (die_dat_beat_o[0]),
+      .die_dat_ready_i (die_dat_ready_i[0])
+  );
+
+  // outbound sources
+  always_comb begin
+    for (int unsigned link = 0; link < NP; link++) begin
+      link_rsp_valid_o[link][0]  = ht_link_rsp_valid_out[link];
+      link_rsp_msg_o[link][0]    = ht_link_rsp_msg_out[link];
+      ht_link_rsp_ready_in[link] = link_rsp_ready_i[link][0];
+      link_rsp_valid_o[link][1]  = rt_link_rsp_valid_out[link];
+      link_rsp_msg_o[link][1]    = rt_link_rsp_msg_out[link];
+      rt_link_rsp_ready_in[link] = link_rsp_ready_i[link][1];
+      link_dat_valid_o[link][0]  = lb_out_valid[link];
+      link_dat_beat_o[link][0]   = lb_out_beat[link];
+      lb_out_ready[link]         = link_dat_ready_i[link][0];
+      link_dat_valid_o[link][1]  = rt_link_dat_valid_out[link];
+      link_dat_beat_o[link][1]   = rt_link_dat_beat_out[link];
+      rt_link_dat_ready_in[link] = link_dat_ready_i[link][1];
+    end
+    die_dat_valid_o[1] = lb_out_valid[NP];
+    die_dat_beat_o[1]  = lb_out_beat[NP];
+    lb_out_ready[NP]   = die_dat_ready_i[1];
+    die_dat_valid_o[2] = lb_out_valid[NP+1];
+    die_dat_beat_o[2]  = lb_out_beat[NP+1];
+    lb_out_ready[NP+1] = die_dat_ready_i[2];
+  end
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(sf_request_held, ht_sf_valid && !ht_sf_ready |=> ht_sf_valid)
+  `ACB_ASSERT(one_release, ht_release_valid |-> !snp_release_valid)
+  `ACB_ASSERT(snp_sf_request_held, snp_sf_valid && !snp_sf_ready |=> snp_sf_valid)
+`endif
 
 endmodule

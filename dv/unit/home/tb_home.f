@@ -1,0 +1,1 @@
+dv/unit/home/tb_home.sv

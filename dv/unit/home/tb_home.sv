@@ -1,0 +1,873 @@
+module tb_home;
+  import acb_pkg::*;
+
+  localparam int unsigned NUM_SOCKETS = 4;
+  localparam int unsigned NP = NUM_SOCKETS - 1;
+  localparam int unsigned HT_DEPTH = 64;
+  localparam int unsigned WATCHDOG = 2000;
+  localparam logic [SOCKET_W-1:0] OWN_SOCKET = 2'd0;
+  localparam logic [AGENT_W-1:0] HN_AGENT = 6'd3;
+
+  logic                     clk;
+  logic                     rst_n;
+
+  // link side
+  logic       [NP-1:0]      link_req_valid;
+  acb_msg_t   [NP-1:0]      link_req_msg;
+  logic       [NP-1:0]      link_req_ready;
+  logic       [NP-1:0]      link_snp_in_valid;
+  acb_msg_t   [NP-1:0]      link_snp_in_msg;
+  logic       [NP-1:0]      link_snp_in_ready;
+  logic       [NP-1:0]      link_rsp_in_valid;
+  acb_msg_t   [NP-1:0]      link_rsp_in_msg;
+  logic       [NP-1:0]      link_dat_in_valid;
+  acb_beat_t  [NP-1:0]      link_dat_in_beat;
+  logic       [NP-1:0]      link_req_out_valid;
+  acb_msg_t   [NP-1:0]      link_req_out_msg;
+  logic       [NP-1:0]      link_snp_out_valid;
+  acb_msg_t   [NP-1:0]      link_snp_out_msg;
+  logic       [NP-1:0][1:0] link_rsp_out_valid;
+  acb_msg_t   [NP-1:0][1:0] link_rsp_out_msg;
+  logic       [NP-1:0][1:0] link_dat_out_valid;
+  acb_beat_t  [NP-1:0][1:0] link_dat_out_beat;
+
+  // die side
+  logic                     die_snp_in_valid;
+  acb_msg_t                 die_snp_in_msg;
+  logic                     die_snp_in_ready;
+  logic       [NP-1:0]      die_rsp_in_valid;
+  acb_msg_t   [NP-1:0]      die_rsp_in_msg;
+  logic       [NP-1:0]      die_dat_in_valid;
+  acb_beat_t  [NP-1:0]      die_dat_in_beat;
+  logic       [   1:0]      die_req_out_valid;
+  acb_msg_t   [   1:0]      die_req_out_msg;
+  logic                     die_snp_out_valid;
+  acb_msg_t                 die_snp_out_msg;
+  logic       [   2:0]      die_rsp_out_valid;
+  acb_msg_t   [   2:0]      die_rsp_out_msg;
+  logic       [   2:0]      die_dat_out_valid;
+  acb_beat_t  [   2:0]      die_dat_out_beat;
+
+  logic                     sweep_done;
+  logic                     recovery_done;
+  acb_quota_t [NP-1:0]      quota;
+
+  acb_slice #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_DEPTH   (HT_DEPTH),
+      .RT_DEPTH   (64),
+      .SF_ENTRIES (1024),
+      .SF_WAYS    (4),
+      .SLICE      (1'b0)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .socket_id_i     (OWN_SOCKET),
+      .sweep_done_o    (sweep_done),
+      .ht_quota_i      (quota),
+      .recovery_done_i (recovery_done),
+      .link_req_valid_i(link_req_valid),
+      .link_req_msg_i  (link_req_msg),
+      .link_req_ready_o(link_req_ready),
+      .link_snp_valid_i(link_snp_in_valid),
+      .link_snp_msg_i  (link_snp_in_msg),
+      .link_snp_ready_o(link_snp_in_ready),
+      .link_rsp_valid_i(link_rsp_in_valid),
+      .link_rsp_msg_i  (link_rsp_in_msg),
+      .link_dat_valid_i(link_dat_in_valid),
+      .link_dat_beat_i (link_dat_in_beat),
+      .link_req_valid_o(link_req_out_valid),
+      .link_req_msg_o  (link_req_out_msg),
+      .link_req_ready_i('1),
+      .link_snp_valid_o(link_snp_out_valid),
+      .link_snp_msg_o  (link_snp_out_msg),
+      .link_snp_ready_i('1),
+      .link_rsp_valid_o(link_rsp_out_valid),
+      .link_rsp_msg_o  (link_rsp_out_msg),
+      .link_rsp_ready_i('1),
+      .link_dat_valid_o(link_dat_out_valid),
+      .link_dat_beat_o (link_dat_out_beat),
+      .link_dat_ready_i('1),
+      .die_req_valid_i (1'b0),
+      .die_req_msg_i   ('0),
+      .die_req_peer_i  ('0),
+      .rt_free_count_o (),
+      .die_snp_valid_i (die_snp_in_valid),
+      .die_snp_msg_i   (die_snp_in_msg),
+      .die_snp_ready_o (die_snp_in_ready),
+      .die_rsp_valid_i (die_rsp_in_valid),
+      .die_rsp_msg_i   (die_rsp_in_msg),
+      .die_dat_valid_i (die_dat_in_valid),
+      .die_dat_beat_i  (die_dat_in_beat),
+      .die_req_valid_o (die_req_out_valid),
+      .die_req_msg_o   (die_req_out_msg),
+      .die_req_ready_i ('1),
+      .die_snp_valid_o (die_snp_out_valid),
+      .die_snp_msg_o   (die_snp_out_msg),
+      .die_snp_ready_i (1'b1),
+      .die_rsp_valid_o (die_rsp_out_valid),
+      .die_rsp_msg_o   (die_rsp_out_msg),
+      .die_rsp_ready_i ('1),
+      .die_dat_valid_o (die_dat_out_valid),
+      .die_dat_beat_o  (die_dat_out_beat),
+      .die_dat_ready_i ('1)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // outbound collection, every sink is always ready
+  acb_msg_t hn_req_q[$];
+  acb_msg_t hn_rsp_q[$];
+  acb_beat_t hn_dat_q[$];
+  acb_msg_t peer_rsp_q[NP][$];
+  acb_beat_t peer_dat_q[NP][$];
+  acb_msg_t peer_snp_q[NP][$];
+  int unsigned cycle;
+  int unsigned last_progress;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned source = 0; source < 2; source++) begin
+        if (die_req_out_valid[source]) hn_req_q.push_back(die_req_out_msg[source]);
+      end
+      for (int unsigned source = 1; source < 3; source++) begin
+        if (die_rsp_out_valid[source]) hn_rsp_q.push_back(die_rsp_out_msg[source]);
+        if (die_dat_out_valid[source]) hn_dat_q.push_back(die_dat_out_beat[source]);
+      end
+      for (int unsigned link = 0; link < NP; link++) begin
+        if (link_rsp_out_valid[link][0]) peer_rsp_q[link].push_back(link_rsp_out_msg[link][0]);
+        if (link_dat_out_valid[link][0]) peer_dat_q[link].push_back(link_dat_out_beat[link][0]);
+        if (link_snp_out_valid[link]) peer_snp_q[link].push_back(link_snp_out_msg[link]);
+      end
+    end
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - last_progress > WATCHDOG) begin
+      $fatal(1, "tb_home: no progress for %0d cycles", WATCHDOG);
+    end
+  end
+
+  function automatic acb_msg_t make_msg(acb_opcode_e opcode, logic [TXN_W-1:0] txn,
+                                        logic [LINE_ADDR_W-1:0] addr);
+    acb_msg_t msg;
+    msg        = '0;
+    msg.opcode = opcode;
+    msg.txn    = txn;
+    msg.addr   = addr;
+    return msg;
+  endfunction
+
+  function automatic logic [TXN_W-1:0] rt_txn(int unsigned index);
+    return {UNIT_RT, 1'b0, TXN_INDEX_W'(index)};
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] pattern(int unsigned seed, int unsigned beat);
+    return {8{32'(seed * 16 + beat)}};
+  endfunction
+
+  function automatic logic [SOCKET_W-1:0] peer_socket(int unsigned link);
+    return socket_of(OWN_SOCKET, PEER_W'(link), 3'(NUM_SOCKETS));
+  endfunction
+
+  task automatic fail(string text);
+    $fatal(1, "tb_home: %s", text);
+  endtask
+
+  task automatic send_link_req(int unsigned link, acb_msg_t msg);
+    msg.src_socket = peer_socket(link);
+    msg.dst_socket = OWN_SOCKET;
+    @(negedge clk);
+    link_req_valid[link] = 1'b1;
+    link_req_msg[link]   = msg;
+    do @(posedge clk); while (!link_req_ready[link]);
+    @(negedge clk);
+    link_req_valid[link] = 1'b0;
+  endtask
+
+  task automatic send_link_rsp(int unsigned link, acb_msg_t msg);
+    @(negedge clk);
+    link_rsp_in_valid[link] = 1'b1;
+    link_rsp_in_msg[link]   = msg;
+    @(negedge clk);
+    link_rsp_in_valid[link] = 1'b0;
+  endtask
+
+  task automatic send_link_line(int unsigned link, logic [TXN_W-1:0] txn, int unsigned seed);
+    for (int unsigned beat = 0; beat < 2; beat++) begin
+      @(negedge clk);
+      link_dat_in_valid[link]            = 1'b1;
+      link_dat_in_beat[link]             = '0;
+      link_dat_in_beat[link].tag.txn     = txn;
+      link_dat_in_beat[link].tag.beat    = beat[0];
+      link_dat_in_beat[link].tag.byte_en = '1;
+      link_dat_in_beat[link].data        = pattern(seed, beat);
+    end
+    @(negedge clk);
+    link_dat_in_valid[link] = 1'b0;
+  endtask
+
+  task automatic send_die_rsp(int unsigned lane, acb_msg_t msg);
+    msg.agent = HN_AGENT;
+    @(negedge clk);
+    die_rsp_in_valid[lane] = 1'b1;
+    die_rsp_in_msg[lane]   = msg;
+    @(negedge clk);
+    die_rsp_in_valid[lane] = 1'b0;
+  endtask
+
+  task automatic send_die_line(int unsigned lane, logic [TXN_W-1:0] txn, int unsigned seed);
+    for (int unsigned beat = 0; beat < 2; beat++) begin
+      @(negedge clk);
+      die_dat_in_valid[lane]            = 1'b1;
+      die_dat_in_beat[lane]             = '0;
+      die_dat_in_beat[lane].tag.agent   = HN_AGENT;
+      die_dat_in_beat[lane].tag.txn     = txn;
+      die_dat_in_beat[lane].tag.beat    = beat[0];
+      die_dat_in_beat[lane].tag.byte_en = '1;
+      die_dat_in_beat[lane].data        = pattern(seed, beat);
+    end
+    @(negedge clk);
+    die_dat_in_valid[lane] = 1'b0;
+  endtask
+
+  task automatic send_die_snp(acb_msg_t msg);
+    msg.agent = HN_AGENT;
+    @(negedge clk);
+    die_snp_in_valid = 1'b1;
+    die_snp_in_msg   = msg;
+    do @(posedge clk); while (!die_snp_in_ready);
+    @(negedge clk);
+    die_snp_in_valid = 1'b0;
+  endtask
+
+  // waits for the next message of a queue
+  task automatic wait_hn_req(output acb_msg_t msg);
+    int unsigned start = cycle;
+    while (hn_req_q.size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("no request to the home node");
+    end
+    msg = hn_req_q.pop_front();
+    last_progress = cycle;
+  endtask
+
+  task automatic wait_hn_rsp(output acb_msg_t msg);
+    int unsigned start = cycle;
+    while (hn_rsp_q.size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("no response to the home node");
+    end
+    msg = hn_rsp_q.pop_front();
+    last_progress = cycle;
+  endtask
+
+  task automatic wait_hn_dat(output acb_beat_t beat);
+    int unsigned start = cycle;
+    while (hn_dat_q.size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail("no beat to the home node");
+    end
+    beat = hn_dat_q.pop_front();
+    last_progress = cycle;
+  endtask
+
+  task automatic wait_peer_rsp(int unsigned link, output acb_msg_t msg);
+    int unsigned start = cycle;
+    while (peer_rsp_q[link].size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail($sformatf("no response to peer %0d", link));
+    end
+    msg = peer_rsp_q[link].pop_front();
+    last_progress = cycle;
+  endtask
+
+  task automatic wait_peer_dat(int unsigned link, output acb_beat_t beat);
+    int unsigned start = cycle;
+    while (peer_dat_q[link].size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail($sformatf("no beat to peer %0d", link));
+    end
+    beat = peer_dat_q[link].pop_front();
+    last_progress = cycle;
+  endtask
+
+  task automatic wait_peer_snp(int unsigned link, output acb_msg_t msg);
+    int unsigned start = cycle;
+    while (peer_snp_q[link].size() == 0) begin
+      @(posedge clk);
+      if (cycle - start > 500) fail($sformatf("no snoop to peer %0d", link));
+    end
+    msg = peer_snp_q[link].pop_front();
+    last_progress = cycle;
+  endtask
+
+  // checks
+  task automatic expect_msg(string what, acb_msg_t msg, acb_opcode_e opcode,
+                            logic [LINE_ADDR_W-1:0] addr);
+    if (msg.opcode != opcode) begin
+      fail($sformatf("%s: opcode %s, expected %s", what, msg.opcode.name(), opcode.name()));
+    end
+    if (msg.addr != addr) begin
+      fail($sformatf("%s: address %h, expected %h", what, msg.addr, addr));
+    end
+  endtask
+
+  task automatic expect_line_to_peer(int unsigned link, logic [TXN_W-1:0] txn, int unsigned seed);
+    acb_beat_t beat;
+    logic [1:0] seen = '0;
+    for (int unsigned count = 0; count < 2; count++) begin
+      wait_peer_dat(link, beat);
+      if (beat.tag.txn != txn) fail($sformatf("beat to peer %0d has txn %h", link, beat.tag.txn));
+      if (beat.data != pattern(seed, beat.tag.beat)) begin
+        fail($sformatf("beat %0d to peer %0d carries the wrong data", beat.tag.beat, link));
+      end
+      if (beat.tag.poison) fail("beat to peer poisoned");
+      seen[beat.tag.beat] = 1'b1;
+    end
+    if (seen != 2'b11) fail("beat index repeated");
+  endtask
+
+  // a cacheable read from a peer up to the requester's ack; snoops are answered by the caller
+  task automatic home_read(int unsigned link, acb_opcode_e opcode, int unsigned rt_index,
+                           logic [LINE_ADDR_W-1:0] addr, acb_state_e hn_state, int unsigned hn_seed,
+                           output acb_msg_t hn_request);
+    acb_msg_t msg;
+    acb_msg_t grant;
+    send_link_req(link, make_msg(opcode, rt_txn(rt_index), addr));
+    wait_hn_req(hn_request);
+    expect_msg("home-node read", hn_request, (opcode == OP_RD_SHARED) ? OP_RD_SHARED : OP_RD_UNIQUE,
+               addr);
+    if (txn_unpack(hn_request.txn).unit != UNIT_HT) fail("home-node read not from the tracker");
+    grant              = make_msg(OP_GRANT, hn_request.txn, addr);
+    grant.rtxn         = 12'h055 + TXN_W'(rt_index);
+    grant.state        = hn_state;
+    grant.data_follows = 1'b1;
+    fork
+      send_die_rsp(0, grant);
+      send_die_line(1, hn_request.txn, hn_seed);
+    join
+    wait_hn_rsp(msg);
+    expect_msg("ack to the home node", msg, OP_ACK, addr);
+    if (msg.txn != grant.rtxn || msg.agent != HN_AGENT) fail("ack does not echo the grant");
+  endtask
+
+  task automatic finish_read(int unsigned link, int unsigned rt_index, logic [LINE_ADDR_W-1:0] addr,
+                             acb_state_e state, int unsigned seed);
+    acb_msg_t msg;
+    wait_peer_rsp(link, msg);
+    expect_msg("grant to the requester", msg, OP_GRANT, addr);
+    if (msg.state != state) begin
+      fail($sformatf("grant state %s, expected %s", msg.state.name(), state.name()));
+    end
+    if (msg.txn != rt_txn(rt_index)) fail("grant txn is not the request's");
+    if (txn_unpack(msg.rtxn).unit != UNIT_HT) fail("grant rtxn is not a tracker id");
+    if (msg.dst_socket != peer_socket(link)) fail("grant sent to the wrong socket");
+    expect_line_to_peer(link, rt_txn(rt_index), seed);
+    send_link_rsp(link, make_msg(OP_ACK, msg.rtxn, addr));
+  endtask
+
+  // sequencer alone: random lookups on three lines against a queue per line
+  localparam int unsigned SEQ_ENTRIES = 12;
+  localparam int unsigned SEQ_ID_W = $clog2(SEQ_ENTRIES);
+  localparam int unsigned SEQ_LINES = 3;
+  localparam int unsigned SEQ_CYCLES = 3000;
+
+  typedef enum int unsigned {
+    SEQ_IDLE,
+    SEQ_LOOKUP,
+    SEQ_PARKED,
+    SEQ_OWNER
+  } seq_entry_e;
+
+  logic [         1:0]                  seq_lookup_valid;
+  logic [         1:0][   SEQ_ID_W-1:0] seq_lookup_id;
+  logic [         1:0][LINE_ADDR_W-1:0] seq_lookup_addr;
+  logic [         1:0]                  seq_result_valid;
+  logic [         1:0][   SEQ_ID_W-1:0] seq_result_id;
+  logic [         1:0]                  seq_result_owner;
+  logic                                 seq_release_valid;
+  logic [SEQ_ID_W-1:0]                  seq_release_id;
+  logic                                 seq_wake_valid;
+  logic [SEQ_ID_W-1:0]                  seq_wake_id;
+
+  acb_seq #(
+      .ENTRIES(SEQ_ENTRIES),
+      .LOOKUPS(2)
+  ) u_seq_check (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lookup_valid_i (seq_lookup_valid),
+      .lookup_id_i    (seq_lookup_id),
+      .lookup_addr_i  (seq_lookup_addr),
+      .result_valid_o (seq_result_valid),
+      .result_id_o    (seq_result_id),
+      .result_owner_o (seq_result_owner),
+      .release_valid_i(seq_release_valid),
+      .release_id_i   (seq_release_id),
+      .wake_valid_o   (seq_wake_valid),
+      .wake_id_o      (seq_wake_id)
+  );
+
+  seq_entry_e                               seq_entry          [SEQ_ENTRIES];
+  int unsigned                              seq_line_of        [SEQ_ENTRIES];
+  int unsigned                              seq_queue          [  SEQ_LINES] [$];
+  logic        [         1:0]               seq_stage_valid;
+  logic        [         1:0][SEQ_ID_W-1:0] seq_stage_id;
+  logic        [         1:0]               seq_expect_valid;
+  logic        [         1:0][SEQ_ID_W-1:0] seq_expect_id;
+  logic        [         1:0]               seq_expect_owner;
+  logic                                     seq_expect_wake;
+  logic        [SEQ_ID_W-1:0]               seq_expect_wake_id;
+  int unsigned                              seq_cycles;
+  int unsigned                              seq_parks;
+  logic                                     seq_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_lookup_valid  <= '0;
+      seq_release_valid <= 1'b0;
+      seq_stage_valid   <= '0;
+      seq_expect_valid  <= '0;
+      seq_expect_wake   <= 1'b0;
+      seq_cycles        <= 0;
+      seq_parks         <= 0;
+      seq_done          <= 1'b0;
+      for (int unsigned entry = 0; entry < SEQ_ENTRIES; entry++) seq_entry[entry] = SEQ_IDLE;
+    end else if (!seq_done) begin
+      logic [         1:0]               next_valid;
+      logic [         1:0][SEQ_ID_W-1:0] next_id;
+      logic                              wake;
+      logic [SEQ_ID_W-1:0]               wake_id;
+      logic [         1:0]               result_owner;
+
+      // outputs of the cycle that just ended
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (seq_result_valid[port] != seq_expect_valid[port]
+            || (seq_expect_valid[port] && (seq_result_id[port] != seq_expect_id[port]
+                                           || seq_result_owner[port] != seq_expect_owner[port]))) begin
+          fail($sformatf(
+               "sequencer port %0d result %b/%0d/%b, expected %b/%0d/%b",
+               port,
+               seq_result_valid[port],
+               seq_result_id[port],
+               seq_result_owner[port],
+               seq_expect_valid[port],
+               seq_expect_id[port],
+               seq_expect_owner[port]
+               ));
+        end
+      end
+      if (seq_wake_valid != seq_expect_wake
+          || (seq_expect_wake && seq_wake_id != seq_expect_wake_id)) begin
+        fail("sequencer wake differs from the model");
+      end
+
+      // the model takes this cycle's release before the lookups in their second stage
+      wake    = 1'b0;
+      wake_id = '0;
+      if (seq_release_valid) begin
+        int unsigned line;
+        line = seq_line_of[seq_release_id];
+        if (seq_queue[line].size() == 0 || seq_queue[line][0] != seq_release_id) begin
+          fail("test released a non-owner");
+        end
+        void'(seq_queue[line].pop_front());
+        seq_entry[seq_release_id] = SEQ_IDLE;
+        if (seq_queue[line].size() != 0) begin
+          wake    = 1'b1;
+          wake_id = SEQ_ID_W'(seq_queue[line][0]);
+          seq_entry[wake_id] = SEQ_OWNER;
+        end
+      end
+      result_owner = '0;
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (seq_stage_valid[port]) begin
+          int unsigned line;
+          line = seq_line_of[seq_stage_id[port]];
+          seq_queue[line].push_back(seq_stage_id[port]);
+          result_owner[port] = (seq_queue[line].size() == 1);
+          seq_entry[seq_stage_id[port]] = result_owner[port] ? SEQ_OWNER : SEQ_PARKED;
+          if (!result_owner[port]) seq_parks <= seq_parks + 1;
+        end
+      end
+      seq_expect_valid   <= seq_stage_valid;
+      seq_expect_id      <= seq_stage_id;
+      seq_expect_owner   <= result_owner;
+      seq_expect_wake    <= wake;
+      seq_expect_wake_id <= wake_id;
+      seq_stage_valid    <= seq_lookup_valid;
+      seq_stage_id       <= seq_lookup_id;
+
+      // next stimulus
+      next_valid = '0;
+      next_id    = '0;
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (seq_cycles < SEQ_CYCLES && $urandom_range(1, 0) == 1) begin
+          int unsigned start;
+          start = $urandom_range(SEQ_ENTRIES - 1, 0);
+          for (int unsigned step = 0; step < SEQ_ENTRIES; step++) begin
+            int unsigned entry;
+            entry = (start + step) % SEQ_ENTRIES;
+            if (!next_valid[port] && seq_entry[entry] == SEQ_IDLE) begin
+              next_valid[port]   = 1'b1;
+              next_id[port]      = SEQ_ID_W'(entry);
+              seq_entry[entry]   = SEQ_LOOKUP;
+              seq_line_of[entry] = $urandom_range(SEQ_LINES - 1, 0);
+            end
+          end
+        end
+      end
+      seq_lookup_valid <= next_valid;
+      seq_lookup_id    <= next_id;
+      for (int unsigned port = 0; port < 2; port++) begin
+        seq_lookup_addr[port] <= 40'h5000 + LINE_ADDR_W'(seq_line_of[next_id[port]]);
+      end
+      seq_release_valid <= 1'b0;
+      if ($urandom_range(2, 0) == 0) begin
+        int unsigned start;
+        logic        found;
+        start = $urandom_range(SEQ_ENTRIES - 1, 0);
+        found = 1'b0;
+        for (int unsigned step = 0; step < SEQ_ENTRIES; step++) begin
+          int unsigned entry;
+          entry = (start + step) % SEQ_ENTRIES;
+          if (!found && seq_entry[entry] == SEQ_OWNER) begin
+            found = 1'b1;
+            seq_release_valid <= 1'b1;
+            seq_release_id    <= SEQ_ID_W'(entry);
+            seq_entry[entry] = SEQ_IDLE;
+          end
+        end
+      end
+      seq_cycles <= seq_cycles + 1;
+      if (seq_result_valid != '0) last_progress = cycle;
+      if (seq_cycles > SEQ_CYCLES + 200) begin
+        if (seq_parks < 100) fail("sequencer check parked too rarely");
+        seq_done <= 1'b1;
+      end
+    end
+  end
+
+  localparam logic [LINE_ADDR_W-1:0] LINE_A = 40'h100;
+  localparam logic [LINE_ADDR_W-1:0] LINE_B = 40'h200;
+  localparam logic [LINE_ADDR_W-1:0] LINE_C = 40'h0a0;
+  localparam logic [LINE_ADDR_W-1:0] LINE_D = 40'h0c0;
+  localparam logic [LINE_ADDR_W-1:0] LINE_E = 40'h0e0;
+  localparam logic [LINE_ADDR_W-1:0] LINE_F = 40'h0f0;
+  localparam logic [LINE_ADDR_W-1:0] LINE_G = 40'h0d0;
+  // lines 0x300 to 0x700 share one filter set (bank 0, set 0) of four ways
+  localparam logic [LINE_ADDR_W-1:0] SET_BASE = 40'h300;
+
+  initial begin
+    acb_msg_t  hn_request;
+    acb_msg_t  msg;
+    acb_msg_t  snoop;
+    acb_beat_t beat;
+    acb_msg_t  wr_go;
+    acb_msg_t  grant;
+
+    rst_n             = 1'b0;
+    cycle             = 0;
+    last_progress     = 0;
+    recovery_done     = 1'b0;
+    link_req_valid    = '0;
+    link_req_msg      = '0;
+    link_snp_in_valid = '0;
+    link_snp_in_msg   = '0;
+    link_rsp_in_valid = '0;
+    link_rsp_in_msg   = '0;
+    link_dat_in_valid = '0;
+    link_dat_in_beat  = '0;
+    die_snp_in_valid  = 1'b0;
+    die_snp_in_msg    = '0;
+    die_rsp_in_valid  = '0;
+    die_rsp_in_msg    = '0;
+    die_dat_in_valid  = '0;
+    die_dat_in_beat   = '0;
+    for (int unsigned link = 0; link < NP; link++) begin
+      quota[link].floor = 9'd4;
+      quota[link].cap   = 9'd16;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!sweep_done) @(posedge clk);
+    last_progress = cycle;
+    if (slice_of(LINE_A) != 1'b0 || slice_of(LINE_B) != 1'b0) fail("test lines not in slice 0");
+
+    // remote read shared, no other holder: exclusive grant
+    home_read(0, OP_RD_SHARED, 1, LINE_A, ST_E, 1, hn_request);
+    finish_read(0, 1, LINE_A, ST_E, 1);
+    $display("tb_home: read shared granted E");
+
+    // read unique while peer 0 holds the line dirty: forwarded data, modified grant
+    home_read(1, OP_RD_UNIQUE, 2, LINE_A, ST_E, 2, hn_request);
+    wait_peer_snp(0, snoop);
+    expect_msg("snoop of the owner", snoop, OP_SNP_UNIQUE, LINE_A);
+    if (txn_unpack(snoop.txn).unit != UNIT_SNP) fail("snoop txn is not a snoop-engine id");
+    msg              = make_msg(OP_SNP_RESP, snoop.txn, LINE_A);
+    msg.state        = ST_I;
+    msg.data_follows = 1'b1;
+    msg.dirty        = 1'b1;
+    fork
+      send_link_rsp(0, msg);
+      send_link_line(0, snoop.txn, 3);
+    join
+    finish_read(1, 2, LINE_A, ST_M, 3);
+    $display("tb_home: read unique forwarded dirty data");
+
+    // writeback from the owner reaches the home node
+    send_link_req(1, make_msg(OP_WB_DIRTY, rt_txn(3), LINE_A));
+    wait_peer_rsp(1, wr_go);
+    expect_msg("write go to the writer", wr_go, OP_WR_GO, LINE_A);
+    if (wr_go.txn != rt_txn(3)) fail("write go txn is not the request's");
+    send_link_line(1, wr_go.rtxn, 4);
+    wait_hn_req(hn_request);
+    expect_msg("writeback to the home node", hn_request, OP_WB_DIRTY, LINE_A);
+    if (hn_request.state != ST_I) fail("writeback state is not I");
+    msg      = make_msg(OP_WR_GO, hn_request.txn, LINE_A);
+    msg.rtxn = 12'h066;
+    send_die_rsp(2, msg);
+    for (int unsigned count = 0; count < 2; count++) begin
+      wait_hn_dat(beat);
+      if (beat.tag.txn != 12'h066 || beat.tag.agent != HN_AGENT) fail("write beat ids");
+      if (beat.data != pattern(4, beat.tag.beat)) fail("write beat data");
+    end
+    send_die_rsp(0, make_msg(OP_COMP, hn_request.txn, LINE_A));
+    wait_peer_rsp(1, msg);
+    expect_msg("completion to the writer", msg, OP_COMP, LINE_A);
+    if (msg.txn != rt_txn(3)) fail("completion txn is not the request's");
+    $display("tb_home: writeback completed");
+
+    // on-die snoop of a line peer 2 holds shared
+    home_read(2, OP_RD_SHARED, 4, LINE_B, ST_S, 5, hn_request);
+    finish_read(2, 4, LINE_B, ST_S, 5);
+    repeat (20) @(posedge clk);
+    msg = make_msg(OP_SNP_UNIQUE, 12'h077, LINE_B);
+    send_die_snp(msg);
+    wait_peer_snp(2, snoop);
+    expect_msg("back snoop of the sharer", snoop, OP_SNP_UNIQUE, LINE_B);
+    msg       = make_msg(OP_SNP_RESP, snoop.txn, LINE_B);
+    msg.state = ST_I;
+    send_link_rsp(2, msg);
+    wait_hn_rsp(msg);
+    expect_msg("snoop answer", msg, OP_SNP_RESP, LINE_B);
+    if (msg.txn != 12'h077 || msg.agent != HN_AGENT) fail("snoop answer ids");
+    if (msg.state != ST_I || msg.data_follows) fail("snoop answer state or data");
+    $display("tb_home: on-die snoop answered I");
+
+    // on-die snoop of a line with no record before recovery: poisoned data
+    msg = make_msg(OP_SNP_SHARED, 12'h078, LINE_A);
+    send_die_snp(msg);
+    wait_hn_rsp(msg);
+    expect_msg("snoop answer without record", msg, OP_SNP_RESP, LINE_A);
+    if (msg.state != ST_I || !msg.data_follows) fail("no-record answer without poisoned data");
+    for (int unsigned count = 0; count < 2; count++) begin
+      wait_hn_dat(beat);
+      if (!beat.tag.poison || beat.tag.txn != 12'h078) fail("no-record beat not poisoned");
+    end
+    $display("tb_home: on-die snoop without record poisoned");
+
+    // read shared of a line another peer owns: the owner keeps it as O and its data is forwarded
+    home_read(0, OP_RD_UNIQUE, 5, LINE_C, ST_E, 6, hn_request);
+    finish_read(0, 5, LINE_C, ST_E, 6);
+    home_read(1, OP_RD_SHARED, 6, LINE_C, ST_E, 7, hn_request);
+    wait_peer_snp(0, snoop);
+    expect_msg("snoop of the owner for a shared read", snoop, OP_SNP_SHARED, LINE_C);
+    msg              = make_msg(OP_SNP_RESP, snoop.txn, LINE_C);
+    msg.state        = ST_O;
+    msg.data_follows = 1'b1;
+    msg.dirty        = 1'b1;
+    fork
+      send_link_rsp(0, msg);
+      send_link_line(0, snoop.txn, 8);
+    join
+    finish_read(1, 6, LINE_C, ST_S, 8);
+    $display("tb_home: read shared forwarded the owner's data");
+
+    // a fifth line in one filter set evicts a record and back-invalidates its holder
+    for (int unsigned line = 0; line < 5; line++) begin
+      home_read(0, OP_RD_SHARED, 8 + line, SET_BASE + LINE_ADDR_W'(line << 8), ST_S, 10 + line,
+                hn_request);
+      finish_read(0, 8 + line, SET_BASE + LINE_ADDR_W'(line << 8), ST_S, 10 + line);
+    end
+    wait_peer_snp(0, snoop);
+    if (snoop.opcode != OP_SNP_INV) fail("eviction did not back-invalidate");
+    if (snoop.addr[7:0] != SET_BASE[7:0] || snoop.addr == SET_BASE + 40'h400) begin
+      fail("eviction of a line outside the set or of the new line");
+    end
+    msg       = make_msg(OP_SNP_RESP, snoop.txn, snoop.addr);
+    msg.state = ST_I;
+    send_link_rsp(0, msg);
+    wait_hn_req(hn_request);
+    expect_msg("eviction writeback", hn_request, OP_WB_CLEAN, snoop.addr);
+    if (hn_request.state != ST_I) fail("eviction writeback state is not I");
+    send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, snoop.addr));
+    $display("tb_home: eviction back-invalidated and wrote back clean");
+
+    // an on-die snoop waits behind a read past its home-node grant until the requester acks
+    home_read(2, OP_RD_SHARED, 20, LINE_D, ST_S, 20, hn_request);
+    wait_peer_rsp(2, grant);
+    expect_msg("grant before the held snoop", grant, OP_GRANT, LINE_D);
+    expect_line_to_peer(2, rt_txn(20), 20);
+    send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h079, LINE_D));
+    repeat (40) @(posedge clk);
+    if (peer_snp_q[2].size() != 0 || hn_rsp_q.size() != 0) fail("snoop passed an unacked grant");
+    send_link_rsp(2, make_msg(OP_ACK, grant.rtxn, LINE_D));
+    wait_peer_snp(2, snoop);
+    expect_msg("snoop after the ack", snoop, OP_SNP_UNIQUE, LINE_D);
+    msg       = make_msg(OP_SNP_RESP, snoop.txn, LINE_D);
+    msg.state = ST_I;
+    send_link_rsp(2, msg);
+    wait_hn_rsp(msg);
+    expect_msg("answer of the held snoop", msg, OP_SNP_RESP, LINE_D);
+    if (msg.txn != 12'h079 || msg.state != ST_I || msg.data_follows) fail("held snoop answer");
+    $display("tb_home: on-die snoop waited for the requester's ack");
+
+    // an on-die snoop meeting a peer writeback is answered from the writeback's data
+    home_read(1, OP_RD_UNIQUE, 21, LINE_E, ST_E, 21, hn_request);
+    finish_read(1, 21, LINE_E, ST_E, 21);
+    send_link_req(1, make_msg(OP_WB_DIRTY, rt_txn(22), LINE_E));
+    wait_peer_rsp(1, wr_go);
+    expect_msg("write go before the snoop", wr_go, OP_WR_GO, LINE_E);
+    send_link_line(1, wr_go.rtxn, 22);
+    wait_hn_req(hn_request);
+    expect_msg("writeback met by the snoop", hn_request, OP_WB_DIRTY, LINE_E);
+    send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h07a, LINE_E));
+    wait_hn_rsp(msg);
+    expect_msg("answer from the writeback", msg, OP_SNP_RESP, LINE_E);
+    if (msg.txn != 12'h07a || msg.state != ST_I || !msg.data_follows || !msg.dirty) begin
+      fail("snoop meeting a writeback not answered with its dirty data");
+    end
+    for (int unsigned count = 0; count < 2; count++) begin
+      wait_hn_dat(beat);
+      if (beat.tag.txn != 12'h07a || beat.data != pattern(22, beat.tag.beat)) begin
+        fail("snoop answer does not carry the writeback data");
+      end
+    end
+    msg      = make_msg(OP_WR_GO, hn_request.txn, LINE_E);
+    msg.rtxn = 12'h067;
+    send_die_rsp(0, msg);
+    for (int unsigned count = 0; count < 2; count++) begin
+      wait_hn_dat(beat);
+      if (beat.tag.txn != 12'h067) fail("stale writeback beat ids");
+    end
+    send_die_rsp(0, make_msg(OP_COMP, hn_request.txn, LINE_E));
+    wait_peer_rsp(1, msg);
+    expect_msg("completion of the stale writeback", msg, OP_COMP, LINE_E);
+    $display("tb_home: on-die snoop answered from a writeback");
+
+    // device read: no snoop-filter access and no ack
+    send_link_req(0, make_msg(OP_RD_DEVICE, rt_txn(30), LINE_F));
+    wait_hn_req(hn_request);
+    expect_msg("device read to the home node", hn_request, OP_RD_DEVICE, LINE_F);
+    if (!hn_request.device) fail("device read without the device flag");
+    msg              = make_msg(OP_GRANT, hn_request.txn, LINE_F);
+    msg.rtxn         = 12'h068;
+    msg.data_follows = 1'b1;
+    fork
+      send_die_rsp(1, msg);
+      send_die_line(2, hn_request.txn, 30);
+    join
+    wait_peer_rsp(0, msg);
+    expect_msg("device grant", msg, OP_GRANT, LINE_F);
+    if (msg.state != ST_I || msg.txn != rt_txn(30)) fail("device grant state or txn");
+    expect_line_to_peer(0, rt_txn(30), 30);
+    $display("tb_home: device read granted");
+
+    // device write with partial byte enables, passed on to the home node
+    send_link_req(2, make_msg(OP_WR_DEVICE, rt_txn(31), LINE_F));
+    wait_peer_rsp(2, wr_go);
+    expect_msg("device write go", wr_go, OP_WR_GO, LINE_F);
+    for (int unsigned index = 0; index < 2; index++) begin
+      @(negedge clk);
+      link_dat_in_valid[2]            = 1'b1;
+      link_dat_in_beat[2]             = '0;
+      link_dat_in_beat[2].tag.txn     = wr_go.rtxn;
+      link_dat_in_beat[2].tag.beat    = index[0];
+      link_dat_in_beat[2].tag.byte_en = 32'h0000_ff0f;
+      link_dat_in_beat[2].data        = pattern(31, index);
+    end
+    @(negedge clk);
+    link_dat_in_valid[2] = 1'b0;
+    wait_hn_req(hn_request);
+    expect_msg("device write to the home node", hn_request, OP_WR_DEVICE, LINE_F);
+    msg      = make_msg(OP_WR_GO, hn_request.txn, LINE_F);
+    msg.rtxn = 12'h069;
+    send_die_rsp(0, msg);
+    for (int unsigned count = 0; count < 2; count++) begin
+      wait_hn_dat(beat);
+      if (beat.tag.txn != 12'h069 || beat.tag.byte_en != 32'h0000_ff0f || beat.data != pattern(
+              31, beat.tag.beat
+          )) begin
+        fail("device write beat ids, enables or data");
+      end
+    end
+    send_die_rsp(0, make_msg(OP_COMP, hn_request.txn, LINE_F));
+    wait_peer_rsp(2, msg);
+    expect_msg("device write completion", msg, OP_COMP, LINE_F);
+    $display("tb_home: device write completed");
+
+    // two reads of one line in back-to-back cycles: the second parks until the first frees
+    fork
+      send_link_req(0, make_msg(OP_RD_UNIQUE, rt_txn(40), LINE_G));
+      send_link_req(1, make_msg(OP_RD_UNIQUE, rt_txn(41), LINE_G));
+    join
+    wait_hn_req(hn_request);
+    expect_msg("first conflicting read", hn_request, OP_RD_UNIQUE, LINE_G);
+    repeat (30) @(posedge clk);
+    if (hn_req_q.size() != 0) fail("second read passed the owner of its line");
+    msg              = make_msg(OP_GRANT, hn_request.txn, LINE_G);
+    msg.rtxn         = 12'h06a;
+    msg.state        = ST_E;
+    msg.data_follows = 1'b1;
+    fork
+      send_die_rsp(0, msg);
+      send_die_line(0, hn_request.txn, 40);
+    join
+    wait_hn_rsp(msg);
+    expect_msg("ack of the first read", msg, OP_ACK, LINE_G);
+    finish_read(0, 40, LINE_G, ST_E, 40);
+    wait_hn_req(hn_request);
+    expect_msg("second conflicting read", hn_request, OP_RD_UNIQUE, LINE_G);
+    msg              = make_msg(OP_GRANT, hn_request.txn, LINE_G);
+    msg.rtxn         = 12'h06b;
+    msg.state        = ST_E;
+    msg.data_follows = 1'b1;
+    fork
+      send_die_rsp(1, msg);
+      send_die_line(1, hn_request.txn, 41);
+    join
+    wait_hn_rsp(msg);
+    wait_peer_snp(0, snoop);
+    expect_msg("snoop of the first reader", snoop, OP_SNP_UNIQUE, LINE_G);
+    msg       = make_msg(OP_SNP_RESP, snoop.txn, LINE_G);
+    msg.state = ST_I;
+    send_link_rsp(0, msg);
+    finish_read(1, 41, LINE_G, ST_E, 41);
+    $display("tb_home: conflicting reads served in order");
+
+    while (!seq_done) @(posedge clk);
+    $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
+
+    // nothing else may come out
+    repeat (50) @(posedge clk);
+    if (hn_req_q.size() != 0 || hn_rsp_q.size() != 0 || hn_dat_q.size() != 0) begin
+      fail("unexpected message to the home node");
+    end
+    for (int unsigned link = 0; link < NP; link++) begin
+      if (peer_rsp_q[link].size() != 0 || peer_dat_q[link].size() != 0
+          || peer_snp_q[link].size() != 0) begin
+        fail($sformatf("unexpected message to peer %0d", link));
+      end
+    end
+    $display("PASS home");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,972 @@
+module acb_ht
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
+    parameter logic SLICE = 1'b0,
+    parameter int unsigned SEQ_ID_W = 8,
+    parameter int unsigned LINE_W = 8,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned ENTRIES = HT_DEPTH / 2,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES),
+    localparam int unsigned BANKS = 3
+) (
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic       [SOCKET_W-1:0] socket_id_i,
+    input acb_quota_t [      NP-1:0] ht_quota_i,
+
+    // peer requests
+    input  logic     [NP-1:0] link_req_valid_i,
+    input  acb_msg_t [NP-1:0] link_req_msg_i,
+    output logic     [NP-1:0] link_req_ready_o,
+
+    // responses addressed to UNIT_HT: acks from the links, home-node answers from the lanes
+    input logic     [NP-1:0] link_rsp_valid_i,
+    input acb_msg_t [NP-1:0] link_rsp_msg_i,
+    input logic     [NP-1:0] die_rsp_valid_i,
+    input acb_msg_t [NP-1:0] die_rsp_msg_i,
+
+    // line buffer
+    input  logic [BANKS-1:0]              written_valid_i,
+    input  logic [BANKS-1:0][ LINE_W-1:0] written_line_i,
+    input  logic [BANKS-1:0]              written_beat_i,
+    output logic [     NP:0]              lb_read_valid_o,
+    input  logic [     NP:0]              lb_read_ready_i,
+    output logic [     NP:0][ LINE_W-1:0] lb_read_line_o,
+    output logic [     NP:0][AGENT_W-1:0] lb_read_agent_o,
+    output logic [     NP:0][  TXN_W-1:0] lb_read_txn_o,
+    output logic [     NP:0]              lb_read_keep_mask_o,
+
+    // to the requesters
+    output logic     [NP-1:0] link_rsp_valid_o,
+    output acb_msg_t [NP-1:0] link_rsp_msg_o,
+    input  logic     [NP-1:0] link_rsp_ready_i,
+
+    // to the home node
+    output logic     die_req_valid_o,
+    output acb_msg_t die_req_msg_o,
+    input  logic     die_req_ready_i,
+    output logic     die_rsp_valid_o,
+    output acb_msg_t die_rsp_msg_o,
+    input  logic     die_rsp_ready_i,
+
+    // sequencer
+    output logic                   seq_lookup_valid_o,
+    output logic [   SEQ_ID_W-1:0] seq_lookup_id_o,
+    output logic [LINE_ADDR_W-1:0] seq_lookup_addr_o,
+    input  logic                   seq_result_valid_i,
+    input  logic [   SEQ_ID_W-1:0] seq_result_id_i,
+    input  logic                   seq_result_owner_i,
+    input  logic                   seq_wake_valid_i,
+    input  logic [   SEQ_ID_W-1:0] seq_wake_id_i,
+    output logic                   seq_release_valid_o,
+    output logic [   SEQ_ID_W-1:0] seq_release_id_o,
+    input  logic                   seq_release_ready_i,
+
+    // snoop filter
+    output logic                          sf_req_valid_o,
+    input  logic                          sf_req_ready_i,
+    output acb_sf_op_e                    sf_req_op_o,
+    output logic        [LINE_ADDR_W-1:0] sf_req_addr_o,
+    output acb_sf_rec_t                   sf_req_rec_o,
+    output logic        [    INDEX_W-1:0] sf_req_index_o,
+    input  logic                          sf_rsp_valid_i,
+    input  logic        [    INDEX_W-1:0] sf_rsp_index_i,
+    input  logic                          sf_rsp_hit_i,
+    input  logic                          sf_rsp_retry_i,
+    input  acb_sf_rec_t                   sf_rsp_rec_i,
+
+    // snoop engine
+    output logic                              job_valid_o,
+    output logic        [INDEX_W-1:0]         job_index_o,
+    output logic        [     NP-1:0]         job_peers_o,
+    output acb_opcode_e                       job_opcode_o,
+    input  logic        [ENTRIES-1:0]         gather_done_i,
+    input  logic        [ENTRIES-1:0]         gather_dirty_i,
+    input  logic        [ENTRIES-1:0]         gather_owned_i,
+    input  logic        [ENTRIES-1:0][NP-1:0] gather_gone_i,
+
+    // entry status for home-node snoops
+    output logic [    ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr_o,
+    output logic [    ENTRIES-1:0]                  entry_hold_o,
+    output logic [    ENTRIES-1:0]                  entry_wb_o,
+    output logic [    ENTRIES-1:0]                  entry_wb_data_o,
+    output logic [    ENTRIES-1:0][     PEER_W-1:0] entry_peer_o,
+    input  logic [SF_VB_DEPTH-1:0]                  evict_busy_i,
+    input  logic [SF_VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_i,
+    input  logic [    ENTRIES-1:0]                  entry_pin_i,
+    output logic [    ENTRIES-1:0]                  entry_writeback_o,
+    output logic [    ENTRIES-1:0]                  entry_rmw_o,
+    output logic                                    alloc_valid_o,
+    output logic [    INDEX_W-1:0]                  alloc_index_o,
+    output logic [LINE_ADDR_W-1:0]                  alloc_addr_o,
+    output logic                                    free_valid_o,
+    output logic [    INDEX_W-1:0]                  free_index_o
+);
+
+  `include "acb_assert.svh"
+
+  typedef enum logic [4:0] {
+    HT_IDLE,
+    HT_LOOKUP,
+    HT_PARKED,
+    HT_WRGO,
+    HT_DATA_WAIT,
+    HT_HN_REQ,
+    HT_HN_WAIT,
+    HT_HN_DATA,
+    HT_HN_COMP,
+    HT_SF_REQ,
+    HT_SF_WAIT,
+    HT_SNOOP,
+    HT_GATHER,
+    HT_REPLY,
+    HT_ACK_WAIT,
+    HT_REC_REQ,
+    HT_REC_WAIT,
+    HT_RELEASE
+  } ht_state_e;
+
+
+  function automatic logic is_cacheable_read(acb_opcode_e opcode);
+    return (opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE) || (opcode == OP_CLEAN_UNIQUE);
+  endfunction
+
+  function automatic ht_state_e first_step(acb_opcode_e opcode);
+    case (opcode)
+      OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE: return HT_HN_REQ;
+      OP_WR_DEVICE, OP_WB_DIRTY: return HT_WRGO;
+      OP_WB_CLEAN: return HT_SF_REQ;
+      default: return HT_REPLY;
+    endcase
+  endfunction
+
+  function automatic logic [NP-1:0] peer_bit(logic [PEER_W-1:0] peer);
+    return NP'(1) << peer;
+  endfunction
+
+  // zero-extending copies, widths differ only in some builds
+  function automatic logic [SEQ_ID_W-1:0] seq_id(logic [INDEX_W-1:0] index);
+    seq_id              = '0;
+    seq_id[INDEX_W-1:0] = index;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_of(logic [INDEX_W-1:0] index);
+    line_of              = '0;
+    line_of[INDEX_W-1:0] = index;
+  endfunction
+
+  function automatic logic [PEERS_MAX-1:0] present_vector(logic [NP-1:0] peers);
+    present_vector         = '0;
+    present_vector[NP-1:0] = peers;
+  endfunction
+
+
+  // entry fields
+  ht_state_e   [ENTRIES-1:0]                  state_q;
+  acb_opcode_e [ENTRIES-1:0]                  opcode_q;
+  logic        [ENTRIES-1:0][LINE_ADDR_W-1:0] addr_q;
+  logic        [ENTRIES-1:0][     PEER_W-1:0] peer_q;
+  logic        [ENTRIES-1:0][   SOCKET_W-1:0] req_socket_q;
+  logic        [ENTRIES-1:0][    AGENT_W-1:0] req_agent_q;
+  logic        [ENTRIES-1:0][      TXN_W-1:0] req_txn_q;
+  logic        [ENTRIES-1:0][    AGENT_W-1:0] hn_agent_q;
+  logic        [ENTRIES-1:0][      TXN_W-1:0] hn_txn_q;
+  acb_state_e  [ENTRIES-1:0]                  hn_state_q;
+  logic        [ENTRIES-1:0]                  error_q;
+  logic        [ENTRIES-1:0]                  granted_q;
+  logic        [ENTRIES-1:0]                  ack_owed_q;
+  logic        [ENTRIES-1:0][            1:0] beats_q;
+  logic        [ENTRIES-1:0]                  hit_q;
+  acb_sf_rec_t [ENTRIES-1:0]                  rec_q;
+  logic        [ENTRIES-1:0][         NP-1:0] snoop_peers_q;
+  logic        [ENTRIES-1:0]                  wb_send_q;
+  logic        [ENTRIES-1:0]                  dirty_q;
+  logic        [ENTRIES-1:0]                  owned_q;
+  logic        [ENTRIES-1:0][         NP-1:0] gone_q;
+  acb_state_e  [ENTRIES-1:0]                  grant_state_q;
+
+  // schedulers
+  logic        [ENTRIES-1:0]                  want_hn_req;
+  logic        [ENTRIES-1:0]                  want_ack;
+  logic        [ENTRIES-1:0]                  want_hn_data;
+  logic        [ENTRIES-1:0]                  want_sf;
+  logic        [ENTRIES-1:0]                  want_job;
+  logic        [ENTRIES-1:0]                  want_release;
+  logic        [     NP-1:0][    ENTRIES-1:0] want_reply;
+  logic                                       pick_hn_req_valid;
+  logic        [INDEX_W-1:0]                  pick_hn_req;
+  logic                                       pick_ack_valid;
+  logic        [INDEX_W-1:0]                  pick_ack;
+  logic                                       pick_hn_data_valid;
+  logic        [INDEX_W-1:0]                  pick_hn_data;
+  logic                                       pick_sf_valid;
+  logic        [INDEX_W-1:0]                  pick_sf;
+  logic                                       pick_job_valid;
+  logic        [INDEX_W-1:0]                  pick_job;
+  logic                                       pick_release_valid;
+  logic        [INDEX_W-1:0]                  pick_release;
+  logic        [     NP-1:0]                  pick_reply_valid;
+  logic        [     NP-1:0][    INDEX_W-1:0] pick_reply;
+  logic                                       take_hn_req;
+  logic                                       take_ack;
+  logic                                       take_hn_data;
+  logic                                       take_sf;
+  logic                                       take_job;
+  logic                                       take_release;
+  logic        [     NP-1:0]                  take_reply;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      want_hn_req[entry] = (state_q[entry] == HT_HN_REQ);
+      want_ack[entry] = ack_owed_q[entry];
+      want_hn_data[entry] = (state_q[entry] == HT_HN_DATA);
+      want_sf[entry] = (state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_REC_REQ);
+      want_job[entry] = (state_q[entry] == HT_SNOOP);
+      want_release[entry] = (state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
+          && !entry_pin_i[entry];
+      for (int unsigned link = 0; link < NP; link++) begin
+        want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY))
+                                  && (peer_q[entry] == PEER_W'(link));
+      end
+    end
+  end
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_hn_req_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_hn_req),
+      .take_i      (take_hn_req),
+      .pick_valid_o(pick_hn_req_valid),
+      .pick_index_o(pick_hn_req)
+  );
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_ack_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_ack),
+      .take_i      (take_ack),
+      .pick_valid_o(pick_ack_valid),
+      .pick_index_o(pick_ack)
+  );
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_hn_data_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_hn_data),
+      .take_i      (take_hn_data),
+      .pick_valid_o(pick_hn_data_valid),
+      .pick_index_o(pick_hn_data)
+  );
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_sf_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_sf),
+      .take_i      (take_sf),
+      .pick_valid_o(pick_sf_valid),
+      .pick_index_o(pick_sf)
+  );
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_job_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_job),
+      .take_i      (take_job),
+      .pick_valid_o(pick_job_valid),
+      .pick_index_o(pick_job)
+  );
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_release_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (want_release),
+      .take_i      (take_release),
+      .pick_valid_o(pick_release_valid),
+      .pick_index_o(pick_release)
+  );
+
+  for (genvar link = 0; link < NP; link++) begin : g_reply_pick
+    acb_ht_pick #(
+        .N(ENTRIES)
+    ) u_reply_pick (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .want_i      (want_reply[link]),
+        .take_i      (take_reply[link]),
+        .pick_valid_o(pick_reply_valid[link]),
+        .pick_index_o(pick_reply[link])
+    );
+  end
+
+  // requests to the home node
+  logic     hn_req_valid_q;
+  acb_msg_t hn_req_msg_q;
+  acb_msg_t hn_req_msg;
+
+  always_comb begin
+    hn_req_msg            = '0;
+    hn_req_msg.txn        = {UNIT_HT, SLICE, TXN_INDEX_W'(pick_hn_req)};
+    hn_req_msg.addr       = addr_q[pick_hn_req];
+    hn_req_msg.src_socket = socket_id_i;
+    hn_req_msg.dst_socket = socket_id_i;
+    hn_req_msg.state      = ST_I;
+    case (opcode_q[pick_hn_req])
+      OP_RD_SHARED: hn_req_msg.opcode = OP_RD_SHARED;
+      OP_RD_UNIQUE, OP_CLEAN_UNIQUE: hn_req_msg.opcode = OP_RD_UNIQUE;
+      OP_RD_DEVICE: begin
+        hn_req_msg.opcode = OP_RD_DEVICE;
+        hn_req_msg.device = 1'b1;
+      end
+      OP_WR_DEVICE: begin
+        hn_req_msg.opcode = OP_WR_DEVICE;
+        hn_req_msg.device = 1'b1;
+      end
+      default: begin
+        hn_req_msg.opcode = OP_WB_DIRTY;
+        hn_req_msg.dirty = 1'b1;
+        hn_req_msg.state = ((rec_q[pick_hn_req].present[NP-1:0] & ~peer_bit(peer_q[pick_hn_req])) !=
+                            '0) ? ST_S : ST_I;
+      end
+    endcase
+  end
+
+  assign take_hn_req = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hn_req_valid_q <= 1'b0;
+    end else if (take_hn_req) begin
+      hn_req_valid_q <= 1'b1;
+    end else if (die_req_ready_i) begin
+      hn_req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_hn_req) begin
+      hn_req_msg_q <= hn_req_msg;
+    end
+  end
+
+  assign die_req_valid_o = hn_req_valid_q;
+  assign die_req_msg_o   = hn_req_msg_q;
+
+  // acks to the home node
+  logic     ack_valid_q;
+  acb_msg_t ack_msg_q;
+  acb_msg_t ack_msg;
+
+  always_comb begin
+    ack_msg            = '0;
+    ack_msg.opcode     = OP_ACK;
+    ack_msg.txn        = hn_txn_q[pick_ack];
+    ack_msg.agent      = hn_agent_q[pick_ack];
+    ack_msg.addr       = addr_q[pick_ack];
+    ack_msg.src_socket = socket_id_i;
+    ack_msg.dst_socket = socket_id_i;
+  end
+
+  assign take_ack = pick_ack_valid && (!ack_valid_q || die_rsp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+    end else if (take_ack) begin
+      ack_valid_q <= 1'b1;
+    end else if (die_rsp_ready_i) begin
+      ack_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_ack) begin
+      ack_msg_q <= ack_msg;
+    end
+  end
+
+  assign die_rsp_valid_o         = ack_valid_q;
+  assign die_rsp_msg_o           = ack_msg_q;
+
+  // write data to the home node
+  assign take_hn_data            = pick_hn_data_valid && lb_read_ready_i[NP];
+  assign lb_read_valid_o[NP]     = take_hn_data;
+  assign lb_read_line_o[NP]      = line_of(pick_hn_data);
+  assign lb_read_agent_o[NP]     = hn_agent_q[pick_hn_data];
+  assign lb_read_txn_o[NP]       = hn_txn_q[pick_hn_data];
+  assign lb_read_keep_mask_o[NP] = 1'b1;
+
+  // snoop filter: allocation or lookup first, the record update after the requester is done
+  logic                          sf_valid_q;
+  acb_sf_op_e                    sf_op_q;
+  logic        [LINE_ADDR_W-1:0] sf_addr_q;
+  acb_sf_rec_t                   sf_rec_q;
+  logic        [    INDEX_W-1:0] sf_index_q;
+  acb_sf_op_e                    sf_op;
+  acb_sf_rec_t                   sf_rec;
+
+  always_comb begin
+    acb_sf_rec_t    old_rec;
+    logic [NP-1:0]  requester;
+    logic [NP-1:0]  present;
+    old_rec   = rec_q[pick_sf];
+    requester = peer_bit(peer_q[pick_sf]);
+    present   = old_rec.present[NP-1:0];
+    sf_rec    = old_rec;
+    sf_op     = SF_OP_UPDATE;
+    if (state_q[pick_sf] == HT_SF_REQ) begin
+      sf_op = is_cacheable_read(opcode_q[pick_sf]) ? SF_OP_ALLOC : SF_OP_LOOKUP;
+    end else begin
+      case (opcode_q[pick_sf])
+        OP_RD_SHARED: begin
+          sf_rec.present = present_vector((present & ~gone_q[pick_sf]) | requester);
+          if (owned_q[pick_sf]) begin
+            sf_rec.owner_valid = 1'b1;
+          end else if ((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_M)) begin
+            sf_rec.owner_valid = 1'b1;
+            sf_rec.owner       = peer_q[pick_sf];
+          end else begin
+            sf_rec.owner_valid = 1'b0;
+          end
+          sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
+                                ? ST_M : hn_state_q[pick_sf];
+        end
+        OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+          sf_rec.present = present_vector(requester);
+          sf_rec.owner_valid = 1'b1;
+          sf_rec.owner = peer_q[pick_sf];
+          sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
+                                ? ST_M : hn_state_q[pick_sf];
+        end
+        default: begin
+          sf_rec.present = present_vector(present & ~requester);
+          if (old_rec.owner_valid && (old_rec.owner == peer_q[pick_sf])) begin
+            sf_rec.owner_valid = 1'b0;
+            if (wb_send_q[pick_sf]) begin
+              sf_rec.bridge_state = ((present & ~requester) != '0) ? ST_S : ST_I;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // A record that would empty out while its eviction is pending in the victim buffer keeps a
+  // bridge state. An empty record frees its victim-buffer entry, which the eviction still owns.
+  logic        evict_pending;
+  acb_sf_rec_t sf_rec_kept;
+
+  always_comb begin
+    evict_pending = 1'b0;
+    for (int unsigned evict = 0; evict < SF_VB_DEPTH; evict++) begin
+      if (evict_busy_i[evict] && (evict_addr_i[evict] == addr_q[pick_sf])) begin
+        evict_pending = 1'b1;
+      end
+    end
+    sf_rec_kept = sf_rec;
+    if ((sf_op == SF_OP_UPDATE) && evict_pending && (sf_rec.present == '0)
+        && (sf_rec.bridge_state == ST_I)) begin
+      sf_rec_kept.bridge_state = (rec_q[pick_sf].bridge_state == ST_I)
+                                 ? ST_S : rec_q[pick_sf].bridge_state;
+    end
+  end
+
+  assign take_sf = pick_sf_valid && (!sf_valid_q || sf_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sf_valid_q <= 1'b0;
+    end else if (take_sf) begin
+      sf_valid_q <= 1'b1;
+    end else if (sf_req_ready_i) begin
+      sf_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_sf) begin
+      sf_op_q    <= sf_op;
+      sf_addr_q  <= addr_q[pick_sf];
+      sf_rec_q   <= sf_rec_kept;
+      sf_index_q <= pick_sf;
+    end
+  end
+
+  assign sf_req_valid_o      = sf_valid_q;
+  assign sf_req_op_o         = sf_op_q;
+  assign sf_req_addr_o       = sf_addr_q;
+  assign sf_req_rec_o        = sf_rec_q;
+  assign sf_req_index_o      = sf_index_q;
+
+  // snoop jobs are always taken by the gather slot of the same index
+  assign take_job            = pick_job_valid;
+  assign job_valid_o         = pick_job_valid;
+  assign job_index_o         = pick_job;
+  assign job_peers_o         = snoop_peers_q[pick_job];
+  assign job_opcode_o        = (opcode_q[pick_job] == OP_RD_SHARED) ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+
+  // release and free, after any pending engine release
+  assign take_release        = pick_release_valid && seq_release_ready_i;
+  assign seq_release_valid_o = take_release;
+  assign seq_release_id_o    = seq_id(pick_release);
+  assign free_valid_o        = take_release;
+  assign free_index_o        = pick_release;
+
+  // allocation
+  logic     [ENTRIES-1:0] idle;
+  logic                   alloc;
+  logic     [INDEX_W-1:0] free_index;
+  logic     [ PEER_W-1:0] alloc_link;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the fields an entry keeps are read
+  acb_msg_t               alloc_msg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                   lookup_valid_q;
+  logic     [INDEX_W-1:0] lookup_index_q;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_idle
+    assign idle[entry] = (state_q[entry] == HT_IDLE);
+  end
+
+  acb_ht_alloc #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .ENTRIES    (ENTRIES)
+  ) u_alloc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ht_quota_i      (ht_quota_i),
+      .link_req_valid_i(link_req_valid_i),
+      .link_req_ready_o(link_req_ready_o),
+      .idle_i          (idle),
+      .free_valid_i    (take_release),
+      .free_peer_i     (peer_q[pick_release]),
+      .alloc_o         (alloc),
+      .alloc_index_o   (free_index),
+      .alloc_peer_o    (alloc_link)
+  );
+
+  assign alloc_msg = link_req_msg_i[alloc_link];
+  assign alloc_valid_o = alloc;
+  assign alloc_index_o = free_index;
+  assign alloc_addr_o = alloc_msg.addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+      lookup_index_q <= '0;
+    end else begin
+      lookup_valid_q <= alloc;
+      lookup_index_q <= free_index;
+    end
+  end
+
+  assign seq_lookup_valid_o = lookup_valid_q;
+  assign seq_lookup_id_o    = seq_id(lookup_index_q);
+  assign seq_lookup_addr_o  = addr_q[lookup_index_q];
+
+  // replies to the requesters, with the line when it carries data
+  logic     [NP-1:0] reply_valid_q;
+  acb_msg_t [NP-1:0] reply_msg_q;
+  acb_msg_t [NP-1:0] reply_msg;
+  logic     [NP-1:0] reply_data;
+
+  for (genvar link = 0; link < NP; link++) begin : g_reply
+    logic [INDEX_W-1:0] entry;
+    logic [     NP-1:0] others;
+    assign entry  = pick_reply[link];
+    assign others = rec_q[entry].present[NP-1:0] & ~peer_bit(peer_q[entry]) & ~gone_q[entry];
+
+    always_comb begin
+      reply_msg[link]            = '0;
+      reply_msg[link].txn        = req_txn_q[entry];
+      reply_msg[link].rtxn       = {UNIT_HT, SLICE, TXN_INDEX_W'(entry)};
+      reply_msg[link].agent      = req_agent_q[entry];
+      reply_msg[link].addr       = addr_q[entry];
+      reply_msg[link].src_socket = socket_id_i;
+      reply_msg[link].dst_socket = req_socket_q[entry];
+      reply_msg[link].state      = ST_I;
+      reply_msg[link].opcode     = OP_COMP;
+      reply_data[link]           = 1'b0;
+      if (state_q[entry] == HT_WRGO) begin
+        reply_msg[link].opcode = OP_WR_GO;
+      end else if (error_q[entry]) begin
+        reply_msg[link].resp = RESP_ERR;
+      end else if (is_cacheable_read(opcode_q[entry]) || (opcode_q[entry] == OP_RD_DEVICE)) begin
+        reply_msg[link].opcode       = OP_GRANT;
+        reply_msg[link].data_follows = 1'b1;
+        reply_data[link]             = 1'b1;
+        case (opcode_q[entry])
+          OP_RD_SHARED: begin
+            reply_msg[link].state = ST_S;
+            if ((others == '0)
+                && ((hn_state_q[entry] == ST_E) || (hn_state_q[entry] == ST_M))) begin
+              reply_msg[link].state = ST_E;
+            end
+            if ((others == '0) && dirty_q[entry]) begin
+              reply_msg[link].state = ST_M;
+            end
+          end
+          OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+            reply_msg[link].state = (dirty_q[entry] || (hn_state_q[entry] == ST_M)
+                                     || (rec_q[entry].bridge_state == ST_M)) ? ST_M : ST_E;
+            if ((opcode_q[entry] == OP_CLEAN_UNIQUE) && hit_q[entry]
+                && rec_q[entry].present[peer_q[entry]]) begin
+              reply_msg[link].opcode       = OP_COMP;
+              reply_msg[link].state        = ST_E;
+              reply_msg[link].data_follows = 1'b0;
+              reply_data[link]             = 1'b0;
+            end
+          end
+          default: begin
+            reply_msg[link].state = ST_I;
+          end
+        endcase
+      end
+    end
+
+    assign take_reply[link] = pick_reply_valid[link]
+                              && (!reply_valid_q[link] || link_rsp_ready_i[link])
+                              && (!reply_data[link] || lb_read_ready_i[link]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reply_valid_q[link] <= 1'b0;
+      end else if (take_reply[link]) begin
+        reply_valid_q[link] <= 1'b1;
+      end else if (link_rsp_ready_i[link]) begin
+        reply_valid_q[link] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_reply[link]) begin
+        reply_msg_q[link] <= reply_msg[link];
+      end
+    end
+
+    assign link_rsp_valid_o[link]    = reply_valid_q[link];
+    assign link_rsp_msg_o[link]      = reply_msg_q[link];
+    assign lb_read_valid_o[link]     = take_reply[link] && reply_data[link];
+    assign lb_read_line_o[link]      = line_of(entry);
+    assign lb_read_agent_o[link]     = req_agent_q[entry];
+    assign lb_read_txn_o[link]       = req_txn_q[entry];
+    assign lb_read_keep_mask_o[link] = 1'b0;
+  end
+
+  // inbound event decode
+  logic [ENTRIES-1:0] seq_result_hit;
+  logic [ENTRIES-1:0] seq_wake_hit;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      seq_result_hit[entry] = seq_result_valid_i && (seq_result_id_i == SEQ_ID_W'(entry));
+      seq_wake_hit[entry]   = seq_wake_valid_i && (seq_wake_id_i == SEQ_ID_W'(entry));
+    end
+  end
+
+  // per-entry state
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+    localparam logic [INDEX_W-1:0] ME = INDEX_W'(entry);
+
+    logic               hn_event;
+    // verilator lint_off UNUSEDSIGNAL
+    // only the fields an entry keeps are read
+    acb_msg_t           hn_msg;
+    // verilator lint_on UNUSEDSIGNAL
+    logic               ack_event;
+    logic      [   1:0] written;
+    logic               sf_event;
+    logic               take_me_reply;
+    logic               alloc_me;
+    logic      [NP-1:0] snoop_peers;
+    ht_state_e          state_d;
+
+    always_comb begin
+      hn_event  = 1'b0;
+      hn_msg    = die_rsp_msg_i[0];
+      ack_event = 1'b0;
+      for (int unsigned lane = 0; lane < NP; lane++) begin
+        if (die_rsp_valid_i[lane]
+            && (die_rsp_msg_i[lane].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(entry))) begin
+          hn_event = 1'b1;
+          hn_msg   = die_rsp_msg_i[lane];
+        end
+        if (link_rsp_valid_i[lane] && (link_rsp_msg_i[lane].opcode == OP_ACK)
+            && (link_rsp_msg_i[lane].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(entry))) begin
+          ack_event = 1'b1;
+        end
+      end
+      written = beats_q[entry];
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (written_valid_i[bank] && (written_line_i[bank] == LINE_W'(entry))) begin
+          written[written_beat_i[bank]] = 1'b1;
+        end
+      end
+      sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME);
+      take_me_reply = 1'b0;
+      for (int unsigned link = 0; link < NP; link++) begin
+        if (take_reply[link] && (pick_reply[link] == ME)) begin
+          take_me_reply = 1'b1;
+        end
+      end
+      alloc_me = alloc && (free_index == ME);
+
+      if (opcode_q[entry] == OP_RD_SHARED) begin
+        snoop_peers = (sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner != peer_q[entry])
+                       && sf_rsp_hit_i) ? peer_bit(sf_rsp_rec_i.owner) : '0;
+      end else begin
+        snoop_peers = sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & ~peer_bit(peer_q[entry])) : '0;
+      end
+    end
+
+    // next step
+    always_comb begin
+      state_d = state_q[entry];
+      case (state_q[entry])
+        HT_IDLE: begin
+          if (alloc_me) begin
+            state_d = HT_LOOKUP;
+          end
+        end
+        HT_LOOKUP: begin
+          if (seq_result_hit[entry]) begin
+            state_d = seq_result_owner_i ? first_step(opcode_q[entry]) : HT_PARKED;
+          end
+        end
+        HT_PARKED: begin
+          if (seq_wake_hit[entry]) begin
+            state_d = first_step(opcode_q[entry]);
+          end
+        end
+        HT_WRGO: begin
+          if (take_me_reply) begin
+            state_d = HT_DATA_WAIT;
+          end
+        end
+        HT_DATA_WAIT: begin
+          if (written == 2'b11) begin
+            state_d = (opcode_q[entry] == OP_WR_DEVICE) ? HT_HN_REQ : HT_SF_REQ;
+          end
+        end
+        HT_HN_REQ: begin
+          if (take_hn_req && (pick_hn_req == ME)) begin
+            state_d = HT_HN_WAIT;
+          end
+        end
+        HT_HN_WAIT: begin
+          if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
+            state_d = HT_HN_DATA;
+          end else if (hn_event && (hn_msg.opcode == OP_COMP)) begin
+            state_d = HT_REPLY;
+          end else if (granted_q[entry] && (written == 2'b11)) begin
+            state_d = is_cacheable_read(opcode_q[entry]) ? HT_SF_REQ : HT_REPLY;
+          end
+        end
+        HT_HN_DATA: begin
+          if (take_hn_data && (pick_hn_data == ME)) begin
+            state_d = HT_HN_COMP;
+          end
+        end
+        HT_HN_COMP: begin
+          if (hn_event && (hn_msg.opcode == OP_COMP)) begin
+            state_d = (opcode_q[entry] == OP_WB_DIRTY) ? HT_REC_REQ : HT_REPLY;
+          end
+        end
+        HT_SF_REQ: begin
+          if (take_sf && (pick_sf == ME)) begin
+            state_d = HT_SF_WAIT;
+          end
+        end
+        HT_SF_WAIT: begin
+          if (sf_event && sf_rsp_retry_i) begin
+            state_d = HT_SF_REQ;
+          end else if (sf_event && is_cacheable_read(opcode_q[entry])) begin
+            state_d = (snoop_peers != '0) ? HT_SNOOP : HT_REPLY;
+          end else if (sf_event && (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
+                       && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry])) begin
+            state_d = HT_HN_REQ;
+          end else if (sf_event) begin
+            state_d = sf_rsp_hit_i ? HT_REC_REQ : HT_REPLY;
+          end
+        end
+        HT_SNOOP: begin
+          if (take_job && (pick_job == ME)) begin
+            state_d = HT_GATHER;
+          end
+        end
+        HT_GATHER: begin
+          if (gather_done_i[entry]) begin
+            state_d = HT_REPLY;
+          end
+        end
+        HT_REPLY: begin
+          if (take_me_reply) begin
+            state_d = (is_cacheable_read(opcode_q[entry]) && !error_q[entry]) ? HT_ACK_WAIT :
+                HT_RELEASE;
+          end
+        end
+        HT_ACK_WAIT: begin
+          if (ack_event) begin
+            state_d = HT_REC_REQ;
+          end
+        end
+        HT_REC_REQ: begin
+          if (take_sf && (pick_sf == ME)) begin
+            state_d = HT_REC_WAIT;
+          end
+        end
+        HT_REC_WAIT: begin
+          if (sf_event && sf_rsp_retry_i) begin
+            state_d = HT_REC_REQ;
+          end else if (sf_event) begin
+            state_d = is_cacheable_read(opcode_q[entry]) ? HT_RELEASE : HT_REPLY;
+          end
+        end
+        HT_RELEASE: begin
+          if (take_release && (pick_release == ME)) begin
+            state_d = HT_IDLE;
+          end
+        end
+        default: begin
+          state_d = HT_IDLE;
+        end
+      endcase
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[entry]    <= HT_IDLE;
+        granted_q[entry]  <= 1'b0;
+        ack_owed_q[entry] <= 1'b0;
+        beats_q[entry]    <= '0;
+      end else begin
+        state_q[entry] <= state_d;
+        beats_q[entry] <= written;
+        if (alloc_me) begin
+          granted_q[entry] <= 1'b0;
+        end
+        if ((state_q[entry] == HT_HN_WAIT) && hn_event && (hn_msg.opcode == OP_GRANT)) begin
+          granted_q[entry]  <= 1'b1;
+          ack_owed_q[entry] <= is_cacheable_read(opcode_q[entry]);
+        end
+        if (take_ack && (pick_ack == ME)) begin
+          ack_owed_q[entry] <= 1'b0;
+        end
+        if ((take_hn_req && (pick_hn_req == ME)) || (take_me_reply && (state_q[entry] == HT_WRGO))) begin
+          beats_q[entry] <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_me) begin
+        opcode_q[entry]      <= alloc_msg.opcode;
+        addr_q[entry]        <= alloc_msg.addr;
+        peer_q[entry]        <= alloc_link;
+        req_socket_q[entry]  <= alloc_msg.src_socket;
+        req_agent_q[entry]   <= alloc_msg.agent;
+        req_txn_q[entry]     <= alloc_msg.txn;
+        error_q[entry]       <= (first_step(alloc_msg.opcode) == HT_REPLY);
+        hit_q[entry]         <= 1'b0;
+        rec_q[entry]         <= '0;
+        wb_send_q[entry]     <= 1'b0;
+        dirty_q[entry]       <= 1'b0;
+        owned_q[entry]       <= 1'b0;
+        gone_q[entry]        <= '0;
+        snoop_peers_q[entry] <= '0;
+        hn_state_q[entry]    <= ST_I;
+      end
+      if (hn_event) begin
+        hn_txn_q[entry]   <= hn_msg.rtxn;
+        hn_agent_q[entry] <= hn_msg.agent;
+        hn_state_q[entry] <= hn_msg.state;
+        if (hn_msg.resp == RESP_ERR) begin
+          error_q[entry] <= 1'b1;
+        end
+        if ((hn_msg.opcode == OP_COMP) && (state_q[entry] == HT_HN_WAIT)) begin
+          error_q[entry] <= 1'b1;
+        end
+      end
+      if (sf_event && (state_q[entry] == HT_SF_WAIT) && !sf_rsp_retry_i) begin
+        hit_q[entry]         <= sf_rsp_hit_i;
+        rec_q[entry]         <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+        snoop_peers_q[entry] <= snoop_peers;
+        wb_send_q[entry]     <= (state_d == HT_HN_REQ);
+      end
+      if ((state_q[entry] == HT_GATHER) && gather_done_i[entry]) begin
+        dirty_q[entry] <= gather_dirty_i[entry];
+        owned_q[entry] <= gather_owned_i[entry];
+        gone_q[entry]  <= gather_gone_i[entry];
+      end
+      if (take_me_reply && (state_q[entry] == HT_REPLY)) begin
+        grant_state_q[entry] <= reply_msg[peer_q[entry]].state;
+      end
+    end
+
+    // status for home-node snoops
+    assign entry_addr_o[entry] = addr_q[entry];
+    assign entry_peer_o[entry] = peer_q[entry];
+    assign entry_hold_o[entry] = (state_q[entry] != HT_IDLE) && ((is_cacheable_read(
+        opcode_q[entry]
+    ) && granted_q[entry]) || ((opcode_q[entry] == OP_WB_CLEAN) && (state_q[entry] != HT_LOOKUP) &&
+                               (state_q[entry] != HT_PARKED)));
+    assign entry_writeback_o[entry] = (state_q[entry] != HT_IDLE)
+        && ((opcode_q[entry] == OP_WB_DIRTY) || (opcode_q[entry] == OP_WB_CLEAN));
+    assign entry_rmw_o[entry] = entry_writeback_o[entry]
+        && ((state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_SF_WAIT)
+            || (state_q[entry] == HT_HN_REQ) || (state_q[entry] == HT_HN_WAIT)
+            || (state_q[entry] == HT_HN_DATA) || (state_q[entry] == HT_HN_COMP)
+            || (state_q[entry] == HT_REC_REQ));
+    assign entry_wb_o[entry] = (opcode_q[entry] == OP_WB_DIRTY) && (state_q[entry] != HT_IDLE)
+                               && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED);
+    assign entry_wb_data_o[entry] = entry_wb_o[entry] && (state_q[entry] != HT_WRGO)
+                                    && (state_q[entry] != HT_DATA_WAIT);
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(hn_event_expected,
+                hn_event |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP)))
+    `ACB_ASSERT(ack_expected, ack_event |-> (state_q[entry] == HT_ACK_WAIT))
+    `ACB_ASSERT(sf_rsp_expected,
+                sf_event |-> ((state_q[entry] == HT_SF_WAIT) || (state_q[entry] == HT_REC_WAIT)))
+    `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
+    `ACB_ASSERT(no_beat_for_idle_entry,
+                (written != beats_q[entry])
+                |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_DATA_WAIT)
+                     || (state_q[entry] == HT_GATHER) || (state_q[entry] == HT_SNOOP)))
+`endif
+  end
+
+`ifndef SYNTHESIS
+  for (genvar link = 0; link < NP; link++) begin : g_check_link
+    `ACB_ASSERT(req_held,
+                link_req_valid_i[link] && !link_req_ready_o[link] |=> link_req_valid_i[link])
+    `ACB_ASSERT(reply_held,
+                link_rsp_valid_o[link] && !link_rsp_ready_i[link]
+                |=> link_rsp_valid_o[link] && $stable(
+                    link_rsp_msg_o[link]
+                ))
+    `ACB_ASSERT(ack_for_ht, link_rsp_valid_i[link] |-> (link_rsp_msg_i[link].opcode == OP_ACK))
+  end
+  `ACB_ASSERT(hn_req_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
+  `ACB_ASSERT(hn_ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
+  `ACB_ASSERT(sf_req_held, sf_req_valid_o && !sf_req_ready_i |=> sf_req_valid_o)
+  `ACB_ASSERT(result_for_lookup,
+              seq_result_valid_i |-> (state_q[seq_result_id_i[INDEX_W-1:0]] == HT_LOOKUP))
+  `ACB_ASSERT(wake_for_parked,
+              seq_wake_valid_i |-> (state_q[seq_wake_id_i[INDEX_W-1:0]] == HT_PARKED))
+`endif
+
+endmodule

@@ -1,0 +1,102 @@
+module acb_ht_alloc
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned ENTRIES = 192,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input acb_quota_t [NP-1:0] ht_quota_i,
+
+    // one request per cycle, from a link whose peer may take an entry
+    input  logic [NP-1:0] link_req_valid_i,
+    output logic [NP-1:0] link_req_ready_o,
+
+    input logic [ENTRIES-1:0] idle_i,
+    input logic               free_valid_i,
+    input logic [ PEER_W-1:0] free_peer_i,
+
+    output logic               alloc_o,
+    output logic [INDEX_W-1:0] alloc_index_o,
+    output logic [ PEER_W-1:0] alloc_peer_o
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned LINK_W = (NP > 1) ? $clog2(NP) : 1;
+  // the quota unit's class port is [$clog2(CLASSES)-1:0], two bits wide at one class
+  localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 2;
+
+  logic                    free_found;
+  logic [     NP-1:0]      can_alloc;
+  logic [     NP-1:0]      request;
+  logic [     NP-1:0]      grant;
+  logic [ LINK_W-1:0]      link;
+  logic [CLASS_W-1:0]      alloc_class;
+  logic [     NP-1:0][1:0] freed;
+
+  acb_ht_pick #(
+      .N(ENTRIES)
+  ) u_free_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (idle_i),
+      .take_i      (alloc_o),
+      .pick_valid_o(free_found),
+      .pick_index_o(alloc_index_o)
+  );
+
+  // zero-extended copies, the widths differ only in some builds
+  always_comb begin
+    alloc_class              = '0;
+    alloc_class[LINK_W-1:0]  = link;
+    alloc_peer_o             = '0;
+    alloc_peer_o[LINK_W-1:0] = link;
+    freed                    = '0;
+    if (free_valid_i) begin
+      freed[free_peer_i] = 2'd1;
+    end
+  end
+
+  // outputs not needed here are left open
+  // verilator lint_off PINCONNECTEMPTY
+  acb_qos #(
+      .CLASSES(NP),
+      .ENTRIES(ENTRIES),
+      .FREE_W (2)
+  ) u_qos (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .quota_i      (ht_quota_i),
+      .alloc_valid_i(alloc_o),
+      .alloc_class_i(alloc_class),
+      .free_count_i (freed),
+      .can_alloc_o  (can_alloc),
+      .used_o       ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign request = link_req_valid_i & can_alloc;
+
+  acb_rr_arb #(
+      .N(NP)
+  ) u_link_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (request),
+      .grant_o      (grant),
+      .grant_index_o(link),
+      .advance_i    (alloc_o)
+  );
+
+  assign alloc_o          = free_found && (request != '0);
+  assign link_req_ready_o = grant & {NP{free_found}};
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(alloc_from_idle, alloc_o |-> idle_i[alloc_index_o])
+  `ACB_ASSERT(ready_onehot, $onehot0(link_req_ready_o))
+`endif
+
+endmodule

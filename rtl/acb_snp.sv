@@ -1,0 +1,871 @@
+module acb_snp
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
+    parameter logic SLICE = 1'b0,
+    parameter int unsigned DIE_ENTRIES = 4,
+    parameter int unsigned VB_DEPTH = SF_VB_DEPTH,
+    parameter int unsigned SEQ_ID_W = 8,
+    parameter int unsigned LINE_W = 8,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned HT_ENTRIES = HT_DEPTH / 2,
+    localparam int unsigned HT_INDEX_W = $clog2(HT_ENTRIES),
+    localparam int unsigned OWN = DIE_ENTRIES + VB_DEPTH,
+    localparam int unsigned OWN_W = $clog2(OWN),
+    localparam int unsigned VB_W = $clog2(VB_DEPTH),
+    localparam int unsigned BANKS = 3
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [SOCKET_W-1:0] socket_id_i,
+    input logic                recovery_done_i,
+
+    // gather jobs from the home tracker, one slot per tracker entry
+    input  logic                                 job_valid_i,
+    input  logic        [HT_INDEX_W-1:0]         job_index_i,
+    input  logic        [        NP-1:0]         job_peers_i,
+    input  acb_opcode_e                          job_opcode_i,
+    output logic        [HT_ENTRIES-1:0]         gather_done_o,
+    output logic        [HT_ENTRIES-1:0]         gather_dirty_o,
+    output logic        [HT_ENTRIES-1:0]         gather_owned_o,
+    output logic        [HT_ENTRIES-1:0][NP-1:0] gather_gone_o,
+
+    // home tracker entries, as seen by home-node snoops
+    input  logic [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] ht_addr_i,
+    input  logic [ HT_ENTRIES-1:0]                  ht_hold_i,
+    input  logic [ HT_ENTRIES-1:0]                  ht_wb_i,
+    input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
+    input  logic [ HT_ENTRIES-1:0][     PEER_W-1:0] ht_peer_i,
+    output logic [ HT_ENTRIES-1:0]                  ht_pin_o,
+    input  logic [ HT_ENTRIES-1:0]                  ht_writeback_i,
+    input  logic [ HT_ENTRIES-1:0]                  ht_rmw_i,
+    input  logic                                    ht_alloc_valid_i,
+    input  logic [ HT_INDEX_W-1:0]                  ht_alloc_index_i,
+    input  logic [LINE_ADDR_W-1:0]                  ht_alloc_addr_i,
+    input  logic                                    ht_free_valid_i,
+    input  logic [ HT_INDEX_W-1:0]                  ht_free_index_i,
+
+    // snoops to the peers and their answers
+    output logic     [   NP-1:0]             link_snp_valid_o,
+    output acb_msg_t [   NP-1:0]             link_snp_msg_o,
+    input  logic     [   NP-1:0]             link_snp_ready_i,
+    input  logic     [   NP-1:0]             link_rsp_valid_i,
+    input  acb_msg_t [   NP-1:0]             link_rsp_msg_i,
+    input  logic     [BANKS-1:0]             written_valid_i,
+    input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
+
+    // home node
+    input  logic                   die_snp_valid_i,
+    input  acb_msg_t               die_snp_msg_i,
+    output logic                   die_snp_ready_o,
+    input  logic     [     NP-1:0] die_rsp_valid_i,
+    input  acb_msg_t [     NP-1:0] die_rsp_msg_i,
+    output logic                   die_req_valid_o,
+    output acb_msg_t               die_req_msg_o,
+    input  logic                   die_req_ready_i,
+    output logic                   die_rsp_valid_o,
+    output acb_msg_t               die_rsp_msg_o,
+    input  logic                   die_rsp_ready_i,
+    output logic                   lb_read_valid_o,
+    input  logic                   lb_read_ready_i,
+    output logic     [ LINE_W-1:0] lb_read_line_o,
+    output logic     [AGENT_W-1:0] lb_read_agent_o,
+    output logic     [  TXN_W-1:0] lb_read_txn_o,
+    output logic                   lb_read_poison_o,
+
+    // snoop filter
+    output logic                                           sf_req_valid_o,
+    input  logic                                           sf_req_ready_i,
+    output acb_sf_op_e                                     sf_req_op_o,
+    output logic        [LINE_ADDR_W-1:0]                  sf_req_addr_o,
+    output acb_sf_rec_t                                    sf_req_rec_o,
+    output logic        [      OWN_W-1:0]                  sf_req_index_o,
+    input  logic                                           sf_rsp_valid_i,
+    input  logic        [      OWN_W-1:0]                  sf_rsp_index_i,
+    input  logic                                           sf_rsp_hit_i,
+    input  logic                                           sf_rsp_retry_i,
+    input  acb_sf_rec_t                                    sf_rsp_rec_i,
+    input  logic                                           sf_evict_valid_i,
+    input  logic        [LINE_ADDR_W-1:0]                  sf_evict_addr_i,
+    input  acb_sf_rec_t                                    sf_evict_rec_i,
+    input  logic        [       VB_W-1:0]                  sf_evict_vb_index_i,
+    output logic        [   VB_DEPTH-1:0]                  evict_busy_o,
+    output logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_o,
+
+    // sequencer: evictions use the second lookup port
+    output logic                   seq_lookup_valid_o,
+    output logic [   SEQ_ID_W-1:0] seq_lookup_id_o,
+    output logic [LINE_ADDR_W-1:0] seq_lookup_addr_o,
+    input  logic                   seq_result_valid_i,
+    input  logic [   SEQ_ID_W-1:0] seq_result_id_i,
+    input  logic                   seq_result_owner_i,
+    input  logic                   seq_wake_valid_i,
+    input  logic [   SEQ_ID_W-1:0] seq_wake_id_i,
+    output logic                   seq_release_valid_o,
+    output logic [   SEQ_ID_W-1:0] seq_release_id_o
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned ENTRIES = HT_ENTRIES + OWN;
+  localparam int unsigned DIE_W = (DIE_ENTRIES > 1) ? $clog2(DIE_ENTRIES) : 1;
+  localparam int unsigned DIE_BASE = HT_ENTRIES;
+  localparam int unsigned EVICT_BASE = HT_ENTRIES + DIE_ENTRIES;
+
+  typedef enum logic [3:0] {
+    OWN_IDLE,
+    DIE_MATCH,
+    DIE_WAIT,
+    DIE_SF_REQ,
+    DIE_SF_WAIT,
+    OWN_GATHER,
+    OWN_REC_REQ,
+    OWN_REC_WAIT,
+    DIE_RESP,
+    EVICT_LOOKUP,
+    EVICT_PARKED,
+    EVICT_HN_REQ,
+    EVICT_HN_WAIT,
+    EVICT_HN_DATA,
+    EVICT_HN_COMP
+  } own_state_e;
+
+  typedef enum logic [1:0] {
+    SOURCE_OWN,
+    SOURCE_WB,
+    SOURCE_EVICT,
+    SOURCE_POISON
+  } source_e;
+
+  function automatic logic [NP-1:0] peer_bit(logic [PEER_W-1:0] peer);
+    return NP'(1) << peer;
+  endfunction
+
+  // gather slots, tracker slots first and own entries after them
+  logic        [    ENTRIES-1:0]                  start;
+  logic        [    ENTRIES-1:0][         NP-1:0] start_peers;
+  acb_opcode_e [    ENTRIES-1:0]                  start_opcode;
+  logic        [    ENTRIES-1:0]                  done;
+  logic        [    ENTRIES-1:0]                  dirty;
+  logic        [    ENTRIES-1:0]                  owned;
+  logic        [    ENTRIES-1:0][         NP-1:0] gone;
+  logic        [    ENTRIES-1:0][LINE_ADDR_W-1:0] slot_addr;
+
+  // own entries
+  own_state_e  [        OWN-1:0]                  own_state_q;
+  logic        [        OWN-1:0][LINE_ADDR_W-1:0] own_addr_q;
+  acb_msg_t    [DIE_ENTRIES-1:0]                  die_msg_q;
+  logic        [DIE_ENTRIES-1:0][ HT_ENTRIES-1:0] die_match_q;
+  source_e     [DIE_ENTRIES-1:0]                  die_source_q;
+  logic        [DIE_ENTRIES-1:0][     LINE_W-1:0] die_line_q;
+  logic        [DIE_ENTRIES-1:0]                  die_hit_q;
+  logic        [DIE_ENTRIES-1:0]                  die_keep_rec_q;
+  logic        [DIE_ENTRIES-1:0]                  die_no_free_q;
+  logic        [DIE_ENTRIES-1:0]                  die_wb_q;
+  logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
+  acb_sf_rec_t [        OWN-1:0]                  own_rec_q;
+  logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
+  logic        [DIE_ENTRIES-1:0]                  die_dirty;
+  logic        [DIE_ENTRIES-1:0]                  die_owned;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_gone;
+  logic        [   VB_DEPTH-1:0]                  evict_dirty_q;
+  logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
+  logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
+
+  for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_slot_addr
+    if (slot < HT_ENTRIES) begin : g_ht
+      assign slot_addr[slot] = ht_addr_i[slot];
+    end else begin : g_own_addr
+      assign slot_addr[slot] = own_addr_q[slot-HT_ENTRIES];
+    end
+  end
+
+  acb_snp_gather #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .SLOTS      (ENTRIES),
+      .SHARED     (HT_ENTRIES),
+      .SLICE      (SLICE),
+      .LINE_W     (LINE_W)
+  ) u_gather (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .socket_id_i     (socket_id_i),
+      .start_i         (start),
+      .start_peers_i   (start_peers),
+      .start_opcode_i  (start_opcode),
+      .slot_addr_i     (slot_addr),
+      .link_snp_valid_o(link_snp_valid_o),
+      .link_snp_msg_o  (link_snp_msg_o),
+      .link_snp_ready_i(link_snp_ready_i),
+      .link_rsp_valid_i(link_rsp_valid_i),
+      .link_rsp_msg_i  (link_rsp_msg_i),
+      .written_valid_i (written_valid_i),
+      .written_line_i  (written_line_i),
+      .done_o          (done),
+      .dirty_o         (dirty),
+      .owned_o         (owned),
+      .gone_o          (gone)
+  );
+
+  // A writeback whose line answers a snoop stays until the answer has been read from it,
+  // because a new entry would refill the line.
+  always_comb begin
+    ht_pin_o = '0;
+    for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
+      if ((own_state_q[die] != OWN_IDLE) && die_wb_q[die]) begin
+        ht_pin_o[die_line_q[die][HT_INDEX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // a snoop that found no peer to snoop has no gather results of its own
+  for (genvar die = 0; die < DIE_ENTRIES; die++) begin : g_die_result
+    assign die_dirty[die] = die_gathered_q[die] && dirty[DIE_BASE+die];
+    assign die_owned[die] = die_gathered_q[die] && owned[DIE_BASE+die];
+    assign die_gone[die]  = die_gathered_q[die] ? gone[DIE_BASE+die] : '0;
+  end
+
+  for (genvar slot = 0; slot < HT_ENTRIES; slot++) begin : g_job
+    assign start[slot]        = job_valid_i && (job_index_i == HT_INDEX_W'(slot));
+    assign start_peers[slot]  = job_peers_i;
+    assign start_opcode[slot] = job_opcode_i;
+  end
+
+  assign gather_done_o  = done[HT_ENTRIES-1:0];
+  assign gather_dirty_o = dirty[HT_ENTRIES-1:0];
+  assign gather_owned_o = owned[HT_ENTRIES-1:0];
+  assign gather_gone_o  = gone[HT_ENTRIES-1:0];
+
+  // shared requests of the own entries
+  logic [  OWN-1:0] want_sf;
+  logic [  OWN-1:0] want_resp;
+  logic [  OWN-1:0] want_hn_req;
+  logic [  OWN-1:0] want_hn_data;
+  logic             pick_sf_valid;
+  logic [OWN_W-1:0] pick_sf;
+  logic             pick_resp_valid;
+  logic [OWN_W-1:0] pick_resp;
+  logic             pick_hn_req_valid;
+  logic [OWN_W-1:0] pick_hn_req;
+  logic             pick_hn_data_valid;
+  logic [OWN_W-1:0] pick_hn_data;
+  logic             take_sf;
+  logic             take_resp;
+  logic             take_hn_req;
+  logic             take_hn_data;
+  logic             resp_data;
+
+  // outputs not needed here are left open
+  // verilator lint_off PINCONNECTEMPTY
+  acb_find_first #(
+      .N(OWN)
+  ) u_sf_pick (
+      .req_i   (want_sf),
+      .found_o (pick_sf_valid),
+      .index_o (pick_sf),
+      .onehot_o()
+  );
+
+  acb_find_first #(
+      .N(OWN)
+  ) u_resp_pick (
+      .req_i   (want_resp),
+      .found_o (pick_resp_valid),
+      .index_o (pick_resp),
+      .onehot_o()
+  );
+
+  acb_find_first #(
+      .N(OWN)
+  ) u_hn_req_pick (
+      .req_i   (want_hn_req),
+      .found_o (pick_hn_req_valid),
+      .index_o (pick_hn_req),
+      .onehot_o()
+  );
+
+  acb_find_first #(
+      .N(OWN)
+  ) u_hn_data_pick (
+      .req_i   (want_hn_data),
+      .found_o (pick_hn_data_valid),
+      .index_o (pick_hn_data),
+      .onehot_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // snoop filter requests; an eviction releases its line when its final update is accepted
+  logic                          sf_valid_q;
+  acb_sf_op_e                    sf_op_q;
+  logic        [LINE_ADDR_W-1:0] sf_addr_q;
+  acb_sf_rec_t                   sf_rec_q;
+  logic        [      OWN_W-1:0] sf_index_q;
+  acb_sf_op_e                    sf_op;
+  acb_sf_rec_t                   sf_rec;
+  logic                          sf_release;
+
+  always_comb begin
+    sf_op  = SF_OP_UPDATE;
+    sf_rec = '0;
+    if (own_state_q[pick_sf] == DIE_SF_REQ) begin
+      sf_op = SF_OP_LOOKUP;
+    end else if ((pick_sf < OWN_W'(DIE_ENTRIES))
+                 && (die_msg_q[DIE_W'(pick_sf)].opcode == OP_SNP_SHARED)) begin
+      sf_rec                 = own_rec_q[pick_sf];
+      sf_rec.present[NP-1:0] = own_rec_q[pick_sf].present[NP-1:0] & ~die_gone[DIE_W'(pick_sf)];
+      sf_rec.owner_valid     = own_rec_q[pick_sf].owner_valid && die_owned[DIE_W'(pick_sf)];
+      sf_rec.bridge_state    = die_owned[DIE_W'(pick_sf)] ? ST_O : ST_S;
+    end else if ((pick_sf < OWN_W'(DIE_ENTRIES)) && die_no_free_q[DIE_W'(pick_sf)]) begin
+      // A writeback of the line still has to read the record, so an empty record is kept with
+      // a bridge state instead of being freed. The writeback then finds its peer gone.
+      sf_rec.bridge_state = ST_S;
+    end
+  end
+
+  assign take_sf = pick_sf_valid && (!sf_valid_q || sf_req_ready_i);
+  assign sf_release = sf_valid_q && sf_req_ready_i && (sf_index_q >= OWN_W'(DIE_ENTRIES))
+                      && (sf_op_q == SF_OP_UPDATE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sf_valid_q <= 1'b0;
+      sf_index_q <= '0;
+      sf_op_q    <= SF_OP_LOOKUP;
+    end else if (take_sf) begin
+      sf_valid_q <= 1'b1;
+      sf_index_q <= pick_sf;
+      sf_op_q    <= sf_op;
+    end else if (sf_req_ready_i) begin
+      sf_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_sf) begin
+      sf_addr_q <= own_addr_q[pick_sf];
+      sf_rec_q  <= sf_rec;
+    end
+  end
+
+  assign sf_req_valid_o = sf_valid_q;
+  assign sf_req_op_o = sf_op_q;
+  assign sf_req_addr_o = sf_addr_q;
+  assign sf_req_rec_o = sf_rec_q;
+  assign sf_req_index_o = sf_index_q;
+  assign seq_release_valid_o = sf_release;
+  assign seq_release_id_o = SEQ_ID_W'(HT_ENTRIES) + SEQ_ID_W'(sf_index_q) - SEQ_ID_W'(DIE_ENTRIES);
+
+  // answers to home-node snoops, with data through the line buffer
+  logic                 resp_valid_q;
+  acb_msg_t             resp_msg_q;
+  acb_msg_t             resp_msg;
+  logic     [DIE_W-1:0] resp_die;
+
+  assign resp_die = DIE_W'(pick_resp);
+
+  always_comb begin
+    resp_msg            = '0;
+    resp_msg.opcode     = OP_SNP_RESP;
+    resp_msg.txn        = die_msg_q[resp_die].txn;
+    resp_msg.agent      = die_msg_q[resp_die].agent;
+    resp_msg.addr       = die_msg_q[resp_die].addr;
+    resp_msg.src_socket = socket_id_i;
+    resp_msg.dst_socket = socket_id_i;
+    resp_msg.state      = ST_I;
+    resp_data           = 1'b0;
+    if (die_hit_q[resp_die] && (die_msg_q[resp_die].opcode == OP_SNP_SHARED)
+        && (die_source_q[resp_die] != SOURCE_EVICT)) begin
+      resp_msg.state = die_owned[resp_die] ? ST_O : ST_S;
+    end
+    case (die_source_q[resp_die])
+      SOURCE_OWN: resp_data = die_dirty[resp_die];
+      SOURCE_WB, SOURCE_POISON: resp_data = 1'b1;
+      default: resp_data = evict_dirty_q[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
+    endcase
+    resp_msg.data_follows = resp_data;
+    resp_msg.dirty        = resp_data;
+  end
+
+  assign take_resp = pick_resp_valid && (!resp_valid_q || die_rsp_ready_i)
+                     && (!resp_data || lb_read_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_valid_q <= 1'b0;
+    end else if (take_resp) begin
+      resp_valid_q <= 1'b1;
+    end else if (die_rsp_ready_i) begin
+      resp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_resp) begin
+      resp_msg_q <= resp_msg;
+    end
+  end
+
+  assign die_rsp_valid_o = resp_valid_q;
+  assign die_rsp_msg_o   = resp_msg_q;
+
+  // eviction writebacks
+  logic                hn_req_valid_q;
+  acb_msg_t            hn_req_msg_q;
+  logic     [VB_W-1:0] hn_req_evict;
+
+  assign hn_req_evict = VB_W'(pick_hn_req - OWN_W'(DIE_ENTRIES));
+  assign take_hn_req  = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hn_req_valid_q <= 1'b0;
+    end else if (take_hn_req) begin
+      hn_req_valid_q <= 1'b1;
+    end else if (die_req_ready_i) begin
+      hn_req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_hn_req) begin
+      hn_req_msg_q <= '0;
+      hn_req_msg_q.opcode <= evict_dirty_q[hn_req_evict] ? OP_WB_DIRTY : OP_WB_CLEAN;
+      hn_req_msg_q.dirty <= evict_dirty_q[hn_req_evict];
+      hn_req_msg_q.state <= ST_I;
+      hn_req_msg_q.txn <= {UNIT_SNP, SLICE, TXN_INDEX_W'(DIE_BASE) + TXN_INDEX_W'(pick_hn_req)};
+      hn_req_msg_q.addr <= own_addr_q[pick_hn_req];
+      hn_req_msg_q.src_socket <= socket_id_i;
+      hn_req_msg_q.dst_socket <= socket_id_i;
+    end
+  end
+
+  assign die_req_valid_o = hn_req_valid_q;
+  assign die_req_msg_o   = hn_req_msg_q;
+
+  // line buffer reads: snoop answers first, then eviction data
+  logic [VB_W-1:0] hn_data_evict;
+
+  assign hn_data_evict = VB_W'(pick_hn_data - OWN_W'(DIE_ENTRIES));
+  assign take_hn_data  = pick_hn_data_valid && lb_read_ready_i && !(take_resp && resp_data);
+
+  always_comb begin
+    lb_read_valid_o  = 1'b0;
+    lb_read_line_o   = die_line_q[resp_die];
+    lb_read_agent_o  = die_msg_q[resp_die].agent;
+    lb_read_txn_o    = die_msg_q[resp_die].txn;
+    lb_read_poison_o = (die_source_q[resp_die] == SOURCE_POISON);
+    if (take_resp && resp_data) begin
+      lb_read_valid_o = 1'b1;
+    end else if (take_hn_data) begin
+      lb_read_valid_o  = 1'b1;
+      lb_read_line_o   = LINE_W'(EVICT_BASE) + LINE_W'(hn_data_evict);
+      lb_read_agent_o  = evict_hn_agent_q[hn_data_evict];
+      lb_read_txn_o    = evict_hn_txn_q[hn_data_evict];
+      lb_read_poison_o = 1'b0;
+    end
+  end
+
+  // home-node snoop intake: the tracker compare is registered, the reduction follows
+  logic                   die_free_found;
+  logic [      DIE_W-1:0] die_free;
+  logic [DIE_ENTRIES-1:0] die_idle;
+  logic                   die_accept;
+  logic [ HT_ENTRIES-1:0] intake_match;
+  logic [ HT_ENTRIES-1:0] free_mask;
+  logic [ HT_ENTRIES-1:0] alloc_mask;
+
+  for (genvar die = 0; die < DIE_ENTRIES; die++) begin : g_die_idle
+    assign die_idle[die] = (own_state_q[die] == OWN_IDLE);
+  end
+
+  // outputs not needed here are left open
+  // verilator lint_off PINCONNECTEMPTY
+  acb_find_first #(
+      .N(DIE_ENTRIES)
+  ) u_die_free (
+      .req_i   (die_idle),
+      .found_o (die_free_found),
+      .index_o (die_free),
+      .onehot_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign die_snp_ready_o = die_free_found;
+  assign die_accept      = die_snp_valid_i && die_free_found;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
+      free_mask[entry] = ht_free_valid_i && (ht_free_index_i == HT_INDEX_W'(entry));
+      alloc_mask[entry] = ht_alloc_valid_i && (ht_alloc_index_i == HT_INDEX_W'(entry));
+      intake_match[entry] = (ht_addr_i[entry] == die_snp_msg_i.addr)
+          || (alloc_mask[entry] && (ht_alloc_addr_i == die_snp_msg_i.addr));
+    end
+  end
+
+  // evictions are created by the snoop filter and stamped in the sequencer at once
+  logic            evict_lookup_valid_q;
+  logic [VB_W-1:0] evict_lookup_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_lookup_valid_q <= 1'b0;
+      evict_lookup_index_q <= '0;
+    end else begin
+      evict_lookup_valid_q <= sf_evict_valid_i;
+      evict_lookup_index_q <= sf_evict_vb_index_i;
+    end
+  end
+
+  assign seq_lookup_valid_o = evict_lookup_valid_q;
+  assign seq_lookup_id_o    = SEQ_ID_W'(HT_ENTRIES) + SEQ_ID_W'(evict_lookup_index_q);
+  assign seq_lookup_addr_o  = own_addr_q[DIE_ENTRIES+32'(evict_lookup_index_q)];
+
+  // an eviction of the line that has not reached the peers yet
+  function automatic logic evict_pending(logic [LINE_ADDR_W-1:0] addr);
+    logic pending;
+    pending = 1'b0;
+    for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
+      if ((own_addr_q[DIE_ENTRIES+evict] == addr)
+          && ((own_state_q[DIE_ENTRIES+evict] == EVICT_LOOKUP)
+              || (own_state_q[DIE_ENTRIES+evict] == EVICT_PARKED))) begin
+        pending = 1'b1;
+      end
+    end
+    return pending;
+  endfunction
+
+  // own entry state
+  for (genvar own = 0; own < OWN; own++) begin : g_own
+    localparam int unsigned SLOT = HT_ENTRIES + own;
+    localparam logic [OWN_W-1:0] ME = OWN_W'(own);
+
+    own_state_e    state_d;
+    logic [NP-1:0] peers;
+
+    if (own < DIE_ENTRIES) begin : g_die
+      logic                  sf_event;
+      logic                  evict_running;
+      logic                  evict_answer;
+      logic [      VB_W-1:0] evict_index;
+      logic                  hold_any;
+      logic                  wb_any;
+      logic                  wb_ready;
+      logic [HT_INDEX_W-1:0] wb_index;
+
+      assign sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME);
+
+      // live view of the tracker entries and evictions on the same line
+      always_comb begin
+        hold_any = |(die_match_q[own] & ht_hold_i);
+        wb_any   = |(die_match_q[own] & ht_wb_i);
+        wb_ready = |(die_match_q[own] & ht_wb_data_i);
+        wb_index = '0;
+        for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
+          if (die_match_q[own][entry] && ht_wb_i[entry]) begin
+            wb_index = wb_index | HT_INDEX_W'(entry);
+          end
+        end
+        evict_running = 1'b0;
+        evict_answer  = 1'b0;
+        evict_index   = '0;
+        for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
+          if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
+            case (own_state_q[DIE_ENTRIES+evict])
+              OWN_GATHER: evict_running = 1'b1;
+              EVICT_HN_REQ, EVICT_HN_WAIT, EVICT_HN_DATA, EVICT_HN_COMP, OWN_REC_REQ,
+              OWN_REC_WAIT: begin
+                evict_answer = 1'b1;
+                evict_index  = VB_W'(evict);
+              end
+              default: ;
+            endcase
+          end
+        end
+        if (die_msg_q[own].opcode == OP_SNP_SHARED) begin
+          peers = (sf_rsp_rec_i.owner_valid
+                   && !(die_wb_q[own] && (sf_rsp_rec_i.owner == die_wb_peer_q[own])))
+                  ? peer_bit(sf_rsp_rec_i.owner) : '0;
+        end else begin
+          peers =
+              sf_rsp_rec_i.present[NP-1:0] & ~(die_wb_q[own] ? peer_bit(die_wb_peer_q[own]) : '0);
+        end
+      end
+
+      always_comb begin
+        state_d = own_state_q[own];
+        case (own_state_q[own])
+          OWN_IDLE: begin
+            if (die_accept && (die_free == DIE_W'(own))) begin
+              state_d = DIE_MATCH;
+            end
+          end
+          DIE_MATCH: begin
+            state_d = DIE_WAIT;
+          end
+          DIE_WAIT: begin
+            if (evict_answer) begin
+              state_d = DIE_RESP;
+            end else if (!hold_any && !evict_running && (!wb_any || wb_ready)) begin
+              state_d = DIE_SF_REQ;
+            end
+          end
+          DIE_SF_REQ: begin
+            if (take_sf && (pick_sf == ME)) begin
+              state_d = DIE_SF_WAIT;
+            end
+          end
+          DIE_SF_WAIT: begin
+            if (sf_event && sf_rsp_retry_i) begin
+              state_d = DIE_SF_REQ;
+            end else if (sf_event && sf_rsp_hit_i) begin
+              state_d = (peers != '0) ? OWN_GATHER : OWN_REC_REQ;
+            end else if (sf_event) begin
+              state_d = DIE_RESP;
+            end
+          end
+          OWN_GATHER: begin
+            if (done[SLOT]) begin
+              state_d = OWN_REC_REQ;
+            end
+          end
+          OWN_REC_REQ: begin
+            if (die_keep_rec_q[own]) begin
+              state_d = DIE_RESP;
+            end else if (take_sf && (pick_sf == ME)) begin
+              state_d = OWN_REC_WAIT;
+            end
+          end
+          OWN_REC_WAIT: begin
+            if (sf_event) begin
+              state_d = DIE_RESP;
+            end
+          end
+          DIE_RESP: begin
+            if (take_resp && (pick_resp == ME)) begin
+              state_d = OWN_IDLE;
+            end
+          end
+          default: begin
+            state_d = OWN_IDLE;
+          end
+        endcase
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (die_accept && (die_free == DIE_W'(own))) begin
+          die_msg_q[own]      <= die_snp_msg_i;
+          own_addr_q[own]     <= die_snp_msg_i.addr;
+          die_match_q[own]    <= intake_match;
+          die_source_q[own]   <= SOURCE_OWN;
+          die_line_q[own]     <= LINE_W'(SLOT);
+          die_hit_q[own]      <= 1'b0;
+          die_gathered_q[own] <= 1'b0;
+          die_keep_rec_q[own] <= 1'b0;
+          die_no_free_q[own]  <= 1'b0;
+          die_wb_q[own]       <= 1'b0;
+          own_rec_q[own]      <= '0;
+        end else begin
+          // a tracker entry allocated later is matched afresh, since its old line is gone
+          die_match_q[own] <= (die_match_q[own] & ~free_mask & ~alloc_mask)
+              | (alloc_mask & {HT_ENTRIES{ht_alloc_addr_i == own_addr_q[own]}});
+        end
+        if ((own_state_q[own] == DIE_WAIT) && (state_d == DIE_RESP)) begin
+          die_source_q[own] <= SOURCE_EVICT;
+          die_line_q[own]   <= LINE_W'(EVICT_BASE) + LINE_W'(evict_index);
+        end
+        if ((own_state_q[own] == DIE_WAIT) && (state_d == DIE_SF_REQ)) begin
+          die_wb_q[own]      <= wb_any;
+          die_wb_peer_q[own] <= ht_peer_i[wb_index];
+          if (wb_any) begin
+            die_line_q[own] <= '0;
+            die_line_q[own][HT_INDEX_W-1:0] <= wb_index;
+          end
+        end
+        if ((own_state_q[own] == DIE_SF_WAIT) && sf_event && !sf_rsp_retry_i) begin
+          die_hit_q[own] <= sf_rsp_hit_i;
+          own_rec_q[own] <= sf_rsp_rec_i;
+          if (!sf_rsp_hit_i) begin
+            die_source_q[own] <= die_wb_q[own] ? SOURCE_WB : (recovery_done_i ? SOURCE_OWN
+                                                                               : SOURCE_POISON);
+          end else if (die_wb_q[own]) begin
+            die_source_q[own] <= SOURCE_WB;
+          end
+        end
+        if (start[SLOT]) begin
+          die_gathered_q[own] <= 1'b1;
+        end
+        // a peer's dirty copy wins over the writeback buffer
+        if ((own_state_q[own] == OWN_GATHER) && done[SLOT] && dirty[SLOT]) begin
+          die_source_q[own] <= SOURCE_OWN;
+          die_line_q[own]   <= LINE_W'(SLOT);
+        end
+        // An eviction of the line may appear while the snoop runs. Its victim-buffer entry must
+        // stay until the eviction frees it, so the record is then left as it is. A writeback
+        // that has read the record already writes it after the snoop, so the snoop leaves the
+        // record alone then as well.
+        if ((own_state_q[own] != OWN_IDLE) && (evict_running || evict_answer || evict_pending(
+                own_addr_q[own]
+            ) || ((die_match_q[own] & ht_rmw_i) != '0))) begin
+          die_keep_rec_q[own] <= 1'b1;
+        end
+        if ((own_state_q[own] != OWN_IDLE) && ((die_match_q[own] & ht_writeback_i) != '0)) begin
+          die_no_free_q[own] <= 1'b1;
+        end
+      end
+
+      assign start[SLOT] = (own_state_q[own] == DIE_SF_WAIT) && (state_d == OWN_GATHER);
+      assign start_peers[SLOT] = peers;
+      assign start_opcode[SLOT] = (die_msg_q[own].opcode == OP_SNP_SHARED) ? OP_SNP_SHARED
+                                                                             : OP_SNP_UNIQUE;
+      assign want_sf[own]       = (own_state_q[own] == DIE_SF_REQ)
+                                  || ((own_state_q[own] == OWN_REC_REQ) && !die_keep_rec_q[own]
+                                      && die_hit_q[own]);
+      assign want_resp[own] = (own_state_q[own] == DIE_RESP);
+      assign want_hn_req[own] = 1'b0;
+      assign want_hn_data[own] = 1'b0;
+
+    end else begin : g_evict
+      localparam logic [VB_W-1:0] EVICT = VB_W'(own - DIE_ENTRIES);
+      localparam logic [SEQ_ID_W-1:0] SEQ_ID = SEQ_ID_W'(HT_ENTRIES + own - DIE_ENTRIES);
+
+      logic     created;
+      logic     go;
+      logic     hn_event;
+      // verilator lint_off UNUSEDSIGNAL
+      // only the opcode and the write-data ids are read
+      acb_msg_t hn_msg;
+      // verilator lint_on UNUSEDSIGNAL
+
+      always_comb begin
+        hn_event = 1'b0;
+        hn_msg   = die_rsp_msg_i[0];
+        for (int unsigned lane = 0; lane < NP; lane++) begin
+          if (die_rsp_valid_i[lane]
+              && (die_rsp_msg_i[lane].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(SLOT))) begin
+            hn_event = 1'b1;
+            hn_msg   = die_rsp_msg_i[lane];
+          end
+        end
+      end
+
+      assign created = sf_evict_valid_i && (sf_evict_vb_index_i == EVICT);
+      assign go      = ((own_state_q[own] == EVICT_LOOKUP) && seq_result_valid_i
+                        && (seq_result_id_i == SEQ_ID) && seq_result_owner_i)
+                       || ((own_state_q[own] == EVICT_PARKED) && seq_wake_valid_i
+                           && (seq_wake_id_i == SEQ_ID));
+      assign peers = own_rec_q[own].present[NP-1:0];
+
+      always_comb begin
+        state_d = own_state_q[own];
+        case (own_state_q[own])
+          OWN_IDLE: begin
+            if (created) begin
+              state_d = EVICT_LOOKUP;
+            end
+          end
+          EVICT_LOOKUP: begin
+            if (go) begin
+              state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
+            end else if (seq_result_valid_i && (seq_result_id_i == SEQ_ID)) begin
+              state_d = EVICT_PARKED;
+            end
+          end
+          EVICT_PARKED: begin
+            if (go) begin
+              state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
+            end
+          end
+          OWN_GATHER: begin
+            if (done[SLOT]) begin
+              state_d = EVICT_HN_REQ;
+            end
+          end
+          EVICT_HN_REQ: begin
+            if (take_hn_req && (pick_hn_req == ME)) begin
+              state_d = EVICT_HN_WAIT;
+            end
+          end
+          EVICT_HN_WAIT: begin
+            if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
+              state_d = EVICT_HN_DATA;
+            end else if (hn_event && (hn_msg.opcode == OP_COMP)) begin
+              state_d = OWN_REC_REQ;
+            end
+          end
+          EVICT_HN_DATA: begin
+            if (take_hn_data && (pick_hn_data == ME)) begin
+              state_d = EVICT_HN_COMP;
+            end
+          end
+          EVICT_HN_COMP: begin
+            if (hn_event && (hn_msg.opcode == OP_COMP)) begin
+              state_d = OWN_REC_REQ;
+            end
+          end
+          OWN_REC_REQ: begin
+            if (take_sf && (pick_sf == ME)) begin
+              state_d = OWN_REC_WAIT;
+            end
+          end
+          OWN_REC_WAIT: begin
+            if (sf_release && (sf_index_q == ME)) begin
+              state_d = OWN_IDLE;
+            end
+          end
+          default: begin
+            state_d = OWN_IDLE;
+          end
+        endcase
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (created) begin
+          own_addr_q[own]      <= sf_evict_addr_i;
+          own_rec_q[own]       <= sf_evict_rec_i;
+          evict_dirty_q[EVICT] <= 1'b0;
+        end
+        if ((own_state_q[own] == OWN_GATHER) && done[SLOT]) begin
+          evict_dirty_q[EVICT] <= dirty[SLOT];
+        end
+        if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
+          evict_hn_agent_q[EVICT] <= hn_msg.agent;
+          evict_hn_txn_q[EVICT]   <= hn_msg.rtxn;
+        end
+      end
+
+      assign evict_busy_o[EVICT] = (own_state_q[own] != OWN_IDLE);
+      assign evict_addr_o[EVICT] = own_addr_q[own];
+      assign start[SLOT]         = go && (peers != '0);
+      assign start_peers[SLOT]   = peers;
+      assign start_opcode[SLOT]  = OP_SNP_INV;
+      assign want_sf[own]        = (own_state_q[own] == OWN_REC_REQ);
+      assign want_resp[own]      = 1'b0;
+      assign want_hn_req[own]    = (own_state_q[own] == EVICT_HN_REQ);
+      assign want_hn_data[own]   = (own_state_q[own] == EVICT_HN_DATA);
+
+`ifndef SYNTHESIS
+      `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))
+      `ACB_ASSERT(
+          evict_hn_expected,
+          hn_event |-> ((own_state_q[own] == EVICT_HN_WAIT) || (own_state_q[own] == EVICT_HN_COMP)))
+`endif
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        own_state_q[own] <= OWN_IDLE;
+      end else begin
+        own_state_q[own] <= state_d;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(resp_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
+  `ACB_ASSERT(wb_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
+  `ACB_ASSERT(sf_req_held, sf_req_valid_o && !sf_req_ready_i |=> sf_req_valid_o)
+  `ACB_ASSERT(lb_read_taken, lb_read_valid_o |-> lb_read_ready_i)
+`endif
+
+endmodule

@@ -1,0 +1,227 @@
+module acb_snp_gather
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned SLOTS = 204,
+    parameter int unsigned SHARED = 192,
+    parameter logic SLICE = 1'b0,
+    parameter int unsigned LINE_W = 8,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned BANKS = 3
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic [SOCKET_W-1:0] socket_id_i,
+
+    // a slot starts with the peers to snoop
+    input logic        [SLOTS-1:0]                  start_i,
+    input logic        [SLOTS-1:0][         NP-1:0] start_peers_i,
+    input acb_opcode_e [SLOTS-1:0]                  start_opcode_i,
+    input logic        [SLOTS-1:0][LINE_ADDR_W-1:0] slot_addr_i,
+
+    // snoops out, answers and beats back
+    output logic     [   NP-1:0]             link_snp_valid_o,
+    output acb_msg_t [   NP-1:0]             link_snp_msg_o,
+    input  logic     [   NP-1:0]             link_snp_ready_i,
+    input  logic     [   NP-1:0]             link_rsp_valid_i,
+    input  acb_msg_t [   NP-1:0]             link_rsp_msg_i,
+    input  logic     [BANKS-1:0]             written_valid_i,
+    input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
+
+    // one-cycle done pulse, results held until the next start
+    output logic [SLOTS-1:0]         done_o,
+    output logic [SLOTS-1:0]         dirty_o,
+    output logic [SLOTS-1:0]         owned_o,
+    output logic [SLOTS-1:0][NP-1:0] gone_o
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned INDEX_W = $clog2(SLOTS);
+
+  logic        [SLOTS-1:0]              active_q;
+  logic        [SLOTS-1:0][     NP-1:0] send_q;
+  logic        [SLOTS-1:0][     NP-1:0] pending_q;
+  acb_opcode_e [SLOTS-1:0]              opcode_q;
+  logic        [SLOTS-1:0][        2:0] expect_q;
+  logic        [SLOTS-1:0][        2:0] got_q;
+  logic        [SLOTS-1:0]              dirty_q;
+  logic        [SLOTS-1:0]              owned_q;
+  logic        [SLOTS-1:0][     NP-1:0] gone_q;
+  logic        [SLOTS-1:0]              done_q;
+
+
+  // snoop issue, per link
+  logic        [   NP-1:0][  SLOTS-1:0] want_send;
+  logic        [   NP-1:0]              pick_send_valid;
+  logic        [   NP-1:0][INDEX_W-1:0] pick_send;
+  logic        [   NP-1:0]              take_send;
+  logic        [   NP-1:0]              snoop_valid_q;
+  acb_msg_t    [   NP-1:0]              snoop_msg_q;
+
+  for (genvar link = 0; link < NP; link++) begin : g_link
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_want
+      assign want_send[link][slot] = send_q[slot][link];
+    end
+
+    acb_ht_pick #(
+        .N(SLOTS)
+    ) u_send_pick (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .want_i      (want_send[link]),
+        .take_i      (take_send[link]),
+        .pick_valid_o(pick_send_valid[link]),
+        .pick_index_o(pick_send[link])
+    );
+
+    assign take_send[link] = pick_send_valid[link]
+                             && (!snoop_valid_q[link] || link_snp_ready_i[link]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snoop_valid_q[link] <= 1'b0;
+      end else if (take_send[link]) begin
+        snoop_valid_q[link] <= 1'b1;
+      end else if (link_snp_ready_i[link]) begin
+        snoop_valid_q[link] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take_send[link]) begin
+        snoop_msg_q[link]            <= '0;
+        snoop_msg_q[link].opcode     <= opcode_q[pick_send[link]];
+        snoop_msg_q[link].txn        <= {UNIT_SNP, SLICE, TXN_INDEX_W'(pick_send[link])};
+        snoop_msg_q[link].addr       <= slot_addr_i[pick_send[link]];
+        snoop_msg_q[link].src_socket <= socket_id_i;
+        snoop_msg_q[link].dst_socket <= socket_of(socket_id_i, PEER_W'(link), 3'(NUM_SOCKETS));
+      end
+    end
+
+    assign link_snp_valid_o[link] = snoop_valid_q[link];
+    assign link_snp_msg_o[link]   = snoop_msg_q[link];
+  end
+
+  // gather
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gather
+    logic [NP-1:0] answered;
+    logic [NP-1:0] answered_gone;
+    logic [   1:0] data_count;
+    logic [   1:0] beat_count;
+    logic          answered_dirty;
+    logic          answered_owned;
+    logic [NP-1:0] sent;
+    logic          complete;
+
+    always_comb begin
+      answered       = '0;
+      answered_gone  = '0;
+      data_count     = '0;
+      answered_dirty = 1'b0;
+      answered_owned = 1'b0;
+      for (int unsigned link = 0; link < NP; link++) begin
+        if (link_rsp_valid_i[link]
+            && (link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(slot))) begin
+          answered[link] = 1'b1;
+          if (link_rsp_msg_i[link].data_follows) begin
+            data_count = data_count + 1'b1;
+          end
+          if (link_rsp_msg_i[link].data_follows && link_rsp_msg_i[link].dirty) begin
+            answered_dirty = 1'b1;
+          end
+          if (link_rsp_msg_i[link].state == ST_O) begin
+            answered_owned = 1'b1;
+          end
+          if (link_rsp_msg_i[link].state == ST_I) begin
+            answered_gone[link] = 1'b1;
+          end
+        end
+      end
+      beat_count = '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        if (written_valid_i[bank] && (written_line_i[bank] == LINE_W'(slot))) begin
+          beat_count = beat_count + 1'b1;
+        end
+      end
+      sent = '0;
+      for (int unsigned link = 0; link < NP; link++) begin
+        sent[link] = take_send[link] && (pick_send[link] == INDEX_W'(slot));
+      end
+    end
+
+    assign complete = active_q[slot] && (send_q[slot] == '0) && (pending_q[slot] == '0)
+                      && (got_q[slot] == expect_q[slot]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q[slot]  <= 1'b0;
+        send_q[slot]    <= '0;
+        pending_q[slot] <= '0;
+        done_q[slot]    <= 1'b0;
+        expect_q[slot]  <= '0;
+        got_q[slot]     <= '0;
+      end else begin
+        done_q[slot] <= complete;
+        if (start_i[slot]) begin
+          active_q[slot]  <= 1'b1;
+          send_q[slot]    <= start_peers_i[slot];
+          pending_q[slot] <= start_peers_i[slot];
+          expect_q[slot]  <= '0;
+          got_q[slot]     <= '0;
+        end else begin
+          if (complete) begin
+            active_q[slot] <= 1'b0;
+          end
+          send_q[slot]    <= send_q[slot] & ~sent;
+          pending_q[slot] <= pending_q[slot] & ~answered;
+          expect_q[slot]  <= expect_q[slot] + {data_count, 1'b0};
+          if (active_q[slot]) begin
+            got_q[slot] <= got_q[slot] + 3'(beat_count);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (start_i[slot]) begin
+        opcode_q[slot] <= start_opcode_i[slot];
+        dirty_q[slot]  <= 1'b0;
+        owned_q[slot]  <= 1'b0;
+        gone_q[slot]   <= '0;
+      end else begin
+        dirty_q[slot] <= dirty_q[slot] || answered_dirty;
+        owned_q[slot] <= owned_q[slot] || answered_owned;
+        gone_q[slot]  <= gone_q[slot] | answered_gone;
+      end
+    end
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(response_matches_snoop, (answered & ~pending_q[slot]) == '0)
+    `ACB_ASSERT(no_start_while_active, start_i[slot] |-> !active_q[slot])
+    // tracker slots share their line with the tracker, which checks its own beats
+    if (slot >= SHARED) begin : g_own_beats
+      `ACB_ASSERT(no_beat_for_idle_slot, (beat_count != '0) |-> active_q[slot])
+    end
+    `ACB_ASSERT(beats_bounded, got_q[slot] <= 3'd6)
+`endif
+  end
+
+  assign done_o  = done_q;
+  assign dirty_o = dirty_q;
+  assign owned_o = owned_q;
+  assign gone_o  = gone_q;
+
+`ifndef SYNTHESIS
+  for (genvar link = 0; link < NP; link++) begin : g_check_link
+    `ACB_ASSERT(snoop_held,
+                link_snp_valid_o[link] && !link_snp_ready_i[link]
+                |=> link_snp_valid_o[link] && $stable(
+                    link_snp_msg_o[link]
+                ))
+    `ACB_ASSERT(snoop_answer_kind,
+                link_rsp_valid_i[link] |-> (link_rsp_msg_i[link].opcode == OP_SNP_RESP))
+  end
+`endif
+
+endmodule
