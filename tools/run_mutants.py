@@ -31,7 +31,11 @@ def mutate(row, build):
     text = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(text) or text[number].strip() != row["old"]:
-        return "line gone", ""
+        # the line may have moved since the draw; it is gone only if its text is no longer there once
+        moved = [index for index, line in enumerate(text) if line.strip() == row["old"]]
+        if len(moved) != 1:
+            return "line gone", ""
+        number = moved[0]
     text[number] = text[number].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
     build_check = subprocess.run(["poppy", "sim", "--lint-only", "-f", "rtl/models.f", "-f", "rtl/acb_top.f",
