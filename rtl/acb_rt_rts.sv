@@ -304,6 +304,8 @@ module acb_rt_rts
   logic [      RTS_W-1:0] match_entry_q2;
   logic                   writeback_found;
   logic [    INDEX_W-1:0] writeback_index;
+  logic [    ENTRIES-1:0] data_given_q;
+  logic                   writeback_take;
 
   acb_find_first #(
       .N(RTS)
@@ -327,7 +329,8 @@ module acb_rt_rts
       pick_valid_q <= match_found;
       pick_entry_q <= match_pick;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        match_vector_q[entry] <= rt_writeback_i[entry] && (rt_addr_i[entry] == pick_addr_q);
+        match_vector_q[entry] <= rt_writeback_i[entry] && !data_given_q[entry]
+                                 && (rt_addr_i[entry] == pick_addr_q);
       end
       match_valid_q  <= pick_valid_q;
       match_entry_q  <= pick_entry_q;
@@ -370,6 +373,24 @@ module acb_rt_rts
       end else begin
         writeback_found <= found;
         writeback_index <= index;
+      end
+    end
+  end
+
+  // A writeback entry's data answers one snoop only. The flag is checked again on the result,
+  // because a second snoop of the line can enter the match before the first one's result sets it.
+  assign writeback_take = match_valid_q2 && writeback_found && !data_given_q[writeback_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_given_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (!rt_writeback_i[entry]) begin
+          data_given_q[entry] <= 1'b0;
+        end else if (writeback_take && (writeback_index == INDEX_W'(entry))) begin
+          data_given_q[entry] <= 1'b1;
+        end
       end
     end
   end
@@ -432,7 +453,7 @@ module acb_rt_rts
           end
           if (match_valid_q2 && (match_entry_q2 == RTS_W'(entry))) begin
             matched_q[entry] <= 1'b1;
-            writeback_hit_q[entry] <= writeback_found;
+            writeback_hit_q[entry] <= writeback_take;
             writeback_index_q[entry] <= writeback_index;
           end
           if (rsp_take[entry]) begin
@@ -473,6 +494,25 @@ module acb_rt_rts
   end
 
 `ifndef SYNTHESIS
+  logic [RTS-1:0] pinning;
+  logic           pinned_twice;
+
+  always_comb begin
+    pinned_twice = 1'b0;
+    for (int unsigned entry = 0; entry < RTS; entry++) begin
+      pinning[entry] = busy_q[entry] && from_writeback[entry] && !(&beat_sent_q[entry]);
+    end
+    for (int unsigned first = 0; first < RTS; first++) begin
+      for (int unsigned second = first + 1; second < RTS; second++) begin
+        if (pinning[first] && pinning[second]
+            && (writeback_index_q[first] == writeback_index_q[second])) begin
+          pinned_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  `ACB_ASSERT(one_answer_per_writeback, !pinned_twice)
   `ACB_ASSERT(answer_for_busy, (answer_arrive & ~(busy_q & snp_sent_q)) == '0)
   `ACB_ASSERT(answer_once, (answer_arrive & answered_q) == '0)
   for (genvar entry = 0; entry < RTS; entry++) begin : g_check

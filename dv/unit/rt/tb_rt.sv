@@ -720,6 +720,92 @@ module tb_rt #(
     wait_idle();
   endtask
 
+  // two snoops meet one writeback: only the first answer takes its data
+  task automatic test_writeback_two_snoops(bit together);
+    acb_msg_t                      msg;
+    acb_msg_t                      snp         [2];
+    acb_msg_t                      answer      [2];
+    logic        [      TXN_W-1:0] cd_txn;
+    logic        [      TXN_W-1:0] rt_txn;
+    logic        [      TXN_W-1:0] ht_txn;
+    logic        [      TXN_W-1:0] home_snp_txn[2];
+    logic        [LINE_ADDR_W-1:0] addr;
+    data_t                         data0;
+    data_t                         data1;
+    int unsigned                   link;
+    int unsigned                   with_data;
+    string                         what;
+
+    what   = $sformatf("writeback meeting two snoops, %s", together ? "together" : "in turn");
+    link   = 0;
+    addr   = slice_addr(together ? 1010 : 1011);
+    cd_txn = new_cd_txn();
+    ht_txn = new_ht_txn();
+    data0  = random_data();
+    data1  = random_data();
+    for (int index = 0; index < 2; index++) begin
+      home_snp_txn[index] = make_txn(UNIT_SNP, 1'b0, 210 + 2 * together + index);
+    end
+
+    send_request(OP_WB_DIRTY, addr, link, 6'd6, cd_txn);
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_WR_GO, {what, ": WR_GO"});
+    rt_txn = msg.rtxn;
+    send_beats(1'b0, 0, rt_txn, 6'd6, data0, data1, 1'b0, '1);
+    get_msg(CH_LINK_REQ, link, msg);
+    check(msg.opcode == OP_WB_DIRTY, {what, ": writeback request"});
+
+    if (together) begin
+      send_snoop(link, OP_SNP_UNIQUE, addr, home_snp_txn[0]);
+      send_snoop(link, OP_SNP_SHARED, addr, home_snp_txn[1]);
+      get_msg(CH_DIE_SNP, 0, snp[0]);
+      get_msg(CH_DIE_SNP, 0, snp[1]);
+      send_cd(OP_SNP_RESP, snp[0].txn, ST_I, 1'b0, 1'b0);
+      send_cd(OP_SNP_RESP, snp[1].txn, ST_I, 1'b0, 1'b0);
+      get_msg(CH_LINK_RSP, link, answer[0]);
+      get_msg(CH_LINK_RSP, link, answer[1]);
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        send_snoop(link, index == 0 ? OP_SNP_UNIQUE : OP_SNP_SHARED, addr, home_snp_txn[index]);
+        get_msg(CH_DIE_SNP, 0, snp[index]);
+        check(snp[index].addr == addr, {what, ": snoop address"});
+        send_cd(OP_SNP_RESP, snp[index].txn, ST_I, 1'b0, 1'b0);
+        get_msg(CH_LINK_RSP, link, answer[index]);
+        check(answer[index].txn == home_snp_txn[index], {what, ": snoop response order"});
+        if (index == 0) begin
+          check(answer[0].data_follows, {what, ": first snoop without the writeback data"});
+          check_line(1'b1, link, home_snp_txn[0], data0, data1, {what, ": first snoop data"});
+        end
+      end
+    end
+
+    // exactly one answer carries the writeback data
+    with_data = 0;
+    for (int index = 0; index < 2; index++) begin
+      check(answer[index].opcode == OP_SNP_RESP, {what, ": snoop response opcode"});
+      check(answer[index].state == ST_I, {what, ": snoop response state"});
+      if (answer[index].data_follows) begin
+        with_data++;
+        check(answer[index].dirty, {what, ": writeback data not dirty"});
+        if (together) begin
+          check_line(1'b1, link, answer[index].txn, data0, data1, {what, ": snoop data"});
+        end
+      end else begin
+        check(!answer[index].dirty, {what, ": dirty answer without data"});
+      end
+    end
+    check(with_data == 1, $sformatf("%s: %0d answers carry the writeback data", what, with_data));
+    repeat (30) @(posedge clk);
+    check(link_dat_seen[link].size() == 0, {what, ": beats for the second snoop"});
+
+    send_home(link, OP_WR_GO, rt_txn, ht_txn, ST_I, RESP_OK, 1'b0);
+    check_line(1'b1, link, ht_txn, data0, data1, {what, ": writeback data"});
+    send_home(link, OP_COMP, rt_txn, ht_txn, ST_I, RESP_OK, 1'b0);
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn, {what, ": writeback COMP"});
+    wait_idle();
+  endtask
+
   // a remote snoop answered from the caching domain with data
   task automatic test_snoop_data();
     acb_msg_t             msg;
@@ -1369,6 +1455,8 @@ module tb_rt #(
     test_local_error();
     test_writeback_snoop(1'b0);
     test_writeback_snoop(1'b1);
+    test_writeback_two_snoops(1'b0);
+    test_writeback_two_snoops(1'b1);
     test_snoop_data();
     test_snoop_passes_read();
     test_same_line();
