@@ -14,6 +14,7 @@ module tb_rt #(
   localparam int unsigned WATCHDOG_CYCLES = 4000;
   localparam int unsigned WAIT_CYCLES = 3000;
   localparam int unsigned QUIET_CYCLES = 150;
+  localparam int unsigned FREE_CYCLES = 40;
   localparam int unsigned RANDOM_REQUESTS = 500;
   localparam int unsigned RANDOM_SNOOPS = 120;
 
@@ -806,6 +807,80 @@ module tb_rt #(
     wait_idle();
   endtask
 
+  // a writeback frees while a snoop of another line is still held at the caching domain
+  task automatic test_writeback_unrelated_snoop();
+    acb_msg_t                      msg;
+    acb_msg_t                      snp;
+    acb_msg_t                      held;
+    logic        [      TXN_W-1:0] cd_txn;
+    logic        [      TXN_W-1:0] rt_txn;
+    logic        [      TXN_W-1:0] ht_txn;
+    logic        [      TXN_W-1:0] home_snp_txn;
+    logic        [      TXN_W-1:0] held_snp_txn;
+    logic        [LINE_ADDR_W-1:0] addr;
+    data_t                         data0;
+    data_t                         data1;
+    int unsigned                   link;
+    int unsigned                   waited;
+    string                         what;
+
+    what         = "writeback beside an unrelated snoop";
+    link         = 0;
+    addr         = slice_addr(1020);
+    cd_txn       = new_cd_txn();
+    ht_txn       = new_ht_txn();
+    home_snp_txn = make_txn(UNIT_SNP, 1'b0, 220);
+    held_snp_txn = make_txn(UNIT_SNP, 1'b0, 221);
+    data0        = random_data();
+    data1        = random_data();
+
+    send_request(OP_WB_DIRTY, addr, link, 6'd7, cd_txn);
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_WR_GO, {what, ": WR_GO"});
+    rt_txn = msg.rtxn;
+    send_beats(1'b0, 0, rt_txn, 6'd7, data0, data1, 1'b0, '1);
+    get_msg(CH_LINK_REQ, link, msg);
+    check(msg.opcode == OP_WB_DIRTY, {what, ": writeback request"});
+
+    // A snoop of the line takes the writeback data first, so the snoop slot that is reused below
+    // still holds this writeback's index once it is idle again.
+    send_snoop(link, OP_SNP_UNIQUE, addr, home_snp_txn);
+    get_msg(CH_DIE_SNP, 0, snp);
+    send_cd(OP_SNP_RESP, snp.txn, ST_I, 1'b0, 1'b0);
+    get_msg(CH_LINK_RSP, link, msg);
+    check(msg.txn == home_snp_txn, {what, ": first snoop response txn"});
+    check(msg.dirty && msg.data_follows, {what, ": first snoop without the writeback data"});
+    check_line(1'b1, link, home_snp_txn, data0, data1, {what, ": first snoop data"});
+
+    // another line, no answer from the caching domain yet
+    send_snoop(link, OP_SNP_SHARED, slice_addr(1021), held_snp_txn);
+    get_msg(CH_DIE_SNP, 0, held);
+    check(held.addr == slice_addr(1021), {what, ": held snoop address"});
+    check(held.txn == snp.txn, {what, ": held snoop did not reuse the idle slot"});
+
+    // the writeback completes and frees
+    send_home(link, OP_WR_GO, rt_txn, ht_txn, ST_I, RESP_OK, 1'b0);
+    check_line(1'b1, link, ht_txn, data0, data1, {what, ": writeback data"});
+    send_home(link, OP_COMP, rt_txn, ht_txn, ST_I, RESP_OK, 1'b0);
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn, {what, ": writeback COMP"});
+    waited = 0;
+    while (free_entries != N && waited < FREE_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(free_entries == N, {what, ": writeback entry held by the unrelated snoop"});
+    check(link_rsp_seen[link].size() == 0, {what, ": held snoop answered early"});
+
+    send_cd(OP_SNP_RESP, held.txn, ST_I, 1'b0, 1'b0);
+    get_msg(CH_LINK_RSP, link, msg);
+    check(msg.opcode == OP_SNP_RESP && msg.txn == held_snp_txn, {what, ": held snoop response"});
+    check(msg.state == ST_I && !msg.dirty && !msg.data_follows, {what, ": held snoop state"});
+    repeat (30) @(posedge clk);
+    check(link_dat_seen[link].size() == 0, {what, ": beats for the held snoop"});
+    wait_idle();
+  endtask
+
   // a remote snoop answered from the caching domain with data
   task automatic test_snoop_data();
     acb_msg_t             msg;
@@ -1457,6 +1532,7 @@ module tb_rt #(
     test_writeback_snoop(1'b1);
     test_writeback_two_snoops(1'b0);
     test_writeback_two_snoops(1'b1);
+    test_writeback_unrelated_snoop();
     test_snoop_data();
     test_snoop_passes_read();
     test_same_line();
