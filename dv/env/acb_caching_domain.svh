@@ -179,13 +179,16 @@ class acb_caching_domain;
     r.data_follows = data;
     r.dirty = data;
 
-    // the snoop answer could overtake a WB_DIRTY still on its way to the bridge, so
-    // the CD gives the data itself until the bridge has answered the writeback
+    // the snoop answer could overtake a WB_DIRTY still on its way to the bridge, so the CD
+    // gives the data itself until it has sent the beats. It gives it once, because that answer
+    // hands the line to the home, and the writeback still sends its own copy.
     if (prev == ST_I && wb_value.exists(la)) begin
       r.data_follows = 1;
       r.dirty = 1;
       die.send(CH_RSP, r);
       die.send_line(m.txn, SNOOP_AGENT, die.coherent_line(la, wb_value[la]), wb_poison[la]);
+      wb_value.delete(la);
+      wb_poison.delete(la);
       sb.snoops_to_cd++;
       return;
     end
@@ -247,7 +250,7 @@ class acb_caching_domain;
       if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
       if (r.agent != agent || int'(r.dst_socket) != home) sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d",
                                                                             socket, la, r.agent, r.dst_socket));
-      key = agent * 16 + home * 2 + int'(slice_of(la));
+      key = agent * 16 + home * 2 + int'(slice_of(la[LINE_ADDR_W-1:0]));
       if (pending_grants.exists(key) && pending_grants[key] > 0) begin
         pending_grants[key]--;
       end else begin
@@ -362,7 +365,6 @@ class acb_caching_domain;
     awaiting_ack.delete(la);
     a = new_msg(OP_ACK, r.rtxn, la, agent);
     die.send(CH_RSP, a);
-    sb.cd_ack(socket, r.rtxn);
   endtask
 
   task automatic make_room(longint la);
@@ -470,6 +472,68 @@ class acb_caching_domain;
     if (!handed) unlock(la);
     sb.close_txn(t, status == 2);
     active_ops--;
+  endtask
+
+  // one request of a directed case, skipped when the line state does not allow it
+  task automatic request(int agent, acb_opcode_e opcode, longint la, output bit skipped);
+    longint t;
+    acb_state_e prev;
+    int status;
+    int home;
+    bit ok;
+    bit handed;
+    active_ops++;
+    skipped = 0;
+    handed = 0;
+    status = 0;
+    lock(la, ok);
+    if (!ok) begin
+      active_ops--;
+      return;
+    end
+    t = sb.open_txn(socket, opcode.name());
+    home = route.home(la);
+    prev = state_of(la);
+    case (opcode)
+      OP_RD_SHARED: begin
+        if (prev == ST_I) load(agent, la, home, status);
+        else skipped = 1;
+      end
+      OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+        if (opcode == OP_RD_UNIQUE ? prev inside {ST_E, ST_M} : !(prev inside {ST_S, ST_O})) begin
+          skipped = 1;
+        end else begin
+          if (prev == ST_I) make_room(la);
+          filling++;
+          if (home == socket) die.hn.local_request(opcode, la, 0, status);
+          else remote_read(agent, opcode, la, 0, status);
+          if (filling > 0) filling--;
+        end
+      end
+      OP_WB_DIRTY: begin
+        if (prev inside {ST_M, ST_O}) handed = evict_line(agent, la);
+        else skipped = 1;
+      end
+      OP_WB_CLEAN: begin
+        if (prev inside {ST_S, ST_E}) handed = evict_line(agent, la);
+        else skipped = 1;
+      end
+      default: skipped = 1;
+    endcase
+    if (!handed) unlock(la);
+    sb.close_txn(t, status == 2);
+    active_ops--;
+  endtask
+
+  // a write to a line already held E or M, without a request
+  task automatic write_held(longint la, output bit skipped);
+    bit ok;
+    skipped = 0;
+    lock(la, ok);
+    if (!ok) return;
+    if (state_of(la) inside {ST_E, ST_M}) store_now(la);
+    else skipped = 1;
+    unlock(la);
   endtask
 
   task automatic load(int agent, longint la, int home, output int status);

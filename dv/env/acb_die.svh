@@ -47,8 +47,8 @@ class acb_die;
     acb_beat_t b;
     if (!slots.exists(id)) return;
     if (!slots[id].aborted) begin
-      if (slots[id].msgs.try_get(m)) sb.fail($sformatf("s%0d id %h: unexpected %s", socket, id, m.opcode.name()));
-      if (slots[id].beats.try_get(b)) sb.fail($sformatf("s%0d id %h: unexpected beat", socket, id));
+      if (slots[id].msgs.try_get(m) != 0) sb.fail($sformatf("s%0d id %h: unexpected %s", socket, id, m.opcode.name()));
+      if (slots[id].beats.try_get(b) != 0) sb.fail($sformatf("s%0d id %h: unexpected beat", socket, id));
     end
     slots.delete(id);
   endfunction
@@ -88,7 +88,7 @@ class acb_die;
       end
       CH_SNP: begin
         if (!is_snoop(opcode)) sb.fail($sformatf("s%0d: %s on the snoop channel", socket, opcode.name()));
-        else cd.receive_snoop(m);
+        else if (!port.hold_inbound(ch, m)) cd.receive_snoop(m);
       end
       default: begin
         if (opcode == OP_CREDIT_GRANT) begin

@@ -6,6 +6,32 @@ class acb_rx_item;
   int lane;
 endclass
 
+// one message kept back at the die port by a directed test, with the beats of its id
+class acb_hold;
+  int socket;
+  int ch;
+  acb_opcode_e opcode;
+  bit any_opcode;
+  bit inbound;
+  longint la;
+  bit caught;
+  int txn;
+  acb_msg_t msg;
+  acb_beat_t beats[$];
+
+  function bit selects(int channel, acb_msg_t m);
+    if (caught || channel != ch || longint'(m.addr) != la) return 0;
+    if (!any_opcode) return m.opcode == opcode;
+    return channel == CH_REQ ? is_request(m.opcode) : is_snoop(m.opcode);
+  endfunction
+
+  function void catch_msg(acb_msg_t m);
+    caught = 1;
+    txn = int'(m.txn);
+    msg = m;
+  endfunction
+endclass
+
 class acb_die_port;
   virtual acb_die_if vif;
   acb_cfg cfg;
@@ -31,6 +57,7 @@ class acb_die_port;
   longint sent[4];
   longint received[4];
   bit hold_rx[4];
+  acb_hold holds[$];
 
   function new(virtual acb_die_if vif, acb_cfg cfg, acb_scoreboard sb, int socket);
     this.vif = vif;
@@ -57,14 +84,71 @@ class acb_die_port;
       end
     end
     tx_beats.delete();
+    holds.delete();
   endfunction
 
   function void send(int ch, acb_msg_t m);
+    foreach (holds[i]) begin
+      acb_hold h;
+      h = holds[i];
+      if (h.inbound || !h.selects(ch, m)) continue;
+      h.catch_msg(m);
+      sb.trace(m.addr, $sformatf("s%0d port holds %s txn %h", socket, m.opcode.name(), m.txn));
+      return;
+    end
     tx_queue[ch].push_back(m);
   endfunction
 
+  // an inbound message kept back before the die sees it
+  function bit hold_inbound(int ch, acb_msg_t m);
+    foreach (holds[i]) begin
+      if (!holds[i].inbound || !holds[i].selects(ch, m)) continue;
+      holds[i].catch_msg(m);
+      sb.trace(m.addr, $sformatf("s%0d port holds inbound %s txn %h", socket, m.opcode.name(), m.txn));
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function void send_beat(acb_beat_t b);
+    foreach (holds[i]) begin
+      if (holds[i].caught && !holds[i].inbound && int'(b.tag.txn) == holds[i].txn) begin
+        holds[i].beats.push_back(b);
+        return;
+      end
+    end
     tx_beats.push_back(b);
+  endfunction
+
+  // directed holds: the first matching message is kept until its release
+  function acb_hold hold(int ch, acb_opcode_e opcode, longint la, bit any_opcode = 0, bit inbound = 0);
+    acb_hold h;
+    h = new();
+    h.socket = socket;
+    h.ch = ch;
+    h.opcode = opcode;
+    h.any_opcode = any_opcode;
+    h.inbound = inbound;
+    h.la = la;
+    holds.push_back(h);
+    return h;
+  endfunction
+
+  function void release_hold(acb_hold h);
+    foreach (holds[i]) begin
+      if (holds[i] == h) begin
+        holds.delete(i);
+        break;
+      end
+    end
+    if (!h.caught) return;
+    sb.trace(h.la, $sformatf("s%0d port releases %s txn %h", socket, h.msg.opcode.name(), h.txn));
+    if (h.inbound) begin
+      die.receive(h.ch, h.msg);
+      return;
+    end
+    tx_queue[h.ch].push_back(h.msg);
+    foreach (h.beats[i]) tx_beats.push_back(h.beats[i]);
   endfunction
 
   function bit idle();
@@ -72,6 +156,7 @@ class acb_die_port;
       if (rx_queue[ch].size() != 0) return 0;
       if (ch < 3 && tx_queue[ch].size() != 0) return 0;
     end
+    foreach (holds[i]) if (holds[i].caught) return 0;
     return tx_beats.size() == 0;
   endfunction
 
@@ -170,6 +255,7 @@ class acb_die_port;
   endfunction
 
   function void drive();
+    acb_msg_t m;
     int start;
     logic [2:0][PEERS_MAX-1:0] valid;
     logic [PEERS_MAX-1:0] dat_valid;
@@ -187,7 +273,11 @@ class acb_die_port;
         for (int ch = 0; ch < 3; ch++) begin
           if (tx_queue[ch].size() != 0 && tx_credit[ch][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
             valid[ch][l] = 1'b1;
-            vif.tx_msg[ch][l] = tx_queue[ch].pop_front();
+            m = tx_queue[ch].pop_front();
+            vif.tx_msg[ch][l] = m;
+
+            // the ack counts when it leaves the die, so a held ack is not yet given
+            if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));
             tx_credit[ch][l]--;
             sent[ch]++;
           end

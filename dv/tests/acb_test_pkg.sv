@@ -63,11 +63,14 @@ package acb_test_pkg;
         "errors": errors();
         "reset_all": reset_all();
         "throughput": throughput(0.85);
+        "dr1": dr1();
         "dr2": dr2();
         "dr3": dr3();
+        "dr4": dr4();
         "dr5": dr5();
         "dr10": dr10();
         "dr11": dr11();
+        "dr12": dr12();
         "dr14": throughput(0.75);
         "dr15": dr15();
         "model_case": model_case();
@@ -83,7 +86,17 @@ package acb_test_pkg;
       cfg.rd_unique_upgrade_pct = 0;
       cfg.cache_lines = 64;
       case (name)
-        "random_mixed", "one_line", "retry", "reset_all", "model_case": begin
+        "model_case": begin
+          cfg.cache_lines = 256;
+          cfg.silent_drop_pct = 0;
+          cfg.hn_snp_inv_pct = 0;
+          cfg.link_stall_pct = 10;
+          cfg.die_tx_stall_pct = 10;
+          cfg.die_rx_stall_pct = 10;
+          cfg.snoop_delay_max = 8;
+          cfg.ack_delay_max = 8;
+        end
+        "random_mixed", "one_line", "retry", "reset_all": begin
           cfg.hn_exclusive_pct = 50;
           cfg.rd_unique_upgrade_pct = 25;
           cfg.cache_lines = 16;
@@ -98,7 +111,7 @@ package acb_test_pkg;
           cfg.hn_exclusive_pct = 50;
         end
         "dr5": cfg.hn_exclusive_pct = 0;
-        "throughput", "dr11", "dr14", "dr15": begin
+        "throughput", "dr11", "dr12", "dr14", "dr15": begin
           cfg.num_agents = 16;
           cfg.agent_outstanding = 32;
           cfg.cache_lines = 1024;
@@ -308,7 +321,7 @@ package acb_test_pkg;
         int r1;
         r1 = peer(h, 0);
         for (int k = 0; k <= cfg.sf_ways; k++) begin
-          op(r1, k % 2 ? OP_STORE : OP_LOAD, set_line(h, h, k));
+          op(r1, k % 2 != 0 ? OP_STORE : OP_LOAD, set_line(h, h, k));
         end
         env.drain();
         held = 0;
@@ -328,28 +341,30 @@ package acb_test_pkg;
         int r1;
         int r2;
         int offset;
+        int set_index;
         h = pass % n;
         r1 = peer(h, 0);
         r2 = n > 2 ? peer(h, 1) : r1;
         offset = pass * 7;
-        for (int k = 0; k < cfg.sf_ways; k++) op(r1, OP_STORE, set_line(h, 16 + pass, k));
+        set_index = 16 + pass;
+        for (int k = 0; k < cfg.sf_ways; k++) op(r1, OP_STORE, set_line(h, set_index, k));
         settle();
         fork
           begin
             for (int k = 0; k < cfg.sf_ways; k++) begin
               fork
                 automatic int kk = k;
-                op(r1, OP_EVICT, set_line(h, 16 + pass, kk), 2 + kk);
+                op(r1, OP_EVICT, set_line(h, set_index, kk), 2 + kk);
               join_none
             end
           end
           begin
             env.wait_cycles(offset);
-            op(r2, OP_LOAD, set_line(h, 16 + pass, cfg.sf_ways), 9);
+            op(r2, OP_LOAD, set_line(h, set_index, cfg.sf_ways), 9);
           end
         join
         env.drain();
-        for (int k = 0; k <= cfg.sf_ways; k++) op(h, OP_LOAD, set_line(h, 16 + pass, k));
+        for (int k = 0; k <= cfg.sf_ways; k++) op(h, OP_LOAD, set_line(h, set_index, k));
       end
     endtask
 
@@ -417,9 +432,7 @@ package acb_test_pkg;
     task automatic errors();
       logic [31:0] data;
       int expected;
-      longint device_line;
       expected = 0;
-      device_line = env.die[0].cd.device_lines[0];
       for (int s = 0; s < n; s++) begin
         int other;
         other = peer(s, 0);
@@ -504,6 +517,83 @@ package acb_test_pkg;
       foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(1);
     endtask
 
+    // the HN orders its own request first and holds the peer read behind its snoop of the
+    // bridge, so the snoop must pass the read that waits for its HN grant
+    task automatic dr1();
+      cfg.silent_drop_pct = 100;
+      for (int pass = 0; pass < 16; pass++) begin
+        longint x;
+        int h;
+        int reader;
+        int done;
+        int offset;
+        h = pass % n;
+        x = line(h, 110 + pass);
+        offset = 20 + 5 * pass;
+        reader = peer(h, n > 2 ? 1 : 0);
+        op(peer(h, 0), OP_LOAD, x);
+        op(peer(h, 0), OP_EVICT, x);
+        done = 0;
+        fork
+          begin
+            op(reader, OP_STORE, x, 2);
+            done++;
+          end
+          begin
+            env.wait_cycles(offset);
+            op(h, OP_STORE, x, 3);
+            done++;
+          end
+        join_none
+        for (int c = 0; c < 4000 && done < 2; c++) env.wait_cycles(1);
+        if (done < 2) env.sb.fail($sformatf("home %0d: HN snoop and peer read of %h still open", h, x));
+        wait (done == 2);
+        op(peer(h, 0), OP_LOAD, x);
+      end
+    endtask
+
+    // dirty records are evicted while the home CD writes every line of the set, so HN snoops
+    // meet the eviction at every stage of its writeback
+    task automatic dr4();
+      for (int pass = 0; pass < 12; pass++) begin
+        int h;
+        int owner;
+        int done;
+        int set_index;
+        int offset;
+        h = pass % n;
+        owner = peer(h, 0);
+        set_index = 24 + pass;
+        offset = 40 + 12 * pass;
+        for (int k = 0; k < cfg.sf_ways; k++) op(owner, OP_STORE, set_line(h, set_index, k));
+        done = 0;
+        fork
+          begin
+            op(n > 2 ? peer(h, 1) : owner, OP_LOAD, set_line(h, set_index, cfg.sf_ways), 9);
+            done++;
+          end
+          begin
+            env.wait_cycles(offset);
+            for (int k = 0; k < cfg.sf_ways; k++) begin
+              fork
+                automatic int kk = k;
+                begin
+                  op(h, OP_STORE, set_line(h, set_index, kk), 2 + kk);
+                  done++;
+                end
+              join_none
+            end
+          end
+        join_none
+        for (int c = 0; c < 6000 && done < cfg.sf_ways + 1; c++) env.wait_cycles(1);
+        if (done < cfg.sf_ways + 1) env.sb.fail($sformatf("home %0d: HN snoops beside an eviction still open", h));
+        wait (done == cfg.sf_ways + 1);
+        env.drain();
+        for (int k = 0; k <= cfg.sf_ways; k++) op(owner, OP_LOAD, set_line(h, set_index, k));
+      end
+      if (env.sb.back_invalidations == 0) env.sb.fail("no back-invalidation seen");
+    endtask
+
     task automatic dr2();
       longint pool[$];
       for (int k = 0; k < 4; k++) pool.push_back(line(k % n, k));
@@ -515,29 +605,33 @@ package acb_test_pkg;
     task automatic dr3();
       for (int pass = 0; pass < 8; pass++) begin
         int h;
+        int set_index;
+        int offset;
         h = pass % n;
+        set_index = 8 + pass;
+        offset = pass * 5;
         for (int k = 0; k < cfg.sf_ways; k++) begin
-          for (int p = 0; p < n - 1; p++) op(peer(h, p), OP_LOAD, set_line(h, 8 + pass, k));
+          for (int p = 0; p < n - 1; p++) op(peer(h, p), OP_LOAD, set_line(h, set_index, k));
         end
         fork
           for (int k = 0; k < cfg.sf_ways; k++) begin
             fork
               automatic int kk = k;
-              op(peer(h, 0), OP_STORE, set_line(h, 8 + pass, kk), 2 + kk);
+              op(peer(h, 0), OP_STORE, set_line(h, set_index, kk), 2 + kk);
             join_none
           end
           begin
-            env.wait_cycles(pass * 5);
+            env.wait_cycles(offset);
             for (int k = 0; k < 3; k++) begin
               fork
                 automatic int kk = k;
-                op(peer(h, (n > 2) ? 1 : 0), OP_LOAD, set_line(h, 8 + pass, cfg.sf_ways + kk), 20 + kk);
+                op(peer(h, (n > 2) ? 1 : 0), OP_LOAD, set_line(h, set_index, cfg.sf_ways + kk), 20 + kk);
               join_none
             end
           end
         join
         env.drain();
-        for (int k = 0; k < cfg.sf_ways + 3; k++) op(h, OP_LOAD, set_line(h, 8 + pass, k));
+        for (int k = 0; k < cfg.sf_ways + 3; k++) op(h, OP_LOAD, set_line(h, set_index, k));
       end
     endtask
 
@@ -556,7 +650,6 @@ package acb_test_pkg;
     // reset: no credit, no valid and no APB completion before the sweep ends
     task automatic dr10_reset_checks();
       logic [31:0] data;
-      longint rise;
       longint apb_done;
       bit err;
       if (die_vif[0].rst_status !== 1'b1) env.sb.fail("rst_status low in reset");
@@ -609,51 +702,209 @@ package acb_test_pkg;
       end
     endtask
 
+    // socket 0 floods the link toward itself with read data while socket 1 reads lines homed
+    // at socket 0, whose requests share that link direction with the flood
+    task automatic dr12();
+      int limit;
+      longint worst;
+      if (!$value$plusargs("LIMIT=%d", limit)) limit = 2000;
+      env.die[0].cd.stream = 1;
+      fork
+        env.die[0].cd.traffic(1000000);
+      join_none
+      env.wait_cycles(1000);
+      foreach (env.links[k]) begin
+        env.links[k].clear_stats();
+        env.links[k].window = 1;
+      end
+      worst = 0;
+      for (int k = 0; k < 40; k++) begin
+        longint start;
+        longint took;
+        start = env.die[1].port.cycle;
+        op(1, OP_LOAD, line(0, 300 + k), 1);
+        took = env.die[1].port.cycle - start;
+        if (took > worst) worst = took;
+      end
+      foreach (env.links[k]) env.links[k].window = 0;
+      env.die[0].cd.running = 0;
+      while (env.die[0].cd.agents_live != 0) env.wait_cycles(1);
+      foreach (env.links[k]) begin
+        $display("DATA_SLOT_FIGURE link %0d->%0d: %0.2f", env.links[k].src, env.links[k].dst,
+                 env.links[k].data_slot_figure());
+      end
+      $display("[test] dr12: longest read beside the flood %0d cycles", worst);
+      if (worst > limit) env.sb.fail($sformatf("a read beside the flood took %0d cycles, limit %0d", worst, limit));
+    endtask
+
     task automatic dr15();
       throughput(0.0);
     endtask
 
-    // counterexample replay: lines of "socket opcode address", '#' starts a comment
+    // counterexample replay of the protocol models: lines of "socket EVENT address [hold]"
     task automatic model_case();
       string path;
       string text;
+      string events[$];
+      int sockets[$];
+      longint addresses[$];
+      bit held[$];
+      longint lines[longint];
+      acb_hold holds[string][$];
+      bit done[$];
+      int fills;
       int fd;
-      int socket;
-      int index;
-      string opcode;
-      int count;
       if (!$value$plusargs("CASE=%s", path)) $fatal(1, "model_case needs +CASE=file");
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
-      count = 0;
-      while (!$feof(fd)) begin
-        int kind;
-        if ($fgets(text, fd) == 0) break;
+      while ($fgets(text, fd) != 0) begin
+        string event_name;
+        string flag;
+        int socket;
+        longint address;
+        int fields;
         if (text.len() == 0 || text[0] == "#" || text[0] == "\n") continue;
-        if ($sscanf(text, "%d %s %d", socket, opcode, index) != 3) continue;
-        case (opcode)
-          "RD_SHARED", "load": kind = OP_LOAD;
-          "RD_UNIQUE", "CLEAN_UNIQUE", "store": kind = OP_STORE;
-          "WB_DIRTY", "WB_CLEAN", "evict": kind = OP_EVICT;
-          default: begin
-            $display("[test] %s: skipped event %s", path, opcode);
-            continue;
-          end
-        endcase
-        if (socket >= n) continue;
-        fork
-          automatic int s = socket;
-          automatic int k = kind;
-          automatic longint la = line(0, index);
-          op(s, k, la, 1 + count % 8);
-        join_none
-        count++;
-        env.wait_cycles(rand_range(0, 20));
+        flag = "";
+        fields = $sscanf(text, "%d %s %h %s", socket, event_name, address, flag);
+        if (fields < 3) $fatal(1, "%s: cannot read line: %s", path, text);
+        if (fields == 4 && flag != "hold") $fatal(1, "%s: unknown field %s", path, flag);
+        events.push_back(event_name);
+        sockets.push_back(socket);
+        addresses.push_back(address);
+        held.push_back(fields == 4);
       end
       $fclose(fd);
-      env.wait_cycles(100);
-      foreach (env.die[s]) while (!env.die[s].cd.idle()) env.wait_cycles(1);
-      $display("[test] %s: %0d events replayed", path, count);
+
+      // model addresses are lines of socket 0 and share one snoop-filter set
+      foreach (addresses[i]) begin
+        if (!lines.exists(addresses[i])) lines[addresses[i]] = set_line(0, 9, lines.size());
+      end
+
+      fills = 0;
+      foreach (events[i]) begin
+        int s;
+        longint la;
+        string key;
+        s = sockets[i];
+        la = lines[addresses[i]];
+        key = $sformatf("%0d %h", s, la);
+        done.push_back(0);
+        if (s >= n) $fatal(1, "%s: socket %0d with %0d sockets", path, s, n);
+        $display("[test] %s: %0d %s %h%s", path, s, events[i], la, held[i] ? " hold" : "");
+
+        // the ack of a request leaves before the ack line is read, so its hold is armed here
+        for (int j = i + 1; j < events.size() && events[i] inside {"RD_SHARED", "RD_UNIQUE", "CLEAN_UNIQUE"}; j++) begin
+          if (sockets[j] != s || addresses[j] != addresses[i] || events[j] inside {"STORE", "RELEASE"}) continue;
+          if (events[j] != "ACK") break;
+          if (held[j]) holds[key].push_back(env.die[s].port.hold(CH_RSP, OP_ACK, la));
+        end
+
+        case (events[i])
+          "ACK": done[i] = 1;
+          "RELEASE": begin
+            if (holds.exists(key)) release_all(holds[key]);
+            holds.delete(key);
+            done[i] = 1;
+          end
+          "EVICT": begin
+            evict_record(la, fills);
+            done[i] = 1;
+          end
+          default: begin
+            acb_hold caught[$];
+            if (held[i] && s == route_home(la)) begin
+              // a home read is held where its on-die snoop gathers, before the peers see the snoop
+              for (int p = 0; p < n; p++) begin
+                if (p != s) caught.push_back(env.die[p].port.hold(CH_SNP, OP_SNP_SHARED, la, 1, 1));
+              end
+            end else if (held[i]) begin
+              caught.push_back(env.die[s].port.hold(CH_REQ, OP_RD_SHARED, la, 1));
+            end
+            foreach (caught[k]) holds[key].push_back(caught[k]);
+            fork
+              automatic int index = i;
+              automatic int fork_socket = s;
+              automatic longint fork_line = la;
+              automatic string fork_event = events[i];
+              begin
+                replay_event(path, fork_socket, fork_event, fork_line, 1 + index % 8);
+                done[index] = 1;
+              end
+            join_none
+
+            // wait for the event to end, or for its message to be held
+            for (int c = 0; c < 2000 && !done[i]; c++) begin
+              bit any;
+              any = 0;
+              foreach (caught[k]) any |= caught[k].caught;
+              if (any) break;
+              env.wait_cycles(1);
+            end
+            if (!done[i] && caught.size() == 0) $display("[test] %s: %s of s%0d still open, going on", path, events[i], s);
+          end
+        endcase
+        env.wait_cycles(rand_range(0, 10));
+      end
+
+      // whatever is still held goes now
+      foreach (holds[key]) release_all(holds[key]);
+      holds.delete();
+      for (int c = 0; c < 20000; c++) begin
+        bit all;
+        all = 1;
+        foreach (done[i]) all &= done[i];
+        if (all) break;
+        env.wait_cycles(1);
+      end
+      env.drain();
+
+      // every socket reads every case line, checked against the latest write
+      foreach (lines[a]) begin
+        for (int s = 0; s < n; s++) op(s, OP_LOAD, lines[a]);
+      end
+      $display("[test] %s: %0d events replayed", path, events.size());
+    endtask
+
+    function void release_all(acb_hold list[$]);
+      foreach (list[k]) env.die[list[k].socket].port.release_hold(list[k]);
+    endfunction
+
+    function int route_home(longint la);
+      return env.route.home(la);
+    endfunction
+
+    task automatic replay_event(string path, int s, string event_name, longint la, int agent);
+      bit skipped;
+      skipped = 0;
+      case (event_name)
+        "RD_SHARED": env.die[s].cd.request(agent, OP_RD_SHARED, la, skipped);
+        "RD_UNIQUE": env.die[s].cd.request(agent, OP_RD_UNIQUE, la, skipped);
+        "CLEAN_UNIQUE": env.die[s].cd.request(agent, OP_CLEAN_UNIQUE, la, skipped);
+        "WB_DIRTY": env.die[s].cd.request(agent, OP_WB_DIRTY, la, skipped);
+        "WB_CLEAN": env.die[s].cd.request(agent, OP_WB_CLEAN, la, skipped);
+        "STORE": env.die[s].cd.write_held(la, skipped);
+        "SNP_UNIQUE": begin
+          // the home node snoops the bridge when its own CD asks for the line unique
+          if (s != route_home(la)) $fatal(1, "%s: SNP_UNIQUE at s%0d, which is not the home", path, s);
+          env.die[s].cd.request(agent, OP_RD_UNIQUE, la, skipped);
+        end
+        default: $fatal(1, "%s: unknown event %s", path, event_name);
+      endcase
+      if (skipped) begin
+        $display("[test] %s: %s at s%0d skipped, the line is %s", path, event_name, s,
+                 state_name(env.die[s].cd.state_of(la)));
+      end
+    endtask
+
+    // the record of a line leaves its way when peers read every way of its set anew;
+    // tree pseudo-LRU replaces each way once over that many misses in a row
+    task automatic evict_record(longint la, inout int fills);
+      int home;
+      home = route_home(la);
+      for (int k = 0; k < cfg.sf_ways; k++) begin
+        op(peer(home, k % (n - 1)), OP_LOAD, set_line(home, 9, 64 + fills), 12);
+        fills++;
+      end
     endtask
   endclass
 endpackage
