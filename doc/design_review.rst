@@ -5,7 +5,7 @@ The plan was reviewed before design work by working concrete cases through it,
 and reviewed a second time after the fixes. Each finding is kept below with
 its failing case, its severity, the fix in this design and the test or run that
 covers it. In the cases, socket A is the home of the line, B, C and D are
-peers and HN is A's home node. Tests are in ``dv/tests``. A test marked "lands
+peers and HN is A's home node. Tests are named as in the test lists ``dv/test_list.txt`` and ``dv/tests/test_list.txt``. A test marked "lands
 with" a unit is written when that unit is built.
 
 First review
@@ -28,21 +28,21 @@ First review
      - serious, hang
      - An on-die snoop never waits behind an entry that has sent or may still
        send a request to the HN.
-     - ``test_dr1_hn_snoop_passes_read``
+     - ``dr1``
    * - DR2
      - B's requester acknowledges A's M grant before its caching agent has
        acknowledged the on-die grant. A snoops B for C, the snoop overtakes the
        data on B's die, and the agent installs M after answering I.
      - serious, corruption
      - The requester acknowledges the home only after the CD's ACK.
-     - ``test_dr2_ack_after_die_ack``
+     - ``dr2``, ``rt``
    * - DR3
      - C's RD_UNIQUE V is active when an allocation evicts V and reuses the way.
        The entry then misses, snoops nobody and grants M while B and D hold V.
      - serious, corruption
      - A victim buffer per slice. A record is in a way or the buffer, and
        every access checks both.
-     - ``test_dr3_evicted_line_active_read``
+     - ``dr3``
    * - DR4
      - An eviction of V writes dirty data to the HN. The HN snoops the bridge
        for V, and the snoop parks behind the eviction, whose writeback the HN
@@ -50,13 +50,13 @@ First review
      - serious, hang
      - The snoop waits only for the eviction's snoop answers, is answered from
        its buffer, and the writeback reaches the HN stale.
-     - ``test_dr4_hn_snoop_meets_eviction``
+     - ``dr4``, ``model_case`` (evict_snoop)
    * - DR5
      - B holds X in S and the bridge holds X in S. C's RD_SHARED is served
        inside the bridge, no peer has dirty data, and the entry waits forever.
      - serious, hang
      - Every cacheable read at the home requests the line from the HN first.
-     - ``test_dr5_clean_sharers_read_from_hn``
+     - ``dr5``
    * - DR6
      - A source at B streams ordered writes to A. Later writes reach A first,
        take all of B's home entries and wait for the first, which is behind
@@ -64,27 +64,27 @@ First review
      - serious, hang
      - The requester accepts a source's ordered writes only in stamp order and
        sends its writes to one home in order.
-     - ``test_dr6_ordered_write_stream``, lands with the commit buffer
+     - lands with the commit buffer
    * - DR7
      - A source writes stamp 1 to S1, 2 to S2, then 3 and 4 to S1. S1 holds 4
        and cannot tell whether 2 and 3 are still coming.
      - serious, hang or misorder
      - Ordered writes are numbered per source and home, and the home releases
        them in that order.
-     - ``test_dr7_ordered_seq_per_home``, lands with the commit buffer
+     - lands with the commit buffer
    * - DR8
      - S3 goes silent holding X, homed at S1. S0's wait on S1 expires before
        S1's wait on S3, and S0 fences the healthy S1.
      - serious, target 4
      - Timers measure waits on one party, with limits rising from snoop
        response to HN to remote home. A write breaking the order is refused.
-     - ``test_dr8_silent_peer_fenced_by_home``, lands with containment
+     - lands with containment
    * - DR9
      - A's read parks behind an entry that waits on silent peer F. F is fenced
        at the limit, and A's timer, started at arrival, then expires.
      - serious, target 4
      - Timers stop while an entry is parked and restart for each wait.
-     - ``test_dr9_timer_stops_while_parked``, lands with containment
+     - lands with containment
    * - DR10
      - One bridge is reset while the rest runs. Its filter holds garbage, its
        transactions are never answered, and the HN still lists it as holder of
@@ -93,7 +93,7 @@ First review
      - The filter is swept before credits are advertised, ``rst_status_o``
        tells the die agents to end their transactions, and on-die snoops that
        find no record are answered with poison until recovery-done is set.
-     - ``test_dr10_reset_alone``. The peers' fencing lands with containment.
+     - ``dr10`` (sweep before credits, reset-status output). A reset of one bridge alone lands with containment.
    * - DR11
      - With message slots only in message flits, each pair of reads costs two
        data flits and one message flit per direction, so 67% of slots carry
@@ -101,32 +101,32 @@ First review
      - serious, target 1
      - Every flit header carries message slots, and the figure counts data
        flits over all slots.
-     - ``test_dr11_data_slot_share`` (target 1 run)
+     - ``dr11``, ``throughput``
    * - DR12
      - A 4x flooder F fills every slot of the link toward F with F's data, and
        the other socket's own requests to F wait without bound.
      - serious, target 2
      - Header slots carry those requests beside F's data.
-     - ``test_dr12_flooder_header_slots`` (target 2 run)
+     - ``dr12``
    * - DR13
      - Evictions took the line ahead of every parked entry and on-die snoops
        passed them, so a request could wait seven rounds.
      - serious, target 3
      - Evictions are stamped when created, on-die snoops take no round, and
        the oldest parked entry gets the line at once.
-     - ``test_dr13_four_rounds``, lands with sequencer aging
+     - lands with sequencer aging
    * - DR14
      - Two single-port line buffer macros per slice side cap a slice at 75% of
        its read budget, and inbound data has no ready to wait on.
      - serious, targets 1 and 2
      - Three 1R1W banks per slice side, with a staging FIFO per inbound port
        covered by its credits.
-     - ``test_dr14_line_buffer_load`` and the target 1 and 2 runs
+     - ``dr14``
    * - DR15
      - The link data ingress FIFO macros have no room for the beat's tag.
      - minor
      - Tags are kept in flops beside the RAM.
-     - ``test_dr15_ingress_tags``
+     - ``dr15``, ``link``
 
 Second review
 -------------
@@ -148,7 +148,7 @@ Second review
      - serious, hang
      - Handled by design. Every cacheable read at the home requests the line
        from the HN before it snoops peers.
-     - ``test_r2_1_owner_proves_clean``
+     - ``dr1``, ``dr5``, ``random_mixed``
    * - R2-2
      - Fenced home. The link B to A fails. A goes on serving C and D, ignores
        B's presence bits and lets C write X, while B's caching agents still
@@ -157,7 +157,7 @@ Second review
      - Not built. When a home is fenced, every line homed there that a local
        caching agent holds must be discarded. Containment signals the fence
        and software invalidates those lines.
-     - ``test_r2_2_fenced_home_discard``, lands with containment
+     - lands with containment
    * - R2-3
      - Silent grantee. B receives a grant or a WR_GO from A and then goes
        silent. A's entry holds the line forever, and every request parked on
@@ -165,7 +165,7 @@ Second review
      - serious, hang
      - Not built. The home times a peer's ACK and write data and fences the
        peer on expiry. These waits enter the minimum remote-home limit.
-     - ``test_r2_3_ack_timeout_fences_peer``, lands with containment
+     - lands with containment
    * - R2-4
      - Order retry. A source's second ordered write is retried only because the
        first was. After the first is accepted, other agents' retried requests
@@ -174,7 +174,7 @@ Second review
      - Not built. Writes retried only for their order are recorded apart.
        Once the predecessor is accepted, an entry is reserved for the next
        write in stamp order and its credit grant is sent.
-     - ``test_r2_4_order_retry_grant``, lands with the commit buffer
+     - lands with the commit buffer
    * - R2-5
      - Slots and ports. Under uniform reads a link direction carries two data
        flits, a grant, a request and an acknowledgement per read pair, so one
@@ -183,4 +183,4 @@ Second review
      - serious, targets 1 and 3
      - Flit format changed to two header slots in every flit. The sequencer
        has a lookup port of its own for evictions.
-     - ``test_dr11_data_slot_share``, ``test_r2_5_eviction_lookup_same_cycle``
+     - ``dr11``, ``throughput``, ``home`` (sequencer with two lookup ports). The target with a full snoop filter is not yet measured.

@@ -1,0 +1,122 @@
+Test plan
+=========
+
+Verification of the bridge has three layers. Unit testbenches cover the blocks
+whose behaviour is hard to reach from the ports: the common blocks, the flit
+path, the snoop filter, the on-die port with its registers, the requester
+tracker and one slice. The top-level environment joins two to four bridges
+through a link model, drives each socket's die from a home-node model and a
+caching-domain model, and checks every load against a reference model that
+keeps each line's state in every socket and the global order of writes. The
+protocol models check the message protocol and the home-side pipeline before
+simulation.
+
+Every test is self-checking, ends with a line ``PASS <name>`` and has a cycle
+watchdog. Expected values come from the reference model or from the testbench's
+own model of the unit, never from the design.
+
+Unit tests
+----------
+
+=========== ====================================================================
+Test        What it checks
+=========== ====================================================================
+common      FIFOs (flop and RAM), credit counters, credit return, round-robin and
+            weighted arbiters, find-first, reset synchronizer and RAM wrappers
+            against reference models in the testbench
+link        two packer and unpacker pairs back to back through a delay line:
+            every message and beat once, in order per source and VC, at the
+            right slice, credits never exceeded, protocol errors flagged, data
+            flits favoured
+sf          snoop filter at the smallest and default sizes: records, allocation
+            and victim choice, victim buffer, retry when it is full, same-set
+            hazards, sweep after reset, fixed latency
+odp         routing ranges and interleave table, routing errors, steering, retry
+            then credit grant oldest first, credits in both directions, register
+            reset values and refused writes
+rt          requester flows, acknowledgement order, writeback answers to snoops,
+            line serialization, snoop-entry backpressure, reset in mid-traffic
+home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
+            eviction, device traffic, the sequencer against a per-line queue model
+=========== ====================================================================
+
+Top-level tests
+---------------
+
+The list with parameters and seeds is ``dv/tests/test_list.txt``. Each flow runs
+at two, three and four sockets. Most runs use HT_DEPTH and RT_DEPTH 64 and a
+snoop filter of 1024 entries and 4 ways, so that evictions are frequent. A few
+run at the default sizes.
+
+=================== ============================================================
+Test                What it checks
+=================== ============================================================
+read_shared         RD_SHARED from a remote socket, grant states
+read_unique_forward RD_UNIQUE with a dirty peer, dirty data forwarded by the home
+upgrade             CLEAN_UNIQUE with and without the requester still listed
+device_rw           device reads and unordered device writes with byte enables
+writeback           WB_DIRTY and WB_CLEAN, record update
+hn_snoop            home-node snoops of the bridge, peers back-invalidated
+remote_snoop        snoops into the die from a remote home
+sf_evict            evictions with back-invalidation of every present peer
+sf_evict_wb_cross   a back-invalidation crossing a writeback of the same line
+random_mixed        random loads, stores, device traffic and evictions with
+                    backpressure on every channel, also from random initial state
+req_starve          a request channel out of credits while responses drain
+one_line            every socket on one line at once
+retry               on-die retry and credit grants under a small quota
+errors              routing errors, device attribute mismatches, refused requests
+reset_all           every socket reset together in mid-traffic, then an access in
+                    the first cycle after reset
+throughput          uniform reads with no conflicts on every link, data-slot
+                    figure per link direction (target at least 0.85)
+dr*                 the design-review findings (see the design review)
+model_case          replay of the protocol models' counterexamples
+=================== ============================================================
+
+Cover points
+------------
+
+Each of these events must be reached by the test named beside it. The test
+prints a count where the environment counts the event.
+
+====================================================== ======================
+Event                                                  Test
+====================================================== ======================
+eviction with a dirty peer written back to the home    sf_evict
+back-invalidation answered from a pending writeback    sf_evict_wb_cross
+home-node snoop passing a read before its grant        dr1
+home-node snoop waiting behind a read past its grant   hn_snoop
+home-node snoop meeting an eviction                    dr4
+retry, credit grant and granted resend                 retry
+request credits exhausted with responses in flight     req_starve
+writeback buffer answering a remote snoop              rt, dr2
+victim buffer full, allocation retried                 sf
+data flit carrying two header messages                 dr11, throughput
+====================================================== ======================
+
+Not yet built
+-------------
+
+The following cases are written into the specification and wait for their units.
+Each gets a directed test when its unit is built.
+
+* A link between two live sockets fails. Lines of the fenced home held by local
+  caching agents must be discarded before the home grants them again
+  (containment).
+* A peer goes silent after its data arrives and before its acknowledgement. The
+  home times the acknowledgement and fences that peer, not the healthy home
+  (containment).
+* A peer goes silent while other sockets run. Every transaction not involving it
+  completes and every one involving it ends with an error within the programmed
+  timeout (containment).
+* A bridge is reset alone while its peers run (containment).
+* An ordered write retried only for its order receives its grant once its
+  predecessor is accepted, even when no entry toward its home is in use
+  (commit buffer).
+* Ordered device writes interleaved with ordinary traffic to the same page
+  (commit buffer).
+* A request meeting repeated conflicts completes within four rounds of the
+  sequencer (aging tokens).
+* One peer floods at four times the others' rate (weighted round-robin among
+  peers).
