@@ -89,9 +89,14 @@ module acb_odp
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned QOS_CLASS_W = $clog2(NP);
   localparam int unsigned RT_ENTRIES = RT_DEPTH / 2;
-  // A full retry queue stalls the request pipeline, and a granted resend queued behind that
-  // stall would never arrive. The die must keep fewer retried requests per home open.
+  // Retries that find the record queue of their home full are counted per requester (agent and
+  // slice) instead, and each requester waits there at most once. Stalling the request pipeline
+  // would hold back the granted resends behind it while their reservations keep the entries.
   localparam int unsigned RETRY_DEPTH = 1 << AGENT_W;
+  localparam int unsigned RETRY_KEYS = NUM_SLICES << AGENT_W;
+  localparam int unsigned RETRY_KEY_W = $clog2(RETRY_KEYS);
+  localparam int unsigned RETRY_COUNT_W = TXN_W + 1;
+  localparam logic [RETRY_COUNT_W-1:0] RETRY_COUNT_MAX = '1;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned PUSHERS = 1 + NUM_SLICES;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
@@ -103,89 +108,102 @@ module acb_odp
   } retry_rec_t;
 
   // inbound request fifos
-  logic       [        NP-1:0]                                 req_pop;
-  logic       [        NP-1:0]                                 req_empty;
-  acb_msg_t   [        NP-1:0]                                 req_head;
+  logic       [        NP-1:0]                                       req_pop;
+  logic       [        NP-1:0]                                       req_empty;
+  acb_msg_t   [        NP-1:0]                                       req_head;
 
   // request pipeline per slice
-  logic       [NUM_SLICES-1:0][         NP-1:0]                front_request;
-  logic       [NUM_SLICES-1:0][         NP-1:0]                front_grant;
-  logic       [NUM_SLICES-1:0]                                 front_valid;
-  logic       [NUM_SLICES-1:0]                                 advance;
-  logic       [NUM_SLICES-1:0]                                 check_valid;
-  acb_msg_t   [NUM_SLICES-1:0]                                 check_msg;
-  logic       [NUM_SLICES-1:0][   SOCKET_W-1:0]                check_home;
-  logic       [NUM_SLICES-1:0][     PEER_W-1:0]                check_peer;
-  logic       [NUM_SLICES-1:0][    CLASS_W-1:0]                check_class;
-  logic       [NUM_SLICES-1:0][         NP-1:0]                check_onehot;
-  logic       [NUM_SLICES-1:0][         NP-1:0]                reserved_any;
-  acb_msg_t   [NUM_SLICES-1:0]                                 front_msg;
-  logic       [NUM_SLICES-1:0]                                 check_error;
-  logic       [NUM_SLICES-1:0]                                 use_reservation;
-  logic       [NUM_SLICES-1:0]                                 may_alloc;
-  logic       [NUM_SLICES-1:0]                                 want_forward;
-  logic       [NUM_SLICES-1:0]                                 want_retry;
-  logic       [NUM_SLICES-1:0]                                 forward;
-  logic       [NUM_SLICES-1:0]                                 retry;
-  logic       [NUM_SLICES-1:0]                                 reject;
-  logic       [NUM_SLICES-1:0]                                 done;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    front_request;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    front_grant;
+  logic       [NUM_SLICES-1:0]                                       front_valid;
+  logic       [NUM_SLICES-1:0]                                       advance;
+  logic       [NUM_SLICES-1:0]                                       check_valid;
+  acb_msg_t   [NUM_SLICES-1:0]                                       check_msg;
+  logic       [NUM_SLICES-1:0][     SOCKET_W-1:0]                    check_home;
+  logic       [NUM_SLICES-1:0][       PEER_W-1:0]                    check_peer;
+  logic       [NUM_SLICES-1:0][      CLASS_W-1:0]                    check_class;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    check_onehot;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    reserved_any;
+  acb_msg_t   [NUM_SLICES-1:0]                                       front_msg;
+  logic       [NUM_SLICES-1:0]                                       check_error;
+  logic       [NUM_SLICES-1:0]                                       use_reservation;
+  logic       [NUM_SLICES-1:0]                                       may_alloc;
+  logic       [NUM_SLICES-1:0]                                       want_forward;
+  logic       [NUM_SLICES-1:0]                                       want_retry;
+  logic       [NUM_SLICES-1:0]                                       forward;
+  logic       [NUM_SLICES-1:0]                                       retry;
+  logic       [NUM_SLICES-1:0]                                       reject;
+  logic       [NUM_SLICES-1:0]                                       done;
 
   // quota per slice
-  logic       [NUM_SLICES-1:0]                                 alloc_valid;
+  logic       [NUM_SLICES-1:0]                                       alloc_valid;
   // the quota port is [-1:0] with a single peer
   // verilator lint_off ASCRANGE
-  logic       [NUM_SLICES-1:0][QOS_CLASS_W-1:0]                alloc_class;
+  logic       [NUM_SLICES-1:0][  QOS_CLASS_W-1:0]                    alloc_class;
   // verilator lint_on ASCRANGE
-  logic       [NUM_SLICES-1:0][         NP-1:0]                can_alloc;
-  logic       [NUM_SLICES-1:0][         NP-1:0][QOS_CNT_W-1:0] rt_used;
-  logic       [NUM_SLICES-1:0][         NP-1:0][QOS_CNT_W-1:0] reserved_q;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    can_alloc;
+  logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] rt_used;
+  logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] reserved_q;
 
-  // retry queues per home
-  logic       [        NP-1:0]                                 retry_push;
-  logic       [        NP-1:0]                                 retry_pop;
-  logic       [        NP-1:0]                                 retry_full;
-  logic       [        NP-1:0]                                 retry_empty;
-  retry_rec_t                                                  retry_record;
-  retry_rec_t [        NP-1:0]                                 retry_head;
+  // retry queues and counts per home
+  logic       [        NP-1:0]                                       retry_pop;
+  logic       [        NP-1:0]                                       retry_empty;
+  logic       [        NP-1:0]                                       queue_push;
+  logic       [        NP-1:0]                                       queue_pop;
+  logic       [        NP-1:0]                                       queue_full;
+  logic       [        NP-1:0]                                       queue_empty;
+  retry_rec_t [        NP-1:0]                                       queue_head;
+  logic       [        NP-1:0]                                       spill;
+  logic       [        NP-1:0]                                       spill_push;
+  logic       [        NP-1:0]                                       spill_pop;
+  logic       [        NP-1:0]                                       spill_empty;
+  retry_rec_t [        NP-1:0]                                       spill_data;
+  retry_rec_t [        NP-1:0]                                       spill_head;
+  retry_rec_t                                                        retry_record;
+  retry_rec_t [        NP-1:0]                                       retry_head;
+  logic       [        NP-1:0][   RETRY_KEYS-1:0][RETRY_COUNT_W-1:0] retry_count_q;
+  logic       [        NP-1:0][RETRY_COUNT_W-1:0]                    head_count;
+  logic       [NUM_SLICES-1:0][RETRY_COUNT_W-1:0]                    check_count;
+  logic       [NUM_SLICES-1:0]                                       record_full;
 
   // credit grants
-  logic       [        NP-1:0]                                 grant_candidate;
-  logic       [        NP-1:0]                                 grant_onehot;
-  logic       [   CLASS_W-1:0]                                 grant_peer;
-  logic                                                        grant_slice;
-  retry_rec_t                                                  grant_record;
-  logic                                                        grant_send;
+  logic       [        NP-1:0]                                       grant_candidate;
+  logic       [        NP-1:0]                                       grant_onehot;
+  logic       [   CLASS_W-1:0]                                       grant_peer;
+  logic                                                              grant_slice;
+  retry_rec_t                                                        grant_record;
+  logic                                                              grant_send;
 
   // responses made here
-  logic       [   PUSHERS-1:0]                                 push_request;
-  logic       [   PUSHERS-1:0]                                 push_grant;
-  logic                                                        push_any;
-  acb_msg_t   [   PUSHERS-1:0]                                 push_msg;
-  acb_msg_t                                                    push_data;
-  logic                                                        local_full;
-  logic                                                        local_empty;
-  logic                                                        local_pop;
-  acb_msg_t                                                    local_head;
+  logic       [   PUSHERS-1:0]                                       push_request;
+  logic       [   PUSHERS-1:0]                                       push_grant;
+  logic                                                              push_any;
+  acb_msg_t   [   PUSHERS-1:0]                                       push_msg;
+  acb_msg_t                                                          push_data;
+  logic                                                              local_full;
+  logic                                                              local_empty;
+  logic                                                              local_pop;
+  acb_msg_t                                                          local_head;
 
   // inbound snoops
-  logic       [        NP-1:0]                                 snp_pop;
-  logic       [        NP-1:0]                                 snp_empty;
-  acb_msg_t   [        NP-1:0]                                 snp_head;
-  logic       [NUM_SLICES-1:0][         NP-1:0]                snp_request;
-  logic       [NUM_SLICES-1:0][         NP-1:0]                snp_grant;
-  logic       [NUM_SLICES-1:0]                                 snp_locked_q;
-  logic       [NUM_SLICES-1:0][         NP-1:0]                snp_locked_grant_q;
+  logic       [        NP-1:0]                                       snp_pop;
+  logic       [        NP-1:0]                                       snp_empty;
+  acb_msg_t   [        NP-1:0]                                       snp_head;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    snp_request;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    snp_grant;
+  logic       [NUM_SLICES-1:0]                                       snp_locked_q;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    snp_locked_grant_q;
 
   // inbound responses and beats
-  logic       [        NP-1:0]                                 rsp_valid_q;
-  acb_msg_t   [        NP-1:0]                                 rsp_msg_q;
-  logic       [        NP-1:0]                                 dat_valid_q;
-  acb_beat_t  [        NP-1:0]                                 dat_beat_q;
+  logic       [        NP-1:0]                                       rsp_valid_q;
+  acb_msg_t   [        NP-1:0]                                       rsp_msg_q;
+  logic       [        NP-1:0]                                       dat_valid_q;
+  acb_beat_t  [        NP-1:0]                                       dat_beat_q;
 
   // outbound responses, local ones last
-  logic       [     RSP_SRC:0]                                 out_rsp_valid;
-  acb_msg_t   [     RSP_SRC:0]                                 out_rsp_msg;
-  logic       [     RSP_SRC:0]                                 out_rsp_ready;
+  logic       [     RSP_SRC:0]                                       out_rsp_valid;
+  acb_msg_t   [     RSP_SRC:0]                                       out_rsp_msg;
+  logic       [     RSP_SRC:0]                                       out_rsp_ready;
 
   // fill levels and pending counts are not needed here
   // verilator lint_off PINCONNECTEMPTY
@@ -422,7 +440,7 @@ module acb_odp
     assign advance[s] = !check_valid[s] || done[s];
 
     assign push_request[1+s] = (check_valid[s] && check_error[s])
-                            || (want_retry[s] && ((retry_full & check_onehot[s]) == '0));
+                            || (want_retry[s] && !record_full[s]);
 
     always_comb begin
       push_msg[1+s]              = check_msg[s];
@@ -504,15 +522,34 @@ module acb_odp
   assign retry_record.agent = retry[1] ? check_msg[1].agent : check_msg[0].agent;
   assign retry_record.slice = retry[1];
 
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_retry_check
+    retry_rec_t check_key;
+
+    assign check_key.agent = check_msg[s].agent;
+    assign check_key.slice = s[0];
+    assign check_count[s]  = retry_count_q[check_class[s]][RETRY_KEY_W'(check_key)];
+    assign record_full[s]  = (check_count[s] == RETRY_COUNT_MAX);
+  end
+
   for (genvar p = 0; p < NP; p++) begin : g_retry
+    logic retry_here;
+    logic retry_new;
+
     always_comb begin
-      retry_push[p] = 1'b0;
+      retry_here = 1'b0;
+      retry_new  = 1'b0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
         if (retry[s] && (32'(check_peer[s]) == p)) begin
-          retry_push[p] = 1'b1;
+          retry_here = 1'b1;
+          retry_new  = (check_count[s] == '0);
         end
       end
     end
+
+    // record queue, then the spill queue once it has filled
+    assign spill[p]      = queue_full[p] || !spill_empty[p];
+    assign queue_push[p] = retry_here && !spill[p];
+    assign queue_pop[p]  = retry_pop[p] && !queue_empty[p];
 
     // verilator lint_off PINCONNECTEMPTY
     acb_fifo #(
@@ -521,18 +558,57 @@ module acb_odp
     ) u_retry_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (retry_push[p]),
+        .push_i (queue_push[p]),
         .data_i (retry_record),
-        .full_o (retry_full[p]),
-        .pop_i  (retry_pop[p]),
-        .data_o (retry_head[p]),
-        .empty_o(retry_empty[p]),
+        .full_o (queue_full[p]),
+        .pop_i  (queue_pop[p]),
+        .data_o (queue_head[p]),
+        .empty_o(queue_empty[p]),
         .count_o()
     );
     // verilator lint_on PINCONNECTEMPTY
 
+    // spilled requesters, served in turn, one resend each
+    assign head_count[p] = retry_count_q[p][RETRY_KEY_W'(spill_head[p])];
+    assign spill_pop[p] = retry_pop[p] && queue_empty[p];
+    assign spill_push[p] = (retry_here && spill[p] && retry_new) || (spill_pop[p] && (head_count[p] != 1));
+    assign spill_data[p] = retry_here ? retry_record : spill_head[p];
+
+    // verilator lint_off PINCONNECTEMPTY
+    acb_fifo #(
+        .T    (retry_rec_t),
+        .DEPTH(RETRY_KEYS)
+    ) u_spill_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (spill_push[p]),
+        .data_i (spill_data[p]),
+        .full_o (),
+        .pop_i  (spill_pop[p]),
+        .data_o (spill_head[p]),
+        .empty_o(spill_empty[p]),
+        .count_o()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        retry_count_q[p] <= '0;
+      end else begin
+        for (int unsigned k = 0; k < RETRY_KEYS; k++) begin
+          if (retry_here && spill[p] && (32'(retry_record) == k)) begin
+            retry_count_q[p][k] <= retry_count_q[p][k] + 1'b1;
+          end else if (spill_pop[p] && (32'(spill_head[p]) == k)) begin
+            retry_count_q[p][k] <= retry_count_q[p][k] - 1'b1;
+          end
+        end
+      end
+    end
+
+    assign retry_empty[p] = queue_empty[p] && spill_empty[p];
+    assign retry_head[p] = queue_empty[p] ? spill_head[p] : queue_head[p];
+    assign retry_pop[p] = grant_send && grant_onehot[p];
     assign grant_candidate[p] = !retry_empty[p] && can_alloc[retry_head[p].slice][p];
-    assign retry_pop[p]       = grant_send && grant_onehot[p];
   end
 
   acb_rr_arb #(
@@ -728,6 +804,12 @@ module acb_odp
   end
 
   `ACB_ASSERT(push_has_room, push_any |-> !local_full)
+
+  `ACB_ASSERT(retry_or_grant, !(grant_send && (retry != '0)))
+
+  for (genvar p = 0; p < NP; p++) begin : g_retry_checks
+    `ACB_ASSERT(spilled_head_waits, !spill_empty[p] |-> head_count[p] != '0)
+  end
 `endif
 
 endmodule
