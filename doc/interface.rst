@@ -705,9 +705,10 @@ error.
 An agent that holds a retried request for a home and slice sends no other
 request for that home and slice until its CREDIT_GRANT arrives. The bridge
 therefore keeps at most one record per agent, home and slice. The bridge holds
-64 records per home. The die must keep fewer retried requests than that
-waiting toward one home, because a request that finds the record queue of its
-home full stalls the request pipeline of every lane.
+64 records per home and grants them in arrival order. Past that, a home's
+retried requesters are counted per agent and slice and granted in turn after
+the records, one resend per grant, so a retry never stalls the request
+pipeline.
 
 On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Home entries are given by
