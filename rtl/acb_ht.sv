@@ -123,6 +123,9 @@ module acb_ht
     HT_GATHER,
     HT_REPLY,
     HT_ACK_WAIT,
+    HT_WB_HOLD,
+    HT_WB_READ,
+    HT_WB_READ_WAIT,
     HT_REC_REQ,
     HT_REC_WAIT,
     HT_RELEASE
@@ -222,7 +225,8 @@ module acb_ht
       want_hn_req[entry] = (state_q[entry] == HT_HN_REQ);
       want_ack[entry] = ack_owed_q[entry];
       want_hn_data[entry] = (state_q[entry] == HT_HN_DATA);
-      want_sf[entry] = (state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_REC_REQ);
+      want_sf[entry] = (state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_WB_READ)
+          || (state_q[entry] == HT_REC_REQ);
       want_job[entry] = (state_q[entry] == HT_SNOOP);
       want_release[entry] = (state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
           && !entry_pin_i[entry];
@@ -429,13 +433,16 @@ module acb_ht
     sf_op     = SF_OP_UPDATE;
     if (state_q[pick_sf] == HT_SF_REQ) begin
       sf_op = is_cacheable_read(opcode_q[pick_sf]) ? SF_OP_ALLOC : SF_OP_LOOKUP;
+    end else if (state_q[pick_sf] == HT_WB_READ) begin
+      sf_op = SF_OP_LOOKUP;
     end else begin
       case (opcode_q[pick_sf])
         OP_RD_SHARED: begin
           sf_rec.present = present_vector((present & ~gone_q[pick_sf]) | requester);
           if (owned_q[pick_sf]) begin
             sf_rec.owner_valid = 1'b1;
-          end else if ((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_M)) begin
+          end else if ((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_O)
+                       || (grant_state_q[pick_sf] == ST_M)) begin
             sf_rec.owner_valid = 1'b1;
             sf_rec.owner       = peer_q[pick_sf];
           end else begin
@@ -586,7 +593,9 @@ module acb_ht
   for (genvar link = 0; link < NP; link++) begin : g_reply
     logic [INDEX_W-1:0] entry;
     logic [     NP-1:0] others;
-    assign entry  = pick_reply[link];
+    logic               exclusive;
+    assign entry = pick_reply[link];
+    assign exclusive = (hn_state_q[entry] == ST_E) || (hn_state_q[entry] == ST_M);
     assign others = rec_q[entry].present[NP-1:0] & ~peer_bit(peer_q[entry]) & ~gone_q[entry];
 
     always_comb begin
@@ -611,12 +620,12 @@ module acb_ht
         case (opcode_q[entry])
           OP_RD_SHARED: begin
             reply_msg[link].state = ST_S;
-            if ((others == '0)
-                && ((hn_state_q[entry] == ST_E) || (hn_state_q[entry] == ST_M))) begin
-              reply_msg[link].state = ST_E;
-            end
-            if ((others == '0) && dirty_q[entry]) begin
-              reply_msg[link].state = ST_M;
+            if (dirty_q[entry] && !owned_q[entry]) begin
+              // The owner gave its dirty data up in a crossing writeback, so the reader must
+              // take the ownership over or the data would be lost with its next clean drop.
+              reply_msg[link].state = ((others == '0) && exclusive) ? ST_M : ST_O;
+            end else if ((others == '0) && exclusive) begin
+              reply_msg[link].state = hn_state_q[entry];
             end
           end
           OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
@@ -625,7 +634,6 @@ module acb_ht
             if ((opcode_q[entry] == OP_CLEAN_UNIQUE) && hit_q[entry]
                 && rec_q[entry].present[peer_q[entry]]) begin
               reply_msg[link].opcode       = OP_COMP;
-              reply_msg[link].state        = ST_E;
               reply_msg[link].data_follows = 1'b0;
               reply_data[link]             = 1'b0;
             end
@@ -782,7 +790,7 @@ module acb_ht
         end
         HT_HN_COMP: begin
           if (hn_event && (hn_msg.opcode == OP_COMP)) begin
-            state_d = (opcode_q[entry] == OP_WB_DIRTY) ? HT_REC_REQ : HT_REPLY;
+            state_d = (opcode_q[entry] == OP_WB_DIRTY) ? HT_WB_HOLD : HT_REPLY;
           end
         end
         HT_SF_REQ: begin
@@ -799,7 +807,7 @@ module acb_ht
                        && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry])) begin
             state_d = HT_HN_REQ;
           end else if (sf_event) begin
-            state_d = sf_rsp_hit_i ? HT_REC_REQ : HT_REPLY;
+            state_d = sf_rsp_hit_i ? HT_WB_HOLD : HT_REPLY;
           end
         end
         HT_SNOOP: begin
@@ -821,6 +829,25 @@ module acb_ht
         HT_ACK_WAIT: begin
           if (ack_event) begin
             state_d = HT_REC_REQ;
+          end
+        end
+        // A home-node snoop may have rewritten the record since the first read, so a writeback
+        // reads it again once no snoop of the line is running and updates that copy.
+        HT_WB_HOLD: begin
+          if (!entry_pin_i[entry]) begin
+            state_d = HT_WB_READ;
+          end
+        end
+        HT_WB_READ: begin
+          if (take_sf && (pick_sf == ME)) begin
+            state_d = HT_WB_READ_WAIT;
+          end
+        end
+        HT_WB_READ_WAIT: begin
+          if (sf_event && sf_rsp_retry_i) begin
+            state_d = HT_WB_READ;
+          end else if (sf_event) begin
+            state_d = sf_rsp_hit_i ? HT_REC_REQ : HT_REPLY;
           end
         end
         HT_REC_REQ: begin
@@ -906,6 +933,9 @@ module acb_ht
         snoop_peers_q[entry] <= snoop_peers;
         wb_send_q[entry]     <= (state_d == HT_HN_REQ);
       end
+      if (sf_event && (state_q[entry] == HT_WB_READ_WAIT) && !sf_rsp_retry_i && sf_rsp_hit_i) begin
+        rec_q[entry] <= sf_rsp_rec_i;
+      end
       if ((state_q[entry] == HT_GATHER) && gather_done_i[entry]) begin
         dirty_q[entry] <= gather_dirty_i[entry];
         owned_q[entry] <= gather_owned_i[entry];
@@ -926,10 +956,10 @@ module acb_ht
     assign entry_writeback_o[entry] = (state_q[entry] != HT_IDLE)
         && ((opcode_q[entry] == OP_WB_DIRTY) || (opcode_q[entry] == OP_WB_CLEAN));
     assign entry_rmw_o[entry] = entry_writeback_o[entry]
-        && ((state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_SF_WAIT)
-            || (state_q[entry] == HT_HN_REQ) || (state_q[entry] == HT_HN_WAIT)
-            || (state_q[entry] == HT_HN_DATA) || (state_q[entry] == HT_HN_COMP)
-            || (state_q[entry] == HT_REC_REQ));
+        && ((state_q[entry] == HT_WB_HOLD) || (state_q[entry] == HT_WB_READ)
+            || (state_q[entry] == HT_WB_READ_WAIT) || (state_q[entry] == HT_REC_REQ)
+            || (state_q[entry] == HT_REC_WAIT) || (state_q[entry] == HT_REPLY)
+            || (state_q[entry] == HT_RELEASE));
     assign entry_wb_o[entry] = (opcode_q[entry] == OP_WB_DIRTY) && (state_q[entry] != HT_IDLE)
                                && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED);
     assign entry_wb_data_o[entry] = entry_wb_o[entry] && (state_q[entry] != HT_WRGO)
@@ -940,7 +970,8 @@ module acb_ht
                 hn_event |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP)))
     `ACB_ASSERT(ack_expected, ack_event |-> (state_q[entry] == HT_ACK_WAIT))
     `ACB_ASSERT(sf_rsp_expected,
-                sf_event |-> ((state_q[entry] == HT_SF_WAIT) || (state_q[entry] == HT_REC_WAIT)))
+                sf_event |-> ((state_q[entry] == HT_SF_WAIT) || (state_q[entry] == HT_WB_READ_WAIT)
+                              || (state_q[entry] == HT_REC_WAIT)))
     `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
     `ACB_ASSERT(no_beat_for_idle_entry,
                 (written != beats_q[entry])

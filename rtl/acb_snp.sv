@@ -125,6 +125,7 @@ module acb_snp
     DIE_RESP,
     EVICT_LOOKUP,
     EVICT_PARKED,
+    EVICT_READY,
     EVICT_HN_REQ,
     EVICT_HN_WAIT,
     EVICT_HN_DATA,
@@ -161,7 +162,6 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0][     LINE_W-1:0] die_line_q;
   logic        [DIE_ENTRIES-1:0]                  die_hit_q;
   logic        [DIE_ENTRIES-1:0]                  die_keep_rec_q;
-  logic        [DIE_ENTRIES-1:0]                  die_no_free_q;
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
   acb_sf_rec_t [        OWN-1:0]                  own_rec_q;
@@ -208,13 +208,15 @@ module acb_snp
       .gone_o          (gone)
   );
 
-  // A writeback whose line answers a snoop stays until the answer has been read from it,
-  // because a new entry would refill the line.
+  // Writebacks of a line whose snoop has read the record hold their own record read, and with
+  // it their release, until the snoop is done. Neither record write is then lost, and a
+  // writeback that answers the snoop keeps its line until the answer has been read from it.
   always_comb begin
     ht_pin_o = '0;
     for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
-      if ((own_state_q[die] != OWN_IDLE) && die_wb_q[die]) begin
-        ht_pin_o[die_line_q[die][HT_INDEX_W-1:0]] = 1'b1;
+      if ((own_state_q[die] != OWN_IDLE) && (own_state_q[die] != DIE_MATCH)
+          && (own_state_q[die] != DIE_WAIT)) begin
+        ht_pin_o = ht_pin_o | (die_match_q[die] & ht_writeback_i);
       end
     end
   end
@@ -316,10 +318,6 @@ module acb_snp
       sf_rec.present[NP-1:0] = own_rec_q[pick_sf].present[NP-1:0] & ~die_gone[DIE_W'(pick_sf)];
       sf_rec.owner_valid     = own_rec_q[pick_sf].owner_valid && die_owned[DIE_W'(pick_sf)];
       sf_rec.bridge_state    = die_owned[DIE_W'(pick_sf)] ? ST_O : ST_S;
-    end else if ((pick_sf < OWN_W'(DIE_ENTRIES)) && die_no_free_q[DIE_W'(pick_sf)]) begin
-      // A writeback of the line still has to read the record, so an empty record is kept with
-      // a bridge state instead of being freed. The writeback then finds its peer gone.
-      sf_rec.bridge_state = ST_S;
     end
   end
 
@@ -498,8 +496,9 @@ module acb_snp
     for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
       free_mask[entry] = ht_free_valid_i && (ht_free_index_i == HT_INDEX_W'(entry));
       alloc_mask[entry] = ht_alloc_valid_i && (ht_alloc_index_i == HT_INDEX_W'(entry));
-      intake_match[entry] = (ht_addr_i[entry] == die_snp_msg_i.addr)
-          || (alloc_mask[entry] && (ht_alloc_addr_i == die_snp_msg_i.addr));
+      // an entry allocated in this cycle still shows its old line
+      intake_match[entry] = alloc_mask[entry] ? (ht_alloc_addr_i == die_snp_msg_i.addr)
+                                              : (ht_addr_i[entry] == die_snp_msg_i.addr);
     end
   end
 
@@ -551,6 +550,7 @@ module acb_snp
       logic                  hold_any;
       logic                  wb_any;
       logic                  wb_ready;
+      logic                  wb_owner;
       logic [HT_INDEX_W-1:0] wb_index;
 
       assign sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME);
@@ -572,7 +572,7 @@ module acb_snp
         for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
           if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
             case (own_state_q[DIE_ENTRIES+evict])
-              OWN_GATHER: evict_running = 1'b1;
+              EVICT_READY, OWN_GATHER: evict_running = 1'b1;
               EVICT_HN_REQ, EVICT_HN_WAIT, EVICT_HN_DATA, EVICT_HN_COMP, OWN_REC_REQ,
               OWN_REC_WAIT: begin
                 evict_answer = 1'b1;
@@ -582,13 +582,14 @@ module acb_snp
             endcase
           end
         end
+        // A writeback whose peer is no longer the owner was overtaken by an earlier snoop, and
+        // its data may be older than the line, so it never answers.
+        wb_owner = die_wb_q[own] && sf_rsp_hit_i && sf_rsp_rec_i.owner_valid
+                   && (sf_rsp_rec_i.owner == die_wb_peer_q[own]);
         if (die_msg_q[own].opcode == OP_SNP_SHARED) begin
-          peers = (sf_rsp_rec_i.owner_valid
-                   && !(die_wb_q[own] && (sf_rsp_rec_i.owner == die_wb_peer_q[own])))
-                  ? peer_bit(sf_rsp_rec_i.owner) : '0;
+          peers = (sf_rsp_rec_i.owner_valid && !wb_owner) ? peer_bit(sf_rsp_rec_i.owner) : '0;
         end else begin
-          peers =
-              sf_rsp_rec_i.present[NP-1:0] & ~(die_wb_q[own] ? peer_bit(die_wb_peer_q[own]) : '0);
+          peers = sf_rsp_rec_i.present[NP-1:0] & ~(wb_owner ? peer_bit(die_wb_peer_q[own]) : '0);
         end
       end
 
@@ -606,7 +607,8 @@ module acb_snp
           DIE_WAIT: begin
             if (evict_answer) begin
               state_d = DIE_RESP;
-            end else if (!hold_any && !evict_running && (!wb_any || wb_ready)) begin
+            end else if (!hold_any && !evict_running && (!wb_any || wb_ready)
+                         && ((die_match_q[own] & ht_rmw_i) == '0)) begin
               state_d = DIE_SF_REQ;
             end
           end
@@ -662,7 +664,6 @@ module acb_snp
           die_hit_q[own]      <= 1'b0;
           die_gathered_q[own] <= 1'b0;
           die_keep_rec_q[own] <= 1'b0;
-          die_no_free_q[own]  <= 1'b0;
           die_wb_q[own]       <= 1'b0;
           own_rec_q[own]      <= '0;
         end else begin
@@ -686,9 +687,8 @@ module acb_snp
           die_hit_q[own] <= sf_rsp_hit_i;
           own_rec_q[own] <= sf_rsp_rec_i;
           if (!sf_rsp_hit_i) begin
-            die_source_q[own] <= die_wb_q[own] ? SOURCE_WB : (recovery_done_i ? SOURCE_OWN
-                                                                               : SOURCE_POISON);
-          end else if (die_wb_q[own]) begin
+            die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
+          end else if (wb_owner) begin
             die_source_q[own] <= SOURCE_WB;
           end
         end
@@ -701,16 +701,11 @@ module acb_snp
           die_line_q[own]   <= LINE_W'(SLOT);
         end
         // An eviction of the line may appear while the snoop runs. Its victim-buffer entry must
-        // stay until the eviction frees it, so the record is then left as it is. A writeback
-        // that has read the record already writes it after the snoop, so the snoop leaves the
-        // record alone then as well.
+        // stay until the eviction frees it, so the record is then left as it is.
         if ((own_state_q[own] != OWN_IDLE) && (evict_running || evict_answer || evict_pending(
                 own_addr_q[own]
-            ) || ((die_match_q[own] & ht_rmw_i) != '0))) begin
+            ))) begin
           die_keep_rec_q[own] <= 1'b1;
-        end
-        if ((own_state_q[own] != OWN_IDLE) && ((die_match_q[own] & ht_writeback_i) != '0)) begin
-          die_no_free_q[own] <= 1'b1;
         end
       end
 
@@ -731,6 +726,7 @@ module acb_snp
 
       logic     created;
       logic     go;
+      logic     snoop_active;
       logic     hn_event;
       // verilator lint_off UNUSEDSIGNAL
       // only the opcode and the write-data ids are read
@@ -756,6 +752,21 @@ module acb_snp
                            && (seq_wake_id_i == SEQ_ID));
       assign peers = own_rec_q[own].present[NP-1:0];
 
+      // An owned eviction holds back while a home-node snoop of the line runs between its
+      // record read and its record write. Both would snoop the same peers, and the one answered
+      // second would miss the dirty data.
+      always_comb begin
+        snoop_active = 1'b0;
+        for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
+          if ((own_addr_q[die] == own_addr_q[own])
+              && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
+                  || (own_state_q[die] == OWN_GATHER) || (own_state_q[die] == OWN_REC_REQ)
+                  || (own_state_q[die] == OWN_REC_WAIT))) begin
+            snoop_active = 1'b1;
+          end
+        end
+      end
+
       always_comb begin
         state_d = own_state_q[own];
         case (own_state_q[own])
@@ -766,13 +777,18 @@ module acb_snp
           end
           EVICT_LOOKUP: begin
             if (go) begin
-              state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
+              state_d = EVICT_READY;
             end else if (seq_result_valid_i && (seq_result_id_i == SEQ_ID)) begin
               state_d = EVICT_PARKED;
             end
           end
           EVICT_PARKED: begin
             if (go) begin
+              state_d = EVICT_READY;
+            end
+          end
+          EVICT_READY: begin
+            if (!snoop_active) begin
               state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
@@ -836,13 +852,13 @@ module acb_snp
 
       assign evict_busy_o[EVICT] = (own_state_q[own] != OWN_IDLE);
       assign evict_addr_o[EVICT] = own_addr_q[own];
-      assign start[SLOT]         = go && (peers != '0);
-      assign start_peers[SLOT]   = peers;
-      assign start_opcode[SLOT]  = OP_SNP_INV;
-      assign want_sf[own]        = (own_state_q[own] == OWN_REC_REQ);
-      assign want_resp[own]      = 1'b0;
-      assign want_hn_req[own]    = (own_state_q[own] == EVICT_HN_REQ);
-      assign want_hn_data[own]   = (own_state_q[own] == EVICT_HN_DATA);
+      assign start[SLOT] = (own_state_q[own] == EVICT_READY) && !snoop_active && (peers != '0);
+      assign start_peers[SLOT] = peers;
+      assign start_opcode[SLOT] = OP_SNP_INV;
+      assign want_sf[own] = (own_state_q[own] == OWN_REC_REQ);
+      assign want_resp[own] = 1'b0;
+      assign want_hn_req[own] = (own_state_q[own] == EVICT_HN_REQ);
+      assign want_hn_data[own] = (own_state_q[own] == EVICT_HN_DATA);
 
 `ifndef SYNTHESIS
       `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))

@@ -561,6 +561,7 @@ module tb_home;
   localparam logic [LINE_ADDR_W-1:0] LINE_E = 40'h0e0;
   localparam logic [LINE_ADDR_W-1:0] LINE_F = 40'h0f0;
   localparam logic [LINE_ADDR_W-1:0] LINE_G = 40'h0d0;
+  localparam logic [LINE_ADDR_W-1:0] LINE_H = 40'h0b0;
   // lines 0x300 to 0x700 share one filter set (bank 0, set 0) of four ways
   localparam logic [LINE_ADDR_W-1:0] SET_BASE = 40'h300;
 
@@ -851,6 +852,54 @@ module tb_home;
     send_link_rsp(0, msg);
     finish_read(1, 41, LINE_G, ST_E, 41);
     $display("tb_home: conflicting reads served in order");
+
+    // shared read meeting a crossing writeback: the reader takes the dirty data as owner
+    home_read(0, OP_RD_UNIQUE, 50, LINE_H, ST_E, 50, hn_request);
+    finish_read(0, 50, LINE_H, ST_E, 50);
+    home_read(1, OP_RD_SHARED, 51, LINE_H, ST_E, 51, hn_request);
+    wait_peer_snp(0, snoop);
+    expect_msg("snoop of the writing owner", snoop, OP_SNP_SHARED, LINE_H);
+    msg              = make_msg(OP_SNP_RESP, snoop.txn, LINE_H);
+    msg.state        = ST_I;
+    msg.data_follows = 1'b1;
+    msg.dirty        = 1'b1;
+    fork
+      send_link_rsp(0, msg);
+      send_link_line(0, snoop.txn, 52);
+    join
+    finish_read(1, 51, LINE_H, ST_M, 52);
+    home_read(2, OP_RD_SHARED, 52, LINE_H, ST_M, 53, hn_request);
+    wait_peer_snp(1, snoop);
+    expect_msg("snoop of the new owner", snoop, OP_SNP_SHARED, LINE_H);
+    msg              = make_msg(OP_SNP_RESP, snoop.txn, LINE_H);
+    msg.state        = ST_O;
+    msg.data_follows = 1'b1;
+    msg.dirty        = 1'b1;
+    fork
+      send_link_rsp(1, msg);
+      send_link_line(1, snoop.txn, 54);
+    join
+    finish_read(2, 52, LINE_H, ST_S, 54);
+    $display("tb_home: crossing writeback made the shared reader the owner");
+
+    // clean unique of a present requester after a modified home-node grant completes as M
+    home_read(1, OP_CLEAN_UNIQUE, 53, LINE_H, ST_M, 55, hn_request);
+    wait_peer_snp(2, snoop);
+    expect_msg("snoop of the other sharer", snoop, OP_SNP_UNIQUE, LINE_H);
+    msg       = make_msg(OP_SNP_RESP, snoop.txn, LINE_H);
+    msg.state = ST_I;
+    send_link_rsp(2, msg);
+    wait_peer_rsp(1, msg);
+    expect_msg("completion of the clean unique", msg, OP_COMP, LINE_H);
+    if (msg.state != ST_M || msg.data_follows) begin
+      fail($sformatf(
+           "clean unique completed %s with data %0d, expected M without data",
+           msg.state.name(),
+           msg.data_follows
+           ));
+    end
+    send_link_rsp(1, make_msg(OP_ACK, msg.rtxn, LINE_H));
+    $display("tb_home: clean unique completed modified");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
