@@ -615,8 +615,12 @@ engine.
 
 1. The snoop reacts only to the transaction that owns its line in the
    sequencer, never to parked ones, and takes no round. It waits for a read
-   past its HN grant until that read frees, for a peer writeback's beats, or
-   for an eviction's snoop answers, and never otherwise.
+   past its HN grant until that read frees, for a peer writeback's beats, for
+   an eviction's snoop answers, or while a peer writeback writes its record,
+   and never otherwise. None of these waits depends on the HN. A writeback
+   that meets a running snoop of its line reads the record again after the
+   snoop has written it. An eviction that owns its line waits while an on-die
+   snoop of the line has read the record and not yet written it.
 2. H reads the record, in a way or in the victim buffer.
 3. H snoops peers. SNP_UNIQUE sends SNP_UNIQUE to every present peer. SNP_SHARED
    sends SNP_SHARED to the owner if there is one. A peer whose writeback owns
