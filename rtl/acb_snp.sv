@@ -88,7 +88,10 @@ module acb_snp
     input  acb_sf_rec_t                                    sf_rsp_rec_i,
     input  logic                                           sf_evict_valid_i,
     input  logic        [LINE_ADDR_W-1:0]                  sf_evict_addr_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // an eviction reads its record again once it owns the line
     input  acb_sf_rec_t                                    sf_evict_rec_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        [       VB_W-1:0]                  sf_evict_vb_index_i,
     output logic        [   VB_DEPTH-1:0]                  evict_busy_o,
     output logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_o,
@@ -113,7 +116,7 @@ module acb_snp
   localparam int unsigned DIE_BASE = HT_ENTRIES;
   localparam int unsigned EVICT_BASE = HT_ENTRIES + DIE_ENTRIES;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     OWN_IDLE,
     DIE_MATCH,
     DIE_WAIT,
@@ -126,6 +129,8 @@ module acb_snp
     EVICT_LOOKUP,
     EVICT_PARKED,
     EVICT_READY,
+    EVICT_SF_REQ,
+    EVICT_SF_WAIT,
     EVICT_HN_REQ,
     EVICT_HN_WAIT,
     EVICT_HN_DATA,
@@ -164,7 +169,7 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_keep_rec_q;
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
-  acb_sf_rec_t [        OWN-1:0]                  own_rec_q;
+  acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
   logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
   logic        [DIE_ENTRIES-1:0]                  die_dirty;
   logic        [DIE_ENTRIES-1:0]                  die_owned;
@@ -306,18 +311,21 @@ module acb_snp
   acb_sf_op_e                    sf_op;
   acb_sf_rec_t                   sf_rec;
   logic                          sf_release;
+  logic        [      DIE_W-1:0] sf_die;
+
+  assign sf_die = DIE_W'(pick_sf);
 
   always_comb begin
     sf_op  = SF_OP_UPDATE;
     sf_rec = '0;
-    if (own_state_q[pick_sf] == DIE_SF_REQ) begin
+    if ((own_state_q[pick_sf] == DIE_SF_REQ) || (own_state_q[pick_sf] == EVICT_SF_REQ)) begin
       sf_op = SF_OP_LOOKUP;
     end else if ((pick_sf < OWN_W'(DIE_ENTRIES))
-                 && (die_msg_q[DIE_W'(pick_sf)].opcode == OP_SNP_SHARED)) begin
-      sf_rec                 = own_rec_q[pick_sf];
-      sf_rec.present[NP-1:0] = own_rec_q[pick_sf].present[NP-1:0] & ~die_gone[DIE_W'(pick_sf)];
-      sf_rec.owner_valid     = own_rec_q[pick_sf].owner_valid && die_owned[DIE_W'(pick_sf)];
-      sf_rec.bridge_state    = die_owned[DIE_W'(pick_sf)] ? ST_O : ST_S;
+                 && (die_msg_q[sf_die].opcode == OP_SNP_SHARED)) begin
+      sf_rec                 = die_rec_q[sf_die];
+      sf_rec.present[NP-1:0] = die_rec_q[sf_die].present[NP-1:0] & ~die_gone[sf_die];
+      sf_rec.owner_valid     = die_rec_q[sf_die].owner_valid && die_owned[sf_die];
+      sf_rec.bridge_state    = die_owned[sf_die] ? ST_O : ST_S;
     end
   end
 
@@ -572,7 +580,7 @@ module acb_snp
         for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
           if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
             case (own_state_q[DIE_ENTRIES+evict])
-              EVICT_READY, OWN_GATHER: evict_running = 1'b1;
+              EVICT_READY, EVICT_SF_REQ, EVICT_SF_WAIT, OWN_GATHER: evict_running = 1'b1;
               EVICT_HN_REQ, EVICT_HN_WAIT, EVICT_HN_DATA, EVICT_HN_COMP, OWN_REC_REQ,
               OWN_REC_WAIT: begin
                 evict_answer = 1'b1;
@@ -665,7 +673,7 @@ module acb_snp
           die_gathered_q[own] <= 1'b0;
           die_keep_rec_q[own] <= 1'b0;
           die_wb_q[own]       <= 1'b0;
-          own_rec_q[own]      <= '0;
+          die_rec_q[own]      <= '0;
         end else begin
           // a tracker entry allocated later is matched afresh, since its old line is gone
           die_match_q[own] <= (die_match_q[own] & ~free_mask & ~alloc_mask)
@@ -685,7 +693,7 @@ module acb_snp
         end
         if ((own_state_q[own] == DIE_SF_WAIT) && sf_event && !sf_rsp_retry_i) begin
           die_hit_q[own] <= sf_rsp_hit_i;
-          own_rec_q[own] <= sf_rsp_rec_i;
+          die_rec_q[own] <= sf_rsp_rec_i;
           if (!sf_rsp_hit_i) begin
             die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
           end else if (wb_owner) begin
@@ -727,6 +735,7 @@ module acb_snp
       logic     created;
       logic     go;
       logic     snoop_active;
+      logic     sf_event;
       logic     hn_event;
       // verilator lint_off UNUSEDSIGNAL
       // only the opcode and the write-data ids are read
@@ -750,7 +759,11 @@ module acb_snp
                         && (seq_result_id_i == SEQ_ID) && seq_result_owner_i)
                        || ((own_state_q[own] == EVICT_PARKED) && seq_wake_valid_i
                            && (seq_wake_id_i == SEQ_ID));
-      assign peers = own_rec_q[own].present[NP-1:0];
+
+      // The record copied at creation can miss a later write that landed in the victim buffer,
+      // so the eviction reads it again once it owns the line and snoops from that copy.
+      assign sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME) && !sf_rsp_retry_i;
+      assign peers = sf_rsp_hit_i ? sf_rsp_rec_i.present[NP-1:0] : '0;
 
       // An owned eviction holds back while a home-node snoop of the line runs between its
       // record read and its record write. Both would snoop the same peers, and the one answered
@@ -789,6 +802,18 @@ module acb_snp
           end
           EVICT_READY: begin
             if (!snoop_active) begin
+              state_d = EVICT_SF_REQ;
+            end
+          end
+          EVICT_SF_REQ: begin
+            if (take_sf && (pick_sf == ME)) begin
+              state_d = EVICT_SF_WAIT;
+            end
+          end
+          EVICT_SF_WAIT: begin
+            if (sf_rsp_valid_i && (sf_rsp_index_i == ME) && sf_rsp_retry_i) begin
+              state_d = EVICT_SF_REQ;
+            end else if (sf_event) begin
               state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
@@ -838,7 +863,6 @@ module acb_snp
       always_ff @(posedge clk_i) begin
         if (created) begin
           own_addr_q[own]      <= sf_evict_addr_i;
-          own_rec_q[own]       <= sf_evict_rec_i;
           evict_dirty_q[EVICT] <= 1'b0;
         end
         if ((own_state_q[own] == OWN_GATHER) && done[SLOT]) begin
@@ -852,10 +876,10 @@ module acb_snp
 
       assign evict_busy_o[EVICT] = (own_state_q[own] != OWN_IDLE);
       assign evict_addr_o[EVICT] = own_addr_q[own];
-      assign start[SLOT] = (own_state_q[own] == EVICT_READY) && !snoop_active && (peers != '0);
+      assign start[SLOT] = (own_state_q[own] == EVICT_SF_WAIT) && sf_event && (peers != '0);
       assign start_peers[SLOT] = peers;
       assign start_opcode[SLOT] = OP_SNP_INV;
-      assign want_sf[own] = (own_state_q[own] == OWN_REC_REQ);
+      assign want_sf[own] = (own_state_q[own] == EVICT_SF_REQ) || (own_state_q[own] == OWN_REC_REQ);
       assign want_resp[own] = 1'b0;
       assign want_hn_req[own] = (own_state_q[own] == EVICT_HN_REQ);
       assign want_hn_data[own] = (own_state_q[own] == EVICT_HN_DATA);
