@@ -717,8 +717,9 @@ pipeline.
 On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Home entries are given by
 ``HT_QUOTA_p`` floors and caps per slice, and the shared pool is divided among
-peers by weighted round robin. Requests to the HNs on behalf of different peers
-are issued by weighted round robin as well.
+peers by round robin. Requests to the HNs on behalf of different peers are
+issued by round robin as well. The ``WEIGHT_p`` registers are stored but do not
+yet weight these choices, so every peer is served as with weight 1.
 
 Errors and poison
 -----------------
