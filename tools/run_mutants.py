@@ -46,7 +46,10 @@ def mutate(row, build):
                              "ci,known,ext", "--jobs", "1", "--build", "build/test"],
                             cwd=copy, capture_output=True, text=True)
     log = (copy / "build/test" / row["test"] / "sim.log")
-    output = log.read_text() if log.exists() else result.stdout + result.stderr
+    if not log.exists():
+        # a test id that the lists do not hold, or a runner fault, must not pass for a kill
+        return "test did not run", result.stdout + result.stderr
+    output = log.read_text()
     if "wall-clock limit" in output:
         return "timeout (not a kill)", output
     return ("killed" if result.returncode != 0 else "SURVIVED"), output
