@@ -215,9 +215,10 @@ package acb_pkg;
   } acb_sf_rec_t;
 
   typedef enum logic [1:0] {
-    SF_OP_LOOKUP = 2'd0,
-    SF_OP_ALLOC  = 2'd1,
-    SF_OP_UPDATE = 2'd2
+    SF_OP_LOOKUP  = 2'd0,
+    SF_OP_ALLOC   = 2'd1,
+    SF_OP_UPDATE  = 2'd2,
+    SF_OP_VB_FREE = 2'd3
   } acb_sf_op_e;
 
   localparam int unsigned SF_VB_DEPTH = 8;
