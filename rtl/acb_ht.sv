@@ -93,8 +93,6 @@ module acb_ht
     output logic [    ENTRIES-1:0]                  entry_wb_o,
     output logic [    ENTRIES-1:0]                  entry_wb_data_o,
     output logic [    ENTRIES-1:0][     PEER_W-1:0] entry_peer_o,
-    input  logic [SF_VB_DEPTH-1:0]                  evict_busy_i,
-    input  logic [SF_VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_i,
     input  logic [    ENTRIES-1:0]                  entry_pin_i,
     output logic [    ENTRIES-1:0]                  entry_writeback_o,
     output logic [    ENTRIES-1:0]                  entry_rmw_o,
@@ -471,26 +469,6 @@ module acb_ht
     end
   end
 
-  // A record that would empty out while its eviction is pending in the victim buffer keeps a
-  // bridge state. An empty record frees its victim-buffer entry, which the eviction still owns.
-  logic        evict_pending;
-  acb_sf_rec_t sf_rec_kept;
-
-  always_comb begin
-    evict_pending = 1'b0;
-    for (int unsigned evict = 0; evict < SF_VB_DEPTH; evict++) begin
-      if (evict_busy_i[evict] && (evict_addr_i[evict] == addr_q[pick_sf])) begin
-        evict_pending = 1'b1;
-      end
-    end
-    sf_rec_kept = sf_rec;
-    if ((sf_op == SF_OP_UPDATE) && evict_pending && (sf_rec.present == '0)
-        && (sf_rec.bridge_state == ST_I)) begin
-      sf_rec_kept.bridge_state = (rec_q[pick_sf].bridge_state == ST_I)
-                                 ? ST_S : rec_q[pick_sf].bridge_state;
-    end
-  end
-
   assign take_sf = pick_sf_valid && (!sf_valid_q || sf_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -507,7 +485,7 @@ module acb_ht
     if (take_sf) begin
       sf_op_q    <= sf_op;
       sf_addr_q  <= addr_q[pick_sf];
-      sf_rec_q   <= sf_rec_kept;
+      sf_rec_q   <= sf_rec;
       sf_index_q <= pick_sf;
     end
   end

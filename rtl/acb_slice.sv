@@ -207,47 +207,54 @@ module acb_slice
   assign seq_release_id    = snp_release_valid ? snp_release_id : ht_release_id;
   assign seq_wake_ht       = (seq_wake_id < SEQ_ID_W'(HT_ENTRIES));
 
-  // snoop filter, shared by the tracker and the snoop engine
-  logic                          ht_sf_valid;
-  logic                          ht_sf_ready;
-  acb_sf_op_e                    ht_sf_op;
-  logic        [LINE_ADDR_W-1:0] ht_sf_addr;
-  acb_sf_rec_t                   ht_sf_rec;
-  logic        [ HT_INDEX_W-1:0] ht_sf_index;
-  logic                          snp_sf_valid;
-  logic                          snp_sf_ready;
-  acb_sf_op_e                    snp_sf_op;
-  logic        [LINE_ADDR_W-1:0] snp_sf_addr;
-  acb_sf_rec_t                   snp_sf_rec;
-  logic        [  SNP_OWN_W-1:0] snp_sf_index;
-  logic                          sf_grant_index;
-  logic                          sf_req_valid;
-  logic                          sf_req_ready;
-  acb_sf_op_e                    sf_req_op;
-  logic        [LINE_ADDR_W-1:0] sf_req_addr;
-  acb_sf_rec_t                   sf_req_rec;
-  logic        [    SF_ID_W-1:0] sf_req_id;
-  logic                          sf_rsp_valid;
-  logic        [    SF_ID_W-1:0] sf_rsp_id;
-  logic                          sf_rsp_hit;
-  logic                          sf_rsp_retry;
-  acb_sf_rec_t                   sf_rsp_rec;
-  logic                          sf_evict_valid;
-  logic        [LINE_ADDR_W-1:0] sf_evict_addr;
-  acb_sf_rec_t                   sf_evict_rec;
-  logic        [       VB_W-1:0] sf_evict_vb_index;
+  // Snoop filter, with a port for the tracker and one for the snoop engine. A tracker access
+  // registered after an engine update must reach the filter after it, because the engine decided
+  // on the record without it. The filter serves one bank oldest first, and the engine takes the
+  // higher port so that it also goes first when both were registered in the same cycle.
+  localparam int unsigned SF_PORT_HT = 0;
+  localparam int unsigned SF_PORT_SNP = 1;
+  localparam int unsigned SF_PORTS = 2;
 
-  // The snoop engine goes first. A tracker access registered after an engine update must
-  // reach the snoop filter after it, because the engine decided on the record without it.
-  assign sf_grant_index = snp_sf_valid;
-  assign sf_req_valid = (snp_sf_valid || ht_sf_valid) && sf_req_ready;
-  assign sf_req_op = sf_grant_index ? snp_sf_op : ht_sf_op;
-  assign sf_req_addr = sf_grant_index ? snp_sf_addr : ht_sf_addr;
-  assign sf_req_rec = sf_grant_index ? snp_sf_rec : ht_sf_rec;
-  assign sf_req_id    = sf_grant_index ? {1'b1, (SF_ID_W - 1)'(snp_sf_index)}
-                                       : {1'b0, (SF_ID_W - 1)'(ht_sf_index)};
-  assign ht_sf_ready = sf_req_ready && !snp_sf_valid;
-  assign snp_sf_ready = sf_req_ready;
+  logic                                           ht_sf_valid;
+  logic                                           ht_sf_ready;
+  acb_sf_op_e                                     ht_sf_op;
+  logic        [LINE_ADDR_W-1:0]                  ht_sf_addr;
+  acb_sf_rec_t                                    ht_sf_rec;
+  logic        [ HT_INDEX_W-1:0]                  ht_sf_index;
+  logic                                           snp_sf_valid;
+  logic                                           snp_sf_ready;
+  acb_sf_op_e                                     snp_sf_op;
+  logic        [LINE_ADDR_W-1:0]                  snp_sf_addr;
+  acb_sf_rec_t                                    snp_sf_rec;
+  logic        [  SNP_OWN_W-1:0]                  snp_sf_index;
+  logic        [   SF_PORTS-1:0]                  sf_req_valid;
+  logic        [   SF_PORTS-1:0]                  sf_req_ready;
+  acb_sf_op_e  [   SF_PORTS-1:0]                  sf_req_op;
+  logic        [   SF_PORTS-1:0][LINE_ADDR_W-1:0] sf_req_addr;
+  acb_sf_rec_t [   SF_PORTS-1:0]                  sf_req_rec;
+  logic        [   SF_PORTS-1:0][    SF_ID_W-1:0] sf_req_id;
+  logic        [   SF_PORTS-1:0]                  sf_rsp_valid;
+  logic        [   SF_PORTS-1:0][    SF_ID_W-1:0] sf_rsp_id;
+  logic        [   SF_PORTS-1:0]                  sf_rsp_hit;
+  logic        [   SF_PORTS-1:0]                  sf_rsp_retry;
+  acb_sf_rec_t [   SF_PORTS-1:0]                  sf_rsp_rec;
+  logic                                           sf_evict_valid;
+  logic        [LINE_ADDR_W-1:0]                  sf_evict_addr;
+  acb_sf_rec_t                                    sf_evict_rec;
+  logic        [       VB_W-1:0]                  sf_evict_vb_index;
+
+  assign sf_req_valid[SF_PORT_HT]  = ht_sf_valid;
+  assign sf_req_op[SF_PORT_HT]     = ht_sf_op;
+  assign sf_req_addr[SF_PORT_HT]   = ht_sf_addr;
+  assign sf_req_rec[SF_PORT_HT]    = ht_sf_rec;
+  assign sf_req_id[SF_PORT_HT]     = SF_ID_W'(ht_sf_index);
+  assign ht_sf_ready               = sf_req_ready[SF_PORT_HT];
+  assign sf_req_valid[SF_PORT_SNP] = snp_sf_valid;
+  assign sf_req_op[SF_PORT_SNP]    = snp_sf_op;
+  assign sf_req_addr[SF_PORT_SNP]  = snp_sf_addr;
+  assign sf_req_rec[SF_PORT_SNP]   = snp_sf_rec;
+  assign sf_req_id[SF_PORT_SNP]    = SF_ID_W'(snp_sf_index);
+  assign snp_sf_ready              = sf_req_ready[SF_PORT_SNP];
 
   // outputs not needed here are left open
   // verilator lint_off PINCONNECTEMPTY
@@ -255,7 +262,8 @@ module acb_slice
       .NUM_SOCKETS(NUM_SOCKETS),
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS),
-      .VB_DEPTH   (SF_VB_DEPTH)
+      .VB_DEPTH   (SF_VB_DEPTH),
+      .PORTS      (SF_PORTS)
   ) u_sf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -303,8 +311,6 @@ module acb_slice
   logic                                           ht_alloc_valid;
   logic        [ HT_INDEX_W-1:0]                  ht_alloc_index;
   logic        [LINE_ADDR_W-1:0]                  ht_alloc_addr;
-  logic        [SF_VB_DEPTH-1:0]                  evict_busy;
-  logic        [SF_VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [ HT_INDEX_W-1:0]                  ht_free_index;
 
   acb_ht #(
@@ -360,11 +366,11 @@ module acb_slice
       .sf_req_addr_o      (ht_sf_addr),
       .sf_req_rec_o       (ht_sf_rec),
       .sf_req_index_o     (ht_sf_index),
-      .sf_rsp_valid_i     (sf_rsp_valid && !sf_rsp_id[SF_ID_W-1]),
-      .sf_rsp_index_i     (HT_INDEX_W'(sf_rsp_id)),
-      .sf_rsp_hit_i       (sf_rsp_hit),
-      .sf_rsp_retry_i     (sf_rsp_retry),
-      .sf_rsp_rec_i       (sf_rsp_rec),
+      .sf_rsp_valid_i     (sf_rsp_valid[SF_PORT_HT]),
+      .sf_rsp_index_i     (HT_INDEX_W'(sf_rsp_id[SF_PORT_HT])),
+      .sf_rsp_hit_i       (sf_rsp_hit[SF_PORT_HT]),
+      .sf_rsp_retry_i     (sf_rsp_retry[SF_PORT_HT]),
+      .sf_rsp_rec_i       (sf_rsp_rec[SF_PORT_HT]),
       .job_valid_o        (job_valid),
       .job_index_o        (job_index),
       .job_peers_o        (job_peers),
@@ -378,8 +384,6 @@ module acb_slice
       .entry_wb_o         (entry_wb),
       .entry_wb_data_o    (entry_wb_data),
       .entry_peer_o       (entry_peer),
-      .evict_busy_i       (evict_busy),
-      .evict_addr_i       (evict_addr),
       .entry_pin_i        (entry_pin),
       .entry_writeback_o  (entry_writeback),
       .entry_rmw_o        (entry_rmw),
@@ -456,17 +460,15 @@ module acb_slice
       .sf_req_addr_o      (snp_sf_addr),
       .sf_req_rec_o       (snp_sf_rec),
       .sf_req_index_o     (snp_sf_index),
-      .sf_rsp_valid_i     (sf_rsp_valid && sf_rsp_id[SF_ID_W-1]),
-      .sf_rsp_index_i     (SNP_OWN_W'(sf_rsp_id)),
-      .sf_rsp_hit_i       (sf_rsp_hit),
-      .sf_rsp_retry_i     (sf_rsp_retry),
-      .sf_rsp_rec_i       (sf_rsp_rec),
+      .sf_rsp_valid_i     (sf_rsp_valid[SF_PORT_SNP]),
+      .sf_rsp_index_i     (SNP_OWN_W'(sf_rsp_id[SF_PORT_SNP])),
+      .sf_rsp_hit_i       (sf_rsp_hit[SF_PORT_SNP]),
+      .sf_rsp_retry_i     (sf_rsp_retry[SF_PORT_SNP]),
+      .sf_rsp_rec_i       (sf_rsp_rec[SF_PORT_SNP]),
       .sf_evict_valid_i   (sf_evict_valid),
       .sf_evict_addr_i    (sf_evict_addr),
       .sf_evict_rec_i     (sf_evict_rec),
       .sf_evict_vb_index_i(sf_evict_vb_index),
-      .evict_busy_o       (evict_busy),
-      .evict_addr_o       (evict_addr),
       .seq_lookup_valid_o (seq_lookup_valid[1]),
       .seq_lookup_id_o    (seq_lookup_id[1]),
       .seq_lookup_addr_o  (seq_lookup_addr[1]),

@@ -75,26 +75,24 @@ module acb_snp
     output logic                   lb_read_poison_o,
 
     // snoop filter
-    output logic                                           sf_req_valid_o,
-    input  logic                                           sf_req_ready_i,
-    output acb_sf_op_e                                     sf_req_op_o,
-    output logic        [LINE_ADDR_W-1:0]                  sf_req_addr_o,
-    output acb_sf_rec_t                                    sf_req_rec_o,
-    output logic        [      OWN_W-1:0]                  sf_req_index_o,
-    input  logic                                           sf_rsp_valid_i,
-    input  logic        [      OWN_W-1:0]                  sf_rsp_index_i,
-    input  logic                                           sf_rsp_hit_i,
-    input  logic                                           sf_rsp_retry_i,
-    input  acb_sf_rec_t                                    sf_rsp_rec_i,
-    input  logic                                           sf_evict_valid_i,
-    input  logic        [LINE_ADDR_W-1:0]                  sf_evict_addr_i,
+    output logic                          sf_req_valid_o,
+    input  logic                          sf_req_ready_i,
+    output acb_sf_op_e                    sf_req_op_o,
+    output logic        [LINE_ADDR_W-1:0] sf_req_addr_o,
+    output acb_sf_rec_t                   sf_req_rec_o,
+    output logic        [      OWN_W-1:0] sf_req_index_o,
+    input  logic                          sf_rsp_valid_i,
+    input  logic        [      OWN_W-1:0] sf_rsp_index_i,
+    input  logic                          sf_rsp_hit_i,
+    input  logic                          sf_rsp_retry_i,
+    input  acb_sf_rec_t                   sf_rsp_rec_i,
+    input  logic                          sf_evict_valid_i,
+    input  logic        [LINE_ADDR_W-1:0] sf_evict_addr_i,
     // verilator lint_off UNUSEDSIGNAL
     // an eviction reads its record again once it owns the line
-    input  acb_sf_rec_t                                    sf_evict_rec_i,
+    input  acb_sf_rec_t                   sf_evict_rec_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic        [       VB_W-1:0]                  sf_evict_vb_index_i,
-    output logic        [   VB_DEPTH-1:0]                  evict_busy_o,
-    output logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_o,
+    input  logic        [       VB_W-1:0] sf_evict_vb_index_i,
 
     // sequencer: evictions use the second lookup port
     output logic                   seq_lookup_valid_o,
@@ -302,7 +300,7 @@ module acb_snp
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // snoop filter requests; an eviction releases its line when its final update is accepted
+  // snoop filter requests; an eviction releases its line when its buffer free is accepted
   logic                          sf_valid_q;
   acb_sf_op_e                    sf_op_q;
   logic        [LINE_ADDR_W-1:0] sf_addr_q;
@@ -320,6 +318,8 @@ module acb_snp
     sf_rec = '0;
     if ((own_state_q[pick_sf] == DIE_SF_REQ) || (own_state_q[pick_sf] == EVICT_SF_REQ)) begin
       sf_op = SF_OP_LOOKUP;
+    end else if (pick_sf >= OWN_W'(DIE_ENTRIES)) begin
+      sf_op = SF_OP_VB_FREE;
     end else if ((pick_sf < OWN_W'(DIE_ENTRIES))
                  && (die_msg_q[sf_die].opcode == OP_SNP_SHARED)) begin
       sf_rec                 = die_rec_q[sf_die];
@@ -330,8 +330,7 @@ module acb_snp
   end
 
   assign take_sf = pick_sf_valid && (!sf_valid_q || sf_req_ready_i);
-  assign sf_release = sf_valid_q && sf_req_ready_i && (sf_index_q >= OWN_W'(DIE_ENTRIES))
-                      && (sf_op_q == SF_OP_UPDATE);
+  assign sf_release = sf_valid_q && sf_req_ready_i && (sf_op_q == SF_OP_VB_FREE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -874,8 +873,6 @@ module acb_snp
         end
       end
 
-      assign evict_busy_o[EVICT] = (own_state_q[own] != OWN_IDLE);
-      assign evict_addr_o[EVICT] = own_addr_q[own];
       assign start[SLOT] = (own_state_q[own] == EVICT_SF_WAIT) && sf_event && (peers != '0);
       assign start_peers[SLOT] = peers;
       assign start_opcode[SLOT] = OP_SNP_INV;

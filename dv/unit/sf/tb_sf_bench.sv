@@ -11,6 +11,9 @@ module tb_sf_bench
     output int unsigned errors_o
 );
 
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned TRACKER = 0;
+  localparam int unsigned ENGINE = 1;
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned BANKS = SF_BANKS_PER_SLICE;
@@ -19,8 +22,10 @@ module tb_sf_bench
   localparam int unsigned TAG_W = LINE_ADDR_W - 2 - SET_W;
   localparam int unsigned WATCHDOG = SETS + 1000;
   localparam int unsigned LATENCY = 3;
+  localparam int unsigned WAIT_LIMIT = 4;
   localparam int unsigned HOT_SETS = 5;
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
+  localparam int unsigned RATE_OPS = 4000;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -32,28 +37,29 @@ module tb_sf_bench
     int unsigned        cycle;
   } expect_t;
 
-  logic                       rst_n;
-  logic                       sweep_done;
-  logic                       req_valid;
-  logic                       req_ready;
-  acb_sf_op_e                 req_op;
-  line_t                      req_addr;
-  acb_sf_rec_t                req_rec;
-  logic        [ SF_ID_W-1:0] req_id;
-  logic                       rsp_valid;
-  logic        [ SF_ID_W-1:0] rsp_id;
-  logic                       rsp_hit;
-  logic                       rsp_retry;
-  acb_sf_rec_t                rsp_rec;
-  logic                       evict_valid;
-  line_t                      evict_addr;
-  acb_sf_rec_t                evict_rec;
-  logic        [    VB_W-1:0] evict_vb_index;
-  logic        [VB_DEPTH-1:0] vb_busy;
+  logic                                    rst_n;
+  logic                                    sweep_done;
+  logic        [   PORTS-1:0]              req_valid;
+  logic        [   PORTS-1:0]              req_ready;
+  acb_sf_op_e  [   PORTS-1:0]              req_op;
+  line_t       [   PORTS-1:0]              req_addr;
+  acb_sf_rec_t [   PORTS-1:0]              req_rec;
+  logic        [   PORTS-1:0][SF_ID_W-1:0] req_id;
+  logic        [   PORTS-1:0]              rsp_valid;
+  logic        [   PORTS-1:0][SF_ID_W-1:0] rsp_id;
+  logic        [   PORTS-1:0]              rsp_hit;
+  logic        [   PORTS-1:0]              rsp_retry;
+  acb_sf_rec_t [   PORTS-1:0]              rsp_rec;
+  logic                                    evict_valid;
+  line_t                                   evict_addr;
+  acb_sf_rec_t                             evict_rec;
+  logic        [    VB_W-1:0]              evict_vb_index;
+  logic        [VB_DEPTH-1:0]              vb_busy;
 
   acb_sf #(
       .SF_ENTRIES(SF_ENTRIES),
-      .SF_WAYS   (SF_WAYS)
+      .SF_WAYS   (SF_WAYS),
+      .PORTS     (PORTS)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -77,27 +83,40 @@ module tb_sf_bench
   );
 
   // model of every line with a record, where it is and how full each set is
-  acb_sf_rec_t                model_rec     [line_t];
-  int                         model_vb      [line_t];
-  int unsigned                set_fill      [int unsigned];
+  acb_sf_rec_t                model_rec       [line_t];
+  int                         model_vb        [line_t];
+  int unsigned                set_fill        [int unsigned];
   logic        [VB_DEPTH-1:0] vb_used;
-  int unsigned                freeing       [line_t];
-  expect_t                    expected      [     $];
-  line_t                      hot_lines     [     $];
+  int unsigned                freeing         [line_t];
+  int unsigned                updating        [line_t];
+  expect_t                    expected        [ PORTS]       [$];
+  line_t                      hot_lines       [     $];
 
   int unsigned                cycle;
   int unsigned                last_progress;
   int unsigned                errors;
-  logic        [ SF_ID_W-1:0] next_id;
+  logic        [ SF_ID_W-1:0] next_id         [ PORTS];
   int unsigned                free_percent;
   line_t                      recent_line;
   logic                       recent_check;
+
+  // arbitration as the ports see it
+  int unsigned                since           [ PORTS];
+  logic        [   PORTS-1:0] waiting;
+  int unsigned                accept_cycle    [ PORTS];
+  int unsigned                max_wait;
+  line_t                      last_line       [ PORTS];
 
   int unsigned                count_evict;
   int unsigned                count_retry;
   int unsigned                count_hit;
   int unsigned                count_stall;
   int unsigned                count_vb_free;
+  int unsigned                count_vb_kept;
+  int unsigned                count_parallel;
+  int unsigned                count_collision;
+  int unsigned                count_cross_set;
+  int unsigned                count_accept;
 
   assign errors_o = errors;
 
@@ -110,6 +129,10 @@ module tb_sf_bench
   // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned set_key(line_t addr);
     return 32'({addr[3+:SET_W], addr[2:1]});
+  endfunction
+
+  function automatic int unsigned bank_of(line_t addr);
+    return 32'(addr[2:1]);
   endfunction
 
   function automatic line_t make_line(int unsigned bank, int unsigned set, logic [TAG_W-1:0] tag);
@@ -131,6 +154,13 @@ module tb_sf_bench
     return rec;
   endfunction
 
+  function automatic acb_sf_rec_t held_rec();
+    acb_sf_rec_t rec;
+    rec = random_rec();
+    rec.present[0] = 1'b1;
+    return rec;
+  endfunction
+
   function automatic logic rec_empty(acb_sf_rec_t rec);
     return rec.present == '0 && rec.bridge_state == ST_I;
   endfunction
@@ -139,6 +169,23 @@ module tb_sf_bench
 
   function automatic int unsigned vb_count();
     return $countones(vb_used);
+  endfunction
+
+  function automatic void count_down(ref int unsigned counts[line_t], input line_t addr);
+    if (counts.exists(addr)) begin
+      counts[addr]--;
+      if (counts[addr] == 0) begin
+        counts.delete(addr);
+      end
+    end
+  endfunction
+
+  function automatic void count_up(ref int unsigned counts[line_t], input line_t addr);
+    if (counts.exists(addr)) begin
+      counts[addr]++;
+    end else begin
+      counts[addr] = 1;
+    end
   endfunction
 
   function automatic void model_remove(line_t addr);
@@ -151,40 +198,35 @@ module tb_sf_bench
     model_vb.delete(addr);
   endfunction
 
-  // response check, in request order
-  task automatic check_response();
+  // one response of one port, applied in acceptance order
+  task automatic check_response(input int unsigned port);
     expect_t     item;
     acb_sf_rec_t empty;
     line_t       victim;
     int unsigned key;
 
     empty = '0;
-    if (vb_busy !== vb_used) begin
-      fail($sformatf("vb_busy %b, model %b", vb_busy, vb_used));
-    end
-    if (evict_valid !== 1'b0 && rsp_valid !== 1'b1) begin
-      fail("eviction without a response");
-    end
-    if (rsp_valid !== 1'b1) begin
+    if (rsp_valid[port] !== 1'b1) begin
       return;
     end
     last_progress = cycle;
-    if (expected.size() == 0) begin
-      fail("response with nothing outstanding");
+    if (expected[port].size() == 0) begin
+      fail($sformatf("port %0d: response with nothing outstanding", port));
       return;
     end
-    item = expected.pop_front();
+    item = expected[port].pop_front();
     key  = set_key(item.addr);
     if (!set_fill.exists(key)) begin
       set_fill[key] = 0;
     end
-    if (rsp_id !== item.id) begin
-      fail($sformatf("response id %0d, expected %0d", rsp_id, item.id));
+    if (rsp_id[port] !== item.id) begin
+      fail($sformatf("port %0d: response id %0d, expected %0d", port, rsp_id[port], item.id));
     end
     if (cycle != item.cycle + LATENCY) begin
-      fail($sformatf("response after %0d cycles", cycle - item.cycle));
+      fail($sformatf("port %0d: response after %0d cycles", port, cycle - item.cycle));
     end
-    if (item.op != SF_OP_ALLOC && (rsp_retry !== 1'b0 || evict_valid !== 1'b0)) begin
+    if (item.op != SF_OP_ALLOC &&
+        (rsp_retry[port] !== 1'b0 || (port == TRACKER && evict_valid !== 1'b0))) begin
       fail($sformatf("%s %h: retry or eviction", item.op.name(), item.addr));
     end
 
@@ -192,16 +234,16 @@ module tb_sf_bench
       SF_OP_LOOKUP: begin
         if (model_rec.exists(item.addr)) begin
           count_hit++;
-          if (rsp_hit !== 1'b1 || rsp_rec !== model_rec[item.addr]) begin
+          if (rsp_hit[port] !== 1'b1 || rsp_rec[port] !== model_rec[item.addr]) begin
             fail($sformatf(
                  "lookup %h: hit %b rec %h, expected rec %h",
                  item.addr,
-                 rsp_hit,
-                 rsp_rec,
+                 rsp_hit[port],
+                 rsp_rec[port],
                  model_rec[item.addr]
                  ));
           end
-        end else if (rsp_hit !== 1'b0) begin
+        end else if (rsp_hit[port] !== 1'b0) begin
           fail($sformatf("lookup %h: hit on a line without a record", item.addr));
         end
       end
@@ -209,27 +251,28 @@ module tb_sf_bench
       SF_OP_ALLOC: begin
         if (model_rec.exists(item.addr)) begin
           count_hit++;
-          if (rsp_hit !== 1'b1 || rsp_retry !== 1'b0 || evict_valid !== 1'b0 ||
-              rsp_rec !== model_rec[item.addr]) begin
+          if (rsp_hit[port] !== 1'b1 || rsp_retry[port] !== 1'b0 || evict_valid !== 1'b0 ||
+              rsp_rec[port] !== model_rec[item.addr]) begin
             fail($sformatf(
                  "alloc %h: hit %b retry %b evict %b rec %h, expected hit rec %h",
                  item.addr,
-                 rsp_hit,
-                 rsp_retry,
+                 rsp_hit[port],
+                 rsp_retry[port],
                  evict_valid,
-                 rsp_rec,
+                 rsp_rec[port],
                  model_rec[item.addr]
                  ));
           end
         end else if (set_fill[key] < SF_WAYS) begin
-          if (rsp_hit !== 1'b0 || rsp_retry !== 1'b0 || evict_valid !== 1'b0 || rsp_rec !== empty) begin
+          if (rsp_hit[port] !== 1'b0 || rsp_retry[port] !== 1'b0 || evict_valid !== 1'b0 ||
+              rsp_rec[port] !== empty) begin
             fail($sformatf(
                  "alloc %h into a set with a free way: hit %b retry %b evict %b rec %h",
                  item.addr,
-                 rsp_hit,
-                 rsp_retry,
+                 rsp_hit[port],
+                 rsp_retry[port],
                  evict_valid,
-                 rsp_rec
+                 rsp_rec[port]
                  ));
           end
           model_rec[item.addr] = empty;
@@ -237,26 +280,27 @@ module tb_sf_bench
           set_fill[key]++;
         end else if (vb_count() == VB_DEPTH) begin
           count_retry++;
-          if (rsp_retry !== 1'b1 || rsp_hit !== 1'b0 || evict_valid !== 1'b0) begin
+          if (rsp_retry[port] !== 1'b1 || rsp_hit[port] !== 1'b0 || evict_valid !== 1'b0) begin
             fail($sformatf(
                  "alloc %h with the victim buffer full: hit %b retry %b evict %b",
                  item.addr,
-                 rsp_hit,
-                 rsp_retry,
+                 rsp_hit[port],
+                 rsp_retry[port],
                  evict_valid
                  ));
           end
         end else begin
           count_evict++;
           victim = evict_addr;
-          if (rsp_hit !== 1'b0 || rsp_retry !== 1'b0 || evict_valid !== 1'b1 || rsp_rec !== empty) begin
+          if (rsp_hit[port] !== 1'b0 || rsp_retry[port] !== 1'b0 || evict_valid !== 1'b1 ||
+              rsp_rec[port] !== empty) begin
             fail($sformatf(
                  "alloc %h into a full set: hit %b retry %b evict %b rec %h",
                  item.addr,
-                 rsp_hit,
-                 rsp_retry,
+                 rsp_hit[port],
+                 rsp_retry[port],
                  evict_valid,
-                 rsp_rec
+                 rsp_rec[port]
                  ));
           end else if (!model_rec.exists(victim) || model_vb[victim] >= 0) begin
             fail($sformatf("alloc %h evicted %h, which has no record in a way", item.addr, victim));
@@ -282,94 +326,184 @@ module tb_sf_bench
         if (!model_rec.exists(item.addr)) begin
           fail($sformatf("update %h issued for a line without a record", item.addr));
         end else begin
-          if (rsp_hit !== 1'b1 || rsp_rec !== model_rec[item.addr]) begin
+          if (rsp_hit[port] !== 1'b1 || rsp_rec[port] !== model_rec[item.addr]) begin
             fail($sformatf(
                  "update %h: hit %b rec %h, expected rec %h",
                  item.addr,
-                 rsp_hit,
-                 rsp_rec,
+                 rsp_hit[port],
+                 rsp_rec[port],
                  model_rec[item.addr]
                  ));
           end
-          if (rec_empty(item.rec)) begin
-            if (model_vb[item.addr] >= 0) begin
-              count_vb_free++;
-            end
+          if (rec_empty(item.rec) && model_vb[item.addr] < 0) begin
             model_remove(item.addr);
-            freeing[item.addr]--;
-            if (freeing[item.addr] == 0) begin
-              freeing.delete(item.addr);
-            end
           end else begin
+            if (rec_empty(item.rec)) begin
+              count_vb_kept++;
+            end
             model_rec[item.addr] = item.rec;
           end
         end
+        if (rec_empty(item.rec)) begin
+          count_down(freeing, item.addr);
+        end else begin
+          count_down(updating, item.addr);
+        end
+      end
+
+      SF_OP_VB_FREE: begin
+        if (!model_rec.exists(item.addr) || model_vb[item.addr] < 0) begin
+          fail($sformatf("buffer free %h issued for a line outside the buffer", item.addr));
+        end else begin
+          count_vb_free++;
+          if (rsp_hit[port] !== 1'b1 || rsp_rec[port] !== model_rec[item.addr]) begin
+            fail($sformatf(
+                 "buffer free %h: hit %b rec %h, expected rec %h",
+                 item.addr,
+                 rsp_hit[port],
+                 rsp_rec[port],
+                 model_rec[item.addr]
+                 ));
+          end
+          model_remove(item.addr);
+        end
+        count_down(freeing, item.addr);
       end
 
       default: fail("unknown operation in the expected queue");
     endcase
   endtask
 
-  // every call moves to the next falling edge, checks what the unit shows and clears the request
-  task automatic step();
-    @(negedge clk_i);
+  // responses at every falling edge, the tracker port first since only it inserts victims
+  always @(negedge clk_i) begin
     cycle++;
-    req_valid = 1'b0;
-    if (rst_n) begin
-      check_response();
-    end
-    if (cycle - last_progress > WATCHDOG) begin
-      $fatal(1, "%s: watchdog, no progress for %0d cycles", NAME, WATCHDOG);
-    end
-  endtask
-
-  task automatic wait_ready();
-    step();
-    while (!req_ready) begin
-      count_stall++;
-      step();
-    end
-  endtask
-
-  task automatic drive(input acb_sf_op_e op, input line_t addr, input acb_sf_rec_t rec);
-    expect_t item;
-    req_valid = 1'b1;
-    req_op    = op;
-    req_addr  = addr;
-    req_rec   = rec;
-    req_id    = next_id;
-    item      = '{op: op, addr: addr, rec: rec, id: next_id, cycle: cycle};
-    expected.push_back(item);
-    next_id++;
-    last_progress = cycle;
-    if (op == SF_OP_UPDATE && rec_empty(rec)) begin
-      if (freeing.exists(addr)) begin
-        freeing[addr]++;
-      end else begin
-        freeing[addr] = 1;
+    if (rst_n === 1'b1) begin
+      if (vb_busy !== vb_used) begin
+        fail($sformatf("vb_busy %b, model %b", vb_busy, vb_used));
+      end
+      if (evict_valid === 1'b1 && rsp_valid[TRACKER] !== 1'b1) begin
+        fail("eviction without a response");
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        check_response(port);
       end
     end
+    if (!done_o && cycle - last_progress > WATCHDOG) begin
+      $fatal(1, "%s: watchdog, no progress for %0d cycles", NAME, WATCHDOG);
+    end
+  end
+
+  // Requests change one time unit after the falling edge and are sampled one unit later. The
+  // older of two requests to one bank goes first, and of two that arrive together the engine's.
+  always @(negedge clk_i) begin
+    logic        same_bank;
+    int unsigned older;
+    #2;
+    if (rst_n === 1'b1 && sweep_done === 1'b1) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (req_valid[port] && !waiting[port]) begin
+          since[port] = cycle;
+        end
+      end
+      same_bank = req_valid[TRACKER] && req_valid[ENGINE] &&
+          (bank_of(req_addr[TRACKER]) == bank_of(req_addr[ENGINE]));
+      older = (since[TRACKER] < since[ENGINE]) ? TRACKER : ENGINE;
+      if (same_bank) begin
+        if (req_ready[TRACKER] && req_ready[ENGINE]) begin
+          fail("two operations accepted in one bank");
+        end else if (req_ready[1-older]) begin
+          fail($sformatf(
+               "port %0d went ahead of an older request to bank %0d",
+               1 - older,
+               bank_of(
+                   req_addr[older]
+               )
+               ));
+        end
+        if (req_ready[older]) begin
+          count_collision++;
+        end
+      end
+      if ((req_valid & req_ready) == '1) begin
+        count_parallel++;
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        waiting[port] = req_valid[port] && !req_ready[port];
+        if (waiting[port]) begin
+          count_stall++;
+          if (cycle - since[port] + 1 > max_wait) begin
+            max_wait = cycle - since[port] + 1;
+          end
+          if (cycle - since[port] + 1 > WAIT_LIMIT) begin
+            fail($sformatf("port %0d waited %0d cycles", port, cycle - since[port] + 1));
+          end
+        end
+      end
+    end else begin
+      waiting = '0;
+      if (req_ready !== '0 && rst_n === 1'b1) begin
+        fail("ready during the sweep");
+      end
+    end
+  end
+
+  // every driver step ends one time unit after a falling edge
+  task automatic next_cycle();
+    @(negedge clk_i);
+    #1;
   endtask
 
-  task automatic issue(input acb_sf_op_e op, input line_t addr, input acb_sf_rec_t rec = '0);
-    wait_ready();
-    drive(op, addr, rec);
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) next_cycle();
+  endtask
+
+  // present one request and hold it until it is taken
+  task automatic issue(input int unsigned port, input acb_sf_op_e op, input line_t addr,
+                       input acb_sf_rec_t rec = '0);
+    expect_t item;
+    if (op == SF_OP_VB_FREE || (op == SF_OP_UPDATE && rec_empty(rec))) begin
+      count_up(freeing, addr);
+    end else if (op == SF_OP_UPDATE) begin
+      count_up(updating, addr);
+    end
+    req_valid[port] = 1'b1;
+    req_op[port]    = op;
+    req_addr[port]  = addr;
+    req_rec[port]   = rec;
+    req_id[port]    = next_id[port];
+    #1;
+    while (req_ready[port] !== 1'b1) begin
+      next_cycle();
+      #1;
+    end
+    item = '{op: op, addr: addr, rec: rec, id: next_id[port], cycle: cycle};
+    expected[port].push_back(item);
+    next_id[port]++;
+    last_progress = cycle;
+    accept_cycle[port] = cycle;
+    count_accept++;
+    if (accept_cycle[1-port] + LATENCY > cycle && set_key(last_line[1-port]) == set_key(addr)) begin
+      count_cross_set++;
+    end
+    last_line[port] = addr;
+    next_cycle();
+    req_valid[port] = 1'b0;
   endtask
 
   task automatic drain();
-    while (expected.size() != 0) begin
-      step();
+    while (expected[TRACKER].size() + expected[ENGINE].size() != 0) begin
+      next_cycle();
     end
-    step();
+    next_cycle();
   endtask
 
   task automatic reset_and_sweep();
     int unsigned waited;
-    @(negedge clk_i);
+    next_cycle();
     rst_n = 1'b0;
-    req_valid = 1'b0;
-    repeat (3) @(negedge clk_i);
-    if (sweep_done !== 1'b0 || req_ready !== 1'b0 || vb_busy !== '0 || rsp_valid !== 1'b0) begin
+    req_valid = '0;
+    idle(3);
+    if (sweep_done !== 1'b0 || req_ready !== '0 || vb_busy !== '0 || rsp_valid !== '0) begin
       fail("outputs not idle in reset");
     end
     rst_n = 1'b1;
@@ -377,15 +511,15 @@ module tb_sf_bench
     model_vb.delete();
     set_fill.delete();
     freeing.delete();
-    expected.delete();
+    updating.delete();
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      expected[port].delete();
+    end
     vb_used = '0;
     waited = 0;
     last_progress = cycle;
     while (sweep_done !== 1'b1) begin
-      if (req_ready !== 1'b0) begin
-        fail("ready during the sweep");
-      end
-      step();
+      next_cycle();
       waited++;
     end
     if (waited < SETS || waited > SETS + 4) begin
@@ -393,11 +527,16 @@ module tb_sf_bench
     end
   endtask
 
-  // lines with a record that no queued update empties
-  task automatic pick_present(output line_t addr, output logic found, input logic in_vb);
+  // lines with a record that no queued operation removes, in a way or in the buffer
+  task automatic pick_present(output line_t addr, output logic found, input logic in_vb,
+                              input logic to_remove = 1'b0);
     line_t candidates[$];
     foreach (model_rec[line]) begin
-      if (!freeing.exists(line) && ((model_vb[line] >= 0) == in_vb)) begin
+      if (!freeing.exists(
+              line
+          ) && (!to_remove || !updating.exists(
+              line
+          )) && ((model_vb[line] >= 0) == in_vb)) begin
         candidates.push_back(line);
       end
     end
@@ -414,61 +553,28 @@ module tb_sf_bench
     return hot_lines[$urandom_range(hot_lines.size()-1, 0)];
   endfunction
 
-  task automatic random_op();
-    line_t       addr;
-    logic        found;
-    int unsigned choice;
-    acb_sf_rec_t rec;
-
-    wait_ready();
-    choice = $urandom_range(99, 0);
-    if (choice < 25) begin
-      drive(SF_OP_LOOKUP, pick_line(), random_rec());
-    end else if (choice < 60) begin
-      drive(SF_OP_ALLOC, pick_line(), random_rec());
-    end else begin
-      found = 1'b0;
-      if ($urandom_range(99, 0) < free_percent) begin
-        pick_present(addr, found, 1'b1);
-        rec = '0;
-      end
-      if (!found) begin
-        pick_present(addr, found, 1'b0);
-        rec = ($urandom_range(99, 0) < 20) ? acb_sf_rec_t'('0) : random_rec();
-      end
-      if (found) begin
-        drive(SF_OP_UPDATE, addr, rec);
-      end else begin
-        drive(SF_OP_LOOKUP, pick_line(), random_rec());
-      end
-    end
-    if ($urandom_range(99, 0) < 15) begin
-      repeat ($urandom_range(3, 1)) step();
-    end
-  endtask
-
-  // same line, with a chosen gap between operations
+  // same line, with a chosen gap between operations, the two ports taking turns
   task automatic serial_line(input line_t addr, input int unsigned gap);
     acb_sf_rec_t rec;
     rec = random_rec();
     rec.present = 3'b101;
-    issue(SF_OP_ALLOC, addr);
-    repeat (gap) step();
-    issue(SF_OP_LOOKUP, addr);
-    repeat (gap) step();
-    issue(SF_OP_UPDATE, addr, rec);
-    repeat (gap) step();
-    issue(SF_OP_LOOKUP, addr);
-    repeat (gap) step();
-    issue(SF_OP_ALLOC, addr);
-    repeat (gap) step();
-    issue(SF_OP_UPDATE, addr, '0);
-    repeat (gap) step();
-    issue(SF_OP_LOOKUP, addr);
-    repeat (gap) step();
-    issue(SF_OP_ALLOC, addr);
-    repeat (gap) step();
-    issue(SF_OP_UPDATE, addr, random_rec());
+    issue(TRACKER, SF_OP_ALLOC, addr);
+    idle(gap);
+    issue(ENGINE, SF_OP_LOOKUP, addr);
+    idle(gap);
+    issue(TRACKER, SF_OP_UPDATE, addr, rec);
+    idle(gap);
+    issue(ENGINE, SF_OP_LOOKUP, addr);
+    idle(gap);
+    issue(TRACKER, SF_OP_ALLOC, addr);
+    idle(gap);
+    issue(ENGINE, SF_OP_UPDATE, addr, '0);
+    idle(gap);
+    issue(TRACKER, SF_OP_LOOKUP, addr);
+    idle(gap);
+    issue(TRACKER, SF_OP_ALLOC, addr);
+    idle(gap);
+    issue(ENGINE, SF_OP_UPDATE, addr, random_rec());
   endtask
 
   // fill a set, then allocate one more and look at every line of the set at once
@@ -482,36 +588,46 @@ module tb_sf_bench
       lines.push_back(make_line(bank, set, random_tag()));
     end
     for (int unsigned way = 0; way < SF_WAYS; way++) begin
-      issue(SF_OP_ALLOC, lines[way]);
+      issue(TRACKER, SF_OP_ALLOC, lines[way]);
       rec = random_rec();
       rec.present[0] = 1'b1;
-      issue(SF_OP_UPDATE, lines[way], rec);
+      issue(TRACKER, SF_OP_UPDATE, lines[way], rec);
     end
     recent_line  = lines[$urandom_range(SF_WAYS-1, 0)];
     recent_check = 1'b1;
-    issue(SF_OP_LOOKUP, recent_line);
-    repeat (gap) step();
-    issue(SF_OP_ALLOC, lines[SF_WAYS]);
-    repeat (gap) step();
+    issue(ENGINE, SF_OP_LOOKUP, recent_line);
+    idle(gap);
+    issue(TRACKER, SF_OP_ALLOC, lines[SF_WAYS]);
+    idle(gap);
     foreach (lines[index]) begin
-      issue(SF_OP_LOOKUP, lines[index]);
+      issue(index % PORTS, SF_OP_LOOKUP, lines[index]);
     end
     drain();
     recent_check = 1'b0;
-    pick_present(addr, found, 1'b1);
+    pick_present(addr, found, 1'b1, 1'b1);
     if (!found) begin
       fail("no line in the victim buffer after an eviction");
       return;
     end
+
+    // an emptied buffered record stays until its free
     rec = random_rec();
     rec.present[1] = 1'b1;
-    issue(SF_OP_UPDATE, addr, rec);
-    repeat (gap) step();
-    issue(SF_OP_LOOKUP, addr);
-    issue(SF_OP_ALLOC, addr);
-    issue(SF_OP_UPDATE, addr, '0);
-    repeat (gap) step();
-    issue(SF_OP_LOOKUP, addr);
+    issue(TRACKER, SF_OP_UPDATE, addr, rec);
+    idle(gap);
+    issue(ENGINE, SF_OP_LOOKUP, addr);
+    issue(TRACKER, SF_OP_ALLOC, addr);
+    issue(TRACKER, SF_OP_UPDATE, addr, '0);
+    idle(gap);
+    issue(ENGINE, SF_OP_LOOKUP, addr);
+    drain();
+    if (!model_rec.exists(addr) || vb_used[model_vb[addr]] !== 1'b1) begin
+      fail($sformatf("empty update of %h freed its buffer entry", addr));
+    end
+    issue(ENGINE, SF_OP_VB_FREE, addr);
+    idle(gap);
+    issue(TRACKER, SF_OP_LOOKUP, addr);
+    issue(ENGINE, SF_OP_LOOKUP, addr);
     drain();
   endtask
 
@@ -521,9 +637,9 @@ module tb_sf_bench
     drain();
     found = 1'b1;
     while (found) begin
-      pick_present(addr, found, 1'b1);
+      pick_present(addr, found, 1'b1, 1'b1);
       if (found) begin
-        issue(SF_OP_UPDATE, addr, '0);
+        issue(ENGINE, SF_OP_VB_FREE, addr);
       end
     end
     drain();
@@ -546,31 +662,36 @@ module tb_sf_bench
     set  = SETS / 2;
     for (int unsigned index = 0; index < SF_WAYS + VB_DEPTH; index++) begin
       lines.push_back(make_line(bank, set, random_tag()));
-      issue(SF_OP_ALLOC, lines[index]);
+      issue(TRACKER, SF_OP_ALLOC, lines[index]);
     end
     drain();
     if (vb_busy !== '1) begin
       fail($sformatf("victim buffer %b not full", vb_busy));
     end
     extra = make_line(bank, set, random_tag());
-    issue(SF_OP_ALLOC, extra);
-    issue(SF_OP_LOOKUP, extra);
+    issue(TRACKER, SF_OP_ALLOC, extra);
+    issue(ENGINE, SF_OP_LOOKUP, extra);
     foreach (lines[index]) begin
-      issue(SF_OP_LOOKUP, lines[index]);
+      issue(index % PORTS, SF_OP_LOOKUP, lines[index]);
     end
-    issue(SF_OP_ALLOC, extra);
+    issue(TRACKER, SF_OP_ALLOC, extra);
     drain();
     if (model_rec.exists(extra)) begin
       fail("allocation with a full victim buffer took a way");
     end
-    pick_present(addr, found, 1'b1);
+    pick_present(addr, found, 1'b1, 1'b1);
     if (!found) begin
       fail("full victim buffer without a line in the model");
       return;
     end
-    issue(SF_OP_UPDATE, addr, '0);
-    issue(SF_OP_ALLOC, extra);
-    issue(SF_OP_LOOKUP, extra);
+
+    // a free and an allocation of the same bank presented together, then the allocation again
+    fork
+      issue(ENGINE, SF_OP_VB_FREE, addr);
+      issue(TRACKER, SF_OP_ALLOC, extra);
+    join
+    issue(TRACKER, SF_OP_ALLOC, extra);
+    issue(ENGINE, SF_OP_LOOKUP, extra);
     drain();
     if (!model_rec.exists(extra)) begin
       fail("allocation after freeing an entry did not take a way");
@@ -578,13 +699,119 @@ module tb_sf_bench
     free_victim_buffer();
   endtask
 
-  // every set of every bank misses after the sweep
+  // every set of every bank misses after the sweep, two banks at a time
   task automatic sweep_check();
     for (int unsigned set = 0; set < SETS; set++) begin
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        issue(SF_OP_LOOKUP, make_line(bank, set, random_tag()));
+      for (int unsigned bank = 0; bank < BANKS; bank += PORTS) begin
+        fork
+          issue(TRACKER, SF_OP_LOOKUP, make_line(bank, set, random_tag()));
+          issue(ENGINE, SF_OP_LOOKUP, make_line(bank + 1, set, random_tag()));
+        join
       end
     end
+    drain();
+  endtask
+
+  // different banks are taken in the same cycle on an idle unit
+  task automatic parallel_banks();
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      drain();
+      fork
+        issue(TRACKER, SF_OP_LOOKUP, make_line(bank, 7 % SETS, random_tag()));
+        issue(ENGINE, SF_OP_LOOKUP, make_line((bank + 1) % BANKS, 7 % SETS, random_tag()));
+      join
+      if (accept_cycle[TRACKER] != accept_cycle[ENGINE]) begin
+        fail($sformatf(
+             "banks %0d and %0d taken %0d cycles apart",
+             bank,
+             (bank + 1) % BANKS,
+             accept_cycle[ENGINE] - accept_cycle[TRACKER]
+             ));
+      end
+    end
+    drain();
+  endtask
+
+  // both ports on one bank: the engine first on a tie, then the waiting tracker request ahead
+  // of the engine's next one
+  task automatic collisions();
+    line_t       lines       [4];
+    int unsigned first_cycle;
+    for (int unsigned index = 0; index < 4; index++) begin
+      lines[index] = make_line(3, 11 % SETS, random_tag());
+    end
+    drain();
+    fork
+      begin
+        issue(TRACKER, SF_OP_LOOKUP, lines[0]);
+      end
+      begin
+        issue(ENGINE, SF_OP_LOOKUP, lines[1]);
+        first_cycle = accept_cycle[ENGINE];
+        issue(ENGINE, SF_OP_LOOKUP, lines[2]);
+      end
+    join
+    if (accept_cycle[TRACKER] != first_cycle + 1 || accept_cycle[ENGINE] != first_cycle + 2) begin
+      fail($sformatf(
+           "collision order: engine at %0d, tracker at %0d, engine again at %0d",
+           first_cycle,
+           accept_cycle[TRACKER],
+           accept_cycle[ENGINE]
+           ));
+    end
+
+    // a long run of writes to one bank from both ports
+    repeat (40) begin
+      fork
+        issue(TRACKER, SF_OP_ALLOC, lines[$urandom_range(3, 0)]);
+        begin
+          line_t addr;
+          logic  found;
+          pick_present(addr, found, 1'b0);
+          if (found && bank_of(addr) == 3) begin
+            issue(ENGINE, SF_OP_UPDATE, addr, held_rec());
+          end else begin
+            issue(ENGINE, SF_OP_LOOKUP, lines[$urandom_range(3, 0)]);
+          end
+        end
+      join
+    end
+    drain();
+  endtask
+
+  // two ports on one set within the pipeline depth, so each forwards the other's result
+  task automatic cross_forwarding(input int unsigned gap);
+    line_t       lines[3];
+    acb_sf_rec_t rec;
+    for (int unsigned index = 0; index < 3; index++) begin
+      lines[index] = make_line(1, 9 % SETS, random_tag());
+    end
+    rec = random_rec();
+    rec.present[2] = 1'b1;
+    issue(TRACKER, SF_OP_ALLOC, lines[0]);
+    idle(gap);
+    issue(ENGINE, SF_OP_UPDATE, lines[0], rec);
+    idle(gap);
+    issue(TRACKER, SF_OP_ALLOC, lines[1]);
+    idle(gap);
+    issue(ENGINE, SF_OP_LOOKUP, lines[0]);
+    idle(gap);
+    issue(TRACKER, SF_OP_LOOKUP, lines[1]);
+    fork
+      issue(TRACKER, SF_OP_ALLOC, lines[2]);
+      issue(ENGINE, SF_OP_UPDATE, lines[1], held_rec());
+    join
+    fork
+      issue(TRACKER, SF_OP_UPDATE, lines[2], rec);
+      issue(ENGINE, SF_OP_UPDATE, lines[0], '0);
+    join
+    issue(ENGINE, SF_OP_LOOKUP, lines[2]);
+    issue(TRACKER, SF_OP_LOOKUP, lines[0]);
+    drain();
+    fork
+      issue(TRACKER, SF_OP_UPDATE, lines[1], '0);
+      issue(ENGINE, SF_OP_UPDATE, lines[2], '0);
+    join
     drain();
   endtask
 
@@ -600,14 +827,20 @@ module tb_sf_bench
         case ($urandom_range(
             2, 0
         ))
-          0: issue(SF_OP_ALLOC, lines[index]);
-          1: issue(SF_OP_LOOKUP, lines[index]);
+          0: issue(TRACKER, SF_OP_ALLOC, lines[index]);
+          1: issue(index % PORTS, SF_OP_LOOKUP, lines[index]);
           default: begin
-            if (model_rec.exists(lines[index]) && !freeing.exists(lines[index])) begin
+            if (model_rec.exists(
+                    lines[index]
+                ) && !freeing.exists(
+                    lines[index]
+                ) && !updating.exists(
+                    lines[index]
+                ) && model_vb[lines[index]] < 0) begin
               rec = ($urandom_range(3, 0) == 0) ? acb_sf_rec_t'('0) : random_rec();
-              issue(SF_OP_UPDATE, lines[index], rec);
+              issue(index % PORTS, SF_OP_UPDATE, lines[index], rec);
             end else begin
-              issue(SF_OP_ALLOC, lines[index]);
+              issue(TRACKER, SF_OP_ALLOC, lines[index]);
             end
           end
         endcase
@@ -616,30 +849,126 @@ module tb_sf_bench
     drain();
   endtask
 
+  // Either port may update, the tracker port allocates and the engine port frees buffered
+  // records. A line is removed only when no other update of it is queued.
+  task automatic random_op(input int unsigned port);
+    line_t       addr;
+    logic        found;
+    int unsigned choice;
+    acb_sf_rec_t rec;
+
+    choice = $urandom_range(99, 0);
+    found  = 1'b0;
+    if (choice < 25) begin
+      issue(port, SF_OP_LOOKUP, pick_line());
+    end else if (choice < 60 && port == TRACKER) begin
+      issue(port, SF_OP_ALLOC, pick_line());
+    end else if (choice < 60) begin
+      if ($urandom_range(99, 0) < free_percent) begin
+        pick_present(addr, found, 1'b1, 1'b1);
+      end
+      if (found) begin
+        issue(port, SF_OP_VB_FREE, addr);
+      end else begin
+        issue(port, SF_OP_LOOKUP, pick_line());
+      end
+    end else begin
+      if ($urandom_range(99, 0) < 20) begin
+        pick_present(addr, found, $urandom_range(99, 0) < 30, 1'b1);
+        rec = '0;
+      end
+      if (!found) begin
+        pick_present(addr, found, $urandom_range(99, 0) < 30);
+        rec = held_rec();
+      end
+      if (found) begin
+        issue(port, SF_OP_UPDATE, addr, rec);
+      end else begin
+        issue(port, SF_OP_LOOKUP, pick_line());
+      end
+    end
+    if ($urandom_range(99, 0) < 15) begin
+      idle($urandom_range(3, 1));
+    end
+  endtask
+
+  // Both ports always busy on uniform banks, to measure operations per cycle. Each port keeps its
+  // own lines, so that no update of a line can overtake its allocation on the other port.
+  task automatic rate(input string label, input logic writes, output real per_cycle);
+    int unsigned start;
+    int unsigned taken;
+    line_t       lines [PORTS][$];
+
+    drain();
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned index = 0; index < 64; index++) begin
+        lines[port].push_back(make_line(
+                              index % BANKS, (index / BANKS + 16 * port) % SETS, random_tag()));
+      end
+      if (writes) begin
+        for (int unsigned index = 0; index < lines[port].size(); index++) begin
+          issue(TRACKER, SF_OP_ALLOC, lines[port][index]);
+        end
+      end
+    end
+    drain();
+    start = cycle;
+    taken = count_accept;
+    fork
+      for (int unsigned count = 0; count < RATE_OPS; count++) begin
+        line_t addr;
+        addr = lines[TRACKER][$urandom_range(lines[TRACKER].size()-1, 0)];
+        issue(TRACKER, writes ? SF_OP_UPDATE : SF_OP_LOOKUP, addr, held_rec());
+      end
+      for (int unsigned count = 0; count < RATE_OPS; count++) begin
+        line_t addr;
+        addr = lines[ENGINE][$urandom_range(lines[ENGINE].size()-1, 0)];
+        issue(ENGINE, writes ? SF_OP_UPDATE : SF_OP_LOOKUP, addr, held_rec());
+      end
+    join
+    per_cycle = real'(count_accept - taken) / real'(cycle - start);
+    $display("%s: %s, %.2f operations per cycle", NAME, label, per_cycle);
+    drain();
+  endtask
+
   initial begin
-    int unsigned hot_bank [HOT_SETS];
-    int unsigned hot_set  [HOT_SETS];
-    line_t       old_lines[       $];
+    int unsigned hot_bank   [HOT_SETS];
+    int unsigned hot_set    [HOT_SETS];
+    line_t       old_lines  [       $];
+    real         read_rate;
+    real         write_rate;
 
     done_o = 1'b0;
     errors = 0;
     cycle = 0;
     last_progress = 0;
-    next_id = '0;
     free_percent = 50;
     recent_line = '0;
     recent_check = 1'b0;
     vb_used = '0;
-    req_valid = 1'b0;
-    req_op = SF_OP_LOOKUP;
+    waiting = '0;
+    max_wait = 0;
+    req_valid = '0;
+    req_op = {PORTS{SF_OP_LOOKUP}};
     req_addr = '0;
     req_rec = '0;
     req_id = '0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      next_id[port] = '0;
+      since[port] = 0;
+      accept_cycle[port] = 0;
+      last_line[port] = '0;
+    end
     count_evict = 0;
     count_retry = 0;
     count_hit = 0;
     count_stall = 0;
     count_vb_free = 0;
+    count_vb_kept = 0;
+    count_parallel = 0;
+    count_collision = 0;
+    count_cross_set = 0;
+    count_accept = 0;
     rst_n = 1'b0;
 
     // two hot sets share a bank and two share a set index
@@ -653,10 +982,13 @@ module tb_sf_bench
 
     reset_and_sweep();
     sweep_check();
+    parallel_banks();
+    collisions();
 
     for (int unsigned gap = 0; gap < 5; gap++) begin
       serial_line(make_line(gap % BANKS, 3 % SETS, random_tag()), gap);
       drain();
+      cross_forwarding(gap);
     end
     for (int unsigned gap = 0; gap < 5; gap++) begin
       evict_set(gap % BANKS, (gap + 5) % SETS, gap);
@@ -664,11 +996,17 @@ module tb_sf_bench
     retry_full();
     bank_conflicts();
 
-    for (int unsigned count = 0; count < RANDOM_OPS; count++) begin
-      free_percent = ((count / 1500) % 2 == 0) ? 60 : 3;
-      random_op();
-    end
+    fork
+      for (int unsigned count = 0; count < RANDOM_OPS / PORTS; count++) begin
+        free_percent = ((count / 1500) % 2 == 0) ? 60 : 3;
+        random_op(TRACKER);
+      end
+      for (int unsigned count = 0; count < RANDOM_OPS / PORTS; count++) begin
+        random_op(ENGINE);
+      end
+    join
     drain();
+    free_victim_buffer();
 
     // a second reset forgets every record
     foreach (model_rec[line]) begin
@@ -676,14 +1014,23 @@ module tb_sf_bench
     end
     reset_and_sweep();
     foreach (old_lines[index]) begin
-      issue(SF_OP_LOOKUP, old_lines[index]);
+      issue(index % PORTS, SF_OP_LOOKUP, old_lines[index]);
     end
     drain();
 
-    $display("%s: %0d hits, %0d evictions, %0d retries, %0d buffer frees, %0d stalls", NAME,
-             count_hit, count_evict, count_retry, count_vb_free, count_stall);
-    if (count_evict == 0 || count_retry == 0 || count_vb_free == 0 || count_stall == 0) begin
-      fail("stream did not reach evictions, retries, buffer frees and stalls");
+    rate("lookups on uniform banks", 1'b0, read_rate);
+    rate("updates on uniform banks", 1'b1, write_rate);
+
+    $display(
+        "%s: %0d hits, %0d evictions, %0d retries, %0d buffer frees, %0d emptied buffered records",
+        NAME, count_hit, count_evict, count_retry, count_vb_free, count_vb_kept);
+    $display("%s: %0d cycles with two banks, %0d collisions, %0d stalls, longest wait %0d cycles",
+             NAME, count_parallel, count_collision, count_stall, max_wait);
+    $display("%s: %0d operations on one set from both ports within the pipeline", NAME,
+             count_cross_set);
+    if (count_evict == 0 || count_retry == 0 || count_vb_free == 0 || count_vb_kept == 0 ||
+        count_stall == 0 || count_parallel == 0 || count_collision == 0 || count_cross_set == 0) begin
+      fail("stream did not reach every case");
     end
     done_o = 1'b1;
   end
