@@ -234,6 +234,30 @@ module acb_sf
   assign accept = req_valid_i & req_ready_o;
   assign carry  = req_valid_i & ~req_ready_o;
 
+  // Set matches for the forwarding in stage 1 are taken here, so that stage 1 keeps only the tag
+  // compare. The write a bank holds in stage 1 is the one arriving now, if any, because the read
+  // of an accepted request keeps the bank from draining it.
+  logic [PORTS-1:0] req_pending_match;
+  logic [PORTS-1:0] req_write_match;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (write_way_en[req_line[port].bank] || write_plru_en[req_line[port].bank]) begin
+        req_pending_match[port] = (write_set[req_line[port].bank] == req_line[port].set);
+      end else begin
+        req_pending_match[port] = pending[req_line[port].bank]
+                                  && (pending_set[req_line[port].bank] == req_line[port].set);
+      end
+      req_write_match[port] = 1'b0;
+      for (int unsigned other = 0; other < PORTS; other++) begin
+        if (s2_valid_q[other] && (s2_addr_q[other].bank == req_line[port].bank)
+            && (s2_addr_q[other].set == req_line[port].set)) begin
+          req_write_match[port] = 1'b1;
+        end
+      end
+    end
+  end
+
   // A waiting request is older than any request that arrives after it. Requests that arrive
   // together go by port number, highest first, which keeps an engine update ahead of a tracker
   // access registered in the same cycle.
@@ -255,12 +279,14 @@ module acb_sf
     end
   end
 
+  // A buffer free touches only the victim buffer, so it leaves its RAM cycle to a held write.
   always_comb begin
     bank_read     = '0;
     bank_read_set = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (accept[port] && (req_line[port].bank == BANK_W'(bank))) begin
+        if (accept[port] && (req_op_i[port] != SF_OP_VB_FREE)
+            && (req_line[port].bank == BANK_W'(bank))) begin
           bank_read[bank]     = 1'b1;
           bank_read_set[bank] = req_line[port].set;
         end
@@ -314,6 +340,9 @@ module acb_sf
 
   for (genvar port = 0; port < PORTS; port++) begin : gen_port
     acb_sf_op_e                s1_op_q;
+    logic                      s1_read_q;
+    logic                      s1_pending_match_q;
+    logic                      s1_write_match_q;
     acb_sf_rec_t               s1_rec_q;
     logic        [SF_ID_W-1:0] s1_id_q;
 
@@ -327,10 +356,13 @@ module acb_sf
 
     always_ff @(posedge clk_i) begin
       if (accept[port]) begin
-        s1_op_q         <= req_op_i[port];
-        s1_addr_q[port] <= req_line[port];
-        s1_rec_q        <= req_rec_i[port];
-        s1_id_q         <= req_id_i[port];
+        s1_op_q            <= req_op_i[port];
+        s1_read_q          <= (req_op_i[port] != SF_OP_VB_FREE);
+        s1_pending_match_q <= req_pending_match[port];
+        s1_write_match_q   <= req_write_match[port];
+        s1_addr_q[port]    <= req_line[port];
+        s1_rec_q           <= req_rec_i[port];
+        s1_id_q            <= req_id_i[port];
       end
     end
 
@@ -357,7 +389,7 @@ module acb_sf
     always_comb begin
       s1_entry = bank_entry[s1_bank];
       s1_plru  = bank_plru[s1_bank];
-      if (pending[s1_bank] && (pending_set[s1_bank] == s1_set)) begin
+      if (s1_pending_match_q) begin
         if (pending_way_en[s1_bank]) begin
           s1_entry[pending_way[s1_bank]] = pending_entry[s1_bank];
         end
@@ -365,7 +397,7 @@ module acb_sf
           s1_plru = pending_plru[s1_bank];
         end
       end
-      if (write_set[s1_bank] == s1_set) begin
+      if (s1_write_match_q) begin
         if (write_way_en[s1_bank]) begin
           s1_entry[write_way[s1_bank]] = write_entry[s1_bank];
         end
@@ -377,8 +409,8 @@ module acb_sf
 
     always_comb begin
       for (int unsigned way = 0; way < SF_WAYS; way++) begin
-        s1_way_valid[way] = s1_entry[way].valid;
-        s1_way_hit[way]   = s1_entry[way].valid && (s1_entry[way].tag == s1_tag);
+        s1_way_valid[way] = s1_read_q && s1_entry[way].valid;
+        s1_way_hit[way]   = s1_way_valid[way] && (s1_entry[way].tag == s1_tag);
       end
       s1_vb_rec = '0;
       for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
