@@ -4,6 +4,7 @@ module tb_sf_bench
     parameter int unsigned SF_ENTRIES = 1024,
     parameter int unsigned SF_WAYS = 4,
     parameter int unsigned RANDOM_OPS = 20000,
+    parameter int unsigned PORTS = 2,
     parameter string NAME = "small"
 ) (
     input  logic        clk_i,
@@ -11,7 +12,6 @@ module tb_sf_bench
     output int unsigned errors_o
 );
 
-  localparam int unsigned PORTS = 2;
   localparam int unsigned TRACKER = 0;
   localparam int unsigned ENGINE = 1;
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
@@ -22,7 +22,9 @@ module tb_sf_bench
   localparam int unsigned TAG_W = LINE_ADDR_W - 2 - SET_W;
   localparam int unsigned WATCHDOG = SETS + 1000;
   localparam int unsigned LATENCY = 3;
-  localparam int unsigned WAIT_LIMIT = 4;
+  // a bank is busy for at most three cycles in a row and then free for three, and a request waits
+  // for at most one older request of every other port
+  localparam int unsigned WAIT_LIMIT = 2 + PORTS + 3 * ((PORTS - 1) / 3);
   localparam int unsigned HOT_SETS = 5;
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
   localparam int unsigned RATE_OPS = 4000;
@@ -393,11 +395,12 @@ module tb_sf_bench
     end
   end
 
-  // Requests change one time unit after the falling edge and are sampled one unit later. The
-  // older of two requests to one bank goes first, and of two that arrive together the engine's.
+  // Requests change one time unit after the falling edge and are sampled one unit later. Of the
+  // requests to one bank the oldest goes first, and of those that arrived together the one on the
+  // highest port, which is the engine's in the slice.
   always @(negedge clk_i) begin
-    logic        same_bank;
-    int unsigned older;
+    int unsigned oldest;
+    logic        found;
     #2;
     if (rst_n === 1'b1 && sweep_done === 1'b1) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
@@ -405,26 +408,29 @@ module tb_sf_bench
           since[port] = cycle;
         end
       end
-      same_bank = req_valid[TRACKER] && req_valid[ENGINE] &&
-          (bank_of(req_addr[TRACKER]) == bank_of(req_addr[ENGINE]));
-      older = (since[TRACKER] < since[ENGINE]) ? TRACKER : ENGINE;
-      if (same_bank) begin
-        if (req_ready[TRACKER] && req_ready[ENGINE]) begin
-          fail("two operations accepted in one bank");
-        end else if (req_ready[1-older]) begin
-          fail($sformatf(
-               "port %0d went ahead of an older request to bank %0d",
-               1 - older,
-               bank_of(
-                   req_addr[older]
-               )
-               ));
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        found  = 1'b0;
+        oldest = 0;
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (req_valid[port] && bank_of(req_addr[port]) == bank) begin
+            if (found && (req_ready[port] || req_ready[oldest])) begin
+              count_collision++;
+            end
+            if (!found || since[port] <= since[oldest]) begin
+              oldest = port;
+            end
+            found = 1'b1;
+          end
         end
-        if (req_ready[older]) begin
-          count_collision++;
+        for (int unsigned port = 0; port < PORTS; port++) begin
+          if (found && port != oldest && req_valid[port] && req_ready[port] && bank_of(
+                  req_addr[port]
+              ) == bank) begin
+            fail($sformatf("port %0d went ahead of port %0d in bank %0d", port, oldest, bank));
+          end
         end
       end
-      if ((req_valid & req_ready) == '1) begin
+      if ($countones(req_valid & req_ready) > 1) begin
         count_parallel++;
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
@@ -482,16 +488,31 @@ module tb_sf_bench
     last_progress = cycle;
     accept_cycle[port] = cycle;
     count_accept++;
-    if (accept_cycle[1-port] + LATENCY > cycle && set_key(last_line[1-port]) == set_key(addr)) begin
-      count_cross_set++;
+    for (int unsigned other = 0; other < PORTS; other++) begin
+      if (other != port && accept_cycle[other] + LATENCY > cycle && set_key(
+              last_line[other]
+          ) == set_key(
+              addr
+          )) begin
+        count_cross_set++;
+      end
     end
     last_line[port] = addr;
     next_cycle();
     req_valid[port] = 1'b0;
   endtask
 
+  function automatic int unsigned outstanding();
+    int unsigned total;
+    total = 0;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      total += expected[port].size();
+    end
+    return total;
+  endfunction
+
   task automatic drain();
-    while (expected[TRACKER].size() + expected[ENGINE].size() != 0) begin
+    while (outstanding() != 0) begin
       next_cycle();
     end
     next_cycle();
@@ -892,8 +913,8 @@ module tb_sf_bench
     end
   endtask
 
-  // Both ports always busy on uniform banks, to measure operations per cycle. Each port keeps its
-  // own lines, so that no update of a line can overtake its allocation on the other port.
+  // Every port always busy on uniform banks, to measure operations per cycle. Each port keeps its
+  // own lines, so that no update of a line can overtake its allocation on another port.
   task automatic rate(input string label, input logic writes, output real per_cycle);
     int unsigned start;
     int unsigned taken;
@@ -914,18 +935,16 @@ module tb_sf_bench
     drain();
     start = cycle;
     taken = count_accept;
-    fork
-      for (int unsigned count = 0; count < RATE_OPS; count++) begin
-        line_t addr;
-        addr = lines[TRACKER][$urandom_range(lines[TRACKER].size()-1, 0)];
-        issue(TRACKER, writes ? SF_OP_UPDATE : SF_OP_LOOKUP, addr, held_rec());
-      end
-      for (int unsigned count = 0; count < RATE_OPS; count++) begin
-        line_t addr;
-        addr = lines[ENGINE][$urandom_range(lines[ENGINE].size()-1, 0)];
-        issue(ENGINE, writes ? SF_OP_UPDATE : SF_OP_LOOKUP, addr, held_rec());
-      end
-    join
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      fork
+        automatic int unsigned lane = port;
+        for (int unsigned count = 0; count < RATE_OPS; count++) begin
+          issue(lane, writes ? SF_OP_UPDATE : SF_OP_LOOKUP, lines[lane][$urandom_range(
+                lines[lane].size()-1, 0)], held_rec());
+        end
+      join_none
+    end
+    wait fork;
     per_cycle = real'(count_accept - taken) / real'(cycle - start);
     $display("%s: %s, %.2f operations per cycle", NAME, label, per_cycle);
     drain();
@@ -996,15 +1015,18 @@ module tb_sf_bench
     retry_full();
     bank_conflicts();
 
-    fork
-      for (int unsigned count = 0; count < RANDOM_OPS / PORTS; count++) begin
-        free_percent = ((count / 1500) % 2 == 0) ? 60 : 3;
-        random_op(TRACKER);
-      end
-      for (int unsigned count = 0; count < RANDOM_OPS / PORTS; count++) begin
-        random_op(ENGINE);
-      end
-    join
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      fork
+        automatic int unsigned lane = port;
+        for (int unsigned count = 0; count < RANDOM_OPS / PORTS; count++) begin
+          if (lane == TRACKER) begin
+            free_percent = ((count / 1500) % 2 == 0) ? 60 : 3;
+          end
+          random_op(lane);
+        end
+      join_none
+    end
+    wait fork;
     drain();
     free_victim_buffer();
 
@@ -1024,9 +1046,10 @@ module tb_sf_bench
     $display(
         "%s: %0d hits, %0d evictions, %0d retries, %0d buffer frees, %0d emptied buffered records",
         NAME, count_hit, count_evict, count_retry, count_vb_free, count_vb_kept);
-    $display("%s: %0d cycles with two banks, %0d collisions, %0d stalls, longest wait %0d cycles",
-             NAME, count_parallel, count_collision, count_stall, max_wait);
-    $display("%s: %0d operations on one set from both ports within the pipeline", NAME,
+    $display(
+        "%s: %0d cycles with two banks or more, %0d collisions, %0d stalls, longest wait %0d cycles",
+        NAME, count_parallel, count_collision, count_stall, max_wait);
+    $display("%s: %0d operations on one set from different ports within the pipeline", NAME,
              count_cross_set);
     if (count_evict == 0 || count_retry == 0 || count_vb_free == 0 || count_vb_kept == 0 ||
         count_stall == 0 || count_parallel == 0 || count_collision == 0 || count_cross_set == 0) begin
