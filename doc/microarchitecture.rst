@@ -125,19 +125,54 @@ Snoop filter and victim buffer
 A slice holds four banks selected by ``la[2:1]``. A bank keeps one single-port
 RAM per way, each holding S sets of tag and record, so a lookup reads every
 way at once and an update writes one way without a mask. The tree pseudo-LRU
-bits of a set are in their own single-port RAM per bank. A lookup and an
-in-flight update of the same set are resolved inside the unit by forwarding.
-After reset the unit sweeps every set to invalid, one set per bank per cycle,
-and raises ``sweep_done_o``.
+bits of a set are in their own single-port RAM per bank. After reset the unit
+sweeps every set to invalid, one set per bank per cycle, and raises
+``sweep_done_o``.
+
+The unit has two request ports, port 0 for the home tracker and port 1 for the
+snoop engine (the port count is a parameter of the unit). Each port takes one
+operation per cycle and answers it three cycles later, in order, on its own
+response port. Operations on different banks proceed in the same cycle. A bank
+takes one operation per cycle, and the oldest request to it goes first. Of two
+requests that arrived in the same cycle the one on the higher port goes first.
+A tracker access registered after an engine update therefore never reaches the
+bank before it.
+
+=============== ======== ==============================================================
+Operation       Ports    Effect
+=============== ======== ==============================================================
+``LOOKUP``      both     returns the record and marks a way hit as recently used
+``ALLOC``       0        as a lookup, and a miss takes a way with an empty record
+``UPDATE``      both     writes the record, and an empty record frees its way
+``VB_FREE``     both     frees the victim-buffer entry of the line (used by evictions)
+=============== ======== ==============================================================
+
+An operation reads its bank in stage 0. Stage 1 compares the tag against every
+way and the line against the victim buffer, stage 2 chooses the way and the
+victim, and stage 3 writes and answers. A bank holds one write behind a read
+and performs it in the first cycle without a read. A bank that holds a write
+and receives another takes no read in that cycle. It is busy for at most three
+cycles in a row and then free for at least three. A request therefore waits
+for at most one older request of the other port and one such busy run, which
+is four cycles at most.
+
+Because a bank has at most one operation in each stage, an operation forwards
+from the operations ahead of it in its bank whichever port they came in on: the
+write the bank holds and the write in stage 3 before the tag compare, and the
+operation one ahead after it. The set matches for the first two are taken in
+stage 0, which leaves the tag compare as the one wide compare of stage 1.
 
 An allocation in a full set moves the victim's record to the victim buffer
 (``SF_VB_DEPTH`` records, in flops) and reuses the way in the same operation.
 The unit reports the victim's line, record and buffer index, and the snoop
-engine creates the eviction. Every lookup and update compares the address
-against the buffer as well as the ways, so a record is always found where it
-is. When the buffer is full, an allocation is answered with retry and the home
-entry repeats it. Evictions never wait for allocations, so the buffer always
-drains.
+engine creates the eviction. At most one victim enters the buffer per cycle,
+because only port 0 allocates. Every operation compares the address against the
+buffer as well as the ways, so a record is always found where it is. A
+buffered record stays until its eviction ends with ``VB_FREE``, also when an
+update empties it, because the eviction owns the entry until then. ``VB_FREE``
+reads no RAM and leaves the bank cycle to a held write. When the buffer is
+full, an allocation is answered with retry and the home entry repeats it.
+Evictions never wait for allocations, so the buffer always drains.
 
 Line buffers
 ------------
