@@ -148,46 +148,33 @@ module acb_sf
   logic      [    VB_W-1:0]               vb_free_index;
   logic      [VB_DEPTH-1:0]               vb_free_onehot;
 
-  // Each bank sees at most one operation per stage, so the stage-3 writes are gathered per bank
-  // and a lookup forwards from the bank it reads.
+  // each bank sees at most one operation per stage, so stage 3 feeds the bank ports by bank
   logic      [   BANKS-1:0]               write_way_en;
   logic      [   BANKS-1:0][   SET_W-1:0] write_set;
   logic      [   BANKS-1:0][   WAY_W-1:0] write_way;
   entry_t    [   BANKS-1:0]               write_entry;
   logic      [   BANKS-1:0]               write_plru_en;
   logic      [   BANKS-1:0][  PLRU_W-1:0] write_plru;
-  logic      [   BANKS-1:0]               write_vb;
-  logic      [   BANKS-1:0]               write_vb_insert;
-  logic      [   BANKS-1:0][VB_DEPTH-1:0] write_vb_target;
-  vb_entry_t [   BANKS-1:0]               write_vb_entry;
   logic      [   BANKS-1:0]               write_waits;
 
   always_comb begin
-    write_way_en    = '0;
-    write_set       = '0;
-    write_way       = '0;
-    write_entry     = '0;
-    write_plru_en   = '0;
-    write_plru      = '0;
-    write_vb        = '0;
-    write_vb_insert = '0;
-    write_vb_target = '0;
-    write_vb_entry  = '0;
-    write_waits     = '0;
+    write_way_en  = '0;
+    write_set     = '0;
+    write_way     = '0;
+    write_entry   = '0;
+    write_plru_en = '0;
+    write_plru    = '0;
+    write_waits   = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (s3_valid_q[port] && (s3_bank_q[port] == BANK_W'(bank))) begin
-          write_way_en[bank]    = s3_way_write[port];
-          write_set[bank]       = s3_set_q[port];
-          write_way[bank]       = s3_way_q[port];
-          write_entry[bank]     = s3_entry_q[port];
-          write_plru_en[bank]   = s3_plru_write[port];
-          write_plru[bank]      = s3_plru_q[port];
-          write_vb[bank]        = s3_vb_write[port];
-          write_vb_insert[bank] = s3_vb_insert_q[port];
-          write_vb_target[bank] = s3_vb_target[port];
-          write_vb_entry[bank]  = s3_vb_entry_q[port];
-          write_waits[bank]     = s3_way_we_q[port] || s3_plru_we_q[port];
+          write_way_en[bank]  = s3_way_write[port];
+          write_set[bank]     = s3_set_q[port];
+          write_way[bank]     = s3_way_q[port];
+          write_entry[bank]   = s3_entry_q[port];
+          write_plru_en[bank] = s3_plru_write[port];
+          write_plru[bank]    = s3_plru_q[port];
+          write_waits[bank]   = s3_way_we_q[port] || s3_plru_we_q[port];
         end
       end
     end
@@ -237,23 +224,30 @@ module acb_sf
   // Set matches for the forwarding in stage 1 are taken here, so that stage 1 keeps only the tag
   // compare. The write a bank holds in stage 1 is the one arriving now, if any, because the read
   // of an accepted request keeps the bank from draining it.
-  logic [PORTS-1:0] req_pending_match;
-  logic [PORTS-1:0] req_write_match;
+  logic [PORTS-1:0][SF_WAYS-1:0] req_pending_way;
+  logic [PORTS-1:0]              req_pending_plru;
+  logic [PORTS-1:0][  PORTS-1:0] req_write_match;
+  logic [PORTS-1:0][  BANKS-1:0] req_bank_onehot;
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      if (write_way_en[req_line[port].bank] || write_plru_en[req_line[port].bank]) begin
-        req_pending_match[port] = (write_set[req_line[port].bank] == req_line[port].set);
+      logic [BANK_W-1:0] bank;
+      logic              match;
+      bank = req_line[port].bank;
+      req_bank_onehot[port] = BANKS'(1) << bank;
+      if (write_way_en[bank] || write_plru_en[bank]) begin
+        match = (write_set[bank] == req_line[port].set);
+        req_pending_way[port] = SF_WAYS'(match && write_way_en[bank]) << write_way[bank];
+        req_pending_plru[port] = match && write_plru_en[bank];
       end else begin
-        req_pending_match[port] = pending[req_line[port].bank]
-                                  && (pending_set[req_line[port].bank] == req_line[port].set);
+        match = pending[bank] && (pending_set[bank] == req_line[port].set);
+        req_pending_way[port] = SF_WAYS'(match && pending_way_en[bank]) << pending_way[bank];
+        req_pending_plru[port] = match && pending_plru_en[bank];
       end
-      req_write_match[port] = 1'b0;
       for (int unsigned other = 0; other < PORTS; other++) begin
-        if (s2_valid_q[other] && (s2_addr_q[other].bank == req_line[port].bank)
-            && (s2_addr_q[other].set == req_line[port].set)) begin
-          req_write_match[port] = 1'b1;
-        end
+        req_write_match[port][other] = s2_valid_q[other]
+            && (s2_addr_q[other].bank == req_line[port].bank)
+            && (s2_addr_q[other].set == req_line[port].set);
       end
     end
   end
@@ -341,8 +335,10 @@ module acb_sf
   for (genvar port = 0; port < PORTS; port++) begin : gen_port
     acb_sf_op_e                s1_op_q;
     logic                      s1_read_q;
-    logic                      s1_pending_match_q;
-    logic                      s1_write_match_q;
+    logic        [  BANKS-1:0] s1_bank_onehot_q;
+    logic        [SF_WAYS-1:0] s1_pending_way_q;
+    logic                      s1_pending_plru_q;
+    logic        [  PORTS-1:0] s1_write_match_q;
     acb_sf_rec_t               s1_rec_q;
     logic        [SF_ID_W-1:0] s1_id_q;
 
@@ -356,13 +352,15 @@ module acb_sf
 
     always_ff @(posedge clk_i) begin
       if (accept[port]) begin
-        s1_op_q            <= req_op_i[port];
-        s1_read_q          <= (req_op_i[port] != SF_OP_VB_FREE);
-        s1_pending_match_q <= req_pending_match[port];
-        s1_write_match_q   <= req_write_match[port];
-        s1_addr_q[port]    <= req_line[port];
-        s1_rec_q           <= req_rec_i[port];
-        s1_id_q            <= req_id_i[port];
+        s1_op_q           <= req_op_i[port];
+        s1_read_q         <= (req_op_i[port] != SF_OP_VB_FREE);
+        s1_bank_onehot_q  <= req_bank_onehot[port];
+        s1_pending_way_q  <= req_pending_way[port];
+        s1_pending_plru_q <= req_pending_plru[port];
+        s1_write_match_q  <= req_write_match[port];
+        s1_addr_q[port]   <= req_line[port];
+        s1_rec_q          <= req_rec_i[port];
+        s1_id_q           <= req_id_i[port];
       end
     end
 
@@ -378,7 +376,7 @@ module acb_sf
     logic        [VB_DEPTH-1:0] s1_vb_hit;
     acb_sf_rec_t                s1_vb_rec;
     logic                       s1_same_line;
-    logic                       s1_same_set;
+    logic        [   PORTS-1:0] s1_ahead;
 
     assign s1_addr = s1_addr_q[port];
     assign s1_bank = s1_addr.bank;
@@ -386,23 +384,35 @@ module acb_sf
     assign s1_tag  = {s1_addr.tag_high, s1_addr.tag_low};
 
     // writes not yet in the rams, oldest first
+    entry_t              s1_pending_entry;
+    logic   [PLRU_W-1:0] s1_pending_plru;
+
     always_comb begin
-      s1_entry = bank_entry[s1_bank];
-      s1_plru  = bank_plru[s1_bank];
-      if (s1_pending_match_q) begin
-        if (pending_way_en[s1_bank]) begin
-          s1_entry[pending_way[s1_bank]] = pending_entry[s1_bank];
-        end
-        if (pending_plru_en[s1_bank]) begin
-          s1_plru = pending_plru[s1_bank];
+      s1_entry         = '0;
+      s1_plru          = '0;
+      s1_pending_entry = '0;
+      s1_pending_plru  = '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        s1_entry = s1_entry | ({(SF_WAYS * ENTRY_W) {s1_bank_onehot_q[bank]}} & bank_entry[bank]);
+        s1_plru = s1_plru | ({PLRU_W{s1_bank_onehot_q[bank]}} & bank_plru[bank]);
+        s1_pending_entry = s1_pending_entry |
+            ({ENTRY_W{s1_bank_onehot_q[bank]}} & pending_entry[bank]);
+        s1_pending_plru = s1_pending_plru | ({PLRU_W{s1_bank_onehot_q[bank]}} & pending_plru[bank]);
+      end
+      for (int unsigned way = 0; way < SF_WAYS; way++) begin
+        if (s1_pending_way_q[way]) begin
+          s1_entry[way] = s1_pending_entry;
         end
       end
-      if (s1_write_match_q) begin
-        if (write_way_en[s1_bank]) begin
-          s1_entry[write_way[s1_bank]] = write_entry[s1_bank];
+      if (s1_pending_plru_q) begin
+        s1_plru = s1_pending_plru;
+      end
+      for (int unsigned other = 0; other < PORTS; other++) begin
+        if (s1_write_match_q[other] && s3_way_write[other]) begin
+          s1_entry[s3_way_q[other]] = s3_entry_q[other];
         end
-        if (write_plru_en[s1_bank]) begin
-          s1_plru = write_plru[s1_bank];
+        if (s1_write_match_q[other] && s3_plru_write[other]) begin
+          s1_plru = s3_plru_q[other];
         end
       end
     end
@@ -419,17 +429,14 @@ module acb_sf
       end
     end
 
-    // relation to the operation one ahead in the same bank, which writes only after this one read
+    // relation to the operation one ahead in the same set, which writes only after this one read
     always_comb begin
       s1_same_line = 1'b0;
-      s1_same_set  = 1'b0;
       for (int unsigned other = 0; other < PORTS; other++) begin
-        if (s2_valid_q[other] && (s2_addr_q[other].bank == s1_bank)
-            && (s2_addr_q[other].set == s1_set)) begin
-          s1_same_set = 1'b1;
-          if (s2_addr_q[other] == s1_addr) begin
-            s1_same_line = 1'b1;
-          end
+        s1_ahead[other] = s2_valid_q[other] && (s2_addr_q[other].bank == s1_bank)
+                          && (s2_addr_q[other].set == s1_set);
+        if (s1_ahead[other] && (s2_addr_q[other] == s1_addr)) begin
+          s1_same_line = 1'b1;
         end
       end
     end
@@ -445,7 +452,7 @@ module acb_sf
     logic        [VB_DEPTH-1:0]            s2_vb_hit_q;
     acb_sf_rec_t                           s2_vb_rec_q;
     logic                                  s2_same_line_q;
-    logic                                  s2_same_set_q;
+    logic        [   PORTS-1:0]            s2_ahead_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -467,7 +474,7 @@ module acb_sf
         s2_vb_hit_q     <= s1_vb_hit;
         s2_vb_rec_q     <= s1_vb_rec;
         s2_same_line_q  <= s1_same_line;
-        s2_same_set_q   <= s1_same_set;
+        s2_ahead_q      <= s1_ahead;
         for (int unsigned way = 0; way < SF_WAYS; way++) begin
           s2_way_tag_q[way] <= s1_entry[way].tag;
           s2_way_rec_q[way] <= s1_entry[way].rec;
@@ -501,25 +508,28 @@ module acb_sf
       s2_plru      = s2_plru_q;
       s2_vb_hit    = s2_vb_hit_q;
       s2_vb_rec    = s2_vb_rec_q;
-      if (write_way_en[s2_bank] && s2_same_set_q) begin
-        s2_way_valid[write_way[s2_bank]] = write_entry[s2_bank].valid;
-        s2_way_hit[write_way[s2_bank]]   = write_entry[s2_bank].valid && s2_same_line_q;
-        s2_way_tag[write_way[s2_bank]]   = write_entry[s2_bank].tag;
-        s2_way_rec[write_way[s2_bank]]   = write_entry[s2_bank].rec;
-      end
-      if (write_plru_en[s2_bank] && s2_same_set_q) begin
-        s2_plru = write_plru[s2_bank];
+      for (int unsigned other = 0; other < PORTS; other++) begin
+        if (s2_ahead_q[other] && s3_way_write[other]) begin
+          s2_way_valid[s3_way_q[other]] = s3_entry_q[other].valid;
+          s2_way_hit[s3_way_q[other]]   = s3_entry_q[other].valid && s2_same_line_q;
+          s2_way_tag[s3_way_q[other]]   = s3_entry_q[other].tag;
+          s2_way_rec[s3_way_q[other]]   = s3_entry_q[other].rec;
+        end
+        if (s2_ahead_q[other] && s3_plru_write[other]) begin
+          s2_plru = s3_plru_q[other];
+        end
       end
       // An inserted victim is this line exactly when this line was the way it came from. Buffer
-      // writes of other banks hold other lines and change no hit here.
-      for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
-        if (write_vb[s2_bank] && write_vb_target[s2_bank][entry]) begin
-          s2_vb_hit[entry] = write_vb_entry[s2_bank].valid &&
-                             (write_vb_insert[s2_bank] ?
-                                  (s2_same_set_q && s2_way_hit_q[write_way[s2_bank]]) :
-                                  s2_same_line_q);
-          if (s2_vb_hit[entry]) begin
-            s2_vb_rec = write_vb_entry[s2_bank].rec;
+      // writes of other sets hold other lines and change no hit here.
+      for (int unsigned other = 0; other < PORTS; other++) begin
+        for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
+          if (s2_ahead_q[other] && s3_vb_write[other] && s3_vb_target[other][entry]) begin
+            s2_vb_hit[entry] = s3_vb_entry_q[other].valid &&
+                               (s3_vb_insert_q[other] ? s2_way_hit_q[s3_way_q[other]] :
+                                                        s2_same_line_q);
+            if (s2_vb_hit[entry]) begin
+              s2_vb_rec = s3_vb_entry_q[other].rec;
+            end
           end
         end
       end
@@ -694,7 +704,7 @@ module acb_sf
                 s2_valid_q[port] && (s2_op_q == SF_OP_UPDATE) |-> s2_found_way || s2_found_vb)
     `ACB_ASSERT(free_has_buffered_record,
                 s2_valid_q[port] && (s2_op_q == SF_OP_VB_FREE) |-> s2_found_vb)
-    `ACB_COVER(forward_one_ahead, s2_valid_q[port] && s2_same_set_q && write_way_en[s2_bank])
+    `ACB_COVER(forward_one_ahead, s2_valid_q[port] && ((s2_ahead_q & s3_way_write) != '0))
     `ACB_COVER(update_buffered, s2_valid_q[port] && (s2_op_q == SF_OP_UPDATE) && s2_found_vb)
 `endif
   end
