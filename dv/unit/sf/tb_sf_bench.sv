@@ -915,7 +915,9 @@ module tb_sf_bench
 
   // Every port always busy on uniform banks, to measure operations per cycle. Each port keeps its
   // own lines, so that no update of a line can overtake its allocation on another port.
-  task automatic rate(input string label, input logic writes, output real per_cycle);
+  // The mix puts a lookup that misses beside every update, as a read with its eviction has two
+  // operations that write and two that do not.
+  task automatic rate(input string label, input int unsigned updates_percent);
     int unsigned start;
     int unsigned taken;
     line_t       lines [PORTS][$];
@@ -926,7 +928,7 @@ module tb_sf_bench
         lines[port].push_back(make_line(
                               index % BANKS, (index / BANKS + 16 * port) % SETS, random_tag()));
       end
-      if (writes) begin
+      if (updates_percent != 0) begin
         for (int unsigned index = 0; index < lines[port].size(); index++) begin
           issue(TRACKER, SF_OP_ALLOC, lines[port][index]);
         end
@@ -939,23 +941,26 @@ module tb_sf_bench
       fork
         automatic int unsigned lane = port;
         for (int unsigned count = 0; count < RATE_OPS; count++) begin
-          issue(lane, writes ? SF_OP_UPDATE : SF_OP_LOOKUP, lines[lane][$urandom_range(
-                lines[lane].size()-1, 0)], held_rec());
+          if ($urandom_range(99, 0) < updates_percent) begin
+            issue(lane, SF_OP_UPDATE, lines[lane][$urandom_range(lines[lane].size()-1, 0)],
+                  held_rec());
+          end else begin
+            issue(lane, SF_OP_LOOKUP, make_line(
+                  $urandom_range(BANKS - 1, 0), $urandom_range(SETS - 1, 0), random_tag()));
+          end
         end
       join_none
     end
     wait fork;
-    per_cycle = real'(count_accept - taken) / real'(cycle - start);
-    $display("%s: %s, %.2f operations per cycle", NAME, label, per_cycle);
+    $display("%s: %s on uniform banks, %.2f operations per cycle", NAME, label,
+             real'(count_accept - taken) / real'(cycle - start));
     drain();
   endtask
 
   initial begin
-    int unsigned hot_bank   [HOT_SETS];
-    int unsigned hot_set    [HOT_SETS];
-    line_t       old_lines  [       $];
-    real         read_rate;
-    real         write_rate;
+    int unsigned hot_bank [HOT_SETS];
+    int unsigned hot_set  [HOT_SETS];
+    line_t       old_lines[       $];
 
     done_o = 1'b0;
     errors = 0;
@@ -1040,8 +1045,9 @@ module tb_sf_bench
     end
     drain();
 
-    rate("lookups on uniform banks", 1'b0, read_rate);
-    rate("updates on uniform banks", 1'b1, write_rate);
+    rate("lookups", 0);
+    rate("updates", 100);
+    rate("half updates", 50);
 
     $display(
         "%s: %0d hits, %0d evictions, %0d retries, %0d buffer frees, %0d emptied buffered records",
