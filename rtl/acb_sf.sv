@@ -802,6 +802,9 @@ module acb_sf
 
   for (genvar port = 0; port < PORTS; port++) begin : gen_port_check
     `ACB_ASSERT(wait_bounded, wait_cycles[port] <= WAIT_MAX)
+    `ACB_ASSERT(
+        req_held,
+        carry[port] |=> req_valid_i[port] && $stable(req_addr_i[port]) && $stable(req_op_i[port]))
     `ACB_ASSERT(req_op_known,
                 req_valid_i[port] |-> ((port == 0) ?
                 (req_op_i[port] inside {SF_OP_LOOKUP, SF_OP_ALLOC, SF_OP_UPDATE, SF_OP_VB_FREE}) :
