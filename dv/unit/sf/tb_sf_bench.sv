@@ -753,8 +753,8 @@ module tb_sf_bench
     drain();
   endtask
 
-  // both ports on one bank: the engine first on a tie, then the waiting tracker request ahead
-  // of the engine's next one
+  // both ports on one bank, where the engine goes first on a tie and the waiting tracker request
+  // then goes ahead of the engine's next one
   task automatic collisions();
     line_t       lines       [4];
     int unsigned first_cycle;
@@ -870,8 +870,8 @@ module tb_sf_bench
     drain();
   endtask
 
-  // Either port may update, the tracker port allocates and the engine port frees buffered
-  // records. A line is removed only when no other update of it is queued.
+  // Every port may update, port 0 allocates and the other ports free buffered records. A line
+  // is removed only when no other update of it is queued.
   task automatic random_op(input int unsigned port);
     line_t       addr;
     logic        found;
@@ -914,9 +914,9 @@ module tb_sf_bench
   endtask
 
   // Every port always busy on uniform banks, to measure operations per cycle. Each port keeps its
-  // own lines, so that no update of a line can overtake its allocation on another port.
-  // The mix puts a lookup that misses beside every update, as a read with its eviction has two
-  // operations that write and two that do not.
+  // own lines, so that no update of a line can overtake its allocation on another port. The
+  // half-update mix stands for a read with its eviction, which has two operations that write and
+  // two that do not.
   task automatic rate(input string label, input int unsigned updates_percent);
     int unsigned start;
     int unsigned taken;
