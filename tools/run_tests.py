@@ -63,14 +63,14 @@ def parse(list_file, suites):
     return tests
 
 
-def run(test, build, timeout):
+def run(test, build, timeout, threads):
     name, suite, top, lists, seed, extra = test
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
     command = SIM + ["-f", str(ROOT / "rtl/models.f"), "-f", str(ROOT / "rtl/acb_top.f")]
     for item in lists:
         command += ["-f", str(ROOT / item)]
-    command += ["--top", top, "--seed", seed] + extra
+    command += ["--top", top, "--seed", seed, "--threads", str(threads)] + extra
     start = time.time()
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
@@ -94,6 +94,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--only", default="")
+    # one simulator thread per test, because the tests themselves run in parallel
+    parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--print", action="store_true")
     args = parser.parse_args()
 
@@ -110,7 +112,7 @@ def main():
     build = ROOT / args.build
     failed, known_failed, passed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, suite, ok, seconds, output in pool.map(lambda t: run(t, build, args.timeout), tests):
+        for name, suite, ok, seconds, output in pool.map(lambda t: run(t, build, args.timeout, args.threads), tests):
             figures = [line for line in output.splitlines() if line.startswith("DATA_SLOT_FIGURE") or line.startswith("FIGURE")]
             for figure in figures:
                 print(f"  {name}: {figure}")
