@@ -31,6 +31,7 @@ module acb_fup
     output acb_msg_t                   rsp_msg_o,
     output logic      [NUM_SLICES-1:0] dat_valid_o,
     output acb_beat_t                  dat_beat_o,
+    input  logic      [NUM_SLICES-1:0] dat_ready_i,
 
     // unknown opcode, credit overflow or a message of the wrong class
     output logic proto_err_o
@@ -241,44 +242,41 @@ module acb_fup
     rsp_valid_o[rsp_txn.slice] = !queue_empty[VC_RSP];
   end
 
-  // data FIFO, beat in RAM and tag in flops, always taken
-  // A malformed data flit is dropped, so it returns no credit.
-  logic          dat_push;
-  logic          dat_full;
-  logic          dat_empty;
-  logic          dat_pop;
-  logic          dat_overflow;
-  acb_beat_tag_t dat_tag;
+  // data staging, beat and tag in RAM
+  // The head waits until the line-buffer bank it targets takes it, and only then frees its
+  // credit, so the credits cover every beat between the link and the banks. A malformed data
+  // flit is dropped and returns no credit.
+  logic     dat_push;
+  logic     dat_full;
+  logic     dat_empty;
+  logic     dat_pop;
+  logic     dat_overflow;
   // verilator lint_off UNUSEDSIGNAL
-  acb_txn_t      dat_txn;
+  acb_txn_t dat_txn;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign dat_pop      = !dat_empty;
   assign dat_overflow = rx_data && dat_full && !dat_pop;
   assign dat_push     = rx_data && !body_misuse && !dat_overflow;
 
   // verilator lint_off PINCONNECTEMPTY
   acb_fifo_ram #(
-      .WIDTH(BEAT_W),
-      .DEPTH(LINK_CREDITS_DAT),
-      .TAG_T(acb_beat_tag_t)
+      .WIDTH($bits(acb_beat_t)),
+      .DEPTH(LINK_CREDITS_DAT)
   ) u_dat_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (dat_push),
-      .data_i (rx_flit_q.body),
-      .tag_i  (rx_flit_q.hdr.tag),
+      .data_i ({rx_flit_q.hdr.tag, rx_flit_q.body}),
       .full_o (dat_full),
       .pop_i  (dat_pop),
-      .data_o (dat_beat_o.data),
-      .tag_o  (dat_tag),
+      .data_o (dat_beat_o),
       .empty_o(dat_empty),
       .count_o()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign dat_beat_o.tag = dat_tag;
-  assign dat_txn        = txn_unpack(dat_tag.txn);
+  assign dat_txn = txn_unpack(dat_beat_o.tag.txn);
+  assign dat_pop = (dat_valid_o & dat_ready_i) != '0;
 
   always_comb begin
     dat_valid_o                = '0;
@@ -360,6 +358,8 @@ module acb_fup
                         (req_msg_o))
   `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> $stable(snp_valid_o) && $stable
                         (snp_msg_o))
+  `ACB_ASSERT(dat_held, (dat_valid_o & ~dat_ready_i) != '0 |=> $stable(dat_valid_o) && $stable
+                        (dat_beat_o))
   `ACB_ASSERT(no_credit_before_start, !started_q |-> owe_o == '0)
   `ACB_ASSERT(no_receive_link_down, !link_up_i |=> !rx_valid_q)
 `endif

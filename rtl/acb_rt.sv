@@ -31,6 +31,7 @@ module acb_rt
     input  acb_msg_t  [NP-1:0] link_rsp_msg_i,
     input  logic      [NP-1:0] link_dat_valid_i,
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
+    output logic      [NP-1:0] link_dat_ready_o,
     // die responses and beats addressed to UNIT_RT or UNIT_RTS of this slice, per lane
     input  logic      [NP-1:0] die_rsp_valid_i,
     input  acb_msg_t  [NP-1:0] die_rsp_msg_i,
@@ -325,6 +326,7 @@ module acb_rt
       .write_valid_i  (write_valid),
       .write_slot_i   (write_slot),
       .write_word_i   (write_word),
+      .link_ready_o   (link_dat_ready_o),
       .written_valid_o(written_valid),
       .written_slot_o (written_slot),
       .read_valid_i   (reader_valid),

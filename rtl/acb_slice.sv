@@ -29,6 +29,7 @@ module acb_slice
     input  acb_msg_t  [NP-1:0] link_rsp_msg_i,
     input  logic      [NP-1:0] link_dat_valid_i,
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
+    output logic      [NP-1:0] link_dat_ready_o,
 
     // to the packers, per link: req from rt, snp from snp, rsp and dat from ht (0) and rt (1)
     output logic      [NP-1:0]      link_req_valid_o,
@@ -127,6 +128,8 @@ module acb_slice
   end
 
   // line buffer
+  logic      [     NP-1:0]              home_link_dat_ready;
+  logic      [     NP-1:0]              rt_link_dat_ready;
   logic      [  BANKS-1:0]              written_valid;
   logic      [  BANKS-1:0][ LINE_W-1:0] written_line;
   logic      [  BANKS-1:0]              written_beat;
@@ -150,6 +153,7 @@ module acb_slice
       .rst_ni          (rst_ni),
       .link_dat_valid_i(home_link_dat_valid),
       .link_dat_beat_i (link_dat_beat_i),
+      .link_dat_ready_o(home_link_dat_ready),
       .die_dat_valid_i (home_die_dat_valid),
       .die_dat_beat_i  (die_dat_beat_i),
       .written_valid_o (written_valid),
@@ -508,6 +512,7 @@ module acb_slice
       .link_rsp_msg_i  (link_rsp_msg_i),
       .link_dat_valid_i(rt_link_dat_valid),
       .link_dat_beat_i (link_dat_beat_i),
+      .link_dat_ready_o(rt_link_dat_ready),
       .die_rsp_valid_i (rt_die_rsp_valid),
       .die_rsp_msg_i   (die_rsp_msg_i),
       .die_dat_valid_i (rt_die_dat_valid),
@@ -531,6 +536,8 @@ module acb_slice
       .die_dat_beat_o  (die_dat_beat_o[0]),
       .die_dat_ready_i (die_dat_ready_i[0])
   );
+
+  assign link_dat_ready_o = home_link_dat_ready | rt_link_dat_ready;
 
   // outbound sources
   always_comb begin

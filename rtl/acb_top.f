@@ -2,6 +2,7 @@
 rtl/acb_pkg.sv
 rtl/common/acb_fifo.sv
 rtl/common/acb_fifo_ram.sv
+rtl/common/acb_lb_front.sv
 rtl/common/acb_credit_counter.sv
 rtl/common/acb_credit_return.sv
 rtl/common/acb_rr_arb.sv

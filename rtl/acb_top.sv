@@ -99,6 +99,7 @@ module acb_top
   acb_msg_t [NP-1:0] fup_rsp_msg;
   logic [NP-1:0][NUM_SLICES-1:0] fup_dat_valid;
   acb_beat_t [NP-1:0] fup_dat_beat;
+  logic [NP-1:0][NUM_SLICES-1:0] fup_dat_ready;
   acb_credit_ret_t [NP-1:0] peer_credit;
   acb_credit_ret_t [NP-1:0] owe;
   acb_credit_ret_t [NP-1:0] owe_taken;
@@ -282,6 +283,7 @@ module acb_top
       .rsp_msg_o    (fup_rsp_msg[p]),
       .dat_valid_o  (fup_dat_valid[p]),
       .dat_beat_o   (fup_dat_beat[p]),
+      .dat_ready_i  (fup_dat_ready[p]),
       .proto_err_o  (proto_err[p])
     );
 
@@ -326,6 +328,7 @@ module acb_top
     logic [NP-1:0] link_snp_ready_out;
     logic [NP-1:0] link_rsp_valid_in;
     logic [NP-1:0] link_dat_valid_in;
+    logic [NP-1:0] link_dat_ready_out;
     logic [NP-1:0] link_req_valid_out;
     acb_msg_t [NP-1:0] link_req_msg_out;
     logic [NP-1:0] link_req_ready_in;
@@ -346,6 +349,7 @@ module acb_top
       assign fup_snp_ready[p][s] = link_snp_ready_out[p];
       assign link_rsp_valid_in[p] = fup_rsp_valid[p][s];
       assign link_dat_valid_in[p] = fup_dat_valid[p][s];
+      assign fup_dat_ready[p][s] = link_dat_ready_out[p];
 
       assign fpk_req_valid[p][s] = link_req_valid_out[p];
       assign fpk_req_msg[p][s] = link_req_msg_out[p];
@@ -387,6 +391,7 @@ module acb_top
       .link_rsp_msg_i  (fup_rsp_msg),
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (fup_dat_beat),
+      .link_dat_ready_o(link_dat_ready_out),
       .link_req_valid_o(link_req_valid_out),
       .link_req_msg_o  (link_req_msg_out),
       .link_req_ready_i(link_req_ready_in),

@@ -101,52 +101,52 @@ module tb_common;
   logic          ram_empty;
   logic    [7:0] ram_count;
   tagged_t       ram_model    [$];
+  tagged_t       ram_out;
+
+  assign {ram_tag_out, ram_data_out} = ram_out;
 
   acb_fifo_ram #(
-      .WIDTH(256),
-      .DEPTH(RAM_FIFO_DEPTH),
-      .TAG_T(tag_t)
+      .WIDTH($bits(tagged_t)),
+      .DEPTH(RAM_FIFO_DEPTH)
   ) u_fifo_ram (
       .clk_i  (clk),
       .rst_ni (rst_n),
       .push_i (ram_push),
-      .data_i (ram_data_in),
-      .tag_i  (ram_tag_in),
+      .data_i ({ram_tag_in, ram_data_in}),
       .full_o (ram_full),
       .pop_i  (ram_pop),
-      .data_o (ram_data_out),
-      .tag_o  (ram_tag_out),
+      .data_o (ram_out),
       .empty_o(ram_empty),
       .count_o(ram_count)
   );
 
   // ram fifo on flops
-  logic        small_push;
-  word_t       small_data_in;
-  tag_t        small_tag_in;
-  logic        small_full;
-  logic        small_pop;
-  word_t       small_data_out;
-  tag_t        small_tag_out;
-  logic        small_empty;
-  logic  [2:0] small_count;
-  word_t       small_model    [$];
-  tag_t        small_tag_model[$];
+  logic         small_push;
+  word_t        small_data_in;
+  tag_t         small_tag_in;
+  logic         small_full;
+  logic         small_pop;
+  word_t        small_data_out;
+  tag_t         small_tag_out;
+  logic         small_empty;
+  logic  [ 2:0] small_count;
+  word_t        small_model    [$];
+  tag_t         small_tag_model[$];
+  logic  [23:0] small_out;
+
+  assign {small_tag_out, small_data_out} = small_out;
 
   acb_fifo_ram #(
-      .WIDTH(16),
-      .DEPTH(4),
-      .TAG_T(tag_t)
+      .WIDTH($bits(tag_t) + $bits(word_t)),
+      .DEPTH(4)
   ) u_fifo_small (
       .clk_i  (clk),
       .rst_ni (rst_n),
       .push_i (small_push),
-      .data_i (small_data_in),
-      .tag_i  (small_tag_in),
+      .data_i ({small_tag_in, small_data_in}),
       .full_o (small_full),
       .pop_i  (small_pop),
-      .data_o (small_data_out),
-      .tag_o  (small_tag_out),
+      .data_o (small_out),
       .empty_o(small_empty),
       .count_o(small_count)
   );
@@ -551,6 +551,217 @@ module tb_common;
 
   // verilator lint_on BLKSEQ
 
+  // line-buffer front end, with three banks and with four
+  localparam int unsigned FRONT_VARIANTS = 2;
+  localparam int unsigned FRONT_SLOTS = 24;
+  localparam int unsigned FRONT_LINKS = 2;
+  localparam int unsigned FRONT_DIES = 2;
+  localparam int unsigned FRONT_PORTS = FRONT_LINKS + FRONT_DIES;
+  localparam int unsigned FRONT_SPAN = FRONT_SLOTS / FRONT_PORTS;
+  localparam int unsigned FRONT_DIE_DEPTH = 8;
+  localparam int unsigned FRONT_READERS = 2;
+  localparam int unsigned FRONT_HOT_START = 4000;
+  localparam int unsigned FRONT_HOT_END = 8000;
+
+  typedef logic [4:0] front_slot_t;
+  typedef logic [15:0] front_word_t;
+
+  typedef struct {
+    front_slot_t slot;
+    front_word_t word;
+  } front_beat_t;
+
+  int unsigned front_writes     [FRONT_VARIANTS];
+  int unsigned front_reads      [FRONT_VARIANTS];
+  int unsigned front_collisions [FRONT_VARIANTS];
+  int unsigned front_full_cycles[FRONT_VARIANTS];
+  logic        front_hot;
+
+  assign front_hot = (cycle >= FRONT_HOT_START) && (cycle < FRONT_HOT_END);
+
+  for (genvar variant = 0; variant < FRONT_VARIANTS; variant++) begin : g_front
+    localparam int unsigned BANKS = 3 + variant;
+
+    logic        [  FRONT_LINKS-1:0] link_valid;
+    front_slot_t [  FRONT_LINKS-1:0] link_slot;
+    front_word_t [  FRONT_LINKS-1:0] link_word;
+    logic        [  FRONT_LINKS-1:0] link_ready;
+    logic        [   FRONT_DIES-1:0] die_valid;
+    front_slot_t [   FRONT_DIES-1:0] die_slot;
+    front_word_t [   FRONT_DIES-1:0] die_word;
+    logic        [        BANKS-1:0] written_valid;
+    front_slot_t [        BANKS-1:0] written_slot;
+    logic        [FRONT_READERS-1:0] read_valid;
+    front_slot_t [FRONT_READERS-1:0] read_slot;
+    logic        [FRONT_READERS-1:0] read_grant;
+    front_word_t [FRONT_READERS-1:0] read_word;
+
+    front_beat_t                     sent          [  FRONT_PORTS] [$];
+    front_word_t                     memory        [  FRONT_SLOTS];
+    logic                            known         [  FRONT_SLOTS];
+    logic        [FRONT_READERS-1:0] expect_read;
+    logic        [FRONT_READERS-1:0] expect_known;
+    front_word_t                     expect_word   [FRONT_READERS];
+    logic        [  FRONT_LINKS-1:0] link_taken;
+    logic        [FRONT_READERS-1:0] read_taken;
+    int                              die_credit    [   FRONT_DIES];
+    int unsigned                     link_wait     [  FRONT_LINKS];
+
+    acb_lb_front #(
+        .SLOTS     (FRONT_SLOTS),
+        .BANKS     (BANKS),
+        .WORD_W    ($bits(front_word_t)),
+        .LINK_PORTS(FRONT_LINKS),
+        .DIE_PORTS (FRONT_DIES),
+        .DIE_DEPTH (FRONT_DIE_DEPTH),
+        .READERS   (FRONT_READERS)
+    ) u_front (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .link_valid_i   (link_valid),
+        .link_slot_i    (link_slot),
+        .link_word_i    (link_word),
+        .link_ready_o   (link_ready),
+        .die_valid_i    (die_valid),
+        .die_slot_i     (die_slot),
+        .die_word_i     (die_word),
+        .written_valid_o(written_valid),
+        .written_slot_o (written_slot),
+        .read_valid_i   (read_valid),
+        .read_slot_i    (read_slot),
+        .read_grant_o   (read_grant),
+        .read_word_o    (read_word)
+    );
+
+    // each port writes its own slots, all in bank 0 while hot
+    function automatic front_slot_t pick_slot(input int unsigned port);
+      int unsigned slot;
+      do begin
+        slot = port * FRONT_SPAN + $urandom % FRONT_SPAN;
+      end while (front_hot && (slot % BANKS != 0));
+      return front_slot_t'(slot);
+    endfunction
+
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        link_valid <= '0;
+        die_valid  <= '0;
+        read_valid <= '0;
+      end else begin
+        for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
+          if (!link_valid[port] || link_taken[port]) begin
+            link_valid[port] <= $urandom % 10 < 7;
+            link_slot[port]  <= pick_slot(port);
+            link_word[port]  <= front_word_t'($urandom);
+          end
+        end
+        for (int unsigned port = 0; port < FRONT_DIES; port++) begin
+          die_valid[port] <= ($urandom % 10 < 7) && (die_credit[port] > 0);
+          die_slot[port]  <= pick_slot(FRONT_LINKS + port);
+          die_word[port]  <= front_word_t'($urandom);
+        end
+        for (int unsigned reader = 0; reader < FRONT_READERS; reader++) begin
+          if (!read_valid[reader] || read_taken[reader]) begin
+            read_valid[reader] <= $urandom % 10 < 6;
+            read_slot[reader]  <= front_slot_t'($urandom % FRONT_SLOTS);
+          end
+        end
+      end
+    end
+
+    // verilator lint_off BLKSEQ
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        for (int unsigned port = 0; port < FRONT_PORTS; port++) sent[port].delete();
+        for (int unsigned slot = 0; slot < FRONT_SLOTS; slot++) known[slot] = 1'b0;
+        expect_read                = '0;
+        link_taken                 = '0;
+        read_taken                 = '0;
+        die_credit                 = '{default: FRONT_DIE_DEPTH};
+        link_wait                  = '{default: 0};
+        front_writes[variant]      = 0;
+        front_reads[variant]       = 0;
+        front_collisions[variant]  = 0;
+        front_full_cycles[variant] = 0;
+      end else begin
+        // a read returns the word as it was in its grant cycle
+        for (int unsigned reader = 0; reader < FRONT_READERS; reader++) begin
+          if (expect_read[reader] && expect_known[reader]) begin
+            if (read_word[reader] !== expect_word[reader])
+              fail($sformatf("front %0d: reader %0d word", variant, reader));
+            front_reads[variant]++;
+          end
+          if (read_grant[reader] && !read_valid[reader])
+            fail($sformatf("front %0d: read granted without a request", variant));
+          expect_read[reader]  = read_grant[reader];
+          expect_known[reader] = known[read_slot[reader]];
+          expect_word[reader]  = memory[read_slot[reader]];
+          read_taken[reader]   = read_valid[reader] && read_grant[reader];
+        end
+
+        // link beats leave the unpacker, and return their credit, only when written
+        for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
+          link_taken[port] = link_valid[port] && link_ready[port];
+          if (link_ready[port] && !link_valid[port])
+            fail($sformatf("front %0d: link %0d ready without a beat", variant, port));
+          if (link_taken[port])
+            sent[port].push_back('{slot: link_slot[port], word: link_word[port]});
+          link_wait[port] = (link_valid[port] && !link_ready[port]) ? link_wait[port] + 1 : 0;
+          if (link_wait[port] >= FRONT_PORTS)
+            fail($sformatf("front %0d: link %0d waited %0d cycles", variant, port, link_wait[port]
+                 ));
+        end
+
+        // bank writes, in order per port
+        for (int unsigned bank = 0; bank < BANKS; bank++) begin
+          automatic int unsigned requests = 0;
+          for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
+            requests += int'(link_valid[port] && (link_slot[port] % BANKS == bank));
+          end
+          requests += $countones(u_front.write_request[bank][FRONT_PORTS-1:FRONT_LINKS]);
+          if (requests > 1) front_collisions[variant]++;
+          if (written_valid[bank]) begin
+            automatic int unsigned slot = written_slot[bank];
+            automatic int unsigned port = slot / FRONT_SPAN;
+            automatic front_beat_t beat;
+            if (slot % BANKS != bank) fail($sformatf("front %0d: slot in the wrong bank", variant));
+            if (port >= FRONT_PORTS || sent[port].size() == 0) begin
+              fail($sformatf("front %0d: unexpected write of slot %0d", variant, slot));
+            end else begin
+              beat = sent[port].pop_front();
+              if (beat.slot != front_slot_t'(slot))
+                fail($sformatf("front %0d: port %0d out of order", variant, port));
+              if (port < FRONT_LINKS && !link_taken[port])
+                fail($sformatf("front %0d: link %0d written without ready", variant, port));
+              if (port >= FRONT_LINKS) die_credit[port-FRONT_LINKS]++;
+              memory[slot] = beat.word;
+              known[slot]  = 1'b1;
+              front_writes[variant]++;
+              last_progress = cycle;
+            end
+          end
+        end
+        for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
+          if (link_taken[port] && sent[port].size() != 0)
+            fail($sformatf("front %0d: link %0d ready but not written", variant, port));
+        end
+
+        // die beats are staged against their credits
+        for (int unsigned port = 0; port < FRONT_DIES; port++) begin
+          if (die_valid[port]) begin
+            sent[FRONT_LINKS+port].push_back('{slot: die_slot[port], word: die_word[port]});
+            die_credit[port]--;
+            if (die_credit[port] < 0) fail($sformatf("front %0d: die %0d overrun", variant, port));
+          end
+          if (sent[FRONT_LINKS+port].size() > FRONT_DIE_DEPTH)
+            fail($sformatf("front %0d: die %0d holds more than its credits", variant, port));
+        end
+        if (u_front.stage_full != '0) front_full_cycles[variant]++;
+      end
+    end
+    // verilator lint_on BLKSEQ
+  end
+
   // reset synchronizer: released on the second edge
   initial begin
     wrr_weight = {4'd0, 4'd3, 4'd2, 4'd1};
@@ -586,6 +797,15 @@ module tb_common;
              wrr_grants[3]);
     if (ram_fills == 0) fail("ram fifo never filled");
     if (sp_reads < 1000) fail("too few single port ram reads checked");
+    for (int variant = 0; variant < FRONT_VARIANTS; variant++) begin
+      $display("front %0d: %0d writes, %0d reads checked, %0d collisions, full %0d cycles",
+               variant, front_writes[variant], front_reads[variant], front_collisions[variant],
+               front_full_cycles[variant]);
+      if (front_writes[variant] < 10000) fail("too few line-buffer writes");
+      if (front_reads[variant] < 5000) fail("too few line-buffer reads checked");
+      if (front_collisions[variant] < 1000) fail("too few bank collisions");
+      if (front_full_cycles[variant] == 0) fail("die staging never full");
+    end
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end

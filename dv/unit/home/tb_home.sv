@@ -22,6 +22,7 @@ module tb_home;
   acb_msg_t   [NP-1:0]      link_rsp_in_msg;
   logic       [NP-1:0]      link_dat_in_valid;
   acb_beat_t  [NP-1:0]      link_dat_in_beat;
+  logic       [NP-1:0]      link_dat_in_ready;
   logic       [NP-1:0]      link_req_out_valid;
   acb_msg_t   [NP-1:0]      link_req_out_msg;
   logic       [NP-1:0]      link_snp_out_valid;
@@ -76,6 +77,7 @@ module tb_home;
       .link_rsp_msg_i  (link_rsp_in_msg),
       .link_dat_valid_i(link_dat_in_valid),
       .link_dat_beat_i (link_dat_in_beat),
+      .link_dat_ready_o(link_dat_in_ready),
       .link_req_valid_o(link_req_out_valid),
       .link_req_msg_o  (link_req_out_msg),
       .link_req_ready_i('1),
@@ -207,6 +209,9 @@ module tb_home;
       link_dat_in_beat[link].tag.beat    = beat[0];
       link_dat_in_beat[link].tag.byte_en = '1;
       link_dat_in_beat[link].data        = pattern(seed, beat);
+      // a beat is held until its bank takes it
+      @(posedge clk);
+      while (!link_dat_in_ready[link]) @(posedge clk);
     end
     @(negedge clk);
     link_dat_in_valid[link] = 1'b0;
@@ -793,6 +798,8 @@ module tb_home;
       link_dat_in_beat[2].tag.beat    = index[0];
       link_dat_in_beat[2].tag.byte_en = 32'h0000_ff0f;
       link_dat_in_beat[2].data        = pattern(31, index);
+      @(posedge clk);
+      while (!link_dat_in_ready[2]) @(posedge clk);
     end
     @(negedge clk);
     link_dat_in_valid[2] = 1'b0;

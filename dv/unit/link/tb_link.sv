@@ -22,6 +22,8 @@ module tb_link;
   localparam int unsigned SNP_BLOCK_END = 8000;
   localparam int unsigned TX_HOLD_START = 9000;
   localparam int unsigned TX_HOLD_END = 9600;
+  localparam int unsigned DAT_BLOCK_START = 10000;
+  localparam int unsigned DAT_BLOCK_END = 11000;
   localparam int unsigned MEASURE_START = MIXED_END + 500;
   localparam int unsigned MEASURE_END = MEASURE_START + 5000;
   localparam int unsigned MIX_START = MEASURE_END + 500;
@@ -108,6 +110,7 @@ module tb_link;
   acb_msg_t        [SIDES-1:0]                 out_rsp_msg;
   logic            [SIDES-1:0][NUM_SLICES-1:0] out_dat_valid;
   acb_beat_t       [SIDES-1:0]                 out_dat_beat;
+  logic            [SIDES-1:0][NUM_SLICES-1:0] out_dat_ready;
 
   for (genvar side = 0; side < SIDES; side++) begin : g_side
     acb_fpk #(
@@ -164,6 +167,7 @@ module tb_link;
         .rsp_msg_o    (out_rsp_msg[side]),
         .dat_valid_o  (out_dat_valid[side]),
         .dat_beat_o   (out_dat_beat[side]),
+        .dat_ready_i  (out_dat_ready[side]),
         .proto_err_o  (proto_err[side])
     );
   end
@@ -185,6 +189,12 @@ module tb_link;
     end
   end
   int sequence_number;
+  int unsigned dat_full_cycles;
+
+  // the data staging must fill up to the credits while side 0 holds its beats
+  always @(posedge clk) begin
+    if (rst_n && g_side[0].u_fup.dat_full) dat_full_cycles++;
+  end
 
   // delay lines, in order, one flit per cycle
   typedef struct {
@@ -361,6 +371,7 @@ module tb_link;
       rx_valid      <= '{default: 1'b0};
       out_req_ready <= '0;
       out_snp_ready <= '0;
+      out_dat_ready <= '0;
     end else begin
       automatic int since_up = link_up ? int'(cycle - up_cycle) : 0;
       for (int side = 0; side < SIDES; side++) begin
@@ -405,6 +416,10 @@ module tb_link;
                                           && since_up < REQ_BLOCK_END) && ($urandom % 4 != 0);
           out_snp_ready[side][slice] <= !(side == 1 && since_up >= SNP_BLOCK_START
                                           && since_up < SNP_BLOCK_END) && ($urandom % 4 != 0);
+          // line-buffer banks: side 0 takes no beat for a while, so its staging fills
+          out_dat_ready[side][slice] <= data_only || read_mix || (!(side == 0
+                                          && since_up >= DAT_BLOCK_START && since_up < DAT_BLOCK_END)
+                                          && ($urandom % 4 != 0));
         end
 
         // delay line output
@@ -466,7 +481,8 @@ module tb_link;
           if (out_snp_valid[side][slice] && out_snp_ready[side][slice])
             check_msg(side, out_snp_msg[side], slice, int'(VC_SNP));
           if (out_rsp_valid[side][slice]) check_msg(side, out_rsp_msg[side], slice, int'(VC_RSP));
-          if (out_dat_valid[side][slice]) check_beat(side, out_dat_beat[side], slice);
+          if (out_dat_valid[side][slice] && out_dat_ready[side][slice])
+            check_beat(side, out_dat_beat[side], slice);
         end
 
         // the sender never has more outstanding than the receiver buffers
@@ -573,6 +589,7 @@ module tb_link;
     mix_data_flits      = 0;
     read_mix            = 1'b0;
     sequence_number     = 0;
+    dat_full_cycles     = 0;
     latency             = '{default: 0};
     line_last_due       = '{default: 0};
     in_flight           = '{default: 0};
@@ -652,6 +669,10 @@ module tb_link;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       if (!credit_exhausted[vc]) fail($sformatf("vc %0d never ran out of credits", vc));
     end
+    $display("data staging full for %0d cycles", dat_full_cycles);
+    if (dat_full_cycles == 0) fail("data staging never full");
+    if (in_flight_peak[VC_DAT] != int'(LINK_CREDITS_DAT))
+      fail("data credits never all held by waiting beats");
     $display("data flits %0d of %0d while data was saturated (%0d.%01d%%)", measured_data_flits,
              measured_flits, measured_data_flits * 100 / measured_flits,
              (measured_data_flits * 1000 / measured_flits) % 10);

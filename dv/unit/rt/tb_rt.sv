@@ -41,6 +41,7 @@ module tb_rt #(
   acb_msg_t  [    NP-1:0]      link_rsp_msg_in;
   logic      [    NP-1:0]      link_dat_valid_in;
   acb_beat_t [    NP-1:0]      link_dat_beat_in;
+  logic      [    NP-1:0]      link_dat_ready_in;
   logic      [    NP-1:0]      die_rsp_valid_in;
   acb_msg_t  [    NP-1:0]      die_rsp_msg_in;
   logic      [    NP-1:0]      die_dat_valid_in;
@@ -83,6 +84,7 @@ module tb_rt #(
       .link_rsp_msg_i  (link_rsp_msg_in),
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (link_dat_beat_in),
+      .link_dat_ready_o(link_dat_ready_in),
       .die_rsp_valid_i (die_rsp_valid_in),
       .die_rsp_msg_i   (die_rsp_msg_in),
       .die_dat_valid_i (die_dat_valid_in),
@@ -220,16 +222,19 @@ module tb_rt #(
 
       for (int port = 0; port < NP; port++) begin
         link_rsp_valid_in[port] <= 1'b0;
-        link_dat_valid_in[port] <= 1'b0;
         die_rsp_valid_in[port]  <= 1'b0;
         die_dat_valid_in[port]  <= 1'b0;
         if (home_rsp_queue[port].size() > 0) begin
           link_rsp_valid_in[port] <= 1'b1;
           link_rsp_msg_in[port]   <= home_rsp_queue[port].pop_front();
         end
-        if (home_dat_queue[port].size() > 0) begin
-          link_dat_valid_in[port] <= 1'b1;
-          link_dat_beat_in[port]  <= home_dat_queue[port].pop_front();
+        // beats are held until their bank takes them
+        if (!link_dat_valid_in[port] || link_dat_ready_in[port]) begin
+          link_dat_valid_in[port] <= 1'b0;
+          if (home_dat_queue[port].size() > 0) begin
+            link_dat_valid_in[port] <= 1'b1;
+            link_dat_beat_in[port]  <= home_dat_queue[port].pop_front();
+          end
         end
         if (cd_rsp_queue[port].size() > 0) begin
           die_rsp_valid_in[port] <= 1'b1;

@@ -1,0 +1,236 @@
+module acb_lb_front #(
+    parameter int unsigned SLOTS = 408,
+    parameter int unsigned BANKS = 3,
+    parameter int unsigned WORD_W = 289,
+    parameter int unsigned LINK_PORTS = 3,
+    parameter int unsigned DIE_PORTS = 3,
+    parameter int unsigned DIE_DEPTH = 32,
+    parameter int unsigned READERS = 5,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input logic clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // link beats, held by the unpacker until their bank takes them
+    input  logic [LINK_PORTS-1:0]             link_valid_i,
+    input  logic [LINK_PORTS-1:0][SLOT_W-1:0] link_slot_i,
+    input  logic [LINK_PORTS-1:0][WORD_W-1:0] link_word_i,
+    output logic [LINK_PORTS-1:0]             link_ready_o,
+
+    // die beats, never held
+    input logic [DIE_PORTS-1:0]             die_valid_i,
+    input logic [DIE_PORTS-1:0][SLOT_W-1:0] die_slot_i,
+    input logic [DIE_PORTS-1:0][WORD_W-1:0] die_word_i,
+
+    // slots written into the banks this cycle
+    output logic [BANKS-1:0]             written_valid_o,
+    output logic [BANKS-1:0][SLOT_W-1:0] written_slot_o,
+
+    // reads, the word follows a grant by one cycle
+    input  logic [READERS-1:0]             read_valid_i,
+    input  logic [READERS-1:0][SLOT_W-1:0] read_slot_i,
+    output logic [READERS-1:0]             read_grant_o,
+    output logic [READERS-1:0][WORD_W-1:0] read_word_o
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned PORTS = LINK_PORTS + DIE_PORTS;
+  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned READER_W = (READERS > 1) ? $clog2(READERS) : 1;
+  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned ROWS = (SLOTS + BANKS - 1) / BANKS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned STAGE_W = SLOT_W + WORD_W;
+  localparam bit BANKS_POW2 = (BANKS & (BANKS - 1)) == 0;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Slot s sits in bank s mod BANKS, row s / BANKS. Without a power-of-two bank count both
+  // come from constant tables, so no divider is built.
+  function automatic logic [SLOTS-1:0][BANK_W-1:0] bank_table();
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      bank_table[slot] = BANK_W'(slot % BANKS);
+    end
+  endfunction
+
+  function automatic logic [SLOTS-1:0][ROW_W-1:0] row_table();
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      row_table[slot] = ROW_W'(slot / BANKS);
+    end
+  endfunction
+
+  localparam logic [SLOTS-1:0][BANK_W-1:0] BANK_OF = bank_table();
+  localparam logic [SLOTS-1:0][ROW_W-1:0] ROW_OF = row_table();
+
+  function automatic bank_t bank_of(input slot_t slot);
+    return BANKS_POW2 ? bank_t'(slot) : BANK_OF[slot];
+  endfunction
+
+  function automatic row_t row_of(input slot_t slot);
+    return BANKS_POW2 ? row_t'(slot >> BANK_W) : ROW_OF[slot];
+  endfunction
+
+  // die staging, slot and word in one RAM word
+  logic [DIE_PORTS-1:0]              stage_full;
+  logic [DIE_PORTS-1:0]              stage_empty;
+  logic [DIE_PORTS-1:0]              stage_pop;
+  logic [DIE_PORTS-1:0][STAGE_W-1:0] stage_head;
+
+  // fill levels are not needed here
+  // verilator lint_off PINCONNECTEMPTY
+  for (genvar port = 0; port < DIE_PORTS; port++) begin : g_stage
+    acb_fifo_ram #(
+        .WIDTH(STAGE_W),
+        .DEPTH(DIE_DEPTH)
+    ) u_stage (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (die_valid_i[port]),
+        .data_i ({die_slot_i[port], die_word_i[port]}),
+        .full_o (stage_full[port]),
+        .pop_i  (stage_pop[port]),
+        .data_o (stage_head[port]),
+        .empty_o(stage_empty[port]),
+        .count_o()
+    );
+  end
+  // verilator lint_on PINCONNECTEMPTY
+
+  // write ports: links first, then die staging
+  logic  [PORTS-1:0] port_valid;
+  slot_t [PORTS-1:0] port_slot;
+  word_t [PORTS-1:0] port_word;
+  logic  [PORTS-1:0] port_taken;
+
+  always_comb begin
+    for (int unsigned port = 0; port < LINK_PORTS; port++) begin
+      port_valid[port] = link_valid_i[port];
+      port_slot[port]  = link_slot_i[port];
+      port_word[port]  = link_word_i[port];
+    end
+    for (int unsigned port = 0; port < DIE_PORTS; port++) begin
+      port_valid[LINK_PORTS+port] = !stage_empty[port];
+      {port_slot[LINK_PORTS+port], port_word[LINK_PORTS+port]} = stage_head[port];
+    end
+  end
+
+  // one write and one read per bank
+  logic  [  BANKS-1:0][   PORTS-1:0] write_request;
+  logic  [  BANKS-1:0][   PORTS-1:0] write_grant;
+  logic  [  BANKS-1:0][  PORT_W-1:0] write_port;
+  logic  [  BANKS-1:0][ READERS-1:0] read_request;
+  logic  [  BANKS-1:0][ READERS-1:0] read_grant;
+  logic  [  BANKS-1:0][READER_W-1:0] read_reader;
+  word_t [  BANKS-1:0]               bank_word;
+  bank_t [READERS-1:0]               read_bank_q;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    always_comb begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        write_request[bank][port] = port_valid[port] && (bank_of(port_slot[port]) == bank_t'(bank));
+      end
+      for (int unsigned reader = 0; reader < READERS; reader++) begin
+        read_request[bank][reader] = read_valid_i[reader] &&
+            (bank_of(read_slot_i[reader]) == bank_t'(bank));
+      end
+    end
+
+    acb_rr_arb #(
+        .N(PORTS)
+    ) u_write_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (write_request[bank]),
+        .grant_o      (write_grant[bank]),
+        .grant_index_o(write_port[bank]),
+        .advance_i    (1'b1)
+    );
+
+    acb_rr_arb #(
+        .N(READERS)
+    ) u_read_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (read_request[bank]),
+        .grant_o      (read_grant[bank]),
+        .grant_index_o(read_reader[bank]),
+        .advance_i    (1'b1)
+    );
+
+    assign written_valid_o[bank] = |write_request[bank];
+    assign written_slot_o[bank]  = port_slot[write_port[bank]];
+
+    acb_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (written_valid_o[bank]),
+        .waddr_i(row_of(written_slot_o[bank])),
+        .wdata_i(port_word[write_port[bank]]),
+        .re_i   (|read_request[bank]),
+        .raddr_i(row_of(read_slot_i[read_reader[bank]])),
+        .rdata_o(bank_word[bank])
+    );
+  end
+
+  always_comb begin
+    port_taken   = '0;
+    read_grant_o = '0;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      port_taken   = port_taken | write_grant[bank];
+      read_grant_o = read_grant_o | read_grant[bank];
+    end
+  end
+
+  assign link_ready_o = port_taken[LINK_PORTS-1:0];
+  assign stage_pop    = port_taken[PORTS-1:LINK_PORTS];
+
+  // read data
+  always_ff @(posedge clk_i) begin
+    for (int unsigned reader = 0; reader < READERS; reader++) begin
+      if (read_grant_o[reader]) begin
+        read_bank_q[reader] <= bank_of(read_slot_i[reader]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned reader = 0; reader < READERS; reader++) begin
+      read_word_o[reader] = bank_word[read_bank_q[reader]];
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < PORTS; port++) begin : g_check_port
+    `ACB_ASSERT(write_slot_in_range, port_valid[port] |-> 32'(port_slot[port]) < SLOTS)
+    `ACB_ASSERT(write_wait_bounded, port_valid[port] |-> ##[0:PORTS-1] port_taken[port])
+  end
+  for (genvar port = 0; port < LINK_PORTS; port++) begin : g_check_link
+    `ACB_ASSERT(link_beat_held,
+                link_valid_i[port] && !link_ready_o[port] |=> link_valid_i[port] && $stable(
+                    link_slot_i[port]
+                ) && $stable(
+                    link_word_i[port]
+                ))
+  end
+  for (genvar port = 0; port < DIE_PORTS; port++) begin : g_check_die
+    `ACB_ASSERT(stage_no_overflow, die_valid_i[port] |-> !stage_full[port] || stage_pop[port])
+  end
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_check_reader
+    `ACB_ASSERT(read_slot_in_range, read_valid_i[reader] |-> 32'(read_slot_i[reader]) < SLOTS)
+  end
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_check_bank
+    `ACB_ASSERT(one_write, $onehot0(write_grant[bank]))
+    `ACB_ASSERT(one_read, $onehot0(read_grant[bank]))
+  end
+`endif
+
+endmodule
