@@ -334,14 +334,16 @@ Constant             Value   Buffer at the receiver
 ``LINK_CREDITS_REQ`` 32      request FIFO of the link
 ``LINK_CREDITS_SNP`` 32      snoop FIFO of the link
 ``LINK_CREDITS_RSP`` 64      response buffer
-``LINK_CREDITS_DAT`` 128     data ingress FIFO (beats)
+``LINK_CREDITS_DAT`` 128     data staging FIFO of the link (beats)
 ==================== ======= ============================================
 
 A flit header returns whatever credits are owed, up to the field limit. A
 receiver that owes credits and has no message or beat to send sends a message
-flit with no valid slot. A response or beat frees its credit when the slice
-takes it. A request frees its credit when it leaves the link's request FIFO
-for a home entry. A message or beat sent without a credit is a protocol error.
+flit with no valid slot. A response frees its credit when the slice takes it.
+A beat frees its credit when it leaves the link's data staging FIFO and is
+written into the line buffer. A request frees its credit when it leaves the
+link's request FIFO for a home entry. A message or beat sent without a credit
+is a protocol error.
 
 Packing and priority
 ~~~~~~~~~~~~~~~~~~~~

@@ -18,8 +18,8 @@ on-die port      ``acb_odp``       bridge  lane credits both ways, decode, routi
                                            over the lanes
 flit packer      ``acb_fpk``       link    per-VC egress queues, VC and peer choice, flit packing, credit
                                            return, flit counters
-flit unpacker    ``acb_fup``       link    per-VC ingress FIFOs, credit accounting, message and beat
-                                           extraction, steering to slices, protocol checks
+flit unpacker    ``acb_fup``       link    per-VC ingress FIFOs, data staging, credit accounting, message
+                                           and beat extraction, steering to slices, protocol checks
 slice            ``acb_slice``     slice   holds the units below and joins them to the shared units
 home tracker     ``acb_ht``        slice   peers' requests for own-homed lines, requests to the HN, grants
 requester        ``acb_rt``        slice   local requests for remote lines, snoops from remote homes
@@ -35,9 +35,10 @@ commit buffer    ``acb_icb``       bridge  stamp order of ordered writes and fen
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
-Common blocks (FIFOs, credit counters, arbiters, find-first, RAM wrappers and
-the reset synchronizer) are in ``rtl/common``. Every array over 4096 bits sits
-behind a RAM wrapper, and smaller arrays and every CAM are flops.
+Common blocks (FIFOs, credit counters, arbiters, find-first, RAM wrappers, the
+line-buffer front end and the reset synchronizer) are in ``rtl/common``. Every
+array over 4096 bits sits behind a RAM wrapper, and smaller arrays and every
+CAM are flops.
 
 Traffic paths
 -------------
@@ -143,10 +144,31 @@ Line buffers
 ------------
 
 Each slice side (home and requester) has a line buffer of two beats per
-tracker entry, built from three 1R1W banks. Each inbound port writes through a small
-staging FIFO whose depth its credits cover, because inbound beats have no
-ready. Three banks give about 1.3 beat writes and 1.3 beat reads per cycle
-per slice side at full load, with room for bank collisions.
+tracker entry, built from 1R1W banks, three on the home side and four on the
+requester side. Beat slot ``s`` is placed in bank ``s mod B``, row ``s / B``,
+and the home side reads both from constant tables, so no divider is built.
+Both sides use the same front end (``acb_lb_front``), which takes one write
+and one read per bank and cycle, each chosen in round robin among the ports
+that want that bank. A read returns its word in the cycle after its grant.
+
+A link beat waits at the head of its link's data staging FIFO in the unpacker,
+which offers it to the slice and side that its ``txn`` names. The beat leaves
+the FIFO in the cycle its bank grants the write, and only then frees its link
+credit. Because the FIFO holds ``LINK_CREDITS_DAT`` beats and a beat is
+nowhere else between the link and its bank, no beat can be lost. Die beats
+have no ready, so the front end stages them per lane in a FIFO of
+``ODP_CREDITS_DAT`` beats. The on-die port frees the lane credit when it
+passes the beat to the slice.
+
+A bank write waits on nothing but that bank's write arbitration. A link head
+whose bank is busy holds back the beats behind it, but it is written within
+one round of the bank's write ports, so the blocking cannot deadlock. A
+concurrent assertion bounds the wait of every port at that round (six cycles
+with four sockets).
+
+At full load a slice side needs about 1.3 beat writes and 1.3 beat reads per
+cycle. Three or four banks leave room for bank collisions. Each link moves at
+most one beat per cycle into its staging FIFO and out of it.
 
 RAMs and macros
 ---------------
@@ -159,10 +181,16 @@ RAM                      Organization                        Macro              
 ======================== =================================== ====================== ======
 snoop-filter ways        8 banks x 16 ways x 2048 x 39       ``fakeram7_2048x39``   128
 pseudo-LRU               8 banks x 2048 x 15                 ``fakeram7_2048x39``   8
-home line buffer         2 slices x 3 banks x 128 x 256      ``fakeregfile_128x64`` 24
-requester line buffer    2 slices x 3 banks x 128 x 256      ``fakeregfile_128x64`` 24
-link data ingress FIFO   3 links x 128 x 256, tags in flops  ``fakeregfile_128x64`` 12
+home line buffer         2 slices x 3 banks x 136 x 289      ``fakeregfile_128x64`` 60
+requester line buffer    2 slices x 4 banks x 108 x 289      ``fakeregfile_128x64`` 40
+link data staging        3 links x 128 x 308                 ``fakeregfile_128x64`` 15
+die data staging         2 slices x 2 sides x 3 lanes x      ``fakeregfile_128x64`` 60
+                         32 x 298
 ======================== =================================== ====================== ======
+
+A line-buffer word holds the beat, its byte enables and the poison bit. A
+staging word adds the beat's tag (link) or slot (die), so no tag is kept in
+flops.
 
 At the default size a snoop-filter word holds a 27-bit tag and the 9-bit
 record, within the 39 bits of the macro.
@@ -171,10 +199,15 @@ Links and flits
 ---------------
 
 The unpacker of each link holds a request FIFO and a snoop FIFO of 32
-messages, a response buffer of 64 and a data ingress FIFO of 128 beats, which
+messages, a response buffer of 64 and a data staging FIFO of 128 beats, which
 match the credits it advertises. It returns a credit when the slice takes a
-message or beat, and for a request when the request leaves the FIFO for a
-home entry. A peer that floods therefore fills only its own request FIFO.
+snoop or response, when a beat is written into its line-buffer bank, and for a
+request when the request leaves the FIFO for a home entry. A peer that floods
+therefore fills only its own request FIFO.
+
+The data staging FIFO keeps each beat and its tag in one RAM word and feeds a
+two-entry flop head from registered state only. A bank grant then pops flops
+and never reaches the RAM address, at the cost of one cycle of latency.
 
 The packer keeps per-VC queues fed from both slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
