@@ -21,9 +21,8 @@ SYNTH_LEFS := \
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_LATCH_CELLS := DHL* DLL*
 
-# The link ingress FIFO keeps its beat tags in flops (128 x 52 bits), which is
-# over the synthesizer's default memory limit of 4096 bits.
-SYNTH_MEMORY_BITS := 8192
+# the synthesizer's default memory limit
+SYNTH_MEMORY_BITS := 4096
 
 synth_run = mkdir -p $(1) && \
   SYNTH_TOP=acb_top SYNTH_OUT=$(1) SYNTH_FILES=$(RTL_F) SYNTH_BLACKBOXES=syn/macros_blackbox.v \
