@@ -243,9 +243,10 @@ module acb_fup
   end
 
   // data staging, beat and tag in RAM
-  // The head waits until the line-buffer bank it targets takes it, and only then frees its
-  // credit, so the credits cover every beat between the link and the banks. A malformed data
-  // flit is dropped and returns no credit.
+  // The head leaves, and frees its credit, only when its line-buffer bank takes it. A beat
+  // that finds the FIFO full was sent without a credit even if the head leaves in that cycle,
+  // so the overflow check ignores the pop, which keeps the bank grant off the RAM write enable.
+  // A malformed data flit is dropped and returns no credit.
   logic     dat_push;
   logic     dat_full;
   logic     dat_empty;
@@ -255,7 +256,7 @@ module acb_fup
   acb_txn_t dat_txn;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign dat_overflow = rx_data && dat_full && !dat_pop;
+  assign dat_overflow = rx_data && dat_full;
   assign dat_push     = rx_data && !body_misuse && !dat_overflow;
 
   // verilator lint_off PINCONNECTEMPTY

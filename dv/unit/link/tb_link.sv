@@ -52,6 +52,7 @@ module tb_link;
   logic        sources_on;
   logic        expect_errors;
   logic        hold_requests;
+  logic        hold_data;
   int unsigned proto_err_count[SIDES];
   logic        data_only;
   logic        read_mix;
@@ -417,9 +418,9 @@ module tb_link;
           out_snp_ready[side][slice] <= !(side == 1 && since_up >= SNP_BLOCK_START
                                           && since_up < SNP_BLOCK_END) && ($urandom % 4 != 0);
           // line-buffer banks: side 0 takes no beat for a while, so its staging fills
-          out_dat_ready[side][slice] <= data_only || read_mix || (!(side == 0
+          out_dat_ready[side][slice] <= !hold_data && (data_only || read_mix || (!(side == 0
                                           && since_up >= DAT_BLOCK_START && since_up < DAT_BLOCK_END)
-                                          && ($urandom % 4 != 0));
+                                          && ($urandom % 4 != 0)));
         end
 
         // delay line output
@@ -532,7 +533,8 @@ module tb_link;
   end
   // verilator lint_on BLKSEQ
 
-  // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than credits
+  // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than
+  // credits, case 3: more beats than credits
   task automatic inject_error_flit(input int error_case);
     acb_flit_t   flit;
     acb_msg_t    msg;
@@ -551,6 +553,16 @@ module tb_link;
         flit.hdr.body_valid = 2'b01;
         flit.hdr.tag.agent = AGENT_W'(0);
         line[1].push_back('{flit: flit, due: cycle});
+      end
+      3: begin
+        hold_data = 1'b1;
+        repeat (4) @(posedge clk);
+        flit.hdr.kind      = FLIT_DATA;
+        flit.hdr.tag.agent = AGENT_W'(0);
+        for (int count = 0; count <= LINK_CREDITS_DAT; count++) begin
+          line[1].push_back('{flit: flit, due: cycle});
+        end
+        repeat (LINK_CREDITS_DAT) @(posedge clk);
       end
       default: begin
         hold_requests = 1'b1;
@@ -579,6 +591,7 @@ module tb_link;
     sources_on          = 1'b0;
     expect_errors       = 1'b0;
     hold_requests       = 1'b0;
+    hold_data           = 1'b0;
     proto_err_count     = '{default: 0};
     data_only           = 1'b0;
     cycle               = 0;
@@ -687,6 +700,7 @@ module tb_link;
     inject_error_flit(0);
     inject_error_flit(1);
     inject_error_flit(2);
+    inject_error_flit(3);
     if (proto_err_count[1] != 0) fail("protocol error on the clean side");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
