@@ -163,8 +163,8 @@ passes the beat to the slice.
 A bank write waits on nothing but that bank's write arbitration. A link head
 whose bank is busy holds back the beats behind it, but it is written within
 one round of the bank's write ports, so the blocking cannot deadlock. A
-concurrent assertion bounds the wait of every port at that round (six cycles
-with four sockets).
+concurrent assertion checks that every waiting port is written within that
+round, which is six cycles with four sockets.
 
 At full load a slice side needs about 1.3 beat writes and 1.3 beat reads per
 cycle. Three or four banks leave room for bank collisions. Each link moves at
