@@ -869,42 +869,169 @@ Registers
 
 The registers are reached through APB4 with 32-bit data and 12-bit byte
 addresses. Once the bridge is ready, each access has one wait state, so
-``pready`` rises in the second cycle of the access phase. An access to an unmapped address, a write to a read-only register or a
-refused write gives ``pslverr`` and changes nothing. A write takes the bytes
-whose ``pstrb`` bit is set, and the checks apply to the merged value.
-``pprot`` is ignored. p runs over peers 0 to NP-1.
+``pready`` rises in the second cycle of the access phase. An access to an
+unmapped address, a write to a read-only register or a refused write gives
+``pslverr`` and changes nothing. A write takes the bytes whose ``pstrb`` bit is
+set, and the checks apply to the merged value. In a write-one-to-clear (W1C)
+field, a bit is cleared only when its byte strobe is set and the written bit is
+1. Reads have no side effects. ``pprot`` is ignored. p runs over peers 0 to
+NP-1, and an offset for a peer at or above NP is unmapped. Fields not listed
+read as 0 and ignore writes.
 
-===================== ================= ====== =====================================================================================
-Offset                Name              Access Fields
-===================== ================= ====== =====================================================================================
-0x000                 ID                RO     ``0x0ACB0001``
-0x004                 CONFIG            RO     [2:0] NUM_SOCKETS, [5:4] socket id, [13:8] HT_DEPTH/32, [21:16] RT_DEPTH/32,
-                                               [28:24] log2(SF_ENTRIES), [31:29] log2(SF_WAYS)-2
-0x008                 STATUS            RO     [0] ready (sweep done), [1] recovery_done
-0x00C                 CTRL              RW     [0] recovery_done, reset 0
-0x010                 ROUTE_SHIFT       RW     [5:0] shift, reset 0. A value above 36 is refused.
-0x014                 ROUTE_INTLV       RW     entry i at [2i+1:2i], reset i mod NUM_SOCKETS. A value at or above NUM_SOCKETS is refused.
-0x100 + 16i, i < 8    RANGE_i_BASE      RW     [31:0] base page [31:0], reset 0
-0x104 + 16i           RANGE_i_LIMIT     RW     [31:0] limit page [31:0], inclusive, reset 0
-0x108 + 16i           RANGE_i_HI        RW     [1:0] base page [33:32], [9:8] limit page [33:32], reset 0
-0x10C + 16i           RANGE_i_CTRL      RW     [0] valid, [1] device, [5:4] home socket, reset 0
-0x200 + 8p            HT_QUOTA_p        RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
-0x204 + 8p            RT_QUOTA_p        RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
-0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p, reset 1, 0 counts as 1 (not yet connected)
-0x300 + 8p            FLITS_p           RO     flits sent on link p, credit-only flits included, 32 bits, wraps
-0x304 + 8p            DATA_FLITS_p      RO     data flits sent on link p, 32 bits, wraps
-0x330                 ROUTE_ERRS        RO     requests ended with a routing error, saturates
-===================== ================= ====== =====================================================================================
+===================== ===================== ====== ===================================================================================
+Offset                Name                  Access Fields
+===================== ===================== ====== ===================================================================================
+0x000                 ID                    RO     ``0x0ACB0001``
+0x004                 CONFIG                RO     [2:0] NUM_SOCKETS, [5:4] socket id, [13:8] HT_DEPTH/32, [21:16] RT_DEPTH/32,
+                                                   [28:24] log2(SF_ENTRIES), [31:29] log2(SF_WAYS)-2
+0x008                 STATUS                RO     [0] ready (sweep done), [1] recovery_done
+0x00C                 CTRL                  RW     [0] recovery_done, reset 0
+0x010                 ROUTE_SHIFT           RW     [5:0] shift, reset 0. A value above 36 is refused.
+0x014                 ROUTE_INTLV           RW     entry i at [2i+1:2i], reset i mod NUM_SOCKETS. A value at or above NUM_SOCKETS is refused.
+0x020                 TIMEOUT_SNOOP         RW     [15:0] snoop-response limit S in ticks, reset 16
+0x024                 TIMEOUT_HN            RW     [15:0] HN limit H in ticks, reset 64
+0x028                 TIMEOUT_HOME          RW     [15:0] remote-home limit R in ticks, reset 1024
+0x02C                 TIMEOUT_MARGIN        RW     [15:0] request-FIFO wait F in ticks, reset 64, [31:16] round trip T in ticks, reset 4
+0x030                 IRQ_STATUS            W1C    [6:0] one bit per error code, bit c-1 for code c, reset 0
+0x034                 IRQ_ENABLE            RW     [6:0] enable of the matching IRQ_STATUS bit, reset 0x7F
+0x040                 ERROR_INFO            W1C    [3:0] code, [9:8] peer, [31] valid (W1C, clears the log and ERROR_COUNT), reset 0
+0x044                 ERROR_ADDR_LO         RO     [31:0] ``la[31:0]`` of the logged error, or the register offset of a refused write
+0x048                 ERROR_ADDR_HI         RO     [7:0] ``la[39:32]`` of the logged error
+0x04C                 ERROR_TXN             RO     [11:0] ``txn``, [21:16] ``agent`` of the logged error
+0x050                 ERROR_COUNT           RO     [31:0] errors of every code since the last clear, saturates
+0x100 + 16i, i < 8    RANGE_i_BASE          RW     [31:0] base page [31:0], reset 0
+0x104 + 16i           RANGE_i_LIMIT         RW     [31:0] limit page [31:0], inclusive, reset 0
+0x108 + 16i           RANGE_i_HI            RW     [1:0] base page [33:32], [9:8] limit page [33:32], reset 0
+0x10C + 16i           RANGE_i_CTRL          RW     [0] valid, [1] device, [5:4] home socket, reset 0
+0x200 + 8p            HT_QUOTA_p            RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
+0x204 + 8p            RT_QUOTA_p            RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
+0x240 + 4p            WEIGHT_p              RW     [3:0] weight of peer p, reset 1, 0 counts as 1
+0x300 + 8p            FLITS_p               RO     counter, see below
+0x304 + 8p            DATA_FLITS_p          RO     counter
+0x330                 ROUTE_ERRS            RO     counter
+0x400 + 4p            REQUESTS_p            RO     counter
+0x410 + 4p            RETRIES_p             RO     counter
+0x420 + 4p            SNOOPS_p              RO     counter
+0x430 + 4p            EVICTIONS_p           RO     counter
+0x440 + 4p            BACK_INVALIDATIONS_p  RO     counter
+0x450 + 4p            TIMEOUTS_p            RO     counter
+0x460 + 4p            FENCES_p              RO     counter
+0x470 + 4p            POISONED_p            RO     counter
+===================== ===================== ====== ===================================================================================
+
+A write takes effect at the clock edge that ends its access phase, so the
+units see the new value from the cycle in which ``pready`` is high.
+
+Routing and quotas under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CD request is routed when it leaves the lane FIFO of the on-die port. A
+request that arrives after a routing write has completed is routed with the
+new table. A request that arrives before may be routed with either table, and
+a request already accepted keeps its home. Software must therefore change the
+home of a range only while no socket holds or requests lines in it, and in
+every socket alike.
 
 With E = DEPTH/2 entries per slice, each quota resets to floor
 ``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
 depth that is floor 32 and cap 128. A quota write is refused if cap is below
 floor, cap is above E, or the floors of all peers would sum above E.
 
-The weights are stored and read back, but the units that arbitrate among
-peers do not yet take them. Until they do, every peer is served as with
-weight 1, which is also the reset value.
+A quota write changes allocation only. Entries already allocated, and
+requester entries already reserved for a CREDIT_GRANT, are unaffected. A peer
+whose use is above a lowered cap keeps its entries and gets no new one until
+its use falls below the cap. A raised floor or cap applies to the next
+allocation. Requests of a peer that may not allocate wait in the link's
+request FIFO (home side) or are retried (requester side) as usual.
 
-``irq_o`` is high while ``ROUTE_ERRS`` is not zero, and only a reset clears it.
-The error log, interrupt enables and clearing, and the timeout limits come
-with containment.
+``WEIGHT_p`` sets the share of peer p in the weighted round robin among peers
+at the shared entry pools, at issue to the HNs and in each link packer. A
+weight of 0 counts as 1. A weight write applies from the next arbitration.
+
+Timeout limits
+~~~~~~~~~~~~~~
+
+The limits are counted in ticks of 1024 cycles (about 1.92 us). S is the
+snoop-response limit, H the HN limit and R the remote-home limit. F bounds the
+wait of a request in the link's request FIFO and T a link round trip, both as
+software sets them for the system.
+
+A write to any of the four timeout registers is checked with the merged value
+in place of the old one and refused unless all of the following hold, in
+exact integer arithmetic:
+
+* ``1 <= S < H < R``
+* ``R > F + T + 4*(H + 2*S)``
+
+A refused write is logged like every refused write. The reset values meet the
+rule (``F + T + 4*(H + 2*S)`` is 452). Because each write is checked on its
+own, limits are raised with R first and lowered with S first.
+
+Containment is not built yet. The limits are stored, checked and read back,
+but no timer uses them.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and resets to 0. A counter that wraps counts modulo
+2^32, and one that saturates stops at ``0xFFFFFFFF``. Messages on the link
+are counted when a slice hands them to the packer of link p, a few cycles
+before they leave in a flit. Once traffic has stopped, each count equals the
+number of those messages sent or received.
+
+===================== ========== ===========================================================================================
+Counter               At limit   Event
+===================== ========== ===========================================================================================
+FLITS_p               wraps      a flit sent on link p (``link_tx_valid_o`` and ``link_tx_ready_i``), credit-only flits included
+DATA_FLITS_p          wraps      a ``FLIT_DATA`` flit sent on link p
+ROUTE_ERRS            saturates  a CD request ended with COMP ``RESP_ERR`` by the routing check (see routing)
+REQUESTS_p            wraps      a request message received from link p, counted as it leaves the link's request FIFO for a home
+                                 entry
+RETRIES_p             wraps      a RETRY sent on die for a request homed at peer p (``dst_socket`` is the socket of peer p)
+SNOOPS_p              wraps      a snoop of any opcode sent to peer p
+EVICTIONS_p           wraps      an SNP_INV sent to peer p, which is a snoop-filter eviction of a line that lists peer p
+BACK_INVALIDATIONS_p  wraps      an SNP_UNIQUE sent to peer p for a snoop from the HN (``txn`` unit ``UNIT_SNP`` and index at or
+                                 above HT_DEPTH/2)
+TIMEOUTS_p            saturates  a wait on peer p timed out (containment)
+FENCES_p              saturates  peer p fenced (containment)
+POISONED_p            saturates  a line poisoned because fenced peer p owned it dirty (containment)
+===================== ========== ===========================================================================================
+
+SNOOPS_p includes the snoops counted by EVICTIONS_p and BACK_INVALIDATIONS_p.
+TIMEOUTS_p, FENCES_p and POISONED_p stay 0 until containment is built.
+
+Error log and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The log keeps the first error after a reset or a clear. When an error occurs
+while ERROR_INFO.valid is 0, the log takes its code, peer, address and
+transaction and sets valid. Later errors only count in ERROR_COUNT and set
+their IRQ_STATUS bit. Writing 1 to ERROR_INFO.valid clears all log fields and
+ERROR_COUNT. An error in the same cycle as the clear is logged and counted.
+Among errors of one cycle the lowest code is logged, and among equal codes the
+lowest peer.
+
+==== ============= ========================================================================================================
+Code Name          Event and logged fields
+==== ============= ========================================================================================================
+1    ROUTE         A CD request ended by the routing check. Address, ``txn`` and ``agent`` are those of the request, peer is 0.
+2    PROTOCOL      A flit from link p with a protocol error (unknown opcode, message of the wrong class, credit overflow).
+                   Peer is p, the other fields are 0.
+3    REFUSED       An APB write refused for its value (ROUTE_SHIFT, ROUTE_INTLV, quota or timeout registers). ERROR_ADDR_LO
+                   holds the register offset, the other fields are 0.
+4    TIMEOUT       A wait timed out (containment).
+5    LINK_DOWN     A peer fenced on link-down (containment).
+6    FENCE         A peer fenced by software (containment).
+7    POISON        A line poisoned for a fenced peer (containment).
+==== ============= ========================================================================================================
+
+Each flit with a protocol error counts once, whatever the number of bad slots
+in it. An access to an unmapped address and a write to a read-only register
+are not logged. Codes 4 to 7 are reserved for containment and never occur yet.
+The address and ``txn`` of a ROUTE error are taken from its error COMP as it
+leaves on die, so they may read 0 for a few cycles after valid is set.
+
+IRQ_STATUS bit c-1 is set by every error of code c, whether or not it is
+logged. ``irq_o`` is high while any IRQ_STATUS bit is set together with its
+IRQ_ENABLE bit. Every error source is enabled at reset. A status bit set and
+cleared in the same cycle stays set.

@@ -8,6 +8,17 @@
 #define ACB_CTRL                    0x00Cu
 #define ACB_ROUTE_SHIFT             0x010u
 #define ACB_ROUTE_INTLV             0x014u
+#define ACB_TIMEOUT_SNOOP           0x020u
+#define ACB_TIMEOUT_HN              0x024u
+#define ACB_TIMEOUT_HOME            0x028u
+#define ACB_TIMEOUT_MARGIN          0x02Cu
+#define ACB_IRQ_STATUS              0x030u
+#define ACB_IRQ_ENABLE              0x034u
+#define ACB_ERROR_INFO              0x040u
+#define ACB_ERROR_ADDR_LO           0x044u
+#define ACB_ERROR_ADDR_HI           0x048u
+#define ACB_ERROR_TXN               0x04Cu
+#define ACB_ERROR_COUNT             0x050u
 #define ACB_RANGE_BASE(i)           (0x100u + 16u * (i))
 #define ACB_RANGE_LIMIT(i)          (0x104u + 16u * (i))
 #define ACB_RANGE_HI(i)             (0x108u + 16u * (i))
@@ -18,6 +29,14 @@
 #define ACB_FLITS(p)                (0x300u + 8u * (p))
 #define ACB_DATA_FLITS(p)           (0x304u + 8u * (p))
 #define ACB_ROUTE_ERRS              0x330u
+#define ACB_REQUESTS(p)             (0x400u + 4u * (p))
+#define ACB_RETRIES(p)              (0x410u + 4u * (p))
+#define ACB_SNOOPS(p)               (0x420u + 4u * (p))
+#define ACB_EVICTIONS(p)            (0x430u + 4u * (p))
+#define ACB_BACK_INVALIDATIONS(p)   (0x440u + 4u * (p))
+#define ACB_TIMEOUTS(p)             (0x450u + 4u * (p))
+#define ACB_FENCES(p)               (0x460u + 4u * (p))
+#define ACB_POISONED(p)             (0x470u + 4u * (p))
 
 #define ACB_ROUTE_RANGES            8u
 #define ACB_ROUTE_INTLV_ENTRIES     16u
@@ -72,7 +91,53 @@
 #define ACB_QUOTA_CAP_MASK          0x01FF0000u
 #define ACB_QUOTA_CAP_SHIFT         16
 
-/* WEIGHT */
+/* WEIGHT, 0 counts as 1 */
 #define ACB_WEIGHT_MASK             0x0000000Fu
+
+/* TIMEOUT_*, in ticks of ACB_TIMEOUT_TICK cycles */
+#define ACB_TIMEOUT_TICK            1024u
+#define ACB_TIMEOUT_MASK            0x0000FFFFu
+#define ACB_TIMEOUT_MARGIN_FIFO_MASK 0x0000FFFFu
+#define ACB_TIMEOUT_MARGIN_FIFO_SHIFT 0
+#define ACB_TIMEOUT_MARGIN_ROUND_TRIP_MASK 0xFFFF0000u
+#define ACB_TIMEOUT_MARGIN_ROUND_TRIP_SHIFT 16
+#define ACB_TIMEOUT_SNOOP_RESET     16u
+#define ACB_TIMEOUT_HN_RESET        64u
+#define ACB_TIMEOUT_HOME_RESET      1024u
+#define ACB_TIMEOUT_FIFO_RESET      64u
+#define ACB_TIMEOUT_ROUND_TRIP_RESET 4u
+
+/* a timeout write is refused unless this holds with the new value in place */
+#define ACB_TIMEOUT_LEGAL(s, h, r, f, t) \
+    ((s) >= 1u && (s) < (h) && (h) < (r) && \
+     (unsigned long long)(r) > (unsigned long long)(f) + (t) + 4ull * ((unsigned long long)(h) + 2ull * (s)))
+
+/* error codes, in ERROR_INFO and as IRQ bit (code - 1) */
+#define ACB_ERROR_ROUTE             1u
+#define ACB_ERROR_PROTOCOL          2u
+#define ACB_ERROR_REFUSED           3u
+#define ACB_ERROR_TIMEOUT           4u
+#define ACB_ERROR_LINK_DOWN         5u
+#define ACB_ERROR_FENCE             6u
+#define ACB_ERROR_POISON            7u
+
+/* IRQ_STATUS (W1C) and IRQ_ENABLE */
+#define ACB_IRQ_BIT(code)           (1u << ((code) - 1u))
+#define ACB_IRQ_MASK                0x0000007Fu
+#define ACB_IRQ_ENABLE_RESET        0x0000007Fu
+
+/* ERROR_INFO, writing ACB_ERROR_INFO_VALID clears the log and ERROR_COUNT */
+#define ACB_ERROR_INFO_CODE_MASK    0x0000000Fu
+#define ACB_ERROR_INFO_CODE_SHIFT   0
+#define ACB_ERROR_INFO_PEER_MASK    0x00000300u
+#define ACB_ERROR_INFO_PEER_SHIFT   8
+#define ACB_ERROR_INFO_VALID        0x80000000u
+
+/* ERROR_ADDR_HI and ERROR_TXN */
+#define ACB_ERROR_ADDR_HI_MASK      0x000000FFu
+#define ACB_ERROR_TXN_TXN_MASK      0x00000FFFu
+#define ACB_ERROR_TXN_TXN_SHIFT     0
+#define ACB_ERROR_TXN_AGENT_MASK    0x003F0000u
+#define ACB_ERROR_TXN_AGENT_SHIFT   16
 
 #endif
