@@ -236,6 +236,36 @@ package acb_pkg;
     logic [QOS_CNT_W-1:0] cap;
   } acb_quota_t;
 
+  // register events, error codes and timeout limits
+  localparam int unsigned STAT_INC_W = 2;
+  localparam int unsigned TIMEOUT_W = 16;
+  localparam int unsigned TIMEOUT_TICK_W = 10;
+  localparam int unsigned ERROR_CODES = 7;
+
+  typedef struct packed {
+    logic                  flit;
+    logic                  data_flit;
+    logic [STAT_INC_W-1:0] request;
+    logic [STAT_INC_W-1:0] retry;
+    logic [STAT_INC_W-1:0] snoop;
+    logic [STAT_INC_W-1:0] eviction;
+    logic [STAT_INC_W-1:0] back_invalidation;
+    logic                  timeout;
+    logic                  fence;
+    logic                  poisoned;
+  } acb_stat_t;
+
+  typedef enum logic [3:0] {
+    ERR_NONE      = 4'd0,
+    ERR_ROUTE     = 4'd1,
+    ERR_PROTOCOL  = 4'd2,
+    ERR_REFUSED   = 4'd3,
+    ERR_TIMEOUT   = 4'd4,
+    ERR_LINK_DOWN = 4'd5,
+    ERR_FENCE     = 4'd6,
+    ERR_POISON    = 4'd7
+  } acb_error_e;
+
   // helpers
   function automatic acb_vc_e vc_of(acb_opcode_e opcode);
     case (opcode)
