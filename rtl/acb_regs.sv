@@ -37,35 +37,57 @@ module acb_regs
     output acb_quota_t       [          NP-1:0]                   rt_quota_o,
     output logic             [          NP-1:0][QOS_WEIGHT_W-1:0] weight_o,
     output logic                                                  recovery_done_o,
+    output logic             [   TIMEOUT_W-1:0]                   timeout_snoop_o,
+    output logic             [   TIMEOUT_W-1:0]                   timeout_hn_o,
+    output logic             [   TIMEOUT_W-1:0]                   timeout_home_o,
 
-    // event counters
-    input  logic [NP-1:0] stat_flit_i,
-    input  logic [NP-1:0] stat_data_flit_i,
-    input  logic          route_err_i,
-    output logic          irq_o
+    // events, registered
+    input  acb_stat_t [         NP-1:0] stat_i,
+    input  logic      [         NP-1:0] proto_err_i,
+    input  logic                        route_err_i,
+    input  logic                        route_reply_valid_i,
+    input  logic      [LINE_ADDR_W-1:0] route_reply_addr_i,
+    input  logic      [      TXN_W-1:0] route_reply_txn_i,
+    input  logic      [    AGENT_W-1:0] route_reply_agent_i,
+    output logic                        irq_o
 );
 
   `include "acb_assert.svh"
 
   localparam int unsigned DATA_W = APB_DATA_W;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
-  localparam int unsigned PEER_SEL_W = 3;
+  localparam int unsigned INDEX_W = 3;
+  localparam int unsigned BOUND_W = TIMEOUT_W + 4;
+  localparam int unsigned ERROR_INC_W = 3;
+  localparam int unsigned ROUTE_SEQ_W = 4;
 
-  // register offsets
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CONFIG = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROUTE_SHIFT = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROUTE_INTLV = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROUTE_ERRS = 12'h330;
+  // pages of 64 bytes
+  localparam logic [5:0] PAGE_CONTROL = 6'h00;
+  localparam logic [5:0] PAGE_ERROR = 6'h01;
   localparam logic [5:0] PAGE_RANGE = 6'h04;
   localparam logic [5:0] PAGE_QUOTA = 6'h08;
   localparam logic [5:0] PAGE_WEIGHT = 6'h09;
   localparam logic [5:0] PAGE_FLITS = 6'h0C;
+  localparam logic [5:0] PAGE_COUNTERS = 6'h10;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ROUTE_ERRS = 12'h330;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h0ACB_0001;
   localparam int unsigned MAX_SHIFT = 36;
+
+  // counters per peer, in register order from REQUESTS_p
+  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNTER_W = 4;
+  localparam logic [COUNTER_W-1:0] CNT_FLITS = 4'd0;
+  localparam logic [COUNTER_W-1:0] CNT_DATA_FLITS = 4'd1;
+  localparam logic [COUNTER_W-1:0] CNT_REQUESTS = 4'd2;
+  localparam logic [COUNTER_W-1:0] CNT_RETRIES = 4'd3;
+  localparam logic [COUNTER_W-1:0] CNT_SNOOPS = 4'd4;
+  localparam logic [COUNTER_W-1:0] CNT_EVICTIONS = 4'd5;
+  localparam logic [COUNTER_W-1:0] CNT_BACK_INVALIDATIONS = 4'd6;
+  localparam logic [COUNTER_W-1:0] CNT_TIMEOUTS = 4'd7;
+  localparam logic [COUNTER_W-1:0] CNT_FENCES = 4'd8;
+  localparam logic [COUNTER_W-1:0] CNT_POISONED = 4'd9;
+  localparam logic [COUNTERS-1:0] SATURATING = 10'b11_1000_0000;
 
   // quota defaults, per slice
   localparam int unsigned HT_LIMIT = HT_DEPTH / 2;
@@ -75,6 +97,13 @@ module acb_regs
   localparam int unsigned HT_CAP = HT_LIMIT - (NP - 1) * HT_FLOOR;
   localparam int unsigned RT_CAP = RT_LIMIT - (NP - 1) * RT_FLOOR;
   localparam int unsigned FLOOR_SUM_W = QOS_CNT_W + 2;
+
+  // timeout defaults, in ticks
+  localparam logic [TIMEOUT_W-1:0] SNOOP_LIMIT = 16'd16;
+  localparam logic [TIMEOUT_W-1:0] HN_LIMIT = 16'd64;
+  localparam logic [TIMEOUT_W-1:0] HOME_LIMIT = 16'd1024;
+  localparam logic [TIMEOUT_W-1:0] FIFO_WAIT = 16'd64;
+  localparam logic [TIMEOUT_W-1:0] ROUND_TRIP = 16'd4;
 
   localparam logic [DATA_W-1:0] CONFIG_VALUE = {
     3'($clog2(SF_WAYS) - 2),
@@ -89,6 +118,40 @@ module acb_regs
     3'(NUM_SOCKETS)
   };
 
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CONFIG,
+    REG_STATUS,
+    REG_CTRL,
+    REG_ROUTE_SHIFT,
+    REG_ROUTE_INTLV,
+    REG_TIMEOUT_SNOOP,
+    REG_TIMEOUT_HN,
+    REG_TIMEOUT_HOME,
+    REG_TIMEOUT_MARGIN,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_ERROR_INFO,
+    REG_ERROR_ADDR_LO,
+    REG_ERROR_ADDR_HI,
+    REG_ERROR_TXN,
+    REG_ERROR_COUNT,
+    REG_RANGE,
+    REG_HT_QUOTA,
+    REG_RT_QUOTA,
+    REG_WEIGHT,
+    REG_COUNTER,
+    REG_ROUTE_ERRS
+  } reg_e;
+
+  typedef struct packed {
+    reg_e                 target;
+    logic [INDEX_W-1:0]   index;
+    logic [1:0]           word;
+    logic [COUNTER_W-1:0] counter;
+  } decode_t;
+
   typedef struct packed {
     logic [PAGE_W-1:0]   base;
     logic [PAGE_W-1:0]   limit;
@@ -97,60 +160,92 @@ module acb_regs
     logic [SOCKET_W-1:0] home;
   } range_reg_t;
 
+  typedef enum logic [1:0] {
+    CHECK_SNOOP,
+    CHECK_HN,
+    CHECK_HOME,
+    CHECK_MARGIN
+  } timeout_check_e;
+
+  function automatic logic timeout_legal(logic [TIMEOUT_W-1:0] snoop, logic [TIMEOUT_W-1:0] hn,
+                                         logic [TIMEOUT_W-1:0] home, logic [TIMEOUT_W-1:0] fifo,
+                                         logic [TIMEOUT_W-1:0] trip);
+    logic [BOUND_W-1:0] bound;
+    bound = BOUND_W'(fifo) + BOUND_W'(trip) + (BOUND_W'(hn) << 2) + (BOUND_W'(snoop) << 3);
+    return (snoop != '0) && (snoop < hn) && (hn < home) && (BOUND_W'(home) > bound);
+  endfunction
+
   // apb handshake
-  logic                                            access;
-  logic                                            respond;
-  logic                                            pready_q;
-  logic       [      DATA_W-1:0]                   prdata_q;
-  logic                                            pslverr_q;
+  logic                                                            access;
+  logic                                                            respond;
+  logic                                                            write;
+  logic                                                            pready_q;
+  logic       [      DATA_W-1:0]                                   prdata_q;
+  logic                                                            pslverr_q;
 
-  // decode
-  logic                                            mapped;
-  logic                                            writable;
-  logic                                            refused;
-  logic       [      DATA_W-1:0]                   read_value;
-  logic       [      DATA_W-1:0]                   byte_mask;
-  logic       [      DATA_W-1:0]                   write_value;
-  logic       [             5:0]                   page;
-  logic       [             2:0]                   range_index;
-  logic       [             1:0]                   range_word;
-  logic       [  PEER_SEL_W-1:0]                   quota_peer;
-  logic                                            quota_is_rt;
-  logic       [  PEER_SEL_W-1:0]                   weight_peer;
-  logic       [  PEER_SEL_W-1:0]                   flits_peer;
-  logic                                            flits_is_data;
-  logic                                            sel_ctrl;
-  logic                                            sel_shift;
-  logic                                            sel_intlv;
-  logic                                            sel_range;
-  logic                                            sel_quota;
-  logic                                            sel_weight;
-  logic                                            quota_bad;
-  logic                                            intlv_bad;
+  // decode, registered from the setup phase
+  decode_t                                                         decode_d;
+  decode_t                                                         decode_q;
+  logic                                                            mapped;
+  logic                                                            writable;
+  logic                                                            value_bad;
+  logic                                                            accept;
+  logic                                                            refused;
+  logic       [      DATA_W-1:0]                                   read_value;
+  logic       [      DATA_W-1:0]                                   byte_mask;
+  logic       [      DATA_W-1:0]                                   write_value;
+  logic                                                            quota_bad;
+  logic                                                            intlv_bad;
+  logic       [             3:0]                                   timeout_ok_d;
+  logic       [             3:0]                                   timeout_ok_q;
 
-  // state
-  range_reg_t [ROUTE_RANGES-1:0]                   range_q;
-  logic       [ ROUTE_INTLV-1:0][    SOCKET_W-1:0] intlv_q;
-  logic       [             5:0]                   shift_q;
-  acb_quota_t [          NP-1:0]                   ht_quota_q;
-  acb_quota_t [          NP-1:0]                   rt_quota_q;
-  logic       [          NP-1:0][QOS_WEIGHT_W-1:0] weight_q;
-  logic                                            recovery_done_q;
-  logic       [          NP-1:0][      DATA_W-1:0] flits_q;
-  logic       [          NP-1:0][      DATA_W-1:0] data_flits_q;
-  logic       [      DATA_W-1:0]                   route_errs_q;
+  // configuration
+  range_reg_t [ROUTE_RANGES-1:0]                                   range_q;
+  logic       [ ROUTE_INTLV-1:0][    SOCKET_W-1:0]                 intlv_q;
+  logic       [             5:0]                                   shift_q;
+  acb_quota_t [          NP-1:0]                                   ht_quota_q;
+  acb_quota_t [          NP-1:0]                                   rt_quota_q;
+  logic       [          NP-1:0][QOS_WEIGHT_W-1:0]                 weight_q;
+  logic                                                            recovery_done_q;
+  logic       [   TIMEOUT_W-1:0]                                   snoop_limit_q;
+  logic       [   TIMEOUT_W-1:0]                                   hn_limit_q;
+  logic       [   TIMEOUT_W-1:0]                                   home_limit_q;
+  logic       [   TIMEOUT_W-1:0]                                   fifo_wait_q;
+  logic       [   TIMEOUT_W-1:0]                                   round_trip_q;
 
-  assign access        = psel_i && penable_i;
-  assign respond       = access && ready_i && !pready_q;
+  // counters
+  logic       [          NP-1:0][    COUNTERS-1:0][STAT_INC_W-1:0] increment;
+  logic       [          NP-1:0][    COUNTERS-1:0][    DATA_W-1:0] counter_q;
+  logic       [      DATA_W-1:0]                                   route_errs_q;
 
-  assign page          = paddr_i[APB_ADDR_W-1:6];
-  assign range_index   = paddr_i[6:4];
-  assign range_word    = paddr_i[3:2];
-  assign quota_peer    = paddr_i[5:3];
-  assign quota_is_rt   = paddr_i[2];
-  assign weight_peer   = {1'b0, paddr_i[3:2]};
-  assign flits_peer    = paddr_i[5:3];
-  assign flits_is_data = paddr_i[2];
+  // error log and interrupts
+  logic                                                            refused_q;
+  logic       [  APB_ADDR_W-1:0]                                   refused_addr_q;
+  logic                                                            log_clear;
+  logic                                                            log_capture;
+  acb_error_e                                                      new_code;
+  logic       [      PEER_W-1:0]                                   new_peer;
+  logic                                                            log_valid_q;
+  acb_error_e                                                      log_code_q;
+  logic       [      PEER_W-1:0]                                   log_peer_q;
+  logic       [ LINE_ADDR_W-1:0]                                   log_addr_q;
+  logic       [       TXN_W-1:0]                                   log_txn_q;
+  logic       [     AGENT_W-1:0]                                   log_agent_q;
+  logic                                                            detail_pending_q;
+  logic       [ ROUTE_SEQ_W-1:0]                                   detail_tag_q;
+  logic       [ ROUTE_SEQ_W-1:0]                                   route_pushed_q;
+  logic       [ ROUTE_SEQ_W-1:0]                                   route_sent_q;
+  logic       [ ERROR_INC_W-1:0]                                   error_events;
+  logic       [        DATA_W:0]                                   error_sum;
+  logic       [      DATA_W-1:0]                                   error_count_q;
+  logic       [ ERROR_CODES-1:0]                                   irq_set;
+  logic       [ ERROR_CODES-1:0]                                   irq_clear;
+  logic       [ ERROR_CODES-1:0]                                   irq_status_q;
+  logic       [ ERROR_CODES-1:0]                                   irq_enable_q;
+
+  assign access  = psel_i && penable_i;
+  assign respond = access && ready_i && !pready_q;
+  assign write   = respond && pwrite_i;
 
   always_comb begin
     for (int unsigned b = 0; b < STRB_W; b++) begin
@@ -158,114 +253,185 @@ module acb_regs
     end
   end
 
-  // read side and address map
+  // address decode
   always_comb begin
-    mapped     = 1'b0;
-    writable   = 1'b0;
-    read_value = '0;
-    sel_ctrl   = 1'b0;
-    sel_shift  = 1'b0;
-    sel_intlv  = 1'b0;
-    sel_range  = 1'b0;
-    sel_quota  = 1'b0;
-    sel_weight = 1'b0;
+    decode_d      = '0;
+    decode_d.word = paddr_i[3:2];
 
     if (paddr_i[1:0] == 2'b00) begin
-      case (page)
-        6'h00: begin
-          case (paddr_i)
-            ADDR_ID: begin
-              mapped     = 1'b1;
-              read_value = ID_VALUE;
+      case (paddr_i[APB_ADDR_W-1:6])
+        PAGE_CONTROL: begin
+          case (paddr_i[5:2])
+            4'h0: decode_d.target = REG_ID;
+            4'h1: decode_d.target = REG_CONFIG;
+            4'h2: decode_d.target = REG_STATUS;
+            4'h3: decode_d.target = REG_CTRL;
+            4'h4: decode_d.target = REG_ROUTE_SHIFT;
+            4'h5: decode_d.target = REG_ROUTE_INTLV;
+            4'h8: decode_d.target = REG_TIMEOUT_SNOOP;
+            4'h9: decode_d.target = REG_TIMEOUT_HN;
+            4'hA: decode_d.target = REG_TIMEOUT_HOME;
+            4'hB: decode_d.target = REG_TIMEOUT_MARGIN;
+            4'hC: decode_d.target = REG_IRQ_STATUS;
+            4'hD: decode_d.target = REG_IRQ_ENABLE;
+            default: begin
             end
-            ADDR_CONFIG: begin
-              mapped          = 1'b1;
-              read_value      = CONFIG_VALUE;
-              read_value[5:4] = socket_id_i;
-            end
-            ADDR_STATUS: begin
-              mapped     = 1'b1;
-              read_value = {30'b0, recovery_done_q, ready_i};
-            end
-            ADDR_CTRL: begin
-              mapped     = 1'b1;
-              writable   = 1'b1;
-              sel_ctrl   = 1'b1;
-              read_value = {31'b0, recovery_done_q};
-            end
-            ADDR_ROUTE_SHIFT: begin
-              mapped     = 1'b1;
-              writable   = 1'b1;
-              sel_shift  = 1'b1;
-              read_value = {26'b0, shift_q};
-            end
-            ADDR_ROUTE_INTLV: begin
-              mapped     = 1'b1;
-              writable   = 1'b1;
-              sel_intlv  = 1'b1;
-              read_value = DATA_W'(intlv_q);
-            end
+          endcase
+        end
+        PAGE_ERROR: begin
+          case (paddr_i[5:2])
+            4'h0: decode_d.target = REG_ERROR_INFO;
+            4'h1: decode_d.target = REG_ERROR_ADDR_LO;
+            4'h2: decode_d.target = REG_ERROR_ADDR_HI;
+            4'h3: decode_d.target = REG_ERROR_TXN;
+            4'h4: decode_d.target = REG_ERROR_COUNT;
             default: begin
             end
           endcase
         end
         PAGE_RANGE, PAGE_RANGE + 6'h01: begin
-          mapped    = 1'b1;
-          writable  = 1'b1;
-          sel_range = 1'b1;
-          case (range_word)
-            2'd0: read_value = range_q[range_index].base[31:0];
-            2'd1: read_value = range_q[range_index].limit[31:0];
-            2'd2: begin
-              read_value[1:0] = range_q[range_index].base[PAGE_W-1:32];
-              read_value[9:8] = range_q[range_index].limit[PAGE_W-1:32];
-            end
-            default: begin
-              read_value[0]   = range_q[range_index].valid;
-              read_value[1]   = range_q[range_index].device;
-              read_value[5:4] = range_q[range_index].home;
-            end
-          endcase
+          decode_d.target = REG_RANGE;
+          decode_d.index  = paddr_i[6:4];
         end
         PAGE_QUOTA: begin
-          if (32'(quota_peer) < NP) begin
-            mapped    = 1'b1;
-            writable  = 1'b1;
-            sel_quota = 1'b1;
-            if (quota_is_rt) begin
-              read_value[8:0]   = rt_quota_q[quota_peer].floor;
-              read_value[24:16] = rt_quota_q[quota_peer].cap;
-            end else begin
-              read_value[8:0]   = ht_quota_q[quota_peer].floor;
-              read_value[24:16] = ht_quota_q[quota_peer].cap;
-            end
+          if (32'(paddr_i[5:3]) < NP) begin
+            decode_d.target = paddr_i[2] ? REG_RT_QUOTA : REG_HT_QUOTA;
+            decode_d.index  = paddr_i[5:3];
           end
         end
         PAGE_WEIGHT: begin
-          if ((paddr_i[5:4] == 2'b00) && (32'(weight_peer) < NP)) begin
-            mapped     = 1'b1;
-            writable   = 1'b1;
-            sel_weight = 1'b1;
-            for (int unsigned p = 0; p < NP; p++) begin
-              if (weight_peer == p[PEER_SEL_W-1:0]) begin
-                read_value = DATA_W'(weight_q[p]);
-              end
-            end
+          if ((paddr_i[5:4] == 2'b00) && (32'(paddr_i[3:2]) < NP)) begin
+            decode_d.target = REG_WEIGHT;
+            decode_d.index  = {1'b0, paddr_i[3:2]};
           end
         end
         PAGE_FLITS: begin
-          if (32'(flits_peer) < NP) begin
-            mapped     = 1'b1;
-            read_value = flits_is_data ? data_flits_q[flits_peer] : flits_q[flits_peer];
+          if (32'(paddr_i[5:3]) < NP) begin
+            decode_d.target  = REG_COUNTER;
+            decode_d.index   = paddr_i[5:3];
+            decode_d.counter = paddr_i[2] ? CNT_DATA_FLITS : CNT_FLITS;
           end else if (paddr_i == ADDR_ROUTE_ERRS) begin
-            mapped     = 1'b1;
-            read_value = route_errs_q;
+            decode_d.target = REG_ROUTE_ERRS;
+          end
+        end
+        PAGE_COUNTERS, PAGE_COUNTERS + 6'h01: begin
+          if (32'(paddr_i[3:2]) < NP) begin
+            decode_d.target  = REG_COUNTER;
+            decode_d.index   = {1'b0, paddr_i[3:2]};
+            decode_d.counter = CNT_REQUESTS + COUNTER_W'(paddr_i[6:4]);
           end
         end
         default: begin
         end
       endcase
     end
+  end
+
+  // The address is stable from the setup phase on, so the decode of the previous cycle is
+  // the decode of the access.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_q <= '0;
+    end else begin
+      decode_q <= decode_d;
+    end
+  end
+
+  assign mapped = (decode_q.target != REG_NONE);
+
+  always_comb begin
+    case (decode_q.target)
+      REG_CTRL, REG_ROUTE_SHIFT, REG_ROUTE_INTLV, REG_TIMEOUT_SNOOP, REG_TIMEOUT_HN, REG_TIMEOUT_HOME,
+      REG_TIMEOUT_MARGIN, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR_INFO, REG_RANGE, REG_HT_QUOTA,
+      REG_RT_QUOTA, REG_WEIGHT:
+      writable = 1'b1;
+      default: writable = 1'b0;
+    endcase
+  end
+
+  // read side
+  always_comb begin
+    read_value = '0;
+    case (decode_q.target)
+      REG_ID:             read_value = ID_VALUE;
+      REG_CONFIG: begin
+        read_value      = CONFIG_VALUE;
+        read_value[5:4] = socket_id_i;
+      end
+      REG_STATUS:         read_value[1:0] = {recovery_done_q, ready_i};
+      REG_CTRL:           read_value[0] = recovery_done_q;
+      REG_ROUTE_SHIFT:    read_value[5:0] = shift_q;
+      REG_ROUTE_INTLV:    read_value = DATA_W'(intlv_q);
+      REG_TIMEOUT_SNOOP:  read_value[TIMEOUT_W-1:0] = snoop_limit_q;
+      REG_TIMEOUT_HN:     read_value[TIMEOUT_W-1:0] = hn_limit_q;
+      REG_TIMEOUT_HOME:   read_value[TIMEOUT_W-1:0] = home_limit_q;
+      REG_TIMEOUT_MARGIN: read_value = DATA_W'({round_trip_q, fifo_wait_q});
+      REG_IRQ_STATUS:     read_value[ERROR_CODES-1:0] = irq_status_q;
+      REG_IRQ_ENABLE:     read_value[ERROR_CODES-1:0] = irq_enable_q;
+      REG_ERROR_INFO: begin
+        read_value[31]  = log_valid_q;
+        read_value[9:8] = log_peer_q;
+        read_value[3:0] = log_code_q;
+      end
+      REG_ERROR_ADDR_LO:  read_value = log_addr_q[31:0];
+      REG_ERROR_ADDR_HI:  read_value[7:0] = log_addr_q[LINE_ADDR_W-1:32];
+      REG_ERROR_TXN: begin
+        read_value[21:16] = log_agent_q;
+        read_value[11:0]  = log_txn_q;
+      end
+      REG_ERROR_COUNT:    read_value = error_count_q;
+      REG_RANGE: begin
+        for (int unsigned i = 0; i < ROUTE_RANGES; i++) begin
+          if (decode_q.index == INDEX_W'(i)) begin
+            case (decode_q.word)
+              2'd0: read_value = range_q[i].base[31:0];
+              2'd1: read_value = range_q[i].limit[31:0];
+              2'd2: begin
+                read_value[1:0] = range_q[i].base[PAGE_W-1:32];
+                read_value[9:8] = range_q[i].limit[PAGE_W-1:32];
+              end
+              default: begin
+                read_value[0]   = range_q[i].valid;
+                read_value[1]   = range_q[i].device;
+                read_value[5:4] = range_q[i].home;
+              end
+            endcase
+          end
+        end
+      end
+      REG_HT_QUOTA, REG_RT_QUOTA: begin
+        for (int unsigned p = 0; p < NP; p++) begin
+          if (decode_q.index == INDEX_W'(p)) begin
+            if (decode_q.target == REG_RT_QUOTA) begin
+              read_value[24:16] = rt_quota_q[p].cap;
+              read_value[8:0]   = rt_quota_q[p].floor;
+            end else begin
+              read_value[24:16] = ht_quota_q[p].cap;
+              read_value[8:0]   = ht_quota_q[p].floor;
+            end
+          end
+        end
+      end
+      REG_WEIGHT: begin
+        for (int unsigned p = 0; p < NP; p++) begin
+          if (decode_q.index == INDEX_W'(p)) begin
+            read_value[QOS_WEIGHT_W-1:0] = weight_q[p];
+          end
+        end
+      end
+      REG_COUNTER: begin
+        for (int unsigned p = 0; p < NP; p++) begin
+          for (int unsigned k = 0; k < COUNTERS; k++) begin
+            if ((decode_q.index == INDEX_W'(p)) && (decode_q.counter == COUNTER_W'(k))) begin
+              read_value = counter_q[p][k];
+            end
+          end
+        end
+      end
+      REG_ROUTE_ERRS:     read_value = route_errs_q;
+      default: begin
+      end
+    endcase
   end
 
   assign write_value = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
@@ -276,15 +442,17 @@ module acb_regs
     logic [  QOS_CNT_W-1:0] new_cap;
     logic [FLOOR_SUM_W-1:0] floor_sum;
     logic [  QOS_CNT_W-1:0] limit;
+    logic                   is_rt;
 
+    is_rt     = (decode_q.target == REG_RT_QUOTA);
     new_floor = write_value[8:0];
     new_cap   = write_value[24:16];
-    limit     = quota_is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
+    limit     = is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
     floor_sum = '0;
     for (int unsigned p = 0; p < NP; p++) begin
-      if (p[PEER_SEL_W-1:0] == quota_peer) begin
+      if (decode_q.index == INDEX_W'(p)) begin
         floor_sum = floor_sum + FLOOR_SUM_W'(new_floor);
-      end else if (quota_is_rt) begin
+      end else if (is_rt) begin
         floor_sum = floor_sum + FLOOR_SUM_W'(rt_quota_q[p].floor);
       end else begin
         floor_sum = floor_sum + FLOOR_SUM_W'(ht_quota_q[p].floor);
@@ -300,15 +468,61 @@ module acb_regs
     end
   end
 
+  // Each timeout register is checked as if the current write data went to it. The four results
+  // are registered in the setup phase, because the adder chain does not fit behind the decode.
   always_comb begin
-    refused = 1'b0;
-    if (pwrite_i) begin
-      refused = !writable
-             || (sel_shift && (32'(write_value[5:0]) > MAX_SHIFT))
-             || (sel_intlv && intlv_bad)
-             || (sel_quota && quota_bad);
+    logic [TIMEOUT_W-1:0] mask;
+    logic [TIMEOUT_W-1:0] data;
+    logic [TIMEOUT_W-1:0] merged_snoop;
+    logic [TIMEOUT_W-1:0] merged_hn;
+    logic [TIMEOUT_W-1:0] merged_home;
+    logic [   DATA_W-1:0] merged_margin;
+
+    mask = byte_mask[TIMEOUT_W-1:0];
+    data = pwdata_i[TIMEOUT_W-1:0];
+    merged_snoop = (snoop_limit_q & ~mask) | (data & mask);
+    merged_hn = (hn_limit_q & ~mask) | (data & mask);
+    merged_home = (home_limit_q & ~mask) | (data & mask);
+    merged_margin = ({round_trip_q, fifo_wait_q} & ~byte_mask) | (pwdata_i & byte_mask);
+
+    timeout_ok_d[CHECK_SNOOP] =
+        timeout_legal(merged_snoop, hn_limit_q, home_limit_q, fifo_wait_q, round_trip_q);
+    timeout_ok_d[CHECK_HN] =
+        timeout_legal(snoop_limit_q, merged_hn, home_limit_q, fifo_wait_q, round_trip_q);
+    timeout_ok_d[CHECK_HOME] =
+        timeout_legal(snoop_limit_q, hn_limit_q, merged_home, fifo_wait_q, round_trip_q);
+    timeout_ok_d[CHECK_MARGIN] = timeout_legal(
+      snoop_limit_q,
+      hn_limit_q,
+      home_limit_q,
+      merged_margin[TIMEOUT_W-1:0],
+      merged_margin[DATA_W-1:TIMEOUT_W]
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_ok_q <= '0;
+    end else begin
+      timeout_ok_q <= timeout_ok_d;
     end
   end
+
+  always_comb begin
+    case (decode_q.target)
+      REG_ROUTE_SHIFT: value_bad = (32'(write_value[5:0]) > MAX_SHIFT);
+      REG_ROUTE_INTLV: value_bad = intlv_bad;
+      REG_HT_QUOTA, REG_RT_QUOTA: value_bad = quota_bad;
+      REG_TIMEOUT_SNOOP: value_bad = !timeout_ok_q[CHECK_SNOOP];
+      REG_TIMEOUT_HN: value_bad = !timeout_ok_q[CHECK_HN];
+      REG_TIMEOUT_HOME: value_bad = !timeout_ok_q[CHECK_HOME];
+      REG_TIMEOUT_MARGIN: value_bad = !timeout_ok_q[CHECK_MARGIN];
+      default: value_bad = 1'b0;
+    endcase
+  end
+
+  assign accept  = write && writable && !value_bad;
+  assign refused = write && writable && value_bad;
 
   // response, one wait state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,7 +534,7 @@ module acb_regs
       pready_q <= respond;
       if (respond) begin
         prdata_q  <= pwrite_i ? '0 : read_value;
-        pslverr_q <= !mapped || refused;
+        pslverr_q <= !mapped || (pwrite_i && (!writable || value_bad));
       end
     end
   end
@@ -335,6 +549,12 @@ module acb_regs
       range_q         <= '0;
       shift_q         <= '0;
       recovery_done_q <= 1'b0;
+      snoop_limit_q   <= SNOOP_LIMIT;
+      hn_limit_q      <= HN_LIMIT;
+      home_limit_q    <= HOME_LIMIT;
+      fifo_wait_q     <= FIFO_WAIT;
+      round_trip_q    <= ROUND_TRIP;
+      irq_enable_q    <= '1;
       for (int unsigned i = 0; i < ROUTE_INTLV; i++) begin
         intlv_q[i] <= SOCKET_W'(i % NUM_SOCKETS);
       end
@@ -345,68 +565,220 @@ module acb_regs
         rt_quota_q[p].cap   <= QOS_CNT_W'(RT_CAP);
         weight_q[p]         <= QOS_WEIGHT_W'(1);
       end
-    end else if (respond && pwrite_i && mapped && !refused) begin
-      if (sel_ctrl) begin
-        recovery_done_q <= write_value[0];
-      end
-      if (sel_shift) begin
-        shift_q <= write_value[5:0];
-      end
-      if (sel_intlv) begin
-        intlv_q <= (ROUTE_INTLV * SOCKET_W)'(write_value);
-      end
-      if (sel_range) begin
-        case (range_word)
-          2'd0: range_q[range_index].base[31:0] <= write_value;
-          2'd1: range_q[range_index].limit[31:0] <= write_value;
-          2'd2: begin
-            range_q[range_index].base[PAGE_W-1:32]  <= write_value[1:0];
-            range_q[range_index].limit[PAGE_W-1:32] <= write_value[9:8];
-          end
-          default: begin
-            range_q[range_index].valid  <= write_value[0];
-            range_q[range_index].device <= write_value[1];
-            range_q[range_index].home   <= write_value[5:4];
-          end
-        endcase
-      end
-      if (sel_quota && quota_is_rt) begin
-        rt_quota_q[quota_peer].floor <= write_value[8:0];
-        rt_quota_q[quota_peer].cap   <= write_value[24:16];
-      end
-      if (sel_quota && !quota_is_rt) begin
-        ht_quota_q[quota_peer].floor <= write_value[8:0];
-        ht_quota_q[quota_peer].cap   <= write_value[24:16];
-      end
-      for (int unsigned p = 0; p < NP; p++) begin
-        if (sel_weight && (weight_peer == p[PEER_SEL_W-1:0])) begin
-          weight_q[p] <= write_value[QOS_WEIGHT_W-1:0];
+    end else if (accept) begin
+      case (decode_q.target)
+        REG_CTRL: recovery_done_q <= write_value[0];
+        REG_ROUTE_SHIFT: shift_q <= write_value[5:0];
+        REG_ROUTE_INTLV: intlv_q <= (ROUTE_INTLV * SOCKET_W)'(write_value);
+        REG_TIMEOUT_SNOOP: snoop_limit_q <= write_value[TIMEOUT_W-1:0];
+        REG_TIMEOUT_HN: hn_limit_q <= write_value[TIMEOUT_W-1:0];
+        REG_TIMEOUT_HOME: home_limit_q <= write_value[TIMEOUT_W-1:0];
+        REG_TIMEOUT_MARGIN: begin
+          fifo_wait_q  <= write_value[TIMEOUT_W-1:0];
+          round_trip_q <= write_value[DATA_W-1:TIMEOUT_W];
         end
-      end
+        REG_IRQ_ENABLE: irq_enable_q <= write_value[ERROR_CODES-1:0];
+        REG_RANGE: begin
+          for (int unsigned i = 0; i < ROUTE_RANGES; i++) begin
+            if (decode_q.index == INDEX_W'(i)) begin
+              case (decode_q.word)
+                2'd0: range_q[i].base[31:0] <= write_value;
+                2'd1: range_q[i].limit[31:0] <= write_value;
+                2'd2: begin
+                  range_q[i].base[PAGE_W-1:32]  <= write_value[1:0];
+                  range_q[i].limit[PAGE_W-1:32] <= write_value[9:8];
+                end
+                default: begin
+                  range_q[i].valid  <= write_value[0];
+                  range_q[i].device <= write_value[1];
+                  range_q[i].home   <= write_value[5:4];
+                end
+              endcase
+            end
+          end
+        end
+        REG_HT_QUOTA, REG_RT_QUOTA: begin
+          for (int unsigned p = 0; p < NP; p++) begin
+            if ((decode_q.index == INDEX_W'(p)) && (decode_q.target == REG_RT_QUOTA)) begin
+              rt_quota_q[p].floor <= write_value[8:0];
+              rt_quota_q[p].cap   <= write_value[24:16];
+            end
+            if ((decode_q.index == INDEX_W'(p)) && (decode_q.target == REG_HT_QUOTA)) begin
+              ht_quota_q[p].floor <= write_value[8:0];
+              ht_quota_q[p].cap   <= write_value[24:16];
+            end
+          end
+        end
+        REG_WEIGHT: begin
+          for (int unsigned p = 0; p < NP; p++) begin
+            if (decode_q.index == INDEX_W'(p)) begin
+              weight_q[p] <= write_value[QOS_WEIGHT_W-1:0];
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
     end
   end
 
   // event counters
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      increment[p][CNT_FLITS]              = STAT_INC_W'(stat_i[p].flit);
+      increment[p][CNT_DATA_FLITS]         = STAT_INC_W'(stat_i[p].data_flit);
+      increment[p][CNT_REQUESTS]           = stat_i[p].request;
+      increment[p][CNT_RETRIES]            = stat_i[p].retry;
+      increment[p][CNT_SNOOPS]             = stat_i[p].snoop;
+      increment[p][CNT_EVICTIONS]          = stat_i[p].eviction;
+      increment[p][CNT_BACK_INVALIDATIONS] = stat_i[p].back_invalidation;
+      increment[p][CNT_TIMEOUTS]           = STAT_INC_W'(stat_i[p].timeout);
+      increment[p][CNT_FENCES]             = STAT_INC_W'(stat_i[p].fence);
+      increment[p][CNT_POISONED]           = STAT_INC_W'(stat_i[p].poisoned);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flits_q      <= '0;
-      data_flits_q <= '0;
+      counter_q    <= '0;
       route_errs_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NP; p++) begin
-        if (stat_flit_i[p]) begin
-          flits_q[p] <= flits_q[p] + 1'b1;
-        end
-        if (stat_data_flit_i[p]) begin
-          data_flits_q[p] <= data_flits_q[p] + 1'b1;
+        for (int unsigned k = 0; k < COUNTERS; k++) begin
+          logic [DATA_W:0] sum;
+          sum = {1'b0, counter_q[p][k]} + (DATA_W + 1)'(increment[p][k]);
+          if (SATURATING[k] && sum[DATA_W]) begin
+            counter_q[p][k] <= '1;
+          end else begin
+            counter_q[p][k] <= sum[DATA_W-1:0];
+          end
         end
       end
-      // saturate so that the interrupt never drops on a wrap
       if (route_err_i && (route_errs_q != '1)) begin
         route_errs_q <= route_errs_q + 1'b1;
       end
     end
   end
+
+  // error events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q      <= 1'b0;
+      refused_addr_q <= '0;
+    end else begin
+      refused_q <= refused;
+      if (refused) begin
+        refused_addr_q <= paddr_i;
+      end
+    end
+  end
+
+  always_comb begin
+    error_events = ERROR_INC_W'(route_err_i) + ERROR_INC_W'(refused_q);
+    for (int unsigned p = 0; p < NP; p++) begin
+      error_events = error_events + ERROR_INC_W'(proto_err_i[p]);
+    end
+    error_sum = (DATA_W + 1)'(error_events);
+    if (!log_clear) begin
+      error_sum = error_sum + {1'b0, error_count_q};
+    end
+  end
+
+  // lowest code first, then lowest peer
+  always_comb begin
+    new_code = ERR_NONE;
+    new_peer = '0;
+    if (route_err_i) begin
+      new_code = ERR_ROUTE;
+    end else if (proto_err_i != '0) begin
+      new_code = ERR_PROTOCOL;
+      for (int unsigned p = NP; p > 0; p--) begin
+        if (proto_err_i[p-1]) begin
+          new_peer = PEER_W'(p - 1);
+        end
+      end
+    end else if (refused_q) begin
+      new_code = ERR_REFUSED;
+    end
+  end
+
+  assign log_clear   = accept && (decode_q.target == REG_ERROR_INFO) && pwdata_i[31] && pstrb_i[3];
+  assign log_capture = (new_code != ERR_NONE) && (!log_valid_q || log_clear);
+
+  // The error completion of a routing error leaves on die some cycles after the error, in the
+  // order of the errors, so the logged one is found by its sequence number.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q      <= 1'b0;
+      log_code_q       <= ERR_NONE;
+      log_peer_q       <= '0;
+      log_addr_q       <= '0;
+      log_txn_q        <= '0;
+      log_agent_q      <= '0;
+      detail_pending_q <= 1'b0;
+      detail_tag_q     <= '0;
+      route_pushed_q   <= '0;
+      route_sent_q     <= '0;
+      error_count_q    <= '0;
+    end else begin
+      if (route_err_i) begin
+        route_pushed_q <= route_pushed_q + 1'b1;
+      end
+      if (route_reply_valid_i) begin
+        route_sent_q <= route_sent_q + 1'b1;
+      end
+
+      if (log_clear) begin
+        log_valid_q      <= 1'b0;
+        log_code_q       <= ERR_NONE;
+        log_peer_q       <= '0;
+        log_addr_q       <= '0;
+        log_txn_q        <= '0;
+        log_agent_q      <= '0;
+        detail_pending_q <= 1'b0;
+      end else if (detail_pending_q && route_reply_valid_i && (route_sent_q == detail_tag_q)) begin
+        log_addr_q       <= route_reply_addr_i;
+        log_txn_q        <= route_reply_txn_i;
+        log_agent_q      <= route_reply_agent_i;
+        detail_pending_q <= 1'b0;
+      end
+
+      if (log_capture) begin
+        log_valid_q      <= 1'b1;
+        log_code_q       <= new_code;
+        log_peer_q       <= new_peer;
+        log_addr_q       <= (new_code == ERR_REFUSED) ? LINE_ADDR_W'(refused_addr_q) : '0;
+        log_txn_q        <= '0;
+        log_agent_q      <= '0;
+        detail_pending_q <= (new_code == ERR_ROUTE);
+        detail_tag_q     <= route_pushed_q;
+      end
+
+      error_count_q <= error_sum[DATA_W] ? '1 : error_sum[DATA_W-1:0];
+    end
+  end
+
+  // interrupts
+  always_comb begin
+    irq_set                 = '0;
+    irq_set[ERR_ROUTE-1]    = route_err_i;
+    irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
+    irq_set[ERR_REFUSED-1]  = refused_q;
+    irq_clear               = '0;
+    if (accept && (decode_q.target == REG_IRQ_STATUS)) begin
+      irq_clear = pwdata_i[ERROR_CODES-1:0] & byte_mask[ERROR_CODES-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq_o = ((irq_status_q & irq_enable_q) != '0);
 
   // outputs
   always_comb begin
@@ -425,14 +797,32 @@ module acb_regs
   assign rt_quota_o      = rt_quota_q;
   assign weight_o        = weight_q;
   assign recovery_done_o = recovery_done_q;
-  assign irq_o           = (route_errs_q != '0);
+  assign timeout_snoop_o = snoop_limit_q;
+  assign timeout_hn_o    = hn_limit_q;
+  assign timeout_home_o  = home_limit_q;
 
 `ifndef SYNTHESIS
+  // apb handshake
+  `ACB_ASSERT(enable_with_select, penable_i |-> psel_i)
+  `ACB_ASSERT(setup_before_access, $rose(penable_i) |-> $past(psel_i && !penable_i))
+  `ACB_ASSERT(stable_while_waiting, psel_i && !pready_o |=> psel_i && $stable(paddr_i) && $stable
+                                    (pwrite_i) && (!pwrite_i || ($stable(pwdata_i) && $stable
+                                    (pstrb_i))))
+  `ACB_ASSERT(enable_drops_after_ready, pready_o |=> !penable_i)
   `ACB_ASSERT(no_ready_before_sweep, !ready_i |-> !pready_o)
   `ACB_ASSERT(ready_only_in_access, pready_o |-> access)
-  `ACB_ASSERT(stable_while_waiting, psel_i && !pready_o |=> psel_i && $stable(paddr_i) && $stable
-                                    (pwrite_i))
+  `ACB_ASSERT(ready_for_one_cycle, pready_o |=> !pready_o)
+  `ACB_ASSERT(one_wait_state, $rose(penable_i) && ready_i |-> !pready_o ##1 pready_o)
+  `ACB_ASSERT(error_with_ready, pslverr_o |-> pready_o)
+
+  // registered decode and checks match the access
+  `ACB_ASSERT(decode_current, respond |-> decode_q == decode_d)
+  `ACB_ASSERT(timeout_check_current, respond |-> timeout_ok_q == timeout_ok_d)
+
   `ACB_ASSERT(shift_in_range, 32'(shift_q) <= MAX_SHIFT)
+  `ACB_ASSERT(timeouts_legal, timeout_legal(snoop_limit_q, hn_limit_q, home_limit_q, fifo_wait_q,
+                                            round_trip_q))
+  `ACB_ASSERT(route_reply_after_error, route_reply_valid_i |-> route_pushed_q != route_sent_q)
 
   for (genvar p = 0; p < NP; p++) begin : g_quota_checks
     `ACB_ASSERT(ht_quota_legal,

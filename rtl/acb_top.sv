@@ -87,6 +87,18 @@ module acb_top
   logic [NP-1:0][QOS_WEIGHT_W-1:0] weight;
   logic recovery_done;
   logic route_err;
+  logic [TIMEOUT_W-1:0] timeout_snoop;
+  logic [TIMEOUT_W-1:0] timeout_hn;
+  logic [TIMEOUT_W-1:0] timeout_home;
+
+  // register events
+  acb_stat_t [NP-1:0] stat;
+  logic [NP-1:0] stat_proto_err;
+  logic stat_route_err;
+  logic route_reply_valid;
+  logic [LINE_ADDR_W-1:0] route_reply_addr;
+  logic [TXN_W-1:0] route_reply_txn;
+  logic [AGENT_W-1:0] route_reply_agent;
 
   // unpacker to slices
   logic [NP-1:0][NUM_SLICES-1:0] fup_req_valid;
@@ -164,31 +176,66 @@ module acb_top
     .SF_ENTRIES (SF_ENTRIES),
     .SF_WAYS    (SF_WAYS)
   ) u_regs (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .socket_id_i     (socket_id_i),
-    .ready_i         (ready),
-    .psel_i          (psel_i),
-    .penable_i       (penable_i),
-    .pwrite_i        (pwrite_i),
-    .paddr_i         (paddr_i),
-    .pwdata_i        (pwdata_i),
-    .pstrb_i         (pstrb_i),
-    .pprot_i         (pprot_i),
-    .prdata_o        (prdata_o),
-    .pready_o        (pready_o),
-    .pslverr_o       (pslverr_o),
-    .route_range_o   (route_range),
-    .route_intlv_o   (route_intlv),
-    .route_shift_o   (route_shift),
-    .ht_quota_o      (ht_quota),
-    .rt_quota_o      (rt_quota),
-    .weight_o        (weight),
-    .recovery_done_o (recovery_done),
-    .stat_flit_i     (stat_flit),
-    .stat_data_flit_i(stat_data_flit),
-    .route_err_i     (route_err),
-    .irq_o           (irq_o)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .socket_id_i        (socket_id_i),
+    .ready_i            (ready),
+    .psel_i             (psel_i),
+    .penable_i          (penable_i),
+    .pwrite_i           (pwrite_i),
+    .paddr_i            (paddr_i),
+    .pwdata_i           (pwdata_i),
+    .pstrb_i            (pstrb_i),
+    .pprot_i            (pprot_i),
+    .prdata_o           (prdata_o),
+    .pready_o           (pready_o),
+    .pslverr_o          (pslverr_o),
+    .route_range_o      (route_range),
+    .route_intlv_o      (route_intlv),
+    .route_shift_o      (route_shift),
+    .ht_quota_o         (ht_quota),
+    .rt_quota_o         (rt_quota),
+    .weight_o           (weight),
+    .recovery_done_o    (recovery_done),
+    .timeout_snoop_o    (timeout_snoop),
+    .timeout_hn_o       (timeout_hn),
+    .timeout_home_o     (timeout_home),
+    .stat_i             (stat),
+    .proto_err_i        (stat_proto_err),
+    .route_err_i        (stat_route_err),
+    .route_reply_valid_i(route_reply_valid),
+    .route_reply_addr_i (route_reply_addr),
+    .route_reply_txn_i  (route_reply_txn),
+    .route_reply_agent_i(route_reply_agent),
+    .irq_o              (irq_o)
+  );
+
+  acb_regs_events #(
+    .NUM_SOCKETS(NUM_SOCKETS),
+    .HT_DEPTH   (HT_DEPTH),
+    .SNP_SRC    (LINK_SNP_SRC)
+  ) u_regs_events (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .socket_id_i        (socket_id_i),
+    .flit_i             (stat_flit),
+    .data_flit_i        (stat_data_flit),
+    .link_req_valid_i   (fup_req_valid),
+    .link_req_ready_i   (fup_req_ready),
+    .link_snp_valid_i   (fpk_snp_valid),
+    .link_snp_msg_i     (fpk_snp_msg),
+    .link_snp_ready_i   (fpk_snp_ready),
+    .proto_err_i        (proto_err),
+    .die_rsp_valid_i    (die_rsp_valid_o),
+    .die_rsp_msg_i      (die_rsp_msg_o),
+    .route_err_i        (route_err),
+    .stat_o             (stat),
+    .proto_err_o        (stat_proto_err),
+    .route_err_o        (stat_route_err),
+    .route_reply_valid_o(route_reply_valid),
+    .route_reply_addr_o (route_reply_addr),
+    .route_reply_txn_o  (route_reply_txn),
+    .route_reply_agent_o(route_reply_agent)
   );
 
   // on-die port
@@ -425,6 +472,6 @@ module acb_top
     );
   end
 
-  // weights and protocol errors are used by the containment and arbitration units that follow
+  // weights and timeout limits are used by the arbitration and containment units that follow
 
 endmodule

@@ -57,6 +57,7 @@ module tb_odp;
   logic             [          NP-1:0]                        stat_flit;
   logic             [          NP-1:0]                        stat_data_flit;
   logic                                                       route_err;
+  acb_stat_t        [          NP-1:0]                        stat;
   logic                                                       irq;
 
   // die lanes
@@ -119,32 +120,47 @@ module tb_odp;
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS)
   ) u_regs (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .socket_id_i     (OWN),
-      .ready_i         (ready),
-      .psel_i          (psel),
-      .penable_i       (penable),
-      .pwrite_i        (pwrite),
-      .paddr_i         (paddr),
-      .pwdata_i        (pwdata),
-      .pstrb_i         (pstrb),
-      .pprot_i         (3'b010),
-      .prdata_o        (prdata),
-      .pready_o        (pready),
-      .pslverr_o       (pslverr),
-      .route_range_o   (route_range),
-      .route_intlv_o   (route_intlv),
-      .route_shift_o   (route_shift),
-      .ht_quota_o      (ht_quota),
-      .rt_quota_o      (rt_quota),
-      .weight_o        (weight),
-      .recovery_done_o (recovery_done),
-      .stat_flit_i     (stat_flit),
-      .stat_data_flit_i(stat_data_flit),
-      .route_err_i     (route_err),
-      .irq_o           (irq)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .socket_id_i        (OWN),
+      .ready_i            (ready),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (3'b010),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr),
+      .route_range_o      (route_range),
+      .route_intlv_o      (route_intlv),
+      .route_shift_o      (route_shift),
+      .ht_quota_o         (ht_quota),
+      .rt_quota_o         (rt_quota),
+      .weight_o           (weight),
+      .recovery_done_o    (recovery_done),
+      .timeout_snoop_o    (),
+      .timeout_hn_o       (),
+      .timeout_home_o     (),
+      .stat_i             (stat),
+      .proto_err_i        ('0),
+      .route_err_i        (route_err),
+      .route_reply_valid_i(1'b0),
+      .route_reply_addr_i ('0),
+      .route_reply_txn_i  ('0),
+      .route_reply_agent_i('0),
+      .irq_o              (irq)
   );
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      stat[p]           = '0;
+      stat[p].flit      = stat_flit[p];
+      stat[p].data_flit = stat_data_flit[p];
+    end
+  end
 
   acb_odp #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -929,7 +945,7 @@ module tb_odp;
     apb_write(12'h218, 32'h0, 1'b1);
     apb_write(12'h24C, 32'h0, 1'b1);
     apb_write(12'h102, 32'h0, 1'b1);
-    apb_access(1'b0, 12'h400, '0, 4'h0);
+    apb_access(1'b0, 12'h800, '0, 4'h0);
     if (!read_error) begin
       fail("read of an unmapped offset without pslverr");
     end
