@@ -196,6 +196,7 @@ module acb_regs
   logic       [      DATA_W-1:0]                                   write_value;
   logic                                                            quota_bad;
   logic                                                            intlv_bad;
+  logic                                                            shift_bad;
   logic       [             3:0]                                   timeout_ok_d;
   logic       [             3:0]                                   timeout_ok_q;
 
@@ -436,19 +437,31 @@ module acb_regs
 
   assign write_value = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
 
-  // legality of the merged value
+  // The checks merge with the register itself rather than with the read mux, which would put
+  // the whole read side in front of every write enable.
   always_comb begin
+    logic [     DATA_W-1:0] quota_word;
+    logic [     DATA_W-1:0] merged_quota;
+    logic [     DATA_W-1:0] merged_intlv;
     logic [  QOS_CNT_W-1:0] new_floor;
     logic [  QOS_CNT_W-1:0] new_cap;
     logic [FLOOR_SUM_W-1:0] floor_sum;
     logic [  QOS_CNT_W-1:0] limit;
     logic                   is_rt;
 
-    is_rt     = (decode_q.target == REG_RT_QUOTA);
-    new_floor = write_value[8:0];
-    new_cap   = write_value[24:16];
-    limit     = is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
-    floor_sum = '0;
+    is_rt      = (decode_q.target == REG_RT_QUOTA);
+    quota_word = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (decode_q.index == INDEX_W'(p)) begin
+        quota_word[24:16] = is_rt ? rt_quota_q[p].cap : ht_quota_q[p].cap;
+        quota_word[8:0]   = is_rt ? rt_quota_q[p].floor : ht_quota_q[p].floor;
+      end
+    end
+    merged_quota = (quota_word & ~byte_mask) | (pwdata_i & byte_mask);
+    new_floor    = merged_quota[8:0];
+    new_cap      = merged_quota[24:16];
+    limit        = is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
+    floor_sum    = '0;
     for (int unsigned p = 0; p < NP; p++) begin
       if (decode_q.index == INDEX_W'(p)) begin
         floor_sum = floor_sum + FLOOR_SUM_W'(new_floor);
@@ -460,12 +473,15 @@ module acb_regs
     end
     quota_bad = (new_cap < new_floor) || (new_cap > limit) || (floor_sum > FLOOR_SUM_W'(limit));
 
-    intlv_bad = 1'b0;
+    merged_intlv = (DATA_W'(intlv_q) & ~byte_mask) | (pwdata_i & byte_mask);
+    intlv_bad    = 1'b0;
     for (int unsigned i = 0; i < ROUTE_INTLV; i++) begin
-      if (32'(write_value[2*i+:2]) >= NUM_SOCKETS) begin
+      if (32'(merged_intlv[2*i+:2]) >= NUM_SOCKETS) begin
         intlv_bad = 1'b1;
       end
     end
+
+    shift_bad = (32'(pstrb_i[0] ? pwdata_i[5:0] : shift_q) > MAX_SHIFT);
   end
 
   // Each timeout register is checked as if the current write data went to it. The four results
@@ -510,7 +526,7 @@ module acb_regs
 
   always_comb begin
     case (decode_q.target)
-      REG_ROUTE_SHIFT: value_bad = (32'(write_value[5:0]) > MAX_SHIFT);
+      REG_ROUTE_SHIFT: value_bad = shift_bad;
       REG_ROUTE_INTLV: value_bad = intlv_bad;
       REG_HT_QUOTA, REG_RT_QUOTA: value_bad = quota_bad;
       REG_TIMEOUT_SNOOP: value_bad = !timeout_ok_q[CHECK_SNOOP];
@@ -678,10 +694,7 @@ module acb_regs
     for (int unsigned p = 0; p < NP; p++) begin
       error_events = error_events + ERROR_INC_W'(proto_err_i[p]);
     end
-    error_sum = (DATA_W + 1)'(error_events);
-    if (!log_clear) begin
-      error_sum = error_sum + {1'b0, error_count_q};
-    end
+    error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
   end
 
   // lowest code first, then lowest peer
@@ -702,7 +715,7 @@ module acb_regs
     end
   end
 
-  assign log_clear   = accept && (decode_q.target == REG_ERROR_INFO) && pwdata_i[31] && pstrb_i[3];
+  assign log_clear   = write && (decode_q.target == REG_ERROR_INFO) && pwdata_i[31] && pstrb_i[3];
   assign log_capture = (new_code != ERR_NONE) && (!log_valid_q || log_clear);
 
   // The error completion of a routing error leaves on die some cycles after the error, in the
@@ -754,7 +767,11 @@ module acb_regs
         detail_tag_q     <= route_pushed_q;
       end
 
-      error_count_q <= error_sum[DATA_W] ? '1 : error_sum[DATA_W-1:0];
+      if (log_clear) begin
+        error_count_q <= DATA_W'(error_events);
+      end else begin
+        error_count_q <= error_sum[DATA_W] ? '1 : error_sum[DATA_W-1:0];
+      end
     end
   end
 
@@ -765,7 +782,7 @@ module acb_regs
     irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
     irq_set[ERR_REFUSED-1]  = refused_q;
     irq_clear               = '0;
-    if (accept && (decode_q.target == REG_IRQ_STATUS)) begin
+    if (write && (decode_q.target == REG_IRQ_STATUS)) begin
       irq_clear = pwdata_i[ERROR_CODES-1:0] & byte_mask[ERROR_CODES-1:0];
     end
   end
