@@ -58,8 +58,6 @@ module acb_regs
   localparam int unsigned STRB_W = APB_DATA_W / 8;
   localparam int unsigned INDEX_W = 3;
   localparam int unsigned BOUND_W = TIMEOUT_W + 4;
-  localparam int unsigned ERROR_INC_W = 3;
-  localparam int unsigned ROUTE_SEQ_W = 4;
 
   // pages of 64 bytes
   localparam logic [5:0] PAGE_CONTROL = 6'h00;
@@ -223,25 +221,15 @@ module acb_regs
   logic                                                            refused_q;
   logic       [  APB_ADDR_W-1:0]                                   refused_addr_q;
   logic                                                            log_clear;
-  logic                                                            log_capture;
-  acb_error_e                                                      new_code;
-  logic       [      PEER_W-1:0]                                   new_peer;
-  logic                                                            log_valid_q;
-  acb_error_e                                                      log_code_q;
-  logic       [      PEER_W-1:0]                                   log_peer_q;
-  logic       [ LINE_ADDR_W-1:0]                                   log_addr_q;
-  logic       [       TXN_W-1:0]                                   log_txn_q;
-  logic       [     AGENT_W-1:0]                                   log_agent_q;
-  logic                                                            detail_pending_q;
-  logic       [ ROUTE_SEQ_W-1:0]                                   detail_tag_q;
-  logic       [ ROUTE_SEQ_W-1:0]                                   route_pushed_q;
-  logic       [ ROUTE_SEQ_W-1:0]                                   route_sent_q;
-  logic       [ ERROR_INC_W-1:0]                                   error_events;
-  logic       [        DATA_W:0]                                   error_sum;
-  logic       [      DATA_W-1:0]                                   error_count_q;
-  logic       [ ERROR_CODES-1:0]                                   irq_set;
   logic       [ ERROR_CODES-1:0]                                   irq_clear;
-  logic       [ ERROR_CODES-1:0]                                   irq_status_q;
+  logic                                                            log_valid;
+  acb_error_e                                                      log_code;
+  logic       [      PEER_W-1:0]                                   log_peer;
+  logic       [ LINE_ADDR_W-1:0]                                   log_addr;
+  logic       [       TXN_W-1:0]                                   log_txn;
+  logic       [     AGENT_W-1:0]                                   log_agent;
+  logic       [      DATA_W-1:0]                                   error_count;
+  logic       [ ERROR_CODES-1:0]                                   irq_status;
   logic       [ ERROR_CODES-1:0]                                   irq_enable_q;
 
   assign access  = psel_i && penable_i;
@@ -367,20 +355,20 @@ module acb_regs
       REG_TIMEOUT_HN:     read_value[TIMEOUT_W-1:0] = hn_limit_q;
       REG_TIMEOUT_HOME:   read_value[TIMEOUT_W-1:0] = home_limit_q;
       REG_TIMEOUT_MARGIN: read_value = DATA_W'({round_trip_q, fifo_wait_q});
-      REG_IRQ_STATUS:     read_value[ERROR_CODES-1:0] = irq_status_q;
+      REG_IRQ_STATUS:     read_value[ERROR_CODES-1:0] = irq_status;
       REG_IRQ_ENABLE:     read_value[ERROR_CODES-1:0] = irq_enable_q;
       REG_ERROR_INFO: begin
-        read_value[31]  = log_valid_q;
-        read_value[9:8] = log_peer_q;
-        read_value[3:0] = log_code_q;
+        read_value[31]  = log_valid;
+        read_value[9:8] = log_peer;
+        read_value[3:0] = log_code;
       end
-      REG_ERROR_ADDR_LO:  read_value = log_addr_q[31:0];
-      REG_ERROR_ADDR_HI:  read_value[7:0] = log_addr_q[LINE_ADDR_W-1:32];
+      REG_ERROR_ADDR_LO:  read_value = log_addr[31:0];
+      REG_ERROR_ADDR_HI:  read_value[7:0] = log_addr[LINE_ADDR_W-1:32];
       REG_ERROR_TXN: begin
-        read_value[21:16] = log_agent_q;
-        read_value[11:0]  = log_txn_q;
+        read_value[21:16] = log_agent;
+        read_value[11:0]  = log_txn;
       end
-      REG_ERROR_COUNT:    read_value = error_count_q;
+      REG_ERROR_COUNT:    read_value = error_count;
       REG_RANGE: begin
         for (int unsigned i = 0; i < ROUTE_RANGES; i++) begin
           if (decode_q.index == INDEX_W'(i)) begin
@@ -440,28 +428,28 @@ module acb_regs
   // The checks merge with the register itself rather than with the read mux, which would put
   // the whole read side in front of every write enable.
   always_comb begin
-    logic [     DATA_W-1:0] quota_word;
-    logic [     DATA_W-1:0] merged_quota;
     logic [     DATA_W-1:0] merged_intlv;
+    logic [  QOS_CNT_W-1:0] old_floor;
+    logic [  QOS_CNT_W-1:0] old_cap;
     logic [  QOS_CNT_W-1:0] new_floor;
     logic [  QOS_CNT_W-1:0] new_cap;
     logic [FLOOR_SUM_W-1:0] floor_sum;
     logic [  QOS_CNT_W-1:0] limit;
     logic                   is_rt;
 
-    is_rt      = (decode_q.target == REG_RT_QUOTA);
-    quota_word = '0;
+    is_rt     = (decode_q.target == REG_RT_QUOTA);
+    old_floor = '0;
+    old_cap   = '0;
     for (int unsigned p = 0; p < NP; p++) begin
       if (decode_q.index == INDEX_W'(p)) begin
-        quota_word[24:16] = is_rt ? rt_quota_q[p].cap : ht_quota_q[p].cap;
-        quota_word[8:0]   = is_rt ? rt_quota_q[p].floor : ht_quota_q[p].floor;
+        old_floor = is_rt ? rt_quota_q[p].floor : ht_quota_q[p].floor;
+        old_cap   = is_rt ? rt_quota_q[p].cap : ht_quota_q[p].cap;
       end
     end
-    merged_quota = (quota_word & ~byte_mask) | (pwdata_i & byte_mask);
-    new_floor    = merged_quota[8:0];
-    new_cap      = merged_quota[24:16];
-    limit        = is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
-    floor_sum    = '0;
+    new_floor = (old_floor & ~byte_mask[8:0]) | (pwdata_i[8:0] & byte_mask[8:0]);
+    new_cap   = (old_cap & ~byte_mask[24:16]) | (pwdata_i[24:16] & byte_mask[24:16]);
+    limit     = is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
+    floor_sum = '0;
     for (int unsigned p = 0; p < NP; p++) begin
       if (decode_q.index == INDEX_W'(p)) begin
         floor_sum = floor_sum + FLOOR_SUM_W'(new_floor);
@@ -676,7 +664,7 @@ module acb_regs
     end
   end
 
-  // error events
+  // refused writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refused_q      <= 1'b0;
@@ -689,113 +677,42 @@ module acb_regs
     end
   end
 
+  assign log_clear = write && (decode_q.target == REG_ERROR_INFO) && pwdata_i[31] && pstrb_i[3];
+
   always_comb begin
-    error_events = ERROR_INC_W'(route_err_i) + ERROR_INC_W'(refused_q);
-    for (int unsigned p = 0; p < NP; p++) begin
-      error_events = error_events + ERROR_INC_W'(proto_err_i[p]);
-    end
-    error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
-  end
-
-  // lowest code first, then lowest peer
-  always_comb begin
-    new_code = ERR_NONE;
-    new_peer = '0;
-    if (route_err_i) begin
-      new_code = ERR_ROUTE;
-    end else if (proto_err_i != '0) begin
-      new_code = ERR_PROTOCOL;
-      for (int unsigned p = NP; p > 0; p--) begin
-        if (proto_err_i[p-1]) begin
-          new_peer = PEER_W'(p - 1);
-        end
-      end
-    end else if (refused_q) begin
-      new_code = ERR_REFUSED;
-    end
-  end
-
-  assign log_clear   = write && (decode_q.target == REG_ERROR_INFO) && pwdata_i[31] && pstrb_i[3];
-  assign log_capture = (new_code != ERR_NONE) && (!log_valid_q || log_clear);
-
-  // The error completion of a routing error leaves on die some cycles after the error, in the
-  // order of the errors, so the logged one is found by its sequence number.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_valid_q      <= 1'b0;
-      log_code_q       <= ERR_NONE;
-      log_peer_q       <= '0;
-      log_addr_q       <= '0;
-      log_txn_q        <= '0;
-      log_agent_q      <= '0;
-      detail_pending_q <= 1'b0;
-      detail_tag_q     <= '0;
-      route_pushed_q   <= '0;
-      route_sent_q     <= '0;
-      error_count_q    <= '0;
-    end else begin
-      if (route_err_i) begin
-        route_pushed_q <= route_pushed_q + 1'b1;
-      end
-      if (route_reply_valid_i) begin
-        route_sent_q <= route_sent_q + 1'b1;
-      end
-
-      if (log_clear) begin
-        log_valid_q      <= 1'b0;
-        log_code_q       <= ERR_NONE;
-        log_peer_q       <= '0;
-        log_addr_q       <= '0;
-        log_txn_q        <= '0;
-        log_agent_q      <= '0;
-        detail_pending_q <= 1'b0;
-      end else if (detail_pending_q && route_reply_valid_i && (route_sent_q == detail_tag_q)) begin
-        log_addr_q       <= route_reply_addr_i;
-        log_txn_q        <= route_reply_txn_i;
-        log_agent_q      <= route_reply_agent_i;
-        detail_pending_q <= 1'b0;
-      end
-
-      if (log_capture) begin
-        log_valid_q      <= 1'b1;
-        log_code_q       <= new_code;
-        log_peer_q       <= new_peer;
-        log_addr_q       <= (new_code == ERR_REFUSED) ? LINE_ADDR_W'(refused_addr_q) : '0;
-        log_txn_q        <= '0;
-        log_agent_q      <= '0;
-        detail_pending_q <= (new_code == ERR_ROUTE);
-        detail_tag_q     <= route_pushed_q;
-      end
-
-      if (log_clear) begin
-        error_count_q <= DATA_W'(error_events);
-      end else begin
-        error_count_q <= error_sum[DATA_W] ? '1 : error_sum[DATA_W-1:0];
-      end
-    end
-  end
-
-  // interrupts
-  always_comb begin
-    irq_set                 = '0;
-    irq_set[ERR_ROUTE-1]    = route_err_i;
-    irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
-    irq_set[ERR_REFUSED-1]  = refused_q;
-    irq_clear               = '0;
+    irq_clear = '0;
     if (write && (decode_q.target == REG_IRQ_STATUS)) begin
       irq_clear = pwdata_i[ERROR_CODES-1:0] & byte_mask[ERROR_CODES-1:0];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_status_q <= '0;
-    end else begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-    end
-  end
+  // error log and interrupt status
+  acb_regs_log #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_log (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .proto_err_i        (proto_err_i),
+      .route_err_i        (route_err_i),
+      .refused_i          (refused_q),
+      .refused_addr_i     (refused_addr_q),
+      .route_reply_valid_i(route_reply_valid_i),
+      .route_reply_addr_i (route_reply_addr_i),
+      .route_reply_txn_i  (route_reply_txn_i),
+      .route_reply_agent_i(route_reply_agent_i),
+      .clear_i            (log_clear),
+      .irq_clear_i        (irq_clear),
+      .log_valid_o        (log_valid),
+      .log_code_o         (log_code),
+      .log_peer_o         (log_peer),
+      .log_addr_o         (log_addr),
+      .log_txn_o          (log_txn),
+      .log_agent_o        (log_agent),
+      .error_count_o      (error_count),
+      .irq_status_o       (irq_status)
+  );
 
-  assign irq_o = ((irq_status_q & irq_enable_q) != '0);
+  assign irq_o = ((irq_status & irq_enable_q) != '0);
 
   // outputs
   always_comb begin
@@ -839,7 +756,6 @@ module acb_regs
   `ACB_ASSERT(shift_in_range, 32'(shift_q) <= MAX_SHIFT)
   `ACB_ASSERT(timeouts_legal, timeout_legal(snoop_limit_q, hn_limit_q, home_limit_q, fifo_wait_q,
                                             round_trip_q))
-  `ACB_ASSERT(route_reply_after_error, route_reply_valid_i |-> route_pushed_q != route_sent_q)
 
   for (genvar p = 0; p < NP; p++) begin : g_quota_checks
     `ACB_ASSERT(ht_quota_legal,

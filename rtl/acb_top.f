@@ -13,6 +13,7 @@ rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
 rtl/acb_qos.sv
 rtl/acb_regs_events.sv
+rtl/acb_regs_log.sv
 rtl/acb_regs.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv

@@ -1,0 +1,177 @@
+module acb_regs_log
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    localparam int unsigned NP = NUM_SOCKETS - 1
+) (
+    input logic clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // errors, registered
+    input logic [         NP-1:0] proto_err_i,
+    input logic                   route_err_i,
+    input logic                   refused_i,
+    input logic [ APB_ADDR_W-1:0] refused_addr_i,
+    input logic                   route_reply_valid_i,
+    input logic [LINE_ADDR_W-1:0] route_reply_addr_i,
+    input logic [      TXN_W-1:0] route_reply_txn_i,
+    input logic [    AGENT_W-1:0] route_reply_agent_i,
+
+    // register writes
+    input logic                   clear_i,
+    input logic [ERROR_CODES-1:0] irq_clear_i,
+
+    output logic                         log_valid_o,
+    output acb_error_e                   log_code_o,
+    output logic       [     PEER_W-1:0] log_peer_o,
+    output logic       [LINE_ADDR_W-1:0] log_addr_o,
+    output logic       [      TXN_W-1:0] log_txn_o,
+    output logic       [    AGENT_W-1:0] log_agent_o,
+    output logic       [ APB_DATA_W-1:0] error_count_o,
+    output logic       [ERROR_CODES-1:0] irq_status_o
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned DATA_W = APB_DATA_W;
+  localparam int unsigned ERROR_INC_W = 3;
+  localparam int unsigned ROUTE_SEQ_W = 4;
+
+  logic                         log_capture;
+  acb_error_e                   new_code;
+  logic       [     PEER_W-1:0] new_peer;
+  logic                         log_valid_q;
+  acb_error_e                   log_code_q;
+  logic       [     PEER_W-1:0] log_peer_q;
+  logic       [LINE_ADDR_W-1:0] log_addr_q;
+  logic       [      TXN_W-1:0] log_txn_q;
+  logic       [    AGENT_W-1:0] log_agent_q;
+  logic                         detail_pending_q;
+  logic       [ROUTE_SEQ_W-1:0] detail_tag_q;
+  logic       [ROUTE_SEQ_W-1:0] route_pushed_q;
+  logic       [ROUTE_SEQ_W-1:0] route_sent_q;
+  logic       [ERROR_INC_W-1:0] error_events;
+  logic       [       DATA_W:0] error_sum;
+  logic       [     DATA_W-1:0] error_count_q;
+  logic       [ERROR_CODES-1:0] irq_set;
+  logic       [ERROR_CODES-1:0] irq_status_q;
+
+  always_comb begin
+    error_events = ERROR_INC_W'(route_err_i) + ERROR_INC_W'(refused_i);
+    for (int unsigned p = 0; p < NP; p++) begin
+      error_events = error_events + ERROR_INC_W'(proto_err_i[p]);
+    end
+    error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
+  end
+
+  // lowest code first, then lowest peer
+  always_comb begin
+    new_code = ERR_NONE;
+    new_peer = '0;
+    if (route_err_i) begin
+      new_code = ERR_ROUTE;
+    end else if (proto_err_i != '0) begin
+      new_code = ERR_PROTOCOL;
+      for (int unsigned p = NP; p > 0; p--) begin
+        if (proto_err_i[p-1]) begin
+          new_peer = PEER_W'(p - 1);
+        end
+      end
+    end else if (refused_i) begin
+      new_code = ERR_REFUSED;
+    end
+  end
+
+  assign log_capture = (new_code != ERR_NONE) && (!log_valid_q || clear_i);
+
+  // The error completion of a routing error leaves on die some cycles after the error, in the
+  // order of the errors, so the logged one is found by its sequence number.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q      <= 1'b0;
+      log_code_q       <= ERR_NONE;
+      log_peer_q       <= '0;
+      log_addr_q       <= '0;
+      log_txn_q        <= '0;
+      log_agent_q      <= '0;
+      detail_pending_q <= 1'b0;
+      detail_tag_q     <= '0;
+      route_pushed_q   <= '0;
+      route_sent_q     <= '0;
+      error_count_q    <= '0;
+    end else begin
+      if (route_err_i) begin
+        route_pushed_q <= route_pushed_q + 1'b1;
+      end
+      if (route_reply_valid_i) begin
+        route_sent_q <= route_sent_q + 1'b1;
+      end
+
+      if (clear_i) begin
+        log_valid_q      <= 1'b0;
+        log_code_q       <= ERR_NONE;
+        log_peer_q       <= '0;
+        log_addr_q       <= '0;
+        log_txn_q        <= '0;
+        log_agent_q      <= '0;
+        detail_pending_q <= 1'b0;
+      end else if (detail_pending_q && route_reply_valid_i && (route_sent_q == detail_tag_q)) begin
+        log_addr_q       <= route_reply_addr_i;
+        log_txn_q        <= route_reply_txn_i;
+        log_agent_q      <= route_reply_agent_i;
+        detail_pending_q <= 1'b0;
+      end
+
+      if (log_capture) begin
+        log_valid_q      <= 1'b1;
+        log_code_q       <= new_code;
+        log_peer_q       <= new_peer;
+        log_addr_q       <= (new_code == ERR_REFUSED) ? LINE_ADDR_W'(refused_addr_i) : '0;
+        log_txn_q        <= '0;
+        log_agent_q      <= '0;
+        detail_pending_q <= (new_code == ERR_ROUTE);
+        detail_tag_q     <= route_pushed_q;
+      end
+
+      if (clear_i) begin
+        error_count_q <= DATA_W'(error_events);
+      end else begin
+        error_count_q <= error_sum[DATA_W] ? '1 : error_sum[DATA_W-1:0];
+      end
+    end
+  end
+
+  // interrupt status
+  always_comb begin
+    irq_set                 = '0;
+    irq_set[ERR_ROUTE-1]    = route_err_i;
+    irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
+    irq_set[ERR_REFUSED-1]  = refused_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear_i) | irq_set;
+    end
+  end
+
+  assign log_valid_o   = log_valid_q;
+  assign log_code_o    = log_code_q;
+  assign log_peer_o    = log_peer_q;
+  assign log_addr_o    = log_addr_q;
+  assign log_txn_o     = log_txn_q;
+  assign log_agent_o   = log_agent_q;
+  assign error_count_o = error_count_q;
+  assign irq_status_o  = irq_status_q;
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(route_reply_after_error, route_reply_valid_i |-> route_pushed_q != route_sent_q)
+  `ACB_ASSERT(code_when_valid, log_valid_q == (log_code_q != ERR_NONE))
+`endif
+
+endmodule
