@@ -8,7 +8,8 @@ module acb_ht_alloc
 ) (
     input logic                clk_i,
     input logic                rst_ni,
-    input acb_quota_t [NP-1:0] ht_quota_i,
+    input acb_quota_t [NP-1:0]                   ht_quota_i,
+    input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // one request per cycle, from a link whose peer may take an entry
     input  logic [NP-1:0] link_req_valid_i,
@@ -70,6 +71,8 @@ module acb_ht_alloc
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .quota_i      (ht_quota_i),
+      .weight_i     (weight_i),
+      .request_i    (link_req_valid_i),
       .alloc_valid_i(alloc_o),
       .alloc_class_i(alloc_class),
       .free_count_i (freed),

@@ -48,6 +48,7 @@ module acb_odp
     input logic             [ ROUTE_INTLV-1:0][SOCKET_W-1:0] route_intlv_i,
     input logic             [             5:0]               route_shift_i,
     input acb_quota_t       [          NP-1:0]               rt_quota_i,
+    input logic             [          NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // admitted local requests, to the requester tracker of their slice
     output logic     [NUM_SLICES-1:0]                  req_valid_o,
@@ -142,6 +143,7 @@ module acb_odp
   logic       [NUM_SLICES-1:0][  QOS_CLASS_W-1:0]                    alloc_class;
   // verilator lint_on ASCRANGE
   logic       [NUM_SLICES-1:0][           NP-1:0]                    can_alloc;
+  logic       [NUM_SLICES-1:0][           NP-1:0]                    asking;
   logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] rt_used;
   logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] reserved_q;
 
@@ -480,6 +482,15 @@ module acb_odp
       end
     end
 
+    // homes with a request in admission or a retried requester waiting for this slice
+    always_comb begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        asking[s][p] = (!retry_empty[p] && (retry_head[p].slice == s[0]))
+                    || (check_valid[s] && !check_error[s] && !use_reservation[s]
+                        && (32'(check_peer[s]) == p));
+      end
+    end
+
     acb_qos #(
         .CLASSES(NP),
         .ENTRIES(RT_ENTRIES),
@@ -488,6 +499,8 @@ module acb_odp
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .quota_i      (rt_quota_i),
+        .weight_i     (weight_i),
+        .request_i    (asking[s]),
         .alloc_valid_i(alloc_valid[s]),
         .alloc_class_i(alloc_class[s]),
         .free_count_i (rt_free_count_i[s]),

@@ -11,7 +11,11 @@ module acb_qos
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    input acb_quota_t [CLASSES-1:0] quota_i,
+    input acb_quota_t [CLASSES-1:0]                   quota_i,
+    input logic       [CLASSES-1:0][QOS_WEIGHT_W-1:0] weight_i,
+
+    // classes with a request waiting for an entry of this pool
+    input logic [CLASSES-1:0] request_i,
 
     // at most one allocation per cycle, in a class whose can_alloc_o was high
     input logic                                   alloc_valid_i,
@@ -46,6 +50,18 @@ module acb_qos
   logic                              pool_room_after;
   logic                              pool_grows;
   logic                              pool_left;
+  logic [CLASSES-1:0]                floor_next;
+  logic [CLASSES-1:0]                pool_next;
+  logic [CLASSES-1:0]                candidate;
+  logic [CLASSES-1:0]                spent;
+  logic                              new_round;
+
+  typedef logic [QOS_WEIGHT_W-1:0] round_count_t;
+
+  round_count_t [CLASSES-1:0] round_q;
+  round_count_t [CLASSES-1:0] round_d;
+  round_count_t [CLASSES-1:0] round_after;
+  round_count_t [CLASSES-1:0] weight;
 
   // The allocation arrives late, so every compare is made for both outcomes and the
   // allocation only selects between them.
@@ -78,13 +94,32 @@ module acb_qos
   assign pool_grows      = ((alloc_hit & above_floor) != '0);
   assign pool_left       = pool_grows ? pool_room_after : pool_room;
 
+  // where the class would take its next entry
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
       if (alloc_hit[c]) begin
-        can_alloc_d[c] = below_floor_after[c] || (below_cap_after[c] && pool_left);
+        floor_next[c] = below_floor_after[c];
+        pool_next[c]  = below_cap_after[c] && pool_left;
       end else begin
-        can_alloc_d[c] = !above_floor[c] || (below_cap[c] && pool_left);
+        floor_next[c] = !above_floor[c];
+        pool_next[c]  = below_cap[c] && pool_left;
       end
+    end
+  end
+
+  // Weighted rounds over the shared pool. A class takes at most its weight in pool entries per
+  // round, and a new round starts once every class asking for the pool has spent its weight.
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      weight[c]      = (weight_i[c] == '0) ? round_count_t'(1) : weight_i[c];
+      round_after[c] = round_q[c] + round_count_t'(alloc_hit[c] && above_floor[c]);
+      spent[c]       = (round_after[c] >= weight[c]);
+      candidate[c]   = request_i[c] && !floor_next[c] && pool_next[c];
+    end
+    new_round = (candidate != '0) && ((candidate & ~spent) == '0);
+    round_d   = new_round ? '0 : round_after;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      can_alloc_d[c] = floor_next[c] || (pool_next[c] && (new_round || !spent[c]));
     end
   end
 
@@ -92,9 +127,11 @@ module acb_qos
     if (!rst_ni) begin
       used_q      <= '0;
       can_alloc_q <= '0;
+      round_q     <= '0;
     end else begin
       used_q      <= used_d;
       can_alloc_q <= can_alloc_d;
+      round_q     <= round_d;
     end
   end
 
@@ -117,6 +154,7 @@ module acb_qos
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_checks
     `ACB_ASSERT(no_free_below_zero, QOS_CNT_W'(free_count_i[c]) <= used_q[c])
+    `ACB_ASSERT(pool_within_weight, alloc_hit[c] && above_floor[c] |-> (round_q[c] < weight[c]))
   end
 `endif
 
