@@ -15,6 +15,7 @@ module acb_ht
     input logic                      rst_ni,
     input logic       [SOCKET_W-1:0] socket_id_i,
     input acb_quota_t [      NP-1:0] ht_quota_i,
+    input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // peer requests
     input  logic     [NP-1:0] link_req_valid_i,
@@ -555,6 +556,7 @@ module acb_ht
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ht_quota_i      (ht_quota_i),
+      .weight_i        (weight_i),
       .link_req_valid_i(link_req_valid_i),
       .link_req_ready_o(link_req_ready_o),
       .idle_i          (idle),

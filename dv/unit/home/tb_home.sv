@@ -51,6 +51,7 @@ module tb_home;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
+  logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight;
 
   acb_slice #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -65,6 +66,7 @@ module tb_home;
       .socket_id_i     (OWN_SOCKET),
       .sweep_done_o    (sweep_done),
       .ht_quota_i      (quota),
+      .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .link_req_valid_i(link_req_valid),
       .link_req_msg_i  (link_req_msg),
@@ -594,6 +596,7 @@ module tb_home;
     for (int unsigned link = 0; link < NP; link++) begin
       quota[link].floor = 9'd4;
       quota[link].cap   = 9'd16;
+      weight[link]      = QOS_WEIGHT_W'(1);
     end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;

@@ -186,6 +186,7 @@ module tb_odp;
       .route_intlv_i   (route_intlv),
       .route_shift_i   (route_shift),
       .rt_quota_i      (rt_quota),
+      .weight_i        (weight),
       .req_valid_o     (req_valid),
       .req_msg_o       (req_msg),
       .req_peer_o      (req_peer),
