@@ -14,6 +14,9 @@ module acb_fpk
     // verilator lint_on SYNCASYNCNET
     input logic link_up_i,
 
+    // weight of the link's peer, for the sources that serve it
+    input logic [QOS_WEIGHT_W-1:0] weight_i,
+
     output logic      tx_valid_o,
     output acb_flit_t tx_flit_o,
     input  logic      tx_ready_i,
@@ -88,6 +91,20 @@ module acb_fpk
   assign in_msg[VC_RSP]   = rsp_msg_i[rsp_grant_index];
   assign in_push          = in_valid & ~in_full;
 
+  // Response and beat sources alternate home side (even index, serving the peer) and requester
+  // side (odd index, serving this socket). The home side gets the peer's weight, the other side 1.
+  logic [RSP_SRC-1:0][QOS_WEIGHT_W-1:0] rsp_weight;
+  logic [DAT_SRC-1:0][QOS_WEIGHT_W-1:0] dat_weight;
+
+  always_comb begin
+    for (int unsigned src = 0; src < RSP_SRC; src++) begin
+      rsp_weight[src] = (src % 2 == 0) ? weight_i : QOS_WEIGHT_W'(1);
+    end
+    for (int unsigned src = 0; src < DAT_SRC; src++) begin
+      dat_weight[src] = (src % 2 == 0) ? weight_i : QOS_WEIGHT_W'(1);
+    end
+  end
+
   assign req_ready_o      = in_full[VC_REQ] ? '0 : req_grant;
   assign snp_ready_o      = in_full[VC_SNP] ? '0 : snp_grant;
   assign rsp_ready_o      = in_full[VC_RSP] ? '0 : rsp_grant;
@@ -114,12 +131,14 @@ module acb_fpk
       .advance_i    (in_push[VC_SNP])
   );
 
-  acb_rr_arb #(
-      .N(RSP_SRC)
+  acb_wrr_arb #(
+      .N       (RSP_SRC),
+      .WEIGHT_W(QOS_WEIGHT_W)
   ) u_rsp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (rsp_valid_i),
+      .weight_i     (rsp_weight),
       .grant_o      (rsp_grant),
       .grant_index_o(rsp_grant_index),
       .advance_i    (in_push[VC_RSP])
@@ -135,12 +154,14 @@ module acb_fpk
   assign dat_push    = (|dat_valid_i) && !dat_full;
   assign dat_ready_o = dat_full ? '0 : dat_grant;
 
-  acb_rr_arb #(
-      .N(DAT_SRC)
+  acb_wrr_arb #(
+      .N       (DAT_SRC),
+      .WEIGHT_W(QOS_WEIGHT_W)
   ) u_dat_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (dat_valid_i),
+      .weight_i     (dat_weight),
       .grant_o      (dat_grant),
       .grant_index_o(dat_grant_index),
       .advance_i    (dat_push)

@@ -296,6 +296,7 @@ module acb_top
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .link_up_i       (link_up_i[p]),
+      .weight_i        (weight[p]),
       .tx_valid_o      (link_tx_valid_o[p]),
       .tx_flit_o       (link_tx_flit_o[p]),
       .tx_ready_i      (link_tx_ready_i[p]),
@@ -427,6 +428,6 @@ module acb_top
     );
   end
 
-  // weights and protocol errors are used by the containment and arbitration units that follow
+  // protocol errors are used by the containment unit that follows
 
 endmodule

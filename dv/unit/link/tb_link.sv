@@ -28,6 +28,7 @@ module tb_link;
   localparam int unsigned MIX_END = MIX_START + 5000;
   localparam int unsigned MIX_FRACTION_MIN = 85;
   localparam int unsigned DATA_FRACTION_MIN = 95;
+  localparam int unsigned SHARE_TOLERANCE = 2;
 
   localparam int unsigned CREDITS[NUM_VCS] = '{
       LINK_CREDITS_REQ,
@@ -53,6 +54,9 @@ module tb_link;
   int unsigned proto_err_count[SIDES];
   logic        data_only;
   logic        read_mix;
+  logic        [SIDES-1:0][QOS_WEIGHT_W-1:0] weight;
+  int unsigned home_beats[SIDES];
+  int unsigned own_beats[SIDES];
 
   initial begin
     clk = 1'b0;
@@ -120,6 +124,7 @@ module tb_link;
         .clk_i           (clk),
         .rst_ni          (rst_n),
         .link_up_i       (link_up),
+        .weight_i        (weight[side]),
         .tx_valid_o      (tx_valid[side]),
         .tx_flit_o       (tx_flit[side]),
         .tx_ready_i      (tx_ready[side]),
@@ -486,6 +491,10 @@ module tb_link;
             && cycle - up_cycle < MEASURE_END) begin
           measured_flits += int'(stat_flit[side]);
           measured_data_flits += int'(stat_data_flit[side]);
+          for (int src = 0; src < DAT_SRC; src++) begin
+            if (dat_taken[side][src] && src % 2 == 0) home_beats[side]++;
+            if (dat_taken[side][src] && src % 2 == 1) own_beats[side]++;
+          end
         end
         if (read_mix && cycle - up_cycle >= MIX_START && cycle - up_cycle < MIX_END) begin
           mix_flits += int'(stat_flit[side]);
@@ -574,6 +583,10 @@ module tb_link;
     read_mix            = 1'b0;
     sequence_number     = 0;
     latency             = '{default: 0};
+    home_beats          = '{default: 0};
+    own_beats           = '{default: 0};
+    weight[0]           = QOS_WEIGHT_W'(1 + $urandom % 15);
+    weight[1]           = '0;
     line_last_due       = '{default: 0};
     in_flight           = '{default: 0};
     delivered_total     = '{default: 0};
@@ -657,6 +670,18 @@ module tb_link;
              (measured_data_flits * 1000 / measured_flits) % 10);
     if (measured_data_flits * 100 < DATA_FRACTION_MIN * measured_flits)
       fail("data flit fraction below the bound");
+    // saturated beat sources: the home side's share is w/(w+1), a weight of 0 counting as 1
+    for (int side = 0; side < SIDES; side++) begin
+      automatic int home_weight = (weight[side] == 0) ? 1 : int'(weight[side]);
+      automatic int total = int'(home_beats[side] + own_beats[side]);
+      automatic int expected = 1000 * home_weight / (home_weight + 1);
+      automatic int measured = (total == 0) ? 0 : int'(home_beats[side]) * 1000 / total;
+      $display("side %0d weight %0d: home side %0d of %0d beats, %0d per mille, expected %0d",
+               side, weight[side], home_beats[side], total, measured, expected);
+      if (total < 1000 || measured > expected + 10 * SHARE_TOLERANCE
+          || measured + 10 * SHARE_TOLERANCE < expected)
+        fail($sformatf("side %0d: weighted beat share off", side));
+    end
     $display("data flits %0d of %0d with the read mix (%0d.%01d%%)", mix_data_flits, mix_flits,
              mix_data_flits * 100 / mix_flits, (mix_data_flits * 1000 / mix_flits) % 10);
     if (mix_data_flits * 100 < MIX_FRACTION_MIN * mix_flits)
