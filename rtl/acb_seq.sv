@@ -3,6 +3,8 @@ module acb_seq
 #(
     parameter int unsigned ENTRIES = 192,
     parameter int unsigned LOOKUPS = 1,
+    // most rounds a transaction may see, 0 where the traffic gives no bound
+    parameter int unsigned ROUND_LIMIT = 0,
     localparam int unsigned ID_W = $clog2(ENTRIES)
 ) (
     input logic clk_i,
@@ -230,6 +232,121 @@ module acb_seq
               release_valid_i && linked_q[release_id_i] |-> (valid_q[woken] && !owner_q[woken]))
   `ACB_ASSERT(wake_alone_on_line, !wake_clash)
   `ACB_ASSERT(wake_owner_set, wake_valid_o |-> (valid_q[wake_id_o] && owner_q[wake_id_o]))
+
+  // Stamps exist only here. The chains hold each line in stamp order, and these checks keep an
+  // independent stamp per entry to show it. A newcomer takes the youngest stamp on its line plus
+  // one, so the stamps of one line never span more than ENTRIES and compare correctly modulo
+  // 2**STAMP_W. A transaction that finds its line free takes the free-running count.
+  localparam int unsigned STAMP_W = ID_W + 2;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  stamp_t      [ENTRIES-1:0] stamp_q;
+  stamp_t                    count_q;
+  stamp_t      [LOOKUPS-1:0] new_stamp;
+  logic        [LOOKUPS-1:0] line_busy;
+  int unsigned               rounds_q    [ENTRIES];
+  logic                      wake_not_oldest;
+  logic                      left_parked;
+  logic        [ENTRIES-1:0] round_over;
+
+  function automatic logic older(input stamp_t first, input stamp_t second);
+    stamp_t difference;
+    difference = first - second;
+    return difference[STAMP_W-1];
+  endfunction
+
+  // stamps of this cycle's newcomers, lower ports first
+  always_comb begin
+    new_stamp = '0;
+    line_busy = '0;
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      automatic stamp_t youngest = '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (valid_q[entry] && (addr_q[entry] == reduce_addr_q[port])
+            && !(release_valid_i && (release_id_i == ID_W'(entry)))) begin
+          if (!line_busy[port] || older(youngest, stamp_q[entry])) begin
+            youngest = stamp_q[entry];
+          end
+          line_busy[port] = 1'b1;
+        end
+      end
+      for (int unsigned earlier = 0; earlier < port; earlier++) begin
+        if (reduce_valid_q[earlier] && (reduce_addr_q[earlier] == reduce_addr_q[port])) begin
+          youngest        = new_stamp[earlier];
+          line_busy[port] = 1'b1;
+        end
+      end
+      new_stamp[port] = line_busy[port] ? youngest + 1'b1 : count_q + stamp_t'(port);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + stamp_t'(LOOKUPS);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      if (reduce_valid_q[port]) begin
+        stamp_q[reduce_id_q[port]] <= new_stamp[port];
+      end
+    end
+  end
+
+  // the woken entry is the oldest parked one, and a line is never left with only parked entries
+  always_comb begin
+    wake_not_oldest = 1'b0;
+    left_parked     = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (release_valid_i && valid_q[entry] && (ID_W'(entry) != release_id_i)
+          && (addr_q[entry] == addr_q[release_id_i])) begin
+        if (!linked_q[release_id_i]) begin
+          left_parked = 1'b1;
+        end else if ((ID_W'(entry) != woken) && !older(stamp_q[woken], stamp_q[entry])) begin
+          wake_not_oldest = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A round ends with each release on the line. Counting starts at one for the round under way
+  // when the entry arrives, or for its own round when it owns the line at once.
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      round_over[entry] = release_valid_i && valid_q[entry] && !owner_q[entry]
+                        && (addr_q[entry] == addr_q[release_id_i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (round_over[entry]) begin
+        rounds_q[entry] <= rounds_q[entry] + 1;
+      end
+    end
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      if (reduce_valid_q[port]) begin
+        rounds_q[reduce_id_q[port]] <= 1;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < LOOKUPS; port++) begin : g_stamp_check
+    `ACB_ASSERT(park_when_line_busy, reduce_valid_q[port] |-> (hit[port] == line_busy[port]))
+  end
+
+  `ACB_ASSERT(wake_oldest_parked, !wake_not_oldest)
+  `ACB_ASSERT(no_parked_left_alone, !left_parked)
+
+  if (ROUND_LIMIT != 0) begin : g_round_check
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      `ACB_ASSERT(rounds_within_limit, valid_q[entry] |-> (rounds_q[entry] <= ROUND_LIMIT))
+    end
+  end
 `endif
 
 endmodule
