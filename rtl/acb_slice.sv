@@ -185,9 +185,11 @@ module acb_slice
   logic                                 snp_release_valid;
   logic [SEQ_ID_W-1:0]                  snp_release_id;
 
+  // each peer has one request per line at most, and one older eviction can come first
   acb_seq #(
-      .ENTRIES(SEQ_ENTRIES),
-      .LOOKUPS(2)
+      .ENTRIES    (SEQ_ENTRIES),
+      .LOOKUPS    (2),
+      .ROUND_LIMIT(NUM_SOCKETS)
   ) u_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
