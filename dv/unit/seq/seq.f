@@ -1,0 +1,1 @@
+dv/unit/seq/tb_seq.sv
