@@ -1,0 +1,1 @@
+dv/unit/qos/tb_qos.sv
