@@ -352,9 +352,22 @@ data flit, whose two header slots carry waiting messages. Only when no beat is
 ready does a message flit carry up to four messages. Among messages the packer
 takes responses first, then snoops, then requests, and fills the slots in that
 order. A request without a credit waits aside and does not block a snoop or
-response behind it, so responses and beats do not wait for requests. Sources of
-one VC (the two slices, and the home and requester sides) are served in round
-robin.
+response behind it, so responses and beats do not wait for requests. The
+choice among VCs is never weighted.
+
+Within a VC the packer chooses among sources. Requests come from the requester
+side of each slice and snoops from the home side of each slice, and the two
+slices are served in round robin. Responses and beats come from both sides of
+both slices. On link p, the home side's responses and beats serve peer p's
+requests (GRANT, COMP, WR_GO and the beats of p's lines). The requester side's
+serve this socket (ACK, SNP_RESP, and the beats of its writes and snoop
+answers). The packer serves these four sources by weighted round robin in the
+order slice 0 home side, slice 0 requester side, slice 1 home side, slice 1
+requester side. A home-side source may take up to ``WEIGHT_p`` messages (beats
+on the data VC) in a row, a requester-side source one. When every source of the
+response VC or the data VC keeps a message or beat ready, the home side
+therefore takes ``w/(w+1)`` of that VC's messages or beats on link p, where w is
+``WEIGHT_p`` with 0 counting as 1.
 
 Routing
 -------
@@ -687,8 +700,52 @@ If the record was emptied before the eviction owns its line (no present peer
 and the bridge I, after a writeback or an HN snoop), the eviction snoops
 nobody and still sends WB_CLEAN, which the HN completes with COMP.
 
-Retry and credit grant on die
------------------------------
+Line order and rounds
+~~~~~~~~~~~~~~~~~~~~~
+
+Peer requests and evictions of one line are served at the home one at a time,
+each in a round. A round of line X at home H is the time in which one such
+transaction owns X at H. It starts with the first message H sends for the
+transaction and ends when H frees it, as listed below. Rounds of one line never
+overlap. Local requests at H go to the HN directly and on-die snoops are
+answered beside the owner, so neither takes a round.
+
+============================================ ============================================== ==============================================
+Transaction at H                             Round starts when H sends                      Round ends when
+============================================ ============================================== ==============================================
+RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE           its request to the HN                          H receives R's ACK, or sends an error COMP
+RD_DEVICE                                    its request to the HN                          H sends the GRANT or an error COMP to R
+WR_DEVICE, WB_DIRTY                          WR_GO to R                                     H sends COMP to R
+WB_CLEAN                                     COMP to R                                      the same COMP is sent
+eviction                                     its first SNP_INV to a peer, or its writeback  H receives the HN's COMP of its writeback
+                                             to the HN when no peer is present
+============================================ ============================================== ==============================================
+
+SNP_INV on a link is sent only by evictions, so a testbench can tell an
+eviction's round from a request's. Each transaction takes a stamp when it first
+reaches the sequencer of its slice, a peer request after it has a home entry and
+an eviction in the cycle the snoop filter creates it. When a round ends, the
+waiting transaction with the oldest stamp starts the next round of the line at
+once. No path lets a younger transaction of the line start its round first, and
+no transaction looks up twice, so a stamp is never lost or renewed.
+
+The rounds of a peer request are the rounds of its line that start in or after
+the cycle its flit is received at H, up to and including its own round. A
+request is granted in its own round, and that round is at most its
+NUM_SOCKETS-th (its fourth at four sockets). The bound holds when, on arrival,
+the request's peer holds fewer home entries in the line's slice than its floor
+and no earlier request of that peer waits in the link's request FIFO. A request
+that waits for a home entry is held by the partitions, and its rounds are then
+counted from the cycle it gets one, which the ports do not show.
+
+The bound follows because between a request's arrival and its own round at
+most NUM_SOCKETS-2 requests of other peers and one eviction can start rounds.
+Each peer has at most one request per line at the home, because its requester
+keeps one entry per line active toward the home. At most one eviction of a line
+exists at a time, because the line's record stays in the victim buffer until
+its eviction ends. Requests from different peers that arrive within a few
+cycles of each other may reach the sequencer in either order, and the order
+they take is free.
 
 A CD request is accepted only if the slice of its line has a requester entry
 free toward its home, within the per-home floor, shared pool and cap of
@@ -715,11 +772,58 @@ the records, one resend per grant, so a retry never stalls the request
 pipeline.
 
 On the link, a peer's request that finds no home entry for that peer waits in
-the link's request FIFO and is not retried. Home entries are given by
-``HT_QUOTA_p`` floors and caps per slice, and the shared pool is divided among
-peers by round robin. Requests to the HNs on behalf of different peers are
-issued by round robin as well. The ``WEIGHT_p`` registers are stored but do not
-yet weight these choices, so every peer is served as with weight 1.
+the link's request FIFO and is not retried. Requester and home entries are
+shared among peers as described in the next section.
+
+Partitions and weights
+----------------------
+
+Each slice divides its home entries among the requesting peers and its
+requester entries among the homes. For each such pool and class p (a peer for
+home entries, a home for requester entries), p may always hold up to its floor.
+Above the floor it takes entries from the shared pool, which is E (entries per
+slice) minus the floors of all classes, and it never holds more than its cap.
+``HT_QUOTA_p`` and ``RT_QUOTA_p`` give the floor and cap, the same in both
+slices.
+
+A class is asking for a pool while it has a request waiting for an entry of
+that pool. For home entries this is a request at the front of link p's request
+FIFO whose line belongs to the slice. For requester entries it is a local
+request for home p being admitted to the slice, or the oldest retried requester
+of home p when it waits for that slice.
+
+Above its floor a class takes pool entries in weighted rounds. In each round
+class p takes at most w_p entries from the shared pool, where w_p is
+``WEIGHT_p`` with 0 counting as 1. A new round begins as soon as every class
+that is asking and could take a pool entry (it is below its cap and the pool is
+not empty) has taken its w_p in the current round. A class that is not asking
+holds nothing back, and entries taken below a floor are neither counted nor
+delayed by the rounds. Over a window in which classes with weights w_p all ask
+and keep the shared pool busy, class p therefore takes w_p / sum(w) of the
+allocations above the floors, to within one round at each end of the window.
+The sum runs over the asking classes only.
+
+The other shared resources follow the entries or their links, as the table
+shows.
+
+============================ =============================== ======================== =========================== ==================================
+Resource                     Floor                           Shared pool              Cap                         Order among peers
+============================ =============================== ======================== =========================== ==================================
+home entries, per slice      ``HT_QUOTA_p`` floor            E minus all floors       ``HT_QUOTA_p`` cap          weighted rounds
+requester entries, per slice ``RT_QUOTA_p`` floor            E minus all floors       ``RT_QUOTA_p`` cap          weighted rounds, by home
+line buffers, per slice side two beats per entry of the      none beyond the entries  two beats per entry of the  as the entries
+                             floor, held with the entry                               cap
+on-die credits toward HNs    none                            all credits the die      one request per home entry  weighted round robin at issue
+                                                             advertises
+link buffers                 the whole buffer of each link   none                     the whole buffer            none, one peer per link
+============================ =============================== ======================== =========================== ==================================
+
+A home entry has at most one request toward the HN at a time, so a peer never
+holds more request credits than its cap of home entries. Requests to the
+HNs on behalf of different peers are issued by weighted round robin, in which
+peer p may issue up to w_p requests in a row while others wait. The link
+buffers need no partition, because each link carries one peer's traffic and a
+flooding peer fills only its own request FIFO.
 
 Errors and poison
 -----------------
@@ -797,14 +901,20 @@ Eviction crosses a peer writeback            Order free. If the writeback owns t
                                              buffer, the eviction writes the data to the HN, and the writeback then finds no record and
                                              is dropped.
 Every socket requests one line at once       Local requests at H go to the HN directly and are ordered there. Peer requests are granted
-                                             the line oldest stamp first. Each is granted within four rounds of the sequencer. The
-                                             order among peers is free, and the final holders follow the order taken.
+                                             the line oldest stamp first, each within NUM_SOCKETS rounds (see "Line order and
+                                             rounds"). The order among peers is free, and the final holders follow the order taken.
 Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
                                              header slots of data flits. Only the requests wait.
 Retries competing for a requester entry      Retried requesters of one home are granted in arrival order, each when its slice has an
                                              entry. A granted resend is always accepted.
-Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted round robin up to
-                                             the peer's cap. A peer's own requests are taken in link order.
+Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
+                                             peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
+                                             and weights"). A peer's own requests are taken in link order.
+Local requests for requester entries         Each home has its floor. Above it the shared pool goes by weighted rounds of the homes'
+                                             weights up to the home's cap. A request that finds no entry is retried.
+A flooding peer on the link toward it        Beats and responses for the flooder alternate with this socket's own by weight (see
+                                             "Packing and priority"), and this socket's requests ride in header slots beside the
+                                             flooder's beats.
 CLEAN_UNIQUE after R lost its copy           H finds R no longer present and answers GRANT with data, as for RD_UNIQUE.
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
 HN snoop meets a parked eviction             Order free. If the snoop goes first, the record is emptied and the eviction later sends
@@ -890,7 +1000,7 @@ Offset                Name              Access Fields
 0x10C + 16i           RANGE_i_CTRL      RW     [0] valid, [1] device, [5:4] home socket, reset 0
 0x200 + 8p            HT_QUOTA_p        RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
 0x204 + 8p            RT_QUOTA_p        RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
-0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p, reset 1, 0 counts as 1 (not yet connected)
+0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p, reset 1, 0 counts as 1
 0x300 + 8p            FLITS_p           RO     flits sent on link p, credit-only flits included, 32 bits, wraps
 0x304 + 8p            DATA_FLITS_p      RO     data flits sent on link p, 32 bits, wraps
 0x330                 ROUTE_ERRS        RO     requests ended with a routing error, saturates
@@ -901,9 +1011,9 @@ With E = DEPTH/2 entries per slice, each quota resets to floor
 depth that is floor 32 and cap 128. A quota write is refused if cap is below
 floor, cap is above E, or the floors of all peers would sum above E.
 
-The weights are stored and read back, but the units that arbitrate among
-peers do not yet take them. Until they do, every peer is served as with
-weight 1, which is also the reset value.
+The weights act at the entry pools, at issue to the HNs and in the packers, as
+described in "Partitions and weights" and "Packing and priority". A weight
+written while traffic runs takes effect within one round.
 
 ``irq_o`` is high while ``ROUTE_ERRS`` is not zero, and only a reset clears it.
 The error log, interrupt enables and clearing, and the timeout limits come

@@ -89,8 +89,34 @@ The first transaction on a line owns it. Later ones are parked with a stamp.
 When the owner releases the line, the parked transaction with the oldest stamp
 is woken and owns it at once. A request is passed only by older requests of
 other peers and by at most one older eviction, so at four sockets it is
-granted within four rounds. The aging part (stamps, oldest-first wake and the
-four-round bound) is not yet built.
+granted within four rounds.
+
+The stamp order is kept as a chain per line rather than as stamp values. Each
+entry holds a valid bit, an owner bit, a linked bit and the index of the next
+entry on its line. A lookup that finds its line busy links behind the line's
+tail, which is the only valid and unlinked entry of the line, so a chain runs
+from the owner to the youngest member in arrival order. Two lookups in one
+cycle arrive in port order, with the tracker's port first. A release clears the
+owner's entry and, if it was linked, sets the owner bit of the next entry and
+reports it as woken in the following cycle. Taking the line at a release is
+therefore one register read, with no search for the oldest entry, and a wake
+and a new lookup of the same line can happen in the same cycle. A tail
+released in the cycle of a lookup's reduction leaves the line free, and the
+lookup becomes its owner. Because every transaction looks up exactly once, and
+on-die snoops never enter the chains, no path can put a younger transaction
+ahead of an older one.
+
+The checks keep the stamps that the chains stand for. A newcomer takes the
+youngest stamp on its line plus one, or a free-running count when the line is
+free, so the stamps of one line span fewer than ENTRIES values. They are
+ID_W+2 bits wide and compared modulo their range, which is correct across wrap
+because the span stays below half the range. Concurrent assertions check that a
+lookup parks exactly when its line is busy, that the woken entry has the oldest
+stamp among the parked entries of its line, that no release leaves parked
+entries without an owner, and, at the home sequencer, that no entry sees more
+than NUM_SOCKETS rounds. A round ends with each release on the entry's line
+while it waits, and the count starts at one. The requester sequencer has no
+round bound, because any number of local requests may share a line there.
 
 On-die snoops and the ordering rules
 ------------------------------------
@@ -202,9 +228,26 @@ entries. A waiting on-die snoop can depend on a read that waits for an
 allocation, and the allocation waits for an eviction, so evictions must never
 compete with on-die snoops for entries.
 
-Round robin among peers picks at the shared pools and at issue to the HN. The
-``WEIGHT_p`` registers are meant to weight these choices, but no unit takes
-them yet.
+Each ``acb_qos`` instance keeps, beside the use count of each class, a round
+count of the pool entries the class has taken in the current weighted round.
+A class may take a pool entry while its round count is below its weight, and
+the count is cleared for every class once all classes that ask and could take
+a pool entry have reached their weights. The allocators pass in which classes
+are asking (the front of each link's request FIFO for the home pools, and the
+request in admission or the oldest retried requester per home for the
+requester pools). The permission stays registered a cycle ahead, so the round
+count includes the allocation of the current cycle. Several classes may hold
+permission at once, and the allocator's own round robin picks among them, so
+the pool never idles while an asking class has weight left.
+
+Issue to the HN from the home tracker is weighted by peer in the same way. The
+packer of link p weights its home-side response and beat sources, which carry
+peer p's traffic, by ``WEIGHT_p`` against its requester-side sources, which
+carry this socket's. It uses the pointer-based weighted arbiter of
+``rtl/common``, in which the source under the pointer keeps the grant for up to
+its weight in a row. Requests and snoops on a link each come from one side, so
+their sources stay in plain round robin, and the shares of snoops follow the
+home entries that cause them.
 
 Pipelining
 ----------
