@@ -27,7 +27,7 @@ common      FIFOs (flop and RAM), credit counters, credit return, round-robin an
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, protocol errors flagged, data
-            flits favoured
+            flits favoured, home-side beat share w/(w+1) under saturation
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
             hazards, sweep after reset, fixed latency
@@ -38,6 +38,12 @@ rt          requester flows, acknowledgement order, writeback answers to snoops,
             line serialization, snoop-entry backpressure, reset in mid-traffic
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model
+seq         sequencer with most entries on one line for long enough that stamps
+            wrap many times, both lookup ports, releases in every pipeline
+            position, wakes checked against the oldest arrival of each line
+qos         one entry pool: floors always granted, caps never passed, pool shares
+            w_p / sum(w) within 1% with all classes asking, with one idle, and
+            with one capped
 =========== ====================================================================
 
 Top-level tests
