@@ -250,7 +250,7 @@ module acb_seq
   logic                      left_parked;
   logic        [ENTRIES-1:0] round_over;
 
-  function automatic logic older(input stamp_t first, input stamp_t second);
+  function automatic logic stamp_before(input stamp_t first, input stamp_t second);
     stamp_t difference;
     difference = first - second;
     return difference[STAMP_W-1];
@@ -265,7 +265,7 @@ module acb_seq
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         if (valid_q[entry] && (addr_q[entry] == reduce_addr_q[port])
             && !(release_valid_i && (release_id_i == ID_W'(entry)))) begin
-          if (!line_busy[port] || older(youngest, stamp_q[entry])) begin
+          if (!line_busy[port] || stamp_before(youngest, stamp_q[entry])) begin
             youngest = stamp_q[entry];
           end
           line_busy[port] = 1'b1;
@@ -306,7 +306,7 @@ module acb_seq
           && (addr_q[entry] == addr_q[release_id_i])) begin
         if (!linked_q[release_id_i]) begin
           left_parked = 1'b1;
-        end else if ((ID_W'(entry) != woken) && !older(stamp_q[woken], stamp_q[entry])) begin
+        end else if ((ID_W'(entry) != woken) && !stamp_before(stamp_q[woken], stamp_q[entry])) begin
           wake_not_oldest = 1'b1;
         end
       end
