@@ -482,12 +482,13 @@ module acb_odp
       end
     end
 
-    // homes with a request in admission or a retried requester waiting for this slice
+    // Homes asking for this slice's pool. A new request behind retried requesters of its home
+    // is retried whatever the pool holds, so it must not count, or it could hold a round open.
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        asking[s][p] = (!retry_empty[p] && (retry_head[p].slice == s[0]))
-                    || (check_valid[s] && !check_error[s] && !use_reservation[s]
-                        && (32'(check_peer[s]) == p));
+        asking[s][p] = retry_empty[p] ? (check_valid[s] && !check_error[s] && !use_reservation[s]
+                                         && (32'(check_peer[s]) == p))
+                                      : (retry_head[p].slice == s[0]);
       end
     end
 
