@@ -788,9 +788,10 @@ slices.
 
 A class is asking for a pool while it has a request waiting for an entry of
 that pool. For home entries this is a request at the front of link p's request
-FIFO whose line belongs to the slice. For requester entries it is a local
-request for home p being admitted to the slice, or the oldest retried requester
-of home p when it waits for that slice.
+FIFO whose line belongs to the slice. For requester entries it is the oldest
+retried requester of home p when it waits for that slice, or, while no retried
+requester of home p waits, a local request for home p being admitted to the
+slice.
 
 Above its floor a class takes pool entries in weighted rounds. In each round
 class p takes at most w_p entries from the shared pool, where w_p is

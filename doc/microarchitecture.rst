@@ -234,8 +234,8 @@ A class may take a pool entry while its round count is below its weight, and
 the count is cleared for every class once all classes that ask and could take
 a pool entry have reached their weights. The allocators pass in which classes
 are asking (the front of each link's request FIFO for the home pools, and the
-request in admission or the oldest retried requester per home for the
-requester pools). The permission stays registered a cycle ahead, so the round
+oldest retried requester per home, or the request in admission when no
+requester of its home waits, for the requester pools). The permission stays registered a cycle ahead, so the round
 count includes the allocation of the current cycle. Several classes may hold
 permission at once, and the allocator's own round robin picks among them, so
 the pool never idles while an asking class has weight left.
