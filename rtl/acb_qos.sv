@@ -54,6 +54,8 @@ module acb_qos
   logic [CLASSES-1:0]                pool_next;
   logic [CLASSES-1:0]                candidate;
   logic [CLASSES-1:0]                spent;
+  logic [CLASSES-1:0]                spent_now;
+  logic [CLASSES-1:0]                spent_after;
   logic                              new_round;
 
   typedef logic [QOS_WEIGHT_W-1:0] round_count_t;
@@ -94,6 +96,13 @@ module acb_qos
   assign pool_grows      = ((alloc_hit & above_floor) != '0);
   assign pool_left       = pool_grows ? pool_room_after : pool_room;
 
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      spent_now[c]   = (round_q[c] >= weight[c]);
+      spent_after[c] = ({1'b0, round_q[c]} + 1'b1 >= {1'b0, weight[c]});
+    end
+  end
+
   // where the class would take its next entry
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
@@ -109,12 +118,18 @@ module acb_qos
 
   // Weighted rounds over the shared pool. A class takes at most its weight in pool entries per
   // round, and a new round starts once every class asking for the pool has spent its weight.
+  // As above, the late allocation only selects between two compares.
   always_comb begin
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      weight[c]      = (weight_i[c] == '0) ? round_count_t'(1) : weight_i[c];
-      round_after[c] = round_q[c] + round_count_t'(alloc_hit[c] && above_floor[c]);
-      spent[c]       = (round_after[c] >= weight[c]);
-      candidate[c]   = request_i[c] && !floor_next[c] && pool_next[c];
+      weight[c] = (weight_i[c] == '0) ? round_count_t'(1) : weight_i[c];
+      if (alloc_hit[c] && above_floor[c]) begin
+        round_after[c] = round_q[c] + 1'b1;
+        spent[c]       = spent_after[c];
+      end else begin
+        round_after[c] = round_q[c];
+        spent[c]       = spent_now[c];
+      end
+      candidate[c] = request_i[c] && !floor_next[c] && pool_next[c];
     end
     new_round = (candidate != '0) && ((candidate & ~spent) == '0);
     round_d   = new_round ? '0 : round_after;
