@@ -15,7 +15,8 @@ module acb_slice
     output logic                sweep_done_o,
 
     // configuration
-    input acb_quota_t [NP-1:0] ht_quota_i,
+    input acb_quota_t [NP-1:0]                   ht_quota_i,
+    input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
     input logic                recovery_done_i,
 
     // from the unpackers, per link
@@ -188,9 +189,11 @@ module acb_slice
   logic                                 snp_release_valid;
   logic [SEQ_ID_W-1:0]                  snp_release_id;
 
+  // each peer has one request per line at most, and one older eviction can come first
   acb_seq #(
-      .ENTRIES(SEQ_ENTRIES),
-      .LOOKUPS(2)
+      .ENTRIES    (SEQ_ENTRIES),
+      .LOOKUPS    (2),
+      .ROUND_LIMIT(NUM_SOCKETS)
   ) u_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -328,6 +331,7 @@ module acb_slice
       .rst_ni             (rst_ni),
       .socket_id_i        (socket_id_i),
       .ht_quota_i         (ht_quota_i),
+      .weight_i           (weight_i),
       .link_req_valid_i   (link_req_valid_i),
       .link_req_msg_i     (link_req_msg_i),
       .link_req_ready_o   (link_req_ready_o),

@@ -280,6 +280,7 @@ module acb_top
     .route_intlv_i   (route_intlv),
     .route_shift_i   (route_shift),
     .rt_quota_i      (rt_quota),
+    .weight_i        (weight),
     .req_valid_o     (odp_req_valid),
     .req_msg_o       (odp_req_msg),
     .req_peer_o      (odp_req_peer),
@@ -344,6 +345,7 @@ module acb_top
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .link_up_i       (link_up_i[p]),
+      .weight_i        (weight[p]),
       .tx_valid_o      (link_tx_valid_o[p]),
       .tx_flit_o       (link_tx_flit_o[p]),
       .tx_ready_i      (link_tx_ready_i[p]),
@@ -427,6 +429,7 @@ module acb_top
       .socket_id_i     (socket_id_i),
       .sweep_done_o    (sweep_done[s]),
       .ht_quota_i      (ht_quota),
+      .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .link_req_valid_i(link_req_valid_in),
       .link_req_msg_i  (fup_req_msg),
@@ -477,6 +480,6 @@ module acb_top
     );
   end
 
-  // weights and timeout limits are used by the arbitration and containment units that follow
+  // timeout limits are used by the containment unit that follows
 
 endmodule
