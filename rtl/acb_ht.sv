@@ -15,6 +15,7 @@ module acb_ht
     input logic                      rst_ni,
     input logic       [SOCKET_W-1:0] socket_id_i,
     input acb_quota_t [      NP-1:0] ht_quota_i,
+    input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // peer requests
     input  logic     [NP-1:0] link_req_valid_i,
@@ -155,11 +156,6 @@ module acb_ht
     seq_id[INDEX_W-1:0] = index;
   endfunction
 
-  function automatic logic [LINE_W-1:0] line_of(logic [INDEX_W-1:0] index);
-    line_of              = '0;
-    line_of[INDEX_W-1:0] = index;
-  endfunction
-
   function automatic logic [PEERS_MAX-1:0] present_vector(logic [NP-1:0] peers);
     present_vector         = '0;
     present_vector[NP-1:0] = peers;
@@ -191,38 +187,33 @@ module acb_ht
   acb_state_e  [ENTRIES-1:0]                  grant_state_q;
 
   // schedulers
-  logic        [ENTRIES-1:0]                  want_hn_req;
-  logic        [ENTRIES-1:0]                  want_ack;
-  logic        [ENTRIES-1:0]                  want_hn_data;
-  logic        [ENTRIES-1:0]                  want_sf;
-  logic        [ENTRIES-1:0]                  want_job;
-  logic        [ENTRIES-1:0]                  want_release;
-  logic        [     NP-1:0][    ENTRIES-1:0] want_reply;
-  logic                                       pick_hn_req_valid;
-  logic        [INDEX_W-1:0]                  pick_hn_req;
-  logic                                       pick_ack_valid;
-  logic        [INDEX_W-1:0]                  pick_ack;
-  logic                                       pick_hn_data_valid;
-  logic        [INDEX_W-1:0]                  pick_hn_data;
-  logic                                       pick_sf_valid;
-  logic        [INDEX_W-1:0]                  pick_sf;
-  logic                                       pick_job_valid;
-  logic        [INDEX_W-1:0]                  pick_job;
-  logic                                       pick_release_valid;
-  logic        [INDEX_W-1:0]                  pick_release;
-  logic        [     NP-1:0]                  pick_reply_valid;
-  logic        [     NP-1:0][    INDEX_W-1:0] pick_reply;
-  logic                                       take_hn_req;
-  logic                                       take_ack;
-  logic                                       take_hn_data;
-  logic                                       take_sf;
-  logic                                       take_job;
-  logic                                       take_release;
-  logic        [     NP-1:0]                  take_reply;
+  logic        [ENTRIES-1:0]              want_ack;
+  logic        [ENTRIES-1:0]              want_hn_data;
+  logic        [ENTRIES-1:0]              want_sf;
+  logic        [ENTRIES-1:0]              want_job;
+  logic        [ENTRIES-1:0]              want_release;
+  logic        [     NP-1:0][ENTRIES-1:0] want_hn_req;
+  logic        [     NP-1:0][ENTRIES-1:0] want_reply;
+  logic                                   pick_sf_valid;
+  logic        [INDEX_W-1:0]              pick_sf;
+  logic        [ENTRIES-1:0]              pick_sf_onehot;
+  logic                                   pick_job_valid;
+  logic        [INDEX_W-1:0]              pick_job;
+  logic        [ENTRIES-1:0]              pick_job_onehot;
+  logic                                   pick_release_valid;
+  logic        [INDEX_W-1:0]              pick_release;
+  logic        [ENTRIES-1:0]              pick_release_onehot;
+  logic                                   take_sf;
+  logic                                   take_job;
+  logic                                   take_release;
+  logic        [ENTRIES-1:0]              hn_req_take;
+  logic        [ENTRIES-1:0]              ack_take;
+  logic        [ENTRIES-1:0]              hn_data_take;
+  logic        [     NP-1:0][ENTRIES-1:0] reply_take;
+  acb_state_e  [     NP-1:0]              reply_state;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      want_hn_req[entry] = (state_q[entry] == HT_HN_REQ);
       want_ack[entry] = ack_owed_q[entry];
       want_hn_data[entry] = (state_q[entry] == HT_HN_DATA);
       want_sf[entry] = (state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_WB_READ)
@@ -231,186 +222,86 @@ module acb_ht
       want_release[entry] = (state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
           && !entry_pin_i[entry];
       for (int unsigned link = 0; link < NP; link++) begin
+        want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ)
+                                   && (peer_q[entry] == PEER_W'(link));
         want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY))
                                   && (peer_q[entry] == PEER_W'(link));
       end
     end
   end
 
-  acb_ht_pick #(
-      .N(ENTRIES)
-  ) u_hn_req_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (want_hn_req),
-      .take_i      (take_hn_req),
-      .pick_valid_o(pick_hn_req_valid),
-      .pick_index_o(pick_hn_req)
-  );
-
-  acb_ht_pick #(
-      .N(ENTRIES)
-  ) u_ack_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (want_ack),
-      .take_i      (take_ack),
-      .pick_valid_o(pick_ack_valid),
-      .pick_index_o(pick_ack)
-  );
-
-  acb_ht_pick #(
-      .N(ENTRIES)
-  ) u_hn_data_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (want_hn_data),
-      .take_i      (take_hn_data),
-      .pick_valid_o(pick_hn_data_valid),
-      .pick_index_o(pick_hn_data)
-  );
-
-  acb_ht_pick #(
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_sf_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (want_sf),
-      .take_i      (take_sf),
-      .pick_valid_o(pick_sf_valid),
-      .pick_index_o(pick_sf)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_sf),
+      .take_i  (take_sf),
+      .valid_o (pick_sf_valid),
+      .index_o (pick_sf),
+      .onehot_o(pick_sf_onehot)
   );
 
-  acb_ht_pick #(
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_job_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (want_job),
-      .take_i      (take_job),
-      .pick_valid_o(pick_job_valid),
-      .pick_index_o(pick_job)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_job),
+      .take_i  (take_job),
+      .valid_o (pick_job_valid),
+      .index_o (pick_job),
+      .onehot_o(pick_job_onehot)
   );
 
-  acb_ht_pick #(
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_release_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (want_release),
-      .take_i      (take_release),
-      .pick_valid_o(pick_release_valid),
-      .pick_index_o(pick_release)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_release),
+      .take_i  (take_release),
+      .valid_o (pick_release_valid),
+      .index_o (pick_release),
+      .onehot_o(pick_release_onehot)
   );
 
-  for (genvar link = 0; link < NP; link++) begin : g_reply_pick
-    acb_ht_pick #(
-        .N(ENTRIES)
-    ) u_reply_pick (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .want_i      (want_reply[link]),
-        .take_i      (take_reply[link]),
-        .pick_valid_o(pick_reply_valid[link]),
-        .pick_index_o(pick_reply[link])
-    );
-  end
+  // requests, acknowledgements and write data to the home node
+  acb_ht_hn #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .ENTRIES    (ENTRIES),
+      .SLICE      (SLICE),
+      .LINE_W     (LINE_W)
+  ) u_hn (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .socket_id_i    (socket_id_i),
+      .weight_i       (weight_i),
+      .req_want_i     (want_hn_req),
+      .ack_want_i     (want_ack),
+      .data_want_i    (want_hn_data),
+      .opcode_i       (opcode_q),
+      .addr_i         (addr_q),
+      .rec_i          (rec_q),
+      .peer_i         (peer_q),
+      .hn_agent_i     (hn_agent_q),
+      .hn_txn_i       (hn_txn_q),
+      .req_take_o     (hn_req_take),
+      .ack_take_o     (ack_take),
+      .data_take_o    (hn_data_take),
+      .die_req_valid_o(die_req_valid_o),
+      .die_req_msg_o  (die_req_msg_o),
+      .die_req_ready_i(die_req_ready_i),
+      .die_rsp_valid_o(die_rsp_valid_o),
+      .die_rsp_msg_o  (die_rsp_msg_o),
+      .die_rsp_ready_i(die_rsp_ready_i),
+      .lb_read_valid_o(lb_read_valid_o[NP]),
+      .lb_read_ready_i(lb_read_ready_i[NP]),
+      .lb_read_line_o (lb_read_line_o[NP]),
+      .lb_read_agent_o(lb_read_agent_o[NP]),
+      .lb_read_txn_o  (lb_read_txn_o[NP])
+  );
 
-  // requests to the home node
-  logic     hn_req_valid_q;
-  acb_msg_t hn_req_msg_q;
-  acb_msg_t hn_req_msg;
-
-  always_comb begin
-    hn_req_msg            = '0;
-    hn_req_msg.txn        = {UNIT_HT, SLICE, TXN_INDEX_W'(pick_hn_req)};
-    hn_req_msg.addr       = addr_q[pick_hn_req];
-    hn_req_msg.src_socket = socket_id_i;
-    hn_req_msg.dst_socket = socket_id_i;
-    hn_req_msg.state      = ST_I;
-    case (opcode_q[pick_hn_req])
-      OP_RD_SHARED: hn_req_msg.opcode = OP_RD_SHARED;
-      OP_RD_UNIQUE, OP_CLEAN_UNIQUE: hn_req_msg.opcode = OP_RD_UNIQUE;
-      OP_RD_DEVICE: begin
-        hn_req_msg.opcode = OP_RD_DEVICE;
-        hn_req_msg.device = 1'b1;
-      end
-      OP_WR_DEVICE: begin
-        hn_req_msg.opcode = OP_WR_DEVICE;
-        hn_req_msg.device = 1'b1;
-      end
-      default: begin
-        hn_req_msg.opcode = OP_WB_DIRTY;
-        hn_req_msg.dirty = 1'b1;
-        hn_req_msg.state = ((rec_q[pick_hn_req].present[NP-1:0] & ~peer_bit(peer_q[pick_hn_req])) !=
-                            '0) ? ST_S : ST_I;
-      end
-    endcase
-  end
-
-  assign take_hn_req = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hn_req_valid_q <= 1'b0;
-    end else if (take_hn_req) begin
-      hn_req_valid_q <= 1'b1;
-    end else if (die_req_ready_i) begin
-      hn_req_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take_hn_req) begin
-      hn_req_msg_q <= hn_req_msg;
-    end
-  end
-
-  assign die_req_valid_o = hn_req_valid_q;
-  assign die_req_msg_o   = hn_req_msg_q;
-
-  // acks to the home node
-  logic     ack_valid_q;
-  acb_msg_t ack_msg_q;
-  acb_msg_t ack_msg;
-
-  always_comb begin
-    ack_msg            = '0;
-    ack_msg.opcode     = OP_ACK;
-    ack_msg.txn        = hn_txn_q[pick_ack];
-    ack_msg.agent      = hn_agent_q[pick_ack];
-    ack_msg.addr       = addr_q[pick_ack];
-    ack_msg.src_socket = socket_id_i;
-    ack_msg.dst_socket = socket_id_i;
-  end
-
-  assign take_ack = pick_ack_valid && (!ack_valid_q || die_rsp_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ack_valid_q <= 1'b0;
-    end else if (take_ack) begin
-      ack_valid_q <= 1'b1;
-    end else if (die_rsp_ready_i) begin
-      ack_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take_ack) begin
-      ack_msg_q <= ack_msg;
-    end
-  end
-
-  assign die_rsp_valid_o         = ack_valid_q;
-  assign die_rsp_msg_o           = ack_msg_q;
-
-  // write data to the home node
-  assign take_hn_data            = pick_hn_data_valid && lb_read_ready_i[NP];
-  assign lb_read_valid_o[NP]     = take_hn_data;
-  assign lb_read_line_o[NP]      = line_of(pick_hn_data);
-  assign lb_read_agent_o[NP]     = hn_agent_q[pick_hn_data];
-  assign lb_read_txn_o[NP]       = hn_txn_q[pick_hn_data];
   assign lb_read_keep_mask_o[NP] = 1'b1;
 
   // snoop filter: allocation or lookup first, the record update after the requester is done
@@ -519,13 +410,33 @@ module acb_ht
   assign sf_req_index_o      = sf_index_q;
 
   // snoop jobs are always taken by the gather slot of the same index
-  assign take_job            = pick_job_valid;
-  assign job_valid_o         = pick_job_valid;
-  assign job_index_o         = pick_job;
-  assign job_peers_o         = snoop_peers_q[pick_job];
-  assign job_opcode_o        = (opcode_q[pick_job] == OP_RD_SHARED) ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+  always_comb begin
+    logic [NP-1:0] peers;
+    logic          shared;
+    peers  = '0;
+    shared = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      peers  = peers | (snoop_peers_q[entry] & {NP{pick_job_onehot[entry]}});
+      shared = shared | (pick_job_onehot[entry] && (opcode_q[entry] == OP_RD_SHARED));
+    end
+    job_peers_o  = peers;
+    job_opcode_o = shared ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+  end
+
+  assign take_job    = pick_job_valid;
+  assign job_valid_o = pick_job_valid;
+  assign job_index_o = pick_job;
 
   // release and free, after any pending engine release
+  logic [PEER_W-1:0] release_peer;
+
+  always_comb begin
+    release_peer = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      release_peer = release_peer | (peer_q[entry] & {PEER_W{pick_release_onehot[entry]}});
+    end
+  end
+
   assign take_release        = pick_release_valid && seq_release_ready_i;
   assign seq_release_valid_o = take_release;
   assign seq_release_id_o    = seq_id(pick_release);
@@ -541,8 +452,7 @@ module acb_ht
   // only the fields an entry keeps are read
   acb_msg_t               alloc_msg;
   // verilator lint_on UNUSEDSIGNAL
-  logic                   lookup_valid_q;
-  logic     [INDEX_W-1:0] lookup_index_q;
+  logic     [INDEX_W-1:0] lookup_index;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_idle
     assign idle[entry] = (state_q[entry] == HT_IDLE);
@@ -556,122 +466,85 @@ module acb_ht
       .rst_ni          (rst_ni),
       .ht_quota_i      (ht_quota_i),
       .link_req_valid_i(link_req_valid_i),
+      .link_req_msg_i  (link_req_msg_i),
       .link_req_ready_o(link_req_ready_o),
       .idle_i          (idle),
       .free_valid_i    (take_release),
-      .free_peer_i     (peer_q[pick_release]),
+      .free_peer_i     (release_peer),
       .alloc_o         (alloc),
       .alloc_index_o   (free_index),
-      .alloc_peer_o    (alloc_link)
+      .alloc_peer_o    (alloc_link),
+      .alloc_msg_o     (alloc_msg),
+      .lookup_valid_o  (seq_lookup_valid_o),
+      .lookup_index_o  (lookup_index),
+      .lookup_addr_o   (seq_lookup_addr_o)
   );
 
-  assign alloc_msg = link_req_msg_i[alloc_link];
-  assign alloc_valid_o = alloc;
-  assign alloc_index_o = free_index;
-  assign alloc_addr_o = alloc_msg.addr;
+  assign seq_lookup_id_o = seq_id(lookup_index);
+  assign alloc_valid_o   = alloc;
+  assign alloc_index_o   = free_index;
+  assign alloc_addr_o    = alloc_msg.addr;
+
+  // replies to the requesters, with the line when it carries data
+  logic [ENTRIES-1:0] reply_wr_go;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_wr_go
+    assign reply_wr_go[entry] = (state_q[entry] == HT_WRGO);
+  end
+
+  acb_ht_reply #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .ENTRIES    (ENTRIES),
+      .SLICE      (SLICE),
+      .LINE_W     (LINE_W)
+  ) u_reply (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .socket_id_i     (socket_id_i),
+      .want_i          (want_reply),
+      .wr_go_i         (reply_wr_go),
+      .error_i         (error_q),
+      .opcode_i        (opcode_q),
+      .hn_state_i      (hn_state_q),
+      .dirty_i         (dirty_q),
+      .owned_i         (owned_q),
+      .rec_i           (rec_q),
+      .peer_i          (peer_q),
+      .gone_i          (gone_q),
+      .hit_i           (hit_q),
+      .req_socket_i    (req_socket_q),
+      .req_agent_i     (req_agent_q),
+      .req_txn_i       (req_txn_q),
+      .addr_i          (addr_q),
+      .take_o          (reply_take),
+      .state_o         (reply_state),
+      .link_rsp_valid_o(link_rsp_valid_o),
+      .link_rsp_msg_o  (link_rsp_msg_o),
+      .link_rsp_ready_i(link_rsp_ready_i),
+      .lb_read_valid_o (lb_read_valid_o[NP-1:0]),
+      .lb_read_ready_i (lb_read_ready_i[NP-1:0]),
+      .lb_read_line_o  (lb_read_line_o[NP-1:0]),
+      .lb_read_agent_o (lb_read_agent_o[NP-1:0]),
+      .lb_read_txn_o   (lb_read_txn_o[NP-1:0])
+  );
+
+  assign lb_read_keep_mask_o[NP-1:0] = '0;
+
+  // beats are seen a cycle after they are written
+  logic [BANKS-1:0]             written_valid_q;
+  logic [BANKS-1:0][LINE_W-1:0] written_line_q;
+  logic [BANKS-1:0]             written_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-      lookup_index_q <= '0;
+      written_valid_q <= '0;
+      written_line_q  <= '0;
+      written_beat_q  <= '0;
     end else begin
-      lookup_valid_q <= alloc;
-      lookup_index_q <= free_index;
+      written_valid_q <= written_valid_i;
+      written_line_q  <= written_line_i;
+      written_beat_q  <= written_beat_i;
     end
-  end
-
-  assign seq_lookup_valid_o = lookup_valid_q;
-  assign seq_lookup_id_o    = seq_id(lookup_index_q);
-  assign seq_lookup_addr_o  = addr_q[lookup_index_q];
-
-  // replies to the requesters, with the line when it carries data
-  logic     [NP-1:0] reply_valid_q;
-  acb_msg_t [NP-1:0] reply_msg_q;
-  acb_msg_t [NP-1:0] reply_msg;
-  logic     [NP-1:0] reply_data;
-
-  for (genvar link = 0; link < NP; link++) begin : g_reply
-    logic [INDEX_W-1:0] entry;
-    logic [     NP-1:0] others;
-    logic               exclusive;
-    assign entry = pick_reply[link];
-    assign exclusive = (hn_state_q[entry] == ST_E) || (hn_state_q[entry] == ST_M);
-    assign others = rec_q[entry].present[NP-1:0] & ~peer_bit(peer_q[entry]) & ~gone_q[entry];
-
-    always_comb begin
-      reply_msg[link]            = '0;
-      reply_msg[link].txn        = req_txn_q[entry];
-      reply_msg[link].rtxn       = {UNIT_HT, SLICE, TXN_INDEX_W'(entry)};
-      reply_msg[link].agent      = req_agent_q[entry];
-      reply_msg[link].addr       = addr_q[entry];
-      reply_msg[link].src_socket = socket_id_i;
-      reply_msg[link].dst_socket = req_socket_q[entry];
-      reply_msg[link].state      = ST_I;
-      reply_msg[link].opcode     = OP_COMP;
-      reply_data[link]           = 1'b0;
-      if (state_q[entry] == HT_WRGO) begin
-        reply_msg[link].opcode = OP_WR_GO;
-      end else if (error_q[entry]) begin
-        reply_msg[link].resp = RESP_ERR;
-      end else if (is_cacheable_read(opcode_q[entry]) || (opcode_q[entry] == OP_RD_DEVICE)) begin
-        reply_msg[link].opcode       = OP_GRANT;
-        reply_msg[link].data_follows = 1'b1;
-        reply_data[link]             = 1'b1;
-        case (opcode_q[entry])
-          OP_RD_SHARED: begin
-            reply_msg[link].state = ST_S;
-            if (dirty_q[entry] && !owned_q[entry]) begin
-              // The owner gave its dirty data up in a crossing writeback, so the reader must
-              // take the ownership over or the data would be lost with its next clean drop.
-              reply_msg[link].state = ((others == '0) && exclusive) ? ST_M : ST_O;
-            end else if ((others == '0) && exclusive) begin
-              reply_msg[link].state = hn_state_q[entry];
-            end
-          end
-          OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
-            reply_msg[link].state = (dirty_q[entry] || (hn_state_q[entry] == ST_M)
-                                     || (rec_q[entry].bridge_state == ST_M)) ? ST_M : ST_E;
-            if ((opcode_q[entry] == OP_CLEAN_UNIQUE) && hit_q[entry]
-                && rec_q[entry].present[peer_q[entry]]) begin
-              reply_msg[link].opcode       = OP_COMP;
-              reply_msg[link].data_follows = 1'b0;
-              reply_data[link]             = 1'b0;
-            end
-          end
-          default: begin
-            reply_msg[link].state = ST_I;
-          end
-        endcase
-      end
-    end
-
-    assign take_reply[link] = pick_reply_valid[link]
-                              && (!reply_valid_q[link] || link_rsp_ready_i[link])
-                              && (!reply_data[link] || lb_read_ready_i[link]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        reply_valid_q[link] <= 1'b0;
-      end else if (take_reply[link]) begin
-        reply_valid_q[link] <= 1'b1;
-      end else if (link_rsp_ready_i[link]) begin
-        reply_valid_q[link] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (take_reply[link]) begin
-        reply_msg_q[link] <= reply_msg[link];
-      end
-    end
-
-    assign link_rsp_valid_o[link]    = reply_valid_q[link];
-    assign link_rsp_msg_o[link]      = reply_msg_q[link];
-    assign lb_read_valid_o[link]     = take_reply[link] && reply_data[link];
-    assign lb_read_line_o[link]      = line_of(entry);
-    assign lb_read_agent_o[link]     = req_agent_q[entry];
-    assign lb_read_txn_o[link]       = req_txn_q[entry];
-    assign lb_read_keep_mask_o[link] = 1'b0;
   end
 
   // inbound event decode
@@ -698,6 +571,7 @@ module acb_ht
     logic      [   1:0] written;
     logic               sf_event;
     logic               take_me_reply;
+    acb_state_e         reply_state_me;
     logic               alloc_me;
     logic      [NP-1:0] snoop_peers;
     ht_state_e          state_d;
@@ -719,15 +593,19 @@ module acb_ht
       end
       written = beats_q[entry];
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (written_valid_i[bank] && (written_line_i[bank] == LINE_W'(entry))) begin
-          written[written_beat_i[bank]] = 1'b1;
+        if (written_valid_q[bank] && (written_line_q[bank] == LINE_W'(entry))) begin
+          written[written_beat_q[bank]] = 1'b1;
         end
       end
       sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME);
       take_me_reply = 1'b0;
+      reply_state_me = ST_I;
       for (int unsigned link = 0; link < NP; link++) begin
-        if (take_reply[link] && (pick_reply[link] == ME)) begin
+        if (reply_take[link][entry]) begin
           take_me_reply = 1'b1;
+        end
+        if (peer_q[entry] == PEER_W'(link)) begin
+          reply_state_me = reply_state[link];
         end
       end
       alloc_me = alloc && (free_index == ME);
@@ -770,7 +648,7 @@ module acb_ht
           end
         end
         HT_HN_REQ: begin
-          if (take_hn_req && (pick_hn_req == ME)) begin
+          if (hn_req_take[entry]) begin
             state_d = HT_HN_WAIT;
           end
         end
@@ -784,7 +662,7 @@ module acb_ht
           end
         end
         HT_HN_DATA: begin
-          if (take_hn_data && (pick_hn_data == ME)) begin
+          if (hn_data_take[entry]) begin
             state_d = HT_HN_COMP;
           end
         end
@@ -794,7 +672,7 @@ module acb_ht
           end
         end
         HT_SF_REQ: begin
-          if (take_sf && (pick_sf == ME)) begin
+          if (take_sf && pick_sf_onehot[entry]) begin
             state_d = HT_SF_WAIT;
           end
         end
@@ -811,7 +689,7 @@ module acb_ht
           end
         end
         HT_SNOOP: begin
-          if (take_job && (pick_job == ME)) begin
+          if (take_job && pick_job_onehot[entry]) begin
             state_d = HT_GATHER;
           end
         end
@@ -839,7 +717,7 @@ module acb_ht
           end
         end
         HT_WB_READ: begin
-          if (take_sf && (pick_sf == ME)) begin
+          if (take_sf && pick_sf_onehot[entry]) begin
             state_d = HT_WB_READ_WAIT;
           end
         end
@@ -851,7 +729,7 @@ module acb_ht
           end
         end
         HT_REC_REQ: begin
-          if (take_sf && (pick_sf == ME)) begin
+          if (take_sf && pick_sf_onehot[entry]) begin
             state_d = HT_REC_WAIT;
           end
         end
@@ -863,7 +741,7 @@ module acb_ht
           end
         end
         HT_RELEASE: begin
-          if (take_release && (pick_release == ME)) begin
+          if (take_release && pick_release_onehot[entry]) begin
             state_d = HT_IDLE;
           end
         end
@@ -889,10 +767,10 @@ module acb_ht
           granted_q[entry]  <= 1'b1;
           ack_owed_q[entry] <= is_cacheable_read(opcode_q[entry]);
         end
-        if (take_ack && (pick_ack == ME)) begin
+        if (ack_take[entry]) begin
           ack_owed_q[entry] <= 1'b0;
         end
-        if ((take_hn_req && (pick_hn_req == ME)) || (take_me_reply && (state_q[entry] == HT_WRGO))) begin
+        if ((hn_req_take[entry]) || (take_me_reply && (state_q[entry] == HT_WRGO))) begin
           beats_q[entry] <= '0;
         end
       end
@@ -942,7 +820,7 @@ module acb_ht
         gone_q[entry]  <= gather_gone_i[entry];
       end
       if (take_me_reply && (state_q[entry] == HT_REPLY)) begin
-        grant_state_q[entry] <= reply_msg[peer_q[entry]].state;
+        grant_state_q[entry] <= reply_state_me;
       end
     end
 

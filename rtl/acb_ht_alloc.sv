@@ -11,8 +11,9 @@ module acb_ht_alloc
     input acb_quota_t [NP-1:0] ht_quota_i,
 
     // one request per cycle, from a link whose peer may take an entry
-    input  logic [NP-1:0] link_req_valid_i,
-    output logic [NP-1:0] link_req_ready_o,
+    input  logic     [NP-1:0] link_req_valid_i,
+    input  acb_msg_t [NP-1:0] link_req_msg_i,
+    output logic     [NP-1:0] link_req_ready_o,
 
     input logic [ENTRIES-1:0] idle_i,
     input logic               free_valid_i,
@@ -20,7 +21,13 @@ module acb_ht_alloc
 
     output logic               alloc_o,
     output logic [INDEX_W-1:0] alloc_index_o,
-    output logic [ PEER_W-1:0] alloc_peer_o
+    output logic [ PEER_W-1:0] alloc_peer_o,
+    output acb_msg_t           alloc_msg_o,
+
+    // the sequencer looks the new entry up in the next cycle
+    output logic                   lookup_valid_o,
+    output logic [    INDEX_W-1:0] lookup_index_o,
+    output logic [LINE_ADDR_W-1:0] lookup_addr_o
 );
 
   `include "acb_assert.svh"
@@ -37,16 +44,19 @@ module acb_ht_alloc
   logic [CLASS_W-1:0]      alloc_class;
   logic [     NP-1:0][1:0] freed;
 
-  acb_ht_pick #(
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_free_pick (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .want_i      (idle_i),
-      .take_i      (alloc_o),
-      .pick_valid_o(free_found),
-      .pick_index_o(alloc_index_o)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (idle_i),
+      .take_i  (alloc_o),
+      .valid_o (free_found),
+      .index_o (alloc_index_o),
+      .onehot_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // zero-extended copies, the widths differ only in some builds
   always_comb begin
@@ -55,8 +65,10 @@ module acb_ht_alloc
     alloc_peer_o             = '0;
     alloc_peer_o[LINK_W-1:0] = link;
     freed                    = '0;
-    if (free_valid_i) begin
-      freed[free_peer_i] = 2'd1;
+    for (int unsigned peer = 0; peer < NP; peer++) begin
+      if (free_valid_i && (free_peer_i == PEER_W'(peer))) begin
+        freed[peer] = 2'd1;
+      end
     end
   end
 
@@ -93,6 +105,27 @@ module acb_ht_alloc
 
   assign alloc_o          = free_found && (request != '0);
   assign link_req_ready_o = grant & {NP{free_found}};
+
+  always_comb begin
+    alloc_msg_o = '0;
+    for (int unsigned peer = 0; peer < NP; peer++) begin
+      if (grant[peer]) begin
+        alloc_msg_o = link_req_msg_i[peer];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_o <= 1'b0;
+      lookup_index_o <= '0;
+      lookup_addr_o  <= '0;
+    end else begin
+      lookup_valid_o <= alloc_o;
+      lookup_index_o <= alloc_index_o;
+      lookup_addr_o  <= alloc_msg_o.addr;
+    end
+  end
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(alloc_from_idle, alloc_o |-> idle_i[alloc_index_o])

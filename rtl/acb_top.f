@@ -8,6 +8,7 @@ rtl/common/acb_rr_arb.sv
 rtl/common/acb_wrr_arb.sv
 rtl/common/acb_find_first.sv
 rtl/common/acb_find_first_pipe.sv
+rtl/common/acb_rr_pick.sv
 rtl/common/acb_rst_sync.sv
 rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
@@ -23,7 +24,8 @@ rtl/acb_sf.sv
 rtl/acb_seq.sv
 rtl/acb_ht_alloc.sv
 rtl/acb_ht_lb.sv
-rtl/acb_ht_pick.sv
+rtl/acb_ht_hn.sv
+rtl/acb_ht_reply.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp.sv

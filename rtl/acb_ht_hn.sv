@@ -1,0 +1,330 @@
+module acb_ht_hn
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned ENTRIES = 192,
+    parameter logic SLICE = 1'b0,
+    parameter int unsigned LINE_W = 8,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
+    input logic                                  clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic                                  rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic [SOCKET_W-1:0]                   socket_id_i,
+    input logic [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
+
+    // entries
+    input  logic        [NP-1:0][ENTRIES-1:0]                  req_want_i,
+    input  logic        [    ENTRIES-1:0]                      ack_want_i,
+    input  logic        [    ENTRIES-1:0]                      data_want_i,
+    input  acb_opcode_e [    ENTRIES-1:0]                      opcode_i,
+    input  logic        [    ENTRIES-1:0][   LINE_ADDR_W-1:0] addr_i,
+    input  acb_sf_rec_t [    ENTRIES-1:0]                      rec_i,
+    input  logic        [    ENTRIES-1:0][        PEER_W-1:0] peer_i,
+    input  logic        [    ENTRIES-1:0][       AGENT_W-1:0] hn_agent_i,
+    input  logic        [    ENTRIES-1:0][         TXN_W-1:0] hn_txn_i,
+    output logic        [    ENTRIES-1:0]                      req_take_o,
+    output logic        [    ENTRIES-1:0]                      ack_take_o,
+    output logic        [    ENTRIES-1:0]                      data_take_o,
+
+    // home node
+    output logic     die_req_valid_o,
+    output acb_msg_t die_req_msg_o,
+    input  logic     die_req_ready_i,
+    output logic     die_rsp_valid_o,
+    output acb_msg_t die_rsp_msg_o,
+    input  logic     die_rsp_ready_i,
+
+    // write data read from the line buffer
+    output logic               lb_read_valid_o,
+    input  logic               lb_read_ready_i,
+    output logic [ LINE_W-1:0] lb_read_line_o,
+    output logic [AGENT_W-1:0] lb_read_agent_o,
+    output logic [  TXN_W-1:0] lb_read_txn_o
+);
+
+  `include "acb_assert.svh"
+
+  typedef struct packed {
+    acb_opcode_e            opcode;
+    logic [LINE_ADDR_W-1:0] addr;
+    logic                   shared;
+  } request_view_t;
+
+  typedef struct packed {
+    logic [AGENT_W-1:0]     agent;
+    logic [TXN_W-1:0]       txn;
+    logic [LINE_ADDR_W-1:0] addr;
+  } answer_view_t;
+
+  typedef struct packed {
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+  } data_view_t;
+
+  localparam int unsigned REQUEST_VIEW_W = $bits(request_view_t);
+  localparam int unsigned ANSWER_VIEW_W = $bits(answer_view_t);
+  localparam int unsigned DATA_VIEW_W = $bits(data_view_t);
+
+  request_view_t [ENTRIES-1:0] request_view;
+  answer_view_t  [ENTRIES-1:0] answer_view;
+  data_view_t    [ENTRIES-1:0] data_entry_view;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      request_view[entry] = '{
+          opcode: opcode_i[entry],
+          addr: addr_i[entry],
+          shared: (rec_i[entry].present[NP-1:0] & ~(NP'(1) << peer_i[entry])) != '0
+      };
+      answer_view[entry]  = '{agent: hn_agent_i[entry], txn: hn_txn_i[entry], addr: addr_i[entry]};
+      data_entry_view[entry] = '{agent: hn_agent_i[entry], txn: hn_txn_i[entry]};
+    end
+  end
+
+  // requests: round robin within each peer, weighted round robin among the peers
+  logic [     NP-1:0]                     peer_valid;
+  logic [     NP-1:0][       ENTRIES-1:0] peer_onehot;
+  logic [     NP-1:0]                     peer_grant;
+  logic [     NP-1:0]                     peer_take;
+  logic [ENTRIES-1:0]                     req_pick;
+  logic                                   req_valid;
+  logic                                   take_req;
+  logic                                   req_valid_q;
+  acb_msg_t                               req_msg_q;
+  acb_msg_t                               req_msg;
+  request_view_t                          req_view;
+
+  // verilator lint_off PINCONNECTEMPTY
+  for (genvar peer = 0; peer < NP; peer++) begin : g_peer
+    acb_rr_pick #(
+        .N(ENTRIES)
+    ) u_req_pick (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .want_i  (req_want_i[peer]),
+        .take_i  (peer_take[peer]),
+        .valid_o (peer_valid[peer]),
+        .index_o (),
+        .onehot_o(peer_onehot[peer])
+    );
+  end
+
+  if (NP > 1) begin : g_weighted
+    acb_wrr_arb #(
+        .N       (NP),
+        .WEIGHT_W(QOS_WEIGHT_W)
+    ) u_peer_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (peer_valid),
+        .weight_i     (weight_i),
+        .grant_o      (peer_grant),
+        .grant_index_o(),
+        .advance_i    (take_req)
+    );
+  end else begin : g_single
+    assign peer_grant = peer_valid;
+  end
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    req_pick = '0;
+    for (int unsigned peer = 0; peer < NP; peer++) begin
+      req_pick = req_pick | (peer_onehot[peer] & {ENTRIES{peer_grant[peer]}});
+    end
+  end
+
+  assign req_valid = |peer_valid;
+  assign take_req  = req_valid && (!req_valid_q || die_req_ready_i);
+  assign peer_take = peer_grant & {NP{take_req}};
+
+  always_comb begin
+    logic [REQUEST_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bits = bits | (request_view[entry] & {REQUEST_VIEW_W{req_pick[entry]}});
+    end
+    req_view = request_view_t'(bits);
+  end
+
+  always_comb begin
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      index = index | ({INDEX_W{req_pick[entry]}} & INDEX_W'(entry));
+    end
+    req_msg            = '0;
+    req_msg.txn        = {UNIT_HT, SLICE, TXN_INDEX_W'(index)};
+    req_msg.addr       = req_view.addr;
+    req_msg.src_socket = socket_id_i;
+    req_msg.dst_socket = socket_id_i;
+    req_msg.state      = ST_I;
+    case (req_view.opcode)
+      OP_RD_SHARED: req_msg.opcode = OP_RD_SHARED;
+      OP_RD_UNIQUE, OP_CLEAN_UNIQUE: req_msg.opcode = OP_RD_UNIQUE;
+      OP_RD_DEVICE: begin
+        req_msg.opcode = OP_RD_DEVICE;
+        req_msg.device = 1'b1;
+      end
+      OP_WR_DEVICE: begin
+        req_msg.opcode = OP_WR_DEVICE;
+        req_msg.device = 1'b1;
+      end
+      default: begin
+        req_msg.opcode = OP_WB_DIRTY;
+        req_msg.dirty  = 1'b1;
+        req_msg.state  = req_view.shared ? ST_S : ST_I;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (take_req) begin
+      req_valid_q <= 1'b1;
+    end else if (die_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_req) begin
+      req_msg_q <= req_msg;
+    end
+  end
+
+  assign die_req_valid_o = req_valid_q;
+  assign die_req_msg_o   = req_msg_q;
+  assign req_take_o      = req_pick & {ENTRIES{take_req}};
+
+  // acknowledgements
+  logic                   ack_valid;
+  logic     [ENTRIES-1:0] ack_pick;
+  logic                   take_ack;
+  logic                   ack_valid_q;
+  acb_msg_t               ack_msg_q;
+  acb_msg_t               ack_msg;
+  answer_view_t           ack_view;
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_pick #(
+      .N(ENTRIES)
+  ) u_ack_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (ack_want_i),
+      .take_i  (take_ack),
+      .valid_o (ack_valid),
+      .index_o (),
+      .onehot_o(ack_pick)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    logic [ANSWER_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bits = bits | (answer_view[entry] & {ANSWER_VIEW_W{ack_pick[entry]}});
+    end
+    ack_view           = answer_view_t'(bits);
+    ack_msg            = '0;
+    ack_msg.opcode     = OP_ACK;
+    ack_msg.txn        = ack_view.txn;
+    ack_msg.agent      = ack_view.agent;
+    ack_msg.addr       = ack_view.addr;
+    ack_msg.src_socket = socket_id_i;
+    ack_msg.dst_socket = socket_id_i;
+  end
+
+  assign take_ack = ack_valid && (!ack_valid_q || die_rsp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_valid_q <= 1'b0;
+    end else if (take_ack) begin
+      ack_valid_q <= 1'b1;
+    end else if (die_rsp_ready_i) begin
+      ack_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_ack) begin
+      ack_msg_q <= ack_msg;
+    end
+  end
+
+  assign die_rsp_valid_o = ack_valid_q;
+  assign die_rsp_msg_o   = ack_msg_q;
+  assign ack_take_o      = ack_pick & {ENTRIES{take_ack}};
+
+  // write data
+  logic                   data_valid;
+  logic     [INDEX_W-1:0] data_index;
+  logic     [ENTRIES-1:0] data_pick;
+  logic                   take_data;
+  data_view_t             data_view;
+
+  acb_rr_pick #(
+      .N(ENTRIES)
+  ) u_data_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (data_want_i),
+      .take_i  (take_data),
+      .valid_o (data_valid),
+      .index_o (data_index),
+      .onehot_o(data_pick)
+  );
+
+  always_comb begin
+    logic [DATA_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bits = bits | (data_entry_view[entry] & {DATA_VIEW_W{data_pick[entry]}});
+    end
+    data_view = data_view_t'(bits);
+  end
+
+  assign take_data       = data_valid && lb_read_ready_i;
+  assign lb_read_valid_o = take_data;
+  assign lb_read_line_o  = LINE_W'(data_index);
+  assign lb_read_agent_o = data_view.agent;
+  assign lb_read_txn_o   = data_view.txn;
+  assign data_take_o     = data_pick & {ENTRIES{take_data}};
+
+`ifndef SYNTHESIS
+  // a peer with requests waits at most for every other peer's full weight
+  localparam int unsigned PEER_BOUND = (NP - 1) * (1 << QOS_WEIGHT_W);
+
+  logic [NP-1:0][$clog2(PEER_BOUND+2)-1:0] peer_waits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_waits_q <= '0;
+    end else begin
+      for (int unsigned peer = 0; peer < NP; peer++) begin
+        if (!peer_valid[peer] || peer_take[peer]) begin
+          peer_waits_q[peer] <= '0;
+        end else if (take_req && (32'(peer_waits_q[peer]) <= PEER_BOUND)) begin
+          peer_waits_q[peer] <= peer_waits_q[peer] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar peer = 0; peer < NP; peer++) begin : g_peer_check
+    `ACB_ASSERT(peer_wait_bounded, 32'(peer_waits_q[peer]) <= PEER_BOUND)
+  end
+
+  `ACB_ASSERT(req_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
+  `ACB_ASSERT(ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
+  `ACB_ASSERT(req_pick_onehot, $onehot0(req_pick))
+`endif
+
+endmodule

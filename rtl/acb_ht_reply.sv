@@ -1,0 +1,215 @@
+module acb_ht_reply
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned ENTRIES = 192,
+    parameter logic SLICE = 1'b0,
+    parameter int unsigned LINE_W = 8,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
+    input logic                clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic                rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic [SOCKET_W-1:0] socket_id_i,
+
+    // entries, with the reply's inputs
+    input  logic        [     NP-1:0][ENTRIES-1:0]                  want_i,
+    input  logic        [ENTRIES-1:0]                               wr_go_i,
+    input  logic        [ENTRIES-1:0]                               error_i,
+    input  acb_opcode_e [ENTRIES-1:0]                               opcode_i,
+    input  acb_state_e  [ENTRIES-1:0]                               hn_state_i,
+    input  logic        [ENTRIES-1:0]                               dirty_i,
+    input  logic        [ENTRIES-1:0]                               owned_i,
+    input  acb_sf_rec_t [ENTRIES-1:0]                               rec_i,
+    input  logic        [ENTRIES-1:0][     PEER_W-1:0]              peer_i,
+    input  logic        [ENTRIES-1:0][         NP-1:0]              gone_i,
+    input  logic        [ENTRIES-1:0]                               hit_i,
+    input  logic        [ENTRIES-1:0][   SOCKET_W-1:0]              req_socket_i,
+    input  logic        [ENTRIES-1:0][    AGENT_W-1:0]              req_agent_i,
+    input  logic        [ENTRIES-1:0][      TXN_W-1:0]              req_txn_i,
+    input  logic        [ENTRIES-1:0][LINE_ADDR_W-1:0]              addr_i,
+    output logic        [     NP-1:0][    ENTRIES-1:0]              take_o,
+    output acb_state_e  [     NP-1:0]                               state_o,
+
+    // to the requesters, with the line when the reply carries data
+    output logic     [NP-1:0]              link_rsp_valid_o,
+    output acb_msg_t [NP-1:0]              link_rsp_msg_o,
+    input  logic     [NP-1:0]              link_rsp_ready_i,
+    output logic     [NP-1:0]              lb_read_valid_o,
+    input  logic     [NP-1:0]              lb_read_ready_i,
+    output logic     [NP-1:0][ LINE_W-1:0] lb_read_line_o,
+    output logic     [NP-1:0][AGENT_W-1:0] lb_read_agent_o,
+    output logic     [NP-1:0][  TXN_W-1:0] lb_read_txn_o
+);
+
+  `include "acb_assert.svh"
+
+  function automatic logic [NP-1:0] peer_bit(logic [PEER_W-1:0] peer);
+    return NP'(1) << peer;
+  endfunction
+
+  function automatic logic is_cacheable_read(acb_opcode_e opcode);
+    return (opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE) || (opcode == OP_CLEAN_UNIQUE);
+  endfunction
+
+  typedef struct packed {
+    logic                   wr_go;
+    logic                   error;
+    acb_opcode_e            opcode;
+    acb_state_e             hn_state;
+    logic                   dirty;
+    logic                   owned;
+    logic                   others;
+    logic                   kept;
+    logic                   record_m;
+    logic [SOCKET_W-1:0]    req_socket;
+    logic [AGENT_W-1:0]     req_agent;
+    logic [TXN_W-1:0]       req_txn;
+    logic [LINE_ADDR_W-1:0] addr;
+  } view_t;
+
+  localparam int unsigned VIEW_W = $bits(view_t);
+
+  view_t [ENTRIES-1:0] view;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      view[entry] = '{
+          wr_go: wr_go_i[entry],
+          error: error_i[entry],
+          opcode: opcode_i[entry],
+          hn_state: hn_state_i[entry],
+          dirty: dirty_i[entry],
+          owned: owned_i[entry],
+          others: (rec_i[entry].present[NP-1:0] & ~peer_bit(peer_i[entry]) & ~gone_i[entry]) != '0,
+          kept: hit_i[entry] && ((rec_i[entry].present[NP-1:0] & peer_bit(peer_i[entry])) != '0),
+          record_m: rec_i[entry].bridge_state == ST_M,
+          req_socket: req_socket_i[entry],
+          req_agent: req_agent_i[entry],
+          req_txn: req_txn_i[entry],
+          addr: addr_i[entry]
+      };
+    end
+  end
+
+  for (genvar link = 0; link < NP; link++) begin : g_link
+    logic                   pick_valid;
+    logic     [INDEX_W-1:0] pick_index;
+    logic     [ENTRIES-1:0] pick;
+    logic                   take;
+    logic                   data;
+    logic                   exclusive;
+    logic                   valid_q;
+    acb_msg_t               msg_q;
+    acb_msg_t               msg;
+    view_t                  picked;
+
+    acb_rr_pick #(
+        .N(ENTRIES)
+    ) u_pick (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .want_i  (want_i[link]),
+        .take_i  (take),
+        .valid_o (pick_valid),
+        .index_o (pick_index),
+        .onehot_o(pick)
+    );
+
+    always_comb begin
+      logic [VIEW_W-1:0] bits;
+      bits = '0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        bits = bits | (view[entry] & {VIEW_W{pick[entry]}});
+      end
+      picked = view_t'(bits);
+    end
+
+    assign exclusive = (picked.hn_state == ST_E) || (picked.hn_state == ST_M);
+
+    always_comb begin
+      msg            = '0;
+      msg.txn        = picked.req_txn;
+      msg.rtxn       = {UNIT_HT, SLICE, TXN_INDEX_W'(pick_index)};
+      msg.agent      = picked.req_agent;
+      msg.addr       = picked.addr;
+      msg.src_socket = socket_id_i;
+      msg.dst_socket = picked.req_socket;
+      msg.state      = ST_I;
+      msg.opcode     = OP_COMP;
+      data           = 1'b0;
+      if (picked.wr_go) begin
+        msg.opcode = OP_WR_GO;
+      end else if (picked.error) begin
+        msg.resp = RESP_ERR;
+      end else if (is_cacheable_read(picked.opcode) || (picked.opcode == OP_RD_DEVICE)) begin
+        msg.opcode       = OP_GRANT;
+        msg.data_follows = 1'b1;
+        data             = 1'b1;
+        case (picked.opcode)
+          OP_RD_SHARED: begin
+            msg.state = ST_S;
+            if (picked.dirty && !picked.owned) begin
+              // The owner gave its dirty data up in a crossing writeback, so the reader must
+              // take the ownership over or the data would be lost with its next clean drop.
+              msg.state = (!picked.others && exclusive) ? ST_M : ST_O;
+            end else if (!picked.others && exclusive) begin
+              msg.state = picked.hn_state;
+            end
+          end
+          OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+            msg.state = (picked.dirty || (picked.hn_state == ST_M) || picked.record_m) ? ST_M : ST_E;
+            if ((picked.opcode == OP_CLEAN_UNIQUE) && picked.kept) begin
+              msg.opcode       = OP_COMP;
+              msg.data_follows = 1'b0;
+              data             = 1'b0;
+            end
+          end
+          default: begin
+            msg.state = ST_I;
+          end
+        endcase
+      end
+    end
+
+    assign take = pick_valid && (!valid_q || link_rsp_ready_i[link])
+                  && (!data || lb_read_ready_i[link]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+      end else if (take) begin
+        valid_q <= 1'b1;
+      end else if (link_rsp_ready_i[link]) begin
+        valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        msg_q <= msg;
+      end
+    end
+
+    assign take_o[link]           = pick & {ENTRIES{take}};
+    assign state_o[link]          = msg.state;
+    assign link_rsp_valid_o[link] = valid_q;
+    assign link_rsp_msg_o[link]   = msg_q;
+    assign lb_read_valid_o[link]  = take && data;
+    assign lb_read_line_o[link]   = LINE_W'(pick_index);
+    assign lb_read_agent_o[link]  = picked.req_agent;
+    assign lb_read_txn_o[link]    = picked.req_txn;
+
+`ifndef SYNTHESIS
+    `ACB_ASSERT(reply_held,
+                link_rsp_valid_o[link] && !link_rsp_ready_i[link]
+                |=> link_rsp_valid_o[link] && $stable(
+                    link_rsp_msg_o[link]
+                ))
+`endif
+  end
+
+endmodule
