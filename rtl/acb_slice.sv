@@ -15,8 +15,9 @@ module acb_slice
     output logic                sweep_done_o,
 
     // configuration
-    input acb_quota_t [NP-1:0] ht_quota_i,
-    input logic                recovery_done_i,
+    input acb_quota_t [NP-1:0]                   ht_quota_i,
+    input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
+    input logic                                  recovery_done_i,
 
     // from the unpackers, per link
     input  logic      [NP-1:0] link_req_valid_i,
@@ -318,6 +319,7 @@ module acb_slice
       .rst_ni             (rst_ni),
       .socket_id_i        (socket_id_i),
       .ht_quota_i         (ht_quota_i),
+      .weight_i           (weight_i),
       .link_req_valid_i   (link_req_valid_i),
       .link_req_msg_i     (link_req_msg_i),
       .link_req_ready_o   (link_req_ready_o),

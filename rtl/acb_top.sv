@@ -376,6 +376,7 @@ module acb_top
       .socket_id_i     (socket_id_i),
       .sweep_done_o    (sweep_done[s]),
       .ht_quota_i      (ht_quota),
+      .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .link_req_valid_i(link_req_valid_in),
       .link_req_msg_i  (fup_req_msg),
@@ -425,6 +426,6 @@ module acb_top
     );
   end
 
-  // weights and protocol errors are used by the containment and arbitration units that follow
+  // protocol errors are used by the containment unit that follows
 
 endmodule

@@ -5,6 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/acb_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/acb_pkg.sv" -match "*line_addr*"
 // the synchronizer's flops take the asynchronous reset and feed the synchronous release by design
 lint_off -rule SYNCASYNCNET -file "*/acb_rst_sync.sv"
-// peer weights and link protocol errors feed the arbitration and containment units that are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/acb_top.sv" -match "*'weight'*"
+// link protocol errors feed the containment unit that is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/acb_top.sv" -match "*'proto_err'*"

@@ -51,6 +51,10 @@ module tb_home;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
+  logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight;
+
+  // a zero weight counts as one
+  assign weight = {4'd3, 4'd0, 4'd2};
 
   acb_slice #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -65,6 +69,7 @@ module tb_home;
       .socket_id_i     (OWN_SOCKET),
       .sweep_done_o    (sweep_done),
       .ht_quota_i      (quota),
+      .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .link_req_valid_i(link_req_valid),
       .link_req_msg_i  (link_req_msg),
