@@ -38,6 +38,7 @@ module acb_snp_gather
   `include "acb_assert.svh"
 
   localparam int unsigned INDEX_W = $clog2(SLOTS);
+  localparam int unsigned OPCODE_W = $bits(acb_opcode_e);
 
   logic        [SLOTS-1:0]              active_q;
   logic        [SLOTS-1:0][     NP-1:0] send_q;
@@ -55,6 +56,7 @@ module acb_snp_gather
   logic        [   NP-1:0][  SLOTS-1:0] want_send;
   logic        [   NP-1:0]              pick_send_valid;
   logic        [   NP-1:0][INDEX_W-1:0] pick_send;
+  logic        [   NP-1:0][  SLOTS-1:0] pick_send_onehot;
   logic        [   NP-1:0]              take_send;
   logic        [   NP-1:0]              snoop_valid_q;
   acb_msg_t    [   NP-1:0]              snoop_msg_q;
@@ -64,15 +66,16 @@ module acb_snp_gather
       assign want_send[link][slot] = send_q[slot][link];
     end
 
-    acb_ht_pick #(
+    acb_rr_pick #(
         .N(SLOTS)
     ) u_send_pick (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .want_i      (want_send[link]),
-        .take_i      (take_send[link]),
-        .pick_valid_o(pick_send_valid[link]),
-        .pick_index_o(pick_send[link])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .want_i  (want_send[link]),
+        .take_i  (take_send[link]),
+        .valid_o (pick_send_valid[link]),
+        .index_o (pick_send[link]),
+        .onehot_o(pick_send_onehot[link])
     );
 
     assign take_send[link] = pick_send_valid[link]
@@ -88,12 +91,28 @@ module acb_snp_gather
       end
     end
 
+    logic [LINE_ADDR_W-1:0] send_addr;
+    acb_opcode_e            send_opcode;
+
+    always_comb begin
+      logic [LINE_ADDR_W-1:0] addr;
+      logic [   OPCODE_W-1:0] opcode;
+      addr   = '0;
+      opcode = '0;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        addr   = addr | (slot_addr_i[slot] & {LINE_ADDR_W{pick_send_onehot[link][slot]}});
+        opcode = opcode | (opcode_q[slot] & {OPCODE_W{pick_send_onehot[link][slot]}});
+      end
+      send_addr   = addr;
+      send_opcode = acb_opcode_e'(opcode);
+    end
+
     always_ff @(posedge clk_i) begin
       if (take_send[link]) begin
         snoop_msg_q[link]            <= '0;
-        snoop_msg_q[link].opcode     <= opcode_q[pick_send[link]];
+        snoop_msg_q[link].opcode     <= send_opcode;
         snoop_msg_q[link].txn        <= {UNIT_SNP, SLICE, TXN_INDEX_W'(pick_send[link])};
-        snoop_msg_q[link].addr       <= slot_addr_i[pick_send[link]];
+        snoop_msg_q[link].addr       <= send_addr;
         snoop_msg_q[link].src_socket <= socket_id_i;
         snoop_msg_q[link].dst_socket <= socket_of(socket_id_i, PEER_W'(link), 3'(NUM_SOCKETS));
       end
@@ -101,6 +120,20 @@ module acb_snp_gather
 
     assign link_snp_valid_o[link] = snoop_valid_q[link];
     assign link_snp_msg_o[link]   = snoop_msg_q[link];
+  end
+
+  // beats are counted a cycle after they are written
+  logic [BANKS-1:0]             written_valid_q;
+  logic [BANKS-1:0][LINE_W-1:0] written_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_valid_q <= '0;
+      written_line_q  <= '0;
+    end else begin
+      written_valid_q <= written_valid_i;
+      written_line_q  <= written_line_i;
+    end
   end
 
   // gather
@@ -140,13 +173,13 @@ module acb_snp_gather
       end
       beat_count = '0;
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (written_valid_i[bank] && (written_line_i[bank] == LINE_W'(slot))) begin
+        if (written_valid_q[bank] && (written_line_q[bank] == LINE_W'(slot))) begin
           beat_count = beat_count + 1'b1;
         end
       end
       sent = '0;
       for (int unsigned link = 0; link < NP; link++) begin
-        sent[link] = take_send[link] && (pick_send[link] == INDEX_W'(slot));
+        sent[link] = take_send[link] && pick_send_onehot[link][slot];
       end
     end
 
