@@ -51,9 +51,18 @@ module acb_wrr_arb #(
   assign grant_o       = masked_found ? masked_grant : plain_grant;
   assign grant_index_o = masked_found ? masked_index : plain_index;
 
+  // weight of the grant, 0 counts as 1
+  always_comb begin
+    logic [WEIGHT_W-1:0] granted;
+    granted = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      granted = granted | (weight_i[index] & {WEIGHT_W{grant_o[index]}});
+    end
+    weight = (granted == '0) ? WEIGHT_W'(1) : granted;
+  end
+
   // grants used by the current holder, counting this one
-  assign weight        = (weight_i[grant_index_o] == '0) ? WEIGHT_W'(1) : weight_i[grant_index_o];
-  assign used          = (grant_index_o == holder_q) ? used_q + 1'b1 : WEIGHT_W'(1);
+  assign used = (grant_index_o == holder_q) ? used_q + 1'b1 : WEIGHT_W'(1);
 
   // the pointer stays on the holder until its weight is used up
   always_ff @(posedge clk_i or negedge rst_ni) begin
