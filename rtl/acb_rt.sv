@@ -266,7 +266,12 @@ module acb_rt
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
-      home_msg[entry] = link_rsp_msg_i[home_link[entry]];
+      home_msg[entry] = link_rsp_msg_i[0];
+      for (int unsigned link = 1; link < NP; link++) begin
+        if (home_link[entry] == PEER_W'(link)) begin
+          home_msg[entry] = link_rsp_msg_i[link];
+        end
+      end
     end
   end
 
@@ -426,6 +431,7 @@ module acb_rt
   logic                   die_rsp_want_valid;
   logic     [      N-1:0] die_rsp_want;
   logic     [INDEX_W-1:0] die_rsp_index;
+  logic     [      N-1:0] die_rsp_pick;
   logic                   die_rsp_full;
   logic                   die_rsp_empty;
   logic                   die_rsp_push;
@@ -445,40 +451,71 @@ module acb_rt
     end
   end
 
-  acb_rt_pick #(
+  acb_rr_pick #(
       .N(N)
   ) u_die_rsp_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (die_rsp_want),
-      .take_i (die_rsp_push),
-      .valid_o(die_rsp_want_valid),
-      .index_o(die_rsp_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (die_rsp_want),
+      .take_i  (die_rsp_push),
+      .valid_o (die_rsp_want_valid),
+      .index_o (die_rsp_index),
+      .onehot_o(die_rsp_pick)
   );
 
   assign die_rsp_push = die_rsp_want_valid && !die_rsp_full;
 
+  typedef struct packed {
+    request_t request;
+    answer_t  answer;
+    kind_e    kind;
+    logic     cd_wr_go;
+  } rsp_view_t;
+
+  localparam int unsigned RSP_VIEW_W = $bits(rsp_view_t);
+
+  rsp_view_t [N-1:0] rsp_view;
+  // verilator lint_off UNUSEDSIGNAL
+  // the request's own state and flags are not answered
+  rsp_view_t         rsp_picked;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    logic [RSP_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      rsp_view[entry] = '{
+          request: request_q[entry],
+          answer: answer_q[entry],
+          kind: kind_q[entry],
+          cd_wr_go: cd_wr_go_q[entry]
+      };
+      bits = bits | (rsp_view[entry] & {RSP_VIEW_W{die_rsp_pick[entry]}});
+    end
+    rsp_picked = rsp_view_t'(bits);
+  end
+
   always_comb begin
     answer_t answer;
-    answer                 = answer_q[die_rsp_index];
+    answer                 = rsp_picked.answer;
     die_rsp_msg            = '0;
-    die_rsp_msg.src_socket = socket_of(socket_id_i, request_q[die_rsp_index].peer, SOCKETS);
+    die_rsp_msg.src_socket = socket_of(socket_id_i, rsp_picked.request.peer, SOCKETS);
     die_rsp_msg.dst_socket = socket_id_i;
-    die_rsp_msg.agent      = request_q[die_rsp_index].agent;
-    die_rsp_msg.txn        = request_q[die_rsp_index].cd_txn;
+    die_rsp_msg.agent      = rsp_picked.request.agent;
+    die_rsp_msg.txn        = rsp_picked.request.cd_txn;
     die_rsp_msg.rtxn       = rt_id(die_rsp_index);
-    die_rsp_msg.addr       = request_q[die_rsp_index].addr;
+    die_rsp_msg.addr       = rsp_picked.request.addr;
     die_rsp_msg.opcode     = OP_COMP;
     die_rsp_msg.resp       = answer.resp;
     die_rsp_msg.state      = answer.state;
-    case (kind_q[die_rsp_index])
+    case (rsp_picked.kind)
       KIND_READ, KIND_DEVICE_READ: begin
         die_rsp_msg.opcode       = answer.comp ? OP_COMP : OP_GRANT;
         die_rsp_msg.dirty        = answer.dirty;
         die_rsp_msg.data_follows = answer.data_follows;
       end
       KIND_WRITE: begin
-        if (!cd_wr_go_q[die_rsp_index]) begin
+        if (!rsp_picked.cd_wr_go) begin
           die_rsp_msg.opcode = OP_WR_GO;
           die_rsp_msg.resp   = RESP_OK;
           die_rsp_msg.state  = ST_I;
@@ -526,7 +563,10 @@ module acb_rt
   logic               die_dat_pick_valid;
   logic [      N-1:0] die_dat_want;
   logic [INDEX_W-1:0] die_dat_index;
+  logic [      N-1:0] die_dat_pick;
   logic               die_dat_beat;
+  logic [AGENT_W-1:0] die_dat_agent;
+  logic [  TXN_W-1:0] die_dat_txn;
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
@@ -536,25 +576,38 @@ module acb_rt
     end
   end
 
-  acb_rt_pick #(
+  acb_rr_pick #(
       .N(N)
   ) u_die_dat_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (die_dat_want),
-      .take_i (read_grant[DIE_READER]),
-      .valid_o(die_dat_pick_valid),
-      .index_o(die_dat_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (die_dat_want),
+      .take_i  (read_grant[DIE_READER]),
+      .valid_o (die_dat_pick_valid),
+      .index_o (die_dat_index),
+      .onehot_o(die_dat_pick)
   );
 
-  assign die_dat_beat             = !beat_pending[die_dat_index][0];
+  always_comb begin
+    logic first_pending;
+    first_pending = 1'b0;
+    die_dat_agent = '0;
+    die_dat_txn   = '0;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      first_pending = first_pending | (die_dat_pick[entry] && beat_pending[entry][0]);
+      die_dat_agent = die_dat_agent | (request_q[entry].agent & {AGENT_W{die_dat_pick[entry]}});
+      die_dat_txn   = die_dat_txn | (request_q[entry].cd_txn & {TXN_W{die_dat_pick[entry]}});
+    end
+    die_dat_beat = !first_pending;
+  end
+
   assign reader_valid[DIE_READER] = die_dat_pick_valid;
   assign reader_slot[DIE_READER]  = rt_slot(die_dat_index, die_dat_beat);
 
   always_comb begin
     reader_tag[DIE_READER]       = '0;
-    reader_tag[DIE_READER].agent = request_q[die_dat_index].agent;
-    reader_tag[DIE_READER].txn   = request_q[die_dat_index].cd_txn;
+    reader_tag[DIE_READER].agent = die_dat_agent;
+    reader_tag[DIE_READER].txn   = die_dat_txn;
     reader_tag[DIE_READER].beat  = die_dat_beat;
   end
 
@@ -646,35 +699,39 @@ module acb_rt
       ack_take  = ack_take | ack_take_link[link];
       beat_take = beat_take | beat_take_link[link];
     end
-    if (read_grant[DIE_READER]) begin
-      beat_take[die_dat_index][die_dat_beat] = 1'b1;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      if (read_grant[DIE_READER] && die_dat_pick[entry]) begin
+        beat_take[entry] = beat_take[entry] | {die_dat_beat, !die_dat_beat};
+      end
     end
-    if (die_rsp_push) begin
-      die_rsp_take[die_rsp_index] = 1'b1;
-    end
+    die_rsp_take = die_rsp_pick & {N{die_rsp_push}};
   end
 
   // release and free
   logic                              release_pick_valid;
   logic [   INDEX_W-1:0]             release_pick_index;
+  logic [         N-1:0]             release_pick;
+  logic [    PEER_W-1:0]             release_peer;
   logic [FREE_DELAY-1:0]             free_valid_q;
   logic [FREE_DELAY-1:0][PEER_W-1:0] free_peer_q;
 
-  acb_rt_pick #(
+  acb_rr_pick #(
       .N(N)
   ) u_release_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (done),
-      .take_i (release_pick_valid),
-      .valid_o(release_pick_valid),
-      .index_o(release_pick_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (done),
+      .take_i  (release_pick_valid),
+      .valid_o (release_pick_valid),
+      .index_o (release_pick_index),
+      .onehot_o(release_pick)
   );
 
   always_comb begin
-    release_take = '0;
-    if (release_pick_valid) begin
-      release_take[release_pick_index] = 1'b1;
+    release_take = release_pick & {N{release_pick_valid}};
+    release_peer = '0;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      release_peer = release_peer | (request_q[entry].peer & {PEER_W{release_pick[entry]}});
     end
   end
 
@@ -690,7 +747,7 @@ module acb_rt
       release_valid_q <= release_pick_valid;
       release_id_q    <= release_pick_index;
       free_valid_q    <= {free_valid_q[FREE_DELAY-2:0], release_pick_valid};
-      free_peer_q     <= {free_peer_q[FREE_DELAY-2:0], request_q[release_pick_index].peer};
+      free_peer_q     <= {free_peer_q[FREE_DELAY-2:0], release_peer};
     end
   end
 

@@ -22,16 +22,19 @@ module acb_rt_alloc #(
 
   assign available = free_i & ~reserved_q;
 
-  acb_rt_pick #(
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_pick #(
       .N(N)
   ) u_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (available),
-      .take_i (push),
-      .valid_o(pick_valid),
-      .index_o(pick_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (available),
+      .take_i  (push),
+      .valid_o (pick_valid),
+      .index_o (pick_index),
+      .onehot_o()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign push = pick_valid && !full;
 

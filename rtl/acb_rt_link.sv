@@ -64,38 +64,88 @@ module acb_rt_link
     return {UNIT_RT, SLICE, TXN_INDEX_W'(index)};
   endfunction
 
+  typedef struct packed {
+    acb_opcode_e            opcode;
+    acb_state_e             state;
+    logic                   dirty;
+    logic                   device;
+    logic [AGENT_W-1:0]     agent;
+    logic [LINE_ADDR_W-1:0] addr;
+  } request_view_t;
+
+  typedef struct packed {
+    logic [BEATS_PER_LINE-1:0] pending;
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          home_txn;
+    logic [LINE_ADDR_W-1:0]    addr;
+  } answer_view_t;
+
+  localparam int unsigned REQUEST_VIEW_W = $bits(request_view_t);
+  localparam int unsigned ANSWER_VIEW_W = $bits(answer_view_t);
+
+  request_view_t [ENTRIES-1:0] request_view;
+  answer_view_t  [ENTRIES-1:0] answer_view;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      request_view[entry] = '{
+          opcode: opcode_i[entry],
+          state: state_i[entry],
+          dirty: dirty_i[entry],
+          device: device_i[entry],
+          agent: agent_i[entry],
+          addr: addr_i[entry]
+      };
+      answer_view[entry] = '{
+          pending: beat_pending_i[entry],
+          agent: agent_i[entry],
+          home_txn: home_txn_i[entry],
+          addr: addr_i[entry]
+      };
+    end
+  end
+
   // requests
   logic                   req_valid;
   logic     [INDEX_W-1:0] req_index;
+  logic     [ENTRIES-1:0] req_pick;
+  request_view_t          req_view;
   logic                   req_full;
   logic                   req_empty;
   logic                   req_push;
   acb_msg_t               req_msg;
 
-  acb_rt_pick #(
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_req_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (req_want_i),
-      .take_i (req_push),
-      .valid_o(req_valid),
-      .index_o(req_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (req_want_i),
+      .take_i  (req_push),
+      .valid_o (req_valid),
+      .index_o (req_index),
+      .onehot_o(req_pick)
   );
 
   assign req_push = req_valid && !req_full;
 
   always_comb begin
+    logic [REQUEST_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bits = bits | (request_view[entry] & {REQUEST_VIEW_W{req_pick[entry]}});
+    end
+    req_view           = request_view_t'(bits);
     req_msg            = '0;
-    req_msg.opcode     = opcode_i[req_index];
-    req_msg.state      = state_i[req_index];
-    req_msg.dirty      = dirty_i[req_index];
-    req_msg.device     = device_i[req_index];
+    req_msg.opcode     = req_view.opcode;
+    req_msg.state      = req_view.state;
+    req_msg.dirty      = req_view.dirty;
+    req_msg.device     = req_view.device;
     req_msg.src_socket = socket_id_i;
     req_msg.dst_socket = socket_of(socket_id_i, HOME_PEER, SOCKETS);
-    req_msg.agent      = agent_i[req_index];
+    req_msg.agent      = req_view.agent;
     req_msg.txn        = rt_id(req_index);
-    req_msg.addr       = addr_i[req_index];
+    req_msg.addr       = req_view.addr;
   end
 
   acb_fifo #(
@@ -118,24 +168,39 @@ module acb_rt_link
   // write beats
   logic               dat_valid;
   logic [INDEX_W-1:0] dat_index;
+  logic [ENTRIES-1:0] dat_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the line address is not read for a beat
+  answer_view_t       dat_view;
+  // verilator lint_on UNUSEDSIGNAL
   logic               dat_beat;
   logic               dat_take;
   logic               prefer_snoop_dat_q;
   logic               use_snoop_dat;
   logic [ SLOT_W-1:0] dat_slot;
 
-  acb_rt_pick #(
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_dat_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (dat_want_i),
-      .take_i (dat_take),
-      .valid_o(dat_valid),
-      .index_o(dat_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (dat_want_i),
+      .take_i  (dat_take),
+      .valid_o (dat_valid),
+      .index_o (dat_index),
+      .onehot_o(dat_pick)
   );
 
-  assign dat_beat         = !beat_pending_i[dat_index][0];
+  always_comb begin
+    logic [ANSWER_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bits = bits | (answer_view[entry] & {ANSWER_VIEW_W{dat_pick[entry]}});
+    end
+    dat_view = answer_view_t'(bits);
+  end
+
+  assign dat_beat         = !dat_view.pending[0];
   assign use_snoop_dat    = snoop_dat_valid_i && (prefer_snoop_dat_q || !dat_valid);
   assign dat_take         = read_grant_i && !use_snoop_dat;
   assign snoop_dat_take_o = read_grant_i && use_snoop_dat;
@@ -148,8 +213,8 @@ module acb_rt_link
     read_tag_o          = snoop_dat_tag_i;
     if (!use_snoop_dat) begin
       read_tag_o       = '0;
-      read_tag_o.agent = agent_i[dat_index];
-      read_tag_o.txn   = home_txn_i[dat_index];
+      read_tag_o.agent = dat_view.agent;
+      read_tag_o.txn   = dat_view.home_txn;
       read_tag_o.beat  = dat_beat;
     end
   end
@@ -157,6 +222,11 @@ module acb_rt_link
   // acks and snoop answers
   logic                   ack_valid;
   logic     [INDEX_W-1:0] ack_index;
+  logic     [ENTRIES-1:0] ack_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the beats are not read for an ack
+  answer_view_t           ack_view;
+  // verilator lint_on UNUSEDSIGNAL
   logic                   ack_push;
   logic                   prefer_snoop_rsp_q;
   logic                   use_snoop_rsp;
@@ -164,15 +234,16 @@ module acb_rt_link
   logic                   rsp_empty;
   acb_msg_t               ack_msg;
 
-  acb_rt_pick #(
+  acb_rr_pick #(
       .N(ENTRIES)
   ) u_ack_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .want_i (ack_want_i),
-      .take_i (ack_push),
-      .valid_o(ack_valid),
-      .index_o(ack_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (ack_want_i),
+      .take_i  (ack_push),
+      .valid_o (ack_valid),
+      .index_o (ack_index),
+      .onehot_o(ack_pick)
   );
 
   assign use_snoop_rsp    = snoop_rsp_valid_i && (prefer_snoop_rsp_q || !ack_valid);
@@ -180,14 +251,20 @@ module acb_rt_link
   assign snoop_rsp_take_o = use_snoop_rsp && !rsp_full;
 
   always_comb begin
+    logic [ANSWER_VIEW_W-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      bits = bits | (answer_view[entry] & {ANSWER_VIEW_W{ack_pick[entry]}});
+    end
+    ack_view           = answer_view_t'(bits);
     ack_msg            = '0;
     ack_msg.opcode     = OP_ACK;
     ack_msg.src_socket = socket_id_i;
     ack_msg.dst_socket = socket_of(socket_id_i, HOME_PEER, SOCKETS);
-    ack_msg.agent      = agent_i[ack_index];
-    ack_msg.txn        = home_txn_i[ack_index];
+    ack_msg.agent      = ack_view.agent;
+    ack_msg.txn        = ack_view.home_txn;
     ack_msg.rtxn       = rt_id(ack_index);
-    ack_msg.addr       = addr_i[ack_index];
+    ack_msg.addr       = ack_view.addr;
   end
 
   acb_fifo #(
@@ -224,17 +301,11 @@ module acb_rt_link
 
   // entries taken this cycle
   always_comb begin
-    req_take_o  = '0;
-    ack_take_o  = '0;
-    beat_take_o = '0;
-    if (req_push) begin
-      req_take_o[req_index] = 1'b1;
-    end
-    if (ack_push) begin
-      ack_take_o[ack_index] = 1'b1;
-    end
-    if (dat_take) begin
-      beat_take_o[dat_index][dat_beat] = 1'b1;
+    req_take_o = req_pick & {ENTRIES{req_push}};
+    ack_take_o = ack_pick & {ENTRIES{ack_push}};
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      beat_take_o[entry] = {dat_take && dat_pick[entry] && dat_beat,
+                            dat_take && dat_pick[entry] && !dat_beat};
     end
   end
 

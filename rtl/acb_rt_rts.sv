@@ -117,6 +117,19 @@ module acb_rt_rts
     logic [PER_LINK-1:0]                     alloc_local;
     logic [PER_LINK-1:0]                     rsp_take_local;
     logic [PER_LINK-1:0][BEATS_PER_LINE-1:0] beat_take_local;
+    logic [PER_LINK-1:0]                     rsp_grant;
+    logic [PER_LINK-1:0]                     dat_grant;
+    snoop_t  [PER_LINK-1:0]                     link_snoop;
+    answer_t [PER_LINK-1:0]                     link_answer;
+    logic    [PER_LINK-1:0]                     link_from_writeback;
+    logic    [PER_LINK-1:0][BEATS_PER_LINE-1:0] link_beat_ready;
+    logic    [PER_LINK-1:0][       INDEX_W-1:0] link_writeback_index;
+
+    assign link_snoop           = snoop_q[link*PER_LINK+:PER_LINK];
+    assign link_answer          = answer_q[link*PER_LINK+:PER_LINK];
+    assign link_from_writeback  = from_writeback[link*PER_LINK+:PER_LINK];
+    assign link_beat_ready      = beat_ready[link*PER_LINK+:PER_LINK];
+    assign link_writeback_index = writeback_index_q[link*PER_LINK+:PER_LINK];
 
     assign free = ~busy_q[link*PER_LINK+:PER_LINK];
 
@@ -141,14 +154,18 @@ module acb_rt_rts
     assign alloc[link*PER_LINK+:PER_LINK] = alloc_local;
 
     // answer to the home
-    acb_find_first #(
+    acb_rr_arb #(
         .N(PER_LINK)
     ) u_rsp (
-        .req_i   (want_rsp[link*PER_LINK+:PER_LINK]),
-        .found_o (rsp_found),
-        .index_o (rsp_index),
-        .onehot_o()
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (want_rsp[link*PER_LINK+:PER_LINK]),
+        .grant_o      (rsp_grant),
+        .grant_index_o(rsp_index),
+        .advance_i    (rsp_take_i[link])
     );
+
+    assign rsp_found = (want_rsp[link*PER_LINK+:PER_LINK] != '0);
 
     assign rsp_entry         = rts_entry(link, rsp_index);
     assign rsp_valid_o[link] = rsp_found;
@@ -157,15 +174,15 @@ module acb_rt_rts
       rsp_msg_o[link]              = '0;
       rsp_msg_o[link].opcode       = OP_SNP_RESP;
       rsp_msg_o[link].src_socket   = socket_id_i;
-      rsp_msg_o[link].dst_socket   = snoop_q[rsp_entry].home_socket;
-      rsp_msg_o[link].agent        = snoop_q[rsp_entry].agent;
-      rsp_msg_o[link].txn          = snoop_q[rsp_entry].home_txn;
+      rsp_msg_o[link].dst_socket   = link_snoop[rsp_index].home_socket;
+      rsp_msg_o[link].agent        = link_snoop[rsp_index].agent;
+      rsp_msg_o[link].txn          = link_snoop[rsp_index].home_txn;
       rsp_msg_o[link].rtxn         = {UNIT_RTS, SLICE, TXN_INDEX_W'(rsp_entry)};
-      rsp_msg_o[link].addr         = snoop_q[rsp_entry].addr;
-      rsp_msg_o[link].state        = answer_q[rsp_entry].state;
-      rsp_msg_o[link].dirty        = answer_q[rsp_entry].dirty;
-      rsp_msg_o[link].data_follows = answer_q[rsp_entry].data_follows;
-      if (from_writeback[rsp_entry]) begin
+      rsp_msg_o[link].addr         = link_snoop[rsp_index].addr;
+      rsp_msg_o[link].state        = link_answer[rsp_index].state;
+      rsp_msg_o[link].dirty        = link_answer[rsp_index].dirty;
+      rsp_msg_o[link].data_follows = link_answer[rsp_index].data_follows;
+      if (link_from_writeback[rsp_index]) begin
         rsp_msg_o[link].state        = ST_I;
         rsp_msg_o[link].dirty        = 1'b1;
         rsp_msg_o[link].data_follows = 1'b1;
@@ -173,42 +190,42 @@ module acb_rt_rts
     end
 
     // beats to the home, from the snoop slots or from the writeback entry
-    acb_find_first #(
+    acb_rr_arb #(
         .N(PER_LINK)
     ) u_dat (
-        .req_i   (want_dat[link*PER_LINK+:PER_LINK]),
-        .found_o (dat_found),
-        .index_o (dat_index),
-        .onehot_o()
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (want_dat[link*PER_LINK+:PER_LINK]),
+        .grant_o      (dat_grant),
+        .grant_index_o(dat_index),
+        .advance_i    (dat_take_i[link])
     );
 
+    assign dat_found         = (want_dat[link*PER_LINK+:PER_LINK] != '0);
     assign dat_entry         = rts_entry(link, dat_index);
-    assign dat_beat          = !beat_ready[dat_entry][0];
+    assign dat_beat          = !link_beat_ready[dat_index][0];
     assign dat_valid_o[link] = dat_found;
 
     always_comb begin
-      if (from_writeback[dat_entry]) begin
+      if (link_from_writeback[dat_index]) begin
         dat_slot_o[link]            = '0;
-        dat_slot_o[link][INDEX_W:0] = {writeback_index_q[dat_entry], dat_beat};
+        dat_slot_o[link][INDEX_W:0] = {link_writeback_index[dat_index], dat_beat};
       end else begin
         dat_slot_o[link]          = '0;
         dat_slot_o[link][RTS_W:0] = {dat_entry, dat_beat};
         dat_slot_o[link]          = dat_slot_o[link] + SLOT_W'(RT_SLOTS);
       end
       dat_tag_o[link]       = '0;
-      dat_tag_o[link].agent = snoop_q[dat_entry].agent;
-      dat_tag_o[link].txn   = snoop_q[dat_entry].home_txn;
+      dat_tag_o[link].agent = link_snoop[dat_index].agent;
+      dat_tag_o[link].txn   = link_snoop[dat_index].home_txn;
       dat_tag_o[link].beat  = dat_beat;
     end
 
     always_comb begin
-      rsp_take_local  = '0;
-      beat_take_local = '0;
-      if (rsp_take_i[link]) begin
-        rsp_take_local[rsp_index] = 1'b1;
-      end
-      if (dat_take_i[link]) begin
-        beat_take_local[dat_index][dat_beat] = 1'b1;
+      rsp_take_local = rsp_grant & {PER_LINK{rsp_take_i[link]}};
+      for (int unsigned local_entry = 0; local_entry < PER_LINK; local_entry++) begin
+        beat_take_local[local_entry] = {dat_beat, !dat_beat}
+                                       & {BEATS_PER_LINE{dat_take_i[link] && dat_grant[local_entry]}};
       end
     end
 
@@ -219,32 +236,41 @@ module acb_rt_rts
   // snoop to the caching domain
   logic                 snp_found;
   logic     [RTS_W-1:0] snp_index;
+  logic     [  RTS-1:0] snp_grant;
+  snoop_t               snp_snoop;
   logic                 snp_full;
   logic                 snp_empty;
   acb_msg_t             snp_msg;
 
   assign want_snp = busy_q & ~snp_sent_q;
 
-  acb_find_first #(
+  acb_rr_arb #(
       .N(RTS)
   ) u_snp (
-      .req_i   (want_snp),
-      .found_o (snp_found),
-      .index_o (snp_index),
-      .onehot_o()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want_snp),
+      .grant_o      (snp_grant),
+      .grant_index_o(snp_index),
+      .advance_i    (snp_found && !snp_full)
   );
 
+  assign snp_found = (want_snp != '0);
+
   always_comb begin
+    logic [$bits(snoop_t)-1:0] bits;
+    bits = '0;
+    for (int unsigned entry = 0; entry < RTS; entry++) begin
+      bits = bits | (snoop_q[entry] & {$bits(snoop_t){snp_grant[entry]}});
+    end
+    snp_snoop          = snoop_t'(bits);
     snp_msg            = '0;
-    snp_msg.opcode     = snoop_q[snp_index].opcode;
-    snp_msg.src_socket = snoop_q[snp_index].home_socket;
+    snp_msg.opcode     = snp_snoop.opcode;
+    snp_msg.src_socket = snp_snoop.home_socket;
     snp_msg.dst_socket = socket_id_i;
     snp_msg.txn        = {UNIT_RTS, SLICE, TXN_INDEX_W'(snp_index)};
-    snp_msg.addr       = snoop_q[snp_index].addr;
-    snp_take           = '0;
-    if (snp_found && !snp_full) begin
-      snp_take[snp_index] = 1'b1;
-    end
+    snp_msg.addr       = snp_snoop.addr;
+    snp_take           = snp_grant & {RTS{!snp_full}};
   end
 
   acb_fifo #(
@@ -294,6 +320,8 @@ module acb_rt_rts
   // a two-stage find-first. An answer without data waits here until its match result is in.
   logic                   match_found;
   logic [      RTS_W-1:0] match_pick;
+  logic [        RTS-1:0] match_grant;
+  logic [LINE_ADDR_W-1:0] match_addr;
   logic                   pick_valid_q;
   logic [      RTS_W-1:0] pick_entry_q;
   logic [LINE_ADDR_W-1:0] pick_addr_q;
@@ -307,14 +335,25 @@ module acb_rt_rts
   logic [    ENTRIES-1:0] data_given_q;
   logic                   writeback_take;
 
-  acb_find_first #(
+  acb_rr_arb #(
       .N(RTS)
   ) u_match_pick (
-      .req_i   (match_wait_q),
-      .found_o (match_found),
-      .index_o (match_pick),
-      .onehot_o()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (match_wait_q),
+      .grant_o      (match_grant),
+      .grant_index_o(match_pick),
+      .advance_i    (1'b1)
   );
+
+  assign match_found = (match_wait_q != '0);
+
+  always_comb begin
+    match_addr = '0;
+    for (int unsigned entry = 0; entry < RTS; entry++) begin
+      match_addr = match_addr | (snoop_q[entry].addr & {LINE_ADDR_W{match_grant[entry]}});
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -340,7 +379,7 @@ module acb_rt_rts
   end
 
   always_ff @(posedge clk_i) begin
-    pick_addr_q <= snoop_q[match_pick].addr;
+    pick_addr_q <= match_addr;
   end
 
   if (ENTRIES > 64) begin : g_match_wide
@@ -379,7 +418,17 @@ module acb_rt_rts
 
   // A writeback entry's data answers one snoop only. The flag is checked again on the result,
   // because a second snoop of the line can enter the match before the first one's result sets it.
-  assign writeback_take = match_valid_q2 && writeback_found && !data_given_q[writeback_index];
+  logic writeback_given;
+
+  always_comb begin
+    writeback_given = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      writeback_given = writeback_given
+                        | (data_given_q[entry] && (writeback_index == INDEX_W'(entry)));
+    end
+  end
+
+  assign writeback_take = match_valid_q2 && writeback_found && !writeback_given;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,7 +497,7 @@ module acb_rt_rts
             answered_q[entry]   <= 1'b1;
             match_wait_q[entry] <= !answer_in[entry].data_follows;
           end
-          if (match_found && (match_pick == RTS_W'(entry))) begin
+          if (match_grant[entry]) begin
             match_wait_q[entry] <= 1'b0;
           end
           if (match_valid_q2 && (match_entry_q2 == RTS_W'(entry))) begin

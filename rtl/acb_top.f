@@ -31,7 +31,6 @@ rtl/acb_snp_gather.sv
 rtl/acb_snp.sv
 rtl/acb_rt_alloc.sv
 rtl/acb_rt_buf.sv
-rtl/acb_rt_pick.sv
 rtl/acb_rt_rts.sv
 rtl/acb_rt_link.sv
 rtl/acb_rt.sv
