@@ -263,44 +263,59 @@ module acb_snp
   logic             take_hn_data;
   logic             resp_data;
 
-  // outputs not needed here are left open
-  // verilator lint_off PINCONNECTEMPTY
-  acb_find_first #(
+  logic [OWN-1:0] grant_sf;
+  logic [OWN-1:0] grant_resp;
+  logic [OWN-1:0] grant_hn_req;
+  logic [OWN-1:0] grant_hn_data;
+
+  acb_rr_arb #(
       .N(OWN)
   ) u_sf_pick (
-      .req_i   (want_sf),
-      .found_o (pick_sf_valid),
-      .index_o (pick_sf),
-      .onehot_o()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want_sf),
+      .grant_o      (grant_sf),
+      .grant_index_o(pick_sf),
+      .advance_i    (take_sf)
   );
 
-  acb_find_first #(
+  acb_rr_arb #(
       .N(OWN)
   ) u_resp_pick (
-      .req_i   (want_resp),
-      .found_o (pick_resp_valid),
-      .index_o (pick_resp),
-      .onehot_o()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want_resp),
+      .grant_o      (grant_resp),
+      .grant_index_o(pick_resp),
+      .advance_i    (take_resp)
   );
 
-  acb_find_first #(
+  acb_rr_arb #(
       .N(OWN)
   ) u_hn_req_pick (
-      .req_i   (want_hn_req),
-      .found_o (pick_hn_req_valid),
-      .index_o (pick_hn_req),
-      .onehot_o()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want_hn_req),
+      .grant_o      (grant_hn_req),
+      .grant_index_o(pick_hn_req),
+      .advance_i    (take_hn_req)
   );
 
-  acb_find_first #(
+  acb_rr_arb #(
       .N(OWN)
   ) u_hn_data_pick (
-      .req_i   (want_hn_data),
-      .found_o (pick_hn_data_valid),
-      .index_o (pick_hn_data),
-      .onehot_o()
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (want_hn_data),
+      .grant_o      (grant_hn_data),
+      .grant_index_o(pick_hn_data),
+      .advance_i    (take_hn_data)
   );
-  // verilator lint_on PINCONNECTEMPTY
+
+  assign pick_sf_valid      = (want_sf != '0);
+  assign pick_resp_valid    = (want_resp != '0);
+  assign pick_hn_req_valid  = (want_hn_req != '0);
+  assign pick_hn_data_valid = (want_hn_data != '0);
 
   // snoop filter requests; an eviction releases its line when its final update is accepted
   logic                          sf_valid_q;
@@ -393,8 +408,21 @@ module acb_snp
     resp_msg.dirty        = resp_data;
   end
 
+  // Snoop answers and eviction data take turns at the line buffer when both want it.
+  logic resp_wants_read;
+  logic data_turn_q;
+
+  assign resp_wants_read = pick_resp_valid && resp_data && (!resp_valid_q || die_rsp_ready_i);
   assign take_resp = pick_resp_valid && (!resp_valid_q || die_rsp_ready_i)
-                     && (!resp_data || lb_read_ready_i);
+                     && (!resp_data || (lb_read_ready_i && !(data_turn_q && pick_hn_data_valid)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_turn_q <= 1'b0;
+    end else if (resp_wants_read && pick_hn_data_valid && lb_read_ready_i) begin
+      data_turn_q <= !data_turn_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,7 +468,7 @@ module acb_snp
       hn_req_msg_q.dirty <= evict_dirty_q[hn_req_evict];
       hn_req_msg_q.state <= ST_I;
       hn_req_msg_q.txn <= {UNIT_SNP, SLICE, TXN_INDEX_W'(DIE_BASE) + TXN_INDEX_W'(pick_hn_req)};
-      hn_req_msg_q.addr <= own_addr_q[pick_hn_req];
+      hn_req_msg_q.addr <= evict_addr_o[hn_req_evict];
       hn_req_msg_q.src_socket <= socket_id_i;
       hn_req_msg_q.dst_socket <= socket_id_i;
     end
@@ -453,7 +481,8 @@ module acb_snp
   logic [VB_W-1:0] hn_data_evict;
 
   assign hn_data_evict = VB_W'(pick_hn_data - OWN_W'(DIE_ENTRIES));
-  assign take_hn_data  = pick_hn_data_valid && lb_read_ready_i && !(take_resp && resp_data);
+  assign take_hn_data  = pick_hn_data_valid && lb_read_ready_i
+                         && !(resp_wants_read && !data_turn_q);
 
   always_comb begin
     lb_read_valid_o  = 1'b0;
@@ -526,7 +555,7 @@ module acb_snp
 
   assign seq_lookup_valid_o = evict_lookup_valid_q;
   assign seq_lookup_id_o    = SEQ_ID_W'(HT_ENTRIES) + SEQ_ID_W'(evict_lookup_index_q);
-  assign seq_lookup_addr_o  = own_addr_q[DIE_ENTRIES+32'(evict_lookup_index_q)];
+  assign seq_lookup_addr_o  = evict_addr_o[evict_lookup_index_q];
 
   // an eviction of the line that has not reached the peers yet
   function automatic logic evict_pending(logic [LINE_ADDR_W-1:0] addr);
@@ -560,6 +589,7 @@ module acb_snp
       logic                  wb_ready;
       logic                  wb_owner;
       logic [HT_INDEX_W-1:0] wb_index;
+      logic [    PEER_W-1:0] wb_peer;
 
       assign sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME);
 
@@ -569,9 +599,11 @@ module acb_snp
         wb_any   = |(die_match_q[own] & ht_wb_i);
         wb_ready = |(die_match_q[own] & ht_wb_data_i);
         wb_index = '0;
+        wb_peer  = '0;
         for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
           if (die_match_q[own][entry] && ht_wb_i[entry]) begin
             wb_index = wb_index | HT_INDEX_W'(entry);
+            wb_peer  = wb_peer | ht_peer_i[entry];
           end
         end
         evict_running = 1'b0;
@@ -685,7 +717,7 @@ module acb_snp
         end
         if ((own_state_q[own] == DIE_WAIT) && (state_d == DIE_SF_REQ)) begin
           die_wb_q[own]      <= wb_any;
-          die_wb_peer_q[own] <= ht_peer_i[wb_index];
+          die_wb_peer_q[own] <= wb_peer;
           if (wb_any) begin
             die_line_q[own] <= '0;
             die_line_q[own][HT_INDEX_W-1:0] <= wb_index;
@@ -902,6 +934,41 @@ module acb_snp
   end
 
 `ifndef SYNTHESIS
+  // an own entry waits for at most every other own entry once in each scheduler
+  localparam int unsigned CLASSES = 4;
+
+  logic [CLASSES-1:0][OWN-1:0]            class_want;
+  logic [CLASSES-1:0][OWN-1:0]            class_grant;
+  logic [CLASSES-1:0]                     class_take;
+  logic [CLASSES-1:0][OWN-1:0][OWN_W:0] waits_q;
+
+  assign class_want  = {want_hn_data, want_hn_req, want_resp, want_sf};
+  assign class_grant = {grant_hn_data, grant_hn_req, grant_resp, grant_sf};
+  assign class_take  = {take_hn_data, take_hn_req, take_resp, take_sf};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waits_q <= '0;
+    end else begin
+      for (int unsigned class_index = 0; class_index < CLASSES; class_index++) begin
+        for (int unsigned own = 0; own < OWN; own++) begin
+          if (!class_want[class_index][own]
+              || (class_take[class_index] && class_grant[class_index][own])) begin
+            waits_q[class_index][own] <= '0;
+          end else if (class_take[class_index] && (32'(waits_q[class_index][own]) < OWN)) begin
+            waits_q[class_index][own] <= waits_q[class_index][own] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_wait_check
+    for (genvar own = 0; own < OWN; own++) begin : g_own_check
+      `ACB_ASSERT(wait_bounded, 32'(waits_q[class_index][own]) < OWN)
+    end
+  end
+
   `ACB_ASSERT(resp_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
   `ACB_ASSERT(wb_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
   `ACB_ASSERT(sf_req_held, sf_req_valid_o && !sf_req_ready_i |=> sf_req_valid_o)
