@@ -113,22 +113,18 @@ module acb_ht_hn
     );
   end
 
-  if (NP > 1) begin : g_weighted
-    acb_wrr_arb #(
-        .N       (NP),
-        .WEIGHT_W(QOS_WEIGHT_W)
-    ) u_peer_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (peer_valid),
-        .weight_i     (weight_i),
-        .grant_o      (peer_grant),
-        .grant_index_o(),
-        .advance_i    (take_req)
-    );
-  end else begin : g_single
-    assign peer_grant = peer_valid;
-  end
+  acb_wrr_arb #(
+      .N       (NP),
+      .WEIGHT_W(QOS_WEIGHT_W)
+  ) u_peer_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (peer_valid),
+      .weight_i     (weight_i),
+      .grant_o      (peer_grant),
+      .grant_index_o(),
+      .advance_i    (take_req)
+  );
   // verilator lint_on PINCONNECTEMPTY
 
   always_comb begin
