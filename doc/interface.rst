@@ -718,8 +718,9 @@ On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Home entries are given by
 ``HT_QUOTA_p`` floors and caps per slice, and the shared pool is divided among
 peers by round robin. Requests to the HNs on behalf of different peers are
-issued by round robin as well. The ``WEIGHT_p`` registers are stored but do not
-yet weight these choices, so every peer is served as with weight 1.
+issued by weighted round robin, in which peer p may issue up to ``WEIGHT_p``
+requests in a row while other peers wait (0 counts as 1). The shared pool does
+not yet use the weights.
 
 Errors and poison
 -----------------
@@ -890,7 +891,7 @@ Offset                Name              Access Fields
 0x10C + 16i           RANGE_i_CTRL      RW     [0] valid, [1] device, [5:4] home socket, reset 0
 0x200 + 8p            HT_QUOTA_p        RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
 0x204 + 8p            RT_QUOTA_p        RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
-0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p, reset 1, 0 counts as 1 (not yet connected)
+0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p at issue to the HN, reset 1, 0 counts as 1
 0x300 + 8p            FLITS_p           RO     flits sent on link p, credit-only flits included, 32 bits, wraps
 0x304 + 8p            DATA_FLITS_p      RO     data flits sent on link p, 32 bits, wraps
 0x330                 ROUTE_ERRS        RO     requests ended with a routing error, saturates

@@ -202,14 +202,39 @@ entries. A waiting on-die snoop can depend on a read that waits for an
 allocation, and the allocation waits for an eviction, so evictions must never
 compete with on-die snoops for entries.
 
-Round robin among peers picks at the shared pools and at issue to the HN. The
-``WEIGHT_p`` registers are meant to weight these choices, but no unit takes
-them yet.
+Round robin among peers picks at the shared pools. Issue to the HN picks among
+peers by weighted round robin with the ``WEIGHT_p`` registers.
 
 Pipelining
 ----------
 
 At 533 MHz a stage holds at most one wide compare, one add or one find-first
-over 64 entries. Find-first over a full tracker (192 entries per slice) and the
-CAM reduction take two stages. Free-entry search uses the two-stage
-find-first, and a tracker masks the entry it took in the cycle between.
+over 64 entries. The CAM reduction takes two stages.
+
+Every scheduler in the trackers and the snoop engine is round robin. A
+scheduler over tracker entries (up to 204 per slice) splits them into groups
+of 64. Each group searches its wanting entries from just past its last pick
+and holds the result in a register, and a round robin over the groups offers
+one held pick per cycle. A group reloads in the cycle its pick is taken and
+leaves that entry out of the search, so a scheduler sustains one pick per
+cycle while two or more entries want it. A held pick whose entry no longer
+wants is dropped and replaced. The fields of the pick are read by an AND-OR
+over the registered one-hot pick, with no index decode on the path. The
+snoop engine's own entries and the remote-snoop entries of a link are few and
+use the single-stage round-robin arbiter. Free-entry search uses the same
+grouped picker.
+
+An entry that keeps wanting is taken before its scheduler has taken
+(G + 1) x 64 others, where G is the number of groups, or N - 1 others for a
+single-stage arbiter of N entries. An assertion checks this bound for every
+entry of every scheduler.
+
+Requests to the HN are picked round robin within each peer and then by
+weighted round robin among the peers, so peer p is given up to ``WEIGHT_p``
+issues in a row (0 counts as 1). Snoop answers and eviction data take turns
+at the snoop engine's line-buffer reader when both are waiting.
+
+The home tracker and the gather see a beat written into the home line buffer
+one cycle after the write, which takes the staging FIFOs and the bank
+arbitration off the path into the entries. A tracker acts only on beats it has
+seen, so the line is never read before it is written.
