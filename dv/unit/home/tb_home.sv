@@ -40,6 +40,7 @@ module tb_home;
   logic       [NP-1:0]      die_dat_in_valid;
   acb_beat_t  [NP-1:0]      die_dat_in_beat;
   logic       [   1:0]      die_req_out_valid;
+  logic       [   1:0]      die_req_ready;
   acb_msg_t   [   1:0]      die_req_out_msg;
   logic                     die_snp_out_valid;
   acb_msg_t                 die_snp_out_msg;
@@ -106,7 +107,7 @@ module tb_home;
       .die_dat_beat_i  (die_dat_in_beat),
       .die_req_valid_o (die_req_out_valid),
       .die_req_msg_o   (die_req_out_msg),
-      .die_req_ready_i ('1),
+      .die_req_ready_i (die_req_ready),
       .die_snp_valid_o (die_snp_out_valid),
       .die_snp_msg_o   (die_snp_out_msg),
       .die_snp_ready_i (1'b1),
@@ -136,7 +137,9 @@ module tb_home;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned source = 0; source < 2; source++) begin
-        if (die_req_out_valid[source]) hn_req_q.push_back(die_req_out_msg[source]);
+        if (die_req_out_valid[source] && die_req_ready[source]) begin
+          hn_req_q.push_back(die_req_out_msg[source]);
+        end
       end
       for (int unsigned source = 1; source < 3; source++) begin
         if (die_rsp_out_valid[source]) hn_rsp_q.push_back(die_rsp_out_msg[source]);
@@ -569,6 +572,7 @@ module tb_home;
   localparam logic [LINE_ADDR_W-1:0] LINE_H = 40'h0b0;
   // lines 0x300 to 0x700 share one filter set (bank 0, set 0) of four ways
   localparam logic [LINE_ADDR_W-1:0] SET_BASE = 40'h300;
+  localparam int unsigned WRR_READS = 4;
 
   initial begin
     acb_msg_t  hn_request;
@@ -596,6 +600,7 @@ module tb_home;
     die_rsp_in_msg    = '0;
     die_dat_in_valid  = '0;
     die_dat_in_beat   = '0;
+    die_req_ready     = '1;
     for (int unsigned link = 0; link < NP; link++) begin
       quota[link].floor = 9'd4;
       quota[link].cap   = 9'd16;
@@ -905,6 +910,80 @@ module tb_home;
     end
     send_link_rsp(1, make_msg(OP_ACK, msg.rtxn, LINE_H));
     $display("tb_home: clean unique completed modified");
+
+    // backlogged reads of every peer reach the home node in weighted round-robin order
+    begin
+      logic        [LINE_ADDR_W-1:0] lines      [NP][WRR_READS];
+      int unsigned                   backlog    [NP];
+      int unsigned                   peer_weight[NP];
+      int unsigned                   current;
+      int unsigned                   used;
+      int unsigned                   expected;
+      int unsigned                   peer;
+      logic        [LINE_ADDR_W-1:0] candidate;
+
+      // sets that the earlier tests leave empty, so no allocation evicts
+      candidate = 40'h8040;
+      for (int unsigned link = 0; link < NP; link++) begin
+        for (int unsigned read = 0; read < WRR_READS; read++) begin
+          while (slice_of(candidate) != 1'b0) candidate++;
+          lines[link][read] = candidate;
+          candidate++;
+        end
+        backlog[link]     = WRR_READS;
+        peer_weight[link] = (weight[link] == '0) ? 1 : int'(weight[link]);
+      end
+
+      die_req_ready[0] = 1'b0;
+      for (int unsigned read = 0; read < WRR_READS; read++) begin
+        for (int unsigned link = 0; link < NP; link++) begin
+          send_link_req(link, make_msg(OP_RD_SHARED, rt_txn(60 + link * WRR_READS + read),
+                                       lines[link][read]));
+        end
+      end
+      repeat (40) @(posedge clk);
+      @(negedge clk);
+      die_req_ready[0] = 1'b1;
+
+      current = 0;
+      used    = 0;
+      for (int unsigned request = 0; request < NP * WRR_READS; request++) begin
+        if (backlog[current] == 0 || used == peer_weight[current]) begin
+          do current = (current + 1) % NP; while (backlog[current] == 0);
+          used = 0;
+        end
+        expected = current;
+        used++;
+        backlog[current]--;
+
+        wait_hn_req(hn_request);
+        peer = NP;
+        for (int unsigned link = 0; link < NP; link++) begin
+          for (int unsigned read = 0; read < WRR_READS; read++) begin
+            if (hn_request.addr == lines[link][read]) peer = link;
+          end
+        end
+        if (peer != expected) begin
+          fail($sformatf("home-node request %0d for peer %0d, expected peer %0d", request, peer,
+                         expected));
+        end
+        grant              = make_msg(OP_GRANT, hn_request.txn, hn_request.addr);
+        grant.rtxn         = 12'h0a0 + TXN_W'(request);
+        grant.state        = ST_E;
+        grant.data_follows = 1'b1;
+        fork
+          send_die_rsp(0, grant);
+          send_die_line(1, hn_request.txn, 100 + request);
+        join
+        wait_hn_rsp(msg);
+        expect_msg("ack to the home node", msg, OP_ACK, hn_request.addr);
+        wait_peer_rsp(peer, msg);
+        expect_msg("grant to the requester", msg, OP_GRANT, hn_request.addr);
+        expect_line_to_peer(peer, msg.txn, 100 + request);
+        send_link_rsp(peer, make_msg(OP_ACK, msg.rtxn, hn_request.addr));
+      end
+    end
+    $display("tb_home: home-node requests followed the peer weights");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
