@@ -237,7 +237,10 @@ module acb_rt_rts
   logic                 snp_found;
   logic     [RTS_W-1:0] snp_index;
   logic     [  RTS-1:0] snp_grant;
+  // verilator lint_off UNUSEDSIGNAL
+  // the home's ids are not sent to the caching domain
   snoop_t               snp_snoop;
+  // verilator lint_on UNUSEDSIGNAL
   logic                 snp_full;
   logic                 snp_empty;
   acb_msg_t             snp_msg;
