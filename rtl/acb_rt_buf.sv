@@ -41,6 +41,8 @@ module acb_rt_buf
   localparam int unsigned ROWS = (SLOTS + BANKS - 1) / BANKS;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PORTS = LINK_PORTS + DIE_PORTS;
+  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned READER_W = (READERS > 1) ? $clog2(READERS) : 1;
 
   typedef logic [SLOT_W-1:0] slot_t;
 
@@ -52,12 +54,11 @@ module acb_rt_buf
   logic          [  PORTS-1:0]                           port_pop;
   logic          [  BANKS-1:0][               PORTS-1:0] write_request;
   logic          [  BANKS-1:0][               PORTS-1:0] write_grant;
+  logic          [  BANKS-1:0][              PORT_W-1:0] write_port;
   logic          [  BANKS-1:0][             READERS-1:0] read_request;
   logic          [  BANKS-1:0][             READERS-1:0] read_grant;
+  logic          [  BANKS-1:0][            READER_W-1:0] read_reader;
   logic          [  BANKS-1:0][              WORD_W-1:0] bank_word;
-  logic          [  BANKS-1:0][              SLOT_W-1:0] write_slot;
-  logic          [  BANKS-1:0][              WORD_W-1:0] write_word;
-  logic          [  BANKS-1:0][              SLOT_W-1:0] read_slot;
   logic          [READERS-1:0][              BANK_W-1:0] read_bank_q;
 
   logic          [READERS-1:0]                           reader_room;
@@ -114,7 +115,7 @@ module acb_rt_buf
         .rst_ni       (rst_ni),
         .req_i        (write_request[bank]),
         .grant_o      (write_grant[bank]),
-        .grant_index_o(),
+        .grant_index_o(write_port[bank]),
         .advance_i    (1'b1)
     );
 
@@ -125,26 +126,13 @@ module acb_rt_buf
         .rst_ni       (rst_ni),
         .req_i        (read_request[bank]),
         .grant_o      (read_grant[bank]),
-        .grant_index_o(),
+        .grant_index_o(read_reader[bank]),
         .advance_i    (1'b1)
     );
 
     assign written_valid_o[bank] = |write_request[bank];
-    always_comb begin
-      write_slot[bank] = '0;
-      write_word[bank] = '0;
-      read_slot[bank]  = '0;
-      for (int unsigned port = 0; port < PORTS; port++) begin
-        write_slot[bank] = write_slot[bank] | (head_slot[port] & {SLOT_W{write_grant[bank][port]}});
-        write_word[bank] = write_word[bank] | (head_word[port] & {WORD_W{write_grant[bank][port]}});
-      end
-      for (int unsigned reader = 0; reader < READERS; reader++) begin
-        read_slot[bank] = read_slot[bank] | (read_slot_i[reader] & {SLOT_W{read_grant[bank][reader]}});
-      end
-    end
-
-    assign written_slot_o[bank]  = write_slot[bank];
-    assign read_row              = ROW_W'(read_slot[bank] >> BANK_W);
+    assign written_slot_o[bank]  = head_slot[write_port[bank]];
+    assign read_row              = ROW_W'(read_slot_i[read_reader[bank]] >> BANK_W);
 
     acb_ram_1r1w #(
         .DEPTH(ROWS),
@@ -153,7 +141,7 @@ module acb_rt_buf
         .clk_i  (clk_i),
         .we_i   (written_valid_o[bank]),
         .waddr_i(ROW_W'(written_slot_o[bank] >> BANK_W)),
-        .wdata_i(write_word[bank]),
+        .wdata_i(head_word[write_port[bank]]),
         .re_i   (|read_request[bank]),
         .raddr_i(read_row),
         .rdata_o(bank_word[bank])
