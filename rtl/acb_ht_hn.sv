@@ -85,7 +85,7 @@ module acb_ht_hn
     end
   end
 
-  // requests: round robin within each peer, weighted round robin among the peers
+  // requests, round robin per peer and weighted among the peers
   logic [     NP-1:0]                     peer_valid;
   logic [     NP-1:0][       ENTRIES-1:0] peer_onehot;
   logic [     NP-1:0]                     peer_grant;
