@@ -809,25 +809,7 @@ The sum runs over the asking classes only.
 The other shared resources follow the entries or their links, as the table
 shows.
 
-============================ =============================== ======================== =========================== ==================================
-Resource                     Floor                           Shared pool              Cap                         Order among peers
-============================ =============================== ======================== =========================== ==================================
-home entries, per slice      ``HT_QUOTA_p`` floor            E minus all floors       ``HT_QUOTA_p`` cap          weighted rounds
-requester entries, per slice ``RT_QUOTA_p`` floor            E minus all floors       ``RT_QUOTA_p`` cap          weighted rounds, by home
-line buffers, per slice side two beats per entry of the      none beyond the entries  two beats per entry of the  as the entries
-                             floor, held with the entry                               cap
-on-die credits toward HNs    none                            all credits the die      one request per home entry  weighted round robin at issue
-                                                             advertises
-link buffers                 the whole buffer of each link   none                     the whole buffer            none, one peer per link
-============================ =============================== ======================== =========================== ==================================
-
-A home entry has at most one request toward the HN at a time, so a peer never
-holds more request credits than its cap of home entries. Requests to the
-HNs on behalf of different peers are issued by weighted round robin, in which
-peer p may issue up to w_p requests in a row while others wait. The link
-buffers need no partition, because each link carries one peer's traffic and a
-flooding peer fills only its own request FIFO.
-
+============================ =============================== ======================== =========================== ===========================
 Errors and poison
 -----------------
 

@@ -17,7 +17,7 @@ module acb_slice
     // configuration
     input acb_quota_t [NP-1:0]                   ht_quota_i,
     input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
-    input logic                recovery_done_i,
+    input logic                                  recovery_done_i,
 
     // from the unpackers, per link
     input  logic      [NP-1:0] link_req_valid_i,
