@@ -809,7 +809,25 @@ The sum runs over the asking classes only.
 The other shared resources follow the entries or their links, as the table
 shows.
 
-============================ =============================== ======================== =========================== ===========================
+============================ =============================== ======================== =========================== ==================================
+Resource                     Floor                           Shared pool              Cap                         Order among peers
+============================ =============================== ======================== =========================== ==================================
+home entries, per slice      ``HT_QUOTA_p`` floor            E minus all floors       ``HT_QUOTA_p`` cap          weighted rounds
+requester entries, per slice ``RT_QUOTA_p`` floor            E minus all floors       ``RT_QUOTA_p`` cap          weighted rounds, by home
+line buffers, per slice side two beats per entry of the      none beyond the entries  two beats per entry of the  as the entries
+                             floor, held with the entry                               cap
+on-die credits toward HNs    none                            all credits the die      one request per home entry  weighted round robin at issue
+                                                             advertises
+link buffers                 the whole buffer of each link   none                     the whole buffer            none, one peer per link
+============================ =============================== ======================== =========================== ==================================
+
+A home entry has at most one request toward the HN at a time, so a peer never
+holds more request credits than its cap of home entries. Requests to the
+HNs on behalf of different peers are issued by weighted round robin, in which
+peer p may issue up to w_p requests in a row while others wait. The link
+buffers need no partition, because each link carries one peer's traffic and a
+flooding peer fills only its own request FIFO.
+
 Errors and poison
 -----------------
 
@@ -973,7 +991,60 @@ field, a bit is cleared only when its byte strobe is set and the written bit is
 NP-1, and an offset for a peer at or above NP is unmapped. Fields not listed
 read as 0 and ignore writes.
 
-===================== ===================== ====== ============================================================================
+===================== ===================== ====== ===================================================================================
+Offset                Name                  Access Fields
+===================== ===================== ====== ===================================================================================
+0x000                 ID                    RO     ``0x0ACB0001``
+0x004                 CONFIG                RO     [2:0] NUM_SOCKETS, [5:4] socket id, [13:8] HT_DEPTH/32, [21:16] RT_DEPTH/32,
+                                                   [28:24] log2(SF_ENTRIES), [31:29] log2(SF_WAYS)-2
+0x008                 STATUS                RO     [0] ready (sweep done), [1] recovery_done
+0x00C                 CTRL                  RW     [0] recovery_done, reset 0
+0x010                 ROUTE_SHIFT           RW     [5:0] shift, reset 0. A value above 36 is refused.
+0x014                 ROUTE_INTLV           RW     entry i at [2i+1:2i], reset i mod NUM_SOCKETS. A value at or above NUM_SOCKETS is refused.
+0x020                 TIMEOUT_SNOOP         RW     [15:0] snoop-response limit S in ticks, reset 16
+0x024                 TIMEOUT_HN            RW     [15:0] HN limit H in ticks, reset 64
+0x028                 TIMEOUT_HOME          RW     [15:0] remote-home limit R in ticks, reset 1024
+0x02C                 TIMEOUT_MARGIN        RW     [15:0] request-FIFO wait F in ticks, reset 64, [31:16] round trip T in ticks, reset 4
+0x030                 IRQ_STATUS            W1C    [6:0] one bit per error code, bit c-1 for code c, reset 0
+0x034                 IRQ_ENABLE            RW     [6:0] enable of the matching IRQ_STATUS bit, reset 0x7F
+0x040                 ERROR_INFO            W1C    [3:0] code, [9:8] peer, [31] valid (W1C, clears the log and ERROR_COUNT), reset 0
+0x044                 ERROR_ADDR_LO         RO     [31:0] ``la[31:0]`` of the logged error, or the register offset of a refused write
+0x048                 ERROR_ADDR_HI         RO     [7:0] ``la[39:32]`` of the logged error
+0x04C                 ERROR_TXN             RO     [11:0] ``txn``, [21:16] ``agent`` of the logged error
+0x050                 ERROR_COUNT           RO     [31:0] errors of every code since the last clear, saturates
+0x100 + 16i, i < 8    RANGE_i_BASE          RW     [31:0] base page [31:0], reset 0
+0x104 + 16i           RANGE_i_LIMIT         RW     [31:0] limit page [31:0], inclusive, reset 0
+0x108 + 16i           RANGE_i_HI            RW     [1:0] base page [33:32], [9:8] limit page [33:32], reset 0
+0x10C + 16i           RANGE_i_CTRL          RW     [0] valid, [1] device, [5:4] home socket, reset 0
+0x200 + 8p            HT_QUOTA_p            RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
+0x204 + 8p            RT_QUOTA_p            RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
+0x240 + 4p            WEIGHT_p              RW     [3:0] weight of peer p, reset 1, 0 counts as 1
+0x300 + 8p            FLITS_p               RO     counter, see below
+0x304 + 8p            DATA_FLITS_p          RO     counter
+0x330                 ROUTE_ERRS            RO     counter
+0x400 + 4p            REQUESTS_p            RO     counter
+0x410 + 4p            RETRIES_p             RO     counter
+0x420 + 4p            SNOOPS_p              RO     counter
+0x430 + 4p            EVICTIONS_p           RO     counter
+0x440 + 4p            BACK_INVALIDATIONS_p  RO     counter
+0x450 + 4p            TIMEOUTS_p            RO     counter
+0x460 + 4p            FENCES_p              RO     counter
+0x470 + 4p            POISONED_p            RO     counter
+===================== ===================== ====== ===================================================================================
+
+A write takes effect at the clock edge that ends its access phase, so the
+units see the new value from the cycle in which ``pready`` is high.
+
+Routing and quotas under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CD request is routed when it leaves the lane FIFO of the on-die port. A
+request that arrives after a routing write has completed is routed with the
+new table. A request that arrives before may be routed with either table, and
+a request already accepted keeps its home. Software must therefore change the
+home of a range only while no socket holds or requests lines in it, and in
+every socket alike.
+
 With E = DEPTH/2 entries per slice, each quota resets to floor
 ``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
 depth that is floor 32 and cap 128. A quota write is refused if cap is below
