@@ -89,122 +89,104 @@ module acb_odp
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned QOS_CLASS_W = $clog2(NP);
   localparam int unsigned RT_ENTRIES = RT_DEPTH / 2;
-  // Retries that find the record queue of their home full are counted per requester (agent and
-  // slice) instead, and each requester waits there at most once. Stalling the request pipeline
-  // would hold back the granted resends behind it while their reservations keep the entries.
   localparam int unsigned RETRY_DEPTH = 1 << AGENT_W;
-  localparam int unsigned RETRY_KEYS = NUM_SLICES << AGENT_W;
-  localparam int unsigned RETRY_KEY_W = $clog2(RETRY_KEYS);
-  localparam int unsigned RETRY_COUNT_W = TXN_W + 1;
-  localparam logic [RETRY_COUNT_W-1:0] RETRY_COUNT_MAX = '1;
+  localparam int unsigned RETRY_COUNT_W = 8;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
-  localparam int unsigned PUSHERS = 1 + NUM_SLICES;
+  localparam int unsigned GRANT_DEPTH = 2;
+  localparam int unsigned RSP_SOURCES = RSP_SRC + 2 * NP;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
 
-  typedef struct packed {
-    logic [AGENT_W-1:0] agent;
-    logic               slice;
-  } retry_rec_t;
-
   // inbound request fifos
-  logic       [        NP-1:0]                                       req_pop;
-  logic       [        NP-1:0]                                       req_empty;
-  acb_msg_t   [        NP-1:0]                                       req_head;
+  logic      [         NP-1:0]                                 req_pop;
+  logic      [         NP-1:0]                                 req_empty;
+  acb_msg_t  [         NP-1:0]                                 req_head;
 
-  // request pipeline per slice
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    front_request;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    front_grant;
-  logic       [NUM_SLICES-1:0]                                       front_valid;
-  logic       [NUM_SLICES-1:0]                                       advance;
-  logic       [NUM_SLICES-1:0]                                       check_valid;
-  acb_msg_t   [NUM_SLICES-1:0]                                       check_msg;
-  logic       [NUM_SLICES-1:0][     SOCKET_W-1:0]                    check_home;
-  logic       [NUM_SLICES-1:0][       PEER_W-1:0]                    check_peer;
-  logic       [NUM_SLICES-1:0][      CLASS_W-1:0]                    check_class;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    check_onehot;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    reserved_any;
-  acb_msg_t   [NUM_SLICES-1:0]                                       front_msg;
-  logic       [NUM_SLICES-1:0]                                       check_error;
-  logic       [NUM_SLICES-1:0]                                       use_reservation;
-  logic       [NUM_SLICES-1:0]                                       may_alloc;
-  logic       [NUM_SLICES-1:0]                                       want_forward;
-  logic       [NUM_SLICES-1:0]                                       want_retry;
-  logic       [NUM_SLICES-1:0]                                       forward;
-  logic       [NUM_SLICES-1:0]                                       retry;
-  logic       [NUM_SLICES-1:0]                                       reject;
-  logic       [NUM_SLICES-1:0]                                       done;
+  // request pipeline per lane
+  logic      [         NP-1:0]                                 advance;
+  logic      [         NP-1:0]                                 check_valid;
+  acb_msg_t  [         NP-1:0]                                 check_msg;
+  logic      [         NP-1:0][   SOCKET_W-1:0]                check_home;
+  logic      [         NP-1:0][     PEER_W-1:0]                check_peer;
+  logic      [         NP-1:0][    CLASS_W-1:0]                check_class;
+  logic      [         NP-1:0]                                 check_slice;
+  logic      [         NP-1:0]                                 check_error;
+  logic      [         NP-1:0]                                 use_reservation;
+  logic      [         NP-1:0]                                 may_alloc;
+  logic      [         NP-1:0]                                 want_forward;
+  logic      [         NP-1:0]                                 want_retry;
+  logic      [         NP-1:0]                                 forward;
+  logic      [         NP-1:0]                                 retry;
+  logic      [         NP-1:0]                                 reject_request;
+  logic      [         NP-1:0]                                 reject;
+  logic      [         NP-1:0]                                 record_full;
+
+  // one forward per slice
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_request;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_grant;
+  logic      [ NUM_SLICES-1:0]                                 forward_any;
+  logic      [ NUM_SLICES-1:0]                                 forward_reserved;
+  logic      [ NUM_SLICES-1:0][     PEER_W-1:0]                forward_peer;
+  acb_msg_t  [ NUM_SLICES-1:0]                                 forward_msg;
 
   // quota per slice
-  logic       [NUM_SLICES-1:0]                                       alloc_valid;
+  logic      [ NUM_SLICES-1:0]                                 alloc_valid;
   // the quota port is [-1:0] with a single peer
   // verilator lint_off ASCRANGE
-  logic       [NUM_SLICES-1:0][  QOS_CLASS_W-1:0]                    alloc_class;
+  logic      [ NUM_SLICES-1:0][QOS_CLASS_W-1:0]                alloc_class;
   // verilator lint_on ASCRANGE
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    can_alloc;
-  logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] rt_used;
-  logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] reserved_q;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                can_alloc;
+  logic      [ NUM_SLICES-1:0][         NP-1:0][QOS_CNT_W-1:0] rt_used;
+  logic      [ NUM_SLICES-1:0][         NP-1:0][QOS_CNT_W-1:0] reserved_q;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                reserved_any;
 
-  // retry queues and counts per home
-  logic       [        NP-1:0]                                       retry_pop;
-  logic       [        NP-1:0]                                       retry_empty;
-  logic       [        NP-1:0]                                       queue_push;
-  logic       [        NP-1:0]                                       queue_pop;
-  logic       [        NP-1:0]                                       queue_full;
-  logic       [        NP-1:0]                                       queue_empty;
-  retry_rec_t [        NP-1:0]                                       queue_head;
-  logic       [        NP-1:0]                                       spill;
-  logic       [        NP-1:0]                                       spill_push;
-  logic       [        NP-1:0]                                       spill_pop;
-  logic       [        NP-1:0]                                       spill_empty;
-  retry_rec_t [        NP-1:0]                                       spill_data;
-  retry_rec_t [        NP-1:0]                                       spill_head;
-  retry_rec_t                                                        retry_record;
-  retry_rec_t [        NP-1:0]                                       retry_head;
-  logic       [        NP-1:0][   RETRY_KEYS-1:0][RETRY_COUNT_W-1:0] retry_count_q;
-  logic       [        NP-1:0][RETRY_COUNT_W-1:0]                    head_count;
-  logic       [NUM_SLICES-1:0][RETRY_COUNT_W-1:0]                    check_count;
-  logic       [NUM_SLICES-1:0]                                       record_full;
+  // retried requesters per home
+  logic      [         NP-1:0][         NP-1:0]                record_push;
+  logic      [         NP-1:0][         NP-1:0]                record_lane_full;
+  logic      [         NP-1:0][         NP-1:0][  AGENT_W-1:0] lane_agent;
+  logic      [         NP-1:0]                                 record_pop;
+  logic      [         NP-1:0]                                 record_empty;
+  logic      [         NP-1:0]                                 head_valid;
+  logic      [         NP-1:0][    AGENT_W-1:0]                head_agent;
+  logic      [         NP-1:0]                                 head_slice;
 
-  // credit grants
-  logic       [        NP-1:0]                                       grant_candidate;
-  logic       [        NP-1:0]                                       grant_onehot;
-  logic       [   CLASS_W-1:0]                                       grant_peer;
-  logic                                                              grant_slice;
-  retry_rec_t                                                        grant_record;
-  logic                                                              grant_send;
+  // credit grants, one per slice and one per home
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_candidate;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_onehot;
+  logic      [ NUM_SLICES-1:0][    CLASS_W-1:0]                grant_peer;
+  logic      [ NUM_SLICES-1:0]                                 grant_send;
+  logic      [         NP-1:0]                                 grant_push;
+  acb_msg_t  [         NP-1:0]                                 grant_msg;
+  logic      [         NP-1:0]                                 grant_full;
+  logic      [         NP-1:0]                                 grant_empty;
+  acb_msg_t  [         NP-1:0]                                 grant_head;
 
-  // responses made here
-  logic       [   PUSHERS-1:0]                                       push_request;
-  logic       [   PUSHERS-1:0]                                       push_grant;
-  logic                                                              push_any;
-  acb_msg_t   [   PUSHERS-1:0]                                       push_msg;
-  acb_msg_t                                                          push_data;
-  logic                                                              local_full;
-  logic                                                              local_empty;
-  logic                                                              local_pop;
-  acb_msg_t                                                          local_head;
+  // retries and routing errors, one fifo per lane
+  logic      [         NP-1:0]                                 local_push;
+  acb_msg_t  [         NP-1:0]                                 local_msg;
+  logic      [         NP-1:0]                                 local_full;
+  logic      [         NP-1:0]                                 local_empty;
+  acb_msg_t  [         NP-1:0]                                 local_head;
 
   // inbound snoops
-  logic       [        NP-1:0]                                       snp_pop;
-  logic       [        NP-1:0]                                       snp_empty;
-  acb_msg_t   [        NP-1:0]                                       snp_head;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    snp_request;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    snp_grant;
-  logic       [NUM_SLICES-1:0]                                       snp_locked_q;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    snp_locked_grant_q;
+  logic      [         NP-1:0]                                 snp_pop;
+  logic      [         NP-1:0]                                 snp_empty;
+  acb_msg_t  [         NP-1:0]                                 snp_head;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_request;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_grant;
+  logic      [ NUM_SLICES-1:0]                                 snp_locked_q;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_locked_grant_q;
 
   // inbound responses and beats
-  logic       [        NP-1:0]                                       rsp_valid_q;
-  acb_msg_t   [        NP-1:0]                                       rsp_msg_q;
-  logic       [        NP-1:0]                                       dat_valid_q;
-  acb_beat_t  [        NP-1:0]                                       dat_beat_q;
+  logic      [         NP-1:0]                                 rsp_valid_q;
+  acb_msg_t  [         NP-1:0]                                 rsp_msg_q;
+  logic      [         NP-1:0]                                 dat_valid_q;
+  acb_beat_t [         NP-1:0]                                 dat_beat_q;
 
-  // outbound responses, local ones last
-  logic       [     RSP_SRC:0]                                       out_rsp_valid;
-  acb_msg_t   [     RSP_SRC:0]                                       out_rsp_msg;
-  logic       [     RSP_SRC:0]                                       out_rsp_ready;
-
+  // outbound responses, grants and local ones after the slices' own
+  logic      [RSP_SOURCES-1:0]                                 out_rsp_valid;
+  acb_msg_t  [RSP_SOURCES-1:0]                                 out_rsp_msg;
+  logic      [RSP_SOURCES-1:0]                                 out_rsp_ready;
   // fill levels and pending counts are not needed here
   // verilator lint_off PINCONNECTEMPTY
   for (genvar l = 0; l < NP; l++) begin : g_lane_in
@@ -369,36 +351,8 @@ module acb_odp
     end
   end
 
-  // request pipelines
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_req_slice
-    always_comb begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        front_request[s][l] = !req_empty[l] && (slice_of(req_head[l].addr) == s[0]);
-      end
-    end
-
-    // verilator lint_off PINCONNECTEMPTY
-    acb_rr_arb #(
-        .N(NP)
-    ) u_front_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (front_request[s]),
-        .grant_o      (front_grant[s]),
-        .grant_index_o(),
-        .advance_i    (advance[s])
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    assign front_valid[s] = (front_request[s] != '0);
-
-    always_comb begin
-      front_msg[s] = '0;
-      for (int unsigned l = 0; l < NP; l++) begin
-        front_msg[s] = front_msg[s] | ({MSG_W{front_grant[s][l]}} & req_head[l]);
-      end
-    end
-
+  // request pipelines, one per lane
+  for (genvar l = 0; l < NP; l++) begin : g_req_lane
     acb_odp_route #(
         .NUM_SOCKETS(NUM_SOCKETS)
     ) u_route (
@@ -408,75 +362,147 @@ module acb_odp
         .route_range_i(route_range_i),
         .route_intlv_i(route_intlv_i),
         .route_shift_i(route_shift_i),
-        .advance_i    (advance[s]),
-        .valid_i      (front_valid[s]),
-        .msg_i        (front_msg[s]),
-        .valid_o      (check_valid[s]),
-        .msg_o        (check_msg[s]),
-        .home_o       (check_home[s]),
-        .peer_o       (check_peer[s]),
-        .error_o      (check_error[s])
+        .advance_i    (advance[l]),
+        .valid_i      (!req_empty[l]),
+        .msg_i        (req_head[l]),
+        .valid_o      (check_valid[l]),
+        .msg_o        (check_msg[l]),
+        .home_o       (check_home[l]),
+        .peer_o       (check_peer[l]),
+        .error_o      (check_error[l])
     );
 
+    assign req_pop[l] = advance[l] && !req_empty[l];
+
     // admission
+    assign check_class[l] = CLASS_W'(check_peer[l]);
+    assign check_slice[l] = slice_of(check_msg[l].addr);
+
     always_comb begin
+      use_reservation[l] = 1'b0;
+      may_alloc[l]       = 1'b0;
       for (int unsigned p = 0; p < NP; p++) begin
-        reserved_any[s][p] = (reserved_q[s][p] != '0);
+        if (check_class[l] == CLASS_W'(p)) begin
+          use_reservation[l] = check_msg[l].granted && reserved_any[check_slice[l]][p];
+          may_alloc[l]       = can_alloc[check_slice[l]][p] && record_empty[p];
+        end
       end
     end
 
-    assign check_class[s] = CLASS_W'(check_peer[s]);
-    assign check_onehot[s] = NP'(1) << check_peer[s];
-    assign use_reservation[s] = check_msg[s].granted && ((reserved_any[s] & check_onehot[s]) != '0);
-    assign may_alloc[s] = ((can_alloc[s] & retry_empty & check_onehot[s]) != '0);
-    assign want_forward[s] = check_valid[s] && !check_error[s] && (use_reservation[s] || may_alloc[s]);
-
-    assign want_retry[s] = check_valid[s] && !check_error[s] && !want_forward[s];
-
-    assign forward[s] = want_forward[s] && (use_reservation[s] || !(grant_send && (grant_slice == s[0])));
-    assign retry[s] = want_retry[s] && push_grant[1+s];
-    assign reject[s] = check_valid[s] && check_error[s] && push_grant[1+s];
-    assign done[s] = forward[s] || retry[s] || reject[s];
-    assign advance[s] = !check_valid[s] || done[s];
-
-    assign push_request[1+s] = (check_valid[s] && check_error[s])
-                            || (want_retry[s] && !record_full[s]);
+    assign want_forward[l] = check_valid[l] && !check_error[l] && (use_reservation[l] || may_alloc[l]);
+    assign want_retry[l] = check_valid[l] && !check_error[l] && !want_forward[l];
 
     always_comb begin
-      push_msg[1+s]              = check_msg[s];
-      push_msg[1+s].data_follows = 1'b0;
-      push_msg[1+s].dirty        = 1'b0;
-      push_msg[1+s].rtxn         = '0;
-      if (check_error[s]) begin
-        push_msg[1+s].opcode = OP_COMP;
-        push_msg[1+s].resp   = RESP_ERR;
-        push_msg[1+s].state  = ST_I;
+      forward[l] = 1'b0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        forward[l] = forward[l] || forward_grant[s][l];
+      end
+    end
+
+    assign retry[l] = want_retry[l] && !local_full[l] && !record_full[l];
+    assign reject_request[l] = check_valid[l] && check_error[l] && !local_full[l];
+    assign advance[l] = !check_valid[l] || forward[l] || retry[l] || reject[l];
+
+    always_comb begin
+      record_full[l] = 1'b0;
+      for (int unsigned p = 0; p < NP; p++) begin
+        record_full[l] = record_full[l] || (record_lane_full[p][l] && (check_class[l] == CLASS_W'(p)));
+      end
+    end
+
+    // retry or routing error toward the requester
+    assign local_push[l] = retry[l] || reject[l];
+
+    always_comb begin
+      local_msg[l]              = check_msg[l];
+      local_msg[l].data_follows = 1'b0;
+      local_msg[l].dirty        = 1'b0;
+      local_msg[l].rtxn         = '0;
+      if (check_error[l]) begin
+        local_msg[l].opcode = OP_COMP;
+        local_msg[l].resp   = RESP_ERR;
+        local_msg[l].state  = ST_I;
       end else begin
-        push_msg[1+s].opcode     = OP_RETRY;
-        push_msg[1+s].resp       = RESP_OK;
-        push_msg[1+s].src_socket = socket_id_i;
-        push_msg[1+s].dst_socket = check_home[s];
+        local_msg[l].opcode     = OP_RETRY;
+        local_msg[l].resp       = RESP_OK;
+        local_msg[l].src_socket = socket_id_i;
+        local_msg[l].dst_socket = check_home[l];
+      end
+    end
+
+    // verilator lint_off PINCONNECTEMPTY
+    acb_fifo #(
+        .T    (acb_msg_t),
+        .DEPTH(LOCAL_RSP_DEPTH)
+    ) u_local_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (local_push[l]),
+        .data_i (local_msg[l]),
+        .full_o (local_full[l]),
+        .pop_i  (out_rsp_ready[RSP_SRC+l]),
+        .data_o (local_head[l]),
+        .empty_o(local_empty[l]),
+        .count_o()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  // slices
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_req_slice
+    // A resend with a reservation may always go. Other lanes allocate only when no credit
+    // grant takes the quota of the slice in the same cycle.
+    always_comb begin
+      for (int unsigned l = 0; l < NP; l++) begin
+        forward_request[s][l] = want_forward[l] && (check_slice[l] == s[0])
+                             && (use_reservation[l] || !grant_send[s]);
+      end
+    end
+
+    // verilator lint_off PINCONNECTEMPTY
+    acb_rr_arb #(
+        .N(NP)
+    ) u_forward_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (forward_request[s]),
+        .grant_o      (forward_grant[s]),
+        .grant_index_o(),
+        .advance_i    (1'b1)
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    assign forward_any[s] = (forward_grant[s] != '0);
+
+    always_comb begin
+      forward_msg[s]      = '0;
+      forward_peer[s]     = '0;
+      forward_reserved[s] = 1'b0;
+      for (int unsigned l = 0; l < NP; l++) begin
+        forward_msg[s]      = forward_msg[s] | ({MSG_W{forward_grant[s][l]}} & check_msg[l]);
+        forward_peer[s]     = forward_peer[s] | ({PEER_W{forward_grant[s][l]}} & check_peer[l]);
+        forward_reserved[s] = forward_reserved[s] || (forward_grant[s][l] && use_reservation[l]);
       end
     end
 
     // to the requester tracker
-    assign req_valid_o[s] = forward[s];
-    assign req_peer_o[s]  = check_peer[s];
+    assign req_valid_o[s] = forward_any[s];
+    assign req_peer_o[s]  = forward_peer[s];
 
     always_comb begin
-      req_msg_o[s]            = check_msg[s];
+      req_msg_o[s]            = forward_msg[s];
       req_msg_o[s].src_socket = socket_id_i;
-      req_msg_o[s].dst_socket = check_home[s];
+      req_msg_o[s].dst_socket = socket_of(socket_id_i, forward_peer[s], SOCKETS);
     end
 
     // quota, with credit grants first
     always_comb begin
-      if (grant_send && (grant_slice == s[0])) begin
+      if (grant_send[s]) begin
         alloc_valid[s] = 1'b1;
-        alloc_class[s] = $bits(alloc_class[s])'(grant_peer);
+        alloc_class[s] = $bits(alloc_class[s])'(grant_peer[s]);
       end else begin
-        alloc_valid[s] = forward[s] && !use_reservation[s];
-        alloc_class[s] = $bits(alloc_class[s])'(check_class[s]);
+        alloc_valid[s] = forward_any[s] && !forward_reserved[s];
+        alloc_class[s] = $bits(alloc_class[s])'(forward_peer[s]);
       end
     end
 
@@ -502,195 +528,125 @@ module acb_odp
       end else begin
         for (int unsigned p = 0; p < NP; p++) begin
           reserved_q[s][p] <= reserved_q[s][p]
-                            + QOS_CNT_W'(grant_send && (grant_slice == s[0]) && (32'(grant_peer) == p))
-                            - QOS_CNT_W'(forward[s] && use_reservation[s] && (32'(check_peer[s]) == p));
+                            + QOS_CNT_W'(grant_send[s] && (32'(grant_peer[s]) == p))
+                            - QOS_CNT_W'(forward_any[s] && forward_reserved[s] && (32'(forward_peer[s]) == p));
         end
       end
     end
-  end
-
-  always_comb begin
-    req_pop = '0;
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (advance[s]) begin
-        req_pop = req_pop | front_grant[s];
-      end
-    end
-  end
-
-  // retried requesters, oldest first per home
-  assign retry_record.agent = retry[1] ? check_msg[1].agent : check_msg[0].agent;
-  assign retry_record.slice = retry[1];
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_retry_check
-    retry_rec_t check_key;
-
-    assign check_key.agent = check_msg[s].agent;
-    assign check_key.slice = s[0];
-    assign check_count[s]  = retry_count_q[check_class[s]][RETRY_KEY_W'(check_key)];
-    assign record_full[s]  = (check_count[s] == RETRY_COUNT_MAX);
-  end
-
-  for (genvar p = 0; p < NP; p++) begin : g_retry
-    logic retry_here;
-    logic retry_new;
 
     always_comb begin
-      retry_here = 1'b0;
-      retry_new  = 1'b0;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (retry[s] && (32'(check_peer[s]) == p)) begin
-          retry_here = 1'b1;
-          retry_new  = (check_count[s] == '0);
-        end
+      for (int unsigned p = 0; p < NP; p++) begin
+        reserved_any[s][p] = (reserved_q[s][p] != '0);
       end
     end
 
-    // record queue, then the spill queue once it has filled
-    assign spill[p]      = queue_full[p] || !spill_empty[p];
-    assign queue_push[p] = retry_here && !spill[p];
-    assign queue_pop[p]  = retry_pop[p] && !queue_empty[p];
-
-    // verilator lint_off PINCONNECTEMPTY
-    acb_fifo #(
-        .T    (retry_rec_t),
-        .DEPTH(RETRY_DEPTH)
-    ) u_retry_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (queue_push[p]),
-        .data_i (retry_record),
-        .full_o (queue_full[p]),
-        .pop_i  (queue_pop[p]),
-        .data_o (queue_head[p]),
-        .empty_o(queue_empty[p]),
-        .count_o()
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    // spilled requesters, served in turn, one resend each
-    assign head_count[p] = retry_count_q[p][RETRY_KEY_W'(spill_head[p])];
-    assign spill_pop[p] = retry_pop[p] && queue_empty[p];
-    assign spill_push[p] = (retry_here && spill[p] && retry_new) || (spill_pop[p] && (head_count[p] != 1));
-    assign spill_data[p] = retry_here ? retry_record : spill_head[p];
-
-    // verilator lint_off PINCONNECTEMPTY
-    acb_fifo #(
-        .T    (retry_rec_t),
-        .DEPTH(RETRY_KEYS)
-    ) u_spill_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (spill_push[p]),
-        .data_i (spill_data[p]),
-        .full_o (),
-        .pop_i  (spill_pop[p]),
-        .data_o (spill_head[p]),
-        .empty_o(spill_empty[p]),
-        .count_o()
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        retry_count_q[p] <= '0;
-      end else begin
-        for (int unsigned k = 0; k < RETRY_KEYS; k++) begin
-          if (retry_here && spill[p] && (32'(retry_record) == k)) begin
-            retry_count_q[p][k] <= retry_count_q[p][k] + 1'b1;
-          end else if (spill_pop[p] && (32'(spill_head[p]) == k)) begin
-            retry_count_q[p][k] <= retry_count_q[p][k] - 1'b1;
-          end
-        end
+    // one credit grant per slice, homes in turn
+    always_comb begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        grant_candidate[s][p] = head_valid[p] && (head_slice[p] == s[0]) && can_alloc[s][p]
+                             && !grant_full[p];
       end
     end
 
-    assign retry_empty[p] = queue_empty[p] && spill_empty[p];
-    assign retry_head[p] = queue_empty[p] ? spill_head[p] : queue_head[p];
-    assign retry_pop[p] = grant_send && grant_onehot[p];
-    assign grant_candidate[p] = !retry_empty[p] && can_alloc[retry_head[p].slice][p];
+    acb_rr_arb #(
+        .N(NP)
+    ) u_grant_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (grant_candidate[s]),
+        .grant_o      (grant_onehot[s]),
+        .grant_index_o(grant_peer[s]),
+        .advance_i    (1'b1)
+    );
+
+    assign grant_send[s] = (grant_candidate[s] != '0);
   end
 
+  // retried requesters, in arrival order per home
+  for (genvar p = 0; p < NP; p++) begin : g_home
+    always_comb begin
+      for (int unsigned l = 0; l < NP; l++) begin
+        record_push[p][l] = retry[l] && (check_class[l] == CLASS_W'(p));
+        lane_agent[p][l]  = check_msg[l].agent;
+      end
+    end
+
+    acb_odp_retry #(
+        .LANES  (NP),
+        .DEPTH  (RETRY_DEPTH),
+        .COUNT_W(RETRY_COUNT_W)
+    ) u_retry (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (record_push[p]),
+        .push_agent_i(lane_agent[p]),
+        .push_slice_i(check_slice),
+        .lane_full_o (record_lane_full[p]),
+        .pop_i       (record_pop[p]),
+        .head_valid_o(head_valid[p]),
+        .head_agent_o(head_agent[p]),
+        .head_slice_o(head_slice[p]),
+        .empty_o     (record_empty[p])
+    );
+
+    always_comb begin
+      record_pop[p] = 1'b0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        record_pop[p] = record_pop[p] || grant_onehot[s][p];
+      end
+    end
+
+    assign grant_push[p] = record_pop[p];
+
+    always_comb begin
+      grant_msg[p]            = '0;
+      grant_msg[p].opcode     = OP_CREDIT_GRANT;
+      grant_msg[p].resp       = RESP_OK;
+      grant_msg[p].state      = ST_I;
+      grant_msg[p].agent      = head_agent[p];
+      grant_msg[p].txn        = TXN_W'({2'b00, head_slice[p], TXN_INDEX_W'(0)});
+      grant_msg[p].src_socket = socket_id_i;
+      grant_msg[p].dst_socket = socket_of(socket_id_i, PEER_W'(p), SOCKETS);
+    end
+
+    // verilator lint_off PINCONNECTEMPTY
+    acb_fifo #(
+        .T    (acb_msg_t),
+        .DEPTH(GRANT_DEPTH)
+    ) u_grant_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (grant_push[p]),
+        .data_i (grant_msg[p]),
+        .full_o (grant_full[p]),
+        .pop_i  (out_rsp_ready[RSP_SRC+NP+p]),
+        .data_o (grant_head[p]),
+        .empty_o(grant_empty[p]),
+        .count_o()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  // The error count takes one pulse per cycle, so routing errors leave one at a time.
+  // verilator lint_off PINCONNECTEMPTY
   acb_rr_arb #(
       .N(NP)
-  ) u_grant_arb (
+  ) u_reject_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (grant_candidate),
-      .grant_o      (grant_onehot),
-      .grant_index_o(grant_peer),
-      .advance_i    (grant_send)
-  );
-
-  always_comb begin
-    grant_record = '0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      grant_record = grant_record | ({$bits(retry_rec_t) {grant_onehot[p]}} & retry_head[p]);
-    end
-  end
-
-  assign grant_slice     = grant_record.slice;
-  assign push_request[0] = (grant_candidate != '0);
-  assign grant_send      = push_grant[0];
-
-  always_comb begin
-    push_msg[0]            = '0;
-    push_msg[0].opcode     = OP_CREDIT_GRANT;
-    push_msg[0].resp       = RESP_OK;
-    push_msg[0].state      = ST_I;
-    push_msg[0].agent      = grant_record.agent;
-    push_msg[0].txn        = TXN_W'({2'b00, grant_slice, TXN_INDEX_W'(0)});
-    push_msg[0].src_socket = socket_id_i;
-    push_msg[0].dst_socket = socket_of(socket_id_i, PEER_W'(grant_peer), SOCKETS);
-  end
-
-  // one local response per cycle
-  // verilator lint_off PINCONNECTEMPTY
-  acb_rr_arb #(
-      .N(PUSHERS)
-  ) u_push_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (push_request & {PUSHERS{!local_full}}),
-      .grant_o      (push_grant),
+      .req_i        (reject_request),
+      .grant_o      (reject),
       .grant_index_o(),
       .advance_i    (1'b1)
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign push_any = (push_grant != '0);
-
-  always_comb begin
-    push_data = '0;
-    for (int unsigned i = 0; i < PUSHERS; i++) begin
-      push_data = push_data | ({MSG_W{push_grant[i]}} & push_msg[i]);
-    end
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  acb_fifo #(
-      .T    (acb_msg_t),
-      .DEPTH(LOCAL_RSP_DEPTH)
-  ) u_local_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push_any),
-      .data_i (push_data),
-      .full_o (local_full),
-      .pop_i  (local_pop),
-      .data_o (local_head),
-      .empty_o(local_empty),
-      .count_o()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign route_err_o     = |reject;
 
   // outbound channels
-  assign out_rsp_valid   = {!local_empty, out_rsp_valid_i};
-  assign out_rsp_msg     = {local_head, out_rsp_msg_i};
+  assign out_rsp_valid   = {~grant_empty, ~local_empty, out_rsp_valid_i};
+  assign out_rsp_msg     = {grant_head, local_head, out_rsp_msg_i};
   assign out_rsp_ready_o = out_rsp_ready[RSP_SRC-1:0];
-  assign local_pop       = out_rsp_ready[RSP_SRC];
 
   acb_odp_out #(
       .T         (acb_msg_t),
@@ -726,7 +682,7 @@ module acb_odp
 
   acb_odp_out #(
       .T         (acb_msg_t),
-      .SOURCES   (RSP_SRC + 1),
+      .SOURCES   (RSP_SOURCES),
       .LANES     (NP),
       .CREDIT_MAX(DIE_CREDIT_MAX)
   ) u_out_rsp (
@@ -793,22 +749,41 @@ module acb_odp
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks
     `ACB_ASSERT(snp_held_until_taken,
                 snp_valid_o[s] && !snp_ready_i[s] |=> snp_valid_o[s] && $stable(snp_msg_o[s]))
-    `ACB_ASSERT(one_alloc_source,
-                !(grant_send && grant_slice == s[0] && forward[s] && !use_reservation[s]))
-    `ACB_ASSERT(granted_has_reservation,
-                check_valid[s] && !check_error[s] && check_msg[s].granted |-> use_reservation[s])
+    `ACB_ASSERT(one_alloc_source, !(grant_send[s] && forward_any[s] && !forward_reserved[s]))
 
     for (genvar p = 0; p < NP; p++) begin : g_peer_checks
       `ACB_ASSERT(reservation_within_use, reserved_q[s][p] <= rt_used[s][p])
     end
   end
 
-  `ACB_ASSERT(push_has_room, push_any |-> !local_full)
+  // A resend with its reservation competes only with the other lanes for its slice.
+  logic [NP-1:0][CLASS_W:0] reserved_wait_q;
 
-  `ACB_ASSERT(retry_or_grant, !(grant_send && (retry != '0)))
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_wait_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NP; l++) begin
+        if (check_valid[l] && use_reservation[l] && !forward[l]) begin
+          reserved_wait_q[l] <= reserved_wait_q[l] + 1'b1;
+        end else begin
+          reserved_wait_q[l] <= '0;
+        end
+      end
+    end
+  end
 
-  for (genvar p = 0; p < NP; p++) begin : g_retry_checks
-    `ACB_ASSERT(spilled_head_waits, !spill_empty[p] |-> head_count[p] != '0)
+  for (genvar l = 0; l < NP; l++) begin : g_lane_req_checks
+    `ACB_ASSERT(granted_has_reservation,
+                check_valid[l] && !check_error[l] && check_msg[l].granted |-> use_reservation[l])
+    `ACB_ASSERT(one_outcome, $onehot0({forward[l], retry[l], reject[l]}))
+    `ACB_ASSERT(reserved_forward_bound, 32'(reserved_wait_q[l]) < NP)
+    `ACB_ASSERT(local_push_room, local_push[l] |-> !local_full[l])
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_home_checks
+    `ACB_ASSERT(grant_push_room, grant_push[p] |-> !grant_full[p])
+    `ACB_ASSERT(one_grant_per_home, !(grant_onehot[0][p] && grant_onehot[1][p]))
   end
 `endif
 

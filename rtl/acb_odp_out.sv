@@ -25,18 +25,20 @@ module acb_odp_out #(
   localparam int unsigned COUNT_W = $clog2(CREDIT_MAX + 1);
   localparam int unsigned DATA_W = $bits(T);
 
-  logic [LANE_W-1:0]              lane_start_q;
-  logic [ LANES-1:0]              lane_available;
-  logic [ LANES-1:0][COUNT_W-1:0] lane_count;
-  logic [ LANES-1:0][  LANES-1:0] slot_lane;
-  logic [   LANES:0][SOURCES-1:0] taken;
-  logic [ LANES-1:0][SOURCES-1:0] slot_request;
-  logic [ LANES-1:0][SOURCES-1:0] slot_grant;
-  logic [ LANES-1:0][ DATA_W-1:0] slot_data;
-  logic [ LANES-1:0]              send;
-  T     [ LANES-1:0]              send_data;
-  logic [ LANES-1:0]              lane_valid_q;
-  T     [ LANES-1:0]              lane_data_q;
+  logic [ LANE_W-1:0]              lane_start_q;
+  logic [  LANES-1:0]              lane_available;
+  logic [  LANES-1:0][COUNT_W-1:0] lane_count;
+  logic [  LANES-1:0][  LANES-1:0] slot_lane;
+  logic [    LANES:0][SOURCES-1:0] taken;
+  logic [  LANES-1:0][SOURCES-1:0] slot_request;
+  logic [  LANES-1:0][SOURCES-1:0] slot_grant;
+  logic [SOURCES-1:0]              mask_q;
+  logic [SOURCES-1:0]              last_grant;
+  logic [  LANES-1:0][ DATA_W-1:0] slot_data;
+  logic [  LANES-1:0]              send;
+  T     [  LANES-1:0]              send_data;
+  logic [  LANES-1:0]              lane_valid_q;
+  T     [  LANES-1:0]              lane_data_q;
 
   // credits per lane
   for (genvar l = 0; l < LANES; l++) begin : g_lane_credit
@@ -65,25 +67,38 @@ module acb_odp_out #(
     end
   end
 
-  // one source per slot, each source at most once
+  // Every slot picks from one rotating pointer, so the slots of a cycle take the first valid
+  // sources in turn and a waiting source is passed by each other source at most once.
   assign taken[0] = '0;
 
   for (genvar i = 0; i < LANES; i++) begin : g_slot
+    logic               masked_found;
+    logic [SOURCES-1:0] masked_grant;
+    logic [SOURCES-1:0] plain_grant;
+
     assign slot_request[i] = src_valid_i & ~taken[i] & {SOURCES{(lane_available & slot_lane[i]) != '0}};
 
     // verilator lint_off PINCONNECTEMPTY
-    acb_rr_arb #(
+    acb_find_first #(
         .N(SOURCES)
-    ) u_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (slot_request[i]),
-        .grant_o      (slot_grant[i]),
-        .grant_index_o(),
-        .advance_i    (1'b1)
+    ) u_masked (
+        .req_i   (slot_request[i] & mask_q),
+        .found_o (masked_found),
+        .index_o (),
+        .onehot_o(masked_grant)
+    );
+
+    acb_find_first #(
+        .N(SOURCES)
+    ) u_plain (
+        .req_i   (slot_request[i]),
+        .found_o (),
+        .index_o (),
+        .onehot_o(plain_grant)
     );
     // verilator lint_on PINCONNECTEMPTY
 
+    assign slot_grant[i] = masked_found ? masked_grant : plain_grant;
     assign taken[i+1] = taken[i] | slot_grant[i];
 
     always_comb begin
@@ -91,6 +106,24 @@ module acb_odp_out #(
       for (int unsigned j = 0; j < SOURCES; j++) begin
         slot_data[i] = slot_data[i] | ({DATA_W{slot_grant[i][j]}} & DATA_W'(src_data_i[j]));
       end
+    end
+  end
+
+  // pointer just past the last source taken
+  always_comb begin
+    last_grant = '0;
+    for (int unsigned i = 0; i < LANES; i++) begin
+      if (slot_grant[i] != '0) begin
+        last_grant = slot_grant[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (last_grant != '0) begin
+      mask_q <= ~SOURCES'({last_grant, 1'b0} - 1'b1);
     end
   end
 
@@ -130,7 +163,30 @@ module acb_odp_out #(
   assign lane_data_o  = lane_data_q;
 
 `ifndef SYNTHESIS
+  localparam int unsigned WAIT_W = $clog2(SOURCES + 1);
+
+  // cycles a source has waited while some lane had a credit
+  logic [SOURCES-1:0][WAIT_W-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < SOURCES; j++) begin
+        if (!src_valid_i[j] || src_ready_o[j]) begin
+          wait_q[j] <= '0;
+        end else if (lane_available != '0) begin
+          wait_q[j] <= wait_q[j] + 1'b1;
+        end
+      end
+    end
+  end
+
   `ACB_ASSERT(ready_only_when_valid, (src_ready_o & ~src_valid_i) == '0)
+
+  for (genvar j = 0; j < SOURCES; j++) begin : g_source_checks
+    `ACB_ASSERT(source_wait_bound, 32'(wait_q[j]) < SOURCES)
+  end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
     `ACB_ASSERT(send_with_credit, send[l] |-> lane_count[l] != '0)

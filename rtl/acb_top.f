@@ -15,6 +15,7 @@ rtl/acb_qos.sv
 rtl/acb_regs.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
+rtl/acb_odp_retry.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv

@@ -23,6 +23,11 @@ module tb_odp;
   localparam int unsigned REQUESTS = 600;
   localparam int unsigned SIDE_MESSAGES = 300;
   localparam int unsigned CD_OUTSTANDING = 60;
+  localparam int unsigned RATE_FILL = 30;
+  localparam int unsigned RATE_BURST = 40;
+  localparam int unsigned RATE_SLACK = 8;
+  localparam int unsigned RATE_GRANTS = 48;
+  localparam real GRANT_RATE = 1.3;
 
   typedef enum int {
     CH_REQ = 0,
@@ -325,7 +330,8 @@ module tb_odp;
   acb_msg_t                     pending_req       [int];
   logic        [  SOCKET_W-1:0] pending_home      [int];
   logic                         pending_error     [int];
-  acb_msg_t                     retried           [        NP] [ $];
+  int unsigned                  pending_lane      [int];
+  acb_msg_t                     retried           [        NP] [NP] [$];
   acb_msg_t                     resend            [         $];
   acb_msg_t                     lane_queue        [        NP] [ $];
   int unsigned                  next_txn;
@@ -342,6 +348,18 @@ module tb_odp;
   int                           rt_free_at        [NUM_SLICES] [NP]  [$];
   int                           rt_peak           [NUM_SLICES] [NP];
   logic                         rt_hold_long;
+  logic                         rt_hold_all;
+  logic                         rt_release;
+
+  // retry and grant rate
+  logic                         fast_credit;
+  logic                         rate_on;
+  int unsigned                  rate_retries;
+  int unsigned                  rate_first_retry;
+  int unsigned                  rate_last_retry;
+  int unsigned                  rate_grants;
+  int unsigned                  rate_first_grant;
+  int unsigned                  rate_last_grant;
 
   // die side credits
   int                           die_credit        [         4] [NP];
@@ -406,12 +424,40 @@ module tb_odp;
     return msg;
   endfunction
 
+  // a read homed at peer p
+  function automatic acb_msg_t make_read(int p);
+    acb_msg_t              msg;
+    logic     [PAGE_W-1:0] page;
+    msg = '0;
+    msg.opcode = OP_RD_SHARED;
+    unique case (p)
+      0: page = PAGE_W'(34'h3_0000_0000 + 34'($urandom % 4096));
+      1: page = PAGE_W'(34'h3000 + 34'($urandom % 4096));
+      default: page = PAGE_W'(34'h1000 + 34'($urandom % 4096));
+    endcase
+    msg.addr  = {page, 6'($urandom)};
+    msg.agent = AGENT_W'($urandom);
+    return msg;
+  endfunction
+
+  task automatic queue_reads(int per_lane);
+    for (int k = 0; k < per_lane; k++) begin
+      for (int l = 0; l < NP; l++) begin
+        lane_queue[l].push_back(make_read((k + l) % NP));
+        requests_sent++;
+      end
+    end
+  endtask
+
   // the caching domain keeps a bounded number of requests open
   function automatic int unsigned outstanding();
     int unsigned count;
     count = pending_req.size() + resend.size();
     for (int l = 0; l < NP; l++) begin
-      count += retried[l].size() + lane_queue[l].size();
+      count += lane_queue[l].size();
+      for (int p = 0; p < NP; p++) begin
+        count += retried[p][l].size();
+      end
     end
     return count;
   endfunction
@@ -421,11 +467,11 @@ module tb_odp;
     if (!rst_n) begin
       die_req_valid_in <= '0;
     end else begin
-      // one resend on a random lane first
-      if (resend.size() != 0) begin
-        int l;
-        l = $urandom % NP;
-        lane_queue[l].push_back(resend.pop_front());
+      // resends first, at most one per lane
+      for (int l = 0; l < NP; l++) begin
+        if (resend.size() != 0 && $urandom % 2 == 0) begin
+          lane_queue[l].push_back(resend.pop_front());
+        end
       end
       for (int l = 0; l < NP; l++) begin
         if (traffic_on && requests_sent < request_limit && lane_queue[l].size() == 0
@@ -447,6 +493,7 @@ module tb_odp;
           expect_route(msg, home, error);
           pending_req[int'(msg.txn)]   = msg;
           pending_home[int'(msg.txn)]  = home;
+          pending_lane[int'(msg.txn)]  = l;
           pending_error[int'(msg.txn)] = error;
           die_credit[CH_REQ][l]--;
           die_req_valid_in[l] <= 1'b1;
@@ -522,8 +569,12 @@ module tb_odp;
                    rt_quota[p].cap
                    ));
             end
-            rt_free_at[s][p].push_back(
-                cycle + (rt_hold_long ? 40 + $urandom % 80 : 2 + $urandom % 10));
+            if (rt_hold_all) begin
+              rt_free_at[s][p].push_back(32'h7fff_ffff);
+            end else begin
+              rt_free_at[s][p].push_back(
+                  cycle + (rt_hold_long ? 40 + $urandom % 80 : 2 + $urandom % 10));
+            end
           end
         end
       end
@@ -534,7 +585,7 @@ module tb_odp;
           count = 0;
           kept.delete();
           for (int i = 0; i < rt_free_at[s][p].size(); i++) begin
-            if (rt_free_at[s][p][i] <= int'(cycle) && count < 3) begin
+            if ((rt_release || rt_free_at[s][p][i] <= int'(cycle)) && count < 3) begin
               count++;
             end else begin
               kept.push_back(rt_free_at[s][p][i]);
@@ -573,7 +624,7 @@ module tb_odp;
             end
             odp_credit[c][l]--;
             lane_out_count[c][l]++;
-            odp_return_wait[c][l].push_back(cycle + $urandom % 6);
+            odp_return_wait[c][l].push_back(cycle + (fast_credit ? 0 : $urandom % 6));
           end
           if (ready && advertise_left[c][l] != 0) begin
             advertise_left[c][l]--;
@@ -639,31 +690,53 @@ module tb_odp;
               end else if (msg.agent != pending_req[txn].agent) begin
                 fail($sformatf("RETRY for txn %0d: agent not echoed", txn));
               end else begin
-                retried[peer_index(pending_home[txn])].push_back(pending_req[txn]);
+                retried[peer_index(pending_home[txn])][pending_lane[txn]].push_back(pending_req[txn]);
                 pending_req.delete(txn);
                 pending_home.delete(txn);
                 pending_error.delete(txn);
                 retries++;
+                if (rate_on) begin
+                  if (rate_retries == 0) begin
+                    rate_first_retry = cycle;
+                  end
+                  rate_retries++;
+                  rate_last_retry = cycle;
+                end
               end
             end
             OP_CREDIT_GRANT: begin
               int p;
+              int taken;
               p = peer_index(msg.dst_socket);
-              if (msg.dst_socket == OWN || retried[p].size() == 0) begin
-                fail($sformatf("CREDIT_GRANT toward %0d with nobody waiting", msg.dst_socket));
-              end else if (retried[p][0].agent != msg.agent) begin
+              // records of one lane keep their order, lanes of one cycle are merged
+              taken = -1;
+              for (int r = 0; r < NP; r++) begin
+                if (retried[p][r].size() != 0 && retried[p][r][0].agent == msg.agent
+                    && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
+                    && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
+                  taken = r;
+                end
+              end
+              if (msg.dst_socket == OWN || taken < 0) begin
                 fail($sformatf(
-                     "CREDIT_GRANT toward %0d for agent %0d, oldest is %0d",
+                     "CREDIT_GRANT toward %0d for agent %0d slice %0d matches no oldest record",
                      msg.dst_socket,
                      msg.agent,
-                     retried[p][0].agent
+                     txn_unpack(msg.txn).slice
                      ));
               end else begin
                 acb_msg_t again;
-                again = retried[p].pop_front();
+                again = retried[p][taken].pop_front();
                 again.granted = 1'b1;
                 resend.push_back(again);
                 grants++;
+                if (rate_on) begin
+                  if (rate_grants == 0) begin
+                    rate_first_grant = cycle;
+                  end
+                  rate_grants++;
+                  rate_last_grant = cycle;
+                end
               end
             end
             default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
@@ -978,9 +1051,7 @@ module tb_odp;
     quiet = 0;
     while (quiet < 200) begin
       @(negedge clk);
-      if (pending_req.size() == 0 && resend.size() == 0 && retried[0].size() == 0
-          && retried[1].size() == 0 && retried[2].size() == 0
-          && lane_queue[0].size() == 0 && lane_queue[1].size() == 0 && lane_queue[2].size() == 0) begin
+      if (outstanding() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -1000,6 +1071,12 @@ module tb_odp;
     traffic_on     = 1'b0;
     side_on        = 1'b0;
     rt_hold_long   = 1'b0;
+    rt_hold_all    = 1'b0;
+    rt_release     = 1'b0;
+    fast_credit    = 1'b0;
+    rate_on        = 1'b0;
+    rate_retries   = 0;
+    rate_grants    = 0;
     stat_flit      = '0;
     stat_data_flit = '0;
     idle_cycles    = 0;
@@ -1074,6 +1151,57 @@ module tb_odp;
     wait_drained();
     side_on = 1'b0;
     repeat (300) @(negedge clk);
+
+    // every entry held, then a burst that is retried on all lanes
+    for (int p = 0; p < NP; p++) begin
+      apb_write(12'(32'h204 + 8 * p), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    end
+    fast_credit = 1'b1;
+    rt_hold_all = 1'b1;
+    queue_reads(RATE_FILL);
+    while (pending_req.size() != 0 || resend.size() != 0
+           || lane_queue[0].size() + lane_queue[1].size() + lane_queue[2].size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    rate_on = 1'b1;
+    queue_reads(RATE_BURST);
+    while (rate_retries < NP * RATE_BURST && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    $display("odp: %0d retries in %0d cycles", rate_retries,
+             rate_last_retry - rate_first_retry + 1);
+    if (rate_retries != NP * RATE_BURST
+        || rate_last_retry - rate_first_retry + 1 > RATE_BURST + RATE_SLACK) begin
+      fail($sformatf(
+           "retry burst: %0d of %0d retries in %0d cycles, expected one per lane per cycle",
+           rate_retries,
+           NP * RATE_BURST,
+           rate_last_retry - rate_first_retry + 1
+           ));
+    end
+
+    // entries freed at once, grants counted until the pool runs out
+    repeat (20) @(negedge clk);
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    while (rate_grants < RATE_GRANTS && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    $display("odp: %0d grants in %0d cycles", rate_grants, rate_last_grant - rate_first_grant + 1);
+    if (rate_grants < RATE_GRANTS
+        || real'(rate_grants) < GRANT_RATE * real'(rate_last_grant - rate_first_grant + 1)) begin
+      fail($sformatf(
+           "grant burst: %0d grants in %0d cycles, expected %0.2f per cycle",
+           rate_grants,
+           rate_last_grant - rate_first_grant + 1,
+           GRANT_RATE
+           ));
+    end
+    rt_release = 1'b0;
+    rate_on    = 1'b0;
+    wait_drained();
+    fast_credit = 1'b0;
 
     apb_check(12'h330, 32'(route_errors));
     if (irq != (route_errors != 0)) begin
