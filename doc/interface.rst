@@ -706,6 +706,16 @@ request for that home is retried while any record for it waits. A request with
 ``granted`` 1 and no reservation for its agent, home and slice is a protocol
 error.
 
+Each lane has a request pipeline of its own, so arrival is the cycle in which a
+request reaches the admission check of its lane. Requests of one lane are
+recorded in the order the lane carried them, and requests that arrive in the
+same cycle are recorded lane 0 first. The order between requests sent on
+different lanes is otherwise free. Per cycle the bridge answers up to one RETRY
+or routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, at
+most one of them per home. These share the response lanes with every other
+response to the die, and no source of the response channel waits longer than
+one turn of the others while a lane has a credit.
+
 An agent that holds a retried request for a home and slice sends no other
 request for that home and slice until its CREDIT_GRANT arrives. The bridge
 therefore keeps at most one record per agent, home and slice. The bridge holds

@@ -74,6 +74,40 @@ each outbound message or beat on any lane with a credit, and takes inbound
 traffic from all lanes in the same cycle. Inbound requests and snoops go to the slice given by
 their address, and responses and beats to the slice in their ``txn``.
 
+On-die port
+-----------
+
+Each lane's inbound requests pass a pipeline of their own, with three routing
+stages (range compare, resolve, check) and the admission check. At admission a
+request is forwarded to the requester tracker of its slice, retried, or ended
+with a routing error. A slice takes one request per cycle, so lanes that
+forward to the same slice in one cycle are served in round robin and the
+others hold for a cycle. A resend that holds a reservation needs no quota. Other
+requests allocate from the slice's quota only when no credit grant takes it in
+the same cycle, because the quota pool takes one allocation per cycle. Routing
+errors leave one per cycle, because the error count takes one pulse.
+
+Retried requesters are kept per home in a queue of 64 records, which takes one
+push per lane per cycle in lane order. Past that, they are counted per agent
+and slice, and the counted requesters are served in round robin, one half of
+the keys per slice with the halves alternating. A spilled grant takes two
+cycles, because the head is registered. Each slice sends at most one credit
+grant per cycle, chosen in round robin among the homes whose oldest record is
+for that slice and can take an entry. The port therefore sends up to two
+grants per cycle and at most one per home.
+
+Retries and routing errors wait in a four-deep FIFO per lane and grants in a
+two-deep FIFO per home. Both are sources of the outbound response channel,
+next to the slices' own responses. Each outbound channel gives its free lanes
+to sources from one rotating pointer, so a waiting source is passed by every
+other source at most once.
+
+The port keeps pace with 1.3 reads per cycle when every read is retried once,
+but the die's response lanes do not. Each read then adds a RETRY and a
+CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
+need 5.2 messages per cycle against three lanes. With every read retried, the
+lanes hold a bridge to about 0.75 reads per cycle.
+
 Sequencer
 ---------
 
