@@ -171,9 +171,10 @@ Second review
        first was. After the first is accepted, other agents' retried requests
        take every freed entry and the second write waits without bound.
      - serious, hang
-     - Not built. Writes retried only for their order are recorded apart.
-       Once the predecessor is accepted, an entry is reserved for the next
-       write in stamp order and its credit grant is sent.
+     - Specified, not yet built. Writes retried only for their order are
+       recorded apart. Once the predecessor is accepted, an entry is reserved
+       for the next write in stamp order, before the home's other retried
+       requests, and its credit grant is sent.
      - lands with the commit buffer
    * - R2-5
      - Slots and ports. Under uniform reads a link direction carries two data

@@ -138,15 +138,15 @@ Field            Bits      Meaning
 ``data_follows`` 116       two beats follow this message (GRANT, SNP_RESP with data)
 ``dirty``        115       the following data is dirty (SNP_RESP)
 ``device``       114       the request is to a device range (RD_DEVICE, WR_DEVICE)
-``ordered``      113       ordered device write, commit buffer (not yet built), else 0
+``ordered``      113       ordered device write, or an ordered RETRY, CREDIT_GRANT, WR_GO or COMP
 ``granted``      112       request resent after CREDIT_GRANT
 ``src_socket``   111:110   sending socket, on the link
 ``dst_socket``   109:108   receiving socket on the link, home socket in RETRY and CREDIT_GRANT
 ``agent``        107:102   die-side agent, see identifiers
 ``txn``          101:90    transaction id, see identifiers
 ``rtxn``         89:78     responder id for the reply, see identifiers
-``ord_src``      77:72     ordering source, commit buffer (not yet built), else 0
-``ord_seq``      71:64     ordering stamp, commit buffer (not yet built), else 0
+``ord_src``      77:72     ordering source of an ordered write or FENCE, else 0
+``ord_seq``      71:64     stamp on die, sequence number on the link, else 0
 ``addr``         63:24     line address ``la``
 ``rsvd``         23:0      zero
 ================ ========= ===========================================================================
@@ -226,7 +226,7 @@ Opcode              Value  VC       Sent by                      Meaning
 ``OP_WR_DEVICE``    0x05   req      CD to R, R to H, H to HN     unordered device write, with byte enables
 ``OP_WB_DIRTY``     0x06   req      CD to R, R to H, H to HN     write back a dirty line, ``state`` is the sender's new state
 ``OP_WB_CLEAN``     0x07   req      CD to R, R to H, H to HN     drop a clean line, ``state`` is the sender's new state
-``OP_FENCE``        0x08   req      CD to R                      commit buffer (not yet built)
+``OP_FENCE``        0x08   req      CD to R                      completes after earlier ordered writes of its source
 ``OP_SNP_SHARED``   0x10   snp      H to peer, R to CD, HN to H  keep a shared copy, return dirty data
 ``OP_SNP_UNIQUE``   0x11   snp      H to peer, R to CD, HN to H  invalidate, return dirty data
 ``OP_SNP_INV``      0x12   snp      H to peer, R to CD, HN to H  invalidate for an eviction, return dirty data
@@ -318,7 +318,7 @@ Slot order is send order: header slot 0, header slot 1, body slot 0, body
 slot 1. The bridge fills valid slots from the front. The receiver takes the
 valid slots in that order whatever the pattern. No order is kept between VCs,
 and none between a data flit's beat and its messages. Within one VC the link
-keeps the send order, but only the commit buffer (not yet built) relies on it.
+keeps the send order, and ordered writes rely on it.
 
 Link credits
 ~~~~~~~~~~~~
@@ -378,10 +378,12 @@ and does not route again.
 * home equal to the own socket
 * device range with an opcode other than RD_DEVICE or WR_DEVICE
 * normal range with RD_DEVICE or WR_DEVICE
-* FENCE, a write with ``ordered`` 1 (until the commit buffer is built), or an
-  opcode that is not a request
+* ``ordered`` 1 with an opcode other than WR_DEVICE and FENCE, or an opcode
+  that is not a request
 
-Each such request increments ``ROUTE_ERRS``.
+Each such request increments ``ROUTE_ERRS``. A FENCE is not routed, and an
+ordered write that fails these checks still ends in stamp order (see ordered
+writes and fences).
 
 Slices
 ------
@@ -731,6 +733,148 @@ peers by round robin. Requests to the HNs on behalf of different peers are
 issued by round robin as well. The ``WEIGHT_p`` registers are stored but do not
 yet weight these choices, so every peer is served as with weight 1.
 
+Ordered writes and fences
+-------------------------
+
+A WR_DEVICE with ``ordered`` 1 is an ordered write, and a FENCE is always
+ordered whatever its ``ordered`` bit. Both belong to the ordering source in
+``ord_src`` and carry the source's stamp in ``ord_seq``. All requests of one
+source come from one agent. A source stamps its ordered writes and fences 0,
+1, 2 and so on from reset, in the order it issues them, and wraps from 255 to
+0. A source has at most ``ORD_WINDOW`` of them outstanding, counted from
+sending the request to receiving its COMP. Sources are
+independent, and no order is kept between sources or between ordered and other
+requests. An ordered write follows the unordered write flow on die and on the
+link, with the additions below. A FENCE goes to no home, and its address is
+ignored.
+
+The commit buffer of the requester holds each accepted ordered write and fence
+from acceptance until its COMP is returned to the die. It has ``ICB_DEPTH``
+slots, shared among homes like the requester entries: each home has a floor of
+``ICB_DEPTH/(2*NP)`` slots (rounded down) and a cap of
+``ICB_DEPTH - (NP-1)*floor``. A FENCE takes a slot from the shared pool above
+the floors.
+
+=============== ======= =========================================================
+Constant        Value   Meaning
+=============== ======= =========================================================
+``ICB_DEPTH``   128     commit-buffer slots per bridge, floor 21 and cap 86 at
+                        four sockets
+``ORD_WINDOW``  128     ordered writes and fences a source may have outstanding
+=============== ======= =========================================================
+
+Acceptance on die
+~~~~~~~~~~~~~~~~~
+
+The requester keeps the next expected stamp of each source, 0 after reset. A
+request with stamp ``ord_seq`` is at distance ``d = (ord_seq - expected) mod
+256`` from it. Only the request at distance 0 can be accepted, so a source's
+ordered writes and fences are accepted strictly in stamp order. Accepting it
+advances the expected stamp by one. The outcomes are checked in the order of
+the table, and the first that applies is taken.
+
+=============================================== ================================================================
+Condition                                       Outcome
+=============================================== ================================================================
+d at or above 128                               COMP ``RESP_ERR`` at once, outside stamp order. Nothing is
+                                                recorded, the expected stamp does not move, and ``ROUTE_ERRS``
+                                                counts it. This is a protocol error of the die (a repeated or
+                                                stale stamp, or more than 128 outstanding).
+d from 1 to 127                                 Order retry: RETRY with ``ordered`` 1, recorded by the commit
+                                                buffer.
+d = 0, ``granted`` 1 with a reservation         Accepted.
+d = 0, no slot free for it                      Order retry, recorded. The request waits for a slot. A write
+                                                takes a slot within its home's floor, the shared pool and the
+                                                home's cap. A FENCE and a write with a routing error take one
+                                                from the shared pool.
+d = 0, FENCE                                    Accepted.
+d = 0, write with a routing error               Accepted and ended in stamp order with COMP ``RESP_ERR``.
+                                                ``ROUTE_ERRS`` counts it. Nothing goes to a home.
+d = 0, write to a home other than the one of    Order retry, recorded. The write waits until those writes have
+the source's writes still outstanding           completed, that is until their COMPs have reached the requester.
+d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write, and the bridge
+rules of retry and credit grant on die          answers RETRY with ``ordered`` 0 and records it with the other
+                                                retried requests of its home.
+d = 0, otherwise                                Accepted.
+=============================================== ================================================================
+
+A RETRY carries the request's ``ord_src`` and ``ord_seq`` in either case.
+After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
+the reserved slot makes sure it is accepted. While the write at the expected
+stamp is retried, every later write and fence of its source is at distance 1
+or more and gets an order retry, so later writes never hold the slots or
+entries that an earlier one needs.
+
+A write that got an order retry is resent only after a CREDIT_GRANT with
+``ordered`` 1, ``ord_src`` and ``ord_seq`` that names it. The grant carries the
+CD's agent, ``dst_socket`` the write's home and ``txn`` with ``slice`` the
+slice of the write's line and the other bits zero. For a FENCE or a write with
+a routing error, ``dst_socket`` is the own socket and ``txn`` is zero.
+The commit buffer sends it once the recorded request is at distance 0 and
+
+* a slot can be reserved for it,
+* for a write, a requester entry can be reserved in its slice toward its home,
+  before any request recorded for that home by an entry retry, and
+* for a write, no write of its source to another home is outstanding.
+
+All three are then reserved, and the resend with ``granted`` 1 is accepted.
+When an accepted request advances the expected stamp to a recorded one, its
+grant goes out in the next cycles if these hold, without waiting for another
+event.
+
+The order retry and the order grant are how a write waits for its turn. The CD
+keeps every write it has sent until its COMP. After any RETRY of an ordered
+write or FENCE it sends no later one of that source until the retried one has
+been resent. A source that skips a stamp is not detected. Its later
+requests get order retries and wait, and containment is meant to end them.
+
+Order on the link and at the home
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requester numbers the accepted ordered writes of each source and home 0,
+1, 2 and so on from reset, wrapping from 255 to 0, and sends the number in
+``ord_seq`` of the request on the link. ``ord_src`` is passed unchanged. A
+FENCE and a write ended with a routing error take no number. The writes of one
+source to one home enter the link in number order without waiting for
+completions. Because a write to another home waits for completion, the writes
+of one source are outstanding at one home at a time.
+
+The home keeps the next expected number of each peer and source, 0 after
+reset. It sends WR_GO and takes the write data of an ordered write as for an
+unordered one, but sends its WR_DEVICE to the HN (step 4 of the unordered
+write, with ``ordered`` 0) only when its number is the expected one, which then
+advances by one.
+The writes of one source are thus released to the HN in number order. Reads,
+unordered writes, other sources' writes and other peers' writes pass them.
+Each write's predecessor reached the home earlier on the same link and already
+holds a home entry, so the wait never depends on a later request. Since a
+source has fewer than 256 writes outstanding, a number is reused only after
+the write that last carried it was released.
+
+Completions
+~~~~~~~~~~~
+
+The WR_GO and COMP that the requester returns for an ordered write, and the
+COMP of a FENCE, carry ``ordered`` 1, ``ord_src``, ``ord_seq`` (the stamp) and
+the CD's ``txn`` and agent. The COMP of an ordered write or FENCE is returned
+only after the COMPs of every earlier stamp of its source, so completions reach
+the source in stamp order. A write's COMP is held in its slot until then, and
+the slot frees when the COMP leaves. A FENCE is complete once every earlier
+ordered write of its source has completed. It holds nothing else, and requests
+that are not ordered writes of its source pass it. At most one held COMP is
+returned per cycle.
+
+Error outcomes:
+
+* An error COMP from the HN for an ordered write ends it with ``RESP_ERR`` as
+  for an unordered write, and the COMP to the CD keeps its place in stamp
+  order. Later writes of the source are not affected.
+* A FENCE returns ``RESP_ERR`` when an ordered write of its source between the
+  previous FENCE and it ended with ``RESP_ERR``, else ``RESP_OK``.
+* A write with a routing error and a stamp that is too far off are covered by
+  the acceptance table.
+* A full commit buffer gives order retries, so it only delays the source.
+
 Errors and poison
 -----------------
 
@@ -817,6 +961,8 @@ Peer requests competing for home entries     Each peer has its floor. Above it t
                                              the peer's cap. A peer's own requests are taken in link order.
 CLEAN_UNIQUE after R lost its copy           H finds R no longer present and answers GRANT with data, as for RD_UNIQUE.
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
+Ordered write meets other requests to its    The sequencer orders them as for an unordered write. Stamp order binds only the
+line                                         writes and fences of one source, and the order between sources is free.
 HN snoop meets a parked eviction             Order free. If the snoop goes first, the record is emptied and the eviction later sends
                                              only WB_CLEAN. Otherwise it is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
@@ -826,26 +972,6 @@ Units not yet built
 
 The following rules belong to units still to be built. Tests for them wait for
 those units.
-
-Commit buffer
-~~~~~~~~~~~~~
-
-FENCE and WR_DEVICE with ``ordered`` 1 carry ``ord_src`` (source) and
-``ord_seq`` (per-source stamp). Until the commit buffer is built they end with
-COMP ``RESP_ERR`` at the requester, like a routing error.
-
-* The requester accepts a source's ordered writes only in stamp order. While
-  one is retried for want of an entry, the later ones are retried too, so they
-  never hold entries an earlier one needs.
-* A write retried only because an earlier one of its source was retried is
-  recorded apart from the entry-retry records. Once its predecessor is
-  accepted, an entry is reserved for the next write in stamp order and its
-  CREDIT_GRANT (``ordered`` 1, ``ord_src``, ``ord_seq``) is sent.
-* Writes of one source to one home go onto the link in stamp order, numbered
-  per source and home in ``ord_seq``, without waiting for completions. A write
-  to another home waits until the source's earlier writes have completed.
-* The home releases one source's writes to the HN in ``ord_seq`` order.
-* Write and fence completions are returned to the source in stamp order.
 
 Containment
 ~~~~~~~~~~~
