@@ -32,7 +32,8 @@ module acb_odp_retry
   localparam int unsigned RANK_W = $clog2(LANES + 1);
   localparam int unsigned KEYS = NUM_SLICES << AGENT_W;
   localparam int unsigned AGENTS = 1 << AGENT_W;
-  localparam logic [COUNT_W-1:0] COUNT_LIMIT = COUNT_W'((1 << COUNT_W) - LANES);
+  // The full flag lags the count by a cycle, so it rises two cycles of pushes early.
+  localparam logic [COUNT_W-1:0] COUNT_LIMIT = COUNT_W'((1 << COUNT_W) - 2 * LANES);
 
   typedef struct packed {
     logic               slice;
@@ -141,7 +142,7 @@ module acb_odp_retry
         end
         count = count - COUNT_W'(spill_pop && (32'(spill_head_q) == k));
         count_q[k]     <= count;
-        near_full_q[k] <= (count >= COUNT_LIMIT);
+        near_full_q[k] <= (count_q[k] >= COUNT_LIMIT);
       end
     end
   end
