@@ -760,7 +760,7 @@ Constant        Value   Meaning
 =============== ======= =========================================================
 ``ICB_DEPTH``   128     commit-buffer slots per bridge, floor 21 and cap 86 at
                         four sockets
-``ORD_WINDOW``  128     ordered writes and fences a source may have outstanding
+``ORD_WINDOW``  32      ordered writes and fences a source may have outstanding
 =============== ======= =========================================================
 
 Acceptance on die
@@ -776,11 +776,11 @@ the table, and the first that applies is taken.
 =============================================== ================================================================
 Condition                                       Outcome
 =============================================== ================================================================
-d at or above 128                               COMP ``RESP_ERR`` at once, outside stamp order. Nothing is
+d at or above 32                                COMP ``RESP_ERR`` at once, outside stamp order. Nothing is
                                                 recorded, the expected stamp does not move, and ``ROUTE_ERRS``
                                                 counts it. This is a protocol error of the die (a repeated or
-                                                stale stamp, or more than 128 outstanding).
-d from 1 to 127                                 Order retry: RETRY with ``ordered`` 1, recorded by the commit
+                                                stale stamp, or more than 32 outstanding).
+d from 1 to 31                                  Order retry: RETRY with ``ordered`` 1, recorded by the commit
                                                 buffer.
 d = 0, ``granted`` 1 with a reservation         Accepted.
 d = 0, no slot free for it                      Order retry, recorded. The request waits for a slot. A write
