@@ -1,0 +1,1 @@
+dv/unit/icb/tb_icb.sv

@@ -1,0 +1,604 @@
+module tb_icb;
+  import acb_pkg::*;
+
+  localparam int unsigned NUM_SOCKETS = 4;
+  localparam int unsigned NP = NUM_SOCKETS - 1;
+  localparam int unsigned DEPTH = 128;
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned WINDOW = 32;
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned PER_SOURCE = 300;
+  localparam int unsigned WATCHDOG_CYCLES = 5000;
+
+  typedef enum int {
+    ST_ISSUED,
+    ST_ORDER_WAIT,
+    ST_ENTRY_WAIT,
+    ST_RESEND,
+    ST_ACCEPTED,
+    ST_COMPLETED
+  } item_state_e;
+
+  typedef struct {
+    int unsigned stamp;
+    logic        fence;
+    logic        error;
+    int unsigned peer;
+    logic        slice;
+    int unsigned txn;
+    item_state_e state;
+    logic        granted;
+    int unsigned due;
+    int unsigned slot;
+    logic        failed;
+  } item_t;
+
+  logic                                     clk;
+  logic                                     rst_n;
+
+  logic                                     req_valid;
+  logic                                     req_fence;
+  logic                                     req_error;
+  logic     [    PEER_W-1:0]                req_peer;
+  logic                                     req_slice;
+  logic     [   AGENT_W-1:0]                req_agent;
+  logic     [ ORD_SRC_W-1:0]                req_src;
+  logic     [ ORD_SEQ_W-1:0]                req_seq;
+  logic     [     TXN_W-1:0]                req_txn;
+  logic                                     req_granted;
+  logic                                     req_entry_ok;
+  logic                                     req_accept;
+  logic                                     req_order_retry;
+  logic                                     req_entry_retry;
+  logic                                     req_stale;
+  logic                                     req_hold;
+  logic     [    SLOT_W-1:0]                req_slot;
+  logic     [ ORD_SEQ_W-1:0]                req_number;
+  logic     [NUM_SLICES-1:0][       NP-1:0] can_alloc;
+  logic                                     grant_room;
+  logic                                     grant_valid;
+  logic                                     grant_write;
+  logic     [   AGENT_W-1:0]                grant_agent;
+  logic     [ ORD_SRC_W-1:0]                grant_src;
+  logic     [ ORD_SEQ_W-1:0]                grant_seq;
+  logic     [    PEER_W-1:0]                grant_peer;
+  logic                                     grant_slice;
+  logic                                     comp_valid;
+  logic     [    SLOT_W-1:0]                comp_slot;
+  logic                                     comp_error;
+  logic     [    SLOT_W-1:0]                lookup_slot;
+  logic     [     TXN_W-1:0]                lookup_txn;
+  logic     [   AGENT_W-1:0]                lookup_agent;
+  logic     [ ORD_SRC_W-1:0]                lookup_src;
+  logic     [ ORD_SEQ_W-1:0]                lookup_seq;
+  logic     [NUM_SLICES-1:0]                sent_valid;
+  logic     [NUM_SLICES-1:0][ORD_SRC_W-1:0] sent_src;
+  logic                                     rel_valid;
+  acb_msg_t                                 rel_msg;
+  logic                                     rel_ready;
+
+  acb_icb #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .DEPTH      (DEPTH)
+  ) u_icb (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .req_valid_i      (req_valid),
+      .req_fence_i      (req_fence),
+      .req_error_i      (req_error),
+      .req_peer_i       (req_peer),
+      .req_slice_i      (req_slice),
+      .req_agent_i      (req_agent),
+      .req_src_i        (req_src),
+      .req_seq_i        (req_seq),
+      .req_txn_i        (req_txn),
+      .req_granted_i    (req_granted),
+      .req_entry_ok_i   (req_entry_ok),
+      .req_accept_o     (req_accept),
+      .req_order_retry_o(req_order_retry),
+      .req_entry_retry_o(req_entry_retry),
+      .req_stale_o      (req_stale),
+      .req_hold_o       (req_hold),
+      .req_slot_o       (req_slot),
+      .req_number_o     (req_number),
+      .can_alloc_i      (can_alloc),
+      .grant_room_i     (grant_room),
+      .grant_valid_o    (grant_valid),
+      .grant_write_o    (grant_write),
+      .grant_agent_o    (grant_agent),
+      .grant_src_o      (grant_src),
+      .grant_seq_o      (grant_seq),
+      .grant_peer_o     (grant_peer),
+      .grant_slice_o    (grant_slice),
+      .comp_valid_i     (comp_valid),
+      .comp_slot_i      (comp_slot),
+      .comp_error_i     (comp_error),
+      .lookup_slot_i    (lookup_slot),
+      .lookup_txn_o     (lookup_txn),
+      .lookup_agent_o   (lookup_agent),
+      .lookup_src_o     (lookup_src),
+      .lookup_seq_o     (lookup_seq),
+      .sent_valid_i     (sent_valid),
+      .sent_src_i       (sent_src),
+      .rel_valid_o      (rel_valid),
+      .rel_msg_o        (rel_msg),
+      .rel_ready_i      (rel_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned cycle;
+  int unsigned idle_cycles;
+  int unsigned errors;
+
+  always @(negedge clk) begin
+    cycle++;
+    idle_cycles++;
+    if (idle_cycles > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // the sources, as the caching domain sees them
+  item_t       items          [SOURCES] [int];
+  int unsigned issued         [SOURCES];
+  int unsigned expected       [SOURCES];
+  int unsigned released       [SOURCES];
+  int unsigned number         [SOURCES] [NP];
+  int unsigned open_writes    [SOURCES];
+  int unsigned open_home      [SOURCES];
+  logic        unsent         [SOURCES];
+  logic        failed_since   [SOURCES];
+  int unsigned next_txn;
+  logic        issue_on;
+  logic        slow_release;
+  int unsigned accepted_count;
+  int unsigned order_retries;
+  int unsigned entry_retries;
+  int unsigned grants;
+  int unsigned stale_count;
+  int unsigned release_count;
+  int unsigned home_waits;
+  int unsigned slot_waits;
+
+  // completions and link sends pending in the trackers
+  int unsigned comp_due       [int];
+  int unsigned comp_source    [int];
+  int unsigned comp_stamp     [int];
+  int unsigned sent_due       [SOURCES];
+
+  function automatic logic source_done(int s);
+    return released[s] == PER_SOURCE;
+  endfunction
+
+  // stamps sent and not yet completed to the source
+  function automatic int unsigned in_flight(int s);
+    return issued[s] - released[s];
+  endfunction
+
+  // request presented this cycle
+  int   pick_source;
+  int   pick_stamp;
+  logic pick_stale;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+    end else begin
+      int candidates[$];
+      candidates.delete();
+
+      // new stamps, unless a retried one waits
+      for (int s = 0; s < SOURCES; s++) begin
+        if (issue_on && !waiting(
+                s
+            ) && issued[s] < PER_SOURCE && in_flight(
+                s
+            ) < WINDOW && $urandom % 3 == 0) begin
+          item_t item;
+          int unsigned kind;
+          kind                = $urandom % 20;
+          item.stamp          = issued[s];
+          item.fence          = (kind < 2);
+          item.error          = (kind == 2);
+          item.peer           = (kind < 12) ? s % NP : $urandom % NP;
+          item.slice          = 1'($urandom);
+          item.txn            = ++next_txn % (1 << TXN_W);
+          item.state          = ST_ISSUED;
+          item.granted        = 1'b0;
+          item.due            = cycle + $urandom % 6;
+          item.failed         = 1'b0;
+          items[s][issued[s]] = item;
+          issued[s]++;
+        end
+      end
+
+      // any stamp whose lane has delivered it, in any order
+      for (int s = 0; s < SOURCES; s++) begin
+        int stamps[$];
+        stamps_of(s, stamps);
+        foreach (stamps[i]) begin
+          if ((items[s][stamps[i]].state == ST_ISSUED || items[s][stamps[i]].state == ST_RESEND)
+              && items[s][stamps[i]].due <= cycle) begin
+            candidates.push_back(s * 1024 + stamps[i]);
+          end
+        end
+      end
+
+      req_valid <= 1'b0;
+      pick_stale = 1'b0;
+      if (candidates.size() != 0 && $urandom % 8 != 0) begin
+        int    choice;
+        item_t item;
+        choice      = candidates[$urandom%candidates.size()];
+        pick_source = choice / 1024;
+        pick_stamp  = choice % 1024;
+        item        = items[pick_source][pick_stamp];
+        req_valid    <= 1'b1;
+        req_fence    <= item.fence;
+        req_error    <= item.error;
+        req_peer     <= PEER_W'(item.fence ? 0 : item.peer);
+        req_slice    <= item.slice;
+        req_agent    <= AGENT_W'(pick_source + 10);
+        req_src      <= ORD_SRC_W'(pick_source);
+        req_seq      <= ORD_SEQ_W'(item.stamp);
+        req_txn      <= TXN_W'(item.txn);
+        req_granted  <= item.granted;
+        req_entry_ok <= item.granted || ($urandom % 4 != 0);
+      end else if (expected[0] > 2 && $urandom % 50 == 0) begin
+        // a repeated stamp from the die
+        pick_stale  = 1'b1;
+        pick_source = 0;
+        req_valid    <= 1'b1;
+        req_fence    <= 1'b0;
+        req_error    <= 1'b0;
+        req_peer     <= '0;
+        req_slice    <= 1'b0;
+        req_agent    <= AGENT_W'(10);
+        req_src      <= '0;
+        req_seq      <= ORD_SEQ_W'(expected[0] - 1 - $urandom % 3);
+        req_txn      <= '0;
+        req_granted  <= 1'b0;
+        req_entry_ok <= 1'b1;
+      end
+    end
+  end
+
+  // Answers are combinational, so they are sampled shortly before the rising edge.
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && req_valid) begin
+      int s;
+      int stamp;
+      s = int'(req_src);
+      stamp = pick_stamp;
+      if (pick_stale) begin
+        if (!req_stale) begin
+          fail($sformatf("source %0d: repeated stamp %0d not refused", s, stamp));
+        end
+        stale_count++;
+      end else begin
+        int distance;
+        distance = (int'(req_seq) - int'(ORD_SEQ_W'(expected[s]))) & 255;
+        if (req_stale) begin
+          fail($sformatf("source %0d stamp %0d refused as stale", s, stamp));
+        end else if (distance != 0 && !req_order_retry) begin
+          fail($sformatf("source %0d stamp %0d at distance %0d not retried", s, stamp, distance));
+        end else if (items[s][stamp].granted && (req_order_retry || req_entry_retry)) begin
+          fail($sformatf("source %0d stamp %0d retried after its grant", s, stamp));
+        end
+        if (req_accept) begin
+          accept(s, stamp);
+        end else if (req_order_retry) begin
+          items[s][stamp].state = ST_ORDER_WAIT;
+          order_retries++;
+          if (distance == 0 && !items[s][stamp].fence && !items[s][stamp].error
+              && open_writes[s] != 0 && open_home[s] != items[s][stamp].peer) begin
+            home_waits++;
+          end else if (distance == 0) begin
+            slot_waits++;
+          end
+        end else if (req_entry_retry) begin
+          if (distance != 0 || items[s][stamp].fence || items[s][stamp].error) begin
+            fail($sformatf("source %0d stamp %0d: entry retry out of place", s, stamp));
+          end
+          items[s][stamp].state = ST_ENTRY_WAIT;
+          items[s][stamp].due   = cycle + 5 + $urandom % 20;
+          entry_retries++;
+        end
+      end
+    end
+  end
+
+  task automatic accept(int s, int stamp);
+    item_t item;
+    item = items[s][stamp];
+    idle_cycles = 0;
+    accepted_count++;
+    if (!item.fence && !item.error) begin
+      if (open_writes[s] != 0 && open_home[s] != item.peer) begin
+        fail($sformatf(
+             "source %0d stamp %0d: write to home %0d while home %0d has writes",
+             s,
+             stamp,
+             item.peer,
+             open_home[s]
+             ));
+      end
+      if (unsent[s]) begin
+        fail($sformatf("source %0d stamp %0d: accepted before its predecessor left", s, stamp));
+      end
+      if (int'(req_number) != (number[s][item.peer] & 255)) begin
+        fail($sformatf(
+             "source %0d stamp %0d: link number %0d, expected %0d",
+             s,
+             stamp,
+             req_number,
+             number[s][item.peer] & 255
+             ));
+      end
+      number[s][item.peer]++;
+      open_writes[s]++;
+      open_home[s] = item.peer;
+      unsent[s] = 1'b1;
+      sent_due[s] = cycle + 1 + $urandom % 8;
+      comp_due[int'(req_slot)] = cycle + 4 + $urandom % 40;
+      comp_source[int'(req_slot)] = s;
+      comp_stamp[int'(req_slot)] = stamp;
+    end
+    item.state = item.fence || item.error ? ST_COMPLETED : ST_ACCEPTED;
+    item.slot = int'(req_slot);
+    items[s][stamp] = item;
+    expected[s]++;
+  endtask
+
+  // stamps of a source still held by the caching domain
+  function automatic void stamps_of(int s, ref int stamps[$]);
+    int stamp;
+    stamps.delete();
+    if (items[s].first(stamp)) begin
+      do begin stamps.push_back(stamp);
+          end while (items[s].next(stamp));
+    end
+  endfunction
+
+  // a source sends nothing new while one of its requests waits to be resent
+  function automatic logic waiting(int s);
+    int stamps[$];
+    stamps_of(s, stamps);
+    foreach (stamps[i]) begin
+      if (items[s][stamps[i]].state inside {ST_ORDER_WAIT, ST_ENTRY_WAIT, ST_RESEND}) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // order grants and the port's ordinary grants
+  always @(negedge clk) begin
+    if (rst_n) begin
+      grant_room <= ($urandom % 5 != 0);
+      for (int c = 0; c < NUM_SLICES; c++) begin
+        for (int p = 0; p < NP; p++) begin
+          can_alloc[c][p] <= ($urandom % 5 != 0);
+        end
+      end
+      for (int s = 0; s < SOURCES; s++) begin
+        int stamps[$];
+        stamps_of(s, stamps);
+        foreach (stamps[i]) begin
+          if (items[s][stamps[i]].state == ST_ENTRY_WAIT && items[s][stamps[i]].due <= cycle) begin
+            items[s][stamps[i]].state   = ST_RESEND;
+            items[s][stamps[i]].granted = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && grant_valid) begin
+      int s;
+      int stamp;
+      s = int'(grant_src);
+      stamp = (s < SOURCES) ? expected[s] : 0;
+      grants++;
+      idle_cycles = 0;
+      if (s >= SOURCES || int'(grant_seq) != (stamp & 255)) begin
+        fail($sformatf("order grant for source %0d stamp %0d ahead of %0d", s, grant_seq, stamp));
+      end else if (!items[s].exists(stamp) || items[s][stamp].state != ST_ORDER_WAIT) begin
+        fail($sformatf("order grant for source %0d stamp %0d that waits for none", s, stamp));
+      end else if (grant_agent != AGENT_W'(s + 10)) begin
+        fail($sformatf("order grant for source %0d to agent %0d", s, grant_agent));
+      end else begin
+        item_t item;
+        item = items[s][stamp];
+        if (grant_write != !(item.fence || item.error)) begin
+          fail($sformatf("order grant for source %0d stamp %0d: wrong kind", s, stamp));
+        end
+        if (grant_write && (int'(grant_peer) != item.peer || grant_slice != item.slice)) begin
+          fail($sformatf("order grant for source %0d stamp %0d: wrong home or slice", s, stamp));
+        end
+        if (grant_write && open_writes[s] != 0 && open_home[s] != item.peer) begin
+          fail($sformatf(
+               "order grant for source %0d stamp %0d while another home has writes", s, stamp));
+        end
+        items[s][stamp].state   = ST_RESEND;
+        items[s][stamp].granted = 1'b1;
+        items[s][stamp].due     = cycle + 1 + $urandom % 4;
+      end
+    end
+  end
+
+  // trackers: completions and link sends
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      comp_valid <= 1'b0;
+      sent_valid <= '0;
+    end else begin
+      int ready[$];
+      ready.delete();
+      comp_valid <= 1'b0;
+      foreach (comp_due[slot]) begin
+        if (comp_due[slot] <= cycle) begin
+          ready.push_back(slot);
+        end
+      end
+      if (ready.size() != 0) begin
+        int   slot;
+        int   s;
+        int   stamp;
+        logic error;
+        slot  = ready[$urandom%ready.size()];
+        s     = comp_source[slot];
+        stamp = comp_stamp[slot];
+        error = ($urandom % 10 == 0);
+        comp_valid <= 1'b1;
+        comp_slot  <= SLOT_W'(slot);
+        comp_error <= error;
+        items[s][stamp].state  = ST_COMPLETED;
+        items[s][stamp].failed = error;
+        open_writes[s]--;
+        comp_due.delete(slot);
+      end
+
+      sent_valid <= '0;
+      begin
+        int port;
+        port = 0;
+        for (int s = 0; s < SOURCES && port < NUM_SLICES; s++) begin
+          if (unsent[s] && sent_due[s] <= cycle) begin
+            sent_valid[port] <= 1'b1;
+            sent_src[port]   <= ORD_SRC_W'(s);
+            unsent[s] = 1'b0;
+            port++;
+          end
+        end
+      end
+
+      rel_ready   <= slow_release ? ($urandom % 10 == 0) : ($urandom % 4 != 0);
+      lookup_slot <= SLOT_W'($urandom);
+    end
+  end
+
+  // completions returned to the sources
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && rel_valid && rel_ready) begin
+      int s;
+      int stamp;
+      s = int'(rel_msg.ord_src);
+      stamp = int'(rel_msg.ord_seq);
+      idle_cycles = 0;
+      release_count++;
+      if (s >= SOURCES || stamp != (released[s] & 255)) begin
+        fail($sformatf(
+             "completion of source %0d stamp %0d, expected stamp %0d",
+             s,
+             stamp,
+             (s < SOURCES) ? released[s] & 255 : 0
+             ));
+      end else begin
+        item_t item;
+        logic  expect_error;
+        item = items[s][released[s]];
+        if (item.state != ST_COMPLETED) begin
+          fail($sformatf("source %0d stamp %0d completed before its tracker", s, stamp));
+        end
+        if (item.fence) begin
+          expect_error    = failed_since[s];
+          failed_since[s] = 1'b0;
+        end else begin
+          expect_error = item.error || item.failed;
+          if (expect_error) begin
+            failed_since[s] = 1'b1;
+          end
+        end
+        if (rel_msg.opcode != OP_COMP || !rel_msg.ordered || rel_msg.txn != TXN_W'(item.txn)
+            || rel_msg.agent != AGENT_W'(s + 10)
+            || (rel_msg.resp == RESP_ERR) != expect_error) begin
+          fail($sformatf("source %0d stamp %0d: completion fields", s, stamp));
+        end
+        items[s].delete(released[s]);
+        released[s]++;
+      end
+    end
+  end
+
+  // slot contents for the write's WR_GO
+  always @(negedge clk) begin
+    if (rst_n && comp_due.exists(int'(lookup_slot))) begin
+      int s;
+      s = comp_source[int'(lookup_slot)];
+      if (lookup_src != ORD_SRC_W'(s)
+          || lookup_seq != ORD_SEQ_W'(comp_stamp[int'(lookup_slot)])
+          || lookup_txn != TXN_W'(items[s][comp_stamp[int'(lookup_slot)]].txn)) begin
+        fail($sformatf("slot %0d holds the wrong write", lookup_slot));
+      end
+    end
+  end
+
+  initial begin
+    rst_n        = 1'b0;
+    issue_on     = 1'b0;
+    slow_release = 1'b0;
+    cycle        = 0;
+    errors       = 0;
+    idle_cycles  = 0;
+    next_txn     = 0;
+    for (int s = 0; s < SOURCES; s++) begin
+      issued[s]       = 0;
+      expected[s]     = 0;
+      released[s]     = 0;
+      open_writes[s]  = 0;
+      open_home[s]    = 0;
+      unsent[s]       = 1'b0;
+      failed_since[s] = 1'b0;
+      for (int p = 0; p < NP; p++) begin
+        number[s][p] = 0;
+      end
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    issue_on = 1'b1;
+
+    // a slow die fills the slots
+    repeat (2000) @(negedge clk);
+    slow_release = 1'b1;
+    repeat (1500) @(negedge clk);
+    slow_release = 1'b0;
+
+    while (release_count < SOURCES * PER_SOURCE) begin
+      @(negedge clk);
+    end
+    repeat (50) @(negedge clk);
+
+    $display("icb: %0d accepted, %0d order retries (%0d for another home), %0d entry retries",
+             accepted_count, order_retries, home_waits, entry_retries);
+    $display("icb: %0d order grants, %0d stale stamps, %0d completions, %0d waits for a slot",
+             grants, stale_count, release_count, slot_waits);
+    if (order_retries == 0 || entry_retries == 0 || grants == 0 || stale_count == 0
+        || home_waits == 0 || slot_waits == 0) begin
+      fail("a case was never reached");
+    end
+    if (u_icb.listed_q != '0 || u_icb.reserved_q != '0) begin
+      fail("commit buffer not empty after the drain");
+    end
+    if (errors == 0) begin
+      $display("PASS icb");
+    end else begin
+      $fatal(1, "icb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

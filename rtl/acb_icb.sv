@@ -1,0 +1,585 @@
+module acb_icb
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned DEPTH = 128,
+    localparam int unsigned NP = NUM_SOCKETS - 1,
+    localparam int unsigned SLOT_W = $clog2(DEPTH)
+) (
+    input logic clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // one ordered request at admission, answered in the same cycle
+    input  logic                 req_valid_i,
+    input  logic                 req_fence_i,
+    input  logic                 req_error_i,
+    input  logic [   PEER_W-1:0] req_peer_i,
+    input  logic                 req_slice_i,
+    input  logic [  AGENT_W-1:0] req_agent_i,
+    input  logic [ORD_SRC_W-1:0] req_src_i,
+    input  logic [ORD_SEQ_W-1:0] req_seq_i,
+    input  logic [    TXN_W-1:0] req_txn_i,
+    input  logic                 req_granted_i,
+    input  logic                 req_entry_ok_i,
+    output logic                 req_accept_o,
+    output logic                 req_order_retry_o,
+    output logic                 req_entry_retry_o,
+    output logic                 req_stale_o,
+    output logic                 req_hold_o,
+    output logic [   SLOT_W-1:0] req_slot_o,
+    output logic [ORD_SEQ_W-1:0] req_number_o,
+
+    // order grants, the port reserving the requester entry of a write
+    input  logic [NUM_SLICES-1:0][NP-1:0] can_alloc_i,
+    input  logic                          grant_room_i,
+    output logic                          grant_valid_o,
+    output logic                          grant_write_o,
+    output logic [   AGENT_W-1:0]         grant_agent_o,
+    output logic [ ORD_SRC_W-1:0]         grant_src_o,
+    output logic [ ORD_SEQ_W-1:0]         grant_seq_o,
+    output logic [    PEER_W-1:0]         grant_peer_o,
+    output logic                          grant_slice_o,
+
+    // completions of ordered writes from the requester trackers
+    input logic              comp_valid_i,
+    input logic [SLOT_W-1:0] comp_slot_i,
+    input logic              comp_error_i,
+
+    // slot contents for the write's WR_GO
+    input  logic [   SLOT_W-1:0] lookup_slot_i,
+    output logic [    TXN_W-1:0] lookup_txn_o,
+    output logic [  AGENT_W-1:0] lookup_agent_o,
+    output logic [ORD_SRC_W-1:0] lookup_src_o,
+    output logic [ORD_SEQ_W-1:0] lookup_seq_o,
+
+    // ordered writes leaving for the link
+    input logic [NUM_SLICES-1:0]                sent_valid_i,
+    input logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] sent_src_i,
+
+    // completions to the die in stamp order
+    output logic     rel_valid_o,
+    output acb_msg_t rel_msg_o,
+    input  logic     rel_ready_i
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned SOURCES = 1 << ORD_SRC_W;
+  localparam int unsigned WINDOW = 32;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW);
+  localparam int unsigned CLASSES = NP + 1;
+  localparam int unsigned CLASS_W = $clog2(CLASSES);
+  localparam int unsigned FLOOR = DEPTH / (2 * NP);
+  localparam int unsigned CAP = DEPTH - (NP - 1) * FLOOR;
+  localparam int unsigned POOL = DEPTH - NP * FLOOR;
+  localparam int unsigned HALF = DEPTH / 2;
+  localparam int unsigned OUT_W = $clog2(WINDOW + 1);
+  localparam int unsigned REL_DEPTH = 2;
+
+  // source state
+  logic       [  SOURCES-1:0][ORD_SEQ_W-1:0]                expect_q;
+  logic       [  SOURCES-1:0][  AGENT_W-1:0]                agent_q;
+  logic       [  SOURCES-1:0]                               reserved_q;
+  logic       [  SOURCES-1:0][   SLOT_W-1:0]                reserved_slot_q;
+  logic       [  SOURCES-1:0][    OUT_W-1:0]                outstanding_q;
+  logic       [  SOURCES-1:0][   PEER_W-1:0]                home_q;
+  logic       [  SOURCES-1:0]                               unsent_q;
+  logic       [  SOURCES-1:0]                               listed_q;
+  logic       [  SOURCES-1:0][   SLOT_W-1:0]                first_q;
+  logic       [  SOURCES-1:0][   SLOT_W-1:0]                last_q;
+  logic       [  SOURCES-1:0]                               failed_q;
+  logic       [  SOURCES-1:0][       NP-1:0][ORD_SEQ_W-1:0] number_q;
+
+  // order retry records, by source and stamp
+  logic       [  SOURCES-1:0][   WINDOW-1:0]                record_q;
+  logic       [  SOURCES-1:0][   WINDOW-1:0][   PEER_W-1:0] record_peer_q;
+  logic       [  SOURCES-1:0][   WINDOW-1:0][          1:0] record_kind_q;
+
+  // slots
+  logic       [    DEPTH-1:0][ORD_SRC_W-1:0]                slot_src_q;
+  logic       [    DEPTH-1:0][ORD_SEQ_W-1:0]                slot_seq_q;
+  logic       [    DEPTH-1:0][    TXN_W-1:0]                slot_txn_q;
+  logic       [    DEPTH-1:0][  AGENT_W-1:0]                slot_agent_q;
+  logic       [    DEPTH-1:0][  CLASS_W-1:0]                slot_class_q;
+  logic       [    DEPTH-1:0][   SLOT_W-1:0]                slot_next_q;
+  logic       [    DEPTH-1:0]                               slot_fence_q;
+  logic       [    DEPTH-1:0]                               slot_done_q;
+  logic       [    DEPTH-1:0]                               slot_error_q;
+  logic       [    DEPTH-1:0]                               slot_first_q;
+
+  // request decision
+  logic       [ORD_SRC_W-1:0]                               src;
+  logic       [ORD_SEQ_W-1:0]                               distance;
+  logic       [  CLASS_W-1:0]                               req_class;
+  logic                                                     req_write;
+  logic                                                     slot_free;
+  logic                                                     use_reserved;
+  logic                                                     other_home;
+  logic                                                     record_push;
+  logic                                                     take_slot;
+  logic       [   SLOT_W-1:0]                               new_slot;
+  logic       [   SLOT_W-1:0]                               accept_slot;
+
+  // slot pool
+  acb_quota_t [  CLASSES-1:0]                               slot_quota;
+  logic       [  CLASSES-1:0]                               slot_can;
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [  CLASSES-1:0][QOS_CNT_W-1:0]                slot_used;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                                     alloc_valid;
+  logic       [  CLASS_W-1:0]                               alloc_class;
+  logic       [  CLASSES-1:0][          0:0]                free_count;
+  logic       [     SLOT_W:0]                               fresh_q;
+  logic                                                     free_empty;
+  logic       [   SLOT_W-1:0]                               free_head;
+
+  // order grants
+  logic       [  SOURCES-1:0]                               grant_candidate;
+  logic       [ORD_SRC_W-1:0]                               grant_src;
+  logic       [ WINDOW_W-1:0]                               grant_index;
+  logic       [          1:0]                               grant_kind;
+  logic       [  CLASS_W-1:0]                               grant_class;
+
+  // release
+  logic       [    DEPTH-1:0]                               ready_slot;
+  logic       [          1:0]                               half_found;
+  logic       [          1:0][   SLOT_W-2:0]                half_index;
+  logic                                                     release_last_q;
+  logic                                                     release_go;
+  logic       [   SLOT_W-1:0]                               release_slot;
+  logic       [ORD_SRC_W-1:0]                               release_src;
+  logic                                                     release_ends;
+  acb_msg_t                                                 release_msg;
+  logic                                                     rel_full;
+  logic                                                     rel_empty;
+
+  // record kind: a write keeps its slice in the upper bit
+  localparam logic [1:0] KIND_FENCE = 2'b01;
+  localparam logic [1:0] KIND_ERROR = 2'b11;
+
+  // slot quotas: a floor per home, fences and routing errors in the shared pool
+  for (genvar c = 0; c < CLASSES; c++) begin : g_quota
+    if (c < NP) begin : g_home
+      assign slot_quota[c].floor = QOS_CNT_W'(FLOOR);
+      assign slot_quota[c].cap   = QOS_CNT_W'(CAP);
+    end else begin : g_shared
+      assign slot_quota[c].floor = '0;
+      assign slot_quota[c].cap   = QOS_CNT_W'(POOL);
+    end
+  end
+
+  acb_qos #(
+      .CLASSES(CLASSES),
+      .ENTRIES(DEPTH),
+      .FREE_W (1)
+  ) u_slot_qos (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .quota_i      (slot_quota),
+      .alloc_valid_i(alloc_valid),
+      .alloc_class_i(alloc_class),
+      .free_count_i (free_count),
+      .can_alloc_o  (slot_can),
+      .used_o       (slot_used)
+  );
+
+  // free slots, fresh ones first after reset
+  assign new_slot = (32'(fresh_q) < DEPTH) ? SLOT_W'(fresh_q) : free_head;
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo #(
+      .T    (logic [SLOT_W-1:0]),
+      .DEPTH(DEPTH)
+  ) u_free_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (release_go),
+      .data_i (release_slot),
+      .full_o (),
+      .pop_i  (alloc_valid && (32'(fresh_q) == DEPTH)),
+      .data_o (free_head),
+      .empty_o(free_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // request decision
+  assign src          = req_src_i;
+  assign distance     = req_seq_i - expect_q[src];
+  assign req_write    = !req_fence_i && !req_error_i;
+  assign req_class    = req_write ? CLASS_W'(req_peer_i) : CLASS_W'(NP);
+  assign use_reserved = reserved_q[src] && req_granted_i;
+  assign other_home   = (outstanding_q[src] != '0) && (home_q[src] != req_peer_i);
+
+  // An order grant takes the slot pool first, so a request that needs a new slot in that
+  // cycle holds for a cycle instead of being retried.
+  assign slot_free    = slot_can[req_class] && !grant_valid_o;
+
+  always_comb begin
+    req_accept_o      = 1'b0;
+    req_order_retry_o = 1'b0;
+    req_entry_retry_o = 1'b0;
+    req_stale_o       = 1'b0;
+    req_hold_o        = 1'b0;
+    take_slot         = 1'b0;
+    if (req_valid_i) begin
+      if (32'(distance) >= WINDOW) begin
+        req_stale_o = 1'b1;
+      end else if (distance != '0) begin
+        req_order_retry_o = 1'b1;
+      end else if (use_reserved) begin
+        if (req_write && !req_entry_ok_i) begin
+          req_hold_o = 1'b1;
+        end else if (req_write && unsent_q[src]) begin
+          req_hold_o = 1'b1;
+        end else begin
+          req_accept_o = 1'b1;
+        end
+      end else if (!slot_can[req_class]) begin
+        req_order_retry_o = 1'b1;
+      end else if (!slot_free) begin
+        req_hold_o = 1'b1;
+      end else if (!req_write) begin
+        req_accept_o = 1'b1;
+        take_slot    = 1'b1;
+      end else if (other_home) begin
+        req_order_retry_o = 1'b1;
+      end else if (unsent_q[src]) begin
+        req_hold_o = 1'b1;
+      end else if (!req_entry_ok_i) begin
+        req_entry_retry_o = 1'b1;
+        take_slot         = 1'b1;
+      end else begin
+        req_accept_o = 1'b1;
+        take_slot    = 1'b1;
+      end
+    end
+  end
+
+  assign record_push = req_order_retry_o;
+  assign accept_slot = use_reserved ? reserved_slot_q[src] : new_slot;
+  assign req_slot_o  = accept_slot;
+  always_comb begin
+    req_number_o = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (32'(req_peer_i) == p) begin
+        req_number_o = number_q[src][p];
+      end
+    end
+  end
+
+  // order grants, sources in turn
+  always_comb begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      logic [WINDOW_W-1:0] index;
+      logic [  PEER_W-1:0] peer;
+      logic [         1:0] kind;
+      logic                slice;
+      logic                allowed;
+      index   = expect_q[s][WINDOW_W-1:0];
+      peer    = record_peer_q[s][index];
+      kind    = record_kind_q[s][index];
+      slice   = kind[1];
+      allowed = 1'b0;
+      if (kind[0]) begin
+        allowed = slot_can[NP];
+      end else begin
+        for (int unsigned p = 0; p < NP; p++) begin
+          if (32'(peer) == p) begin
+            allowed = slot_can[p] && can_alloc_i[slice][p]
+                   && ((outstanding_q[s] == '0) || (home_q[s] == peer));
+          end
+        end
+      end
+      grant_candidate[s] = record_q[s][index] && !reserved_q[s] && allowed && grant_room_i;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_arb #(
+      .N(SOURCES)
+  ) u_grant_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (grant_candidate),
+      .grant_o      (),
+      .grant_index_o(grant_src),
+      .advance_i    (1'b1)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign grant_valid_o = (grant_candidate != '0);
+  assign grant_index = expect_q[grant_src][WINDOW_W-1:0];
+  assign grant_kind = record_kind_q[grant_src][grant_index];
+  assign grant_write_o = !grant_kind[0];
+  assign grant_class   = grant_write_o ? CLASS_W'(record_peer_q[grant_src][grant_index]) : CLASS_W'(NP);
+  assign grant_agent_o = agent_q[grant_src];
+  assign grant_src_o = grant_src;
+  assign grant_seq_o = expect_q[grant_src];
+  assign grant_peer_o = record_peer_q[grant_src][grant_index];
+  assign grant_slice_o = grant_write_o && grant_kind[1];
+
+  // one slot taken per cycle
+  always_comb begin
+    if (grant_valid_o) begin
+      alloc_valid = 1'b1;
+      alloc_class = grant_class;
+    end else begin
+      alloc_valid = take_slot;
+      alloc_class = req_class;
+    end
+  end
+
+  // source state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q      <= '0;
+      reserved_q    <= '0;
+      outstanding_q <= '0;
+      unsent_q      <= '0;
+      listed_q      <= '0;
+      failed_q      <= '0;
+      number_q      <= '0;
+      record_q      <= '0;
+      fresh_q       <= '0;
+    end else begin
+      if (alloc_valid && (32'(fresh_q) < DEPTH)) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
+
+      for (int unsigned k = 0; k < NUM_SLICES; k++) begin
+        if (sent_valid_i[k]) begin
+          unsent_q[sent_src_i[k]] <= 1'b0;
+        end
+      end
+
+      if (comp_valid_i) begin
+        outstanding_q[slot_src_q[comp_slot_i]] <= outstanding_q[slot_src_q[comp_slot_i]] - 1'b1;
+      end
+
+      if (grant_valid_o) begin
+        reserved_q[grant_src] <= 1'b1;
+        record_q[grant_src][grant_index] <= 1'b0;
+      end
+
+      if (record_push) begin
+        record_q[src][req_seq_i[WINDOW_W-1:0]] <= 1'b1;
+      end
+
+      if (req_entry_retry_o) begin
+        reserved_q[src] <= 1'b1;
+      end
+
+      if (req_accept_o) begin
+        expect_q[src]   <= expect_q[src] + 1'b1;
+        reserved_q[src] <= 1'b0;
+        if (req_write) begin
+          unsent_q[src] <= 1'b1;
+          for (int unsigned p = 0; p < NP; p++) begin
+            if (32'(req_peer_i) == p) begin
+              number_q[src][p] <= req_number_o + 1'b1;
+            end
+          end
+          outstanding_q[src]         <= outstanding_q[src] + 1'b1
+                                      - OUT_W'(comp_valid_i && (slot_src_q[comp_slot_i] == src));
+        end
+      end
+
+      // lists of held completions in stamp order
+      if (release_go && release_ends) begin
+        listed_q[release_src] <= 1'b0;
+      end
+      if (req_accept_o) begin
+        listed_q[src] <= 1'b1;
+      end
+
+      if (release_go) begin
+        if (slot_fence_q[release_slot]) begin
+          failed_q[release_src] <= 1'b0;
+        end else if (slot_error_q[release_slot]) begin
+          failed_q[release_src] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_valid_i) begin
+      agent_q[src] <= req_agent_i;
+    end
+    if (grant_valid_o) begin
+      reserved_slot_q[grant_src] <= new_slot;
+    end
+    if (req_entry_retry_o) begin
+      reserved_slot_q[src] <= new_slot;
+    end
+    if (record_push) begin
+      record_peer_q[src][req_seq_i[WINDOW_W-1:0]] <= req_peer_i;
+      record_kind_q[src][req_seq_i[WINDOW_W-1:0]] <= req_fence_i ? KIND_FENCE :
+                                                     req_error_i ? KIND_ERROR :
+                                                     {req_slice_i, 1'b0};
+    end
+    if (req_accept_o && req_write) begin
+      home_q[src] <= req_peer_i;
+    end
+    if (req_accept_o) begin
+      if (!listed_q[src] || (release_go && release_ends && (release_src == src))) begin
+        first_q[src] <= accept_slot;
+      end else begin
+        slot_next_q[last_q[src]] <= accept_slot;
+      end
+      last_q[src] <= accept_slot;
+    end
+    if (release_go && !release_ends) begin
+      first_q[release_src] <= slot_next_q[release_slot];
+    end
+  end
+
+  // slots
+  always_ff @(posedge clk_i) begin
+    if (req_accept_o) begin
+      slot_src_q[accept_slot]   <= src;
+      slot_seq_q[accept_slot]   <= req_seq_i;
+      slot_txn_q[accept_slot]   <= req_txn_i;
+      slot_agent_q[accept_slot] <= req_agent_i;
+      slot_class_q[accept_slot] <= req_class;
+      slot_fence_q[accept_slot] <= req_fence_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_done_q  <= '0;
+      slot_error_q <= '0;
+      slot_first_q <= '0;
+    end else begin
+      if (comp_valid_i) begin
+        slot_done_q[comp_slot_i]  <= 1'b1;
+        slot_error_q[comp_slot_i] <= comp_error_i;
+      end
+      if (release_go) begin
+        slot_first_q[release_slot] <= 1'b0;
+        if (!release_ends) begin
+          slot_first_q[slot_next_q[release_slot]] <= 1'b1;
+        end
+      end
+      if (req_accept_o) begin
+        slot_done_q[accept_slot]  <= !req_write;
+        slot_error_q[accept_slot] <= req_error_i;
+        if (!listed_q[src] || (release_go && release_ends && (release_src == src))) begin
+          slot_first_q[accept_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // release, the two halves of the slots in turn
+  assign ready_slot = slot_first_q & slot_done_q;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    // verilator lint_off PINCONNECTEMPTY
+    acb_find_first #(
+        .N(HALF)
+    ) u_first (
+        .req_i   (ready_slot[h*HALF+:HALF]),
+        .found_o (half_found[h]),
+        .index_o (half_index[h]),
+        .onehot_o()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end
+
+  always_comb begin
+    logic half;
+    half         = (half_found == 2'b11) ? !release_last_q : half_found[1];
+    release_go   = (half_found != '0) && !rel_full;
+    release_slot = {half, half_index[half]};
+  end
+
+  assign release_src  = slot_src_q[release_slot];
+  assign release_ends = (last_q[release_src] == release_slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_last_q <= 1'b0;
+    end else if (release_go) begin
+      release_last_q <= release_slot[SLOT_W-1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      free_count[c] = release_go && (32'(slot_class_q[release_slot]) == c);
+    end
+  end
+
+  always_comb begin
+    release_msg         = '0;
+    release_msg.opcode  = OP_COMP;
+    release_msg.state   = ST_I;
+    release_msg.ordered = 1'b1;
+    release_msg.agent   = slot_agent_q[release_slot];
+    release_msg.txn     = slot_txn_q[release_slot];
+    release_msg.ord_src = release_src;
+    release_msg.ord_seq = slot_seq_q[release_slot];
+    if (slot_fence_q[release_slot] ? failed_q[release_src] : slot_error_q[release_slot]) begin
+      release_msg.resp = RESP_ERR;
+    end else begin
+      release_msg.resp = RESP_OK;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo #(
+      .T    (acb_msg_t),
+      .DEPTH(REL_DEPTH)
+  ) u_release_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (release_go),
+      .data_i (release_msg),
+      .full_o (rel_full),
+      .pop_i  (rel_valid_o && rel_ready_i),
+      .data_o (rel_msg_o),
+      .empty_o(rel_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign rel_valid_o    = !rel_empty;
+
+  // slot contents
+  assign lookup_txn_o   = slot_txn_q[lookup_slot_i];
+  assign lookup_agent_o = slot_agent_q[lookup_slot_i];
+  assign lookup_src_o   = slot_src_q[lookup_slot_i];
+  assign lookup_seq_o   = slot_seq_q[lookup_slot_i];
+
+`ifndef SYNTHESIS
+  // next stamp to leave per source
+  logic [SOURCES-1:0][ORD_SEQ_W-1:0] released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (release_go) begin
+      released_q[release_src] <= released_q[release_src] + 1'b1;
+    end
+  end
+
+  `ACB_ASSERT(release_in_stamp_order,
+              release_go |-> slot_seq_q[release_slot] == released_q[release_src])
+  `ACB_ASSERT(one_answer, req_valid_i |-> $onehot({req_accept_o, req_order_retry_o,
+                                                   req_entry_retry_o, req_stale_o, req_hold_o}))
+  `ACB_ASSERT(slot_only_when_free, alloc_valid |-> (32'(fresh_q) < DEPTH) || !free_empty)
+  `ACB_ASSERT(
+      completion_of_held_write,
+      comp_valid_i |-> !slot_done_q[comp_slot_i] && outstanding_q[slot_src_q[comp_slot_i]] != '0)
+  `ACB_ASSERT(released_head_listed,
+              release_go |-> listed_q[release_src] && first_q[release_src] == release_slot)
+  `ACB_ASSERT(outstanding_within_window, req_accept_o |-> 32'(outstanding_q[src]) < WINDOW)
+`endif
+
+endmodule
