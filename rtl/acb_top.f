@@ -17,6 +17,7 @@ rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
 rtl/acb_odp_retry.sv
 rtl/acb_icb.sv
+rtl/acb_icb_home.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv

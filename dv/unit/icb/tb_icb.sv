@@ -9,6 +9,8 @@ module tb_icb;
   localparam int unsigned SOURCES = 6;
   localparam int unsigned PER_SOURCE = 300;
   localparam int unsigned WATCHDOG_CYCLES = 5000;
+  localparam int unsigned HOME_SOURCES = 4;
+  localparam int unsigned HOME_WRITES = 300;
 
   typedef enum int {
     ST_ISSUED,
@@ -124,6 +126,32 @@ module tb_icb;
       .rel_msg_o        (rel_msg),
       .rel_ready_i      (rel_ready)
   );
+
+  // home side
+  logic [NUM_SLICES-1:0]                home_valid;
+  logic [NUM_SLICES-1:0][   PEER_W-1:0] home_peer;
+  logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] home_src;
+  logic [NUM_SLICES-1:0][ORD_SEQ_W-1:0] home_seq;
+  logic [NUM_SLICES-1:0]                home_turn;
+  logic [NUM_SLICES-1:0]                home_take;
+  logic [NUM_SLICES-1:0]                home_issue;
+
+  acb_icb_home #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .PORTS      (NUM_SLICES)
+  ) u_home (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .check_valid_i(home_valid),
+      .check_peer_i (home_peer),
+      .check_src_i  (home_src),
+      .check_seq_i  (home_seq),
+      .check_turn_o (home_turn),
+      .issue_i      (home_issue)
+  );
+
+  // the HN takes a write in turn when it has a credit
+  assign home_issue = home_valid & home_turn & home_take;
 
   initial begin
     clk = 1'b0;
@@ -253,7 +281,7 @@ module tb_icb;
         req_txn      <= TXN_W'(item.txn);
         req_granted  <= item.granted;
         req_entry_ok <= item.granted || ($urandom % 4 != 0);
-      end else if (expected[0] > 2 && $urandom % 50 == 0) begin
+      end else if (expected[0] > 2 && issued[0] < PER_SOURCE && $urandom % 50 == 0) begin
         // a repeated stamp from the die
         pick_stale  = 1'b1;
         pick_source = 0;
@@ -547,6 +575,78 @@ module tb_icb;
     end
   end
 
+  // writes of each peer and source reach the home in number order, in either slice
+  int unsigned home_arrived [        NP] [HOME_SOURCES];
+  int unsigned home_released[        NP] [HOME_SOURCES];
+  int unsigned home_pool    [NUM_SLICES] [           $];
+  int          home_pick    [NUM_SLICES];
+  int unsigned home_count;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      home_valid <= '0;
+      home_take  <= '0;
+    end else begin
+      for (int p = 0; p < NP; p++) begin
+        for (int s = 0; s < HOME_SOURCES; s++) begin
+          if (home_arrived[p][s] < HOME_WRITES && $urandom % 3 == 0) begin
+            home_pool[$urandom%NUM_SLICES].push_back(
+                (p * HOME_SOURCES + s) * 1024 + home_arrived[p][s]);
+            home_arrived[p][s]++;
+          end
+        end
+      end
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        home_valid[k] <= 1'b0;
+        home_pick[k] = -1;
+        if (home_pool[k].size() != 0) begin
+          int index;
+          int write;
+          index        = $urandom % home_pool[k].size();
+          write        = home_pool[k][index];
+          home_pick[k] = index;
+          home_valid[k] <= 1'b1;
+          home_peer[k]  <= PEER_W'(write / 1024 / HOME_SOURCES);
+          home_src[k]   <= ORD_SRC_W'(write / 1024 % HOME_SOURCES);
+          home_seq[k]   <= ORD_SEQ_W'(write % 1024);
+        end
+      end
+      home_take <= NUM_SLICES'($urandom);
+    end
+  end
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n) begin
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (home_valid[k]) begin
+          int p;
+          int s;
+          p = int'(home_peer[k]);
+          s = int'(home_src[k]);
+          if (home_turn[k] != (int'(home_seq[k]) == (home_released[p][s] & 255))) begin
+            fail($sformatf(
+                 "home: peer %0d source %0d number %0d, turn %0b with %0d next",
+                 p,
+                 s,
+                 home_seq[k],
+                 home_turn[k],
+                 home_released[p][s]
+                 ));
+          end
+        end
+      end
+      for (int k = 0; k < NUM_SLICES; k++) begin
+        if (home_issue[k]) begin
+          home_released[int'(home_peer[k])][int'(home_src[k])]++;
+          home_count++;
+          home_pool[k].delete(home_pick[k]);
+          idle_cycles = 0;
+        end
+      end
+    end
+  end
+
   initial begin
     rst_n        = 1'b0;
     issue_on     = 1'b0;
@@ -555,6 +655,13 @@ module tb_icb;
     errors       = 0;
     idle_cycles  = 0;
     next_txn     = 0;
+    home_count   = 0;
+    for (int p = 0; p < NP; p++) begin
+      for (int s = 0; s < HOME_SOURCES; s++) begin
+        home_arrived[p][s]  = 0;
+        home_released[p][s] = 0;
+      end
+    end
     for (int s = 0; s < SOURCES; s++) begin
       issued[s]       = 0;
       expected[s]     = 0;
@@ -577,7 +684,7 @@ module tb_icb;
     repeat (1500) @(negedge clk);
     slow_release = 1'b0;
 
-    while (release_count < SOURCES * PER_SOURCE) begin
+    while (release_count < SOURCES * PER_SOURCE || home_count < NP * HOME_SOURCES * HOME_WRITES) begin
       @(negedge clk);
     end
     repeat (50) @(negedge clk);
@@ -586,6 +693,7 @@ module tb_icb;
              accepted_count, order_retries, home_waits, entry_retries);
     $display("icb: %0d order grants, %0d stale stamps, %0d completions, %0d waits for a slot",
              grants, stale_count, release_count, slot_waits);
+    $display("icb: %0d writes released to the HN in number order", home_count);
     if (order_retries == 0 || entry_retries == 0 || grants == 0 || stale_count == 0
         || home_waits == 0 || slot_waits == 0) begin
       fail("a case was never reached");
