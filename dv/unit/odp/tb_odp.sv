@@ -28,6 +28,8 @@ module tb_odp;
   localparam int unsigned RATE_SLACK = 8;
   localparam int unsigned RATE_GRANTS = 48;
   localparam real GRANT_RATE = 1.3;
+  localparam int unsigned RETRY_RECORDS = 64;
+  localparam int unsigned SPILL_PER_LANE = 34;
 
   typedef enum int {
     CH_REQ = 0,
@@ -361,6 +363,10 @@ module tb_odp;
   int unsigned                  rate_first_grant;
   int unsigned                  rate_last_grant;
 
+  // retries past the record queue
+  logic                         spill_seen        [NP];
+  int unsigned                  spilled_grants;
+
   // die side credits
   int                           die_credit        [         4] [NP];
   int                           odp_credit        [         4] [NP];
@@ -424,7 +430,7 @@ module tb_odp;
     return msg;
   endfunction
 
-  // a read homed at peer p
+  // a read homed at socket 3, 0 or 2 (peer 1, 2 or 0)
   function automatic acb_msg_t make_read(int p);
     acb_msg_t              msg;
     logic     [PAGE_W-1:0] page;
@@ -440,14 +446,23 @@ module tb_odp;
     return msg;
   endfunction
 
-  task automatic queue_reads(int per_lane);
+  task automatic queue_reads(int per_lane, int home = -1);
     for (int k = 0; k < per_lane; k++) begin
       for (int l = 0; l < NP; l++) begin
-        lane_queue[l].push_back(make_read((k + l) % NP));
+        lane_queue[l].push_back(make_read((home < 0) ? (k + l) % NP : home));
         requests_sent++;
       end
     end
   endtask
+
+  function automatic int unsigned waiting_records(int p);
+    int unsigned count;
+    count = 0;
+    for (int l = 0; l < NP; l++) begin
+      count += retried[p][l].size();
+    end
+    return count;
+  endfunction
 
   // the caching domain keeps a bounded number of requests open
   function automatic int unsigned outstanding();
@@ -691,6 +706,9 @@ module tb_odp;
                 fail($sformatf("RETRY for txn %0d: agent not echoed", txn));
               end else begin
                 retried[peer_index(pending_home[txn])][pending_lane[txn]].push_back(pending_req[txn]);
+                if (waiting_records(peer_index(pending_home[txn])) > RETRY_RECORDS) begin
+                  spill_seen[peer_index(pending_home[txn])] = 1'b1;
+                end
                 pending_req.delete(txn);
                 pending_home.delete(txn);
                 pending_error.delete(txn);
@@ -707,6 +725,7 @@ module tb_odp;
             OP_CREDIT_GRANT: begin
               int p;
               int taken;
+              int position;
               p = peer_index(msg.dst_socket);
               // records of one lane keep their order, lanes of one cycle are merged
               taken = -1;
@@ -715,6 +734,22 @@ module tb_odp;
                     && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
                     && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
                   taken = r;
+                end
+              end
+              // past the record queue, requesters are served in turn by agent and slice
+              position = 0;
+              if (taken < 0 && spill_seen[p]) begin
+                for (int r = 0; r < NP; r++) begin
+                  for (int i = 0; i < retried[p][r].size(); i++) begin
+                    if (taken < 0 && retried[p][r][i].agent == msg.agent
+                        && slice_of(retried[p][r][i].addr) == txn_unpack(msg.txn).slice) begin
+                      taken    = r;
+                      position = i;
+                    end
+                  end
+                end
+                if (taken >= 0) begin
+                  spilled_grants++;
                 end
               end
               if (msg.dst_socket == OWN || taken < 0) begin
@@ -726,7 +761,8 @@ module tb_odp;
                      ));
               end else begin
                 acb_msg_t again;
-                again = retried[p][taken].pop_front();
+                again = retried[p][taken][position];
+                retried[p][taken].delete(position);
                 again.granted = 1'b1;
                 resend.push_back(again);
                 grants++;
@@ -1077,6 +1113,10 @@ module tb_odp;
     rate_on        = 1'b0;
     rate_retries   = 0;
     rate_grants    = 0;
+    spilled_grants = 0;
+    for (int p = 0; p < NP; p++) begin
+      spill_seen[p] = 1'b0;
+    end
     stat_flit      = '0;
     stat_data_flit = '0;
     idle_cycles    = 0;
@@ -1201,6 +1241,22 @@ module tb_odp;
     rt_release = 1'b0;
     rate_on    = 1'b0;
     wait_drained();
+
+    // more retried requesters of one home than the record queue holds
+    apb_write(12'(32'h204), {7'b0, 9'd0, 7'b0, 9'd0}, 1'b0);
+    queue_reads(SPILL_PER_LANE, 2);
+    while (retries - grants < NP * SPILL_PER_LANE && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    if (!spill_seen[0]) begin
+      fail("the record queue never overflowed");
+    end
+    apb_write(12'(32'h204), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    wait_drained();
+    if (spilled_grants == 0) begin
+      fail("no requester was granted past the record queue");
+    end
+    $display("odp: %0d grants past the record queue", spilled_grants);
     fast_credit = 1'b0;
 
     apb_check(12'h330, 32'(route_errors));
