@@ -31,7 +31,8 @@ snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victi
                                            victim buffer
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
-commit buffer    ``acb_icb``       bridge  stamp order of ordered writes and fences (not yet built)
+commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
+                 ``acb_icb_home``          home (built, not yet connected)
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
@@ -107,6 +108,41 @@ but the die's response lanes do not. Each read then adds a RETRY and a
 CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
 need 5.2 messages per cycle against three lanes. With every read retried, the
 lanes hold a bridge to about 0.75 reads per cycle.
+
+Commit buffer
+-------------
+
+The commit buffer has a requester part (``acb_icb``) beside the on-die port
+and a home part (``acb_icb_home``) shared by the home trackers of both slices.
+Both are built and tested on their own but not yet connected, so the port
+still ends ordered writes and fences with a routing error.
+
+The requester part keeps per source the expected stamp, a reserved slot, the
+count and home of its outstanding writes, whether its last accepted write has
+left for the link, and its link numbers per home. Order-retry records are kept
+per source and stamp position (32 per source) as a valid bit, the home and a
+kind that also carries the slice, in flop arrays of at most 4096 bits. The
+record of each source's expected stamp is read directly, so an order grant can
+be chosen in the cycle after its predecessor is accepted. Grants go to the
+sources in round robin, one per cycle, and take the slot pool before the
+port's own requests.
+
+The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
+are accepted in stamp order, its slots form a list in stamp order, and only
+the head of each list can be released. A completion marks its slot, and one
+head whose completion is in is released per cycle, the two halves of the slots
+in turn. A FENCE and a write ended with a routing error are complete when
+accepted. Slot quotas use the QoS block of the trackers, with one class per
+home and one for fences and routing errors.
+
+The port is meant to present one ordered request per cycle, lanes in turn. A
+forwarded write carries its slot in ``txn`` and its link number in ``ord_seq``.
+The requester tracker returns the slot in the ``txn`` of its WR_GO and COMP,
+marked with ``ordered``, and the port restores the CD's ``txn``, ``ord_src``
+and stamp through the slot for the WR_GO and passes the COMP into the buffer.
+The buffer also watches ordered requests leave the trackers for the link. The
+home part holds the next number per peer and source, and a home tracker sends
+an ordered write to the HN only while the home part reports its turn.
 
 Sequencer
 ---------
