@@ -31,7 +31,8 @@ snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victi
                                            victim buffer
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
-commit buffer    ``acb_icb``       bridge  stamp order of ordered writes and fences (not yet built)
+commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
+                 ``acb_icb_home``          home (built, not yet connected)
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
@@ -74,6 +75,75 @@ cycle each way against three lanes. Lanes carry no meaning, so the port sends
 each outbound message or beat on any lane with a credit, and takes inbound
 traffic from all lanes in the same cycle. Inbound requests and snoops go to the slice given by
 their address, and responses and beats to the slice in their ``txn``.
+
+On-die port
+-----------
+
+Each lane's inbound requests pass a pipeline of their own, with three routing
+stages (range compare, resolve, check) and the admission check. At admission a
+request is forwarded to the requester tracker of its slice, retried, or ended
+with a routing error. A slice takes one request per cycle, so lanes that
+forward to the same slice in one cycle are served in round robin and the
+others hold for a cycle. A resend that holds a reservation needs no quota. Other
+requests allocate from the slice's quota only when no credit grant takes it in
+the same cycle, because the quota pool takes one allocation per cycle. Routing
+errors leave one per cycle, because the error count takes one pulse.
+
+Retried requesters are kept per home in a queue of 64 records, which takes one
+push per lane per cycle in lane order. Past that, they are counted per agent
+and slice, and the counted requesters are served in round robin, one half of
+the keys per slice with the halves alternating. A spilled grant takes two
+cycles, because the head is registered. Each slice sends at most one credit
+grant per cycle, chosen in round robin among the homes whose oldest record is
+for that slice and can take an entry. The port therefore sends up to two
+grants per cycle and at most one per home.
+
+Retries and routing errors wait in a four-deep FIFO per lane and grants in a
+two-deep FIFO per home. Both are sources of the outbound response channel,
+next to the slices' own responses. Each outbound channel gives its free lanes
+to sources from one rotating pointer, so a waiting source is passed by every
+other source at most once.
+
+The port keeps pace with 1.3 reads per cycle when every read is retried once,
+but the die's response lanes do not. Each read then adds a RETRY and a
+CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
+need 5.2 messages per cycle against three lanes. With every read retried, the
+lanes hold a bridge to about 0.75 reads per cycle.
+
+Commit buffer
+-------------
+
+The commit buffer has a requester part (``acb_icb``) beside the on-die port
+and a home part (``acb_icb_home``) shared by the home trackers of both slices.
+Both are built and tested on their own but not yet connected, so the port
+still ends ordered writes and fences with a routing error.
+
+The requester part keeps per source the expected stamp, a reserved slot, the
+count and home of its outstanding writes, whether its last accepted write has
+left for the link, and its link numbers per home. Order-retry records are kept
+per source and stamp position (32 per source) as a valid bit, the home and a
+kind that also carries the slice, in flop arrays of at most 4096 bits. The
+record of each source's expected stamp is read directly, so an order grant can
+be chosen in the cycle after its predecessor is accepted. Grants go to the
+sources in round robin, one per cycle, and take the slot pool before the
+port's own requests.
+
+The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
+are accepted in stamp order, its slots form a list in stamp order, and only
+the head of each list can be released. A completion marks its slot, and one
+head whose completion is in is released per cycle, the two halves of the slots
+in turn. A FENCE and a write ended with a routing error are complete when
+accepted. Slot quotas use the QoS block of the trackers, with one class per
+home and one for fences and routing errors.
+
+The port is meant to present one ordered request per cycle, lanes in turn. A
+forwarded write carries its slot in ``txn`` and its link number in ``ord_seq``.
+The requester tracker returns the slot in the ``txn`` of its WR_GO and COMP,
+marked with ``ordered``, and the port restores the CD's ``txn``, ``ord_src``
+and stamp through the slot for the WR_GO and passes the COMP into the buffer.
+The buffer also watches ordered requests leave the trackers for the link. The
+home part holds the next number per peer and source, and a home tracker sends
+an ordered write to the HN only while the home part reports its turn.
 
 Sequencer
 ---------

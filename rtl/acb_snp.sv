@@ -173,6 +173,7 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_owned;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_gone;
   logic        [   VB_DEPTH-1:0]                  evict_dirty_q;
+  logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
 
@@ -467,7 +468,7 @@ module acb_snp
       hn_req_msg_q.dirty <= evict_dirty_q[hn_req_evict];
       hn_req_msg_q.state <= ST_I;
       hn_req_msg_q.txn <= {UNIT_SNP, SLICE, TXN_INDEX_W'(DIE_BASE) + TXN_INDEX_W'(pick_hn_req)};
-      hn_req_msg_q.addr <= evict_addr_o[hn_req_evict];
+      hn_req_msg_q.addr <= evict_addr[hn_req_evict];
       hn_req_msg_q.src_socket <= socket_id_i;
       hn_req_msg_q.dst_socket <= socket_id_i;
     end
@@ -554,7 +555,7 @@ module acb_snp
 
   assign seq_lookup_valid_o = evict_lookup_valid_q;
   assign seq_lookup_id_o    = SEQ_ID_W'(HT_ENTRIES) + SEQ_ID_W'(evict_lookup_index_q);
-  assign seq_lookup_addr_o  = evict_addr_o[evict_lookup_index_q];
+  assign seq_lookup_addr_o  = evict_addr[evict_lookup_index_q];
 
   // an eviction of the line that has not reached the peers yet
   function automatic logic evict_pending(logic [LINE_ADDR_W-1:0] addr);
@@ -905,6 +906,7 @@ module acb_snp
         end
       end
 
+      assign evict_addr[EVICT] = own_addr_q[own];
       assign start[SLOT] = (own_state_q[own] == EVICT_SF_WAIT) && sf_event && (peers != '0);
       assign start_peers[SLOT] = peers;
       assign start_opcode[SLOT] = OP_SNP_INV;
