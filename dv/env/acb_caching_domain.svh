@@ -23,6 +23,7 @@ class acb_caching_domain;
 
   acb_slot retry_wait[int][$];
   int pending_grants[int];
+  int retry_held[int];
 
   // stimulus
   longint lines[$];
@@ -81,6 +82,7 @@ class acb_caching_domain;
     epoch++;
     retry_wait.delete();
     pending_grants.delete();
+    retry_held.delete();
     wb_value.delete();
     wb_poison.delete();
     awaiting_ack.delete();
@@ -198,11 +200,34 @@ class acb_caching_domain;
     sb.snoops_to_cd++;
   endtask
 
+  // retried requests are kept per agent, home and slice
+  function int retry_key(int agent, int home, bit slice);
+    return agent * 16 + home * 2 + int'(slice);
+  endfunction
+
+  function void note_retry(acb_msg_t m);
+    int key;
+    key = retry_key(int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    if (retry_held.exists(key)) retry_held[key]++;
+    else retry_held[key] = 1;
+  endfunction
+
+  // an agent holding a retried request sends nothing new for that home and slice until
+  // the CREDIT_GRANT, so the port passes over such requests and keeps them queued
+  function bit request_held(acb_msg_t m);
+    int key;
+    if (m.granted) return 0;
+    key = retry_key(int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    return retry_held.exists(key) && retry_held[key] > 0;
+  endfunction
+
   function void receive_credit_grant(acb_msg_t m);
     acb_txn_t txn;
     int key;
     txn = acb_txn_t'(m.txn);
-    key = int'(m.agent) * 16 + int'(m.dst_socket) * 2 + int'(txn.slice);
+    key = retry_key(int'(m.agent), int'(m.dst_socket), txn.slice);
+    if (retry_held.exists(key)) retry_held[key]--;
+    else retry_held[key] = -1;
     if (retry_wait.exists(key) && retry_wait[key].size() != 0) begin
       acb_slot slot;
       slot = retry_wait[key].pop_front();
@@ -250,7 +275,7 @@ class acb_caching_domain;
       if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
       if (r.agent != agent || int'(r.dst_socket) != home) sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d",
                                                                             socket, la, r.agent, r.dst_socket));
-      key = agent * 16 + home * 2 + int'(slice_of(la[LINE_ADDR_W-1:0]));
+      key = retry_key(agent, home, slice_of(la[LINE_ADDR_W-1:0]));
       if (pending_grants.exists(key) && pending_grants[key] > 0) begin
         pending_grants[key]--;
       end else begin

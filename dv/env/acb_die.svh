@@ -92,6 +92,7 @@ class acb_die;
       end
       default: begin
         if (opcode == OP_CREDIT_GRANT) begin
+          sb.die_credit_grant(socket, m);
           cd.receive_credit_grant(m);
         end else if (opcode inside {OP_GRANT, OP_COMP, OP_WR_GO, OP_RETRY, OP_ACK, OP_SNP_RESP}) begin
           int owner;
@@ -99,6 +100,10 @@ class acb_die;
           if (!slots.exists(int'(m.txn)) || slots[int'(m.txn)].owner != owner) begin
             sb.fail($sformatf("s%0d: %s for id %h, which is not open", socket, opcode.name(), m.txn));
           end else begin
+            if (opcode == OP_RETRY) begin
+              sb.die_retry(socket, m);
+              cd.note_retry(m);
+            end
             void'(slots[int'(m.txn)].msgs.try_put(m));
           end
         end else begin
@@ -156,6 +161,7 @@ class acb_die;
     epoch++;
     foreach (slots[id]) slots[id].abort();
     slots.delete();
+    sb.die_reset(socket);
     cd.on_reset();
     hn.on_reset();
   endfunction

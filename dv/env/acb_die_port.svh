@@ -254,6 +254,15 @@ class acb_die_port;
     end
   endfunction
 
+  // requests an agent must hold back stay queued while later ones pass
+  function int next_to_send(int ch);
+    if (ch != CH_REQ) return tx_queue[ch].size() != 0 ? 0 : -1;
+    for (int i = 0; i < tx_queue[ch].size(); i++) begin
+      if (!die.cd.request_held(tx_queue[ch][i])) return i;
+    end
+    return -1;
+  endfunction
+
   function void drive();
     acb_msg_t m;
     int start;
@@ -271,10 +280,14 @@ class acb_die_port;
         int l;
         l = (start + n) % lanes;
         for (int ch = 0; ch < 3; ch++) begin
-          if (tx_queue[ch].size() != 0 && tx_credit[ch][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
+          int pick;
+          pick = next_to_send(ch);
+          if (pick >= 0 && tx_credit[ch][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
             valid[ch][l] = 1'b1;
-            m = tx_queue[ch].pop_front();
+            m = tx_queue[ch][pick];
+            tx_queue[ch].delete(pick);
             vif.tx_msg[ch][l] = m;
+            if (ch == CH_REQ) sb.die_request(socket, m);
 
             // the ack counts when it leaves the die, so a held ack is not yet given
             if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));

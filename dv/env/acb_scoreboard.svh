@@ -40,6 +40,12 @@ class acb_scoreboard;
   longint retries;
   longint hn_snoops;
 
+  // on-die retry rule, keyed by socket, agent, home and slice
+  int die_retries_open[longint];
+  int die_grants_unused[longint];
+  int die_retries_held_max;
+  longint die_granted_resends;
+
   longint progress;
   int errors;
   bit allow_poison_any;
@@ -300,6 +306,60 @@ class acb_scoreboard;
     else cd_acks[key] = 1;
   endfunction
 
+  // retry and credit grant on die, as the die consumes them and sends its requests
+  function longint die_key(int socket, int agent, int home, bit slice);
+    return ((longint'(socket) * 64 + agent) * 4 + home) * 2 + slice;
+  endfunction
+
+  function void die_retry(int socket, acb_msg_t m);
+    longint key;
+    key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    if (die_retries_open.exists(key)) die_retries_open[key]++;
+    else die_retries_open[key] = 1;
+    if (die_retries_open[key] > die_retries_held_max) die_retries_held_max = die_retries_open[key];
+  endfunction
+
+  function void die_credit_grant(int socket, acb_msg_t m);
+    acb_txn_t txn;
+    longint key;
+    txn = acb_txn_t'(m.txn);
+    key = die_key(socket, int'(m.agent), int'(m.dst_socket), txn.slice);
+    if (die_retries_open.exists(key)) die_retries_open[key]--;
+    else die_retries_open[key] = -1;
+    if (die_grants_unused.exists(key)) die_grants_unused[key]++;
+    else die_grants_unused[key] = 1;
+  endfunction
+
+  function void die_request(int socket, acb_msg_t m);
+    longint key;
+    key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    if (m.granted) begin
+      if (!die_grants_unused.exists(key) || die_grants_unused[key] <= 0) begin
+        fail($sformatf("s%0d agent %0d: granted %s of %h without a CREDIT_GRANT for home %0d slice %0d", socket,
+                       m.agent, m.opcode.name(), m.addr, m.dst_socket, slice_of(m.addr)));
+        return;
+      end
+      die_grants_unused[key]--;
+      die_granted_resends++;
+      return;
+    end
+    if (die_retries_open.exists(key) && die_retries_open[key] > 0) begin
+      fail($sformatf("s%0d agent %0d: %s of %h sent while it holds a retried request for home %0d slice %0d", socket,
+                     m.agent, m.opcode.name(), m.addr, m.dst_socket, slice_of(m.addr)));
+    end
+  endfunction
+
+  function void die_reset(int socket);
+    longint first;
+    longint keys[$];
+    first = die_key(socket, 0, 0, 0);
+    foreach (die_retries_open[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (keys[i]) die_retries_open.delete(keys[i]);
+    keys.delete();
+    foreach (die_grants_unused[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (keys[i]) die_grants_unused.delete(keys[i]);
+  endfunction
+
   // everything that crosses the bridges is lost in a reset of all sockets
   function void reset_links();
     link_reqs.delete();
@@ -317,5 +377,7 @@ class acb_scoreboard;
              completed, aborted, error_resps, retries);
     $display("[sb] %s: snoops to caching domains %0d, back-invalidations %0d, HN snoops %0d, stale writebacks %0d",
              test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
+    $display("[sb] %s: granted resends %0d, retried requests held per agent, home and slice at most %0d", test,
+             die_granted_resends, die_retries_held_max);
   endfunction
 endclass
