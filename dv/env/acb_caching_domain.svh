@@ -36,6 +36,11 @@ class acb_caching_domain;
   int active_ops;
   int agents_live;
   int epoch;
+  longint last_round_trip;
+  longint round_trip_sum;
+  longint round_trips;
+  longint fills[SOCKETS_MAX];
+  longint written[SOCKETS_MAX];
 
   function new(acb_die die);
     this.die = die;
@@ -263,9 +268,16 @@ class acb_caching_domain;
     rpoison = 0;
     rdata = '0;
     forever begin
+      longint sent_cycle;
       m.granted = granted;
+      sent_cycle = die.port.cycle;
       die.send(CH_REQ, m);
       slot.msgs.get(r);
+      last_round_trip = die.port.cycle - sent_cycle;
+      if (r.opcode == OP_GRANT) begin
+        round_trip_sum += last_round_trip;
+        round_trips++;
+      end
       if (slot.aborted) begin
         status = 2;
         return;
@@ -326,6 +338,7 @@ class acb_caching_domain;
           if (opcode == OP_WB_DIRTY) begin
             wb_value.delete(la);
             wb_poison.delete(la);
+            written[home]++;
           end
           slot.msgs.get(r);
           if (slot.aborted) begin
@@ -368,6 +381,7 @@ class acb_caching_domain;
                                                                                     describe_line(line)));
       sb.check_value(socket, la, data, bad, "fill");
       set_line(la, r.state, data, bad);
+      fills[route.home(la)]++;
     end else begin
       if (!(r.state inside {ST_E, ST_M})) sb.fail($sformatf("s%0d CD: CLEAN_UNIQUE of %h completed %s", socket, la,
                                                             state_name(r.state)));
@@ -659,12 +673,16 @@ class acb_caching_domain;
   function longint next_stream_line();
     int home;
     int low;
+    longint index;
     do begin
       low = $urandom % 16;
       home = route.intlv[low];
     end while (home == socket);
+
+    // an odd multiplier scrambles the count and keeps every line of the stream distinct
     stream_count++;
-    return (longint'(1) << 38) | (longint'(socket) << 34) | (stream_count << 4) | longint'(low);
+    index = (stream_count * 64'h9E37_79B1) & ((longint'(1) << 30) - 1);
+    return (longint'(1) << 38) | (longint'(socket) << 34) | (index << 4) | longint'(low);
   endfunction
 
   function void pick(output int kind, output longint la);

@@ -24,6 +24,7 @@ class acb_cfg;
   int dev_write_pct = 5;
 
   // home node
+  int hn_latency = 0;
   int hn_delay_max = 4;
   int hn_exclusive_pct = 50;
   int hn_snp_inv_pct = 20;
@@ -48,6 +49,7 @@ class acb_cfg;
     void'($value$plusargs("OPS=%d", ops_per_agent));
     void'($value$plusargs("CACHE_LINES=%d", cache_lines));
     void'($value$plusargs("LINK_LATENCY=%d", link_latency));
+    void'($value$plusargs("HN_LATENCY=%d", hn_latency));
     void'($value$plusargs("LINK_STALL=%d", link_stall_pct));
     void'($value$plusargs("DIE_TX_STALL=%d", die_tx_stall_pct));
     void'($value$plusargs("DIE_RX_STALL=%d", die_rx_stall_pct));

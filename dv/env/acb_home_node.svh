@@ -108,7 +108,7 @@ class acb_home_node;
     while (line.jobs.size() != 0) begin
       acb_hn_job job;
       job = line.jobs.pop_front();
-      repeat (rand_range(0, cfg.hn_delay_max)) @(posedge die.vif.clk);
+      repeat (cfg.hn_latency + rand_range(0, cfg.hn_delay_max)) @(posedge die.vif.clk);
       if (epoch != start_epoch) begin
         if (!job.from_bridge) void'(job.done.try_put(0));
         return;

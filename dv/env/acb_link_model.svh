@@ -26,6 +26,8 @@ class acb_link_model;
   longint data_flits;
   longint msg_flits;
   longint data_flit_msgs;
+  longint back_invalidations;
+  longint data_credit_empty;
   longint total_data_flits;
   longint total_data_flit_msgs;
   longint total_msgs;
@@ -50,6 +52,8 @@ class acb_link_model;
     data_flits = 0;
     msg_flits = 0;
     data_flit_msgs = 0;
+    back_invalidations = 0;
+    data_credit_empty = 0;
   endfunction
 
   function real data_slot_figure();
@@ -65,7 +69,10 @@ class acb_link_model;
     forever begin
       @(posedge vif.clk);
       cycle++;
-      if (window) window_cycles++;
+      if (window) begin
+        window_cycles++;
+        if (credits[VC_DAT] == 0) data_credit_empty++;
+      end
       if (src_die.rst_status === 1'b1 && vif.tx_valid === 1'b1) begin
         sb.fail($sformatf("link %0d->%0d: flit valid while the sender is in reset or sweep", src, dst));
       end
@@ -103,6 +110,11 @@ class acb_link_model;
     end
   endfunction
 
+  function void observe(acb_msg_t m);
+    sb.link_msg(src, dst, m);
+    if (window && m.opcode == OP_SNP_INV) back_invalidations++;
+  endfunction
+
   function void take(acb_flit_t flit);
     acb_link_entry e;
     int msgs;
@@ -117,7 +129,7 @@ class acb_link_model;
       if (flit.hdr.hdr_valid[i]) begin
         msgs++;
         spend(int'(vc_of(flit.hdr.hdr_msg[i].opcode)), flit.hdr.hdr_msg[i].opcode.name());
-        sb.link_msg(src, dst, flit.hdr.hdr_msg[i]);
+        observe(flit.hdr.hdr_msg[i]);
       end
     end
     if (flit.hdr.kind == FLIT_MSG) begin
@@ -128,7 +140,7 @@ class acb_link_model;
           m = flit.body[MSG_W*i +: MSG_W];
           msgs++;
           spend(int'(vc_of(m.opcode)), m.opcode.name());
-          sb.link_msg(src, dst, m);
+          observe(m);
         end
       end
       if (window) msg_flits++;

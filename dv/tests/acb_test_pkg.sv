@@ -71,7 +71,8 @@ package acb_test_pkg;
         "dr10": dr10();
         "dr11": dr11();
         "dr12": dr12();
-        "dr14": throughput(0.75);
+        "dr14": throughput(0.85);
+        "round_trip": round_trip();
         "dr15": dr15();
         "model_case": model_case();
         default: $fatal(1, "unknown test %s", name);
@@ -111,7 +112,21 @@ package acb_test_pkg;
           cfg.hn_exclusive_pct = 50;
         end
         "dr5": cfg.hn_exclusive_pct = 0;
-        "throughput", "dr11", "dr12", "dr14", "dr15": begin
+        "throughput", "dr14", "round_trip": begin
+          cfg.link_latency = 54;
+          cfg.hn_latency = 48;
+          cfg.hn_delay_max = 0;
+          cfg.num_agents = 48;
+          cfg.agent_outstanding = 7;
+          cfg.cache_lines = 1024;
+          cfg.silent_drop_pct = 100;
+          cfg.issue_gap_max = 0;
+          cfg.ack_delay_max = 0;
+          cfg.snoop_delay_max = 0;
+          cfg.die_credits = 32;
+          cfg.store_pct = name == "dr14" ? 30 : 0;
+        end
+        "dr11", "dr12", "dr15": begin
           cfg.num_agents = 16;
           cfg.agent_outstanding = 32;
           cfg.cache_lines = 1024;
@@ -121,7 +136,7 @@ package acb_test_pkg;
           cfg.snoop_delay_max = 0;
           cfg.hn_delay_max = 0;
           cfg.die_credits = 32;
-          cfg.store_pct = name == "dr14" ? 30 : 0;
+          cfg.store_pct = 0;
           if (name == "dr15") cfg.link_stall_pct = 30;
         end
         default: ;
@@ -486,32 +501,139 @@ package acb_test_pkg;
       env.traffic(cfg.ops_per_agent);
     endtask
 
+    // single reads on idle links, one per requester and home
+    task automatic round_trip();
+      longint total;
+      int count;
+      int mean;
+      total = 0;
+      count = 0;
+      for (int r = 0; r < n; r++) begin
+        for (int k = 0; k < n - 1; k++) begin
+          int h;
+          h = peer(r, k);
+          op(r, OP_LOAD, line(h, 200 + r * n + k));
+          $display("[test] round trip s%0d to home %0d: %0d cycles", r, h, env.die[r].cd.last_round_trip);
+          total += env.die[r].cd.last_round_trip;
+          count++;
+          settle();
+        end
+      end
+      mean = int'(total / count);
+      $display("FIGURE unloaded_read_round_trip %0d cycles", mean);
+      if (mean < 160 || mean > 240) env.sb.fail($sformatf("unloaded read round trip %0d cycles, not near 200", mean));
+    endtask
+
+    // lines that crossed from home h to reader r, and from writer r to home h
+    function void count_lines(output longint reads[SOCKETS_MAX][SOCKETS_MAX],
+                              output longint writes[SOCKETS_MAX][SOCKETS_MAX]);
+      foreach (reads[h, r]) begin
+        reads[h][r] = r < n ? env.die[r].cd.fills[h] : 0;
+        writes[h][r] = r < n ? env.die[r].cd.written[h] : 0;
+      end
+    endfunction
+
     // uniform reads of fresh lines homed at the other sockets
     task automatic throughput(real target);
       int warmup;
       int window;
+      bit sf_full;
+      longint reads_before[SOCKETS_MAX][SOCKETS_MAX];
+      longint writes_before[SOCKETS_MAX][SOCKETS_MAX];
+      longint reads[SOCKETS_MAX][SOCKETS_MAX];
+      longint writes[SOCKETS_MAX][SOCKETS_MAX];
+      longint retries;
+      longint issued;
+      longint round_trip_sum[SOCKETS_MAX];
+      longint round_trips[SOCKETS_MAX];
+      longint open_ops[SOCKETS_MAX];
+      longint queued[SOCKETS_MAX];
+      int samples;
+      string failed;
       if (!$value$plusargs("WARMUP=%d", warmup)) warmup = 3000;
       if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
+      sf_full = $test$plusargs("SF_FULL");
       foreach (env.die[s]) env.die[s].cd.stream = 1;
       fork
         env.traffic(1000000);
       join_none
       env.wait_cycles(warmup);
+
+      // measurement window
       foreach (env.links[k]) begin
         env.links[k].clear_stats();
         env.links[k].window = 1;
       end
-      env.wait_cycles(window);
-      foreach (env.links[k]) env.links[k].window = 0;
-      foreach (env.die[s]) env.die[s].cd.running = 0;
-      foreach (env.links[k]) begin
-        $display("DATA_SLOT_FIGURE link %0d->%0d: %0.2f", env.links[k].src, env.links[k].dst,
-                 env.links[k].data_slot_figure());
+      count_lines(reads_before, writes_before);
+      retries = env.sb.retries;
+      issued = env.sb.issued;
+      foreach (env.die[s]) begin
+        round_trip_sum[s] = env.die[s].cd.round_trip_sum;
+        round_trips[s] = env.die[s].cd.round_trips;
       end
+      samples = 0;
+      for (int c = 0; c < window; c += 10) begin
+        env.wait_cycles(10);
+        foreach (env.die[s]) begin
+          open_ops[s] += env.die[s].cd.active_ops;
+          queued[s] += env.die[s].port.tx_queue[CH_REQ].size();
+        end
+        samples++;
+      end
+      foreach (env.links[k]) env.links[k].window = 0;
+      count_lines(reads, writes);
+      foreach (reads[h, r]) begin
+        reads[h][r] -= reads_before[h][r];
+        writes[h][r] -= writes_before[h][r];
+      end
+      retries = env.sb.retries - retries;
+      issued = env.sb.issued - issued;
+      foreach (env.die[s]) env.die[s].cd.running = 0;
+
+      // figures per link direction
       foreach (env.links[k]) begin
-        if (env.links[k].data_slot_figure() < target) begin
-          env.sb.fail($sformatf("link %0d->%0d: data slot figure %0.2f below %0.2f", env.links[k].src,
-                                env.links[k].dst, env.links[k].data_slot_figure(), target));
+        acb_link_model link;
+        longint moved;
+        link = env.links[k];
+        moved = reads[link.src][link.dst] + writes[link.dst][link.src];
+        $display("FIGURE data_slots link %0d->%0d %0.3f", link.src, link.dst, link.data_slot_figure());
+        $display("[test] link %0d->%0d: %0d data flits, %0d message flits, %0d messages in data flit headers, %0d lines checked, no data credit in %0d cycles",
+                 link.src, link.dst, link.data_flits, link.msg_flits, link.data_flit_msgs, moved, link.data_credit_empty);
+        failed = "";
+        if (link.data_slot_figure() < target) failed = $sformatf("data slot figure %0.3f below %0.2f",
+                                                                 link.data_slot_figure(), target);
+
+        // lines cut by the window edges are allowed 10% on both checks
+        if (target > 0.0 && (real'(moved) < 0.9 * target * window / 2.0 || real'(moved) < 0.45 * real'(link.data_flits))) begin
+          failed = {failed, failed == "" ? "" : ", ", $sformatf("%0d lines checked for %0d data flits", moved,
+                                                                link.data_flits)};
+        end
+        if (failed != "") env.sb.fail($sformatf("link %0d->%0d: %s", link.src, link.dst, failed));
+      end
+      foreach (env.die[s]) begin
+        longint count;
+        count = env.die[s].cd.round_trips - round_trips[s];
+        $display("[test] s%0d: %0.1f operations open, %0.1f requests queued at the port, mean read round trip %0d cycles",
+                 s, real'(open_ops[s]) / samples, real'(queued[s]) / samples,
+                 count == 0 ? 0 : (env.die[s].cd.round_trip_sum - round_trip_sum[s]) / count);
+      end
+      $display("FIGURE retried_requests %0.3f", issued == 0 ? 0.0 : real'(retries) / real'(issued));
+
+      // a full snoop filter evicts one record for each new line
+      if (sf_full) begin
+        foreach (env.die[h]) begin
+          longint served;
+          longint invalidations;
+          served = 0;
+          invalidations = 0;
+          foreach (env.die[r]) served += reads[h][r];
+          foreach (env.links[k]) if (env.links[k].src == h) invalidations += env.links[k].back_invalidations;
+          $display("FIGURE back_invalidations_per_read home %0d %0.3f", h,
+                   served == 0 ? 0.0 : real'(invalidations) / real'(served));
+          if (real'(invalidations) < 0.8 * real'(served)) begin
+            env.sb.fail($sformatf("home %0d: %0d back-invalidations for %0d reads, below the rate of a full snoop filter",
+                                  h, invalidations, served));
+          end
         end
       end
       foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(1);
