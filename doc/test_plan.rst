@@ -68,11 +68,65 @@ retry               on-die retry and credit grants under a small quota
 errors              routing errors, device attribute mismatches, refused requests
 reset_all           every socket reset together in mid-traffic, then an access in
                     the first cycle after reset
+round_trip          one read from every socket to every peer on idle links,
+                    unloaded round trip near 200 cycles
 throughput          uniform reads with no conflicts on every link, data-slot
-                    figure per link direction (target at least 0.85)
+                    figure per link direction (target at least 0.85), at the
+                    default sizes and with a full snoop filter
 dr*                 the design-review findings (see the design review)
 model_case          replay of the protocol models' counterexamples
 =================== ============================================================
+
+The die model keeps the retry rule of the on-die protocol. An agent that holds
+a retried request for a home and slice sends no new request for that home and
+slice until its CREDIT_GRANT arrives, and such requests wait at the die port
+while others pass them. The scoreboard checks every request that leaves the die
+against the RETRY and CREDIT_GRANT messages the die has taken, and checks that
+every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
+slice. Requests already on their way when a RETRY arrives can be retried as
+well, so an agent may hold more than one retried request. The largest number
+held is printed at the end of each test.
+
+Performance runs
+----------------
+
+The performance tests give the links and home nodes fixed latencies, so that
+an unloaded remote read takes about 200 cycles from the CD's request at R to
+its GRANT at R. The functional tests keep a 40-cycle link and an HN delay of 0
+to 4 cycles, because they check behaviour and not rate.
+
+=============================== =====================================
+Setting                         Value
+=============================== =====================================
+link latency, each direction    54 cycles
+HN latency, request to GRANT    48 cycles
+unloaded read round trip        200 cycles, measured by ``round_trip``
+agents per socket               48
+reads open per agent            7
+warm-up                         2000 cycles
+measurement window              3000 cycles
+=============================== =====================================
+
+Each socket keeps 336 reads open, 112 toward each peer. That is more than the
+86 that 0.43 reads per cycle need at a 200-cycle round trip, and less than the
+384 requester entries. Every read is a RD_SHARED of a line that no other agent
+or socket reads. The line addresses come from a scrambled counter, so homes,
+slices and snoop-filter sets are evenly used. Clean lines are dropped silently,
+so the caches write nothing back.
+
+The data-slot figure of a link direction is its data flits divided by the
+cycles of the window, and every link direction must reach 0.85. The run also
+fails when the lines filled and checked in the window over that link
+direction are fewer than 0.9 x 0.85 x window / 2, or fewer than 0.45 per data
+flit, so only checked reads can make up the figure. Each figure is printed on a
+line that starts with ``FIGURE``, together with the share of retried requests.
+
+The second throughput run uses a snoop filter of 1024 entries and 16 ways,
+which the warm-up fills. It fails unless every home sends at least 0.8
+back-invalidations per read it serves in the window, which shows that
+evictions run at their steady rate. The extended test ``dr14`` runs the same
+traffic at the default sizes with 30% stores, so lines are also written back,
+and holds the same bound of 0.85.
 
 Cover points
 ------------
