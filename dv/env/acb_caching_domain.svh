@@ -23,6 +23,7 @@ class acb_caching_domain;
 
   acb_slot retry_wait[int][$];
   int pending_grants[int];
+  int retry_held[int];
 
   // stimulus
   longint lines[$];
@@ -35,6 +36,11 @@ class acb_caching_domain;
   int active_ops;
   int agents_live;
   int epoch;
+  longint last_round_trip;
+  longint round_trip_sum;
+  longint round_trips;
+  longint fills[SOCKETS_MAX];
+  longint written[SOCKETS_MAX];
 
   function new(acb_die die);
     this.die = die;
@@ -81,6 +87,7 @@ class acb_caching_domain;
     epoch++;
     retry_wait.delete();
     pending_grants.delete();
+    retry_held.delete();
     wb_value.delete();
     wb_poison.delete();
     awaiting_ack.delete();
@@ -198,11 +205,34 @@ class acb_caching_domain;
     sb.snoops_to_cd++;
   endtask
 
+  // retried requests are kept per agent, home and slice
+  function int retry_key(int agent, int home, bit slice);
+    return agent * 16 + home * 2 + int'(slice);
+  endfunction
+
+  function void note_retry(acb_msg_t m);
+    int key;
+    key = retry_key(int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    if (retry_held.exists(key)) retry_held[key]++;
+    else retry_held[key] = 1;
+  endfunction
+
+  // an agent holding a retried request sends nothing new for that home and slice until
+  // the CREDIT_GRANT, so the port passes over such requests and keeps them queued
+  function bit request_held(acb_msg_t m);
+    int key;
+    if (m.granted) return 0;
+    key = retry_key(int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    return retry_held.exists(key) && retry_held[key] > 0;
+  endfunction
+
   function void receive_credit_grant(acb_msg_t m);
     acb_txn_t txn;
     int key;
     txn = acb_txn_t'(m.txn);
-    key = int'(m.agent) * 16 + int'(m.dst_socket) * 2 + int'(txn.slice);
+    key = retry_key(int'(m.agent), int'(m.dst_socket), txn.slice);
+    if (retry_held.exists(key)) retry_held[key]--;
+    else retry_held[key] = -1;
     if (retry_wait.exists(key) && retry_wait[key].size() != 0) begin
       acb_slot slot;
       slot = retry_wait[key].pop_front();
@@ -238,9 +268,16 @@ class acb_caching_domain;
     rpoison = 0;
     rdata = '0;
     forever begin
+      longint sent_cycle;
       m.granted = granted;
+      sent_cycle = die.port.cycle;
       die.send(CH_REQ, m);
       slot.msgs.get(r);
+      last_round_trip = die.port.cycle - sent_cycle;
+      if (r.opcode == OP_GRANT) begin
+        round_trip_sum += last_round_trip;
+        round_trips++;
+      end
       if (slot.aborted) begin
         status = 2;
         return;
@@ -250,7 +287,7 @@ class acb_caching_domain;
       if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
       if (r.agent != agent || int'(r.dst_socket) != home) sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d",
                                                                             socket, la, r.agent, r.dst_socket));
-      key = agent * 16 + home * 2 + int'(slice_of(la[LINE_ADDR_W-1:0]));
+      key = retry_key(agent, home, slice_of(la[LINE_ADDR_W-1:0]));
       if (pending_grants.exists(key) && pending_grants[key] > 0) begin
         pending_grants[key]--;
       end else begin
@@ -301,6 +338,7 @@ class acb_caching_domain;
           if (opcode == OP_WB_DIRTY) begin
             wb_value.delete(la);
             wb_poison.delete(la);
+            written[home]++;
           end
           slot.msgs.get(r);
           if (slot.aborted) begin
@@ -343,6 +381,7 @@ class acb_caching_domain;
                                                                                     describe_line(line)));
       sb.check_value(socket, la, data, bad, "fill");
       set_line(la, r.state, data, bad);
+      fills[route.home(la)]++;
     end else begin
       if (!(r.state inside {ST_E, ST_M})) sb.fail($sformatf("s%0d CD: CLEAN_UNIQUE of %h completed %s", socket, la,
                                                             state_name(r.state)));
@@ -634,12 +673,16 @@ class acb_caching_domain;
   function longint next_stream_line();
     int home;
     int low;
+    longint index;
     do begin
       low = $urandom % 16;
       home = route.intlv[low];
     end while (home == socket);
+
+    // an odd multiplier scrambles the count and keeps every line of the stream distinct
     stream_count++;
-    return (longint'(1) << 38) | (longint'(socket) << 34) | (stream_count << 4) | longint'(low);
+    index = (stream_count * 64'h9E37_79B1) & ((longint'(1) << 30) - 1);
+    return (longint'(1) << 38) | (longint'(socket) << 34) | (index << 4) | longint'(low);
   endfunction
 
   function void pick(output int kind, output longint la);
