@@ -74,6 +74,7 @@ package acb_test_pkg;
         "dr14": throughput(0.75);
         "dr15": dr15();
         "model_case": model_case();
+        "registers", "flood", "four_rounds", "dr13": spec_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -872,6 +873,8 @@ package acb_test_pkg;
     function int route_home(longint la);
       return env.route.home(la);
     endfunction
+
+    `include "acb_spec_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
