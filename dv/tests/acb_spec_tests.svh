@@ -1,11 +1,106 @@
     task automatic spec_test();
+      fork
+        port_monitor();
+      join_none
       case (name)
         "registers": registers();
+        "reg_events": reg_events();
         "flood": flood();
         "four_rounds", "dr13": four_rounds();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
+
+    // port events, counted per socket and per peer index of that socket
+    longint now;
+    int requests_in[SOCKETS_MAX][PEERS_MAX];
+    int snoops_out[SOCKETS_MAX][PEERS_MAX];
+    int evictions_out[SOCKETS_MAX][PEERS_MAX];
+    int back_invalidations_out[SOCKETS_MAX][PEERS_MAX];
+    int retries_out[SOCKETS_MAX][PEERS_MAX];
+
+    function int peer_index(int own, int socket);
+      return (socket - own - 1 + n) % n;
+    endfunction
+
+    function void clear_port_counts();
+      for (int s = 0; s < SOCKETS_MAX; s++) begin
+        for (int p = 0; p < PEERS_MAX; p++) begin
+          requests_in[s][p] = 0;
+          snoops_out[s][p] = 0;
+          evictions_out[s][p] = 0;
+          back_invalidations_out[s][p] = 0;
+          retries_out[s][p] = 0;
+        end
+      end
+    endfunction
+
+    // sampled at the clock edge, like the bridge samples its inputs
+    task automatic port_monitor();
+      forever begin
+        @(posedge die_vif[0].clk);
+        now++;
+        foreach (link_vif[k]) begin
+          int src;
+          int dst;
+          src = k / (n - 1);
+          dst = (src + 1 + k % (n - 1)) % n;
+          if (link_vif[k].up === 1'b1 && link_vif[k].tx_ready === 1'b1 && link_vif[k].tx_valid === 1'b1) begin
+            flit_messages(src, dst, link_vif[k].tx_flit, 0);
+          end
+          if (link_vif[k].up === 1'b1 && link_vif[k].rx_valid === 1'b1) flit_messages(src, dst, link_vif[k].rx_flit, 1);
+        end
+        for (int s = 0; s < n; s++) begin
+          if (die_vif[s].rst_status !== 1'b0) continue;
+          for (int l = 0; l < n - 1; l++) begin
+            for (int ch = 0; ch < 3; ch++) begin
+              if (die_vif[s].tx_valid[ch][l] === 1'b1) die_message(s, 0, ch, die_vif[s].tx_msg[ch][l]);
+              if (die_vif[s].rx_valid[ch][l] === 1'b1) die_message(s, 1, ch, die_vif[s].rx_msg[ch][l]);
+            end
+          end
+        end
+      end
+    endtask
+
+    function void flit_messages(int src, int dst, acb_flit_t flit, bit arrived);
+      for (int i = 0; i < HDR_SLOTS; i++) begin
+        if (flit.hdr.hdr_valid[i]) link_message(src, dst, flit.hdr.hdr_msg[i], arrived);
+      end
+      if (flit.hdr.kind == FLIT_MSG) begin
+        for (int i = 0; i < BODY_SLOTS; i++) begin
+          if (flit.hdr.body_valid[i]) link_message(src, dst, flit.body[MSG_W*i +: MSG_W], arrived);
+        end
+      end
+    endfunction
+
+    // a message leaving src for dst, or arriving at dst
+    function void link_message(int src, int dst, acb_msg_t m, bit arrived);
+      acb_txn_t txn;
+      int p;
+      txn = acb_txn_t'(m.txn);
+      if (arrived) begin
+        if (name inside {"four_rounds", "dr13"}) rounds_arrival(src, dst, m);
+        return;
+      end
+      p = peer_index(src, dst);
+      if (vc_of(m.opcode) == VC_REQ) requests_in[dst][peer_index(dst, src)]++;
+      if (is_snoop(m.opcode)) begin
+        snoops_out[src][p]++;
+        if (m.opcode == OP_SNP_INV) evictions_out[src][p]++;
+        if (m.opcode == OP_SNP_UNIQUE && txn.unit == UNIT_SNP && int'(txn.index) >= cfg.ht_depth / 2) begin
+          back_invalidations_out[src][p]++;
+        end
+      end
+      if (name inside {"four_rounds", "dr13"}) rounds_link(src, dst, m);
+    endfunction
+
+    // outbound is 1 for a message from the bridge to its die
+    function void die_message(int s, bit outbound, int ch, acb_msg_t m);
+      if (outbound && m.opcode == OP_RETRY) retries_out[s][peer_index(s, int'(m.dst_socket))]++;
+      if (!outbound && ch == CH_REQ) last_error_txn[s] = int'(m.txn);
+      if (name == "flood") flood_die(s, outbound, ch, m);
+      if (name inside {"four_rounds", "dr13"}) rounds_die(s, outbound, m);
+    endfunction
 
     // register map
     localparam int REG_ID = 'h000;
@@ -14,6 +109,17 @@
     localparam int REG_CTRL = 'h00C;
     localparam int REG_ROUTE_SHIFT = 'h010;
     localparam int REG_ROUTE_INTLV = 'h014;
+    localparam int REG_TIMEOUT_SNOOP = 'h020;
+    localparam int REG_TIMEOUT_HN = 'h024;
+    localparam int REG_TIMEOUT_HOME = 'h028;
+    localparam int REG_TIMEOUT_MARGIN = 'h02C;
+    localparam int REG_IRQ_STATUS = 'h030;
+    localparam int REG_IRQ_ENABLE = 'h034;
+    localparam int REG_ERROR_INFO = 'h040;
+    localparam int REG_ERROR_ADDR_LO = 'h044;
+    localparam int REG_ERROR_ADDR_HI = 'h048;
+    localparam int REG_ERROR_TXN = 'h04C;
+    localparam int REG_ERROR_COUNT = 'h050;
     localparam int REG_RANGE = 'h100;
     localparam int REG_HT_QUOTA = 'h200;
     localparam int REG_RT_QUOTA = 'h204;
@@ -21,6 +127,17 @@
     localparam int REG_FLITS = 'h300;
     localparam int REG_DATA_FLITS = 'h304;
     localparam int REG_ROUTE_ERRS = 'h330;
+    localparam int REG_REQUESTS = 'h400;
+    localparam int REG_RETRIES = 'h410;
+    localparam int REG_SNOOPS = 'h420;
+    localparam int REG_EVICTIONS = 'h430;
+    localparam int REG_BACK_INVALIDATIONS = 'h440;
+    localparam int REG_TIMEOUTS = 'h450;
+    localparam int REG_FENCES = 'h460;
+    localparam int REG_POISONED = 'h470;
+
+    localparam int ERROR_ROUTE = 1;
+    localparam int ERROR_REFUSED = 3;
 
     // one APB4 access with its own strobes and protection, checked for one wait state
     task automatic apb_access(int s, bit write, int addr, logic [31:0] wdata, logic [3:0] strobe,
@@ -60,12 +177,10 @@
       if (err) env.sb.fail($sformatf("s%0d: read of %h refused", s, addr));
     endtask
 
-    task automatic reg_expect(int s, int addr, logic [31:0] mask, logic [31:0] want, string what);
+    task automatic reg_expect(int s, int addr, logic [31:0] want, string what);
       logic [31:0] data;
       reg_read(s, addr, data);
-      if ((data & mask) !== (want & mask)) begin
-        env.sb.fail($sformatf("s%0d %s (%h): read %h, expected %h under mask %h", s, what, addr, data, want, mask));
-      end
+      if (data !== want) env.sb.fail($sformatf("s%0d %s (%h): read %h, expected %h", s, what, addr, data, want));
     endtask
 
     // a write that must be taken, or refused with pslverr
@@ -132,25 +247,6 @@
       end
     endtask
 
-    task automatic check_flit_counters(logic [31:0] flits_before[], logic [31:0] data_before[], string step);
-      for (int s = 0; s < n; s++) begin
-        for (int p = 0; p < n - 1; p++) begin
-          logic [31:0] flits;
-          logic [31:0] data;
-          reg_read(s, REG_FLITS + 8 * p, flits);
-          reg_read(s, REG_DATA_FLITS + 8 * p, data);
-          if (flits - flits_before[s*(n-1)+p] != 32'(link_flits(s, p, 0)) ||
-              data - data_before[s*(n-1)+p] != 32'(link_flits(s, p, 1))) begin
-            env.sb.fail($sformatf("%s: s%0d link %0d counted %0d flits and %0d data flits, the link saw %0d and %0d",
-                                  step, s, p, flits - flits_before[s*(n-1)+p], data - data_before[s*(n-1)+p],
-                                  link_flits(s, p, 0), link_flits(s, p, 1)));
-          end
-          $display("[test] %s: s%0d link %0d sent %0d flits, %0d of them data", step, s, p,
-                   flits - flits_before[s*(n-1)+p], data - data_before[s*(n-1)+p]);
-        end
-      end
-    endtask
-
     task automatic read_flit_counters(output logic [31:0] flits[], output logic [31:0] data[]);
       flits = new[n * (n - 1)];
       data = new[n * (n - 1)];
@@ -162,34 +258,122 @@
       end
     endtask
 
+    task automatic check_flit_counters(logic [31:0] flits_before[], logic [31:0] data_before[], string step);
+      logic [31:0] flits[];
+      logic [31:0] data[];
+      read_flit_counters(flits, data);
+      for (int s = 0; s < n; s++) begin
+        for (int p = 0; p < n - 1; p++) begin
+          int k;
+          k = s * (n - 1) + p;
+          if (flits[k] - flits_before[k] != 32'(link_flits(s, p, 0)) ||
+              data[k] - data_before[k] != 32'(link_flits(s, p, 1))) begin
+            env.sb.fail($sformatf("%s: s%0d link %0d counted %0d flits and %0d data flits, the link took %0d and %0d",
+                                  step, s, p, flits[k] - flits_before[k], data[k] - data_before[k],
+                                  link_flits(s, p, 0), link_flits(s, p, 1)));
+          end
+        end
+      end
+    endtask
+
+    // limits S, H, R, F and T as the registers hold them
+    int limit_snoop;
+    int limit_hn;
+    int limit_home;
+    int limit_fifo;
+    int limit_trip;
+
+    function bit limits_legal(longint s, longint h, longint r, longint f, longint t);
+      return s >= 1 && s < h && h < r && r > f + t + 4 * (h + 2 * s);
+    endfunction
+
+    function logic [31:0] limit_word(int addr);
+      case (addr)
+        REG_TIMEOUT_SNOOP: return 32'(limit_snoop);
+        REG_TIMEOUT_HN: return 32'(limit_hn);
+        REG_TIMEOUT_HOME: return 32'(limit_home);
+        default: return {16'(limit_trip), 16'(limit_fifo)};
+      endcase
+    endfunction
+
+    // a timeout write checked against the order rule, with the merged value in place of the old one
+    task automatic limit_write(int s, int addr, logic [31:0] data, logic [3:0] strobe, inout int refusals);
+      logic [31:0] word;
+      int next[5];
+      bit legal;
+      word = merge(limit_word(addr), data, strobe);
+      next = '{limit_snoop, limit_hn, limit_home, limit_fifo, limit_trip};
+      case (addr)
+        REG_TIMEOUT_SNOOP: next[0] = int'(word[15:0]);
+        REG_TIMEOUT_HN: next[1] = int'(word[15:0]);
+        REG_TIMEOUT_HOME: next[2] = int'(word[15:0]);
+        default: begin
+          next[3] = int'(word[15:0]);
+          next[4] = int'(word[31:16]);
+        end
+      endcase
+      legal = limits_legal(next[0], next[1], next[2], next[3], next[4]);
+      reg_write(s, addr, data, !legal, strobe);
+      if (legal) begin
+        limit_snoop = next[0];
+        limit_hn = next[1];
+        limit_home = next[2];
+        limit_fifo = next[3];
+        limit_trip = next[4];
+      end else begin
+        refusals++;
+      end
+      reg_expect(s, addr, limit_word(addr), "timeout limit");
+    endtask
+
     task automatic reset_values(int s);
-      reg_expect(s, REG_ID, '1, 32'h0ACB_0001, "ID");
-      reg_expect(s, REG_CONFIG, '1, config_value(s), "CONFIG");
-      reg_expect(s, REG_STATUS, 32'h3, 32'h1, "STATUS");
-      reg_expect(s, REG_CTRL, 32'h1, 32'h0, "CTRL");
-      reg_expect(s, REG_ROUTE_SHIFT, 32'h3F, 32'h0, "ROUTE_SHIFT");
-      reg_expect(s, REG_ROUTE_INTLV, '1, intlv_reset(), "ROUTE_INTLV");
+      reg_expect(s, REG_ID, 32'h0ACB_0001, "ID");
+      reg_expect(s, REG_CONFIG, config_value(s), "CONFIG");
+      reg_expect(s, REG_STATUS, 32'h1, "STATUS");
+      reg_expect(s, REG_CTRL, 32'h0, "CTRL");
+      reg_expect(s, REG_ROUTE_SHIFT, 32'h0, "ROUTE_SHIFT");
+      reg_expect(s, REG_ROUTE_INTLV, intlv_reset(), "ROUTE_INTLV");
+      reg_expect(s, REG_TIMEOUT_SNOOP, 16, "TIMEOUT_SNOOP");
+      reg_expect(s, REG_TIMEOUT_HN, 64, "TIMEOUT_HN");
+      reg_expect(s, REG_TIMEOUT_HOME, 1024, "TIMEOUT_HOME");
+      reg_expect(s, REG_TIMEOUT_MARGIN, 32'h0004_0040, "TIMEOUT_MARGIN");
+      reg_expect(s, REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+      reg_expect(s, REG_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE");
+      reg_expect(s, REG_ERROR_INFO, 32'h0, "ERROR_INFO");
+      reg_expect(s, REG_ERROR_ADDR_LO, 32'h0, "ERROR_ADDR_LO");
+      reg_expect(s, REG_ERROR_ADDR_HI, 32'h0, "ERROR_ADDR_HI");
+      reg_expect(s, REG_ERROR_TXN, 32'h0, "ERROR_TXN");
+      reg_expect(s, REG_ERROR_COUNT, 32'h0, "ERROR_COUNT");
       for (int i = 0; i < ROUTE_RANGES; i++) begin
-        reg_expect(s, REG_RANGE + 16 * i, '1, '0, $sformatf("RANGE_%0d_BASE", i));
-        reg_expect(s, REG_RANGE + 16 * i + 4, '1, '0, $sformatf("RANGE_%0d_LIMIT", i));
-        reg_expect(s, REG_RANGE + 16 * i + 8, 32'h303, '0, $sformatf("RANGE_%0d_HI", i));
-        reg_expect(s, REG_RANGE + 16 * i + 12, 32'h33, '0, $sformatf("RANGE_%0d_CTRL", i));
+        for (int r = 0; r < 4; r++) reg_expect(s, REG_RANGE + 16 * i + 4 * r, '0, $sformatf("RANGE_%0d word %0d", i, r));
       end
       for (int p = 0; p < n - 1; p++) begin
-        reg_expect(s, REG_HT_QUOTA + 8 * p, 32'h01FF_01FF, quota_value(quota_floor(cfg.ht_depth), quota_cap(cfg.ht_depth)),
+        reg_expect(s, REG_HT_QUOTA + 8 * p, quota_value(quota_floor(cfg.ht_depth), quota_cap(cfg.ht_depth)),
                    $sformatf("HT_QUOTA_%0d", p));
-        reg_expect(s, REG_RT_QUOTA + 8 * p, 32'h01FF_01FF, quota_value(quota_floor(cfg.rt_depth), quota_cap(cfg.rt_depth)),
+        reg_expect(s, REG_RT_QUOTA + 8 * p, quota_value(quota_floor(cfg.rt_depth), quota_cap(cfg.rt_depth)),
                    $sformatf("RT_QUOTA_%0d", p));
-        reg_expect(s, REG_WEIGHT + 4 * p, 32'hF, 32'h1, $sformatf("WEIGHT_%0d", p));
+        reg_expect(s, REG_WEIGHT + 4 * p, 32'h1, $sformatf("WEIGHT_%0d", p));
+        foreach (peer_counters[c]) reg_expect(s, peer_counters[c] + 4 * p, 0, $sformatf("counter %h", peer_counters[c]));
       end
-      reg_expect(s, REG_ROUTE_ERRS, '1, '0, "ROUTE_ERRS");
+      reg_expect(s, REG_ROUTE_ERRS, '0, "ROUTE_ERRS");
       if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o %b after reset", s, die_vif[s].irq));
     endtask
 
+    int peer_counters[$] = '{REG_REQUESTS, REG_RETRIES, REG_SNOOPS, REG_EVICTIONS, REG_BACK_INVALIDATIONS,
+                             REG_TIMEOUTS, REG_FENCES, REG_POISONED};
+
     // addresses no register answers at, for this socket count
     function void unmapped(ref int list[$]);
-      list = '{'h018, 'h020, 'h0FC, 'h100 + 16 * ROUTE_RANGES, 'h1FC, 'h200 + 8 * (n - 1), 'h204 + 8 * (n - 1), 'h220,
-               'h240 + 4 * (n - 1), 'h250, 'h300 + 8 * (n - 1), 'h304 + 8 * (n - 1), 'h334, 'h400, 'h800, 'hFFC};
+      list = '{'h018, 'h01C, 'h038, 'h03C, 'h054, 'h080, 'h0FC, 'h100 + 16 * ROUTE_RANGES, 'h1FC, 'h218, 'h21C, 'h220, 'h24C, 'h250,
+               'h300 + 8 * (n - 1), 'h304 + 8 * (n - 1), 'h334, 'h3FC, 'h480, 'h4FC, 'h800, 'hFFC};
+      for (int p = n - 1; p < PEERS_MAX + 1; p++) begin
+        if (p < PEERS_MAX) begin
+          list.push_back(REG_HT_QUOTA + 8 * p);
+          list.push_back(REG_RT_QUOTA + 8 * p);
+          list.push_back(REG_WEIGHT + 4 * p);
+        end
+        foreach (peer_counters[c]) list.push_back(peer_counters[c] + 4 * p);
+      end
     endfunction
 
     task automatic registers();
@@ -198,7 +382,7 @@
       logic [31:0] data;
       int holes[$];
       int read_only[$];
-      int errors_made;
+      int refusals;
 
       // reset values, with the flits of the credit advertisement counted from reset
       open_flit_count();
@@ -214,22 +398,19 @@
       end
       check_flit_counters(flits_before, data_before, "after reset");
 
-      read_only = '{REG_ID, REG_CONFIG, REG_STATUS, REG_FLITS, REG_DATA_FLITS, REG_ROUTE_ERRS};
+      read_only = '{REG_ID, REG_CONFIG, REG_STATUS, REG_ERROR_ADDR_LO, REG_ERROR_ADDR_HI, REG_ERROR_TXN,
+                    REG_ERROR_COUNT, REG_FLITS, REG_DATA_FLITS, REG_ROUTE_ERRS};
+      foreach (peer_counters[c]) read_only.push_back(peer_counters[c]);
       for (int s = 0; s < n; s++) begin
-        int e_ht;
-        int e_rt;
         logic [31:0] value;
-        e_ht = cfg.ht_depth / 2;
-        e_rt = cfg.rt_depth / 2;
+        refusals = 0;
 
         // read-only registers refuse writes and keep their value
         foreach (read_only[i]) begin
-          int addr;
           logic [31:0] previous;
-          addr = read_only[i];
-          reg_read(s, addr, previous);
-          reg_write(s, addr, ~previous, 1);
-          reg_expect(s, addr, '1, previous, "read-only register after a write");
+          reg_read(s, read_only[i], previous);
+          reg_write(s, read_only[i], ~previous, 1);
+          reg_expect(s, read_only[i], previous, "read-only register after a write");
         end
 
         // unmapped addresses
@@ -241,32 +422,33 @@
           reg_write(s, holes[i], 32'hFFFF_FFFF, 1);
         end
 
-        // CTRL and the recovery flag in STATUS
+        // CTRL and the recovery flag in STATUS, with pprot set on some accesses
         reg_write(s, REG_CTRL, 32'h1, 0, 4'b0000);
-        reg_expect(s, REG_CTRL, 32'h1, 32'h0, "CTRL after a write without strobes");
-        reg_write(s, REG_CTRL, 32'h1, 0, 4'b0001, 3'b111);
-        reg_expect(s, REG_CTRL, 32'h1, 32'h1, "CTRL");
-        reg_expect(s, REG_STATUS, 32'h3, 32'h3, "STATUS after recovery-done");
-        reg_write(s, REG_CTRL, 32'h0, 0);
-        reg_expect(s, REG_STATUS, 32'h3, 32'h1, "STATUS after recovery-done cleared");
+        reg_expect(s, REG_CTRL, 32'h0, "CTRL after a write without strobes");
+        reg_write(s, REG_CTRL, 32'hFFFF_FFFF, 0, 4'b1111, 3'b111);
+        reg_expect(s, REG_CTRL, 32'h1, "CTRL");
+        reg_expect(s, REG_STATUS, 32'h3, "STATUS after recovery-done");
+        reg_write(s, REG_CTRL, 32'h0, 0, 4'b0001, 3'b101);
+        reg_expect(s, REG_STATUS, 32'h1, "STATUS after recovery-done cleared");
         reg_write(s, REG_CTRL, 32'h1, 0);
 
         // route shift: 36 is the largest value taken, and the check sees the merged value
-        reg_write(s, REG_ROUTE_SHIFT, 36, 0);
-        reg_expect(s, REG_ROUTE_SHIFT, 32'h3F, 36, "ROUTE_SHIFT");
+        reg_write(s, REG_ROUTE_SHIFT, 32'hFFFF_FFE4, 0);
+        reg_expect(s, REG_ROUTE_SHIFT, 36, "ROUTE_SHIFT");
         reg_write(s, REG_ROUTE_SHIFT, 37, 1);
         reg_write(s, REG_ROUTE_SHIFT, 63, 1);
-        reg_write(s, REG_ROUTE_SHIFT, 37, 0, 4'b0000);
-        reg_expect(s, REG_ROUTE_SHIFT, 32'h3F, 36, "ROUTE_SHIFT after refused writes");
+        reg_write(s, REG_ROUTE_SHIFT, 37, 0, 4'b1110);
+        reg_expect(s, REG_ROUTE_SHIFT, 36, "ROUTE_SHIFT after refused writes");
         reg_write(s, REG_ROUTE_SHIFT, 5, 0, 4'b0001);
-        reg_expect(s, REG_ROUTE_SHIFT, 32'h3F, 5, "ROUTE_SHIFT");
+        reg_expect(s, REG_ROUTE_SHIFT, 5, "ROUTE_SHIFT");
         reg_write(s, REG_ROUTE_SHIFT, 0, 0);
+        refusals += 2;
 
         // interleave table: entries at or above the socket count are refused
         value = '0;
         for (int i = 0; i < ROUTE_INTLV; i++) value[2*i +: 2] = 2'((i * 7 + s) % n);
         reg_write(s, REG_ROUTE_INTLV, value, 0);
-        reg_expect(s, REG_ROUTE_INTLV, '1, value, "ROUTE_INTLV");
+        reg_expect(s, REG_ROUTE_INTLV, value, "ROUTE_INTLV");
         if (n < 4) begin
           logic [31:0] bad;
           bad = value;
@@ -274,17 +456,18 @@
           reg_write(s, REG_ROUTE_INTLV, bad, 1);
           bad[2*9 +: 2] = 2'd3;
           reg_write(s, REG_ROUTE_INTLV, bad, 1);
-          reg_expect(s, REG_ROUTE_INTLV, '1, value, "ROUTE_INTLV after refused writes");
+          reg_expect(s, REG_ROUTE_INTLV, value, "ROUTE_INTLV after refused writes");
+          refusals += 2;
 
-          // the bad byte is masked off by its strobe, so the merged value is legal
+          // the bad bytes are masked off by their strobes, so the merged value is legal
           bad = ~value;
-          bad[15:8] = 8'h00;
+          bad[15:8] = value[31:24];
           reg_write(s, REG_ROUTE_INTLV, bad, 0, 4'b0010);
-          reg_expect(s, REG_ROUTE_INTLV, '1, merge(value, bad, 4'b0010), "ROUTE_INTLV after a strobed write");
+          reg_expect(s, REG_ROUTE_INTLV, merge(value, bad, 4'b0010), "ROUTE_INTLV after a strobed write");
         end
         reg_write(s, REG_ROUTE_INTLV, intlv_reset(), 0);
 
-        // range entries, every byte lane on its own
+        // range entries, every byte lane on its own, unlisted bits ignored
         for (int i = 0; i < ROUTE_RANGES; i++) begin
           logic [31:0] base;
           logic [31:0] limit;
@@ -292,47 +475,94 @@
           limit = $urandom;
           reg_write(s, REG_RANGE + 16 * i, base, 0);
           reg_write(s, REG_RANGE + 16 * i + 4, limit, 0);
-          reg_expect(s, REG_RANGE + 16 * i, '1, base, $sformatf("RANGE_%0d_BASE", i));
-          reg_expect(s, REG_RANGE + 16 * i + 4, '1, limit, $sformatf("RANGE_%0d_LIMIT", i));
+          reg_expect(s, REG_RANGE + 16 * i, base, $sformatf("RANGE_%0d_BASE", i));
+          reg_expect(s, REG_RANGE + 16 * i + 4, limit, $sformatf("RANGE_%0d_LIMIT", i));
           for (int b = 0; b < 4; b++) begin
             logic [31:0] next;
             next = $urandom;
             reg_write(s, REG_RANGE + 16 * i, next, 0, 4'(1 << b));
             base = merge(base, next, 4'(1 << b));
-            reg_expect(s, REG_RANGE + 16 * i, '1, base, $sformatf("RANGE_%0d_BASE after strobe %0d", i, b));
+            reg_expect(s, REG_RANGE + 16 * i, base, $sformatf("RANGE_%0d_BASE after strobe %0d", i, b));
           end
-          reg_write(s, REG_RANGE + 16 * i + 8, 32'h0000_0201, 0);
-          reg_expect(s, REG_RANGE + 16 * i + 8, 32'h303, 32'h201, $sformatf("RANGE_%0d_HI", i));
-          reg_write(s, REG_RANGE + 16 * i + 8, 32'h0000_0102, 0, 4'b0010);
-          reg_expect(s, REG_RANGE + 16 * i + 8, 32'h303, 32'h101, $sformatf("RANGE_%0d_HI after strobe 1", i));
+          reg_write(s, REG_RANGE + 16 * i + 8, 32'hFFFF_FDFD, 0);
+          reg_expect(s, REG_RANGE + 16 * i + 8, 32'h0000_0101, $sformatf("RANGE_%0d_HI", i));
+          reg_write(s, REG_RANGE + 16 * i + 8, 32'h0000_0202, 0, 4'b0010);
+          reg_expect(s, REG_RANGE + 16 * i + 8, 32'h0000_0201, $sformatf("RANGE_%0d_HI after strobe 1", i));
 
           // an invalid entry with a home past the socket count is still taken
-          reg_write(s, REG_RANGE + 16 * i + 12, 32'h0000_0032, 0);
-          reg_expect(s, REG_RANGE + 16 * i + 12, 32'h33, 32'h32, $sformatf("RANGE_%0d_CTRL", i));
+          reg_write(s, REG_RANGE + 16 * i + 12, 32'hFFFF_FFFE, 0);
+          reg_expect(s, REG_RANGE + 16 * i + 12, 32'h32, $sformatf("RANGE_%0d_CTRL", i));
           reg_write(s, REG_RANGE + 16 * i + 12, 32'h0000_0000, 0, 4'b1110);
-          reg_expect(s, REG_RANGE + 16 * i + 12, 32'h33, 32'h32, $sformatf("RANGE_%0d_CTRL after strobes 3 to 1", i));
+          reg_expect(s, REG_RANGE + 16 * i + 12, 32'h32, $sformatf("RANGE_%0d_CTRL after strobes 3 to 1", i));
           reg_write(s, REG_RANGE + 16 * i + 12, 32'h0000_3320, 0, 4'b0001);
-          reg_expect(s, REG_RANGE + 16 * i + 12, 32'h33, 32'h20, $sformatf("RANGE_%0d_CTRL after strobe 0", i));
+          reg_expect(s, REG_RANGE + 16 * i + 12, 32'h20, $sformatf("RANGE_%0d_CTRL after strobe 0", i));
         end
         for (int i = 0; i < ROUTE_RANGES; i++) begin
           for (int r = 0; r < 4; r++) reg_write(s, REG_RANGE + 16 * i + 4 * r, 0, 0);
         end
 
-        // weights keep all four bits
+        // weights keep four bits
         for (int p = 0; p < n - 1; p++) begin
           for (int w = 0; w < 16; w++) begin
-            reg_write(s, REG_WEIGHT + 4 * p, w, 0);
-            reg_expect(s, REG_WEIGHT + 4 * p, 32'hF, w, $sformatf("WEIGHT_%0d", p));
+            reg_write(s, REG_WEIGHT + 4 * p, 32'hFFFF_FFF0 | w, 0);
+            reg_expect(s, REG_WEIGHT + 4 * p, w, $sformatf("WEIGHT_%0d", p));
           end
           reg_write(s, REG_WEIGHT + 4 * p, 1, 0);
         end
 
         // quotas of both sides
-        quota_checks(s, REG_HT_QUOTA, e_ht, "HT_QUOTA");
-        quota_checks(s, REG_RT_QUOTA, e_rt, "RT_QUOTA");
+        quota_checks(s, REG_HT_QUOTA, cfg.ht_depth / 2, "HT_QUOTA", refusals);
+        quota_checks(s, REG_RT_QUOTA, cfg.rt_depth / 2, "RT_QUOTA", refusals);
+
+        // timeout limits: edges of the order rule, then random writes
+        limit_snoop = 16;
+        limit_hn = 64;
+        limit_home = 1024;
+        limit_fifo = 64;
+        limit_trip = 4;
+        limit_write(s, REG_TIMEOUT_HOME, 452, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HOME, 32'hABCD_01C5, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_SNOOP, 0, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_SNOOP, 64, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HN, 453, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HN, 200, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HOME, 2000, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HN, 200, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_MARGIN, 32'h0400_0000, 4'b1000, refusals);
+        limit_write(s, REG_TIMEOUT_MARGIN, 32'h0000_0400, 4'b0010, refusals);
+        limit_write(s, REG_TIMEOUT_SNOOP, 32'hFFFF_0001, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HN, 32'h0000_4000, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HOME, 32'h0000_FFFF, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HN, 32'h0000_3000, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_SNOOP, 32'h0000_1000, 4'hF, refusals);
+        for (int k = 0; k < 60; k++) begin
+          int addr;
+          logic [31:0] next;
+          logic [3:0] strobe;
+          addr = REG_TIMEOUT_SNOOP + 4 * ($urandom % 4);
+          case ($urandom % 4)
+            0: next = $urandom;
+            1: next = $urandom % 64;
+            2: next = limit_word(addr) + ($urandom % 9) - 4;
+            default: next = {16'($urandom % 8), 16'($urandom % 600)};
+          endcase
+          strobe = chance(70) ? 4'hF : 4'($urandom);
+          limit_write(s, addr, next, strobe, refusals);
+        end
+        for (int r = 0; r < 4; r++) begin
+          reg_expect(s, REG_TIMEOUT_SNOOP + 4 * r, limit_word(REG_TIMEOUT_SNOOP + 4 * r), "timeout limit");
+        end
+        $display("[test] s%0d: limits S %0d H %0d R %0d F %0d T %0d after the random writes", s, limit_snoop,
+                 limit_hn, limit_home, limit_fifo, limit_trip);
+
+        // every refused write counts in the log, the first one is kept
+        reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_REFUSED, "ERROR_INFO after refused writes");
+        reg_expect(s, REG_ERROR_ADDR_LO, REG_ROUTE_SHIFT, "ERROR_ADDR_LO of the first refused write");
+        reg_expect(s, REG_ERROR_COUNT, refusals, "ERROR_COUNT after refused writes");
+        reg_expect(s, REG_IRQ_STATUS, 32'h1 << (ERROR_REFUSED - 1), "IRQ_STATUS after refused writes");
       end
 
-      // flit counters over known traffic, and again after a drain
+      // flit counters over known traffic
       env.drain();
       read_flit_counters(flits_before, data_before);
       open_flit_count();
@@ -341,74 +571,185 @@
       env.traffic(cfg.ops_per_agent);
       env.drain();
       check_flit_counters(flits_before, data_before, "after traffic");
-
-      // routing errors count one each and raise the interrupt
-      errors_made = 0;
-      for (int k = 0; k < 3; k++) begin
-        for (int s = 0; s < n; s++) begin
-          reg_expect(s, REG_ROUTE_ERRS, '1, k, "ROUTE_ERRS");
-          if (die_vif[s].irq !== (k != 0)) env.sb.fail($sformatf("s%0d: irq_o %b with %0d routing errors", s,
-                                                                  die_vif[s].irq, k));
-          env.die[s].cd.error_request(3, OP_RD_SHARED, line(s, 70 + k));
-        end
-        errors_made++;
-      end
-      for (int s = 0; s < n; s++) begin
-        reg_expect(s, REG_ROUTE_ERRS, '1, errors_made, "ROUTE_ERRS");
-        reg_write(s, REG_ROUTE_ERRS, 0, 1);
-        reg_write(s, REG_CTRL, 1, 0);
-        if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o cleared by a write", s));
-      end
-
-      // only a reset clears the count and the interrupt
-      env.system_reset();
-      env.wait_ready();
-      for (int s = 0; s < n; s++) begin
-        reg_expect(s, REG_ROUTE_ERRS, '1, 0, "ROUTE_ERRS after reset");
-        if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o %b after reset", s, die_vif[s].irq));
-      end
-      env.configure();
     endtask
 
-    task automatic quota_checks(int s, int base, int entries, string what);
+    task automatic quota_checks(int s, int base, int entries, string what, inout int refusals);
       int floor;
       int cap;
-      int addr;
-      floor = quota_floor(base == REG_HT_QUOTA ? cfg.ht_depth : cfg.rt_depth);
-      cap = quota_cap(base == REG_HT_QUOTA ? cfg.ht_depth : cfg.rt_depth);
-      addr = base;
+      int first;
+      floor = quota_floor(2 * entries);
+      cap = quota_cap(2 * entries);
+      first = entries - (n - 2) * floor;
 
-      // legal corners of peer 0, then the three refusals
-      reg_write(s, addr, quota_value(floor, floor), 0);
-      reg_expect(s, addr, 32'h01FF_01FF, quota_value(floor, floor), $sformatf("%s_0 with cap equal to floor", what));
-      reg_write(s, addr, quota_value(floor, entries), 0);
-      reg_expect(s, addr, 32'h01FF_01FF, quota_value(floor, entries), $sformatf("%s_0 with cap at E", what));
-      reg_write(s, addr, quota_value(floor + 1, floor), 1);
-      reg_write(s, addr, quota_value(floor, entries + 1), 1);
-      reg_expect(s, addr, 32'h01FF_01FF, quota_value(floor, entries), $sformatf("%s_0 after refused writes", what));
+      // legal corners of peer 0, then the refusals
+      reg_write(s, base, quota_value(floor, floor), 0);
+      reg_expect(s, base, quota_value(floor, floor), $sformatf("%s_0 with cap equal to floor", what));
+      reg_write(s, base, 32'hFE00_FE00 | quota_value(floor, entries), 0);
+      reg_expect(s, base, quota_value(floor, entries), $sformatf("%s_0 with cap at E", what));
+      reg_write(s, base, quota_value(floor + 1, floor), 1);
+      reg_write(s, base, quota_value(floor, entries + 1), 1);
+      reg_expect(s, base, quota_value(floor, entries), $sformatf("%s_0 after refused writes", what));
+      refusals += 2;
 
       // the floors may sum to E exactly and not beyond
-      reg_write(s, addr, quota_value(entries - (n - 2) * floor, entries), 0);
-      reg_expect(s, addr, 32'h01FF_01FF, quota_value(entries - (n - 2) * floor, entries),
-                 $sformatf("%s_0 with the floors summing to E", what));
+      reg_write(s, base, quota_value(first, entries), 0);
+      reg_expect(s, base, quota_value(first, entries), $sformatf("%s_0 with the floors summing to E", what));
       if (n > 2) begin
         reg_write(s, base + 8, quota_value(floor + 1, cap), 1);
-        reg_expect(s, base + 8, 32'h01FF_01FF, quota_value(floor, cap), $sformatf("%s_1 after a refused floor", what));
+        reg_expect(s, base + 8, quota_value(floor, cap), $sformatf("%s_1 after a refused floor", what));
       end else begin
-        reg_write(s, addr, quota_value(entries + 1, entries), 1);
+        reg_write(s, base, quota_value(entries + 1, entries), 1);
       end
+      refusals++;
 
       // the strobed cap byte alone would put the cap below the floor
-      reg_write(s, addr, quota_value(0, 1), 1, 4'b0100);
-      reg_write(s, addr, quota_value(0, entries - (n - 2) * floor), 0, 4'b0100);
-      reg_expect(s, addr, 32'h01FF_01FF, quota_value(entries - (n - 2) * floor, entries - (n - 2) * floor),
-                 $sformatf("%s_0 after a strobed cap", what));
-      reg_write(s, addr, quota_value(floor, cap), 0);
-      reg_expect(s, addr, 32'h01FF_01FF, quota_value(floor, cap), $sformatf("%s_0 restored", what));
+      reg_write(s, base, quota_value(0, 1), 1, 4'b0100);
+      reg_write(s, base, quota_value(0, first), 0, 4'b0100);
+      reg_expect(s, base, quota_value(first, first), $sformatf("%s_0 after a strobed cap", what));
+      reg_write(s, base, quota_value(floor, cap), 0);
+      reg_expect(s, base, quota_value(floor, cap), $sformatf("%s_0 restored", what));
+      refusals++;
+    endtask
+
+    // a request ended by the routing check, with its die id as the port saw it
+    task automatic route_error(int s, longint la, int agent, output int txn);
+      env.die[s].cd.error_request(agent, OP_RD_SHARED, la);
+      txn = last_error_txn[s];
+    endtask
+
+    int last_error_txn[SOCKETS_MAX];
+
+    task automatic reg_events();
+      int txn;
+      int first_txn;
+      longint first_line;
+      logic [31:0] data;
+
+      clear_port_counts();
+      env.system_reset();
+      env.wait_ready();
+      for (int s = 0; s < n; s++) reset_values(s);
+      env.configure();
+
+      // unmapped accesses and read-only writes are not logged, reads change nothing
+      for (int s = 0; s < n; s++) begin
+        reg_write(s, 'h018, 1, 1);
+        reg_write(s, REG_ID, 1, 1);
+        reg_write(s, REG_ERROR_COUNT, 1, 1);
+        reg_expect(s, REG_ERROR_COUNT, 0, "ERROR_COUNT after unmapped and read-only accesses");
+        reg_expect(s, REG_IRQ_STATUS, 0, "IRQ_STATUS after unmapped and read-only accesses");
+      end
+
+      // the first routing error is logged with its request, the next one only counted
+      for (int s = 0; s < n; s++) begin
+        first_line = (longint'(8'hA5 + s) << 32) | line(s, 70);
+        route_error(s, first_line, 5 + s, first_txn);
+        if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low after a routing error", s));
+        route_error(s, line(s, 71), 9, txn);
+        reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, "ERROR_INFO after routing errors");
+        reg_expect(s, REG_ERROR_ADDR_LO, first_line[31:0], "ERROR_ADDR_LO of a routing error");
+        reg_expect(s, REG_ERROR_ADDR_HI, 32'(first_line[39:32]), "ERROR_ADDR_HI of a routing error");
+        reg_expect(s, REG_ERROR_TXN, 32'((5 + s) << 16) | 32'(first_txn), "ERROR_TXN of a routing error");
+        reg_expect(s, REG_ERROR_COUNT, 2, "ERROR_COUNT after routing errors");
+        reg_expect(s, REG_ROUTE_ERRS, 2, "ROUTE_ERRS");
+        reg_expect(s, REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after routing errors");
+
+        // a refused write is only counted behind the logged error
+        reg_write(s, REG_ROUTE_SHIFT, 40, 1);
+        reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, "ERROR_INFO after a later refused write");
+        reg_expect(s, REG_ERROR_COUNT, 3, "ERROR_COUNT after a later refused write");
+        reg_expect(s, REG_IRQ_STATUS, 32'h5, "IRQ_STATUS after a later refused write");
+
+        // the log clears only on a strobed 1 in valid
+        reg_write(s, REG_ERROR_INFO, 32'h8000_0000, 0, 4'b0111);
+        reg_write(s, REG_ERROR_INFO, 32'h7FFF_FCF0, 0);
+        reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, "ERROR_INFO after writes that do not clear");
+        reg_expect(s, REG_ERROR_COUNT, 3, "ERROR_COUNT after writes that do not clear");
+        reg_write(s, REG_ERROR_INFO, 32'h8000_0000, 0, 4'b1000);
+        reg_expect(s, REG_ERROR_INFO, 0, "ERROR_INFO after the clear");
+        reg_expect(s, REG_ERROR_ADDR_LO, 0, "ERROR_ADDR_LO after the clear");
+        reg_expect(s, REG_ERROR_ADDR_HI, 0, "ERROR_ADDR_HI after the clear");
+        reg_expect(s, REG_ERROR_TXN, 0, "ERROR_TXN after the clear");
+        reg_expect(s, REG_ERROR_COUNT, 0, "ERROR_COUNT after the clear");
+        reg_expect(s, REG_IRQ_STATUS, 32'h5, "IRQ_STATUS after the log clear");
+
+        // a refused write logs its offset once the log is empty
+        reg_write(s, REG_HT_QUOTA, quota_value(2, 1), 1);
+        reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_REFUSED, "ERROR_INFO after a refused quota");
+        reg_expect(s, REG_ERROR_ADDR_LO, REG_HT_QUOTA, "ERROR_ADDR_LO after a refused quota");
+        reg_expect(s, REG_ERROR_COUNT, 1, "ERROR_COUNT after a refused quota");
+        reg_write(s, REG_ERROR_INFO, 32'h8000_0000, 0);
+
+        // interrupt enables and write-one-to-clear status
+        if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low with status bits set", s));
+        reg_write(s, REG_IRQ_ENABLE, 32'hFFFF_FF80, 0);
+        reg_expect(s, REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+        if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o high with every source disabled", s));
+        reg_write(s, REG_IRQ_ENABLE, 32'h1, 0);
+        if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low with the routing source enabled", s));
+        reg_write(s, REG_IRQ_STATUS, 32'h1, 0, 4'b0000);
+        reg_write(s, REG_IRQ_STATUS, 32'h0000_00FA, 0);
+        reg_expect(s, REG_IRQ_STATUS, 32'h5, "IRQ_STATUS after writes of 0 and unstrobed 1");
+        reg_write(s, REG_IRQ_STATUS, 32'h1, 0, 4'b0001);
+        reg_expect(s, REG_IRQ_STATUS, 32'h4, "IRQ_STATUS after clearing the routing bit");
+        if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o high after its status bit cleared", s));
+        reg_write(s, REG_IRQ_ENABLE, 32'h7F, 0);
+        if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low with the refused-write bit enabled", s));
+        reg_write(s, REG_IRQ_STATUS, 32'hFFFF_FFFF, 0);
+        reg_expect(s, REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing every bit");
+        if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o high after every status bit cleared", s));
+      end
+
+      // event counters against the port events of mixed traffic with retries, evictions and HN snoops
+      for (int s = 0; s < n; s++) begin
+        for (int p = 0; p < n - 1; p++) env.apb_write(s, REG_RT_QUOTA + 8 * p, quota_value(1, 2));
+      end
+      cfg.num_agents = 12;
+      cfg.hn_snp_inv_pct = 0;
+      env.random_lines(64);
+      for (int h = 0; h < n; h++) begin
+        for (int k = 0; k < 2 * cfg.sf_ways; k++) begin
+          foreach (env.die[s]) env.die[s].cd.lines.push_back(set_line(h, 5, k));
+        end
+      end
+      env.traffic(40);
+      env.drain();
+      for (int s = 0; s < n; s++) begin
+        for (int p = 0; p < n - 1; p++) begin
+          reg_expect(s, REG_REQUESTS + 4 * p, requests_in[s][p], $sformatf("REQUESTS_%0d", p));
+          reg_expect(s, REG_RETRIES + 4 * p, retries_out[s][p], $sformatf("RETRIES_%0d", p));
+          reg_expect(s, REG_SNOOPS + 4 * p, snoops_out[s][p], $sformatf("SNOOPS_%0d", p));
+          reg_expect(s, REG_EVICTIONS + 4 * p, evictions_out[s][p], $sformatf("EVICTIONS_%0d", p));
+          reg_expect(s, REG_BACK_INVALIDATIONS + 4 * p, back_invalidations_out[s][p],
+                     $sformatf("BACK_INVALIDATIONS_%0d", p));
+          reg_expect(s, REG_TIMEOUTS + 4 * p, 0, $sformatf("TIMEOUTS_%0d", p));
+          reg_expect(s, REG_FENCES + 4 * p, 0, $sformatf("FENCES_%0d", p));
+          reg_expect(s, REG_POISONED + 4 * p, 0, $sformatf("POISONED_%0d", p));
+          $display("[test] s%0d peer %0d: requests %0d retries %0d snoops %0d evictions %0d back-invalidations %0d", s,
+                   p, requests_in[s][p], retries_out[s][p], snoops_out[s][p], evictions_out[s][p],
+                   back_invalidations_out[s][p]);
+        end
+      end
+      for (int s = 0; s < n; s++) begin
+        for (int p = 0; p < n - 1; p++) env.apb_write(s, REG_RT_QUOTA + 8 * p, quota_value(quota_floor(cfg.rt_depth),
+                                                                                            quota_cap(cfg.rt_depth)));
+      end
     endtask
 
     task automatic flood();
     endtask
+
+    function void flood_die(int s, bit outbound, int ch, acb_msg_t m);
+    endfunction
+
+    function void rounds_arrival(int src, int dst, acb_msg_t m);
+    endfunction
+
+    function void rounds_link(int src, int dst, acb_msg_t m);
+    endfunction
+
+    function void rounds_die(int s, bit outbound, acb_msg_t m);
+    endfunction
 
     task automatic four_rounds();
     endtask
