@@ -736,11 +736,250 @@
       end
     endtask
 
-    task automatic flood();
+    // flood: peers read lines of one home, one of them at four times the rate of the others
+    int flood_home;
+    int flood_peer;
+    int flood_limit;
+    bit flood_window;
+    bit flood_gate;
+    int flood_times[SOCKETS_MAX][$];
+    int flood_outstanding[SOCKETS_MAX];
+    int flood_live;
+    longint flood_started[longint];
+    bit flood_in_window[longint];
+    int flood_offered[SOCKETS_MAX];
+    int flood_served[SOCKETS_MAX];
+    int flood_latency[SOCKETS_MAX][$];
+
+    // fresh lines homed at the flood home, alternating slices, with the reader and phase in bits 35:34 and 37:36
+    function longint flood_line(int socket, int phase, int count);
+      longint la;
+      int lows;
+      lows = (16 - flood_home + n - 1) / n;
+      la = (longint'(1) << 38) | (longint'(phase) << 36) | (longint'(socket) << 34) | (longint'(count) << 12) |
+           (longint'(count % 128) << 4) | longint'(flood_home + n * (count % lows));
+      if (slice_of(la[LINE_ADDR_W-1:0]) != count[0]) la ^= longint'(1) << 11;
+      return la;
+    endfunction
+
+    // a CD read counts from its first transfer to the bridge to its GRANT, and the home serves it
+    // when the bridge sends its read to the HN
+    function void flood_die(int s, bit outbound, int ch, acb_msg_t m);
+      longint key;
+      key = longint'(s) * 4096 + longint'(m.txn);
+      if (s == flood_home) begin
+        if (outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && flood_window) flood_served[int'(m.addr >> 34) % 4]++;
+        return;
+      end
+      if (!outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && !flood_started.exists(key)) begin
+        flood_started[key] = now;
+        flood_in_window[key] = flood_window;
+        if (flood_window) flood_offered[s]++;
+      end else if (outbound && ch == CH_RSP && m.opcode == OP_GRANT && flood_started.exists(key)) begin
+        if (flood_in_window[key]) flood_latency[s].push_back(int'(now - flood_started[key]));
+        flood_started.delete(key);
+        flood_in_window.delete(key);
+      end
+    endfunction
+
+    // the HN takes requests from the bridge on at most one cycle in every gap
+    task automatic flood_throttle(int gap);
+      while (flood_gate) begin
+        cfg.hold_rx_req = 1;
+        repeat (gap - 1) @(posedge die_vif[0].clk);
+        cfg.hold_rx_req = 0;
+        @(posedge die_vif[0].clk);
+      end
+      cfg.hold_rx_req = 0;
     endtask
 
-    function void flood_die(int s, bit outbound, int ch, acb_msg_t m);
+    task automatic flood_source(int s, int phase);
+      longint start;
+      start = now;
+      for (int i = 0; i < flood_times[s].size(); i++) begin
+        while (now - start < flood_times[s][i]) @(posedge die_vif[0].clk);
+        while (flood_outstanding[s] >= flood_limit) @(posedge die_vif[0].clk);
+        flood_outstanding[s]++;
+        fork
+          automatic int count = i;
+          begin
+            op(s, OP_LOAD, flood_line(s, phase, count), 1 + count % 16);
+            flood_outstanding[s]--;
+          end
+        join_none
+      end
+    endtask
+
+    function int percentile(int values[$], int pct);
+      int sorted[$];
+      int rank;
+      if (values.size() == 0) return 0;
+      sorted = values;
+      sorted.sort();
+      rank = (values.size() * pct + 99) / 100;
+      return sorted[rank - 1];
     endfunction
+
+    // weighted max-min fair division of the served total, given what each peer offered
+    function void fair_shares(real offered[], real weight[], real total, output real share[]);
+      bit settled[];
+      real left;
+      share = new[offered.size()];
+      settled = new[offered.size()];
+      left = total;
+      forever begin
+        real weights;
+        bit changed;
+        weights = 0.0;
+        changed = 0;
+        foreach (offered[i]) if (!settled[i]) weights += weight[i];
+        if (weights == 0.0) break;
+        foreach (offered[i]) begin
+          if (!settled[i] && offered[i] <= left * weight[i] / weights) begin
+            share[i] = offered[i];
+            settled[i] = 1;
+            left -= offered[i];
+            changed = 1;
+          end
+        end
+        if (!changed) begin
+          foreach (offered[i]) if (!settled[i]) share[i] = left * weight[i] / weights;
+          break;
+        end
+      end
+      foreach (share[i]) share[i] = total > 0.0 ? share[i] / total : 0.0;
+    endfunction
+
+    task automatic flood_phase(int phase, bit present, int warmup, int window, int gap, output int p99[SOCKETS_MAX],
+                               output real served[SOCKETS_MAX], output real offered[SOCKETS_MAX]);
+      flood_started.delete();
+      flood_in_window.delete();
+      for (int s = 0; s < n; s++) begin
+        flood_offered[s] = 0;
+        flood_served[s] = 0;
+        flood_latency[s].delete();
+        flood_outstanding[s] = 0;
+      end
+      flood_gate = gap > 1;
+      if (flood_gate) begin
+        fork
+          flood_throttle(gap);
+        join_none
+      end
+      for (int s = 0; s < n; s++) begin
+        if (s == flood_home || (s == peer(flood_home, flood_peer) && !present)) continue;
+        flood_live++;
+        fork
+          automatic int source = s;
+          begin
+            flood_source(source, phase);
+            while (flood_outstanding[source] != 0) @(posedge die_vif[0].clk);
+            flood_live--;
+          end
+        join_none
+      end
+      env.wait_cycles(warmup);
+      flood_window = 1;
+      env.wait_cycles(window);
+      flood_window = 0;
+      while (flood_live != 0) env.wait_cycles(16);
+      flood_gate = 0;
+      env.drain();
+      for (int s = 0; s < n; s++) begin
+        p99[s] = percentile(flood_latency[s], 99);
+        served[s] = real'(flood_served[s]);
+        offered[s] = real'(flood_offered[s]);
+        if (s != flood_home) begin
+          $display("[test] flood %s: s%0d offered %0d, served %0d, %0d latencies, median %0d, p99 %0d cycles",
+                   present ? "present" : "absent", s, flood_offered[s], flood_served[s], flood_latency[s].size(),
+                   percentile(flood_latency[s], 50), p99[s]);
+        end
+      end
+    endtask
+
+    task automatic flood();
+      string weights_text;
+      int rate;
+      int warmup;
+      int window;
+      int tail;
+      int gap;
+      int p99_absent[SOCKETS_MAX];
+      int p99_present[SOCKETS_MAX];
+      real served[SOCKETS_MAX];
+      real offered[SOCKETS_MAX];
+      real unused[SOCKETS_MAX];
+      real demand[];
+      real weight[];
+      real expected[];
+      real total;
+      if (!$value$plusargs("HOME=%d", flood_home)) flood_home = 0;
+      if (!$value$plusargs("FLOODER=%d", flood_peer)) flood_peer = 0;
+      if (!$value$plusargs("RATE=%d", rate)) rate = 50;
+      if (!$value$plusargs("WARMUP=%d", warmup)) warmup = 2000;
+      if (!$value$plusargs("WINDOW=%d", window)) window = 8000;
+      if (!$value$plusargs("HN_GAP=%d", gap)) gap = 12;
+      if (!$value$plusargs("WEIGHTS=%s", weights_text)) weights_text = "";
+      if (!$value$plusargs("FLOOD_LIMIT=%d", flood_limit)) flood_limit = 192;
+      tail = 1000;
+      cfg.silent_drop_pct = 100;
+      cfg.cache_lines = 1 << 20;
+
+      // weights of the home's peers, one digit each
+      weight = new[n - 1];
+      for (int p = 0; p < n - 1; p++) begin
+        weight[p] = 1.0;
+        if (p < weights_text.len()) begin
+          int w;
+          w = weights_text[p] - "0";
+          env.apb_write(flood_home, REG_WEIGHT + 4 * p, w);
+          weight[p] = w == 0 ? 1.0 : real'(w);
+        end
+      end
+
+      // one arrival schedule per reader, the same in both phases; the flooder asks four times as often
+      for (int s = 0; s < n; s++) begin
+        int per_mille;
+        flood_times[s].delete();
+        if (s == flood_home) continue;
+        per_mille = s == peer(flood_home, flood_peer) ? 4 * rate : rate;
+        for (int c = 0; c < warmup + window + tail; c++) begin
+          if ($urandom % 1000 < per_mille) flood_times[s].push_back(c);
+        end
+      end
+
+      flood_phase(0, 0, warmup, window, gap, p99_absent, unused, unused);
+      flood_phase(1, 1, warmup, window, gap, p99_present, served, offered);
+
+      // shares at the home, every peer weighed against what it offered
+      demand = new[n - 1];
+      total = 0.0;
+      for (int p = 0; p < n - 1; p++) begin
+        demand[p] = offered[peer(flood_home, p)];
+        total += served[peer(flood_home, p)];
+      end
+      fair_shares(demand, weight, total, expected);
+      for (int p = 0; p < n - 1; p++) begin
+        int s;
+        real share;
+        real ratio;
+        s = peer(flood_home, p);
+        share = total > 0.0 ? served[s] / total : 0.0;
+        $display("FIGURE flood share peer %0d %0.3f (expected %0.3f)%s", p, share, expected[p],
+                 p == flood_peer ? " flooder" : "");
+        if (p == flood_peer) continue;
+        ratio = p99_absent[s] > 0 ? real'(p99_present[s]) / real'(p99_absent[s]) : 0.0;
+        $display("FIGURE flood p99 peer %0d %0d cycles absent, %0d present, ratio %0.2f", p, p99_absent[s],
+                 p99_present[s], ratio);
+        if (share < expected[p] * 0.95 || share > expected[p] * 1.05) begin
+          env.sb.fail($sformatf("peer %0d: share %0.3f outside 5%% of its weighted share %0.3f", p, share, expected[p]));
+        end
+        if (p99_absent[s] == 0 || ratio > 1.20) begin
+          env.sb.fail($sformatf("peer %0d: 99th-percentile read latency %0d cycles with the flooder, %0d without",
+                                p, p99_present[s], p99_absent[s]));
+        end
+      end
+    endtask
 
     function void rounds_arrival(int src, int dst, acb_msg_t m);
     endfunction
