@@ -981,14 +981,261 @@
       end
     endtask
 
+    // rounds of the home sequencer as the ports of the round home show them: a peer read owns its line
+    // from its request to the HN to the peer's ACK, a peer writeback from WR_GO to COMP, and an
+    // eviction from its first SNP_INV, or its writeback to the HN when no peer is snooped, to the HN's COMP
+    localparam int ROUND_READ = 0;
+    localparam int ROUND_WRITEBACK = 1;
+    localparam int ROUND_EVICTION = 2;
+
+    int round_home;
+    longint round_start[$];
+    longint round_end[$];
+    int round_kind[$];
+    int line_rounds[longint][$];
+    int open_read[int];
+    int open_writeback[longint];
+    int open_eviction[longint];
+    longint eviction_writeback[int];
+    longint arrival[longint];
+    acb_opcode_e arrival_opcode[longint];
+    int request_rounds[$];
+    longint completed_at[longint][$];
+    int worst_rounds;
+
+    function int new_round(longint la, int kind);
+      round_start.push_back(now);
+      round_end.push_back(-1);
+      round_kind.push_back(kind);
+      line_rounds[la].push_back(round_start.size() - 1);
+      return round_start.size() - 1;
+    endfunction
+
+    // every round of the line that began before the completion and had not ended at the arrival
+    function void request_done(int requester, int rt_txn, longint la);
+      longint key;
+      int count;
+      key = longint'(requester) * 4096 + rt_txn;
+      if (!arrival.exists(key)) begin
+        env.sb.fail($sformatf("s%0d completion for %h with no request seen", round_home, la));
+        return;
+      end
+      count = 0;
+      foreach (line_rounds[la][i]) begin
+        int id;
+        id = line_rounds[la][i];
+        if (round_start[id] <= now && (round_end[id] < 0 || round_end[id] >= arrival[key])) count++;
+      end
+      request_rounds.push_back(count);
+      completed_at[la].push_back(now);
+      if (count > worst_rounds) worst_rounds = count;
+      if (count > 4) begin
+        env.sb.fail($sformatf("%s of %h from s%0d took %0d rounds, from cycle %0d to %0d", arrival_opcode[key].name(),
+                              la, requester, count, arrival[key], now));
+      end
+      arrival.delete(key);
+      arrival_opcode.delete(key);
+    endfunction
+
     function void rounds_arrival(int src, int dst, acb_msg_t m);
+      longint key;
+      if (dst != round_home) return;
+      key = longint'(src) * 4096 + longint'(m.txn);
+      if (is_request(m.opcode)) begin
+        arrival[key] = now;
+        arrival_opcode[key] = m.opcode;
+      end else if (m.opcode == OP_ACK && open_read.exists(int'(m.txn))) begin
+        round_end[open_read[int'(m.txn)]] = now;
+        open_read.delete(int'(m.txn));
+      end
     endfunction
 
     function void rounds_link(int src, int dst, acb_msg_t m);
+      longint key;
+      longint la;
+      if (src != round_home) return;
+      key = longint'(dst) * 4096 + longint'(m.txn);
+      la = longint'(m.addr);
+      case (m.opcode)
+        OP_SNP_INV: if (!open_eviction.exists(la)) open_eviction[la] = new_round(la, ROUND_EVICTION);
+        OP_WR_GO: if (!open_writeback.exists(key)) open_writeback[key] = new_round(la, ROUND_WRITEBACK);
+        OP_GRANT: request_done(dst, int'(m.txn), la);
+        OP_COMP: begin
+          if (open_writeback.exists(key)) begin
+            round_end[open_writeback[key]] = now;
+            open_writeback.delete(key);
+          end else if (arrival_opcode.exists(key) && arrival_opcode[key] == OP_WB_CLEAN) begin
+            round_end[new_round(la, ROUND_WRITEBACK)] = now;
+          end
+          request_done(dst, int'(m.txn), la);
+        end
+        default: ;
+      endcase
     endfunction
 
     function void rounds_die(int s, bit outbound, acb_msg_t m);
+      acb_txn_t txn;
+      longint la;
+      if (s != round_home) return;
+      txn = acb_txn_t'(m.txn);
+      la = longint'(m.addr);
+      if (outbound && m.opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) begin
+        open_read[int'(m.txn)] = new_round(la, ROUND_READ);
+      end else if (outbound && m.opcode inside {OP_WB_DIRTY, OP_WB_CLEAN}) begin
+        if (open_eviction.exists(la) || txn.unit == UNIT_SNP) begin
+          if (!open_eviction.exists(la)) open_eviction[la] = new_round(la, ROUND_EVICTION);
+          eviction_writeback[int'(m.txn)] = la;
+        end
+      end else if (!outbound && m.opcode == OP_COMP && eviction_writeback.exists(int'(m.txn))) begin
+        la = eviction_writeback[int'(m.txn)];
+        eviction_writeback.delete(int'(m.txn));
+        if (open_eviction.exists(la)) begin
+          round_end[open_eviction[la]] = now;
+          open_eviction.delete(la);
+        end
+      end
     endfunction
 
+    function void rounds_report();
+      int histogram[int];
+      foreach (request_rounds[i]) begin
+        if (histogram.exists(request_rounds[i])) histogram[request_rounds[i]]++;
+        else histogram[request_rounds[i]] = 1;
+      end
+      foreach (histogram[r]) $display("[test] %0d peer requests completed within %0d rounds", histogram[r], r);
+      $display("FIGURE max rounds %0d", worst_rounds);
+      if (request_rounds.size() == 0) env.sb.fail("no peer request reached the round home");
+      if (open_read.size() != 0 || open_writeback.size() != 0 || open_eviction.size() != 0) begin
+        env.sb.fail($sformatf("rounds still open: %0d reads, %0d writebacks, %0d evictions", open_read.size(),
+                              open_writeback.size(), open_eviction.size()));
+      end
+    endfunction
+
+    function int eviction_rounds(longint la);
+      int count;
+      count = 0;
+      foreach (line_rounds[la][i]) count += round_kind[line_rounds[la][i]] == ROUND_EVICTION;
+      return count;
+    endfunction
+
+    // every socket on one line of the round home, with few requester entries toward it, so that
+    // the peers are retried, and with the other lines of its snoop-filter set evicting its record
+    task automatic four_rounds_random();
+      longint pool[$];
+      longint hot;
+      int ops;
+      if (!$value$plusargs("HOME=%d", round_home)) round_home = 0;
+      ops = cfg.ops_per_agent;
+      hot = set_line(round_home, 3, 0);
+      for (int k = 0; k < 4; k++) pool.push_back(hot);
+      for (int k = 1; k < cfg.sf_ways + 3; k++) pool.push_back(set_line(round_home, 3, k));
+      for (int s = 0; s < n; s++) begin
+        env.die[s].cd.lines = pool;
+        if (s != round_home) env.apb_write(s, REG_RT_QUOTA + 8 * peer_index(s, round_home), quota_value(1, 1));
+      end
+      cfg.num_agents = 6;
+      cfg.agent_outstanding = 2;
+      cfg.store_pct = 40;
+      cfg.evict_pct = 15;
+      cfg.dev_read_pct = 0;
+      cfg.dev_write_pct = 0;
+      cfg.silent_drop_pct = 30;
+      cfg.hn_exclusive_pct = 50;
+      cfg.hn_snp_inv_pct = 30;
+      cfg.rd_unique_upgrade_pct = 25;
+      cfg.snoop_delay_max = 8;
+      cfg.ack_delay_max = 8;
+      env.traffic(ops);
+      env.drain();
+      rounds_report();
+      $display("[test] hot line %h: %0d rounds, %0d of them evictions", hot, line_rounds[hot].size(),
+               eviction_rounds(hot));
+      if (env.sb.retries == 0) env.sb.fail("no request was retried");
+      if (env.sb.hn_snoops == 0) env.sb.fail("no HN snoop of the bridge");
+      if (eviction_rounds(hot) == 0) env.sb.fail("the hot line was never evicted");
+    endtask
+
+    // B holds X past its grant while C and D park on it, an eviction of X is created behind them and the
+    // HN snoops X. The parked reads must get X before the eviction does.
+    task automatic dr13();
+      if (!$value$plusargs("HOME=%d", round_home)) round_home = 0;
+      cfg.silent_drop_pct = 100;
+      for (int pass = 0; pass < 6; pass++) begin
+        longint x;
+        acb_hold ack;
+        int b;
+        int c;
+        int d;
+        int done;
+        longint parked_done[$];
+        x = set_line(round_home, 12 + pass, 0);
+        b = peer(round_home, pass % (n - 1));
+        c = peer(round_home, (pass + 1) % (n - 1));
+        d = peer(round_home, (pass + 2) % (n - 1));
+        ack = env.die[b].port.hold(CH_RSP, OP_ACK, x);
+        done = 0;
+        fork
+          begin
+            op(b, OP_STORE, x, 2);
+            done++;
+          end
+        join_none
+        for (int k = 0; k < 2000 && !ack.caught; k++) env.wait_cycles(1);
+        if (!ack.caught) env.sb.fail($sformatf("pass %0d: the ACK of s%0d for %h never came", pass, b, x));
+
+        // two reads park behind B
+        fork
+          begin
+            op(c, pass % 2 == 0 ? OP_STORE : OP_LOAD, x, 3);
+            done++;
+          end
+        join_none
+        env.wait_cycles(200);
+        if (d != c) begin
+          fork
+            begin
+              op(d, OP_LOAD, x, 4);
+              done++;
+            end
+          join_none
+          env.wait_cycles(200);
+        end else begin
+          done++;
+        end
+
+        // fill the snoop-filter set so that X's record is evicted, then the home writes X
+        for (int k = 1; k <= 2 * cfg.sf_ways; k++) op(b, OP_LOAD, set_line(round_home, 12 + pass, k), 5 + k % 8);
+        fork
+          begin
+            op(round_home, OP_STORE, x, 6);
+            done++;
+          end
+        join_none
+        env.wait_cycles(300);
+        env.die[b].port.release_hold(ack);
+        for (int k = 0; k < 20000 && done < 4; k++) env.wait_cycles(1);
+        if (done < 4) env.sb.fail($sformatf("pass %0d: requests on %h still open", pass, x));
+        env.drain();
+
+        // the eviction's round starts after both parked reads have been granted
+        parked_done = completed_at[x];
+        foreach (line_rounds[x][i]) begin
+          int id;
+          id = line_rounds[x][i];
+          if (round_kind[id] != ROUND_EVICTION) continue;
+          if (parked_done.size() < 3 || round_start[id] < parked_done[1] || round_start[id] < parked_done[2]) begin
+            env.sb.fail($sformatf("pass %0d: eviction of %h began at cycle %0d, ahead of a parked read", pass, x,
+                                  round_start[id]));
+          end
+        end
+        if (eviction_rounds(x) == 0) env.sb.fail($sformatf("pass %0d: %h was not evicted", pass, x));
+        $display("[test] pass %0d: %h had %0d rounds, %0d of them evictions", pass, x, line_rounds[x].size(),
+                 eviction_rounds(x));
+      end
+      rounds_report();
+    endtask
+
     task automatic four_rounds();
+      if (name == "dr13") dr13();
+      else four_rounds_random();
     endtask
