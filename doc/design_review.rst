@@ -114,7 +114,7 @@ First review
      - serious, target 3
      - Evictions are stamped when created, on-die snoops take no round, and
        the oldest parked entry gets the line at once.
-     - lands with sequencer aging
+     - ``dr13``, ``four_rounds``
    * - DR14
      - Two single-port line buffer macros per slice side cap a slice at 75% of
        its read budget, and inbound data has no ready to wait on.

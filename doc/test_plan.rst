@@ -70,9 +70,104 @@ reset_all           every socket reset together in mid-traffic, then an access i
                     the first cycle after reset
 throughput          uniform reads with no conflicts on every link, data-slot
                     figure per link direction (target at least 0.85)
+flood               shares at the home and 99th-percentile read latency of the
+                    other peers with and without a peer reading at four times
+                    their rate (see flooding)
+four_rounds         every socket on one line with several agents each, on-die
+                    retries, evictions of the line's record and HN snoops, each
+                    peer request within four rounds (see rounds)
+registers           reset value of every register, one wait state, read-only
+                    and unmapped addresses, byte strobes, unlisted bits, refused
+                    routing, quota and timeout-limit writes, flit counters
+reg_events          error log, interrupt status and enables with ``irq_o``, the
+                    event counters against the port events of mixed traffic
 dr*                 the design-review findings (see the design review)
 model_case          replay of the protocol models' counterexamples
 =================== ============================================================
+
+Parameters
+~~~~~~~~~~
+
+Every value below runs in the ci suite at least once, most of them in short
+random_mixed runs. HT_DEPTH and RT_DEPTH are varied independently, and the
+extended suite runs longer random_mixed at further combinations of the same
+values.
+
+============= ====================================
+Parameter     Values
+============= ====================================
+NUM_SOCKETS   2, 3, 4
+HT_DEPTH      64, 96, 224, 384
+RT_DEPTH      64, 160, 224, 384
+SF_ENTRIES    1024, 2048, 4096, 16384, 262144
+SF_WAYS       4, 8, 16
+============= ====================================
+
+Flooding
+~~~~~~~~
+
+The flood test runs at four sockets and the default build. The three peers of
+one home (``+HOME``, socket 0 by default) read lines homed there. Every read is
+an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
+no two reads conflict and no record is evicted. A reader issues a read in a
+cycle with a fixed probability (``+RATE`` per mille), and the flooder
+(``+FLOODER``, peer 0 by default) with four times that probability. The arrival
+schedule of every reader is drawn once and used in both runs. With ``+HN_GAP``
+above 1 the home's HN returns request credits only in one cycle out of every
+HN_GAP, so issue to the HN is the resource the peers compete for. ``+WEIGHTS``
+gives one digit per peer, written to ``WEIGHT_p`` of the home.
+
+One simulation runs the same traffic twice, first with the flooder absent and
+then with it present. Each run has a warm-up (``+WARMUP``), a measurement
+window (``+WINDOW``) and a further 1000 cycles of traffic, and drains before
+the next. Everything is measured from port events:
+
+* Offered O_p is the number of CD requests of peer p's socket whose first
+  transfer on ``die_req_valid_i`` falls in the window. A resend after RETRY
+  is not counted again.
+* Served S_p is the number of RD_SHARED that the home bridge sends to its HN on
+  ``die_req_valid_o`` in the window for lines of peer p. The reader is taken
+  from bits 35:34 of the line address.
+* The share of peer p is X_p = S_p / (S_0 + S_1 + S_2).
+* The expected share Y_p divides the served total by weighted max-min
+  fairness with the offered counts as demands. A peer whose demand is below its
+  weight's part of what is left gets its demand, and the rest is divided among
+  the others by weight, repeatedly. Y_p is the part of peer p over the total.
+* The latency of a read is the number of cycles from the first transfer of its
+  request on ``die_req_valid_i`` to the GRANT with the same ``txn`` on
+  ``die_rsp_valid_o`` of the requesting socket. Reads whose request falls in
+  the window are kept.
+* p99 is the nearest-rank 99th percentile, the latency at rank
+  ceil(0.99 N) of the N kept reads in ascending order.
+
+The test passes when, for every peer other than the flooder, X_p is within 5%
+of Y_p (0.95 Y_p to 1.05 Y_p) in the run with the flooder and its p99 with the
+flooder is at most 1.20 times its p99 without. It prints
+``FIGURE flood share peer p X (expected Y)`` and
+``FIGURE flood p99 peer p A cycles absent, B present, ratio R``.
+
+Rounds
+~~~~~~
+
+Rounds are counted at the ports of the line's home, independently of the
+sequencer. A transaction owns its line for one round as follows:
+
+* A peer read, from the request the home bridge sends to its HN (RD_SHARED or
+  RD_UNIQUE, ``txn`` the home entry) to the arrival of the peer's ACK with that
+  ``txn``.
+* A peer WB_DIRTY, from the WR_GO the home sends to the peer to the COMP. A
+  WB_CLEAN for the cycle of its COMP.
+* An eviction, from its first SNP_INV of the line, or from its writeback to the
+  HN when it snoops nobody, to the HN's COMP of that writeback.
+
+HN snoops take no round. A peer request arrives when it reaches the home on the
+link and completes when the home sends its GRANT or COMP. Its count is the
+number of rounds of its line that began no later than its completion and had
+not ended before its arrival, its own round included. Every peer request must
+complete within four rounds, and the largest count is printed as
+``FIGURE max rounds N``. The dr13 test also checks that an eviction created
+while reads were parked on its line starts its round after those reads have
+been granted.
 
 Cover points
 ------------
@@ -116,7 +211,3 @@ Each gets a directed test when its unit is built.
   (commit buffer).
 * Ordered device writes interleaved with ordinary traffic to the same page
   (commit buffer).
-* A request meeting repeated conflicts completes within four rounds of the
-  sequencer (aging tokens).
-* One peer floods at four times the others' rate (weighted round-robin among
-  peers).

@@ -751,12 +751,13 @@
     int flood_served[SOCKETS_MAX];
     int flood_latency[SOCKETS_MAX][$];
 
-    // fresh lines homed at the flood home, alternating slices, with the reader and phase in bits 35:34 and 37:36
+    // fresh lines homed at the flood home, spread over every snoop-filter set and alternating slices, with
+    // the reader and phase in bits 35:34 and 37:36; bit 11 is left to pick the slice
     function longint flood_line(int socket, int phase, int count);
       longint la;
       int lows;
       lows = (16 - flood_home + n - 1) / n;
-      la = (longint'(1) << 38) | (longint'(phase) << 36) | (longint'(socket) << 34) | (longint'(count) << 12) |
+      la = (longint'(1) << 38) | (longint'(phase) << 36) | (longint'(socket) << 34) | (longint'(count / 128) << 12) |
            (longint'(count % 128) << 4) | longint'(flood_home + n * (count % lows));
       if (slice_of(la[LINE_ADDR_W-1:0]) != count[0]) la ^= longint'(1) << 11;
       return la;
