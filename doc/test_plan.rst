@@ -75,7 +75,7 @@ flood               shares at the home and 99th-percentile read latency of the
                     their rate (see flooding)
 four_rounds         every socket on one line with several agents each, on-die
                     retries, evictions of the line's record and HN snoops, each
-                    peer request within four rounds (see rounds)
+                    peer request within NUM_SOCKETS rounds (see rounds)
 registers           reset value of every register, one wait state, read-only
                     and unmapped addresses, byte strobes, unlisted bits, refused
                     routing, quota and timeout-limit writes, flit counters
@@ -149,23 +149,16 @@ flooder is at most 1.20 times its p99 without. It prints
 Rounds
 ~~~~~~
 
-Rounds are counted at the ports of the line's home, independently of the
-sequencer. A transaction owns its line for one round as follows:
-
-* A peer read, from the request the home bridge sends to its HN (RD_SHARED or
-  RD_UNIQUE, ``txn`` the home entry) to the arrival of the peer's ACK with that
-  ``txn``.
-* A peer WB_DIRTY, from the WR_GO the home sends to the peer to the COMP. A
-  WB_CLEAN for the cycle of its COMP.
-* An eviction, from its first SNP_INV of the line, or from its writeback to the
-  HN when it snoops nobody, to the HN's COMP of that writeback.
-
-HN snoops take no round. A peer request arrives when it reaches the home on the
-link and completes when the home sends its GRANT or COMP. Its count is the
-number of rounds of its line that began no later than its completion and had
-not ended before its arrival, its own round included. Every peer request must
-complete within four rounds, and the largest count is printed as
-``FIGURE max rounds N``. The dr13 test also checks that an eviction created
+The four_rounds and dr13 tests count rounds at the ports of the line's home,
+as the interface specification defines them in "Line order and rounds", and
+independently of the sequencer. A peer request arrives in the cycle its flit is
+received at the home and completes when the home sends its GRANT or COMP. Its
+count is the number of rounds of its line that start from its arrival up to its
+completion, which includes its own round. Every count must lie between 1 and
+NUM_SOCKETS, and the largest is printed as ``FIGURE max rounds N``. Both tests
+also fail when a round of a line starts before the previous round of that line
+has ended. The four_rounds test keeps every peer below its home-entry floor,
+where the bound applies. The dr13 test also checks that an eviction created
 while reads were parked on its line starts its round after those reads have
 been granted.
 

@@ -982,9 +982,7 @@
       end
     endtask
 
-    // rounds of the home sequencer as the ports of the round home show them: a peer read owns its line
-    // from its request to the HN to the peer's ACK, a peer writeback from WR_GO to COMP, and an
-    // eviction from its first SNP_INV, or its writeback to the HN when no peer is snooped, to the HN's COMP
+    // rounds of the home sequencer as the ports of the round home show them
     localparam int ROUND_READ = 0;
     localparam int ROUND_WRITEBACK = 1;
     localparam int ROUND_EVICTION = 2;
@@ -1004,7 +1002,16 @@
     longint completed_at[longint][$];
     int worst_rounds;
 
+    // a new round may start only once the previous round of its line has ended
     function int new_round(longint la, int kind);
+      if (line_rounds.exists(la) && line_rounds[la].size() != 0) begin
+        int last;
+        last = line_rounds[la][line_rounds[la].size()-1];
+        if (round_end[last] < 0 || round_end[last] > now) begin
+          env.sb.fail($sformatf("line %h: a round starts at cycle %0d while the round begun at %0d is open", la, now,
+                                round_start[last]));
+        end
+      end
       round_start.push_back(now);
       round_end.push_back(-1);
       round_kind.push_back(kind);
@@ -1012,7 +1019,7 @@
       return round_start.size() - 1;
     endfunction
 
-    // every round of the line that began before the completion and had not ended at the arrival
+    // the rounds of the line that started from the arrival up to the completion, its own included
     function void request_done(int requester, int rt_txn, longint la);
       longint key;
       int count;
@@ -1025,14 +1032,14 @@
       foreach (line_rounds[la][i]) begin
         int id;
         id = line_rounds[la][i];
-        if (round_start[id] <= now && (round_end[id] < 0 || round_end[id] >= arrival[key])) count++;
+        if (round_start[id] >= arrival[key] && round_start[id] <= now) count++;
       end
       request_rounds.push_back(count);
       completed_at[la].push_back(now);
       if (count > worst_rounds) worst_rounds = count;
-      if (count > 4) begin
-        env.sb.fail($sformatf("%s of %h from s%0d took %0d rounds, from cycle %0d to %0d", arrival_opcode[key].name(),
-                              la, requester, count, arrival[key], now));
+      if (count > n || count == 0) begin
+        env.sb.fail($sformatf("%s of %h from s%0d took %0d rounds, from cycle %0d to %0d, bound %0d",
+                              arrival_opcode[key].name(), la, requester, count, arrival[key], now, n));
       end
       arrival.delete(key);
       arrival_opcode.delete(key);
