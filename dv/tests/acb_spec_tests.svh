@@ -745,6 +745,7 @@
     int flood_times[SOCKETS_MAX][$];
     int flood_outstanding[SOCKETS_MAX];
     int flood_live;
+    int flood_slow;
     longint flood_started[longint];
     bit flood_in_window[longint];
     int flood_offered[SOCKETS_MAX];
@@ -778,6 +779,10 @@
         if (flood_window) flood_offered[s]++;
       end else if (outbound && ch == CH_RSP && m.opcode == OP_GRANT && flood_started.exists(key)) begin
         if (flood_in_window[key]) flood_latency[s].push_back(int'(now - flood_started[key]));
+        if (now - flood_started[key] > 2000 && flood_slow++ < 12) begin
+          $display("[test] flood: s%0d read of %h took %0d cycles, from cycle %0d", s, m.addr, now - flood_started[key],
+                   flood_started[key]);
+        end
         flood_started.delete(key);
         flood_in_window.delete(key);
       end
