@@ -74,7 +74,7 @@ package acb_test_pkg;
         "dr14": throughput(0.75);
         "dr15": dr15();
         "model_case": model_case();
-        "registers", "flood", "four_rounds", "dr13": spec_test();
+        "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
