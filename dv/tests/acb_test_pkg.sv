@@ -75,6 +75,7 @@ package acb_test_pkg;
         "round_trip": round_trip();
         "dr15": dr15();
         "model_case": model_case();
+        "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -994,6 +995,8 @@ package acb_test_pkg;
     function int route_home(longint la);
       return env.route.home(la);
     endfunction
+
+    `include "acb_spec_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
