@@ -172,13 +172,16 @@ module acb_icb
   end
 
   acb_qos #(
-      .CLASSES(CLASSES),
-      .ENTRIES(DEPTH),
-      .FREE_W (1)
+      .CLASSES (CLASSES),
+      .ENTRIES (DEPTH),
+      .FREE_W  (1),
+      .WEIGHTED(1'b0)
   ) u_slot_qos (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .quota_i      (slot_quota),
+      .weight_i     ('0),
+      .request_i    ('0),
       .alloc_valid_i(alloc_valid),
       .alloc_class_i(alloc_class),
       .free_count_i (free_count),

@@ -1,9 +1,11 @@
 module acb_qos
   import acb_pkg::*;
 #(
-    parameter int unsigned CLASSES = 3,
-    parameter int unsigned ENTRIES = 192,
-    parameter int unsigned FREE_W  = 2
+    parameter int unsigned CLASSES  = 3,
+    parameter int unsigned ENTRIES  = 192,
+    parameter int unsigned FREE_W   = 2,
+    // weighted rounds above the floors, else any class below its cap may take the pool
+    parameter bit          WEIGHTED = 1'b1
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the async reset
@@ -134,7 +136,7 @@ module acb_qos
     new_round = (candidate != '0) && ((candidate & ~spent) == '0);
     round_d   = new_round ? '0 : round_after;
     for (int unsigned c = 0; c < CLASSES; c++) begin
-      can_alloc_d[c] = floor_next[c] || (pool_next[c] && (new_round || !spent[c]));
+      can_alloc_d[c] = floor_next[c] || (pool_next[c] && (!WEIGHTED || new_round || !spent[c]));
     end
   end
 
@@ -169,7 +171,8 @@ module acb_qos
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_checks
     `ACB_ASSERT(no_free_below_zero, QOS_CNT_W'(free_count_i[c]) <= used_q[c])
-    `ACB_ASSERT(pool_within_weight, alloc_hit[c] && above_floor[c] |-> (round_q[c] < weight[c]))
+    `ACB_ASSERT(pool_within_weight,
+                WEIGHTED && alloc_hit[c] && above_floor[c] |-> (round_q[c] < weight[c]))
   end
 `endif
 
