@@ -279,8 +279,6 @@ module acb_rt
   logic          [   2*NP-1:0]             write_valid;
   logic          [   2*NP-1:0][SLOT_W-1:0] write_slot;
   word_t         [   2*NP-1:0]             write_word;
-  logic          [  BANKS-1:0]             bank_written_valid;
-  logic          [  BANKS-1:0][SLOT_W-1:0] bank_written_slot;
   logic          [  BANKS-1:0]             written_valid;
   logic          [  BANKS-1:0][SLOT_W-1:0] written_slot;
   logic          [READERS-1:0]             reader_valid;
@@ -332,8 +330,8 @@ module acb_rt
       .write_valid_i  (write_valid),
       .write_slot_i   (write_slot),
       .write_word_i   (write_word),
-      .written_valid_o(bank_written_valid),
-      .written_slot_o (bank_written_slot),
+      .written_valid_o(written_valid),
+      .written_slot_o (written_slot),
       .read_valid_i   (reader_valid),
       .read_slot_i    (reader_slot),
       .read_tag_i     (reader_tag),
@@ -347,17 +345,6 @@ module acb_rt
   assign link_dat_beat_o  = beat_out[NP-1:0];
   assign die_dat_valid_o  = beat_valid[DIE_READER];
   assign die_dat_beat_o   = beat_out[DIE_READER];
-
-  // beats are seen a cycle after they are written
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_valid <= '0;
-      written_slot  <= '0;
-    end else begin
-      written_valid <= bank_written_valid;
-      written_slot  <= bank_written_slot;
-    end
-  end
 
   always_comb begin
     beat_arrive = '0;
