@@ -58,6 +58,21 @@ module acb_ht_alloc
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  // The pool learns of a freed entry a cycle late, which keeps the release scheduler off the
+  // path into the registered permission.
+  logic              free_valid_q;
+  logic [PEER_W-1:0] free_peer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_peer_q  <= '0;
+    end else begin
+      free_valid_q <= free_valid_i;
+      free_peer_q  <= free_peer_i;
+    end
+  end
+
   // zero-extended copies, the widths differ only in some builds
   always_comb begin
     alloc_class              = '0;
@@ -66,7 +81,7 @@ module acb_ht_alloc
     alloc_peer_o[LINK_W-1:0] = link;
     freed                    = '0;
     for (int unsigned peer = 0; peer < NP; peer++) begin
-      if (free_valid_i && (free_peer_i == PEER_W'(peer))) begin
+      if (free_valid_q && (free_peer_q == PEER_W'(peer))) begin
         freed[peer] = 2'd1;
       end
     end
