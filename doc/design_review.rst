@@ -114,7 +114,7 @@ First review
      - serious, target 3
      - Evictions are stamped when created, on-die snoops take no round, and
        the oldest parked entry gets the line at once.
-     - lands with sequencer aging
+     - ``dr13``, ``four_rounds``
    * - DR14
      - Two single-port line buffer macros per slice side cap a slice at 75% of
        its read budget, and inbound data has no ready to wait on.
@@ -171,9 +171,10 @@ Second review
        first was. After the first is accepted, other agents' retried requests
        take every freed entry and the second write waits without bound.
      - serious, hang
-     - Not built. Writes retried only for their order are recorded apart.
-       Once the predecessor is accepted, an entry is reserved for the next
-       write in stamp order and its credit grant is sent.
+     - Specified, not yet built. Writes retried only for their order are
+       recorded apart. Once the predecessor is accepted, an entry is reserved
+       for the next write in stamp order, before the home's other retried
+       requests, and its credit grant is sent.
      - lands with the commit buffer
    * - R2-5
      - Slots and ports. Under uniform reads a link direction carries two data

@@ -18,8 +18,8 @@ on-die port      ``acb_odp``       bridge  lane credits both ways, decode, routi
                                            over the lanes
 flit packer      ``acb_fpk``       link    per-VC egress queues, VC and peer choice, flit packing, credit
                                            return, flit counters
-flit unpacker    ``acb_fup``       link    per-VC ingress FIFOs, credit accounting, message and beat
-                                           extraction, steering to slices, protocol checks
+flit unpacker    ``acb_fup``       link    per-VC ingress FIFOs, data staging, credit accounting, message
+                                           and beat extraction, steering to slices, protocol checks
 slice            ``acb_slice``     slice   holds the units below and joins them to the shared units
 home tracker     ``acb_ht``        slice   peers' requests for own-homed lines, requests to the HN, grants
 requester        ``acb_rt``        slice   local requests for remote lines, snoops from remote homes
@@ -31,13 +31,15 @@ snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victi
                                            victim buffer
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
-commit buffer    ``acb_icb``       bridge  stamp order of ordered writes and fences (not yet built)
+commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
+                 ``acb_icb_home``          home (built, not yet connected)
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
-Common blocks (FIFOs, credit counters, arbiters, find-first, RAM wrappers and
-the reset synchronizer) are in ``rtl/common``. Every array over 4096 bits sits
-behind a RAM wrapper, and smaller arrays and every CAM are flops.
+Common blocks (FIFOs, credit counters, arbiters, find-first, RAM wrappers, the
+line-buffer front end and the reset synchronizer) are in ``rtl/common``. Every
+array over 4096 bits sits behind a RAM wrapper, and smaller arrays and every
+CAM are flops.
 
 Traffic paths
 -------------
@@ -74,6 +76,75 @@ each outbound message or beat on any lane with a credit, and takes inbound
 traffic from all lanes in the same cycle. Inbound requests and snoops go to the slice given by
 their address, and responses and beats to the slice in their ``txn``.
 
+On-die port
+-----------
+
+Each lane's inbound requests pass a pipeline of their own, with three routing
+stages (range compare, resolve, check) and the admission check. At admission a
+request is forwarded to the requester tracker of its slice, retried, or ended
+with a routing error. A slice takes one request per cycle, so lanes that
+forward to the same slice in one cycle are served in round robin and the
+others hold for a cycle. A resend that holds a reservation needs no quota. Other
+requests allocate from the slice's quota only when no credit grant takes it in
+the same cycle, because the quota pool takes one allocation per cycle. Routing
+errors leave one per cycle, because the error count takes one pulse.
+
+Retried requesters are kept per home in a queue of 64 records, which takes one
+push per lane per cycle in lane order. Past that, they are counted per agent
+and slice, and the counted requesters are served in round robin, one half of
+the keys per slice with the halves alternating. A spilled grant takes two
+cycles, because the head is registered. Each slice sends at most one credit
+grant per cycle, chosen in round robin among the homes whose oldest record is
+for that slice and can take an entry. The port therefore sends up to two
+grants per cycle and at most one per home.
+
+Retries and routing errors wait in a four-deep FIFO per lane and grants in a
+two-deep FIFO per home. Both are sources of the outbound response channel,
+next to the slices' own responses. Each outbound channel gives its free lanes
+to sources from one rotating pointer, so a waiting source is passed by every
+other source at most once.
+
+The port keeps pace with 1.3 reads per cycle when every read is retried once,
+but the die's response lanes do not. Each read then adds a RETRY and a
+CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
+need 5.2 messages per cycle against three lanes. With every read retried, the
+lanes hold a bridge to about 0.75 reads per cycle.
+
+Commit buffer
+-------------
+
+The commit buffer has a requester part (``acb_icb``) beside the on-die port
+and a home part (``acb_icb_home``) shared by the home trackers of both slices.
+Both are built and tested on their own but not yet connected, so the port
+still ends ordered writes and fences with a routing error.
+
+The requester part keeps per source the expected stamp, a reserved slot, the
+count and home of its outstanding writes, whether its last accepted write has
+left for the link, and its link numbers per home. Order-retry records are kept
+per source and stamp position (32 per source) as a valid bit, the home and a
+kind that also carries the slice, in flop arrays of at most 4096 bits. The
+record of each source's expected stamp is read directly, so an order grant can
+be chosen in the cycle after its predecessor is accepted. Grants go to the
+sources in round robin, one per cycle, and take the slot pool before the
+port's own requests.
+
+The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
+are accepted in stamp order, its slots form a list in stamp order, and only
+the head of each list can be released. A completion marks its slot, and one
+head whose completion is in is released per cycle, the two halves of the slots
+in turn. A FENCE and a write ended with a routing error are complete when
+accepted. Slot quotas use the QoS block of the trackers, with one class per
+home and one for fences and routing errors.
+
+The port is meant to present one ordered request per cycle, lanes in turn. A
+forwarded write carries its slot in ``txn`` and its link number in ``ord_seq``.
+The requester tracker returns the slot in the ``txn`` of its WR_GO and COMP,
+marked with ``ordered``, and the port restores the CD's ``txn``, ``ord_src``
+and stamp through the slot for the WR_GO and passes the COMP into the buffer.
+The buffer also watches ordered requests leave the trackers for the link. The
+home part holds the next number per peer and source, and a home tracker sends
+an ordered write to the HN only while the home part reports its turn.
+
 Sequencer
 ---------
 
@@ -89,8 +160,34 @@ The first transaction on a line owns it. Later ones are parked with a stamp.
 When the owner releases the line, the parked transaction with the oldest stamp
 is woken and owns it at once. A request is passed only by older requests of
 other peers and by at most one older eviction, so at four sockets it is
-granted within four rounds. The aging part (stamps, oldest-first wake and the
-four-round bound) is not yet built.
+granted within four rounds.
+
+The stamp order is kept as a chain per line rather than as stamp values. Each
+entry holds a valid bit, an owner bit, a linked bit and the index of the next
+entry on its line. A lookup that finds its line busy links behind the line's
+tail, which is the only valid and unlinked entry of the line, so a chain runs
+from the owner to the youngest member in arrival order. Two lookups in one
+cycle arrive in port order, with the tracker's port first. A release clears the
+owner's entry and, if it was linked, sets the owner bit of the next entry and
+reports it as woken in the following cycle. Taking the line at a release is
+therefore one register read, with no search for the oldest entry, and a wake
+and a new lookup of the same line can happen in the same cycle. A tail
+released in the cycle of a lookup's reduction leaves the line free, and the
+lookup becomes its owner. Because every transaction looks up exactly once, and
+on-die snoops never enter the chains, no path can put a younger transaction
+ahead of an older one.
+
+The checks keep the stamps that the chains stand for. A newcomer takes the
+youngest stamp on its line plus one, or a free-running count when the line is
+free, so the stamps of one line span fewer than ENTRIES values. They are
+ID_W+2 bits wide and compared modulo their range, which is correct across wrap
+because the span stays below half the range. Concurrent assertions check that a
+lookup parks exactly when its line is busy, that the woken entry has the oldest
+stamp among the parked entries of its line, that no release leaves parked
+entries without an owner, and, at the home sequencer, that no entry sees more
+than NUM_SOCKETS rounds. A round ends with each release on the entry's line
+while it waits, and the count starts at one. The requester sequencer has no
+round bound, because any number of local requests may share a line there.
 
 On-die snoops and the ordering rules
 ------------------------------------
@@ -125,28 +222,84 @@ Snoop filter and victim buffer
 A slice holds four banks selected by ``la[2:1]``. A bank keeps one single-port
 RAM per way, each holding S sets of tag and record, so a lookup reads every
 way at once and an update writes one way without a mask. The tree pseudo-LRU
-bits of a set are in their own single-port RAM per bank. A lookup and an
-in-flight update of the same set are resolved inside the unit by forwarding.
-After reset the unit sweeps every set to invalid, one set per bank per cycle,
-and raises ``sweep_done_o``.
+bits of a set are in their own single-port RAM per bank. After reset the unit
+sweeps every set to invalid, one set per bank per cycle, and raises
+``sweep_done_o``.
+
+The unit has two request ports, port 0 for the home tracker and port 1 for the
+snoop engine (the port count is a parameter of the unit). Each port takes one
+operation per cycle and answers it three cycles later, in order, on its own
+response port. Operations on different banks proceed in the same cycle. A bank
+takes one operation per cycle, and the oldest request to it goes first. Of two
+requests that arrived in the same cycle the one on the higher port goes first.
+A tracker access registered after an engine update therefore never reaches the
+bank before it.
+
+=============== ======== ==============================================================
+Operation       Ports    Effect
+=============== ======== ==============================================================
+``LOOKUP``      both     returns the record and marks a way hit as recently used
+``ALLOC``       0        as a lookup, and a miss takes a way with an empty record
+``UPDATE``      both     writes the record, and an empty record frees its way
+``VB_FREE``     both     frees the victim-buffer entry of the line (used by evictions)
+=============== ======== ==============================================================
+
+An operation reads its bank in stage 0. Stage 1 compares the tag against every
+way and the line against the victim buffer, stage 2 chooses the way and the
+victim, and stage 3 writes and answers. A bank holds one write behind a read
+and performs it in the first cycle without a read. A bank that holds a write
+and receives another takes no read in that cycle. It is busy for at most three
+cycles in a row and then free for at least three. A request therefore waits
+for at most one older request of the other port and one such busy run, which
+is four cycles at most.
+
+Because a bank has at most one operation in each stage, an operation forwards
+from the operations ahead of it in its bank whichever port they came in on: the
+write the bank holds and the write in stage 3 before the tag compare, and the
+operation one ahead after it. The set matches for the first two are taken in
+stage 0, which leaves the tag compare as the one wide compare of stage 1.
 
 An allocation in a full set moves the victim's record to the victim buffer
 (``SF_VB_DEPTH`` records, in flops) and reuses the way in the same operation.
 The unit reports the victim's line, record and buffer index, and the snoop
-engine creates the eviction. Every lookup and update compares the address
-against the buffer as well as the ways, so a record is always found where it
-is. When the buffer is full, an allocation is answered with retry and the home
-entry repeats it. Evictions never wait for allocations, so the buffer always
-drains.
+engine creates the eviction. At most one victim enters the buffer per cycle,
+because only port 0 allocates. Every operation compares the address against the
+buffer as well as the ways, so a record is always found where it is. A
+buffered record stays until its eviction ends with ``VB_FREE``, also when an
+update empties it, because the eviction owns the entry until then. ``VB_FREE``
+reads no RAM and leaves the bank cycle to a held write. When the buffer is
+full, an allocation is answered with retry and the home entry repeats it.
+Evictions never wait for allocations, so the buffer always drains.
 
 Line buffers
 ------------
 
 Each slice side (home and requester) has a line buffer of two beats per
-tracker entry, built from three 1R1W banks. Each inbound port writes through a small
-staging FIFO whose depth its credits cover, because inbound beats have no
-ready. Three banks give about 1.3 beat writes and 1.3 beat reads per cycle
-per slice side at full load, with room for bank collisions.
+tracker entry, built from 1R1W banks, three on the home side and four on the
+requester side. Beat slot ``s`` is placed in bank ``s mod B``, row ``s / B``,
+and the home side reads both from constant tables, so no divider is built.
+Both sides use the same front end (``acb_lb_front``), which takes one write
+and one read per bank and cycle, each chosen in round robin among the ports
+that want that bank. A read returns its word in the cycle after its grant.
+
+A link beat waits at the head of its link's data staging FIFO in the unpacker,
+which offers it to the slice and side that its ``txn`` names. The beat leaves
+the FIFO in the cycle its bank grants the write, and only then frees its link
+credit. Because the FIFO holds ``LINK_CREDITS_DAT`` beats and a beat is
+nowhere else between the link and its bank, no beat can be lost. Die beats
+have no ready, so the front end stages them per lane in a FIFO of
+``ODP_CREDITS_DAT`` beats. The on-die port frees the lane credit when it
+passes the beat to the slice.
+
+A bank write waits on nothing but that bank's write arbitration. A link head
+whose bank is busy holds back the beats behind it, but it is written within
+one round of the bank's write ports, so the blocking cannot deadlock. A
+concurrent assertion checks that every waiting port is written within that
+round, which is six cycles with four sockets.
+
+At full load a slice side needs about 1.3 beat writes and 1.3 beat reads per
+cycle. Three or four banks leave room for bank collisions. Each link moves at
+most one beat per cycle into its staging FIFO and out of it.
 
 RAMs and macros
 ---------------
@@ -159,10 +312,16 @@ RAM                      Organization                        Macro              
 ======================== =================================== ====================== ======
 snoop-filter ways        8 banks x 16 ways x 2048 x 39       ``fakeram7_2048x39``   128
 pseudo-LRU               8 banks x 2048 x 15                 ``fakeram7_2048x39``   8
-home line buffer         2 slices x 3 banks x 128 x 256      ``fakeregfile_128x64`` 24
-requester line buffer    2 slices x 3 banks x 128 x 256      ``fakeregfile_128x64`` 24
-link data ingress FIFO   3 links x 128 x 256, tags in flops  ``fakeregfile_128x64`` 12
+home line buffer         2 slices x 3 banks x 136 x 289      ``fakeregfile_128x64`` 60
+requester line buffer    2 slices x 4 banks x 108 x 289      ``fakeregfile_128x64`` 40
+link data staging        3 links x 128 x 308                 ``fakeregfile_128x64`` 15
+die data staging         2 slices x 2 sides x 3 lanes x      ``fakeregfile_128x64`` 60
+                         32 x 298
 ======================== =================================== ====================== ======
+
+A line-buffer word holds the beat, its byte enables and the poison bit. A
+staging word adds the beat's tag (link) or slot (die), so no tag is kept in
+flops.
 
 At the default size a snoop-filter word holds a 27-bit tag and the 9-bit
 record, within the 39 bits of the macro.
@@ -171,10 +330,15 @@ Links and flits
 ---------------
 
 The unpacker of each link holds a request FIFO and a snoop FIFO of 32
-messages, a response buffer of 64 and a data ingress FIFO of 128 beats, which
+messages, a response buffer of 64 and a data staging FIFO of 128 beats, which
 match the credits it advertises. It returns a credit when the slice takes a
-message or beat, and for a request when the request leaves the FIFO for a
-home entry. A peer that floods therefore fills only its own request FIFO.
+snoop or response, when a beat is written into its line-buffer bank, and for a
+request when the request leaves the FIFO for a home entry. A peer that floods
+therefore fills only its own request FIFO.
+
+The data staging FIFO keeps each beat and its tag in one RAM word and feeds a
+two-entry flop head from registered state only. A bank grant then pops flops
+and never reaches the RAM address, at the cost of one cycle of latency.
 
 The packer keeps per-VC queues fed from both slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
@@ -202,8 +366,26 @@ entries. A waiting on-die snoop can depend on a read that waits for an
 allocation, and the allocation waits for an eviction, so evictions must never
 compete with on-die snoops for entries.
 
-Round robin among peers picks at the shared pools. Issue to the HN picks among
-peers by weighted round robin with the ``WEIGHT_p`` registers.
+Each ``acb_qos`` instance keeps, beside the use count of each class, a round
+count of the pool entries the class has taken in the current weighted round.
+A class may take a pool entry while its round count is below its weight, and
+the count is cleared for every class once all classes that ask and could take
+a pool entry have reached their weights. The allocators pass in which classes
+are asking (the front of each link's request FIFO for the home pools, and the
+oldest retried requester per home, or the request in admission when no
+requester of its home waits, for the requester pools). The permission stays registered a cycle ahead, so the round
+count includes the allocation of the current cycle. Several classes may hold
+permission at once, and the allocator's own round robin picks among them, so
+the pool never idles while an asking class has weight left.
+
+Issue to the HN from the home tracker is weighted by peer in the same way. The
+packer of link p weights its home-side response and beat sources, which carry
+peer p's traffic, by ``WEIGHT_p`` against its requester-side sources, which
+carry this socket's. It uses the pointer-based weighted arbiter of
+``rtl/common``, in which the source under the pointer keeps the grant for up to
+its weight in a row. Requests and snoops on a link each come from one side, so
+their sources stay in plain round robin, and the shares of snoops follow the
+home entries that cause them.
 
 Pipelining
 ----------

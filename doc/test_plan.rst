@@ -27,7 +27,7 @@ common      FIFOs (flop and RAM), credit counters, credit return, round-robin an
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, protocol errors flagged, data
-            flits favoured
+            flits favoured, home-side beat share w/(w+1) under saturation
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
             hazards, sweep after reset, fixed latency
@@ -38,6 +38,12 @@ rt          requester flows, acknowledgement order, writeback answers to snoops,
             line serialization, snoop-entry backpressure, reset in mid-traffic
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model
+seq         sequencer with most entries on one line for long enough that stamps
+            wrap many times, both lookup ports, releases in every pipeline
+            position, wakes checked against the oldest arrival of each line
+qos         one entry pool: floors always granted, caps never passed, pool shares
+            w_p / sum(w) within 1% with all classes asking, with one idle, and
+            with one capped
 =========== ====================================================================
 
 Top-level tests
@@ -68,11 +74,152 @@ retry               on-die retry and credit grants under a small quota
 errors              routing errors, device attribute mismatches, refused requests
 reset_all           every socket reset together in mid-traffic, then an access in
                     the first cycle after reset
+round_trip          one read from every socket to every peer on idle links,
+                    unloaded round trip near 200 cycles
 throughput          uniform reads with no conflicts on every link, data-slot
-                    figure per link direction (target at least 0.85)
+                    figure per link direction (target at least 0.85), at the
+                    default sizes and with a full snoop filter
+flood               shares at the home and 99th-percentile read latency of the
+                    other peers with and without a peer reading at four times
+                    their rate (see flooding)
+four_rounds         every socket on one line with several agents each, on-die
+                    retries, evictions of the line's record and HN snoops, each
+                    peer request within NUM_SOCKETS rounds (see rounds)
+registers           reset value of every register, one wait state, read-only
+                    and unmapped addresses, byte strobes, unlisted bits, refused
+                    routing, quota and timeout-limit writes, flit counters
+reg_events          error log, interrupt status and enables with ``irq_o``, the
+                    event counters against the port events of mixed traffic
 dr*                 the design-review findings (see the design review)
 model_case          replay of the protocol models' counterexamples
 =================== ============================================================
+
+The die model keeps the retry rule of the on-die protocol. An agent that holds
+a retried request for a home and slice sends no new request for that home and
+slice until its CREDIT_GRANT arrives, and such requests wait at the die port
+while others pass them. The scoreboard checks every request that leaves the die
+against the RETRY and CREDIT_GRANT messages the die has taken, and checks that
+every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
+slice. Requests already on their way when a RETRY arrives can be retried as
+well, so an agent may hold more than one retried request. The largest number
+held is printed at the end of each test.
+
+Performance runs
+----------------
+
+The performance tests give the links and home nodes fixed latencies, so that
+an unloaded remote read takes about 200 cycles from the CD's request at R to
+its GRANT at R. The functional tests keep a 40-cycle link and an HN delay of 0
+to 4 cycles, because they check behaviour and not rate.
+
+=============================== =====================================
+Setting                         Value
+=============================== =====================================
+link latency, each direction    54 cycles
+HN latency, request to GRANT    48 cycles
+unloaded read round trip        200 cycles, measured by ``round_trip``
+agents per socket               48
+reads open per agent            7
+warm-up                         2000 cycles
+measurement window              3000 cycles
+=============================== =====================================
+
+Each socket keeps 336 reads open, 112 toward each peer. That is more than the
+86 that 0.43 reads per cycle need at a 200-cycle round trip, and less than the
+384 requester entries. Every read is a RD_SHARED of a line that no other agent
+or socket reads. The line addresses come from a scrambled counter, so homes,
+slices and snoop-filter sets are evenly used. Clean lines are dropped silently,
+so the caches write nothing back.
+
+The data-slot figure of a link direction is its data flits divided by the
+cycles of the window, and every link direction must reach 0.85. The run also
+fails when the lines filled and checked in the window over that link
+direction are fewer than 0.9 x 0.85 x window / 2, or fewer than 0.45 per data
+flit, so only checked reads can make up the figure. Each figure is printed on a
+line that starts with ``FIGURE``, together with the share of retried requests.
+
+The second throughput run uses a snoop filter of 1024 entries and 16 ways,
+which the warm-up fills. It fails unless every home sends at least 0.8
+back-invalidations per read it serves in the window, which shows that
+evictions run at their steady rate. The extended test ``dr14`` runs the same
+traffic at the default sizes with 30% stores, so lines are also written back,
+and holds the same bound of 0.85.
+Parameters
+~~~~~~~~~~
+
+Every value below runs in the ci suite at least once, most of them in short
+random_mixed runs. HT_DEPTH and RT_DEPTH are varied independently, and the
+extended suite runs longer random_mixed at further combinations of the same
+values.
+
+============= ====================================
+Parameter     Values
+============= ====================================
+NUM_SOCKETS   2, 3, 4
+HT_DEPTH      64, 96, 224, 384
+RT_DEPTH      64, 160, 224, 384
+SF_ENTRIES    1024, 2048, 4096, 16384, 262144
+SF_WAYS       4, 8, 16
+============= ====================================
+
+Flooding
+~~~~~~~~
+
+The flood test runs at four sockets and the default build. The three peers of
+one home (``+HOME``, socket 0 by default) read lines homed there. Every read is
+an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
+no two reads conflict and no record is evicted. A reader issues a read in a
+cycle with a fixed probability (``+RATE`` per mille), and the flooder
+(``+FLOODER``, peer 0 by default) with four times that probability. The arrival
+schedule of every reader is drawn once and used in both runs. With ``+HN_GAP``
+above 1 the home's HN returns request credits only in one cycle out of every
+HN_GAP, so issue to the HN is the resource the peers compete for. ``+WEIGHTS``
+gives one digit per peer, written to ``WEIGHT_p`` of the home.
+
+One simulation runs the same traffic twice, first with the flooder absent and
+then with it present. Each run has a warm-up (``+WARMUP``), a measurement
+window (``+WINDOW``) and a further 1000 cycles of traffic, and drains before
+the next. Everything is measured from port events:
+
+* Offered O_p is the number of CD requests of peer p's socket whose first
+  transfer on ``die_req_valid_i`` falls in the window. A resend after RETRY
+  is not counted again.
+* Served S_p is the number of RD_SHARED that the home bridge sends to its HN on
+  ``die_req_valid_o`` in the window for lines of peer p. The reader is taken
+  from bits 35:34 of the line address.
+* The share of peer p is X_p = S_p / (S_0 + S_1 + S_2).
+* The expected share Y_p divides the served total by weighted max-min
+  fairness with the offered counts as demands. A peer whose demand is below its
+  weight's part of what is left gets its demand, and the rest is divided among
+  the others by weight, repeatedly. Y_p is the part of peer p over the total.
+* The latency of a read is the number of cycles from the first transfer of its
+  request on ``die_req_valid_i`` to the GRANT with the same ``txn`` on
+  ``die_rsp_valid_o`` of the requesting socket. Reads whose request falls in
+  the window are kept.
+* p99 is the nearest-rank 99th percentile, the latency at rank
+  ceil(0.99 N) of the N kept reads in ascending order.
+
+The test passes when, for every peer other than the flooder, X_p is within 5%
+of Y_p (0.95 Y_p to 1.05 Y_p) in the run with the flooder and its p99 with the
+flooder is at most 1.20 times its p99 without. It prints
+``FIGURE flood share peer p X (expected Y)`` and
+``FIGURE flood p99 peer p A cycles absent, B present, ratio R``.
+
+Rounds
+~~~~~~
+
+The four_rounds and dr13 tests count rounds at the ports of the line's home,
+as the interface specification defines them in "Line order and rounds", and
+independently of the sequencer. A peer request arrives in the cycle its flit is
+received at the home and completes when the home sends its GRANT or COMP. Its
+count is the number of rounds of its line that start from its arrival up to its
+completion, which includes its own round. Every count must lie between 1 and
+NUM_SOCKETS, and the largest is printed as ``FIGURE max rounds N``. Both tests
+also fail when a round of a line starts before the previous round of that line
+has ended. The four_rounds test keeps every peer below its home-entry floor,
+where the bound applies. The dr13 test also checks that an eviction created
+while reads were parked on its line starts its round after those reads have
+been granted.
 
 Cover points
 ------------
@@ -116,7 +263,3 @@ Each gets a directed test when its unit is built.
   (commit buffer).
 * Ordered device writes interleaved with ordinary traffic to the same page
   (commit buffer).
-* A request meeting repeated conflicts completes within four rounds of the
-  sequencer (aging tokens).
-* One peer floods at four times the others' rate (weighted round-robin among
-  peers).

@@ -2,6 +2,7 @@
 rtl/acb_pkg.sv
 rtl/common/acb_fifo.sv
 rtl/common/acb_fifo_ram.sv
+rtl/common/acb_lb_front.sv
 rtl/common/acb_credit_counter.sv
 rtl/common/acb_credit_return.sv
 rtl/common/acb_rr_arb.sv
@@ -13,9 +14,14 @@ rtl/common/acb_rst_sync.sv
 rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
 rtl/acb_qos.sv
+rtl/acb_regs_events.sv
+rtl/acb_regs_log.sv
 rtl/acb_regs.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
+rtl/acb_odp_retry.sv
+rtl/acb_icb.sv
+rtl/acb_icb_home.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv

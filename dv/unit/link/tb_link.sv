@@ -22,12 +22,15 @@ module tb_link;
   localparam int unsigned SNP_BLOCK_END = 8000;
   localparam int unsigned TX_HOLD_START = 9000;
   localparam int unsigned TX_HOLD_END = 9600;
+  localparam int unsigned DAT_BLOCK_START = 10000;
+  localparam int unsigned DAT_BLOCK_END = 11000;
   localparam int unsigned MEASURE_START = MIXED_END + 500;
   localparam int unsigned MEASURE_END = MEASURE_START + 5000;
   localparam int unsigned MIX_START = MEASURE_END + 500;
   localparam int unsigned MIX_END = MIX_START + 5000;
   localparam int unsigned MIX_FRACTION_MIN = 85;
   localparam int unsigned DATA_FRACTION_MIN = 95;
+  localparam int unsigned SHARE_TOLERANCE = 2;
 
   localparam int unsigned CREDITS[NUM_VCS] = '{
       LINK_CREDITS_REQ,
@@ -50,9 +53,13 @@ module tb_link;
   logic        sources_on;
   logic        expect_errors;
   logic        hold_requests;
+  logic        hold_data;
   int unsigned proto_err_count[SIDES];
   logic        data_only;
   logic        read_mix;
+  logic        [SIDES-1:0][QOS_WEIGHT_W-1:0] weight;
+  int unsigned home_beats[SIDES];
+  int unsigned own_beats[SIDES];
 
   initial begin
     clk = 1'b0;
@@ -108,6 +115,7 @@ module tb_link;
   acb_msg_t        [SIDES-1:0]                 out_rsp_msg;
   logic            [SIDES-1:0][NUM_SLICES-1:0] out_dat_valid;
   acb_beat_t       [SIDES-1:0]                 out_dat_beat;
+  logic            [SIDES-1:0][NUM_SLICES-1:0] out_dat_ready;
 
   for (genvar side = 0; side < SIDES; side++) begin : g_side
     acb_fpk #(
@@ -120,6 +128,7 @@ module tb_link;
         .clk_i           (clk),
         .rst_ni          (rst_n),
         .link_up_i       (link_up),
+        .weight_i        (weight[side]),
         .tx_valid_o      (tx_valid[side]),
         .tx_flit_o       (tx_flit[side]),
         .tx_ready_i      (tx_ready[side]),
@@ -164,6 +173,7 @@ module tb_link;
         .rsp_msg_o    (out_rsp_msg[side]),
         .dat_valid_o  (out_dat_valid[side]),
         .dat_beat_o   (out_dat_beat[side]),
+        .dat_ready_i  (out_dat_ready[side]),
         .proto_err_o  (proto_err[side])
     );
   end
@@ -185,6 +195,12 @@ module tb_link;
     end
   end
   int sequence_number;
+  int unsigned dat_full_cycles;
+
+  // the data staging must fill up to the credits while side 0 holds its beats
+  always @(posedge clk) begin
+    if (rst_n && g_side[0].u_fup.dat_full) dat_full_cycles++;
+  end
 
   // delay lines, in order, one flit per cycle
   typedef struct {
@@ -361,6 +377,7 @@ module tb_link;
       rx_valid      <= '{default: 1'b0};
       out_req_ready <= '0;
       out_snp_ready <= '0;
+      out_dat_ready <= '0;
     end else begin
       automatic int since_up = link_up ? int'(cycle - up_cycle) : 0;
       for (int side = 0; side < SIDES; side++) begin
@@ -405,6 +422,10 @@ module tb_link;
                                           && since_up < REQ_BLOCK_END) && ($urandom % 4 != 0);
           out_snp_ready[side][slice] <= !(side == 1 && since_up >= SNP_BLOCK_START
                                           && since_up < SNP_BLOCK_END) && ($urandom % 4 != 0);
+          // line-buffer banks: side 0 takes no beat for a while, so its staging fills
+          out_dat_ready[side][slice] <= !hold_data && (data_only || read_mix || (!(side == 0
+                                          && since_up >= DAT_BLOCK_START && since_up < DAT_BLOCK_END)
+                                          && ($urandom % 4 != 0)));
         end
 
         // delay line output
@@ -466,7 +487,8 @@ module tb_link;
           if (out_snp_valid[side][slice] && out_snp_ready[side][slice])
             check_msg(side, out_snp_msg[side], slice, int'(VC_SNP));
           if (out_rsp_valid[side][slice]) check_msg(side, out_rsp_msg[side], slice, int'(VC_RSP));
-          if (out_dat_valid[side][slice]) check_beat(side, out_dat_beat[side], slice);
+          if (out_dat_valid[side][slice] && out_dat_ready[side][slice])
+            check_beat(side, out_dat_beat[side], slice);
         end
 
         // the sender never has more outstanding than the receiver buffers
@@ -486,6 +508,10 @@ module tb_link;
             && cycle - up_cycle < MEASURE_END) begin
           measured_flits += int'(stat_flit[side]);
           measured_data_flits += int'(stat_data_flit[side]);
+          for (int src = 0; src < DAT_SRC; src++) begin
+            if (dat_taken[side][src] && src % 2 == 0) home_beats[side]++;
+            if (dat_taken[side][src] && src % 2 == 1) own_beats[side]++;
+          end
         end
         if (read_mix && cycle - up_cycle >= MIX_START && cycle - up_cycle < MIX_END) begin
           mix_flits += int'(stat_flit[side]);
@@ -516,7 +542,8 @@ module tb_link;
   end
   // verilator lint_on BLKSEQ
 
-  // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than credits
+  // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than
+  // credits, case 3: more beats than credits
   task automatic inject_error_flit(input int error_case);
     acb_flit_t   flit;
     acb_msg_t    msg;
@@ -535,6 +562,16 @@ module tb_link;
         flit.hdr.body_valid = 2'b01;
         flit.hdr.tag.agent = AGENT_W'(0);
         line[1].push_back('{flit: flit, due: cycle});
+      end
+      3: begin
+        hold_data = 1'b1;
+        repeat (4) @(posedge clk);
+        flit.hdr.kind      = FLIT_DATA;
+        flit.hdr.tag.agent = AGENT_W'(0);
+        for (int count = 0; count <= LINK_CREDITS_DAT; count++) begin
+          line[1].push_back('{flit: flit, due: cycle});
+        end
+        repeat (LINK_CREDITS_DAT) @(posedge clk);
       end
       default: begin
         hold_requests = 1'b1;
@@ -563,6 +600,7 @@ module tb_link;
     sources_on          = 1'b0;
     expect_errors       = 1'b0;
     hold_requests       = 1'b0;
+    hold_data           = 1'b0;
     proto_err_count     = '{default: 0};
     data_only           = 1'b0;
     cycle               = 0;
@@ -573,7 +611,12 @@ module tb_link;
     mix_data_flits      = 0;
     read_mix            = 1'b0;
     sequence_number     = 0;
+    dat_full_cycles     = 0;
     latency             = '{default: 0};
+    home_beats          = '{default: 0};
+    own_beats           = '{default: 0};
+    weight[0]           = QOS_WEIGHT_W'(1 + $urandom % 15);
+    weight[1]           = '0;
     line_last_due       = '{default: 0};
     in_flight           = '{default: 0};
     delivered_total     = '{default: 0};
@@ -652,11 +695,27 @@ module tb_link;
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       if (!credit_exhausted[vc]) fail($sformatf("vc %0d never ran out of credits", vc));
     end
+    $display("data staging full for %0d cycles", dat_full_cycles);
+    if (dat_full_cycles == 0) fail("data staging never full");
+    if (in_flight_peak[VC_DAT] != int'(LINK_CREDITS_DAT))
+      fail("data credits never all held by waiting beats");
     $display("data flits %0d of %0d while data was saturated (%0d.%01d%%)", measured_data_flits,
              measured_flits, measured_data_flits * 100 / measured_flits,
              (measured_data_flits * 1000 / measured_flits) % 10);
     if (measured_data_flits * 100 < DATA_FRACTION_MIN * measured_flits)
       fail("data flit fraction below the bound");
+    // saturated beat sources: the home side's share is w/(w+1), a weight of 0 counting as 1
+    for (int side = 0; side < SIDES; side++) begin
+      automatic int home_weight = (weight[side] == 0) ? 1 : int'(weight[side]);
+      automatic int total = int'(home_beats[side] + own_beats[side]);
+      automatic int expected = 1000 * home_weight / (home_weight + 1);
+      automatic int measured = (total == 0) ? 0 : int'(home_beats[side]) * 1000 / total;
+      $display("side %0d weight %0d: home side %0d of %0d beats, %0d per mille, expected %0d",
+               side, weight[side], home_beats[side], total, measured, expected);
+      if (total < 1000 || measured > expected + 10 * SHARE_TOLERANCE
+          || measured + 10 * SHARE_TOLERANCE < expected)
+        fail($sformatf("side %0d: weighted beat share off", side));
+    end
     $display("data flits %0d of %0d with the read mix (%0d.%01d%%)", mix_data_flits, mix_flits,
              mix_data_flits * 100 / mix_flits, (mix_data_flits * 1000 / mix_flits) % 10);
     if (mix_data_flits * 100 < MIX_FRACTION_MIN * mix_flits)
@@ -666,6 +725,7 @@ module tb_link;
     inject_error_flit(0);
     inject_error_flit(1);
     inject_error_flit(2);
+    inject_error_flit(3);
     if (proto_err_count[1] != 0) fail("protocol error on the clean side");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -23,6 +23,13 @@ module tb_odp;
   localparam int unsigned REQUESTS = 600;
   localparam int unsigned SIDE_MESSAGES = 300;
   localparam int unsigned CD_OUTSTANDING = 60;
+  localparam int unsigned RATE_FILL = 30;
+  localparam int unsigned RATE_BURST = 40;
+  localparam int unsigned RATE_SLACK = 8;
+  localparam int unsigned RATE_GRANTS = 48;
+  localparam real GRANT_RATE = 1.3;
+  localparam int unsigned RETRY_RECORDS = 64;
+  localparam int unsigned SPILL_PER_LANE = 34;
 
   typedef enum int {
     CH_REQ = 0,
@@ -57,6 +64,7 @@ module tb_odp;
   logic             [          NP-1:0]                        stat_flit;
   logic             [          NP-1:0]                        stat_data_flit;
   logic                                                       route_err;
+  acb_stat_t        [          NP-1:0]                        stat;
   logic                                                       irq;
 
   // die lanes
@@ -119,32 +127,47 @@ module tb_odp;
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS)
   ) u_regs (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .socket_id_i     (OWN),
-      .ready_i         (ready),
-      .psel_i          (psel),
-      .penable_i       (penable),
-      .pwrite_i        (pwrite),
-      .paddr_i         (paddr),
-      .pwdata_i        (pwdata),
-      .pstrb_i         (pstrb),
-      .pprot_i         (3'b010),
-      .prdata_o        (prdata),
-      .pready_o        (pready),
-      .pslverr_o       (pslverr),
-      .route_range_o   (route_range),
-      .route_intlv_o   (route_intlv),
-      .route_shift_o   (route_shift),
-      .ht_quota_o      (ht_quota),
-      .rt_quota_o      (rt_quota),
-      .weight_o        (weight),
-      .recovery_done_o (recovery_done),
-      .stat_flit_i     (stat_flit),
-      .stat_data_flit_i(stat_data_flit),
-      .route_err_i     (route_err),
-      .irq_o           (irq)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .socket_id_i        (OWN),
+      .ready_i            (ready),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (3'b010),
+      .prdata_o           (prdata),
+      .pready_o           (pready),
+      .pslverr_o          (pslverr),
+      .route_range_o      (route_range),
+      .route_intlv_o      (route_intlv),
+      .route_shift_o      (route_shift),
+      .ht_quota_o         (ht_quota),
+      .rt_quota_o         (rt_quota),
+      .weight_o           (weight),
+      .recovery_done_o    (recovery_done),
+      .timeout_snoop_o    (),
+      .timeout_hn_o       (),
+      .timeout_home_o     (),
+      .stat_i             (stat),
+      .proto_err_i        ('0),
+      .route_err_i        (route_err),
+      .route_reply_valid_i(1'b0),
+      .route_reply_addr_i ('0),
+      .route_reply_txn_i  ('0),
+      .route_reply_agent_i('0),
+      .irq_o              (irq)
   );
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      stat[p]           = '0;
+      stat[p].flit      = stat_flit[p];
+      stat[p].data_flit = stat_data_flit[p];
+    end
+  end
 
   acb_odp #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -186,6 +209,7 @@ module tb_odp;
       .route_intlv_i   (route_intlv),
       .route_shift_i   (route_shift),
       .rt_quota_i      (rt_quota),
+      .weight_i        (weight),
       .req_valid_o     (req_valid),
       .req_msg_o       (req_msg),
       .req_peer_o      (req_peer),
@@ -325,7 +349,8 @@ module tb_odp;
   acb_msg_t                     pending_req       [int];
   logic        [  SOCKET_W-1:0] pending_home      [int];
   logic                         pending_error     [int];
-  acb_msg_t                     retried           [        NP] [ $];
+  int unsigned                  pending_lane      [int];
+  acb_msg_t                     retried           [        NP] [NP] [$];
   acb_msg_t                     resend            [         $];
   acb_msg_t                     lane_queue        [        NP] [ $];
   int unsigned                  next_txn;
@@ -342,6 +367,22 @@ module tb_odp;
   int                           rt_free_at        [NUM_SLICES] [NP]  [$];
   int                           rt_peak           [NUM_SLICES] [NP];
   logic                         rt_hold_long;
+  logic                         rt_hold_all;
+  logic                         rt_release;
+
+  // retry and grant rate
+  logic                         fast_credit;
+  logic                         rate_on;
+  int unsigned                  rate_retries;
+  int unsigned                  rate_first_retry;
+  int unsigned                  rate_last_retry;
+  int unsigned                  rate_grants;
+  int unsigned                  rate_first_grant;
+  int unsigned                  rate_last_grant;
+
+  // retries past the record queue
+  logic                         spill_seen        [NP];
+  int unsigned                  spilled_grants;
 
   // die side credits
   int                           die_credit        [         4] [NP];
@@ -406,12 +447,49 @@ module tb_odp;
     return msg;
   endfunction
 
+  // a read homed at socket 3, 0 or 2 (peer 1, 2 or 0)
+  function automatic acb_msg_t make_read(int p);
+    acb_msg_t              msg;
+    logic     [PAGE_W-1:0] page;
+    msg = '0;
+    msg.opcode = OP_RD_SHARED;
+    unique case (p)
+      0: page = PAGE_W'(34'h3_0000_0000 + 34'($urandom % 4096));
+      1: page = PAGE_W'(34'h3000 + 34'($urandom % 4096));
+      default: page = PAGE_W'(34'h1000 + 34'($urandom % 4096));
+    endcase
+    msg.addr  = {page, 6'($urandom)};
+    msg.agent = AGENT_W'($urandom);
+    return msg;
+  endfunction
+
+  task automatic queue_reads(int per_lane, int home = -1);
+    for (int k = 0; k < per_lane; k++) begin
+      for (int l = 0; l < NP; l++) begin
+        lane_queue[l].push_back(make_read((home < 0) ? (k + l) % NP : home));
+        requests_sent++;
+      end
+    end
+  endtask
+
+  function automatic int unsigned waiting_records(int p);
+    int unsigned count;
+    count = 0;
+    for (int l = 0; l < NP; l++) begin
+      count += retried[p][l].size();
+    end
+    return count;
+  endfunction
+
   // the caching domain keeps a bounded number of requests open
   function automatic int unsigned outstanding();
     int unsigned count;
     count = pending_req.size() + resend.size();
     for (int l = 0; l < NP; l++) begin
-      count += retried[l].size() + lane_queue[l].size();
+      count += lane_queue[l].size();
+      for (int p = 0; p < NP; p++) begin
+        count += retried[p][l].size();
+      end
     end
     return count;
   endfunction
@@ -421,11 +499,11 @@ module tb_odp;
     if (!rst_n) begin
       die_req_valid_in <= '0;
     end else begin
-      // one resend on a random lane first
-      if (resend.size() != 0) begin
-        int l;
-        l = $urandom % NP;
-        lane_queue[l].push_back(resend.pop_front());
+      // resends first, at most one per lane
+      for (int l = 0; l < NP; l++) begin
+        if (resend.size() != 0 && $urandom % 2 == 0) begin
+          lane_queue[l].push_back(resend.pop_front());
+        end
       end
       for (int l = 0; l < NP; l++) begin
         if (traffic_on && requests_sent < request_limit && lane_queue[l].size() == 0
@@ -447,6 +525,7 @@ module tb_odp;
           expect_route(msg, home, error);
           pending_req[int'(msg.txn)]   = msg;
           pending_home[int'(msg.txn)]  = home;
+          pending_lane[int'(msg.txn)]  = l;
           pending_error[int'(msg.txn)] = error;
           die_credit[CH_REQ][l]--;
           die_req_valid_in[l] <= 1'b1;
@@ -522,8 +601,12 @@ module tb_odp;
                    rt_quota[p].cap
                    ));
             end
-            rt_free_at[s][p].push_back(
-                cycle + (rt_hold_long ? 40 + $urandom % 80 : 2 + $urandom % 10));
+            if (rt_hold_all) begin
+              rt_free_at[s][p].push_back(32'h7fff_ffff);
+            end else begin
+              rt_free_at[s][p].push_back(
+                  cycle + (rt_hold_long ? 40 + $urandom % 80 : 2 + $urandom % 10));
+            end
           end
         end
       end
@@ -534,7 +617,7 @@ module tb_odp;
           count = 0;
           kept.delete();
           for (int i = 0; i < rt_free_at[s][p].size(); i++) begin
-            if (rt_free_at[s][p][i] <= int'(cycle) && count < 3) begin
+            if ((rt_release || rt_free_at[s][p][i] <= int'(cycle)) && count < 3) begin
               count++;
             end else begin
               kept.push_back(rt_free_at[s][p][i]);
@@ -573,7 +656,7 @@ module tb_odp;
             end
             odp_credit[c][l]--;
             lane_out_count[c][l]++;
-            odp_return_wait[c][l].push_back(cycle + $urandom % 6);
+            odp_return_wait[c][l].push_back(cycle + (fast_credit ? 0 : $urandom % 6));
           end
           if (ready && advertise_left[c][l] != 0) begin
             advertise_left[c][l]--;
@@ -639,31 +722,74 @@ module tb_odp;
               end else if (msg.agent != pending_req[txn].agent) begin
                 fail($sformatf("RETRY for txn %0d: agent not echoed", txn));
               end else begin
-                retried[peer_index(pending_home[txn])].push_back(pending_req[txn]);
+                retried[peer_index(pending_home[txn])][pending_lane[txn]].push_back(pending_req[txn]);
+                if (waiting_records(peer_index(pending_home[txn])) > RETRY_RECORDS) begin
+                  spill_seen[peer_index(pending_home[txn])] = 1'b1;
+                end
                 pending_req.delete(txn);
                 pending_home.delete(txn);
                 pending_error.delete(txn);
                 retries++;
+                if (rate_on) begin
+                  if (rate_retries == 0) begin
+                    rate_first_retry = cycle;
+                  end
+                  rate_retries++;
+                  rate_last_retry = cycle;
+                end
               end
             end
             OP_CREDIT_GRANT: begin
               int p;
+              int taken;
+              int position;
               p = peer_index(msg.dst_socket);
-              if (msg.dst_socket == OWN || retried[p].size() == 0) begin
-                fail($sformatf("CREDIT_GRANT toward %0d with nobody waiting", msg.dst_socket));
-              end else if (retried[p][0].agent != msg.agent) begin
+              // records of one lane keep their order, lanes of one cycle are merged
+              taken = -1;
+              for (int r = 0; r < NP; r++) begin
+                if (retried[p][r].size() != 0 && retried[p][r][0].agent == msg.agent
+                    && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
+                    && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
+                  taken = r;
+                end
+              end
+              // past the record queue, requesters are served in turn by agent and slice
+              position = 0;
+              if (taken < 0 && spill_seen[p]) begin
+                for (int r = 0; r < NP; r++) begin
+                  for (int i = 0; i < retried[p][r].size(); i++) begin
+                    if (taken < 0 && retried[p][r][i].agent == msg.agent
+                        && slice_of(retried[p][r][i].addr) == txn_unpack(msg.txn).slice) begin
+                      taken    = r;
+                      position = i;
+                    end
+                  end
+                end
+                if (taken >= 0) begin
+                  spilled_grants++;
+                end
+              end
+              if (msg.dst_socket == OWN || taken < 0) begin
                 fail($sformatf(
-                     "CREDIT_GRANT toward %0d for agent %0d, oldest is %0d",
+                     "CREDIT_GRANT toward %0d for agent %0d slice %0d matches no oldest record",
                      msg.dst_socket,
                      msg.agent,
-                     retried[p][0].agent
+                     txn_unpack(msg.txn).slice
                      ));
               end else begin
                 acb_msg_t again;
-                again = retried[p].pop_front();
+                again = retried[p][taken][position];
+                retried[p][taken].delete(position);
                 again.granted = 1'b1;
                 resend.push_back(again);
                 grants++;
+                if (rate_on) begin
+                  if (rate_grants == 0) begin
+                    rate_first_grant = cycle;
+                  end
+                  rate_grants++;
+                  rate_last_grant = cycle;
+                end
               end
             end
             default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
@@ -929,7 +1055,7 @@ module tb_odp;
     apb_write(12'h218, 32'h0, 1'b1);
     apb_write(12'h24C, 32'h0, 1'b1);
     apb_write(12'h102, 32'h0, 1'b1);
-    apb_access(1'b0, 12'h400, '0, 4'h0);
+    apb_access(1'b0, 12'h800, '0, 4'h0);
     if (!read_error) begin
       fail("read of an unmapped offset without pslverr");
     end
@@ -978,9 +1104,7 @@ module tb_odp;
     quiet = 0;
     while (quiet < 200) begin
       @(negedge clk);
-      if (pending_req.size() == 0 && resend.size() == 0 && retried[0].size() == 0
-          && retried[1].size() == 0 && retried[2].size() == 0
-          && lane_queue[0].size() == 0 && lane_queue[1].size() == 0 && lane_queue[2].size() == 0) begin
+      if (outstanding() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -1000,6 +1124,16 @@ module tb_odp;
     traffic_on     = 1'b0;
     side_on        = 1'b0;
     rt_hold_long   = 1'b0;
+    rt_hold_all    = 1'b0;
+    rt_release     = 1'b0;
+    fast_credit    = 1'b0;
+    rate_on        = 1'b0;
+    rate_retries   = 0;
+    rate_grants    = 0;
+    spilled_grants = 0;
+    for (int p = 0; p < NP; p++) begin
+      spill_seen[p] = 1'b0;
+    end
     stat_flit      = '0;
     stat_data_flit = '0;
     idle_cycles    = 0;
@@ -1074,6 +1208,73 @@ module tb_odp;
     wait_drained();
     side_on = 1'b0;
     repeat (300) @(negedge clk);
+
+    // every entry held, then a burst that is retried on all lanes
+    for (int p = 0; p < NP; p++) begin
+      apb_write(12'(32'h204 + 8 * p), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    end
+    fast_credit = 1'b1;
+    rt_hold_all = 1'b1;
+    queue_reads(RATE_FILL);
+    while (pending_req.size() != 0 || resend.size() != 0
+           || lane_queue[0].size() + lane_queue[1].size() + lane_queue[2].size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    rate_on = 1'b1;
+    queue_reads(RATE_BURST);
+    while (rate_retries < NP * RATE_BURST && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    $display("odp: %0d retries in %0d cycles", rate_retries,
+             rate_last_retry - rate_first_retry + 1);
+    if (rate_retries != NP * RATE_BURST
+        || rate_last_retry - rate_first_retry + 1 > RATE_BURST + RATE_SLACK) begin
+      fail($sformatf(
+           "retry burst: %0d of %0d retries in %0d cycles, expected one per lane per cycle",
+           rate_retries,
+           NP * RATE_BURST,
+           rate_last_retry - rate_first_retry + 1
+           ));
+    end
+
+    // entries freed at once, grants counted until the pool runs out
+    repeat (20) @(negedge clk);
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    while (rate_grants < RATE_GRANTS && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    $display("odp: %0d grants in %0d cycles", rate_grants, rate_last_grant - rate_first_grant + 1);
+    if (rate_grants < RATE_GRANTS
+        || real'(rate_grants) < GRANT_RATE * real'(rate_last_grant - rate_first_grant + 1)) begin
+      fail($sformatf(
+           "grant burst: %0d grants in %0d cycles, expected %0.2f per cycle",
+           rate_grants,
+           rate_last_grant - rate_first_grant + 1,
+           GRANT_RATE
+           ));
+    end
+    rt_release = 1'b0;
+    rate_on    = 1'b0;
+    wait_drained();
+
+    // more retried requesters of one home than the record queue holds
+    apb_write(12'(32'h204), {7'b0, 9'd0, 7'b0, 9'd0}, 1'b0);
+    queue_reads(SPILL_PER_LANE, 2);
+    while (retries - grants < NP * SPILL_PER_LANE && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    if (!spill_seen[0]) begin
+      fail("the record queue never overflowed");
+    end
+    apb_write(12'(32'h204), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    wait_drained();
+    if (spilled_grants == 0) begin
+      fail("no requester was granted past the record queue");
+    end
+    $display("odp: %0d grants past the record queue", spilled_grants);
+    fast_credit = 1'b0;
 
     apb_check(12'h330, 32'(route_errors));
     if (irq != (route_errors != 0)) begin
