@@ -419,4 +419,6 @@ at the snoop engine's line-buffer reader when both are waiting.
 The home tracker and the gather see a beat written into the home line buffer
 one cycle after the write, which takes the staging FIFOs and the bank
 arbitration off the path into the entries. A tracker acts only on beats it has
-seen, so the line is never read before it is written.
+seen, so the line is never read before it is written. The home entry pool
+counts a freed entry one cycle after its release, which keeps the release
+scheduler off the path into the pool's registered permission.
