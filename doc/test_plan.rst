@@ -128,6 +128,10 @@ evictions run at their steady rate. The extended test ``dr14`` runs the same
 traffic at the default sizes with 30% stores, so lines are also written back,
 and holds the same bound of 0.85.
 
+The warm-up and window lengths keep each throughput run near seven minutes of
+one core at the default sizes, sweep and drain included. A window of 3000
+cycles holds about 1300 reads per link direction at the target rate.
+
 Cover points
 ------------
 
