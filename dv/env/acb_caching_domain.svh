@@ -406,7 +406,9 @@ class acb_caching_domain;
     die.send(CH_RSP, a);
   endtask
 
-  task automatic make_room(longint la);
+  // stream evictions come from the agent that needs the room, so that the retried writebacks
+  // of one agent do not hold back the evictions of all the others
+  task automatic make_room(longint la, int agent);
     int start_epoch;
     start_epoch = epoch;
     while (valid_count + filling >= cfg.cache_lines && epoch == start_epoch) begin
@@ -421,7 +423,7 @@ class acb_caching_domain;
       end
       victim = victims[$urandom % victims.size()];
       busy[victim] = 1;
-      if (!evict_line(SNOOP_AGENT + 1, victim)) unlock(victim);
+      if (!evict_line(stream ? agent : SNOOP_AGENT + 1, victim)) unlock(victim);
     end
   endtask
 
@@ -542,7 +544,7 @@ class acb_caching_domain;
         if (opcode == OP_RD_UNIQUE ? prev inside {ST_E, ST_M} : !(prev inside {ST_S, ST_O})) begin
           skipped = 1;
         end else begin
-          if (prev == ST_I) make_room(la);
+          if (prev == ST_I) make_room(la, agent);
           filling++;
           if (home == socket) die.hn.local_request(opcode, la, 0, status);
           else remote_read(agent, opcode, la, 0, status);
@@ -583,7 +585,7 @@ class acb_caching_domain;
       sb.check_value(socket, la, value_of(la), poison.exists(la), "load");
       return;
     end
-    make_room(la);
+    make_room(la, agent);
     if (epoch != start_epoch) begin
       status = 2;
       return;
@@ -610,7 +612,7 @@ class acb_caching_domain;
       opcode = chance(cfg.rd_unique_upgrade_pct) ? OP_RD_UNIQUE : OP_CLEAN_UNIQUE;
     end else begin
       opcode = OP_RD_UNIQUE;
-      make_room(la);
+      make_room(la, agent);
       if (epoch != start_epoch) begin
         status = 2;
         return;
