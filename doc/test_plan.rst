@@ -126,7 +126,7 @@ which the warm-up fills. It fails unless every home sends at least 0.8
 back-invalidations per read it serves in the window, which shows that
 evictions run at their steady rate. The extended test ``dr14`` runs the same
 traffic at the default sizes with 30% stores, so lines are also written back,
-and holds the same bound of 0.85. It keeps 6 reads open per agent, because its
+and holds the same bound of 0.85. It keeps 5 reads open per agent, because its
 writebacks take requester entries too, and each writeback comes from the agent
 that needs the room.
 

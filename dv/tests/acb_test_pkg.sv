@@ -117,7 +117,7 @@ package acb_test_pkg;
           cfg.hn_latency = 48;
           cfg.hn_delay_max = 0;
           cfg.num_agents = 48;
-          cfg.agent_outstanding = name == "dr14" ? 6 : 7;
+          cfg.agent_outstanding = name == "dr14" ? 5 : 7;
           cfg.cache_lines = 1024;
           cfg.silent_drop_pct = 100;
           cfg.issue_gap_max = 0;
