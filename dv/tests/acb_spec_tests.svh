@@ -11,7 +11,7 @@
       endcase
     endtask
 
-    // port events, counted per socket and per peer index of that socket
+    // port event counts per socket and peer index
     longint now;
     int requests_in[SOCKETS_MAX][PEERS_MAX];
     int snoops_out[SOCKETS_MAX][PEERS_MAX];
@@ -35,7 +35,6 @@
       end
     endfunction
 
-    // sampled at the clock edge, like the bridge samples its inputs
     task automatic port_monitor();
       forever begin
         @(posedge die_vif[0].clk);
@@ -73,7 +72,6 @@
       end
     endfunction
 
-    // a message leaving src for dst, or arriving at dst
     function void link_message(int src, int dst, acb_msg_t m, bit arrived);
       acb_txn_t txn;
       int p;
@@ -94,7 +92,6 @@
       if (name inside {"four_rounds", "dr13"}) rounds_link(src, dst, m);
     endfunction
 
-    // outbound is 1 for a message from the bridge to its die
     function void die_message(int s, bit outbound, int ch, acb_msg_t m);
       if (outbound && m.opcode == OP_RETRY) retries_out[s][peer_index(s, int'(m.dst_socket))]++;
       if (!outbound && ch == CH_REQ) last_error_txn[s] = int'(m.txn);
@@ -139,7 +136,7 @@
     localparam int ERROR_ROUTE = 1;
     localparam int ERROR_REFUSED = 3;
 
-    // one APB4 access with its own strobes and protection, checked for one wait state
+    // APB4 access with one wait state
     task automatic apb_access(int s, bit write, int addr, logic [31:0] wdata, logic [3:0] strobe,
                               output logic [31:0] rdata, output bit err, input logic [2:0] prot = 3'b000);
       virtual acb_die_if vif;
@@ -183,7 +180,6 @@
       if (data !== want) env.sb.fail($sformatf("s%0d %s (%h): read %h, expected %h", s, what, addr, data, want));
     endtask
 
-    // a write that must be taken, or refused with pslverr
     task automatic reg_write(int s, int addr, logic [31:0] data, bit refused, logic [3:0] strobe = 4'hF,
                              logic [2:0] prot = 3'b000);
       logic [31:0] unused;
@@ -233,7 +229,6 @@
       return depth / 2 - (n - 2) * quota_floor(depth);
     endfunction
 
-    // flits each port has sent since the link windows opened, as seen by the link model
     function longint link_flits(int s, int p, bit data_only);
       acb_link_model link;
       link = env.links[s * (n - 1) + p];
@@ -276,7 +271,7 @@
       end
     endtask
 
-    // limits S, H, R, F and T as the registers hold them
+    // timeout limits S, H, R, F and T
     int limit_snoop;
     int limit_hn;
     int limit_home;
@@ -296,7 +291,6 @@
       endcase
     endfunction
 
-    // a timeout write checked against the order rule, with the merged value in place of the old one
     task automatic limit_write(int s, int addr, logic [31:0] data, logic [3:0] strobe, inout int refusals);
       logic [31:0] word;
       int next[5];
@@ -362,7 +356,6 @@
     int peer_counters[$] = '{REG_REQUESTS, REG_RETRIES, REG_SNOOPS, REG_EVICTIONS, REG_BACK_INVALIDATIONS,
                              REG_TIMEOUTS, REG_FENCES, REG_POISONED};
 
-    // addresses no register answers at, for this socket count
     function void unmapped(ref int list[$]);
       list = '{'h018, 'h01C, 'h038, 'h03C, 'h054, 'h080, 'h0FC, 'h100 + 16 * ROUTE_RANGES, 'h1FC, 'h218, 'h21C, 'h220, 'h24C, 'h250,
                'h300 + 8 * (n - 1), 'h304 + 8 * (n - 1), 'h334, 'h3FC, 'h480, 'h4FC, 'h800, 'hFFC};
@@ -384,7 +377,7 @@
       int read_only[$];
       int refusals;
 
-      // reset values, with the flits of the credit advertisement counted from reset
+      // reset values
       open_flit_count();
       env.system_reset();
       env.wait_ready();
@@ -405,7 +398,7 @@
         logic [31:0] value;
         refusals = 0;
 
-        // read-only registers refuse writes and keep their value
+        // read-only registers
         foreach (read_only[i]) begin
           logic [31:0] previous;
           reg_read(s, read_only[i], previous);
@@ -422,7 +415,7 @@
           reg_write(s, holes[i], 32'hFFFF_FFFF, 1);
         end
 
-        // CTRL and the recovery flag in STATUS, with pprot set on some accesses
+        // recovery flag
         reg_write(s, REG_CTRL, 32'h1, 0, 4'b0000);
         reg_expect(s, REG_CTRL, 32'h0, "CTRL after a write without strobes");
         reg_write(s, REG_CTRL, 32'hFFFF_FFFF, 0, 4'b1111, 3'b111);
@@ -432,7 +425,7 @@
         reg_expect(s, REG_STATUS, 32'h1, "STATUS after recovery-done cleared");
         reg_write(s, REG_CTRL, 32'h1, 0);
 
-        // route shift: 36 is the largest value taken, and the check sees the merged value
+        // route shift
         reg_write(s, REG_ROUTE_SHIFT, 32'hFFFF_FFE4, 0);
         reg_expect(s, REG_ROUTE_SHIFT, 36, "ROUTE_SHIFT");
         reg_write(s, REG_ROUTE_SHIFT, 37, 1);
@@ -444,7 +437,7 @@
         reg_write(s, REG_ROUTE_SHIFT, 0, 0);
         refusals += 2;
 
-        // interleave table: entries at or above the socket count are refused
+        // interleave table
         value = '0;
         for (int i = 0; i < ROUTE_INTLV; i++) value[2*i +: 2] = 2'((i * 7 + s) % n);
         reg_write(s, REG_ROUTE_INTLV, value, 0);
@@ -459,7 +452,6 @@
           reg_expect(s, REG_ROUTE_INTLV, value, "ROUTE_INTLV after refused writes");
           refusals += 2;
 
-          // the bad bytes are masked off by their strobes, so the merged value is legal
           bad = ~value;
           bad[15:8] = value[31:24];
           reg_write(s, REG_ROUTE_INTLV, bad, 0, 4'b0010);
@@ -467,7 +459,7 @@
         end
         reg_write(s, REG_ROUTE_INTLV, intlv_reset(), 0);
 
-        // range entries, every byte lane on its own, unlisted bits ignored
+        // range entries
         for (int i = 0; i < ROUTE_RANGES; i++) begin
           logic [31:0] base;
           logic [31:0] limit;
@@ -489,7 +481,7 @@
           reg_write(s, REG_RANGE + 16 * i + 8, 32'h0000_0202, 0, 4'b0010);
           reg_expect(s, REG_RANGE + 16 * i + 8, 32'h0000_0201, $sformatf("RANGE_%0d_HI after strobe 1", i));
 
-          // an invalid entry with a home past the socket count is still taken
+          // a home past the socket count is a routing error, not a refused write
           reg_write(s, REG_RANGE + 16 * i + 12, 32'hFFFF_FFFE, 0);
           reg_expect(s, REG_RANGE + 16 * i + 12, 32'h32, $sformatf("RANGE_%0d_CTRL", i));
           reg_write(s, REG_RANGE + 16 * i + 12, 32'h0000_0000, 0, 4'b1110);
@@ -501,7 +493,7 @@
           for (int r = 0; r < 4; r++) reg_write(s, REG_RANGE + 16 * i + 4 * r, 0, 0);
         end
 
-        // weights keep four bits
+        // weights
         for (int p = 0; p < n - 1; p++) begin
           for (int w = 0; w < 16; w++) begin
             reg_write(s, REG_WEIGHT + 4 * p, 32'hFFFF_FFF0 | w, 0);
@@ -510,11 +502,11 @@
           reg_write(s, REG_WEIGHT + 4 * p, 1, 0);
         end
 
-        // quotas of both sides
+        // quotas
         quota_checks(s, REG_HT_QUOTA, cfg.ht_depth / 2, "HT_QUOTA", refusals);
         quota_checks(s, REG_RT_QUOTA, cfg.rt_depth / 2, "RT_QUOTA", refusals);
 
-        // timeout limits: edges of the order rule, then random writes
+        // timeout limits
         limit_snoop = 16;
         limit_hn = 64;
         limit_home = 1024;
@@ -555,14 +547,14 @@
         $display("[test] s%0d: limits S %0d H %0d R %0d F %0d T %0d after the random writes", s, limit_snoop,
                  limit_hn, limit_home, limit_fifo, limit_trip);
 
-        // every refused write counts in the log, the first one is kept
+        // error log of the refused writes
         reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_REFUSED, "ERROR_INFO after refused writes");
         reg_expect(s, REG_ERROR_ADDR_LO, REG_ROUTE_SHIFT, "ERROR_ADDR_LO of the first refused write");
         reg_expect(s, REG_ERROR_COUNT, refusals, "ERROR_COUNT after refused writes");
         reg_expect(s, REG_IRQ_STATUS, 32'h1 << (ERROR_REFUSED - 1), "IRQ_STATUS after refused writes");
       end
 
-      // flit counters over known traffic
+      // flit counters under traffic
       env.drain();
       read_flit_counters(flits_before, data_before);
       open_flit_count();
@@ -581,7 +573,7 @@
       cap = quota_cap(2 * entries);
       first = entries - (n - 2) * floor;
 
-      // legal corners of peer 0, then the refusals
+      // cap against floor and E
       reg_write(s, base, quota_value(floor, floor), 0);
       reg_expect(s, base, quota_value(floor, floor), $sformatf("%s_0 with cap equal to floor", what));
       reg_write(s, base, 32'hFE00_FE00 | quota_value(floor, entries), 0);
@@ -591,7 +583,7 @@
       reg_expect(s, base, quota_value(floor, entries), $sformatf("%s_0 after refused writes", what));
       refusals += 2;
 
-      // the floors may sum to E exactly and not beyond
+      // sum of the floors
       reg_write(s, base, quota_value(first, entries), 0);
       reg_expect(s, base, quota_value(first, entries), $sformatf("%s_0 with the floors summing to E", what));
       if (n > 2) begin
@@ -602,7 +594,7 @@
       end
       refusals++;
 
-      // the strobed cap byte alone would put the cap below the floor
+      // strobed cap byte
       reg_write(s, base, quota_value(0, 1), 1, 4'b0100);
       reg_write(s, base, quota_value(0, first), 0, 4'b0100);
       reg_expect(s, base, quota_value(first, first), $sformatf("%s_0 after a strobed cap", what));
@@ -611,7 +603,6 @@
       refusals++;
     endtask
 
-    // a request ended by the routing check, with its die id as the port saw it
     task automatic route_error(int s, longint la, int agent, output int txn);
       env.die[s].cd.error_request(agent, OP_RD_SHARED, la);
       txn = last_error_txn[s];
@@ -631,7 +622,7 @@
       for (int s = 0; s < n; s++) reset_values(s);
       env.configure();
 
-      // unmapped accesses and read-only writes are not logged, reads change nothing
+      // accesses that are not logged
       for (int s = 0; s < n; s++) begin
         reg_write(s, 'h018, 1, 1);
         reg_write(s, REG_ID, 1, 1);
@@ -640,7 +631,7 @@
         reg_expect(s, REG_IRQ_STATUS, 0, "IRQ_STATUS after unmapped and read-only accesses");
       end
 
-      // the first routing error is logged with its request, the next one only counted
+      // routing errors
       for (int s = 0; s < n; s++) begin
         first_line = (longint'(8'hA5 + s) << 32) | line(s, 70);
         route_error(s, first_line, 5 + s, first_txn);
@@ -654,13 +645,12 @@
         reg_expect(s, REG_ROUTE_ERRS, 2, "ROUTE_ERRS");
         reg_expect(s, REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after routing errors");
 
-        // a refused write is only counted behind the logged error
         reg_write(s, REG_ROUTE_SHIFT, 40, 1);
         reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, "ERROR_INFO after a later refused write");
         reg_expect(s, REG_ERROR_COUNT, 3, "ERROR_COUNT after a later refused write");
         reg_expect(s, REG_IRQ_STATUS, 32'h5, "IRQ_STATUS after a later refused write");
 
-        // the log clears only on a strobed 1 in valid
+        // log clear
         reg_write(s, REG_ERROR_INFO, 32'h8000_0000, 0, 4'b0111);
         reg_write(s, REG_ERROR_INFO, 32'h7FFF_FCF0, 0);
         reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, "ERROR_INFO after writes that do not clear");
@@ -673,14 +663,13 @@
         reg_expect(s, REG_ERROR_COUNT, 0, "ERROR_COUNT after the clear");
         reg_expect(s, REG_IRQ_STATUS, 32'h5, "IRQ_STATUS after the log clear");
 
-        // a refused write logs its offset once the log is empty
         reg_write(s, REG_HT_QUOTA, quota_value(2, 1), 1);
         reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_REFUSED, "ERROR_INFO after a refused quota");
         reg_expect(s, REG_ERROR_ADDR_LO, REG_HT_QUOTA, "ERROR_ADDR_LO after a refused quota");
         reg_expect(s, REG_ERROR_COUNT, 1, "ERROR_COUNT after a refused quota");
         reg_write(s, REG_ERROR_INFO, 32'h8000_0000, 0);
 
-        // interrupt enables and write-one-to-clear status
+        // interrupt enables and status
         if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low with status bits set", s));
         reg_write(s, REG_IRQ_ENABLE, 32'hFFFF_FF80, 0);
         reg_expect(s, REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
@@ -700,7 +689,7 @@
         if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o high after every status bit cleared", s));
       end
 
-      // event counters against the port events of mixed traffic with retries, evictions and HN snoops
+      // event counters under mixed traffic
       for (int s = 0; s < n; s++) begin
         for (int p = 0; p < n - 1; p++) env.apb_write(s, REG_RT_QUOTA + 8 * p, quota_value(1, 2));
       end
@@ -736,7 +725,7 @@
       end
     endtask
 
-    // flood: peers read lines of one home, one of them at four times the rate of the others
+    // flood
     int flood_home;
     int flood_peer;
     int flood_limit;
@@ -752,8 +741,8 @@
     int flood_served[SOCKETS_MAX];
     int flood_latency[SOCKETS_MAX][$];
 
-    // fresh lines homed at the flood home, spread over every snoop-filter set and alternating slices, with
-    // the reader and phase in bits 35:34 and 37:36; bit 11 is left to pick the slice
+    // Each line is read once, and bit 11 picks the slice. The reader and the phase are kept in bits 35:34
+    // and 37:36 so that the home can tell whose read it serves.
     function longint flood_line(int socket, int phase, int count);
       longint la;
       int lows;
@@ -764,8 +753,6 @@
       return la;
     endfunction
 
-    // a CD read counts from its first transfer to the bridge to its GRANT, and the home serves it
-    // when the bridge sends its read to the HN
     function void flood_die(int s, bit outbound, int ch, acb_msg_t m);
       longint key;
       key = longint'(s) * 4096 + longint'(m.txn);
@@ -788,7 +775,7 @@
       end
     endfunction
 
-    // the HN takes requests from the bridge on at most one cycle in every gap
+    // The HN returns request credits in one cycle of every gap, so issue to the HN is what peers compete for.
     task automatic flood_throttle(int gap);
       while (flood_gate) begin
         cfg.hold_rx_req = 1;
@@ -826,7 +813,7 @@
       return sorted[rank - 1];
     endfunction
 
-    // weighted max-min fair division of the served total, given what each peer offered
+    // weighted max-min fair division
     function void fair_shares(real offered[], real weight[], real total, output real share[]);
       bit settled[];
       real left;
@@ -931,7 +918,7 @@
       cfg.silent_drop_pct = 100;
       cfg.cache_lines = 1 << 20;
 
-      // weights of the home's peers, one digit each
+      // weights at the home
       weight = new[n - 1];
       for (int p = 0; p < n - 1; p++) begin
         weight[p] = 1.0;
@@ -943,7 +930,7 @@
         end
       end
 
-      // one arrival schedule per reader, the same in both phases; the flooder asks four times as often
+      // arrival schedules, the same in both phases
       for (int s = 0; s < n; s++) begin
         int per_mille;
         flood_times[s].delete();
@@ -957,7 +944,7 @@
       flood_phase(0, 0, warmup, window, gap, p99_absent, unused, unused);
       flood_phase(1, 1, warmup, window, gap, p99_present, served, offered);
 
-      // shares at the home, every peer weighed against what it offered
+      // shares and latency ratios
       demand = new[n - 1];
       total = 0.0;
       for (int p = 0; p < n - 1; p++) begin
@@ -987,7 +974,7 @@
       end
     endtask
 
-    // rounds of the home sequencer as the ports of the round home show them
+    // sequencer rounds at the round home
     localparam int ROUND_READ = 0;
     localparam int ROUND_WRITEBACK = 1;
     localparam int ROUND_EVICTION = 2;
@@ -1007,7 +994,6 @@
     longint completed_at[longint][$];
     int worst_rounds;
 
-    // a new round may start only once the previous round of its line has ended
     function int new_round(longint la, int kind);
       if (line_rounds.exists(la) && line_rounds[la].size() != 0) begin
         int last;
@@ -1024,7 +1010,6 @@
       return round_start.size() - 1;
     endfunction
 
-    // the rounds of the line that started from the arrival up to the completion, its own included
     function void request_done(int requester, int rt_txn, longint la);
       longint key;
       int count;
@@ -1034,7 +1019,8 @@
         return;
       end
       count = 0;
-      foreach (line_rounds[la][i]) begin
+      if (!line_rounds.exists(la)) line_rounds[la] = {};
+      for (int i = 0; i < line_rounds[la].size(); i++) begin
         int id;
         id = line_rounds[la][i];
         if (round_start[id] >= arrival[key] && round_start[id] <= now) count++;
@@ -1127,12 +1113,13 @@
     function int eviction_rounds(longint la);
       int count;
       count = 0;
-      foreach (line_rounds[la][i]) count += round_kind[line_rounds[la][i]] == ROUND_EVICTION;
+      if (!line_rounds.exists(la)) return 0;
+      for (int i = 0; i < line_rounds[la].size(); i++) count += round_kind[line_rounds[la][i]] == ROUND_EVICTION;
       return count;
     endfunction
 
-    // every socket on one line of the round home, with few requester entries toward it, so that
-    // the peers are retried, and with the other lines of its snoop-filter set evicting its record
+    // One requester entry per slice toward the home makes the peers retry, and the other lines of the
+    // hot line's snoop-filter set evict its record.
     task automatic four_rounds_random();
       longint pool[$];
       longint hot;
@@ -1169,7 +1156,7 @@
     endtask
 
     // B holds X past its grant while C and D park on it, an eviction of X is created behind them and the
-    // HN snoops X. The parked reads must get X before the eviction does.
+    // HN snoops X.
     task automatic dr13();
       if (!$value$plusargs("HOME=%d", round_home)) round_home = 0;
       cfg.silent_drop_pct = 100;
@@ -1196,7 +1183,7 @@
         for (int k = 0; k < 2000 && !ack.caught; k++) env.wait_cycles(1);
         if (!ack.caught) env.sb.fail($sformatf("pass %0d: the ACK of s%0d for %h never came", pass, b, x));
 
-        // two reads park behind B
+        // parked reads
         fork
           begin
             op(c, pass % 2 == 0 ? OP_STORE : OP_LOAD, x, 3);
@@ -1216,7 +1203,7 @@
           done++;
         end
 
-        // fill the snoop-filter set so that X's record is evicted, then the home writes X
+        // eviction and HN snoop
         for (int k = 1; k <= 2 * cfg.sf_ways; k++) op(b, OP_LOAD, set_line(round_home, 12 + pass, k), 5 + k % 8);
         fork
           begin
@@ -1230,9 +1217,9 @@
         if (done < 4) env.sb.fail($sformatf("pass %0d: requests on %h still open", pass, x));
         env.drain();
 
-        // the eviction's round starts after both parked reads have been granted
+        // eviction after the parked reads
         parked_done = completed_at[x];
-        foreach (line_rounds[x][i]) begin
+        for (int i = 0; i < line_rounds[x].size(); i++) begin
           int id;
           id = line_rounds[x][i];
           if (round_kind[id] != ROUND_EVICTION) continue;
