@@ -1133,8 +1133,9 @@
         env.die[s].cd.lines = pool;
         if (s != round_home) env.apb_write(s, REG_RT_QUOTA + 8 * peer_index(s, round_home), quota_value(1, 1));
       end
-      cfg.num_agents = 6;
-      cfg.agent_outstanding = 2;
+      // an agent with a retried request sends nothing else to that home and slice, so it has one at a time
+      cfg.num_agents = 8;
+      cfg.agent_outstanding = 1;
       cfg.store_pct = 40;
       cfg.evict_pct = 15;
       cfg.dev_read_pct = 0;
