@@ -111,7 +111,9 @@ one home (``+HOME``, socket 0 by default) read lines homed there. Every read is
 an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
 no two reads conflict and no record is evicted. A reader issues a read in a
 cycle with a fixed probability (``+RATE`` per mille), and the flooder
-(``+FLOODER``, peer 0 by default) with four times that probability. The arrival
+(``+FLOODER``, peer 0 by default) with four times that probability. A reader
+keeps at most 192 reads outstanding (``+FLOOD_LIMIT``), which stays below its
+requester-entry cap, so no read is retried. The arrival
 schedule of every reader is drawn once and used in both runs. With ``+HN_GAP``
 above 1 the home's HN returns request credits only in one cycle out of every
 HN_GAP, so issue to the HN is the resource the peers compete for. ``+WEIGHTS``
