@@ -138,15 +138,15 @@ Field            Bits      Meaning
 ``data_follows`` 116       two beats follow this message (GRANT, SNP_RESP with data)
 ``dirty``        115       the following data is dirty (SNP_RESP)
 ``device``       114       the request is to a device range (RD_DEVICE, WR_DEVICE)
-``ordered``      113       ordered device write, commit buffer (not yet built), else 0
+``ordered``      113       ordered device write, or an ordered RETRY, CREDIT_GRANT, WR_GO or COMP
 ``granted``      112       request resent after CREDIT_GRANT
 ``src_socket``   111:110   sending socket, on the link
 ``dst_socket``   109:108   receiving socket on the link, home socket in RETRY and CREDIT_GRANT
 ``agent``        107:102   die-side agent, see identifiers
 ``txn``          101:90    transaction id, see identifiers
 ``rtxn``         89:78     responder id for the reply, see identifiers
-``ord_src``      77:72     ordering source, commit buffer (not yet built), else 0
-``ord_seq``      71:64     ordering stamp, commit buffer (not yet built), else 0
+``ord_src``      77:72     ordering source of an ordered write or FENCE, else 0
+``ord_seq``      71:64     stamp on die, sequence number on the link, else 0
 ``addr``         63:24     line address ``la``
 ``rsvd``         23:0      zero
 ================ ========= ===========================================================================
@@ -226,7 +226,7 @@ Opcode              Value  VC       Sent by                      Meaning
 ``OP_WR_DEVICE``    0x05   req      CD to R, R to H, H to HN     unordered device write, with byte enables
 ``OP_WB_DIRTY``     0x06   req      CD to R, R to H, H to HN     write back a dirty line, ``state`` is the sender's new state
 ``OP_WB_CLEAN``     0x07   req      CD to R, R to H, H to HN     drop a clean line, ``state`` is the sender's new state
-``OP_FENCE``        0x08   req      CD to R                      commit buffer (not yet built)
+``OP_FENCE``        0x08   req      CD to R                      completes after earlier ordered writes of its source
 ``OP_SNP_SHARED``   0x10   snp      H to peer, R to CD, HN to H  keep a shared copy, return dirty data
 ``OP_SNP_UNIQUE``   0x11   snp      H to peer, R to CD, HN to H  invalidate, return dirty data
 ``OP_SNP_INV``      0x12   snp      H to peer, R to CD, HN to H  invalidate for an eviction, return dirty data
@@ -318,7 +318,7 @@ Slot order is send order: header slot 0, header slot 1, body slot 0, body
 slot 1. The bridge fills valid slots from the front. The receiver takes the
 valid slots in that order whatever the pattern. No order is kept between VCs,
 and none between a data flit's beat and its messages. Within one VC the link
-keeps the send order, but only the commit buffer (not yet built) relies on it.
+keeps the send order, and ordered writes rely on it.
 
 Link credits
 ~~~~~~~~~~~~
@@ -354,9 +354,22 @@ data flit, whose two header slots carry waiting messages. Only when no beat is
 ready does a message flit carry up to four messages. Among messages the packer
 takes responses first, then snoops, then requests, and fills the slots in that
 order. A request without a credit waits aside and does not block a snoop or
-response behind it, so responses and beats do not wait for requests. Sources of
-one VC (the two slices, and the home and requester sides) are served in round
-robin.
+response behind it, so responses and beats do not wait for requests. The
+choice among VCs is never weighted.
+
+Within a VC the packer chooses among sources. Requests come from the requester
+side of each slice and snoops from the home side of each slice, and the two
+slices are served in round robin. Responses and beats come from both sides of
+both slices. On link p, the home side's responses and beats serve peer p's
+requests (GRANT, COMP, WR_GO and the beats of p's lines). The requester side's
+serve this socket (ACK, SNP_RESP, and the beats of its writes and snoop
+answers). The packer serves these four sources by weighted round robin in the
+order slice 0 home side, slice 0 requester side, slice 1 home side, slice 1
+requester side. A home-side source may take up to ``WEIGHT_p`` messages (beats
+on the data VC) in a row, a requester-side source one. When every source of the
+response VC or the data VC keeps a message or beat ready, the home side
+therefore takes ``w/(w+1)`` of that VC's messages or beats on link p, where w is
+``WEIGHT_p`` with 0 counting as 1.
 
 Routing
 -------
@@ -380,10 +393,12 @@ and does not route again.
 * home equal to the own socket
 * device range with an opcode other than RD_DEVICE or WR_DEVICE
 * normal range with RD_DEVICE or WR_DEVICE
-* FENCE, a write with ``ordered`` 1 (until the commit buffer is built), or an
-  opcode that is not a request
+* ``ordered`` 1 with an opcode other than WR_DEVICE and FENCE, or an opcode
+  that is not a request
 
-Each such request increments ``ROUTE_ERRS``.
+Each such request increments ``ROUTE_ERRS``. A FENCE is not routed, and an
+ordered write that fails these checks still ends in stamp order (see ordered
+writes and fences).
 
 Slices
 ------
@@ -689,8 +704,52 @@ If the record was emptied before the eviction owns its line (no present peer
 and the bridge I, after a writeback or an HN snoop), the eviction snoops
 nobody and still sends WB_CLEAN, which the HN completes with COMP.
 
-Retry and credit grant on die
------------------------------
+Line order and rounds
+~~~~~~~~~~~~~~~~~~~~~
+
+Peer requests and evictions of one line are served at the home one at a time,
+each in a round. A round of line X at home H is the time in which one such
+transaction owns X at H. It starts with the first message H sends for the
+transaction and ends when H frees it, as listed below. Rounds of one line never
+overlap. Local requests at H go to the HN directly and on-die snoops are
+answered beside the owner, so neither takes a round.
+
+============================================ ============================================== ==============================================
+Transaction at H                             Round starts when H sends                      Round ends when
+============================================ ============================================== ==============================================
+RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE           its request to the HN                          H receives R's ACK, or sends an error COMP
+RD_DEVICE                                    its request to the HN                          H sends the GRANT or an error COMP to R
+WR_DEVICE, WB_DIRTY                          WR_GO to R                                     H sends COMP to R
+WB_CLEAN                                     COMP to R                                      the same COMP is sent
+eviction                                     its first SNP_INV to a peer, or its writeback  H receives the HN's COMP of its writeback
+                                             to the HN when no peer is present
+============================================ ============================================== ==============================================
+
+SNP_INV on a link is sent only by evictions, so a testbench can tell an
+eviction's round from a request's. Each transaction takes a stamp when it first
+reaches the sequencer of its slice, a peer request after it has a home entry and
+an eviction in the cycle the snoop filter creates it. When a round ends, the
+waiting transaction with the oldest stamp starts the next round of the line at
+once. No path lets a younger transaction of the line start its round first, and
+no transaction looks up twice, so a stamp is never lost or renewed.
+
+The rounds of a peer request are the rounds of its line that start in or after
+the cycle its flit is received at H, up to and including its own round. A
+request is granted in its own round, and that round is at most its
+NUM_SOCKETS-th (its fourth at four sockets). The bound holds when, on arrival,
+the request's peer holds fewer home entries in the line's slice than its floor
+and no earlier request of that peer waits in the link's request FIFO. A request
+that waits for a home entry is held by the partitions, and its rounds are then
+counted from the cycle it gets one, which the ports do not show.
+
+The bound follows because between a request's arrival and its own round at
+most NUM_SOCKETS-2 requests of other peers and one eviction can start rounds.
+Each peer has at most one request per line at the home, because its requester
+keeps one entry per line active toward the home. At most one eviction of a line
+exists at a time, because the line's record stays in the victim buffer until
+its eviction ends. Requests from different peers that arrive within a few
+cycles of each other may reach the sequencer in either order, and the order
+they take is free.
 
 A CD request is accepted only if the slice of its line has a requester entry
 free toward its home, within the per-home floor, shared pool and cap of
@@ -708,6 +767,16 @@ request for that home is retried while any record for it waits. A request with
 ``granted`` 1 and no reservation for its agent, home and slice is a protocol
 error.
 
+Each lane has a request pipeline of its own, so arrival is the cycle in which a
+request reaches the admission check of its lane. Requests of one lane are
+recorded in the order the lane carried them, and requests that arrive in the
+same cycle are recorded lane 0 first. The order between requests sent on
+different lanes is otherwise free. Per cycle the bridge answers up to one RETRY
+or routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, at
+most one of them per home. These share the response lanes with every other
+response to the die, and no source of the response channel waits longer than
+one turn of the others while a lane has a credit.
+
 An agent that holds a retried request for a home and slice sends no other
 request for that home and slice until its CREDIT_GRANT arrives. The bridge
 therefore keeps at most one record per agent, home and slice. The bridge holds
@@ -717,11 +786,201 @@ the records, one resend per grant, so a retry never stalls the request
 pipeline.
 
 On the link, a peer's request that finds no home entry for that peer waits in
-the link's request FIFO and is not retried. Home entries are given by
-``HT_QUOTA_p`` floors and caps per slice, and the shared pool is divided among
-peers by round robin. Requests to the HNs on behalf of different peers are
-issued by round robin as well. The ``WEIGHT_p`` registers are stored but do not
-yet weight these choices, so every peer is served as with weight 1.
+the link's request FIFO and is not retried. Requester and home entries are
+shared among peers as described in the next section.
+
+Partitions and weights
+----------------------
+
+Each slice divides its home entries among the requesting peers and its
+requester entries among the homes. For each such pool and class p (a peer for
+home entries, a home for requester entries), p may always hold up to its floor.
+Above the floor it takes entries from the shared pool, which is E (entries per
+slice) minus the floors of all classes, and it never holds more than its cap.
+``HT_QUOTA_p`` and ``RT_QUOTA_p`` give the floor and cap, the same in both
+slices.
+
+A class is asking for a pool while it has a request waiting for an entry of
+that pool. For home entries this is a request at the front of link p's request
+FIFO whose line belongs to the slice. For requester entries it is the oldest
+retried requester of home p when it waits for that slice, or, while no retried
+requester of home p waits, a local request for home p being admitted to the
+slice.
+
+Above its floor a class takes pool entries in weighted rounds. In each round
+class p takes at most w_p entries from the shared pool, where w_p is
+``WEIGHT_p`` with 0 counting as 1. A new round begins as soon as every class
+that is asking and could take a pool entry (it is below its cap and the pool is
+not empty) has taken its w_p in the current round. A class that is not asking
+holds nothing back, and entries taken below a floor are neither counted nor
+delayed by the rounds. Over a window in which classes with weights w_p all ask
+and keep the shared pool busy, class p therefore takes w_p / sum(w) of the
+allocations above the floors, to within one round at each end of the window.
+The sum runs over the asking classes only.
+
+The other shared resources follow the entries or their links, as the table
+shows.
+
+============================ =============================== ======================== =========================== ==================================
+Resource                     Floor                           Shared pool              Cap                         Order among peers
+============================ =============================== ======================== =========================== ==================================
+home entries, per slice      ``HT_QUOTA_p`` floor            E minus all floors       ``HT_QUOTA_p`` cap          weighted rounds
+requester entries, per slice ``RT_QUOTA_p`` floor            E minus all floors       ``RT_QUOTA_p`` cap          weighted rounds, by home
+line buffers, per slice side two beats per entry of the      none beyond the entries  two beats per entry of the  as the entries
+                             floor, held with the entry                               cap
+on-die credits toward HNs    none                            all credits the die      one request per home entry  weighted round robin at issue
+                                                             advertises
+link buffers                 the whole buffer of each link   none                     the whole buffer            none, one peer per link
+============================ =============================== ======================== =========================== ==================================
+
+A home entry has at most one request toward the HN at a time, so a peer never
+holds more request credits than its cap of home entries. Requests to the
+HNs on behalf of different peers are issued by weighted round robin, in which
+peer p may issue up to w_p requests in a row while others wait. The link
+buffers need no partition, because each link carries one peer's traffic and a
+flooding peer fills only its own request FIFO.
+
+Ordered writes and fences
+-------------------------
+
+A WR_DEVICE with ``ordered`` 1 is an ordered write, and a FENCE is always
+ordered whatever its ``ordered`` bit. Both belong to the ordering source in
+``ord_src`` and carry the source's stamp in ``ord_seq``. All requests of one
+source come from one agent. A source stamps its ordered writes and fences 0,
+1, 2 and so on from reset, in the order it issues them, and wraps from 255 to
+0. A source has at most ``ORD_WINDOW`` of them outstanding, counted from
+sending the request to receiving its COMP. Sources are
+independent, and no order is kept between sources or between ordered and other
+requests. An ordered write follows the unordered write flow on die and on the
+link, with the additions below. A FENCE goes to no home, and its address is
+ignored.
+
+The commit buffer of the requester holds each accepted ordered write and fence
+from acceptance until its COMP is returned to the die. It has ``ICB_DEPTH``
+slots, shared among homes like the requester entries: each home has a floor of
+``ICB_DEPTH/(2*NP)`` slots (rounded down) and a cap of
+``ICB_DEPTH - (NP-1)*floor``. A FENCE takes a slot from the shared pool above
+the floors.
+
+=============== ======= =========================================================
+Constant        Value   Meaning
+=============== ======= =========================================================
+``ICB_DEPTH``   128     commit-buffer slots per bridge, floor 21 and cap 86 at
+                        four sockets
+``ORD_WINDOW``  32      ordered writes and fences a source may have outstanding
+=============== ======= =========================================================
+
+Acceptance on die
+~~~~~~~~~~~~~~~~~
+
+The requester keeps the next expected stamp of each source, 0 after reset. A
+request with stamp ``ord_seq`` is at distance ``d = (ord_seq - expected) mod
+256`` from it. Only the request at distance 0 can be accepted, so a source's
+ordered writes and fences are accepted strictly in stamp order. Accepting it
+advances the expected stamp by one. The outcomes are checked in the order of
+the table, and the first that applies is taken.
+
+=============================================== ================================================================
+Condition                                       Outcome
+=============================================== ================================================================
+d at or above 32                                COMP ``RESP_ERR`` at once, outside stamp order. Nothing is
+                                                recorded, the expected stamp does not move, and ``ROUTE_ERRS``
+                                                counts it. This is a protocol error of the die (a repeated or
+                                                stale stamp, or more than 32 outstanding).
+d from 1 to 31                                  Order retry: RETRY with ``ordered`` 1, recorded by the commit
+                                                buffer.
+d = 0, ``granted`` 1 with a reservation         Accepted.
+d = 0, no slot free for it                      Order retry, recorded. The request waits for a slot. A write
+                                                takes a slot within its home's floor, the shared pool and the
+                                                home's cap. A FENCE and a write with a routing error take one
+                                                from the shared pool.
+d = 0, FENCE                                    Accepted.
+d = 0, write with a routing error               Accepted and ended in stamp order with COMP ``RESP_ERR``.
+                                                ``ROUTE_ERRS`` counts it. Nothing goes to a home.
+d = 0, write to a home other than the one of    Order retry, recorded. The write waits until those writes have
+the source's writes still outstanding           completed, that is until their COMPs have reached the requester.
+d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write, and the bridge
+rules of retry and credit grant on die          answers RETRY with ``ordered`` 0 and records it with the other
+                                                retried requests of its home.
+d = 0, otherwise                                Accepted.
+=============================================== ================================================================
+
+A RETRY carries the request's ``ord_src`` and ``ord_seq`` in either case.
+After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
+the reserved slot makes sure it is accepted. While the write at the expected
+stamp is retried, every later write and fence of its source is at distance 1
+or more and gets an order retry, so later writes never hold the slots or
+entries that an earlier one needs.
+
+A write that got an order retry is resent only after a CREDIT_GRANT with
+``ordered`` 1, ``ord_src`` and ``ord_seq`` that names it. The grant carries the
+CD's agent, ``dst_socket`` the write's home and ``txn`` with ``slice`` the
+slice of the write's line and the other bits zero. For a FENCE or a write with
+a routing error, ``dst_socket`` is the own socket and ``txn`` is zero.
+The commit buffer sends it once the recorded request is at distance 0 and
+
+* a slot can be reserved for it,
+* for a write, a requester entry can be reserved in its slice toward its home,
+  before any request recorded for that home by an entry retry, and
+* for a write, no write of its source to another home is outstanding.
+
+All three are then reserved, and the resend with ``granted`` 1 is accepted.
+When an accepted request advances the expected stamp to a recorded one, its
+grant goes out in the next cycles if these hold, without waiting for another
+event.
+
+The order retry and the order grant are how a write waits for its turn. The CD
+keeps every write it has sent until its COMP. After any RETRY of an ordered
+write or FENCE it sends no later one of that source until the retried one has
+been resent. A source that skips a stamp is not detected. Its later
+requests get order retries and wait, and containment is meant to end them.
+
+Order on the link and at the home
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requester numbers the accepted ordered writes of each source and home 0,
+1, 2 and so on from reset, wrapping from 255 to 0, and sends the number in
+``ord_seq`` of the request on the link. ``ord_src`` is passed unchanged. A
+FENCE and a write ended with a routing error take no number. The writes of one
+source to one home enter the link in number order without waiting for
+completions. Because a write to another home waits for completion, the writes
+of one source are outstanding at one home at a time.
+
+The home keeps the next expected number of each peer and source, 0 after
+reset. It sends WR_GO and takes the write data of an ordered write as for an
+unordered one, but sends its WR_DEVICE to the HN (step 4 of the unordered
+write, with ``ordered`` 0) only when its number is the expected one, which then
+advances by one.
+The writes of one source are thus released to the HN in number order. Reads,
+unordered writes, other sources' writes and other peers' writes pass them.
+Each write's predecessor reached the home earlier on the same link and already
+holds a home entry, so the wait never depends on a later request. Since a
+source has fewer than 256 writes outstanding, a number is reused only after
+the write that last carried it was released.
+
+Completions
+~~~~~~~~~~~
+
+The WR_GO and COMP that the requester returns for an ordered write, and the
+COMP of a FENCE, carry ``ordered`` 1, ``ord_src``, ``ord_seq`` (the stamp) and
+the CD's ``txn`` and agent. The COMP of an ordered write or FENCE is returned
+only after the COMPs of every earlier stamp of its source, so completions reach
+the source in stamp order. A write's COMP is held in its slot until then, and
+the slot frees when the COMP leaves. A FENCE is complete once every earlier
+ordered write of its source has completed. It holds nothing else, and requests
+that are not ordered writes of its source pass it. At most one held COMP is
+returned per cycle.
+
+Error outcomes:
+
+* An error COMP from the HN for an ordered write ends it with ``RESP_ERR`` as
+  for an unordered write, and the COMP to the CD keeps its place in stamp
+  order. Later writes of the source are not affected.
+* A FENCE returns ``RESP_ERR`` when an ordered write of its source between the
+  previous FENCE and it ended with ``RESP_ERR``, else ``RESP_OK``.
+* A write with a routing error and a stamp that is too far off are covered by
+  the acceptance table.
+* A full commit buffer gives order retries, so it only delays the source.
 
 Errors and poison
 -----------------
@@ -799,16 +1058,24 @@ Eviction crosses a peer writeback            Order free. If the writeback owns t
                                              buffer, the eviction writes the data to the HN, and the writeback then finds no record and
                                              is dropped.
 Every socket requests one line at once       Local requests at H go to the HN directly and are ordered there. Peer requests are granted
-                                             the line oldest stamp first. Each is granted within four rounds of the sequencer. The
-                                             order among peers is free, and the final holders follow the order taken.
+                                             the line oldest stamp first, each within NUM_SOCKETS rounds (see "Line order and
+                                             rounds"). The order among peers is free, and the final holders follow the order taken.
 Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
                                              header slots of data flits. Only the requests wait.
 Retries competing for a requester entry      Retried requesters of one home are granted in arrival order, each when its slice has an
                                              entry. A granted resend is always accepted.
-Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted round robin up to
-                                             the peer's cap. A peer's own requests are taken in link order.
+Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
+                                             peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
+                                             and weights"). A peer's own requests are taken in link order.
+Local requests for requester entries         Each home has its floor. Above it the shared pool goes by weighted rounds of the homes'
+                                             weights up to the home's cap. A request that finds no entry is retried.
+A flooding peer on the link toward it        Beats and responses for the flooder alternate with this socket's own by weight (see
+                                             "Packing and priority"), and this socket's requests ride in header slots beside the
+                                             flooder's beats.
 CLEAN_UNIQUE after R lost its copy           H finds R no longer present and answers GRANT with data, as for RD_UNIQUE.
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
+Ordered write meets other requests to its    The sequencer orders them as for an unordered write. Stamp order binds only the
+line                                         writes and fences of one source, and the order between sources is free.
 HN snoop meets a parked eviction             Order free. If the snoop goes first, the record is emptied and the eviction later sends
                                              only WB_CLEAN. Otherwise it is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
@@ -818,26 +1085,6 @@ Units not yet built
 
 The following rules belong to units still to be built. Tests for them wait for
 those units.
-
-Commit buffer
-~~~~~~~~~~~~~
-
-FENCE and WR_DEVICE with ``ordered`` 1 carry ``ord_src`` (source) and
-``ord_seq`` (per-source stamp). Until the commit buffer is built they end with
-COMP ``RESP_ERR`` at the requester, like a routing error.
-
-* The requester accepts a source's ordered writes only in stamp order. While
-  one is retried for want of an entry, the later ones are retried too, so they
-  never hold entries an earlier one needs.
-* A write retried only because an earlier one of its source was retried is
-  recorded apart from the entry-retry records. Once its predecessor is
-  accepted, an entry is reserved for the next write in stamp order and its
-  CREDIT_GRANT (``ordered`` 1, ``ord_src``, ``ord_seq``) is sent.
-* Writes of one source to one home go onto the link in stamp order, numbered
-  per source and home in ``ord_seq``, without waiting for completions. A write
-  to another home waits until the source's earlier writes have completed.
-* The home releases one source's writes to the HN in ``ord_seq`` order.
-* Write and fence completions are returned to the source in stamp order.
 
 Containment
 ~~~~~~~~~~~
@@ -871,42 +1118,169 @@ Registers
 
 The registers are reached through APB4 with 32-bit data and 12-bit byte
 addresses. Once the bridge is ready, each access has one wait state, so
-``pready`` rises in the second cycle of the access phase. An access to an unmapped address, a write to a read-only register or a
-refused write gives ``pslverr`` and changes nothing. A write takes the bytes
-whose ``pstrb`` bit is set, and the checks apply to the merged value.
-``pprot`` is ignored. p runs over peers 0 to NP-1.
+``pready`` rises in the second cycle of the access phase. An access to an
+unmapped address, a write to a read-only register or a refused write gives
+``pslverr`` and changes nothing. A write takes the bytes whose ``pstrb`` bit is
+set, and the checks apply to the merged value. In a write-one-to-clear (W1C)
+field, a bit is cleared only when its byte strobe is set and the written bit is
+1. Reads have no side effects. ``pprot`` is ignored. p runs over peers 0 to
+NP-1, and an offset for a peer at or above NP is unmapped. Fields not listed
+read as 0 and ignore writes.
 
-===================== ================= ====== =====================================================================================
-Offset                Name              Access Fields
-===================== ================= ====== =====================================================================================
-0x000                 ID                RO     ``0x0ACB0001``
-0x004                 CONFIG            RO     [2:0] NUM_SOCKETS, [5:4] socket id, [13:8] HT_DEPTH/32, [21:16] RT_DEPTH/32,
-                                               [28:24] log2(SF_ENTRIES), [31:29] log2(SF_WAYS)-2
-0x008                 STATUS            RO     [0] ready (sweep done), [1] recovery_done
-0x00C                 CTRL              RW     [0] recovery_done, reset 0
-0x010                 ROUTE_SHIFT       RW     [5:0] shift, reset 0. A value above 36 is refused.
-0x014                 ROUTE_INTLV       RW     entry i at [2i+1:2i], reset i mod NUM_SOCKETS. A value at or above NUM_SOCKETS is refused.
-0x100 + 16i, i < 8    RANGE_i_BASE      RW     [31:0] base page [31:0], reset 0
-0x104 + 16i           RANGE_i_LIMIT     RW     [31:0] limit page [31:0], inclusive, reset 0
-0x108 + 16i           RANGE_i_HI        RW     [1:0] base page [33:32], [9:8] limit page [33:32], reset 0
-0x10C + 16i           RANGE_i_CTRL      RW     [0] valid, [1] device, [5:4] home socket, reset 0
-0x200 + 8p            HT_QUOTA_p        RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
-0x204 + 8p            RT_QUOTA_p        RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
-0x240 + 4p            WEIGHT_p          RW     [3:0] weight of peer p, reset 1, 0 counts as 1 (not yet connected)
-0x300 + 8p            FLITS_p           RO     flits sent on link p, credit-only flits included, 32 bits, wraps
-0x304 + 8p            DATA_FLITS_p      RO     data flits sent on link p, 32 bits, wraps
-0x330                 ROUTE_ERRS        RO     requests ended with a routing error, saturates
-===================== ================= ====== =====================================================================================
+===================== ===================== ====== ===================================================================================
+Offset                Name                  Access Fields
+===================== ===================== ====== ===================================================================================
+0x000                 ID                    RO     ``0x0ACB0001``
+0x004                 CONFIG                RO     [2:0] NUM_SOCKETS, [5:4] socket id, [13:8] HT_DEPTH/32, [21:16] RT_DEPTH/32,
+                                                   [28:24] log2(SF_ENTRIES), [31:29] log2(SF_WAYS)-2
+0x008                 STATUS                RO     [0] ready (sweep done), [1] recovery_done
+0x00C                 CTRL                  RW     [0] recovery_done, reset 0
+0x010                 ROUTE_SHIFT           RW     [5:0] shift, reset 0. A value above 36 is refused.
+0x014                 ROUTE_INTLV           RW     entry i at [2i+1:2i], reset i mod NUM_SOCKETS. A value at or above NUM_SOCKETS is refused.
+0x020                 TIMEOUT_SNOOP         RW     [15:0] snoop-response limit S in ticks, reset 16
+0x024                 TIMEOUT_HN            RW     [15:0] HN limit H in ticks, reset 64
+0x028                 TIMEOUT_HOME          RW     [15:0] remote-home limit R in ticks, reset 1024
+0x02C                 TIMEOUT_MARGIN        RW     [15:0] request-FIFO wait F in ticks, reset 64, [31:16] round trip T in ticks, reset 4
+0x030                 IRQ_STATUS            W1C    [6:0] one bit per error code, bit c-1 for code c, reset 0
+0x034                 IRQ_ENABLE            RW     [6:0] enable of the matching IRQ_STATUS bit, reset 0x7F
+0x040                 ERROR_INFO            W1C    [3:0] code, [9:8] peer, [31] valid (W1C, clears the log and ERROR_COUNT), reset 0
+0x044                 ERROR_ADDR_LO         RO     [31:0] ``la[31:0]`` of the logged error, or the register offset of a refused write
+0x048                 ERROR_ADDR_HI         RO     [7:0] ``la[39:32]`` of the logged error
+0x04C                 ERROR_TXN             RO     [11:0] ``txn``, [21:16] ``agent`` of the logged error
+0x050                 ERROR_COUNT           RO     [31:0] errors of every code since the last clear, saturates
+0x100 + 16i, i < 8    RANGE_i_BASE          RW     [31:0] base page [31:0], reset 0
+0x104 + 16i           RANGE_i_LIMIT         RW     [31:0] limit page [31:0], inclusive, reset 0
+0x108 + 16i           RANGE_i_HI            RW     [1:0] base page [33:32], [9:8] limit page [33:32], reset 0
+0x10C + 16i           RANGE_i_CTRL          RW     [0] valid, [1] device, [5:4] home socket, reset 0
+0x200 + 8p            HT_QUOTA_p            RW     [8:0] floor, [24:16] cap, home entries per slice for peer p's requests
+0x204 + 8p            RT_QUOTA_p            RW     [8:0] floor, [24:16] cap, requester entries per slice for local requests homed at peer p
+0x240 + 4p            WEIGHT_p              RW     [3:0] weight of peer p, reset 1, 0 counts as 1
+0x300 + 8p            FLITS_p               RO     counter, see below
+0x304 + 8p            DATA_FLITS_p          RO     counter
+0x330                 ROUTE_ERRS            RO     counter
+0x400 + 4p            REQUESTS_p            RO     counter
+0x410 + 4p            RETRIES_p             RO     counter
+0x420 + 4p            SNOOPS_p              RO     counter
+0x430 + 4p            EVICTIONS_p           RO     counter
+0x440 + 4p            BACK_INVALIDATIONS_p  RO     counter
+0x450 + 4p            TIMEOUTS_p            RO     counter
+0x460 + 4p            FENCES_p              RO     counter
+0x470 + 4p            POISONED_p            RO     counter
+===================== ===================== ====== ===================================================================================
+
+A write takes effect at the clock edge that ends its access phase, so the
+units see the new value from the cycle in which ``pready`` is high.
+
+Routing and quotas under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CD request is routed when it leaves the lane FIFO of the on-die port. A
+request that arrives after a routing write has completed is routed with the
+new table. A request that arrives before may be routed with either table, and
+a request already accepted keeps its home. Software must therefore change the
+home of a range only while no socket holds or requests lines in it, and in
+every socket alike.
 
 With E = DEPTH/2 entries per slice, each quota resets to floor
 ``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
 depth that is floor 32 and cap 128. A quota write is refused if cap is below
 floor, cap is above E, or the floors of all peers would sum above E.
 
-The weights are stored and read back, but the units that arbitrate among
-peers do not yet take them. Until they do, every peer is served as with
-weight 1, which is also the reset value.
+A quota write changes allocation only. Entries already allocated, and
+requester entries already reserved for a CREDIT_GRANT, are unaffected. A peer
+whose use is above a lowered cap keeps its entries and gets no new one until
+its use falls below the cap. A raised floor or cap applies to the next
+allocation. Requests of a peer that may not allocate wait in the link's
+request FIFO (home side) or are retried (requester side) as usual.
 
-``irq_o`` is high while ``ROUTE_ERRS`` is not zero, and only a reset clears it.
-The error log, interrupt enables and clearing, and the timeout limits come
-with containment.
+The weights act at the entry pools, at issue to the HNs and in the packers, as
+described in "Partitions and weights" and "Packing and priority". A weight
+written while traffic runs takes effect within one round. A weight of 0 counts as 1.
+
+Timeout limits
+~~~~~~~~~~~~~~
+
+The limits are counted in ticks of 1024 cycles (about 1.92 us). S is the
+snoop-response limit, H the HN limit and R the remote-home limit. F bounds the
+wait of a request in the link's request FIFO and T a link round trip, both as
+software sets them for the system.
+
+A write to any of the four timeout registers is checked with the merged value
+in place of the old one and refused unless all of the following hold, in
+exact integer arithmetic:
+
+* ``1 <= S < H < R``
+* ``R > F + T + 4*(H + 2*S)``
+
+A refused write is logged like every refused write. The reset values meet the
+rule (``F + T + 4*(H + 2*S)`` is 452). Because each write is checked on its
+own, limits are raised with R first and lowered with S first.
+
+Containment is not built yet. The limits are stored, checked and read back,
+but no timer uses them.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and resets to 0. A counter that wraps counts modulo
+2^32, and one that saturates stops at ``0xFFFFFFFF``. Messages on the link
+are counted when a slice hands them to the packer of link p, a few cycles
+before they leave in a flit. Once traffic has stopped, each count equals the
+number of those messages sent or received.
+
+===================== ========== ===========================================================================================
+Counter               At limit   Event
+===================== ========== ===========================================================================================
+FLITS_p               wraps      a flit sent on link p (``link_tx_valid_o`` and ``link_tx_ready_i``), credit-only flits included
+DATA_FLITS_p          wraps      a ``FLIT_DATA`` flit sent on link p
+ROUTE_ERRS            saturates  a CD request ended with COMP ``RESP_ERR`` by the routing check (see routing)
+REQUESTS_p            wraps      a request message received from link p, counted as it leaves the link's request FIFO for a home
+                                 entry
+RETRIES_p             wraps      a RETRY sent on die for a request homed at peer p (``dst_socket`` is the socket of peer p)
+SNOOPS_p              wraps      a snoop of any opcode sent to peer p
+EVICTIONS_p           wraps      an SNP_INV sent to peer p, which is a snoop-filter eviction of a line that lists peer p
+BACK_INVALIDATIONS_p  wraps      an SNP_UNIQUE sent to peer p for a snoop from the HN (``txn`` unit ``UNIT_SNP`` and index at or
+                                 above HT_DEPTH/2)
+TIMEOUTS_p            saturates  a wait on peer p timed out (containment)
+FENCES_p              saturates  peer p fenced (containment)
+POISONED_p            saturates  a line poisoned because fenced peer p owned it dirty (containment)
+===================== ========== ===========================================================================================
+
+SNOOPS_p includes the snoops counted by EVICTIONS_p and BACK_INVALIDATIONS_p.
+TIMEOUTS_p, FENCES_p and POISONED_p stay 0 until containment is built.
+
+Error log and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The log keeps the first error after a reset or a clear. When an error occurs
+while ERROR_INFO.valid is 0, the log takes its code, peer, address and
+transaction and sets valid. Later errors only count in ERROR_COUNT and set
+their IRQ_STATUS bit. Writing 1 to ERROR_INFO.valid clears all log fields and
+ERROR_COUNT. An error in the same cycle as the clear is logged and counted.
+Among errors of one cycle the lowest code is logged, and among equal codes the
+lowest peer.
+
+==== ============= ========================================================================================================
+Code Name          Event and logged fields
+==== ============= ========================================================================================================
+1    ROUTE         A CD request ended by the routing check. Address, ``txn`` and ``agent`` are those of the request, peer is 0.
+2    PROTOCOL      A flit from link p with a protocol error (unknown opcode, message of the wrong class, credit overflow).
+                   Peer is p, the other fields are 0.
+3    REFUSED       An APB write refused for its value (ROUTE_SHIFT, ROUTE_INTLV, quota or timeout registers). ERROR_ADDR_LO
+                   holds the register offset, the other fields are 0.
+4    TIMEOUT       A wait timed out (containment).
+5    LINK_DOWN     A peer fenced on link-down (containment).
+6    FENCE         A peer fenced by software (containment).
+7    POISON        A line poisoned for a fenced peer (containment).
+==== ============= ========================================================================================================
+
+Each flit with a protocol error counts once, whatever the number of bad slots
+in it. An access to an unmapped address and a write to a read-only register
+are not logged. Codes 4 to 7 are reserved for containment and never occur yet.
+The address and ``txn`` of a ROUTE error are taken from its error COMP as it
+leaves on die, so they may read 0 for a few cycles after valid is set.
+
+IRQ_STATUS bit c-1 is set by every error of code c, whether or not it is
+logged. ``irq_o`` is high while any IRQ_STATUS bit is set together with its
+IRQ_ENABLE bit. Every error source is enabled at reset. A status bit set and
+cleared in the same cycle stays set.

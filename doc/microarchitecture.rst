@@ -31,7 +31,8 @@ snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victi
                                            victim buffer
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
-commit buffer    ``acb_icb``       bridge  stamp order of ordered writes and fences (not yet built)
+commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
+                 ``acb_icb_home``          home (built, not yet connected)
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
@@ -75,6 +76,75 @@ each outbound message or beat on any lane with a credit, and takes inbound
 traffic from all lanes in the same cycle. Inbound requests and snoops go to the slice given by
 their address, and responses and beats to the slice in their ``txn``.
 
+On-die port
+-----------
+
+Each lane's inbound requests pass a pipeline of their own, with three routing
+stages (range compare, resolve, check) and the admission check. At admission a
+request is forwarded to the requester tracker of its slice, retried, or ended
+with a routing error. A slice takes one request per cycle, so lanes that
+forward to the same slice in one cycle are served in round robin and the
+others hold for a cycle. A resend that holds a reservation needs no quota. Other
+requests allocate from the slice's quota only when no credit grant takes it in
+the same cycle, because the quota pool takes one allocation per cycle. Routing
+errors leave one per cycle, because the error count takes one pulse.
+
+Retried requesters are kept per home in a queue of 64 records, which takes one
+push per lane per cycle in lane order. Past that, they are counted per agent
+and slice, and the counted requesters are served in round robin, one half of
+the keys per slice with the halves alternating. A spilled grant takes two
+cycles, because the head is registered. Each slice sends at most one credit
+grant per cycle, chosen in round robin among the homes whose oldest record is
+for that slice and can take an entry. The port therefore sends up to two
+grants per cycle and at most one per home.
+
+Retries and routing errors wait in a four-deep FIFO per lane and grants in a
+two-deep FIFO per home. Both are sources of the outbound response channel,
+next to the slices' own responses. Each outbound channel gives its free lanes
+to sources from one rotating pointer, so a waiting source is passed by every
+other source at most once.
+
+The port keeps pace with 1.3 reads per cycle when every read is retried once,
+but the die's response lanes do not. Each read then adds a RETRY and a
+CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
+need 5.2 messages per cycle against three lanes. With every read retried, the
+lanes hold a bridge to about 0.75 reads per cycle.
+
+Commit buffer
+-------------
+
+The commit buffer has a requester part (``acb_icb``) beside the on-die port
+and a home part (``acb_icb_home``) shared by the home trackers of both slices.
+Both are built and tested on their own but not yet connected, so the port
+still ends ordered writes and fences with a routing error.
+
+The requester part keeps per source the expected stamp, a reserved slot, the
+count and home of its outstanding writes, whether its last accepted write has
+left for the link, and its link numbers per home. Order-retry records are kept
+per source and stamp position (32 per source) as a valid bit, the home and a
+kind that also carries the slice, in flop arrays of at most 4096 bits. The
+record of each source's expected stamp is read directly, so an order grant can
+be chosen in the cycle after its predecessor is accepted. Grants go to the
+sources in round robin, one per cycle, and take the slot pool before the
+port's own requests.
+
+The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
+are accepted in stamp order, its slots form a list in stamp order, and only
+the head of each list can be released. A completion marks its slot, and one
+head whose completion is in is released per cycle, the two halves of the slots
+in turn. A FENCE and a write ended with a routing error are complete when
+accepted. Slot quotas use the QoS block of the trackers, with one class per
+home and one for fences and routing errors.
+
+The port is meant to present one ordered request per cycle, lanes in turn. A
+forwarded write carries its slot in ``txn`` and its link number in ``ord_seq``.
+The requester tracker returns the slot in the ``txn`` of its WR_GO and COMP,
+marked with ``ordered``, and the port restores the CD's ``txn``, ``ord_src``
+and stamp through the slot for the WR_GO and passes the COMP into the buffer.
+The buffer also watches ordered requests leave the trackers for the link. The
+home part holds the next number per peer and source, and a home tracker sends
+an ordered write to the HN only while the home part reports its turn.
+
 Sequencer
 ---------
 
@@ -90,8 +160,34 @@ The first transaction on a line owns it. Later ones are parked with a stamp.
 When the owner releases the line, the parked transaction with the oldest stamp
 is woken and owns it at once. A request is passed only by older requests of
 other peers and by at most one older eviction, so at four sockets it is
-granted within four rounds. The aging part (stamps, oldest-first wake and the
-four-round bound) is not yet built.
+granted within four rounds.
+
+The stamp order is kept as a chain per line rather than as stamp values. Each
+entry holds a valid bit, an owner bit, a linked bit and the index of the next
+entry on its line. A lookup that finds its line busy links behind the line's
+tail, which is the only valid and unlinked entry of the line, so a chain runs
+from the owner to the youngest member in arrival order. Two lookups in one
+cycle arrive in port order, with the tracker's port first. A release clears the
+owner's entry and, if it was linked, sets the owner bit of the next entry and
+reports it as woken in the following cycle. Taking the line at a release is
+therefore one register read, with no search for the oldest entry, and a wake
+and a new lookup of the same line can happen in the same cycle. A tail
+released in the cycle of a lookup's reduction leaves the line free, and the
+lookup becomes its owner. Because every transaction looks up exactly once, and
+on-die snoops never enter the chains, no path can put a younger transaction
+ahead of an older one.
+
+The checks keep the stamps that the chains stand for. A newcomer takes the
+youngest stamp on its line plus one, or a free-running count when the line is
+free, so the stamps of one line span fewer than ENTRIES values. They are
+ID_W+2 bits wide and compared modulo their range, which is correct across wrap
+because the span stays below half the range. Concurrent assertions check that a
+lookup parks exactly when its line is busy, that the woken entry has the oldest
+stamp among the parked entries of its line, that no release leaves parked
+entries without an owner, and, at the home sequencer, that no entry sees more
+than NUM_SOCKETS rounds. A round ends with each release on the entry's line
+while it waits, and the count starts at one. The requester sequencer has no
+round bound, because any number of local requests may share a line there.
 
 On-die snoops and the ordering rules
 ------------------------------------
@@ -270,14 +366,57 @@ entries. A waiting on-die snoop can depend on a read that waits for an
 allocation, and the allocation waits for an eviction, so evictions must never
 compete with on-die snoops for entries.
 
-Round robin among peers picks at the shared pools and at issue to the HN. The
-``WEIGHT_p`` registers are meant to weight these choices, but no unit takes
-them yet.
+Each ``acb_qos`` instance keeps, beside the use count of each class, a round
+count of the pool entries the class has taken in the current weighted round.
+A class may take a pool entry while its round count is below its weight, and
+the count is cleared for every class once all classes that ask and could take
+a pool entry have reached their weights. The allocators pass in which classes
+are asking (the front of each link's request FIFO for the home pools, and the
+oldest retried requester per home, or the request in admission when no
+requester of its home waits, for the requester pools). The permission stays registered a cycle ahead, so the round
+count includes the allocation of the current cycle. Several classes may hold
+permission at once, and the allocator's own round robin picks among them, so
+the pool never idles while an asking class has weight left.
+
+Issue to the HN from the home tracker is weighted by peer in the same way. The
+packer of link p weights its home-side response and beat sources, which carry
+peer p's traffic, by ``WEIGHT_p`` against its requester-side sources, which
+carry this socket's. It uses the pointer-based weighted arbiter of
+``rtl/common``, in which the source under the pointer keeps the grant for up to
+its weight in a row. Requests and snoops on a link each come from one side, so
+their sources stay in plain round robin, and the shares of snoops follow the
+home entries that cause them.
 
 Pipelining
 ----------
 
 At 533 MHz a stage holds at most one wide compare, one add or one find-first
-over 64 entries. Find-first over a full tracker (192 entries per slice) and the
-CAM reduction take two stages. Free-entry search uses the two-stage
-find-first, and a tracker masks the entry it took in the cycle between.
+over 64 entries. The CAM reduction takes two stages.
+
+Every scheduler in the trackers and the snoop engine is round robin. A
+scheduler over tracker entries (up to 204 per slice) splits them into groups
+of 64. Each group searches its wanting entries from just past its last pick
+and holds the result in a register, and a round robin over the groups offers
+one held pick per cycle. A group reloads in the cycle its pick is taken and
+leaves that entry out of the search, so a scheduler sustains one pick per
+cycle while two or more entries want it. A held pick whose entry no longer
+wants is dropped and replaced. The fields of the pick are read by an AND-OR
+over the registered one-hot pick, with no index decode on the path. The
+snoop engine's own entries and the remote-snoop entries of a link are few and
+use the single-stage round-robin arbiter. Free-entry search uses the same
+grouped picker.
+
+An entry that keeps wanting is taken before its scheduler has taken
+(G + 1) x 64 others, where G is the number of groups, or N - 1 others for a
+single-stage arbiter of N entries. An assertion checks this bound for every
+entry of every scheduler.
+
+Requests to the HN are picked round robin within each peer and then by
+weighted round robin among the peers, so peer p is given up to ``WEIGHT_p``
+issues in a row (0 counts as 1). Snoop answers and eviction data take turns
+at the snoop engine's line-buffer reader when both are waiting.
+
+The home tracker and the gather see a beat written into the home line buffer
+one cycle after the write, which takes the staging FIFOs and the bank
+arbitration off the path into the entries. A tracker acts only on beats it has
+seen, so the line is never read before it is written.

@@ -9,13 +9,19 @@ rtl/common/acb_rr_arb.sv
 rtl/common/acb_wrr_arb.sv
 rtl/common/acb_find_first.sv
 rtl/common/acb_find_first_pipe.sv
+rtl/common/acb_rr_pick.sv
 rtl/common/acb_rst_sync.sv
 rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
 rtl/acb_qos.sv
+rtl/acb_regs_events.sv
+rtl/acb_regs_log.sv
 rtl/acb_regs.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
+rtl/acb_odp_retry.sv
+rtl/acb_icb.sv
+rtl/acb_icb_home.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv
@@ -24,13 +30,13 @@ rtl/acb_sf.sv
 rtl/acb_seq.sv
 rtl/acb_ht_alloc.sv
 rtl/acb_ht_lb.sv
-rtl/acb_ht_pick.sv
+rtl/acb_ht_hn.sv
+rtl/acb_ht_reply.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp.sv
 rtl/acb_rt_alloc.sv
 rtl/acb_rt_buf.sv
-rtl/acb_rt_pick.sv
 rtl/acb_rt_rts.sv
 rtl/acb_rt_link.sv
 rtl/acb_rt.sv
