@@ -104,6 +104,24 @@ slice. Requests already on their way when a RETRY arrives can be retried as
 well, so an agent may hold more than one retried request. The largest number
 held is printed at the end of each test.
 
+Parameters
+~~~~~~~~~~
+
+Every value below runs in the ci suite at least once, most of them in short
+random_mixed runs. HT_DEPTH and RT_DEPTH are varied independently, and the
+extended suite runs longer random_mixed at further combinations of the same
+values.
+
+============= ====================================
+Parameter     Values
+============= ====================================
+NUM_SOCKETS   2, 3, 4
+HT_DEPTH      64, 96, 224, 384
+RT_DEPTH      64, 160, 224, 384
+SF_ENTRIES    1024, 2048, 4096, 16384, 262144
+SF_WAYS       4, 8, 16
+============= ====================================
+
 Performance runs
 ----------------
 
@@ -144,29 +162,12 @@ back-invalidations per read it serves in the window, which shows that
 evictions run at their steady rate. The extended test ``dr14`` runs the same
 traffic at the default sizes with 30% stores, so lines are also written back,
 and holds the same bound of 0.85.
-Parameters
-~~~~~~~~~~
-
-Every value below runs in the ci suite at least once, most of them in short
-random_mixed runs. HT_DEPTH and RT_DEPTH are varied independently, and the
-extended suite runs longer random_mixed at further combinations of the same
-values.
-
-============= ====================================
-Parameter     Values
-============= ====================================
-NUM_SOCKETS   2, 3, 4
-HT_DEPTH      64, 96, 224, 384
-RT_DEPTH      64, 160, 224, 384
-SF_ENTRIES    1024, 2048, 4096, 16384, 262144
-SF_WAYS       4, 8, 16
-============= ====================================
-
 Flooding
 ~~~~~~~~
 
-The flood test runs at four sockets and the default build. The three peers of
-one home (``+HOME``, socket 0 by default) read lines homed there. Every read is
+The flood test runs at four sockets and the default build, with the link and
+HN latencies of the functional tests. The three peers of one home (``+HOME``,
+socket 0 by default) read lines homed there. Every read is
 an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
 no two reads conflict and no record is evicted. A reader issues a read in a
 cycle with a fixed probability (``+RATE`` per mille), and the flooder
