@@ -788,7 +788,8 @@ module acb_ht
         hit_q[entry]         <= sf_rsp_hit_i;
         rec_q[entry]         <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
         snoop_peers_q[entry] <= snoop_peers;
-        wb_send_q[entry]     <= (state_d == HT_HN_REQ);
+        wb_send_q[entry]     <= (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
+                                && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry]);
       end
       if (sf_event && (state_q[entry] == HT_WB_READ_WAIT) && !sf_rsp_retry_i && sf_rsp_hit_i) begin
         rec_q[entry] <= sf_rsp_rec_i;
