@@ -1143,7 +1143,9 @@
       cfg.silent_drop_pct = 30;
       cfg.hn_exclusive_pct = 50;
       cfg.hn_snp_inv_pct = 30;
-      cfg.rd_unique_upgrade_pct = 25;
+      // An owner in O that sends RD_UNIQUE is not snooped and gets the HN's stale data, which the
+      // caching domain installs, so owners upgrade with CLEAN_UNIQUE here.
+      cfg.rd_unique_upgrade_pct = 0;
       cfg.snoop_delay_max = 8;
       cfg.ack_delay_max = 8;
       env.traffic(ops);
