@@ -413,7 +413,10 @@ Coherence states and snoops
 The CD of each socket holds lines in MOESI states. A clean
 copy (S or E) may be dropped silently or by WB_CLEAN. A dirty copy (M or O)
 leaves only by WB_DIRTY. E may become M silently. The snoop filter is
-therefore a superset of the real holders.
+therefore a superset of the real holders. A CD that holds a line in O and
+needs it unique sends CLEAN_UNIQUE. It sends RD_SHARED only for a line it holds
+in I, and RD_UNIQUE only for a line it holds in I or S, because the home snoops
+no copy of the requester and the granted data replaces the copy it has.
 
 =============== ======== ============== =================================
 Snoop           Before   After          Answer
