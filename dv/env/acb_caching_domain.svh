@@ -541,7 +541,7 @@ class acb_caching_domain;
         else skipped = 1;
       end
       OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
-        if (opcode == OP_RD_UNIQUE ? prev inside {ST_E, ST_M} : !(prev inside {ST_S, ST_O})) begin
+        if (opcode == OP_RD_UNIQUE ? prev inside {ST_E, ST_M, ST_O} : !(prev inside {ST_S, ST_O})) begin
           skipped = 1;
         end else begin
           if (prev == ST_I) make_room(la, agent);
@@ -608,7 +608,10 @@ class acb_caching_domain;
       store_now(la);
       return;
     end
-    if (prev inside {ST_S, ST_O}) begin
+    // an owner upgrades, because a unique grant would replace its dirty copy
+    if (prev == ST_O) begin
+      opcode = OP_CLEAN_UNIQUE;
+    end else if (prev == ST_S) begin
       opcode = chance(cfg.rd_unique_upgrade_pct) ? OP_RD_UNIQUE : OP_CLEAN_UNIQUE;
     end else begin
       opcode = OP_RD_UNIQUE;
