@@ -422,3 +422,61 @@ arbitration off the path into the entries. A tracker acts only on beats it has
 seen, so the line is never read before it is written. The home entry pool
 counts a freed entry one cycle after its release, which keeps the release
 scheduler off the path into the pool's registered permission.
+
+Rates
+-----
+
+The data-slot target needs 0.43 remote reads per cycle in each link
+direction. A bridge then issues 1.3 reads per cycle on its requester side and
+serves 1.3 on its home side, which is 0.65 per slice side. Once the snoop
+filter is full, every read served also allocates over a victim and causes an
+eviction, so a home slice must also sustain 0.65 evictions per cycle. The
+table gives, per unit and operation, the rate the target needs and the rate
+the unit sustains when its consumers are ready. Figures are per cycle. "By
+construction" means one operation per cycle per port. The modelled figures
+come from cycle models of the arbitration with uniformly spread addresses.
+
+================================ ================================== ============ ================================= ==========
+Unit                             Operation                          Needed       Sustained                         Margin
+================================ ================================== ============ ================================= ==========
+on-die port (bridge)             requests through admission,        2.6          3, one pipeline per lane          yes
+                                 first sends and resends
+on-die port (bridge)             RETRY                              1.3          3, one per lane                   yes
+on-die port (bridge)             CREDIT_GRANT                       1.3          2, one per slice                  yes
+on-die port (bridge)             responses to the die without       2.6          3, one per lane                   yes
+                                 retries
+on-die port (bridge)             responses to the die with every    5.2          3, one per lane                   no
+                                 read retried once
+on-die port (bridge)             beats in and out, requests to HN   2.6, 1.3     3                                 yes
+requester tracker (slice)        allocation, link request, die      0.65         1                                 yes
+                                 response, release
+requester tracker (slice)        read beats to the die              1.3          1, one line-buffer reader         no
+home tracker (slice)             allocation, HN request, ACK,       0.65         1                                 yes
+                                 release
+home tracker (slice)             snoop-filter requests (ALLOC and   1.3          1, one request port               no
+                                 UPDATE)
+sequencer (slice)                home and eviction lookups          0.65 each    1 each, two ports                 yes
+sequencer (slice)                releases, full filter              1.3          1, one release port               no
+snoop filter (slice)             operations of both ports, full     2.6          1.68 modelled                     no
+                                 filter
+victim buffer (slice)            evictions                          0.65         SF_VB_DEPTH / eviction life       no
+snoop engine (slice)             snoop issue per link, eviction     0.65         1                                 yes
+                                 requests to the HN
+line buffer (slice side)         beat writes                        1.3          2.64 home, 3.54 requester,        yes
+                                                                                 modelled
+line buffer (slice side)         beat reads                         1.3          2.56 home, 3.14 requester,        yes
+                                                                                 modelled
+entry pools (slice)              allocations                        0.65         1                                 yes
+packer (link direction)          data flits                         0.86         1                                 yes
+packer (link direction)          messages                           1.29         2 per data flit, 4 per message    yes
+                                                                                 flit
+unpacker (link)                  beats into and out of staging      0.86         1                                 yes
+================================ ================================== ============ ================================= ==========
+
+The rows marked "no" are the known limits of this design. The requester
+tracker's single die data reader and the home tracker's single snoop-filter
+port each cap a slice near 0.5 reads per cycle before any conflict. With a full
+filter, the victim buffer, the sequencer's release port and the single-port
+filter RAMs fall short as well. The die's three response lanes cannot carry a
+RETRY and a CREDIT_GRANT for every read beside the read's own responses, so the
+target assumes that reads are rarely retried.
