@@ -113,7 +113,7 @@ sequencer match        one cycle later it owns the line or parks; grants
                        and releases made since the compare are forwarded
 home node request      waits for the home node, which holds it behind its
                        own snoop of the line
-snoop-filter read      one single-port operation per cycle, a record write
+snoop-filter read      one operation per cycle, a record write
                        before a lookup, result one cycle after the read
 allocation             a miss takes the way; a valid victim moves to the
                        victim buffer and its eviction is registered in the
@@ -207,11 +207,13 @@ CLEAN_UNIQUE drops dirty    COMP carries M when the home  model_clean_unique_dir
 home data                   node granted M
                             (``CLEAN_UNIQUE_TAKES_M``)
 shared read leaves dirty    reader gets O and becomes     model_shared_owner.txt
-data unowned                owner (``SHARED_TAKES_OWNER``)
+data unowned                owner
+                            (``SHARED_TAKES_OWNER``)
 request overtakes its       new entry parks behind the    model_ack_overtake.txt
 sender's ACK                old one
 parked on a stale compare   release forwarded to the      model_seq_release.txt
-                            match stage (``SEQ_FORWARD``)
+                            match stage
+                            (``SEQ_FORWARD``)
 ==========================  ============================  ==========================
 
 CD writeback not yet taken
