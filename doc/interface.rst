@@ -459,8 +459,8 @@ the first entry frees.
    (CLEAN_UNIQUE still held, or any error).
 4. R to CD: GRANT or COMP with the same state and resp, txn CDid, rtxn RTid,
    beats tagged CDid and the CD's agent.
-5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats. Not sent
-   for RD_DEVICE or an error COMP.
+5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats, or the
+   COMP of a CLEAN_UNIQUE. Not sent for RD_DEVICE or an error COMP.
 6. R to H: ACK, txn HTid. Sent only after step 5. The entry then frees.
 
 For RD_DEVICE and for an error COMP the entry frees after step 4.
