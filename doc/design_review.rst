@@ -185,3 +185,111 @@ Second review
      - Flit format changed to two header slots in every flit. The sequencer
        has a lookup port of its own for evictions.
      - ``dr11``, ``throughput``, ``home`` (sequencer with two lookup ports). The target with a full snoop filter is not yet measured.
+
+Third review
+------------
+
+The changed specification and microarchitecture (lanes of the on-die port,
+weighted pools, rounds, the two-port snoop filter, the line-buffer front end,
+the register map, ordered writes and containment) were reviewed again from the
+documents alone. Findings without a fix in this design are listed among the
+known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Full snoop filter. Each read then causes an eviction, 0.65 per cycle per
+       slice. Eight victim-buffer records, each held for the eviction's snoop
+       round trip and writeback, drain about 0.05 evictions per cycle. The
+       die's response lanes into the bridge must also carry the HN's COMP of
+       every eviction writeback and the CD's answer to every incoming
+       eviction snoop.
+     - serious, target 1
+     - Open. The victim buffer must be sized by eviction rate and life, and
+       the inbound response lanes need room for about four responses per
+       read.
+     - ``throughput`` with SF_ENTRIES 1024 (known issue)
+   * - R3-2
+     - A CREDIT_GRANT can leave on die before the RETRY it answers, because
+       retries queue per lane and grants per home with no order between
+       them. An agent that drops a grant it does not expect then waits for
+       it forever.
+     - serious, hang
+     - Open. A record must become grantable only once its RETRY has left.
+     - not yet covered
+   * - R3-3
+     - Die data credits are freed when a beat enters the slice's staging
+       FIFO rather than at its bank write. Three lanes streaming into one
+       slice side while link beats load the same banks can overflow the
+       32-beat FIFO.
+     - serious, corruption
+     - Open. The lane credit must be freed at the bank write, as on the link
+       side.
+     - not yet covered
+   * - R3-4
+     - The timeout order check assumes that a home round is one HN wait and
+       two peer waits. A writeback, device write or eviction round is one
+       peer wait and two HN waits, so an accepted set of limits lets a
+       requester time out behind a healthy home.
+     - serious, target 4
+     - Open. The check must use the larger round, F + T + 4 (S + 2H).
+     - not yet covered
+   * - R3-5
+     - One die data reader per requester slice and one snoop-filter port for
+       the home tracker each cap a slice near 0.5 reads per cycle, about 67%
+       of the data slots, with an empty filter.
+     - serious, target 1
+     - Open. Rows marked "no" in the rate table of the microarchitecture.
+     - ``throughput`` (known issue)
+   * - R3-6
+     - Requesters counted past the 64-record queue of a home are granted
+       after the queued records, which granted agents keep refilling, so a
+       counted agent can wait as long as traffic lasts. An agent can also
+       hold more than one retried request per home and slice when its second
+       request was sent before its first RETRY arrived.
+     - serious, hang
+     - Open. Counted requesters must be granted ahead of records queued after
+       them.
+     - not yet covered
+   * - R3-7
+     - A peer's next request to a line can reach the home before its own ACK
+       has released the line, so a later request can see the current owner's
+       round on top of its four.
+     - minor
+     - Open. The sequencer's round assertion counts from the round in which
+       the request arrives.
+     - ``four_rounds``, ``dr13`` (largest count seen 2)
+   * - R3-8
+     - The error log takes a routing error's address from its COMP as it
+       leaves on die. Two routing errors on different lanes may leave in
+       either order, so the log may show the second request's address.
+     - minor
+     - Open. The address must be taken at the routing check.
+     - not yet covered
+   * - R3-9
+     - The specification did not say whether the CD acknowledges a
+       CLEAN_UNIQUE answered with COMP and no data.
+     - minor
+     - The CD acknowledges it, as the requester flow states.
+     - ``upgrade``
+   * - R3-10
+     - A quota of floor 0 and cap 0 passes the write check, and then the
+       peer's requests wait forever or are retried forever.
+     - minor
+     - Open. The write must be refused.
+     - not yet covered
+   * - R3-11
+     - A caching domain that holds a line in O and sends RD_UNIQUE is granted
+       the HN's stale data, because the home snoops no copy of the requester.
+       Found by the top-level tests.
+     - serious, corruption
+     - The CD upgrades an owned line with CLEAN_UNIQUE and reads only lines
+       it holds in I or S.
+     - ``random_mixed``, ``four_rounds``
