@@ -1186,8 +1186,8 @@ every socket alike.
 
 With E = DEPTH/2 entries per slice, each quota resets to floor
 ``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
-depth that is floor 32 and cap 128. A quota write is refused if cap is below
-floor, cap is above E, or the floors of all peers would sum above E.
+depth that is floor 32 and cap 128. A quota write is refused if cap is 0, cap is
+below floor, cap is above E, or the floors of all peers would sum above E.
 
 A quota write changes allocation only. Entries already allocated, and
 requester entries already reserved for a CREDIT_GRANT, are unaffected. A peer
@@ -1213,10 +1213,12 @@ in place of the old one and refused unless all of the following hold, in
 exact integer arithmetic:
 
 * ``1 <= S < H < R``
-* ``R > F + T + 4*(H + 2*S)``
+* ``R > F + T + 4*(S + 2*H)``, because a round at the home waits at most on
+  the HN twice and on a peer once (a write or an eviction) or on the HN once
+  and on peers twice (a read), and the first is the longer
 
 A refused write is logged like every refused write. The reset values meet the
-rule (``F + T + 4*(H + 2*S)`` is 452). Because each write is checked on its
+rule (``F + T + 4*(S + 2*H)`` is 644). Because each write is checked on its
 own, limits are raised with R first and lowered with S first.
 
 Containment is not built yet. The limits are stored, checked and read back,
