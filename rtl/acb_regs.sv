@@ -169,7 +169,7 @@ module acb_regs
                                          logic [TIMEOUT_W-1:0] home, logic [TIMEOUT_W-1:0] fifo,
                                          logic [TIMEOUT_W-1:0] trip);
     logic [BOUND_W-1:0] bound;
-    bound = BOUND_W'(fifo) + BOUND_W'(trip) + (BOUND_W'(hn) << 2) + (BOUND_W'(snoop) << 3);
+    bound = BOUND_W'(fifo) + BOUND_W'(trip) + (BOUND_W'(snoop) << 2) + (BOUND_W'(hn) << 3);
     return (snoop != '0) && (snoop < hn) && (hn < home) && (BOUND_W'(home) > bound);
   endfunction
 
@@ -459,7 +459,7 @@ module acb_regs
         floor_sum = floor_sum + FLOOR_SUM_W'(ht_quota_q[p].floor);
       end
     end
-    quota_bad = (new_cap < new_floor) || (new_cap > limit) || (floor_sum > FLOOR_SUM_W'(limit));
+    quota_bad = (new_cap == '0) || (new_cap < new_floor) || (new_cap > limit) || (floor_sum > FLOOR_SUM_W'(limit));
 
     merged_intlv = (DATA_W'(intlv_q) & ~byte_mask) | (pwdata_i & byte_mask);
     intlv_bad    = 1'b0;
