@@ -239,8 +239,8 @@ known issues of the README.
        peer wait and two HN waits, so an accepted set of limits lets a
        requester time out behind a healthy home.
      - serious, target 4
-     - Open. The check must use the larger round, F + T + 4 (S + 2H).
-     - not yet covered
+     - The check uses the larger round, F + T + 4 (S + 2H).
+     - ``regs``, ``registers``
    * - R3-5
      - One die data reader per requester slice and one snoop-filter port for
        the home tracker each cap a slice near 0.5 reads per cycle, about 67%
@@ -283,8 +283,8 @@ known issues of the README.
      - A quota of floor 0 and cap 0 passes the write check, and then the
        peer's requests wait forever or are retried forever.
      - minor
-     - Open. The write must be refused.
-     - not yet covered
+     - A quota write with cap 0 is refused.
+     - ``registers``
    * - R3-11
      - A caching domain that holds a line in O and sends RD_UNIQUE is granted
        the HN's stale data, because the home snoops no copy of the requester.

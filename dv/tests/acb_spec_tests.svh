@@ -279,7 +279,7 @@
     int limit_trip;
 
     function bit limits_legal(longint s, longint h, longint r, longint f, longint t);
-      return s >= 1 && s < h && h < r && r > f + t + 4 * (h + 2 * s);
+      return s >= 1 && s < h && h < r && r > f + t + 4 * (s + 2 * h);
     endfunction
 
     function logic [31:0] limit_word(int addr);
@@ -580,8 +580,9 @@
       reg_expect(s, base, quota_value(floor, entries), $sformatf("%s_0 with cap at E", what));
       reg_write(s, base, quota_value(floor + 1, floor), 1);
       reg_write(s, base, quota_value(floor, entries + 1), 1);
+      reg_write(s, base, quota_value(0, 0), 1);
       reg_expect(s, base, quota_value(floor, entries), $sformatf("%s_0 after refused writes", what));
-      refusals += 2;
+      refusals += 3;
 
       // sum of the floors
       reg_write(s, base, quota_value(first, entries), 0);

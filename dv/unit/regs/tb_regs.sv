@@ -257,7 +257,7 @@ module tb_regs;
   endfunction
 
   function automatic bit limits_legal(longint s, longint h, longint r, longint f, longint t);
-    return (s >= 1) && (s < h) && (h < r) && (r > f + t + 4 * (h + 2 * s));
+    return (s >= 1) && (s < h) && (h < r) && (r > f + t + 4 * (s + 2 * h));
   endfunction
 
   function automatic int peer_of_socket(int socket);
