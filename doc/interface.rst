@@ -993,8 +993,9 @@ entry the same way and is passed on to R, with no snoop and no record change.
 Poison is a beat's ``poison`` bit. It travels with the data through all
 forwards and buffers and is never cleared by the bridge. Poisoned beats carry
 zero data when the bridge makes them. The bridge makes poisoned data only for
-an on-die snoop that finds no record before recovery-done, and (with
-containment) for lines a fenced peer owned dirty.
+an on-die snoop that finds no record before recovery-done, for lines a fenced
+peer owned (see "Poison" under "Containment"), and for read beats a fenced home
+did not deliver.
 
 Reset
 -----
@@ -1020,7 +1021,7 @@ A reset of this bridge while the rest of the system runs makes each peer see
 link-down on its link to this bridge. The HN keeps listing the bridge as a
 holder of lines that peers held, and its snoops of those lines are answered with
 poison until software sets ``CTRL.recovery_done``. Peers fence this bridge
-(containment, not yet built).
+(see "Reset of one bridge" under "Containment").
 
 Same-address and same-resource outcomes
 ---------------------------------------
@@ -1080,38 +1081,190 @@ HN snoop meets a parked eviction             Order free. If the snoop goes first
                                              only WB_CLEAN. Otherwise it is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
 
-Units not yet built
--------------------
-
-The following rules belong to units still to be built. Tests for them wait for
-those units.
-
 Containment
+-----------
+
+Containment fences a peer that has gone silent, lost its link or sent a bad
+flit, so that the other sockets run on. Once a peer is fenced, every
+transaction that does not involve it completes as usual, and every one that
+waits on it ends at once. Fencing is per peer and is seen in the ``FENCE``
+register. A fenced peer stays fenced until the system is reset.
+
+Timed waits
 ~~~~~~~~~~~
 
-* Timers measure an entry's wait on one party and stop while it is parked.
-  There are three limits, in rising order: snoop response, HN, and remote home.
-* The home times a peer's ACK after GRANT and a peer's write data after WR_GO
-  with the snoop-response limit, and fences that peer on expiry.
-* The remote-home limit must exceed the home side's worst case, which is the
-  request-FIFO wait plus four rounds, each an HN wait and two peer waits (the
-  snoop answers, then the ACK or write data), plus a round trip. A register
-  write that breaks this order is refused and logged.
-* A timed-out wait ends its transaction with ``RESP_ERR`` and fences the party
-  it waited on if that is a peer. A peer is also fenced on link-down, on a
-  protocol error in its traffic, or by software.
-* Fencing a peer completes with error every transaction waiting on it, drops
-  its traffic both ways and answers new local requests homed there with
-  ``RESP_ERR``. Its presence bits are ignored from then on, and a line it owned
-  dirty is poisoned when next touched.
-* When home h is fenced, every line homed at h that a local caching agent holds
-  must be discarded, because h goes on serving the other peers and ignores this
-  socket's presence bits. The fence raises ``irq_o`` and is logged, and
-  software invalidates those lines in the local caches. The on-die protocol has
-  no message that names an address range, so the discard is not done by the
-  bridge.
-* Each event enters the error log. A fenced peer is not re-admitted without
-  a reset of the system.
+A transaction is timed only while it waits on one party outside the bridge.
+Each wait has its own timer, which starts when the wait starts and stops when
+it ends. A transaction parked in the sequencer, waiting for an entry, for a
+credit of the die or for the local caching agents is not timed, and a
+transaction that waits twice is timed afresh for the second wait.
+
+============================================= =========== ======= ==================================================
+Wait                                          Party       Limit   On expiry
+============================================= =========== ======= ==================================================
+a snooped peer's SNP_RESP and its beats, for  each peer   S       every snooped peer that has not answered in full
+a home entry, an eviction or an on-die snoop  snooped                   is fenced
+a peer's ACK after its GRANT                  the peer    S       the peer is fenced
+a peer's write data after its WR_GO           the peer    S       the peer is fenced
+the HN's answer to a request or writeback of  the HN      H       the transaction ends with an error, see below
+a home entry or an eviction (GRANT, WR_GO,
+COMP)
+the home's answer to a requester entry        the home    R       the home peer is fenced
+(GRANT and both beats, COMP, WR_GO, and the
+COMP of a write)
+============================================= =========== ======= ==================================================
+
+A snoop wait starts when the snoop is handed to the packer and ends when the
+answer and any beats it announces are in. An ACK or write-data wait starts
+when the GRANT or WR_GO is handed to the packer. An HN wait starts when the
+request or writeback leaves on die. A requester entry's wait starts when its
+request is handed to the packer and restarts when a WR_GO arrives, so a write
+is timed once up to its WR_GO and once up to its COMP. Handing to the packer
+happens a few cycles before the flit can leave, and a message that waits for
+a link credit is timed while it waits.
+
+A timed-out HN wait ends its transaction. A home entry answers its peer with
+COMP ``RESP_ERR`` and its round ends. An eviction ends and its victim-buffer
+record is freed. The entry stays allocated until the HN answers, and a late
+answer is completed on die (a GRANT is acknowledged, a WR_GO is followed by
+the beats) and otherwise discarded.
+
+Time base
+~~~~~~~~~
+
+A free-running tick comes every 1024 cycles from the end of the sweep. Each
+limit L (S, H or R, in ticks as programmed) is counted in M steps of E ticks,
+and a step boundary of that limit comes every E ticks.
+
+============= ============================ ===============================
+Limit         Steps M                      Step E in ticks
+============= ============================ ===============================
+S, H          ``min(L, 8)``                ``floor(L/M)``
+R             9                            ``ceil(R/8)``
+============= ============================ ===============================
+
+A wait expires at the M-th step boundary after it started. The first boundary
+comes between 1 and ``1024*E`` cycles after the start, so a wait expires
+after more than ``1024*(M-1)*E`` cycles and at most ``1024*M*E`` cycles. An
+expiry takes effect within 64 cycles. With these steps a snoop or HN wait
+never runs past its limit, and a wait on a remote home never expires before R
+ticks. At the reset values a snoop wait expires after 14 to 16 ticks, an HN
+wait after 56 to 64 ticks and a remote-home wait after 1024 to 1152 ticks.
+Because the remote-home limit exceeds the home side's worst case (see
+"Timeout limits"), a requester never fences a healthy home that is itself
+waiting on a silent peer.
+
+A limit written while waits are running takes effect at the next step
+boundary, and a running wait may then expire under either limit.
+
+Causes and records
+~~~~~~~~~~~~~~~~~~
+
+A peer is fenced for any of the causes below. It is fenced in the cycle after
+its cause at the latest, and ``FENCE`` reads the new value from the cycle
+after that.
+
+================================================== ================ ============================
+Cause                                              Log code         Counters
+================================================== ================ ============================
+a timed-out wait on peer p                         4 TIMEOUT        TIMEOUTS_p, FENCES_p
+``link_up_i[p]`` falls after it has been high      5 LINK_DOWN      FENCES_p
+since the end of the sweep
+a flit from link p with a protocol error           2 PROTOCOL       FENCES_p
+a write of 1 to ``FENCE`` bit p                    6 FENCE          FENCES_p
+================================================== ================ ============================
+
+A peer is fenced once, and FENCES_p counts 1. Causes that arrive for a peer
+already fenced are neither logged nor counted, except that TIMEOUTS_p counts
+waits on p that expire in the same cycle as the fence. A timed-out HN wait
+fences nobody. It is logged with code 4 and peer 3, and no counter counts it.
+The logged fields are listed under "Error log and interrupts". A link that has
+not yet come up after reset is not fenced for being down, and its requests
+are ended by the remote-home timer.
+
+Effects of a fence
+~~~~~~~~~~~~~~~~~~
+
+When peer p is fenced, its link is shut and its waits end. The effects below
+are seen from the cycle after the fence.
+
+========================================= ==============================================================================
+Traffic                                   After peer p is fenced
+========================================= ==============================================================================
+link p out                                No flit is sent. ``link_tx_valid_o[p]`` stays low, credits of link p are no
+                                          longer counted, and messages and beats queued for p are dropped. FLITS_p and
+                                          DATA_FLITS_p stop.
+link p in                                 Flits are ignored without protocol checks. Messages and beats of p received
+                                          before the fence and not yet taken by a slice are dropped.
+new local request homed at p              It fails the routing check, as if its home were invalid: COMP ``RESP_ERR``,
+                                          ROUTE_ERRS and code 1. This includes resends after a CREDIT_GRANT.
+requester entry for home p, not yet       A read or WB_CLEAN ends with COMP ``RESP_ERR``. A write first gets its WR_GO
+answered                                  and the CD's beats on die as usual and then ends with COMP ``RESP_ERR``, and
+                                          its data is dropped.
+requester entry for home p, answered      It completes on die as usual. A GRANT that reached the die before both beats
+                                          arrived is followed by the missing beats, poisoned with zero data. The CD's ACK
+                                          is taken and not passed on.
+retried requesters of home p              They are granted as entries free, and the resend fails the routing check.
+snoop from p in progress                  The snoop to the CD still runs, and the answer is dropped.
+request of p not yet in a home entry      Dropped.
+home entry serving p                      Its messages to p are dropped. A wait on p's ACK ends as if the ACK had come.
+                                          A wait on p's write data ends the write: nothing goes to the HN and the record
+                                          is not changed. Whatever the entry has already started with the HN is
+                                          completed on die as usual.
+snoop answer awaited from p               Taken as SNP_RESP state I without data, or as state I with dirty poisoned
+                                          data when the record names p as owner.
+later transaction at the home             p is never snooped. Its presence bit counts as clear, and a record written
+                                          after the fence lists neither p nor p as owner. A record that still names p
+                                          as owner is answered for p with dirty poisoned data.
+========================================= ==============================================================================
+
+The fence also raises its IRQ_STATUS bit and with it ``irq_o`` when enabled.
+No transaction hangs on p: the error COMPs and poisoned beats leave on die as
+the die's credits allow, in an order the trackers choose.
+
+Poison
+~~~~~~
+
+The snoop filter cannot tell a dirty owner from a clean exclusive one, so a
+line whose record names a fenced peer as owner is taken as dirty and lost.
+The first transaction at the home that needs p's answer for such a line (a
+peer read, an eviction, an on-die snoop, or a snoop in flight to p at the
+fence) gets two poisoned beats with zero data in its place, as a dirty answer
+of state I. The grant, the writeback to the HN or the SNP_RESP to the HN then
+follows the usual tables, so the poison reaches the requester or memory. Each
+such line counts once in POISONED_p and is logged with code 7. The record is
+then written without p, so the line is poisoned once.
+
+Lines held by a fenced socket
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The caching agents of a fenced socket may still hold lines homed at this
+bridge, and the caching agents of this socket may hold lines homed at a fenced
+peer. The bridge cannot reach either set, because the on-die protocol has no
+message that names an address range. Software of each socket invalidates, on
+the fence interrupt, every local copy of lines homed at a fenced peer.
+
+To give that software time, the home holds back lines that a fenced peer p may
+hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(H + 2*S)) - 1``
+taken from the registers at the fence, a peer request, an eviction or an
+on-die snoop whose record lists p as present waits after its snoop-filter
+lookup and before its first snoop or answer. The hold ends at the Q-th tick
+after the fence (Q is 571 at the reset values). Q fits in the remote-home
+limit, so no requester times out on a held line. A fence seen at both ends at
+once, as on link-down, thus gives the fenced socket's software Q ticks. A
+fence seen at one end only (a timeout or a protocol error) reaches the other
+socket later, through its own timers or link-down, and lines it reads in
+between may be stale.
+
+Reset of one bridge
+~~~~~~~~~~~~~~~~~~~
+
+A bridge reset while the rest of the system runs drops ``link_up_i`` at each
+peer, and every peer fences it with LINK_DOWN. The rules of "Reset" apply to
+the reset bridge itself. When it returns, its links come up again, but its
+peers keep it fenced, return it no credits and ignore its flits. Its requests
+to them therefore wait until its remote-home timers fence those peers in turn.
+Only a reset of the whole system re-admits it.
 
 Registers
 ---------
@@ -1123,9 +1276,10 @@ unmapped address, a write to a read-only register or a refused write gives
 ``pslverr`` and changes nothing. A write takes the bytes whose ``pstrb`` bit is
 set, and the checks apply to the merged value. In a write-one-to-clear (W1C)
 field, a bit is cleared only when its byte strobe is set and the written bit is
-1. Reads have no side effects. ``pprot`` is ignored. p runs over peers 0 to
-NP-1, and an offset for a peer at or above NP is unmapped. Fields not listed
-read as 0 and ignore writes.
+1. In a write-one-to-set (W1S) field, a bit is set the same way and is never
+cleared by a write. Reads have no side effects. ``pprot`` is ignored. p runs
+over peers 0 to NP-1, and an offset for a peer at or above NP is unmapped.
+Fields not listed read as 0 and ignore writes.
 
 ===================== ===================== ====== ===================================================================================
 Offset                Name                  Access Fields
@@ -1143,6 +1297,7 @@ Offset                Name                  Access Fields
 0x02C                 TIMEOUT_MARGIN        RW     [15:0] request-FIFO wait F in ticks, reset 64, [31:16] round trip T in ticks, reset 4
 0x030                 IRQ_STATUS            W1C    [6:0] one bit per error code, bit c-1 for code c, reset 0
 0x034                 IRQ_ENABLE            RW     [6:0] enable of the matching IRQ_STATUS bit, reset 0x7F
+0x038                 FENCE                 W1S    [NP-1:0] bit p reads 1 while peer p is fenced, for any cause, reset 0
 0x040                 ERROR_INFO            W1C    [3:0] code, [9:8] peer, [31] valid (W1C, clears the log and ERROR_COUNT), reset 0
 0x044                 ERROR_ADDR_LO         RO     [31:0] ``la[31:0]`` of the logged error, or the register offset of a refused write
 0x048                 ERROR_ADDR_HI         RO     [7:0] ``la[39:32]`` of the logged error
@@ -1216,8 +1371,7 @@ A refused write is logged like every refused write. The reset values meet the
 rule (``F + T + 4*(H + 2*S)`` is 452). Because each write is checked on its
 own, limits are raised with R first and lowered with S first.
 
-Containment is not built yet. The limits are stored, checked and read back,
-but no timer uses them.
+The timers of "Containment" count these limits.
 
 Counters
 ~~~~~~~~
@@ -1241,13 +1395,12 @@ SNOOPS_p              wraps      a snoop of any opcode sent to peer p
 EVICTIONS_p           wraps      an SNP_INV sent to peer p, which is a snoop-filter eviction of a line that lists peer p
 BACK_INVALIDATIONS_p  wraps      an SNP_UNIQUE sent to peer p for a snoop from the HN (``txn`` unit ``UNIT_SNP`` and index at or
                                  above HT_DEPTH/2)
-TIMEOUTS_p            saturates  a wait on peer p timed out (containment)
-FENCES_p              saturates  peer p fenced (containment)
-POISONED_p            saturates  a line poisoned because fenced peer p owned it dirty (containment)
+TIMEOUTS_p            saturates  a wait on peer p timed out
+FENCES_p              saturates  peer p fenced
+POISONED_p            saturates  a line poisoned because fenced peer p owned it
 ===================== ========== ===========================================================================================
 
 SNOOPS_p includes the snoops counted by EVICTIONS_p and BACK_INVALIDATIONS_p.
-TIMEOUTS_p, FENCES_p and POISONED_p stay 0 until containment is built.
 
 Error log and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1268,15 +1421,17 @@ Code Name          Event and logged fields
                    Peer is p, the other fields are 0.
 3    REFUSED       An APB write refused for its value (ROUTE_SHIFT, ROUTE_INTLV, quota or timeout registers). ERROR_ADDR_LO
                    holds the register offset, the other fields are 0.
-4    TIMEOUT       A wait timed out (containment).
-5    LINK_DOWN     A peer fenced on link-down (containment).
-6    FENCE         A peer fenced by software (containment).
-7    POISON        A line poisoned for a fenced peer (containment).
+4    TIMEOUT       A timed-out wait. Peer is the peer waited on, or 3 for a wait on the HN. Address is the line, and
+                   ``txn`` the bridge id of the waiting entry (for a snoop wait, the ``txn`` of the snoop), agent 0.
+5    LINK_DOWN     A peer fenced on link-down. Peer is p, the other fields are 0.
+6    FENCE         A peer fenced by a write to ``FENCE``. Peer is p, the other fields are 0.
+7    POISON        A line poisoned for fenced peer p. Peer is p, address is the line, ``txn`` and agent are 0.
 ==== ============= ========================================================================================================
 
 Each flit with a protocol error counts once, whatever the number of bad slots
 in it. An access to an unmapped address and a write to a read-only register
-are not logged. Codes 4 to 7 are reserved for containment and never occur yet.
+are not logged. A peer fenced for a protocol error is logged with code 2
+only.
 The address and ``txn`` of a ROUTE error are taken from its error COMP as it
 leaves on die, so they may read 0 for a few cycles after valid is set.
 

@@ -14,6 +14,7 @@
 #define ACB_TIMEOUT_MARGIN          0x02Cu
 #define ACB_IRQ_STATUS              0x030u
 #define ACB_IRQ_ENABLE              0x034u
+#define ACB_FENCE                   0x038u
 #define ACB_ERROR_INFO              0x040u
 #define ACB_ERROR_ADDR_LO           0x044u
 #define ACB_ERROR_ADDR_HI           0x048u
@@ -125,6 +126,10 @@
 #define ACB_IRQ_BIT(code)           (1u << ((code) - 1u))
 #define ACB_IRQ_MASK                0x0000007Fu
 #define ACB_IRQ_ENABLE_RESET        0x0000007Fu
+
+/* FENCE (W1S), bit p reads 1 while peer p is fenced */
+#define ACB_FENCE_PEER(p)           (1u << (p))
+#define ACB_ERROR_PEER_HN           3u
 
 /* ERROR_INFO, writing ACB_ERROR_INFO_VALID clears the log and ERROR_COUNT */
 #define ACB_ERROR_INFO_CODE_MASK    0x0000000Fu
