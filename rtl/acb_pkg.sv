@@ -243,6 +243,13 @@ package acb_pkg;
   localparam int unsigned TIMEOUT_TICK_W = 10;
   localparam int unsigned ERROR_CODES = 7;
 
+  // containment timers, indexes of the wait classes
+  localparam int unsigned WAIT_CLASSES = 3;
+  localparam int unsigned WAIT_COUNT_W = 4;
+  localparam int unsigned WAIT_SNOOP = 0;
+  localparam int unsigned WAIT_HN = 1;
+  localparam int unsigned WAIT_HOME = 2;
+
   typedef struct packed {
     logic                  flit;
     logic                  data_flit;
