@@ -13,6 +13,7 @@ module acb_fpk
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic link_up_i,
+    input logic fence_i,
 
     // weight of the link's peer, for the sources that serve it
     input logic [QOS_WEIGHT_W-1:0] weight_i,
@@ -44,6 +45,27 @@ module acb_fpk
 );
 
   `include "acb_assert.svh"
+
+  // A fenced peer's traffic is taken from the slices and dropped, so nothing waits on its link.
+  logic               link_open;
+  logic [REQ_SRC-1:0] req_valid;
+  logic [REQ_SRC-1:0] req_ready;
+  logic [SNP_SRC-1:0] snp_valid;
+  logic [SNP_SRC-1:0] snp_ready;
+  logic [RSP_SRC-1:0] rsp_valid;
+  logic [RSP_SRC-1:0] rsp_ready;
+  logic [DAT_SRC-1:0] dat_valid;
+  logic [DAT_SRC-1:0] dat_ready;
+
+  assign link_open   = link_up_i && !fence_i;
+  assign req_valid   = fence_i ? '0 : req_valid_i;
+  assign snp_valid   = fence_i ? '0 : snp_valid_i;
+  assign rsp_valid   = fence_i ? '0 : rsp_valid_i;
+  assign dat_valid   = fence_i ? '0 : dat_valid_i;
+  assign req_ready_o = fence_i ? req_valid_i : req_ready;
+  assign snp_ready_o = fence_i ? snp_valid_i : snp_ready;
+  assign rsp_ready_o = fence_i ? rsp_valid_i : rsp_ready;
+  assign dat_ready_o = fence_i ? dat_valid_i : dat_ready;
 
   // Each message queue is two interleaved banks so that two messages of one VC can leave in a
   // flit. Two entries per bank and two beats cover a flit every cycle.
@@ -83,9 +105,9 @@ module acb_fpk
   logic     [    DAT_SRC-1:0] dat_grant;
   logic     [DAT_INDEX_W-1:0] dat_grant_index;
 
-  assign in_valid[VC_REQ] = |req_valid_i;
-  assign in_valid[VC_SNP] = |snp_valid_i;
-  assign in_valid[VC_RSP] = |rsp_valid_i;
+  assign in_valid[VC_REQ] = |req_valid;
+  assign in_valid[VC_SNP] = |snp_valid;
+  assign in_valid[VC_RSP] = |rsp_valid;
   assign in_msg[VC_REQ]   = req_msg_i[req_grant_index];
   assign in_msg[VC_SNP]   = snp_msg_i[snp_grant_index];
   assign in_msg[VC_RSP]   = rsp_msg_i[rsp_grant_index];
@@ -105,16 +127,16 @@ module acb_fpk
     end
   end
 
-  assign req_ready_o      = in_full[VC_REQ] ? '0 : req_grant;
-  assign snp_ready_o      = in_full[VC_SNP] ? '0 : snp_grant;
-  assign rsp_ready_o      = in_full[VC_RSP] ? '0 : rsp_grant;
+  assign req_ready      = in_full[VC_REQ] ? '0 : req_grant;
+  assign snp_ready      = in_full[VC_SNP] ? '0 : snp_grant;
+  assign rsp_ready      = in_full[VC_RSP] ? '0 : rsp_grant;
 
   acb_rr_arb #(
       .N(REQ_SRC)
   ) u_req_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (req_valid_i),
+      .req_i        (req_valid),
       .grant_o      (req_grant),
       .grant_index_o(req_grant_index),
       .advance_i    (in_push[VC_REQ])
@@ -125,7 +147,7 @@ module acb_fpk
   ) u_snp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (snp_valid_i),
+      .req_i        (snp_valid),
       .grant_o      (snp_grant),
       .grant_index_o(snp_grant_index),
       .advance_i    (in_push[VC_SNP])
@@ -137,7 +159,7 @@ module acb_fpk
   ) u_rsp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rsp_valid_i),
+      .req_i        (rsp_valid),
       .weight_i     (rsp_weight),
       .grant_o      (rsp_grant),
       .grant_index_o(rsp_grant_index),
@@ -151,8 +173,8 @@ module acb_fpk
   logic      dat_pop;
   acb_beat_t dat_head;
 
-  assign dat_push    = (|dat_valid_i) && !dat_full;
-  assign dat_ready_o = dat_full ? '0 : dat_grant;
+  assign dat_push    = (|dat_valid) && !dat_full;
+  assign dat_ready = dat_full ? '0 : dat_grant;
 
   acb_wrr_arb #(
       .N       (DAT_SRC),
@@ -160,7 +182,7 @@ module acb_fpk
   ) u_dat_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (dat_valid_i),
+      .req_i        (dat_valid),
       .weight_i     (dat_weight),
       .grant_o      (dat_grant),
       .grant_index_o(dat_grant_index),
@@ -359,7 +381,7 @@ module acb_fpk
       next_flit.hdr.body_valid = slot_valid[FLIT_SLOTS-1:HDR_SLOTS];
       next_flit.body           = {slot_msg[3], slot_msg[2]};
     end
-    next_valid = link_up_i && (data_go || (taken != '0) || (owe_i != '0));
+    next_valid = link_open && (data_go || (taken != '0) || (owe_i != '0));
   end
 
   // output register: the flit holds until the link takes it
@@ -368,7 +390,7 @@ module acb_fpk
   logic      accept;
   logic      load;
 
-  assign tx_valid_o = out_valid_q && link_up_i;
+  assign tx_valid_o = out_valid_q && link_open;
   assign tx_flit_o  = out_flit_q;
   assign accept     = tx_valid_o && tx_ready_i;
   assign load       = next_valid && (!out_valid_q || accept);
@@ -406,6 +428,7 @@ module acb_fpk
 `ifndef SYNTHESIS
   `ACB_ASSERT(flit_held, out_valid_q && !accept |=> out_valid_q && $stable(out_flit_q))
   `ACB_ASSERT(no_send_link_down, !link_up_i |-> !tx_valid_o)
+  `ACB_ASSERT(no_send_fenced, fence_i |-> !tx_valid_o)
   `ACB_ASSERT(dat_credit_used, dat_pop |-> credit_q[VC_DAT] != '0)
   `ACB_ASSERT(
       flit_not_empty,

@@ -10,6 +10,7 @@ module acb_fup
     // verilator lint_on SYNCASYNCNET
     input logic start_i,
     input logic link_up_i,
+    input logic fence_i,
 
     input logic      rx_valid_i,
     input acb_flit_t rx_flit_i,
@@ -66,20 +67,23 @@ module acb_fup
     endcase
   endfunction
 
-  // input register
+  // input register, closed for good once the peer is fenced
+  logic      link_open;
   logic      rx_valid_q;
   acb_flit_t rx_flit_q;
+
+  assign link_open = link_up_i && !fence_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_valid_q <= 1'b0;
     end else begin
-      rx_valid_q <= rx_valid_i && link_up_i;
+      rx_valid_q <= rx_valid_i && link_open;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rx_valid_i && link_up_i) begin
+    if (rx_valid_i && link_open) begin
       rx_flit_q <= rx_flit_i;
     end
   end
@@ -218,14 +222,15 @@ module acb_fup
   always_comb begin
     req_valid_o            = '0;
     snp_valid_o            = '0;
-    req_valid_o[req_slice] = !queue_empty[VC_REQ];
-    snp_valid_o[snp_slice] = !queue_empty[VC_SNP];
+    req_valid_o[req_slice] = !queue_empty[VC_REQ] && !fence_i;
+    snp_valid_o[snp_slice] = !queue_empty[VC_SNP] && !fence_i;
   end
 
   assign req_msg_o         = queue_head[VC_REQ];
   assign snp_msg_o         = queue_head[VC_SNP];
-  assign queue_pop[VC_REQ] = (req_valid_o & req_ready_i) != '0;
-  assign queue_pop[VC_SNP] = (snp_valid_o & snp_ready_i) != '0;
+  // a fenced peer's messages are drained and dropped
+  assign queue_pop[VC_REQ] = ((req_valid_o & req_ready_i) != '0) || (fence_i && !queue_empty[VC_REQ]);
+  assign queue_pop[VC_SNP] = ((snp_valid_o & snp_ready_i) != '0) || (fence_i && !queue_empty[VC_SNP]);
 
   // responses by transaction slice, always taken
   // only the slice field steers
@@ -239,7 +244,7 @@ module acb_fup
 
   always_comb begin
     rsp_valid_o                = '0;
-    rsp_valid_o[rsp_txn.slice] = !queue_empty[VC_RSP];
+    rsp_valid_o[rsp_txn.slice] = !queue_empty[VC_RSP] && !fence_i;
   end
 
   // data staging, beat and tag in RAM
@@ -277,11 +282,11 @@ module acb_fup
   // verilator lint_on PINCONNECTEMPTY
 
   assign dat_txn = txn_unpack(dat_beat_o.tag.txn);
-  assign dat_pop = (dat_valid_o & dat_ready_i) != '0;
+  assign dat_pop = ((dat_valid_o & dat_ready_i) != '0) || (fence_i && !dat_empty);
 
   always_comb begin
     dat_valid_o                = '0;
-    dat_valid_o[dat_txn.slice] = !dat_empty;
+    dat_valid_o[dat_txn.slice] = !dat_empty && !fence_i;
   end
 
   // credits owed to the peer: freed entries, plus the initial grant once started
@@ -346,7 +351,8 @@ module acb_fup
     if (!rst_ni) begin
       proto_err_o <= 1'b0;
     end else begin
-      proto_err_o <= (slot_bad != '0) || body_misuse || (queue_overflow != '0) || dat_overflow;
+      proto_err_o <= !fence_i
+                     && ((slot_bad != '0) || body_misuse || (queue_overflow != '0) || dat_overflow);
     end
   end
 
@@ -355,14 +361,14 @@ module acb_fup
   `ACB_ASSERT(snp_onehot, $onehot0(snp_valid_o))
   `ACB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
   `ACB_ASSERT(dat_onehot, $onehot0(dat_valid_o))
-  `ACB_ASSERT(req_held, (req_valid_o & ~req_ready_i) != '0 |=> $stable(req_valid_o) && $stable
-                        (req_msg_o))
-  `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> $stable(snp_valid_o) && $stable
-                        (snp_msg_o))
-  `ACB_ASSERT(dat_held, (dat_valid_o & ~dat_ready_i) != '0 |=> $stable(dat_valid_o) && $stable
-                        (dat_beat_o))
+  `ACB_ASSERT(req_held, (req_valid_o & ~req_ready_i) != '0 |=> fence_i || ($stable(req_valid_o) && $stable(req_msg_o)))
+  `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> fence_i || ($stable(snp_valid_o) && $stable(snp_msg_o)))
+  `ACB_ASSERT(dat_held, (dat_valid_o & ~dat_ready_i) != '0 |=> fence_i || ($stable(dat_valid_o) && $stable(dat_beat_o)))
   `ACB_ASSERT(no_credit_before_start, !started_q |-> owe_o == '0)
   `ACB_ASSERT(no_receive_link_down, !link_up_i |=> !rx_valid_q)
+  `ACB_ASSERT(no_receive_fenced, fence_i |=> !rx_valid_q && !proto_err_o)
+  `ACB_ASSERT(nothing_out_fenced,
+              fence_i |-> (req_valid_o | snp_valid_o | rsp_valid_o | dat_valid_o) == '0)
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ module acb_ht
     input logic       [SOCKET_W-1:0] socket_id_i,
     input acb_quota_t [      NP-1:0] ht_quota_i,
     input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
+    input logic       [      NP-1:0]                   fence_i,
 
     // peer requests
     input  logic     [NP-1:0] link_req_valid_i,
@@ -172,6 +173,7 @@ module acb_ht
   logic        [ENTRIES-1:0][      TXN_W-1:0] hn_txn_q;
   acb_state_e  [ENTRIES-1:0]                  hn_state_q;
   logic        [ENTRIES-1:0]                  error_q;
+  logic        [ENTRIES-1:0]                  lost_q;
   logic        [ENTRIES-1:0]                  granted_q;
   logic        [ENTRIES-1:0]                  ack_owed_q;
   logic        [ENTRIES-1:0][            1:0] beats_q;
@@ -624,6 +626,8 @@ module acb_ht
         HT_DATA_WAIT: begin
           if (written == 2'b11) begin
             state_d = (opcode_q[entry] == OP_WR_DEVICE) ? HT_HN_REQ : HT_SF_REQ;
+          end else if ((fence_i & peer_bit(peer_q[entry])) != '0) begin
+            state_d = HT_REPLY;
           end
         end
         HT_HN_REQ: begin
@@ -684,7 +688,7 @@ module acb_ht
           end
         end
         HT_ACK_WAIT: begin
-          if (ack_event) begin
+          if (ack_event || ((fence_i & peer_bit(peer_q[entry])) != '0)) begin
             state_d = HT_REC_REQ;
           end
         end
@@ -764,6 +768,7 @@ module acb_ht
         req_agent_q[entry]   <= alloc_msg.agent;
         req_txn_q[entry]     <= alloc_msg.txn;
         error_q[entry]       <= (first_step(alloc_msg.opcode) == HT_REPLY);
+        lost_q[entry]        <= 1'b0;
         hit_q[entry]         <= 1'b0;
         rec_q[entry]         <= '0;
         wb_send_q[entry]     <= 1'b0;
@@ -783,6 +788,11 @@ module acb_ht
         if ((hn_msg.opcode == OP_COMP) && (state_q[entry] == HT_HN_WAIT)) begin
           error_q[entry] <= 1'b1;
         end
+      end
+      // write data lost to a fence
+      if ((state_q[entry] == HT_DATA_WAIT) && (state_d == HT_REPLY)) begin
+        error_q[entry] <= 1'b1;
+        lost_q[entry]  <= 1'b1;
       end
       if (sf_event && (state_q[entry] == HT_SF_WAIT) && !sf_rsp_retry_i) begin
         hit_q[entry]         <= sf_rsp_hit_i;
@@ -818,7 +828,8 @@ module acb_ht
             || (state_q[entry] == HT_REC_WAIT) || (state_q[entry] == HT_REPLY)
             || (state_q[entry] == HT_RELEASE));
     assign entry_wb_o[entry] = (opcode_q[entry] == OP_WB_DIRTY) && (state_q[entry] != HT_IDLE)
-                               && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED);
+                               && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED)
+                               && !lost_q[entry];
     assign entry_wb_data_o[entry] = entry_wb_o[entry] && (state_q[entry] != HT_WRGO)
                                     && (state_q[entry] != HT_DATA_WAIT);
 

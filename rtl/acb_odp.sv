@@ -48,6 +48,7 @@ module acb_odp
     input logic             [ ROUTE_INTLV-1:0][SOCKET_W-1:0] route_intlv_i,
     input logic             [             5:0]               route_shift_i,
     input acb_quota_t       [          NP-1:0]               rt_quota_i,
+    input logic             [          NP-1:0]               fenced_i,
     input logic             [          NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // admitted local requests, to the requester tracker of their slice
@@ -112,6 +113,8 @@ module acb_odp
   logic      [         NP-1:0][    CLASS_W-1:0]                check_class;
   logic      [         NP-1:0]                                 check_slice;
   logic      [         NP-1:0]                                 check_error;
+  logic      [         NP-1:0]                                 route_error;
+  logic      [         NP-1:0]                                 home_fenced;
   logic      [         NP-1:0]                                 use_reservation;
   logic      [         NP-1:0]                                 may_alloc;
   logic      [         NP-1:0]                                 want_forward;
@@ -371,7 +374,7 @@ module acb_odp
         .msg_o        (check_msg[l]),
         .home_o       (check_home[l]),
         .peer_o       (check_peer[l]),
-        .error_o      (check_error[l])
+        .error_o      (route_error[l])
     );
 
     assign req_pop[l] = advance[l] && !req_empty[l];
@@ -390,6 +393,19 @@ module acb_odp
         end
       end
     end
+
+    // A resend that holds a reservation still takes its entry, which the fence then ends, so the
+    // reservation is used up.
+    always_comb begin
+      home_fenced[l] = 1'b0;
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (check_class[l] == CLASS_W'(p)) begin
+          home_fenced[l] = fenced_i[p];
+        end
+      end
+    end
+
+    assign check_error[l] = route_error[l] || (home_fenced[l] && !use_reservation[l]);
 
     assign want_forward[l] = check_valid[l] && !check_error[l] && (use_reservation[l] || may_alloc[l]);
     assign want_retry[l] = check_valid[l] && !check_error[l] && !want_forward[l];

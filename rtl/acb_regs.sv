@@ -40,6 +40,10 @@ module acb_regs
     output logic             [   TIMEOUT_W-1:0]                   timeout_snoop_o,
     output logic             [   TIMEOUT_W-1:0]                   timeout_hn_o,
     output logic             [   TIMEOUT_W-1:0]                   timeout_home_o,
+    output logic             [   TIMEOUT_W-1:0]                   fifo_wait_o,
+    output logic             [   TIMEOUT_W-1:0]                   round_trip_o,
+    output logic             [          NP-1:0]                   sw_fence_o,
+    input  logic             [          NP-1:0]                   fenced_i,
 
     // events, registered
     input  acb_stat_t [         NP-1:0] stat_i,
@@ -49,6 +53,15 @@ module acb_regs
     input  logic      [LINE_ADDR_W-1:0] route_reply_addr_i,
     input  logic      [      TXN_W-1:0] route_reply_txn_i,
     input  logic      [    AGENT_W-1:0] route_reply_agent_i,
+    input  logic                        timeout_i,
+    input  logic      [     PEER_W-1:0] timeout_peer_i,
+    input  logic      [LINE_ADDR_W-1:0] timeout_addr_i,
+    input  logic      [      TXN_W-1:0] timeout_txn_i,
+    input  logic      [         NP-1:0] link_down_i,
+    input  logic      [         NP-1:0] fence_log_i,
+    input  logic                        poison_i,
+    input  logic      [     PEER_W-1:0] poison_peer_i,
+    input  logic      [LINE_ADDR_W-1:0] poison_addr_i,
     output logic                        irq_o
 );
 
@@ -130,6 +143,7 @@ module acb_regs
     REG_TIMEOUT_MARGIN,
     REG_IRQ_STATUS,
     REG_IRQ_ENABLE,
+    REG_FENCE,
     REG_ERROR_INFO,
     REG_ERROR_ADDR_LO,
     REG_ERROR_ADDR_HI,
@@ -220,6 +234,7 @@ module acb_regs
   // error log and interrupts
   logic                                                            refused_q;
   logic       [  APB_ADDR_W-1:0]                                   refused_addr_q;
+  logic       [          NP-1:0]                                   sw_fence_q;
   logic                                                            log_clear;
   logic       [ ERROR_CODES-1:0]                                   irq_clear;
   logic                                                            log_valid;
@@ -263,6 +278,7 @@ module acb_regs
             4'hB: decode_d.target = REG_TIMEOUT_MARGIN;
             4'hC: decode_d.target = REG_IRQ_STATUS;
             4'hD: decode_d.target = REG_IRQ_ENABLE;
+            4'hE: decode_d.target = REG_FENCE;
             default: begin
             end
           endcase
@@ -331,8 +347,8 @@ module acb_regs
   always_comb begin
     case (decode_q.target)
       REG_CTRL, REG_ROUTE_SHIFT, REG_ROUTE_INTLV, REG_TIMEOUT_SNOOP, REG_TIMEOUT_HN, REG_TIMEOUT_HOME,
-      REG_TIMEOUT_MARGIN, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERROR_INFO, REG_RANGE, REG_HT_QUOTA,
-      REG_RT_QUOTA, REG_WEIGHT:
+      REG_TIMEOUT_MARGIN, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_FENCE, REG_ERROR_INFO, REG_RANGE,
+      REG_HT_QUOTA, REG_RT_QUOTA, REG_WEIGHT:
       writable = 1'b1;
       default: writable = 1'b0;
     endcase
@@ -357,6 +373,7 @@ module acb_regs
       REG_TIMEOUT_MARGIN: read_value = DATA_W'({round_trip_q, fifo_wait_q});
       REG_IRQ_STATUS:     read_value[ERROR_CODES-1:0] = irq_status;
       REG_IRQ_ENABLE:     read_value[ERROR_CODES-1:0] = irq_enable_q;
+      REG_FENCE:          read_value[NP-1:0] = fenced_i;
       REG_ERROR_INFO: begin
         read_value[31]  = log_valid;
         read_value[9:8] = log_peer;
@@ -686,6 +703,20 @@ module acb_regs
     end
   end
 
+  // software fence, write one to set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_fence_q <= '0;
+    end else begin
+      sw_fence_q <= '0;
+      if (accept && (decode_q.target == REG_FENCE)) begin
+        sw_fence_q <= pwdata_i[NP-1:0] & byte_mask[NP-1:0];
+      end
+    end
+  end
+
+  assign sw_fence_o = sw_fence_q;
+
   // error log and interrupt status
   acb_regs_log #(
       .NUM_SOCKETS(NUM_SOCKETS)
@@ -700,6 +731,15 @@ module acb_regs
       .route_reply_addr_i (route_reply_addr_i),
       .route_reply_txn_i  (route_reply_txn_i),
       .route_reply_agent_i(route_reply_agent_i),
+      .timeout_i          (timeout_i),
+      .timeout_peer_i     (timeout_peer_i),
+      .timeout_addr_i     (timeout_addr_i),
+      .timeout_txn_i      (timeout_txn_i),
+      .link_down_i        (link_down_i),
+      .sw_fence_i         (fence_log_i),
+      .poison_i           (poison_i),
+      .poison_peer_i      (poison_peer_i),
+      .poison_addr_i      (poison_addr_i),
       .clear_i            (log_clear),
       .irq_clear_i        (irq_clear),
       .log_valid_o        (log_valid),
@@ -734,6 +774,8 @@ module acb_regs
   assign timeout_snoop_o = snoop_limit_q;
   assign timeout_hn_o    = hn_limit_q;
   assign timeout_home_o  = home_limit_q;
+  assign fifo_wait_o     = fifo_wait_q;
+  assign round_trip_o    = round_trip_q;
 
 `ifndef SYNTHESIS
   // apb handshake

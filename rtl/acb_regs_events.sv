@@ -34,6 +34,11 @@ module acb_regs_events
     // verilator lint_on UNUSEDSIGNAL
     input logic              route_err_i,
 
+    // containment counts, registered
+    input logic [NP-1:0] count_timeout_i,
+    input logic [NP-1:0] count_fence_i,
+    input logic [NP-1:0] count_poison_i,
+
     output acb_stat_t [         NP-1:0] stat_o,
     output logic      [         NP-1:0] proto_err_o,
     output logic                        route_err_o,
@@ -83,9 +88,9 @@ module acb_regs_events
       stat_d[p].snoop             = count_ones(snoop);
       stat_d[p].eviction          = count_ones(eviction);
       stat_d[p].back_invalidation = count_ones(back_invalidation);
-      stat_d[p].timeout           = 1'b0;
-      stat_d[p].fence             = 1'b0;
-      stat_d[p].poisoned          = 1'b0;
+      stat_d[p].timeout           = count_timeout_i[p];
+      stat_d[p].fence             = count_fence_i[p];
+      stat_d[p].poisoned          = count_poison_i[p];
 
       stat_d[p].retry             = '0;
       for (int unsigned l = 0; l < NP; l++) begin

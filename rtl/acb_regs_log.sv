@@ -19,6 +19,15 @@ module acb_regs_log
     input logic [LINE_ADDR_W-1:0] route_reply_addr_i,
     input logic [      TXN_W-1:0] route_reply_txn_i,
     input logic [    AGENT_W-1:0] route_reply_agent_i,
+    input logic                   timeout_i,
+    input logic [     PEER_W-1:0] timeout_peer_i,
+    input logic [LINE_ADDR_W-1:0] timeout_addr_i,
+    input logic [      TXN_W-1:0] timeout_txn_i,
+    input logic [         NP-1:0] link_down_i,
+    input logic [         NP-1:0] sw_fence_i,
+    input logic                   poison_i,
+    input logic [     PEER_W-1:0] poison_peer_i,
+    input logic [LINE_ADDR_W-1:0] poison_addr_i,
 
     // register writes
     input logic                   clear_i,
@@ -37,12 +46,14 @@ module acb_regs_log
   `include "acb_assert.svh"
 
   localparam int unsigned DATA_W = APB_DATA_W;
-  localparam int unsigned ERROR_INC_W = 3;
+  localparam int unsigned ERROR_INC_W = 4;
   localparam int unsigned ROUTE_SEQ_W = 4;
 
   logic                         log_capture;
   acb_error_e                   new_code;
   logic       [     PEER_W-1:0] new_peer;
+  logic       [LINE_ADDR_W-1:0] new_addr;
+  logic       [      TXN_W-1:0] new_txn;
   logic                         log_valid_q;
   acb_error_e                   log_code_q;
   logic       [     PEER_W-1:0] log_peer_q;
@@ -60,9 +71,11 @@ module acb_regs_log
   logic       [ERROR_CODES-1:0] irq_status_q;
 
   always_comb begin
-    error_events = ERROR_INC_W'(route_err_i) + ERROR_INC_W'(refused_i);
+    error_events = ERROR_INC_W'(route_err_i) + ERROR_INC_W'(refused_i) + ERROR_INC_W'(timeout_i)
+                   + ERROR_INC_W'(poison_i);
     for (int unsigned p = 0; p < NP; p++) begin
-      error_events = error_events + ERROR_INC_W'(proto_err_i[p]);
+      error_events = error_events + ERROR_INC_W'(proto_err_i[p]) + ERROR_INC_W'(link_down_i[p])
+                     + ERROR_INC_W'(sw_fence_i[p]);
     end
     error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
   end
@@ -71,6 +84,8 @@ module acb_regs_log
   always_comb begin
     new_code = ERR_NONE;
     new_peer = '0;
+    new_addr = '0;
+    new_txn  = '0;
     if (route_err_i) begin
       new_code = ERR_ROUTE;
     end else if (proto_err_i != '0) begin
@@ -82,6 +97,30 @@ module acb_regs_log
       end
     end else if (refused_i) begin
       new_code = ERR_REFUSED;
+      new_addr = LINE_ADDR_W'(refused_addr_i);
+    end else if (timeout_i) begin
+      new_code = ERR_TIMEOUT;
+      new_peer = timeout_peer_i;
+      new_addr = timeout_addr_i;
+      new_txn  = timeout_txn_i;
+    end else if (link_down_i != '0) begin
+      new_code = ERR_LINK_DOWN;
+      for (int unsigned p = NP; p > 0; p--) begin
+        if (link_down_i[p-1]) begin
+          new_peer = PEER_W'(p - 1);
+        end
+      end
+    end else if (sw_fence_i != '0) begin
+      new_code = ERR_FENCE;
+      for (int unsigned p = NP; p > 0; p--) begin
+        if (sw_fence_i[p-1]) begin
+          new_peer = PEER_W'(p - 1);
+        end
+      end
+    end else if (poison_i) begin
+      new_code = ERR_POISON;
+      new_peer = poison_peer_i;
+      new_addr = poison_addr_i;
     end
   end
 
@@ -129,8 +168,8 @@ module acb_regs_log
         log_valid_q      <= 1'b1;
         log_code_q       <= new_code;
         log_peer_q       <= new_peer;
-        log_addr_q       <= (new_code == ERR_REFUSED) ? LINE_ADDR_W'(refused_addr_i) : '0;
-        log_txn_q        <= '0;
+        log_addr_q       <= new_addr;
+        log_txn_q        <= new_txn;
         log_agent_q      <= '0;
         detail_pending_q <= (new_code == ERR_ROUTE);
         detail_tag_q     <= route_pushed_q;
@@ -150,6 +189,10 @@ module acb_regs_log
     irq_set[ERR_ROUTE-1]    = route_err_i;
     irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
     irq_set[ERR_REFUSED-1]  = refused_i;
+    irq_set[ERR_TIMEOUT-1]  = timeout_i;
+    irq_set[ERR_LINK_DOWN-1] = (link_down_i != '0);
+    irq_set[ERR_FENCE-1]    = (sw_fence_i != '0);
+    irq_set[ERR_POISON-1]   = poison_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -12,6 +12,7 @@ module acb_rt
     input logic                rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic [SOCKET_W-1:0] socket_id_i,
+    input logic [      NP-1:0] fence_i,
 
     // new local requests, already admitted by the on-die port's quota, at most one per cycle
     input  logic                       req_valid_i,
@@ -131,6 +132,7 @@ module acb_rt
   request_t [N-1:0]                     request_q;
   answer_t  [N-1:0]                     answer_q;
   logic     [N-1:0][         TXN_W-1:0] home_txn_q;
+  logic     [N-1:0][BEATS_PER_LINE-1:0] poison_q;
 
   // events this cycle
   logic     [N-1:0]                     alloc;
@@ -146,6 +148,9 @@ module acb_rt
   logic     [N-1:0]                     ack_take;
   logic     [N-1:0][BEATS_PER_LINE-1:0] beat_take;
   logic     [N-1:0]                     release_take;
+  logic     [N-1:0]                     fenced;
+  logic     [N-1:0]                     fence_end;
+  logic     [N-1:0]                     fence_poison;
 
   logic     [N-1:0]                     needs_ack;
   logic     [N-1:0]                     done;
@@ -419,11 +424,29 @@ module acb_rt
       .dat_take_i      (rts_dat_take)
   );
 
+  // An owner waiting on a fenced home ends with an error. A read already granted gets poison in
+  // place of the beats the home will not send.
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      fenced[entry] = busy_q[entry] && ((fence_i & (NP'(1) << request_q[entry].peer)) != '0);
+      fence_end[entry] = 1'b0;
+      case (kind_q[entry])
+        KIND_READ, KIND_DEVICE_READ: fence_end[entry] = !answered_q[entry];
+        KIND_WRITE, KIND_CLEAN: fence_end[entry] = !comp_q[entry];
+        default: fence_end[entry] = 1'b0;
+      endcase
+      fence_end[entry] = fence_end[entry] && fenced[entry] && owner_q[entry];
+      fence_poison[entry] = fenced[entry] && answered_q[entry] && answer_q[entry].data_follows
+                            && ((kind_q[entry] == KIND_READ) || (kind_q[entry] == KIND_DEVICE_READ))
+                            && ((beat_in_q[entry] | poison_q[entry]) != '1);
+    end
+  end
+
   // progress per entry
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
       needs_ack[entry]    = (kind_q[entry] == KIND_READ) && (answer_q[entry].resp == RESP_OK);
-      beat_pending[entry] = beat_in_q[entry] & ~beat_sent_q[entry];
+      beat_pending[entry] = (beat_in_q[entry] | poison_q[entry]) & ~beat_sent_q[entry];
       done[entry]         = 1'b0;
       case (kind_q[entry])
         KIND_READ, KIND_DEVICE_READ: begin
@@ -603,17 +626,23 @@ module acb_rt
       .onehot_o(die_dat_pick)
   );
 
+  logic die_dat_poison;
+
   always_comb begin
     logic first_pending;
-    first_pending = 1'b0;
-    die_dat_agent = '0;
-    die_dat_txn   = '0;
+    first_pending  = 1'b0;
+    die_dat_agent  = '0;
+    die_dat_txn    = '0;
+    die_dat_poison = 1'b0;
     for (int unsigned entry = 0; entry < N; entry++) begin
       first_pending = first_pending | (die_dat_pick[entry] && beat_pending[entry][0]);
       die_dat_agent = die_dat_agent | (request_q[entry].agent & {AGENT_W{die_dat_pick[entry]}});
       die_dat_txn   = die_dat_txn | (request_q[entry].cd_txn & {TXN_W{die_dat_pick[entry]}});
     end
     die_dat_beat = !first_pending;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      die_dat_poison = die_dat_poison | (die_dat_pick[entry] && poison_q[entry][die_dat_beat]);
+    end
   end
 
   assign reader_valid[DIE_READER] = die_dat_pick_valid;
@@ -624,6 +653,7 @@ module acb_rt
     reader_tag[DIE_READER].agent = die_dat_agent;
     reader_tag[DIE_READER].txn   = die_dat_txn;
     reader_tag[DIE_READER].beat  = die_dat_beat;
+    reader_tag[DIE_READER].poison = die_dat_poison;
   end
 
   // requests, write beats and acks toward each home
@@ -793,6 +823,7 @@ module acb_rt
       ack_sent_q   <= '0;
       beat_in_q    <= '0;
       beat_sent_q  <= '0;
+      poison_q     <= '0;
     end else begin
       for (int unsigned entry = 0; entry < N; entry++) begin
         if (alloc[entry]) begin
@@ -810,6 +841,7 @@ module acb_rt
           ack_sent_q[entry]   <= 1'b0;
           beat_in_q[entry]    <= '0;
           beat_sent_q[entry]  <= '0;
+          poison_q[entry]     <= '0;
         end else begin
           if (release_take[entry]) begin
             busy_q[entry] <= 1'b0;
@@ -851,6 +883,16 @@ module acb_rt
           end
           beat_in_q[entry]   <= beat_in_q[entry] | beat_arrive[entry];
           beat_sent_q[entry] <= beat_sent_q[entry] | beat_take[entry];
+          if (fence_end[entry]) begin
+            if (kind_q[entry] == KIND_READ || kind_q[entry] == KIND_DEVICE_READ) begin
+              answered_q[entry] <= 1'b1;
+            end else begin
+              comp_q[entry] <= 1'b1;
+            end
+          end
+          if (fence_poison[entry]) begin
+            poison_q[entry] <= ~beat_in_q[entry];
+          end
         end
       end
     end
@@ -868,6 +910,15 @@ module acb_rt
             cd_txn: req_msg_i.txn,
             addr: req_msg_i.addr,
             peer: req_peer_i
+        };
+      end
+      if (fence_end[entry]) begin
+        answer_q[entry] <= '{
+            comp: 1'b1,
+            resp: RESP_ERR,
+            state: ST_I,
+            dirty: 1'b0,
+            data_follows: 1'b0
         };
       end
       if (home_arrive[entry]) begin
@@ -922,6 +973,8 @@ module acb_rt
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_check
     `ACB_ASSERT(beat_for_busy, (beat_arrive[entry] != '0) |-> busy_q[entry])
     `ACB_ASSERT(beat_once, (beat_arrive[entry] & beat_in_q[entry]) == '0)
+    `ACB_ASSERT(fenced_owner_ends, fence_end[entry] |=> !busy_q[entry] || answered_q[entry]
+                                   || comp_q[entry])
     `ACB_ASSERT(beat_sent_once, (beat_take[entry] & beat_sent_q[entry]) == '0)
   end
 

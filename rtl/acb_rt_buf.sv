@@ -106,6 +106,12 @@ module acb_rt_buf
       read_beat[reader].tag.poison  = word[BEAT_W+BEAT_BYTES];
       read_beat[reader].tag.byte_en = word[BEAT_W+:BEAT_BYTES];
       read_beat[reader].data        = word[BEAT_W-1:0];
+      // a reader asking for poison gets a made-up beat in place of the word
+      if (inflight_tag_q[reader].poison) begin
+        read_beat[reader].tag.poison  = 1'b1;
+        read_beat[reader].tag.byte_en = '1;
+        read_beat[reader].data        = '0;
+      end
     end
 
     acb_fifo #(

@@ -18,6 +18,7 @@ module acb_slice
     input acb_quota_t [NP-1:0]                   ht_quota_i,
     input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
     input logic                                  recovery_done_i,
+    input logic       [NP-1:0]                   fence_i,
 
     // from the unpackers, per link
     input  logic      [NP-1:0] link_req_valid_i,
@@ -332,6 +333,7 @@ module acb_slice
       .socket_id_i        (socket_id_i),
       .ht_quota_i         (ht_quota_i),
       .weight_i           (weight_i),
+      .fence_i            (fence_i),
       .link_req_valid_i   (link_req_valid_i),
       .link_req_msg_i     (link_req_msg_i),
       .link_req_ready_o   (link_req_ready_o),
@@ -417,6 +419,7 @@ module acb_slice
       .rst_ni             (rst_ni),
       .socket_id_i        (socket_id_i),
       .recovery_done_i    (recovery_done_i),
+      .fence_i            (fence_i),
       .job_valid_i        (job_valid),
       .job_index_i        (job_index),
       .job_peers_i        (job_peers),
@@ -507,6 +510,7 @@ module acb_slice
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .socket_id_i     (socket_id_i),
+      .fence_i         (fence_i),
       .req_valid_i     (die_req_valid_i),
       .req_msg_i       (die_req_msg_i),
       .req_peer_i      (die_req_peer_i),

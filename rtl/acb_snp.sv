@@ -20,6 +20,7 @@ module acb_snp
     input logic                rst_ni,
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic                recovery_done_i,
+    input logic [      NP-1:0] fence_i,
 
     // gather jobs from the home tracker, one slot per tracker entry
     input  logic                                 job_valid_i,
@@ -195,6 +196,7 @@ module acb_snp
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .socket_id_i     (socket_id_i),
+      .fence_i         (fence_i),
       .start_i         (start),
       .start_peers_i   (start_peers),
       .start_opcode_i  (start_opcode),

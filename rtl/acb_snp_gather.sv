@@ -12,6 +12,7 @@ module acb_snp_gather
     input logic                clk_i,
     input logic                rst_ni,
     input logic [SOCKET_W-1:0] socket_id_i,
+    input logic [      NP-1:0] fence_i,
 
     // a slot starts with the peers to snoop
     input logic        [SLOTS-1:0]                  start_i,
@@ -50,6 +51,10 @@ module acb_snp_gather
   logic        [SLOTS-1:0]              owned_q;
   logic        [SLOTS-1:0][     NP-1:0] gone_q;
   logic        [SLOTS-1:0]              done_q;
+  logic        [SLOTS-1:0]              data_valid_q;
+  logic        [SLOTS-1:0][     NP-1:0] data_link_q;
+  logic        [SLOTS-1:0]              cut_q;
+  logic        [SLOTS-1:0]              lost_q;
 
 
   // snoop issue, per link
@@ -146,6 +151,12 @@ module acb_snp_gather
     logic          answered_owned;
     logic [NP-1:0] sent;
     logic          complete;
+    logic          data_live;
+    logic          beats_done;
+    logic          data_fenced;
+    logic [NP-1:0] fenced_pending;
+    logic          data_answer;
+    logic [NP-1:0] data_link;
 
     always_comb begin
       answered       = '0;
@@ -153,12 +164,16 @@ module acb_snp_gather
       data_count     = '0;
       answered_dirty = 1'b0;
       answered_owned = 1'b0;
+      data_answer    = 1'b0;
+      data_link      = '0;
       for (int unsigned link = 0; link < NP; link++) begin
         if (link_rsp_valid_i[link]
             && (link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(slot))) begin
           answered[link] = 1'b1;
           if (link_rsp_msg_i[link].data_follows) begin
-            data_count = data_count + 1'b1;
+            data_count  = data_count + 1'b1;
+            data_answer = 1'b1;
+            data_link   = NP'(1) << link;
           end
           if (link_rsp_msg_i[link].data_follows && link_rsp_msg_i[link].dirty) begin
             answered_dirty = 1'b1;
@@ -183,12 +198,22 @@ module acb_snp_gather
       end
     end
 
+    // A fenced peer answers nothing more. Once its answer or beats are cut off, the beat count
+    // only waits for data from a live peer.
+    assign fenced_pending = pending_q[slot] & fence_i;
+    assign data_fenced = data_valid_q[slot] && ((data_link_q[slot] & fence_i) != '0);
+    assign data_live = data_valid_q[slot] && ((data_link_q[slot] & fence_i) == '0);
+    assign beats_done = (got_q[slot] == expect_q[slot]) || (cut_q[slot] && !data_live);
     assign complete = active_q[slot] && (send_q[slot] == '0) && (pending_q[slot] == '0)
-                      && (got_q[slot] == expect_q[slot]);
+                      && beats_done;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         active_q[slot]  <= 1'b0;
+        data_valid_q[slot] <= 1'b0;
+        data_link_q[slot]  <= '0;
+        cut_q[slot]        <= 1'b0;
+        lost_q[slot]       <= 1'b0;
         send_q[slot]    <= '0;
         pending_q[slot] <= '0;
         done_q[slot]    <= 1'b0;
@@ -197,6 +222,9 @@ module acb_snp_gather
       end else begin
         done_q[slot] <= complete;
         if (start_i[slot]) begin
+          data_valid_q[slot] <= 1'b0;
+          cut_q[slot]        <= 1'b0;
+          lost_q[slot]       <= 1'b0;
           active_q[slot]  <= 1'b1;
           send_q[slot]    <= start_peers_i[slot];
           pending_q[slot] <= start_peers_i[slot];
@@ -206,8 +234,18 @@ module acb_snp_gather
           if (complete) begin
             active_q[slot] <= 1'b0;
           end
-          send_q[slot]    <= send_q[slot] & ~sent;
-          pending_q[slot] <= pending_q[slot] & ~answered;
+          send_q[slot]    <= send_q[slot] & ~sent & ~fence_i;
+          pending_q[slot] <= pending_q[slot] & ~answered & ~fence_i;
+          if (data_answer) begin
+            data_valid_q[slot] <= 1'b1;
+            data_link_q[slot]  <= data_link;
+          end
+          if (active_q[slot] && ((fenced_pending != '0) || data_fenced)) begin
+            cut_q[slot] <= 1'b1;
+          end
+          if (active_q[slot] && data_fenced && (got_q[slot] != expect_q[slot])) begin
+            lost_q[slot] <= 1'b1;
+          end
           expect_q[slot]  <= expect_q[slot] + {data_count, 1'b0};
           if (active_q[slot]) begin
             got_q[slot] <= got_q[slot] + 3'(beat_count);
@@ -225,7 +263,7 @@ module acb_snp_gather
       end else begin
         dirty_q[slot] <= dirty_q[slot] || answered_dirty;
         owned_q[slot] <= owned_q[slot] || answered_owned;
-        gone_q[slot]  <= gone_q[slot] | answered_gone;
+        gone_q[slot]  <= gone_q[slot] | answered_gone | (pending_q[slot] & fence_i);
       end
     end
 
@@ -241,7 +279,7 @@ module acb_snp_gather
   end
 
   assign done_o  = done_q;
-  assign dirty_o = dirty_q;
+  assign dirty_o = dirty_q & ~lost_q;
   assign owned_o = owned_q;
   assign gone_o  = gone_q;
 

@@ -90,6 +90,37 @@ module acb_top
   logic [TIMEOUT_W-1:0] timeout_snoop;
   logic [TIMEOUT_W-1:0] timeout_hn;
   logic [TIMEOUT_W-1:0] timeout_home;
+  logic [TIMEOUT_W-1:0] fifo_wait;
+  logic [TIMEOUT_W-1:0] round_trip;
+
+  // containment
+  logic [NP-1:0] fenced;
+  logic [NP-1:0] sw_fence;
+  // verilator lint_off UNUSEDSIGNAL
+  // the tracker timers and the hold of fenced lines are not connected yet
+  logic [NP-1:0] held;
+  logic [WAIT_CLASSES-1:0] wait_step;
+  logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] wait_steps;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_SLICES-1:0] expire_valid;
+  logic [NUM_SLICES-1:0][NP-1:0] expire_peers;
+  logic [NUM_SLICES-1:0][LINE_ADDR_W-1:0] expire_addr;
+  logic [NUM_SLICES-1:0][TXN_W-1:0] expire_txn;
+  logic [NUM_SLICES-1:0] poison_valid;
+  logic [NUM_SLICES-1:0][PEER_W-1:0] poison_peer;
+  logic [NUM_SLICES-1:0][LINE_ADDR_W-1:0] poison_addr;
+  logic cnt_timeout_log;
+  logic [PEER_W-1:0] cnt_timeout_peer;
+  logic [LINE_ADDR_W-1:0] cnt_timeout_addr;
+  logic [TXN_W-1:0] cnt_timeout_txn;
+  logic [NP-1:0] cnt_link_down_log;
+  logic [NP-1:0] cnt_sw_fence_log;
+  logic cnt_poison_log;
+  logic [PEER_W-1:0] cnt_poison_peer;
+  logic [LINE_ADDR_W-1:0] cnt_poison_addr;
+  logic [NP-1:0] cnt_count_timeout;
+  logic [NP-1:0] cnt_count_fence;
+  logic [NP-1:0] cnt_count_poison;
 
   // register events
   acb_stat_t [NP-1:0] stat;
@@ -201,6 +232,10 @@ module acb_top
     .timeout_snoop_o    (timeout_snoop),
     .timeout_hn_o       (timeout_hn),
     .timeout_home_o     (timeout_home),
+    .fifo_wait_o        (fifo_wait),
+    .round_trip_o       (round_trip),
+    .sw_fence_o         (sw_fence),
+    .fenced_i           (fenced),
     .stat_i             (stat),
     .proto_err_i        (stat_proto_err),
     .route_err_i        (stat_route_err),
@@ -208,6 +243,15 @@ module acb_top
     .route_reply_addr_i (route_reply_addr),
     .route_reply_txn_i  (route_reply_txn),
     .route_reply_agent_i(route_reply_agent),
+    .timeout_i          (cnt_timeout_log),
+    .timeout_peer_i     (cnt_timeout_peer),
+    .timeout_addr_i     (cnt_timeout_addr),
+    .timeout_txn_i      (cnt_timeout_txn),
+    .link_down_i        (cnt_link_down_log),
+    .fence_log_i        (cnt_sw_fence_log),
+    .poison_i           (cnt_poison_log),
+    .poison_peer_i      (cnt_poison_peer),
+    .poison_addr_i      (cnt_poison_addr),
     .irq_o              (irq_o)
   );
 
@@ -230,6 +274,9 @@ module acb_top
     .die_rsp_valid_i    (die_rsp_valid_o),
     .die_rsp_msg_i      (die_rsp_msg_o),
     .route_err_i        (route_err),
+    .count_timeout_i    (cnt_count_timeout),
+    .count_fence_i      (cnt_count_fence),
+    .count_poison_i     (cnt_count_poison),
     .stat_o             (stat),
     .proto_err_o        (stat_proto_err),
     .route_err_o        (stat_route_err),
@@ -237,6 +284,47 @@ module acb_top
     .route_reply_addr_o (route_reply_addr),
     .route_reply_txn_o  (route_reply_txn),
     .route_reply_agent_o(route_reply_agent)
+  );
+
+  // containment
+  acb_cnt #(
+    .NUM_SOCKETS(NUM_SOCKETS),
+    .SOURCES    (NUM_SLICES)
+  ) u_cnt (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .start_i        (ready),
+    .link_up_i      (link_up_i),
+    .proto_err_i    (proto_err),
+    .sw_fence_i     (sw_fence),
+    .limit_snoop_i  (timeout_snoop),
+    .limit_hn_i     (timeout_hn),
+    .limit_home_i   (timeout_home),
+    .fifo_wait_i    (fifo_wait),
+    .round_trip_i   (round_trip),
+    .step_o         (wait_step),
+    .steps_o        (wait_steps),
+    .expire_valid_i (expire_valid),
+    .expire_peers_i (expire_peers),
+    .expire_addr_i  (expire_addr),
+    .expire_txn_i   (expire_txn),
+    .poison_valid_i (poison_valid),
+    .poison_peer_i  (poison_peer),
+    .poison_addr_i  (poison_addr),
+    .fenced_o       (fenced),
+    .hold_o         (held),
+    .timeout_log_o  (cnt_timeout_log),
+    .timeout_peer_o (cnt_timeout_peer),
+    .timeout_addr_o (cnt_timeout_addr),
+    .timeout_txn_o  (cnt_timeout_txn),
+    .link_down_log_o(cnt_link_down_log),
+    .sw_fence_log_o (cnt_sw_fence_log),
+    .poison_log_o   (cnt_poison_log),
+    .poison_peer_o  (cnt_poison_peer),
+    .poison_addr_o  (cnt_poison_addr),
+    .count_timeout_o(cnt_count_timeout),
+    .count_fence_o  (cnt_count_fence),
+    .count_poison_o (cnt_count_poison)
   );
 
   // on-die port
@@ -280,6 +368,7 @@ module acb_top
     .route_intlv_i   (route_intlv),
     .route_shift_i   (route_shift),
     .rt_quota_i      (rt_quota),
+    .fenced_i        (fenced),
     .weight_i        (weight),
     .req_valid_o     (odp_req_valid),
     .req_msg_o       (odp_req_msg),
@@ -316,6 +405,7 @@ module acb_top
       .rst_ni       (rst_n),
       .start_i      (ready),
       .link_up_i    (link_up_i[p]),
+      .fence_i      (fenced[p]),
       .rx_valid_i   (link_rx_valid_i[p]),
       .rx_flit_i    (link_rx_flit_i[p]),
       .peer_credit_o(peer_credit[p]),
@@ -345,6 +435,7 @@ module acb_top
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .link_up_i       (link_up_i[p]),
+      .fence_i         (fenced[p]),
       .weight_i        (weight[p]),
       .tx_valid_o      (link_tx_valid_o[p]),
       .tx_flit_o       (link_tx_flit_o[p]),
@@ -431,6 +522,7 @@ module acb_top
       .ht_quota_i      (ht_quota),
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
+      .fence_i         (fenced),
       .link_req_valid_i(link_req_valid_in),
       .link_req_msg_i  (fup_req_msg),
       .link_req_ready_o(link_req_ready_out),
@@ -480,6 +572,13 @@ module acb_top
     );
   end
 
-  // timeout limits are used by the containment unit that follows
+  // entry timers and poison reports come with the tracker timers
+  assign expire_valid = '0;
+  assign expire_peers = '0;
+  assign expire_addr  = '0;
+  assign expire_txn   = '0;
+  assign poison_valid = '0;
+  assign poison_peer  = '0;
+  assign poison_addr  = '0;
 
 endmodule

@@ -73,6 +73,7 @@ module tb_home;
       .ht_quota_i      (quota),
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
+      .fence_i         ('0),
       .link_req_valid_i(link_req_valid),
       .link_req_msg_i  (link_req_msg),
       .link_req_ready_o(link_req_ready),

@@ -16,6 +16,7 @@ module tb_regs;
   localparam logic [APB_ADDR_W-1:0] TIMEOUT_MARGIN = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = 12'h030;
   localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] FENCE = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ERROR_INFO = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ERROR_ADDR_LO = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ERROR_ADDR_HI = 12'h048;
@@ -80,6 +81,8 @@ module tb_regs;
   logic            [   TIMEOUT_W-1:0]                 snoop_limit;
   logic            [   TIMEOUT_W-1:0]                 hn_limit;
   logic            [   TIMEOUT_W-1:0]                 home_limit;
+  logic            [          NP-1:0]                 sw_fence;
+  logic            [          NP-1:0]                 fenced;
 
   // expected counts
   longint unsigned                                    expected       [NP][KINDS];
@@ -103,6 +106,9 @@ module tb_regs;
       .die_rsp_valid_i    (rsp_valid),
       .die_rsp_msg_i      (rsp_msg),
       .route_err_i        (route_err),
+      .count_timeout_i    ('0),
+      .count_fence_i      ('0),
+      .count_poison_i     ('0),
       .stat_o             (stat),
       .proto_err_o        (stat_proto_err),
       .route_err_o        (stat_route_err),
@@ -144,6 +150,10 @@ module tb_regs;
       .timeout_snoop_o    (snoop_limit),
       .timeout_hn_o       (hn_limit),
       .timeout_home_o     (home_limit),
+      .fifo_wait_o        (),
+      .round_trip_o       (),
+      .sw_fence_o         (sw_fence),
+      .fenced_i           (fenced),
       .stat_i             (stat),
       .proto_err_i        (stat_proto_err),
       .route_err_i        (stat_route_err),
@@ -151,6 +161,15 @@ module tb_regs;
       .route_reply_addr_i (reply_addr),
       .route_reply_txn_i  (reply_txn),
       .route_reply_agent_i(reply_agent),
+      .timeout_i          (1'b0),
+      .timeout_peer_i     ('0),
+      .timeout_addr_i     ('0),
+      .timeout_txn_i      ('0),
+      .link_down_i        ('0),
+      .fence_log_i        ('0),
+      .poison_i           (1'b0),
+      .poison_peer_i      ('0),
+      .poison_addr_i      ('0),
       .irq_o              (irq)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -162,6 +181,15 @@ module tb_regs;
 
   always @(posedge clk) begin
     cycle++;
+  end
+
+  // stands in for the containment unit, which keeps a fence for good
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fenced <= '0;
+    end else begin
+      fenced <= fenced | sw_fence;
+    end
   end
 
   function automatic void fail(string text);
@@ -288,7 +316,8 @@ module tb_regs;
     end
     hold_bus = 1'b0;
     check_unmapped(12'h018);
-    check_unmapped(12'h038);
+    check_unmapped(12'h03C);
+    check(FENCE, 32'h0);
     check_unmapped(12'h054);
     check_unmapped(counter_offset(NP, REQUESTS));
     check_unmapped(counter_offset(NP, POISONED));
@@ -301,6 +330,22 @@ module tb_regs;
   endtask
 
   // random timeout writes against the rule
+  // software fence, write one to set
+  task automatic check_fence();
+    logic [APB_DATA_W-1:0] all_peers;
+    all_peers = APB_DATA_W'((1 << NP) - 1);
+    write_expect(FENCE, 32'h0, 4'hF, 1'b0);
+    check(FENCE, 32'h0);
+    write_expect(FENCE, 32'h1, 4'h0, 1'b0);
+    check(FENCE, 32'h0);
+    write_expect(FENCE, 32'h1, 4'h1, 1'b0);
+    check(FENCE, 32'h1);
+    write_expect(FENCE, 32'h0, 4'hF, 1'b0);
+    check(FENCE, 32'h1);
+    write_expect(FENCE, 32'hFFFF_FFFF, 4'hF, 1'b0);
+    check(FENCE, all_peers);
+  endtask
+
   task automatic check_timeouts();
     longint limit[5];
     logic [APB_ADDR_W-1:0] offset;
@@ -633,6 +678,7 @@ module tb_regs;
     check_error_log();
     drive_traffic();
     check_counters();
+    check_fence();
 
     if (errors == 0) begin
       $display("PASS regs");

@@ -73,6 +73,7 @@ module tb_rt #(
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .socket_id_i     (OWN),
+      .fence_i         ('0),
       .req_valid_i     (req_valid),
       .req_msg_i       (req_msg),
       .req_peer_i      (req_peer),

@@ -1,0 +1,299 @@
+module acb_cnt
+  import acb_pkg::*;
+#(
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    parameter int unsigned SOURCES = 2,
+    localparam int unsigned NP = NUM_SOCKETS - 1
+) (
+    input logic clk_i,
+    // disable iff in the assertions samples the async reset
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic start_i,
+
+    // fencing causes
+    input logic [NP-1:0] link_up_i,
+    input logic [NP-1:0] proto_err_i,
+    input logic [NP-1:0] sw_fence_i,
+
+    // timeout limits in ticks
+    input logic [TIMEOUT_W-1:0] limit_snoop_i,
+    input logic [TIMEOUT_W-1:0] limit_hn_i,
+    input logic [TIMEOUT_W-1:0] limit_home_i,
+    input logic [TIMEOUT_W-1:0] fifo_wait_i,
+    input logic [TIMEOUT_W-1:0] round_trip_i,
+
+    // time base for the entry timers
+    output logic [WAIT_CLASSES-1:0]                   step_o,
+    output logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_o,
+
+    // expired waits, one per source and cycle, no peer for a wait on the HN
+    input logic [SOURCES-1:0]                  expire_valid_i,
+    input logic [SOURCES-1:0][         NP-1:0] expire_peers_i,
+    input logic [SOURCES-1:0][LINE_ADDR_W-1:0] expire_addr_i,
+    input logic [SOURCES-1:0][      TXN_W-1:0] expire_txn_i,
+
+    // lines poisoned for a fenced owner, one per source and cycle
+    input logic [SOURCES-1:0]                  poison_valid_i,
+    input logic [SOURCES-1:0][     PEER_W-1:0] poison_peer_i,
+    input logic [SOURCES-1:0][LINE_ADDR_W-1:0] poison_addr_i,
+
+    output logic [NP-1:0] fenced_o,
+    output logic [NP-1:0] hold_o,
+
+    // register events, registered
+    output logic                   timeout_log_o,
+    output logic [     PEER_W-1:0] timeout_peer_o,
+    output logic [LINE_ADDR_W-1:0] timeout_addr_o,
+    output logic [      TXN_W-1:0] timeout_txn_o,
+    output logic [         NP-1:0] link_down_log_o,
+    output logic [         NP-1:0] sw_fence_log_o,
+    output logic                   poison_log_o,
+    output logic [     PEER_W-1:0] poison_peer_o,
+    output logic [LINE_ADDR_W-1:0] poison_addr_o,
+    output logic [         NP-1:0] count_timeout_o,
+    output logic [         NP-1:0] count_fence_o,
+    output logic [         NP-1:0] count_poison_o
+);
+
+  `include "acb_assert.svh"
+
+  localparam int unsigned TICK_W = TIMEOUT_TICK_W;
+  localparam int unsigned BOUND_W = TIMEOUT_W + 4;
+  localparam logic [PEER_W-1:0] HN_PEER = PEER_W'(PEERS_MAX);
+
+  // tick every 1024 cycles
+  logic [TICK_W-1:0] cycle_q;
+  logic              tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else if (start_i) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  assign tick = start_i && (cycle_q == '1);
+
+  // Snoop and HN waits end by their limit, so their steps round down. Remote-home waits must not
+  // end before their limit, because the home side may legitimately use all of it.
+  logic [WAIT_CLASSES-1:0][TIMEOUT_W-1:0]    step_len_q;
+  logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_q;
+  logic [WAIT_CLASSES-1:0][TIMEOUT_W-1:0]    step_ticks_q;
+  logic [WAIT_CLASSES-1:0]                   step_q;
+
+  function automatic logic [TIMEOUT_W-1:0] step_down(logic [TIMEOUT_W-1:0] limit);
+    return (limit >= TIMEOUT_W'(8)) ? (limit >> 3) : TIMEOUT_W'(1);
+  endfunction
+
+  function automatic logic [WAIT_COUNT_W-1:0] steps_down(logic [TIMEOUT_W-1:0] limit);
+    return (limit >= TIMEOUT_W'(8)) ? WAIT_COUNT_W'(8) : WAIT_COUNT_W'(limit);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_len_q <= '0;
+      steps_q    <= '0;
+    end else begin
+      step_len_q[WAIT_SNOOP] <= step_down(limit_snoop_i);
+      steps_q[WAIT_SNOOP]    <= steps_down(limit_snoop_i);
+      step_len_q[WAIT_HN]    <= step_down(limit_hn_i);
+      steps_q[WAIT_HN]       <= steps_down(limit_hn_i);
+      step_len_q[WAIT_HOME]  <= TIMEOUT_W'((BOUND_W'(limit_home_i) + BOUND_W'(7)) >> 3);
+      steps_q[WAIT_HOME]     <= WAIT_COUNT_W'(9);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_ticks_q <= '0;
+      step_q       <= '0;
+    end else begin
+      step_q <= '0;
+      for (int unsigned c = 0; c < WAIT_CLASSES; c++) begin
+        if (tick) begin
+          if (step_ticks_q[c] + 1'b1 >= step_len_q[c]) begin
+            step_ticks_q[c] <= '0;
+            step_q[c]       <= 1'b1;
+          end else begin
+            step_ticks_q[c] <= step_ticks_q[c] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign step_o  = step_q;
+  assign steps_o = steps_q;
+
+  // fence causes
+  logic [NP-1:0] link_seen_q;
+  logic [NP-1:0] fenced_q;
+  logic [NP-1:0] link_drop;
+  logic [NP-1:0] timed_out;
+  logic [NP-1:0] fence_new;
+
+  always_comb begin
+    timed_out = '0;
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      if (expire_valid_i[s]) begin
+        timed_out = timed_out | expire_peers_i[s];
+      end
+    end
+    link_drop = link_seen_q & ~link_up_i;
+    fence_new = ~fenced_q & {NP{start_i}} & (link_drop | proto_err_i | sw_fence_i | timed_out);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_seen_q <= '0;
+      fenced_q    <= '0;
+    end else begin
+      if (start_i) begin
+        link_seen_q <= link_seen_q | link_up_i;
+      end
+      fenced_q <= fenced_q | fence_new;
+    end
+  end
+
+  assign fenced_o = fenced_q;
+
+  // Lines a fenced peer may hold are held back for the slack of the remote-home limit, so a
+  // requester elsewhere still gets its answer within that limit.
+  logic [BOUND_W-1:0]            home_side;
+  logic [BOUND_W-1:0]            hold_len;
+  logic [NP-1:0]                 hold_q;
+  logic [NP-1:0][TIMEOUT_W-1:0]  hold_ticks_q;
+
+  always_comb begin
+    home_side = BOUND_W'(fifo_wait_i) + BOUND_W'(round_trip_i)
+                + (BOUND_W'(limit_hn_i) << 2) + (BOUND_W'(limit_snoop_i) << 3);
+    hold_len = BOUND_W'(limit_home_i) - home_side - 1'b1;
+    if (BOUND_W'(limit_home_i) <= home_side) begin
+      hold_len = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q       <= '0;
+      hold_ticks_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (fence_new[p]) begin
+          hold_q[p]       <= (hold_len != '0);
+          hold_ticks_q[p] <= TIMEOUT_W'(hold_len);
+        end else if (tick && hold_q[p]) begin
+          hold_ticks_q[p] <= hold_ticks_q[p] - 1'b1;
+          if (hold_ticks_q[p] == TIMEOUT_W'(1)) begin
+            hold_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign hold_o = hold_q;
+
+  // log events, lowest code first: protocol, timeout, link-down, software
+  logic                   expire_any;
+  logic [NP-1:0]          expire_peers;
+  logic [LINE_ADDR_W-1:0] expire_addr;
+  logic [TXN_W-1:0]       expire_txn;
+  logic [PEER_W-1:0]      expire_peer;
+  logic                   expire_log;
+
+  always_comb begin
+    expire_any   = 1'b0;
+    expire_peers = '0;
+    expire_addr  = '0;
+    expire_txn   = '0;
+    for (int unsigned s = SOURCES; s > 0; s--) begin
+      if (expire_valid_i[s-1]) begin
+        expire_any   = 1'b1;
+        expire_peers = expire_peers_i[s-1];
+        expire_addr  = expire_addr_i[s-1];
+        expire_txn   = expire_txn_i[s-1];
+      end
+    end
+    expire_peer = HN_PEER;
+    for (int unsigned p = NP; p > 0; p--) begin
+      if (expire_peers[p-1]) begin
+        expire_peer = PEER_W'(p - 1);
+      end
+    end
+
+    // a wait on a peer already fenced is not logged again
+    expire_log = expire_any;
+    if (expire_peers != '0) begin
+      expire_log = ((expire_peers & fence_new & ~proto_err_i) != '0);
+    end
+  end
+
+  logic                   poison_any;
+  logic [PEER_W-1:0]      poison_peer;
+  logic [LINE_ADDR_W-1:0] poison_addr;
+  logic [NP-1:0]          poison_count;
+
+  always_comb begin
+    poison_any   = 1'b0;
+    poison_peer  = '0;
+    poison_addr  = '0;
+    poison_count = '0;
+    for (int unsigned s = SOURCES; s > 0; s--) begin
+      if (poison_valid_i[s-1]) begin
+        poison_any  = 1'b1;
+        poison_peer = poison_peer_i[s-1];
+        poison_addr = poison_addr_i[s-1];
+      end
+    end
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (poison_valid_i[s] && (poison_peer_i[s] == PEER_W'(p))) begin
+          poison_count[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_log_o   <= 1'b0;
+      timeout_peer_o  <= '0;
+      timeout_addr_o  <= '0;
+      timeout_txn_o   <= '0;
+      link_down_log_o <= '0;
+      sw_fence_log_o  <= '0;
+      poison_log_o    <= 1'b0;
+      poison_peer_o   <= '0;
+      poison_addr_o   <= '0;
+      count_timeout_o <= '0;
+      count_fence_o   <= '0;
+      count_poison_o  <= '0;
+    end else begin
+      timeout_log_o   <= expire_log;
+      timeout_peer_o  <= expire_peer;
+      timeout_addr_o  <= expire_addr;
+      timeout_txn_o   <= expire_txn;
+      link_down_log_o <= fence_new & link_drop & ~proto_err_i & ~timed_out;
+      sw_fence_log_o  <= fence_new & sw_fence_i & ~link_drop & ~proto_err_i & ~timed_out;
+      poison_log_o    <= poison_any;
+      poison_peer_o   <= poison_peer;
+      poison_addr_o   <= poison_addr;
+      count_timeout_o <= fence_new & timed_out & ~proto_err_i;
+      count_fence_o   <= fence_new;
+      count_poison_o  <= poison_count;
+    end
+  end
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(fence_sticky, $past(start_i) |-> (fenced_q & $past(fenced_q)) == $past(fenced_q))
+  `ACB_ASSERT(no_fence_before_start, !start_i |=> fenced_q == $past(fenced_q))
+  `ACB_ASSERT(hold_only_fenced, (hold_q & ~fenced_q) == '0)
+  `ACB_ASSERT(steps_in_range, steps_q[WAIT_SNOOP] <= WAIT_COUNT_W'(8)
+                              && steps_q[WAIT_HN] <= WAIT_COUNT_W'(8))
+`endif
+
+endmodule
