@@ -1,0 +1,1 @@
+dv/unit/cnt/tb_cnt.sv
