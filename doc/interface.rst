@@ -1174,9 +1174,10 @@ a flit from link p with a protocol error           2 PROTOCOL       FENCES_p
 a write of 1 to ``FENCE`` bit p                    6 FENCE          FENCES_p
 ================================================== ================ ============================
 
-A peer is fenced once, and FENCES_p counts 1. Causes that arrive for a peer
-already fenced are neither logged nor counted, except that TIMEOUTS_p counts
-waits on p that expire in the same cycle as the fence. A timed-out HN wait
+A peer is fenced once, and FENCES_p counts 1. TIMEOUTS_p counts 1 when the
+fence was for a timeout. Of several causes for one peer in one cycle, only the
+one with the lowest code is logged, and causes that arrive for a peer already
+fenced are neither logged nor counted. A timed-out HN wait
 fences nobody. It is logged with code 4 and peer 3, and no counter counts it.
 The logged fields are listed under "Error log and interrupts". A link that has
 not yet come up after reset is not fenced for being down, and its requests
@@ -1197,14 +1198,15 @@ link p out                                No flit is sent. ``link_tx_valid_o[p]`
 link p in                                 Flits are ignored without protocol checks. Messages and beats of p received
                                           before the fence and not yet taken by a slice are dropped.
 new local request homed at p              It fails the routing check, as if its home were invalid: COMP ``RESP_ERR``,
-                                          ROUTE_ERRS and code 1. This includes resends after a CREDIT_GRANT.
+                                          ROUTE_ERRS and code 1. A resend that holds a reservation is accepted and
+                                          ends as a requester entry not yet answered.
 requester entry for home p, not yet       A read or WB_CLEAN ends with COMP ``RESP_ERR``. A write first gets its WR_GO
 answered                                  and the CD's beats on die as usual and then ends with COMP ``RESP_ERR``, and
                                           its data is dropped.
-requester entry for home p, answered      It completes on die as usual. A GRANT that reached the die before both beats
-                                          arrived is followed by the missing beats, poisoned with zero data. The CD's ACK
-                                          is taken and not passed on.
-retried requesters of home p              They are granted as entries free, and the resend fails the routing check.
+requester entry for home p, answered      It completes on die as usual. A read whose GRANT arrived without both beats
+                                          gets the missing beats poisoned with zero data. The CD's ACK is taken and not
+                                          passed on.
+retried requesters of home p              They are granted as entries free, and each resend ends with COMP ``RESP_ERR``.
 snoop from p in progress                  The snoop to the CD still runs, and the answer is dropped.
 request of p not yet in a home entry      Dropped.
 home entry serving p                      Its messages to p are dropped. A wait on p's ACK ends as if the ACK had come.
