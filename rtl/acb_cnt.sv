@@ -3,6 +3,7 @@ module acb_cnt
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned SOURCES = 2,
+    parameter int unsigned POISON_SRC = 2,
     localparam int unsigned NP = NUM_SOCKETS - 1
 ) (
     input logic clk_i,
@@ -35,9 +36,9 @@ module acb_cnt
     input logic [SOURCES-1:0][      TXN_W-1:0] expire_txn_i,
 
     // lines poisoned for a fenced owner, one per source and cycle
-    input logic [SOURCES-1:0]                  poison_valid_i,
-    input logic [SOURCES-1:0][     PEER_W-1:0] poison_peer_i,
-    input logic [SOURCES-1:0][LINE_ADDR_W-1:0] poison_addr_i,
+    input logic [POISON_SRC-1:0]                  poison_valid_i,
+    input logic [POISON_SRC-1:0][     PEER_W-1:0] poison_peer_i,
+    input logic [POISON_SRC-1:0][LINE_ADDR_W-1:0] poison_addr_i,
 
     output logic [NP-1:0] fenced_o,
     output logic [NP-1:0] hold_o,
@@ -242,14 +243,14 @@ module acb_cnt
     poison_peer  = '0;
     poison_addr  = '0;
     poison_count = '0;
-    for (int unsigned s = SOURCES; s > 0; s--) begin
+    for (int unsigned s = POISON_SRC; s > 0; s--) begin
       if (poison_valid_i[s-1]) begin
         poison_any  = 1'b1;
         poison_peer = poison_peer_i[s-1];
         poison_addr = poison_addr_i[s-1];
       end
     end
-    for (int unsigned s = 0; s < SOURCES; s++) begin
+    for (int unsigned s = 0; s < POISON_SRC; s++) begin
       for (int unsigned p = 0; p < NP; p++) begin
         if (poison_valid_i[s] && (poison_peer_i[s] == PEER_W'(p))) begin
           poison_count[p] = 1'b1;

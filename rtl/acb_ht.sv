@@ -17,6 +17,14 @@ module acb_ht
     input acb_quota_t [      NP-1:0] ht_quota_i,
     input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
     input logic       [      NP-1:0]                   fence_i,
+    input logic       [WAIT_CLASSES-1:0]               step_i,
+    input logic       [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
+
+    // expired waits on a peer or the home node
+    output logic                   expire_valid_o,
+    output logic [         NP-1:0] expire_peers_o,
+    output logic [LINE_ADDR_W-1:0] expire_addr_o,
+    output logic [      TXN_W-1:0] expire_txn_o,
 
     // peer requests
     input  logic     [NP-1:0] link_req_valid_i,
@@ -539,6 +547,33 @@ module acb_ht
     end
   end
 
+  // waits on one party, timed by containment
+  logic [ENTRIES-1:0]                            timer_wait;
+  logic [ENTRIES-1:0][$clog2(WAIT_CLASSES)-1:0]  timer_class;
+  logic [ENTRIES-1:0]                            timer_restart;
+  logic [ENTRIES-1:0][NP-1:0]                    timer_peers;
+
+  acb_cnt_timer #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .N          (ENTRIES),
+      .UNIT       (UNIT_HT),
+      .SLICE      (SLICE)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step_i),
+      .steps_i       (steps_i),
+      .wait_i        (timer_wait),
+      .class_i       (timer_class),
+      .restart_i     (timer_restart),
+      .peers_i       (timer_peers),
+      .addr_i        (addr_q),
+      .expire_valid_o(expire_valid_o),
+      .expire_peers_o(expire_peers_o),
+      .expire_addr_o (expire_addr_o),
+      .expire_txn_o  (expire_txn_o)
+  );
+
   // per-entry state
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     localparam logic [INDEX_W-1:0] ME = INDEX_W'(entry);
@@ -812,6 +847,19 @@ module acb_ht
         grant_state_q[entry] <= reply_state_me;
       end
     end
+
+    // a peer's ACK or write data, or the home node's answer
+    logic peer_wait;
+    logic hn_wait;
+
+    assign peer_wait = ((state_q[entry] == HT_ACK_WAIT) || (state_q[entry] == HT_DATA_WAIT))
+                       && ((fence_i & peer_bit(peer_q[entry])) == '0);
+    assign hn_wait = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
+    assign timer_wait[entry] = peer_wait || hn_wait;
+    assign timer_class[entry] = peer_wait ? $clog2(WAIT_CLASSES)'(WAIT_SNOOP)
+                                          : $clog2(WAIT_CLASSES)'(WAIT_HN);
+    assign timer_restart[entry] = (state_d != state_q[entry]);
+    assign timer_peers[entry] = peer_wait ? peer_bit(peer_q[entry]) : '0;
 
     // status for home-node snoops
     assign entry_addr_o[entry] = addr_q[entry];

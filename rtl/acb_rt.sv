@@ -14,6 +14,14 @@ module acb_rt
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic [      NP-1:0] fence_i,
 
+    // containment time base and expired waits on a home
+    input  logic [WAIT_CLASSES-1:0]                   step_i,
+    input  logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
+    output logic                                      expire_valid_o,
+    output logic [          NP-1:0]                   expire_peers_o,
+    output logic [ LINE_ADDR_W-1:0]                   expire_addr_o,
+    output logic [       TXN_W-1:0]                   expire_txn_o,
+
     // new local requests, already admitted by the on-die port's quota, at most one per cycle
     input  logic                       req_valid_i,
     // ordering stamps, sockets and reserved bits of a request are not used here
@@ -441,6 +449,51 @@ module acb_rt
                             && ((beat_in_q[entry] | poison_q[entry]) != '1);
     end
   end
+
+  // wait on the home, from the request to its answer and again from WR_GO to COMP
+  logic [N-1:0]                                  home_wait;
+  logic [N-1:0]                                  home_restart;
+  logic [N-1:0][$clog2(WAIT_CLASSES)-1:0]        home_class;
+  logic [N-1:0][NP-1:0]                          home_peer;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      case (kind_q[entry])
+        KIND_READ, KIND_DEVICE_READ: begin
+          home_wait[entry] = !answered_q[entry]
+                             || (answer_q[entry].data_follows && (beat_in_q[entry] != '1));
+        end
+        KIND_WRITE, KIND_CLEAN: home_wait[entry] = !comp_q[entry];
+        default: home_wait[entry] = 1'b0;
+      endcase
+      home_wait[entry] = home_wait[entry] && busy_q[entry] && owner_q[entry] && req_sent_q[entry]
+                         && !fenced[entry];
+      home_restart[entry] = home_arrive[entry] && (home_msg[entry].opcode == OP_WR_GO);
+      home_class[entry] = $clog2(WAIT_CLASSES)'(WAIT_HOME);
+      home_peer[entry] = NP'(1) << request_q[entry].peer;
+    end
+  end
+
+  acb_cnt_timer #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .N          (N),
+      .UNIT       (UNIT_RT),
+      .SLICE      (SLICE)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step_i),
+      .steps_i       (steps_i),
+      .wait_i        (home_wait),
+      .class_i       (home_class),
+      .restart_i     (home_restart),
+      .peers_i       (home_peer),
+      .addr_i        (line_addr),
+      .expire_valid_o(expire_valid_o),
+      .expire_peers_o(expire_peers_o),
+      .expire_addr_o (expire_addr_o),
+      .expire_txn_o  (expire_txn_o)
+  );
 
   // progress per entry
   always_comb begin

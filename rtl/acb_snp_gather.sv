@@ -13,6 +13,14 @@ module acb_snp_gather
     input logic                rst_ni,
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic [      NP-1:0] fence_i,
+    input logic [WAIT_CLASSES-1:0]                   step_i,
+    input logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
+
+    // expired waits on snooped peers
+    output logic                   expire_valid_o,
+    output logic [         NP-1:0] expire_peers_o,
+    output logic [LINE_ADDR_W-1:0] expire_addr_o,
+    output logic [      TXN_W-1:0] expire_txn_o,
 
     // a slot starts with the peers to snoop
     input logic        [SLOTS-1:0]                  start_i,
@@ -141,6 +149,32 @@ module acb_snp_gather
     end
   end
 
+  // snoops handed to the packer and not answered in full
+  logic [SLOTS-1:0]                            timer_wait;
+  logic [SLOTS-1:0][$clog2(WAIT_CLASSES)-1:0]  timer_class;
+  logic [SLOTS-1:0][NP-1:0]                    timer_peers;
+
+  acb_cnt_timer #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .N          (SLOTS),
+      .UNIT       (UNIT_SNP),
+      .SLICE      (SLICE)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step_i),
+      .steps_i       (steps_i),
+      .wait_i        (timer_wait),
+      .class_i       (timer_class),
+      .restart_i     (start_i),
+      .peers_i       (timer_peers),
+      .addr_i        (slot_addr_i),
+      .expire_valid_o(expire_valid_o),
+      .expire_peers_o(expire_peers_o),
+      .expire_addr_o (expire_addr_o),
+      .expire_txn_o  (expire_txn_o)
+  );
+
   // gather
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gather
     logic [NP-1:0] answered;
@@ -206,6 +240,12 @@ module acb_snp_gather
     assign beats_done = (got_q[slot] == expect_q[slot]) || (cut_q[slot] && !data_live);
     assign complete = active_q[slot] && (send_q[slot] == '0) && (pending_q[slot] == '0)
                       && beats_done;
+
+    assign timer_peers[slot] = ((pending_q[slot] & ~send_q[slot])
+                                | ((data_live && (got_q[slot] != expect_q[slot])) ? data_link_q[slot] : '0))
+                               & ~fence_i;
+    assign timer_wait[slot] = active_q[slot] && (timer_peers[slot] != '0);
+    assign timer_class[slot] = $clog2(WAIT_CLASSES)'(WAIT_SNOOP);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -18,6 +18,7 @@ rtl/acb_regs_events.sv
 rtl/acb_regs_log.sv
 rtl/acb_regs.sv
 rtl/acb_cnt.sv
+rtl/acb_cnt_timer.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
 rtl/acb_odp_retry.sv

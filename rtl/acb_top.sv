@@ -97,15 +97,15 @@ module acb_top
   logic [NP-1:0] fenced;
   logic [NP-1:0] sw_fence;
   // verilator lint_off UNUSEDSIGNAL
-  // the tracker timers and the hold of fenced lines are not connected yet
+  // the hold of fenced lines is not connected yet
   logic [NP-1:0] held;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WAIT_CLASSES-1:0] wait_step;
   logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] wait_steps;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [NUM_SLICES-1:0] expire_valid;
-  logic [NUM_SLICES-1:0][NP-1:0] expire_peers;
-  logic [NUM_SLICES-1:0][LINE_ADDR_W-1:0] expire_addr;
-  logic [NUM_SLICES-1:0][TXN_W-1:0] expire_txn;
+  logic [NUM_SLICES*3-1:0] expire_valid;
+  logic [NUM_SLICES*3-1:0][NP-1:0] expire_peers;
+  logic [NUM_SLICES*3-1:0][LINE_ADDR_W-1:0] expire_addr;
+  logic [NUM_SLICES*3-1:0][TXN_W-1:0] expire_txn;
   logic [NUM_SLICES-1:0] poison_valid;
   logic [NUM_SLICES-1:0][PEER_W-1:0] poison_peer;
   logic [NUM_SLICES-1:0][LINE_ADDR_W-1:0] poison_addr;
@@ -289,7 +289,8 @@ module acb_top
   // containment
   acb_cnt #(
     .NUM_SOCKETS(NUM_SOCKETS),
-    .SOURCES    (NUM_SLICES)
+    .SOURCES    (NUM_SLICES * 3),
+    .POISON_SRC (NUM_SLICES)
   ) u_cnt (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -523,6 +524,12 @@ module acb_top
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .fence_i         (fenced),
+      .step_i          (wait_step),
+      .steps_i         (wait_steps),
+      .expire_valid_o  (expire_valid[s*3+:3]),
+      .expire_peers_o  (expire_peers[s*3+:3]),
+      .expire_addr_o   (expire_addr[s*3+:3]),
+      .expire_txn_o    (expire_txn[s*3+:3]),
       .link_req_valid_i(link_req_valid_in),
       .link_req_msg_i  (fup_req_msg),
       .link_req_ready_o(link_req_ready_out),
@@ -572,11 +579,7 @@ module acb_top
     );
   end
 
-  // entry timers and poison reports come with the tracker timers
-  assign expire_valid = '0;
-  assign expire_peers = '0;
-  assign expire_addr  = '0;
-  assign expire_txn   = '0;
+  // poison reports come with the poison of fenced owners
   assign poison_valid = '0;
   assign poison_peer  = '0;
   assign poison_addr  = '0;
