@@ -75,6 +75,7 @@ package acb_test_pkg;
         "round_trip": round_trip();
         "dr15": dr15();
         "model_case": model_case();
+        "fence_sw": fence_sw();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -997,6 +998,7 @@ package acb_test_pkg;
     endfunction
 
     `include "acb_spec_tests.svh"
+    `include "acb_cnt_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;

@@ -1,0 +1,58 @@
+    // sockets 0 and 1 fence each other by software while socket 2 goes on with both
+    task automatic fence_sw();
+      logic [31:0] data;
+      int p01;
+      int p10;
+      int quiet;
+      p01 = peer_index(0, 1);
+      p10 = peer_index(1, 0);
+      op(0, OP_LOAD, line(1, 40));
+      op(1, OP_LOAD, line(0, 41));
+      settle();
+
+      env.apb_write(0, 'h038, 32'(1) << p01);
+      env.apb_write(1, 'h038, 32'(1) << p10);
+      settle();
+
+      for (int s = 0; s < 2; s++) begin
+        int p;
+        p = (s == 0) ? p01 : p10;
+        env.apb_read(s, 'h038, data);
+        if (data != (32'(1) << p)) env.sb.fail($sformatf("s%0d: FENCE %h, expected bit %0d", s, data, p));
+        env.apb_read(s, 'h460 + 4 * p, data);
+        if (data != 1) env.sb.fail($sformatf("s%0d: FENCES_%0d %0d, expected 1", s, p, data));
+        env.apb_read(s, 'h040, data);
+        if (data[31] != 1'b1 || data[3:0] != 4'd6 || data[9:8] != 2'(p)) begin
+          env.sb.fail($sformatf("s%0d: ERROR_INFO %h, expected a software fence of peer %0d", s, data, p));
+        end
+        if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq low after a fence", s));
+      end
+      env.apb_read(2, 'h038, data);
+      if (data != 0) env.sb.fail($sformatf("s2: FENCE %h, expected none", data));
+
+      // no flit between the fenced pair, error completions for requests homed across it
+      quiet = 1;
+      fork
+        begin
+          for (int c = 0; c < 400; c++) begin
+            @(posedge die_vif[0].clk);
+            if (link_vif[0 * (n - 1) + p01].tx_valid === 1'b1) quiet = 0;
+            if (link_vif[1 * (n - 1) + p10].tx_valid === 1'b1) quiet = 0;
+          end
+        end
+        begin
+          env.die[0].cd.error_request(3, OP_RD_SHARED, line(1, 42));
+          env.die[1].cd.error_request(3, OP_RD_UNIQUE, line(0, 43));
+          env.die[0].cd.error_request(4, OP_RD_UNIQUE, line(1, 44));
+        end
+      join
+      if (!quiet) env.sb.fail("a flit was sent between fenced sockets");
+
+      // the third socket is served by both
+      op(2, OP_LOAD, line(0, 45));
+      op(2, OP_STORE, line(1, 46));
+      op(2, OP_LOAD, line(1, 47));
+      op(0, OP_LOAD, line(2, 48));
+      op(1, OP_STORE, line(2, 49));
+      settle();
+    endtask
