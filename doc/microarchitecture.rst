@@ -33,7 +33,8 @@ QoS              ``acb_qos``       pool    floors, shared pool and caps of one e
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
 commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
                  ``acb_icb_home``          home (built, not yet connected)
-containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
+containment      ``acb_cnt``,      bridge  time base, fence state, hold of fenced lines, containment events
+                 ``acb_cnt_timer``         for the registers, per-entry wait timers in the trackers
 ================ ================= ======= ==================================================================
 
 Common blocks (FIFOs, credit counters, arbiters, find-first, RAM wrappers, the
@@ -386,6 +387,52 @@ carry this socket's. It uses the pointer-based weighted arbiter of
 its weight in a row. Requests and snoops on a link each come from one side, so
 their sources stay in plain round robin, and the shares of snoops follow the
 home entries that cause them.
+
+Containment
+-----------
+
+The containment unit (``acb_cnt``) keeps one fence bit per peer and hands
+it to every unit that touches that peer. A fence bit is set by a fall of
+``link_up_i`` after the link has been up, by a protocol error of the link's
+unpacker, by a software write or by an expired wait on the peer, and it is
+cleared only by reset. The unit also drives the events of the error log and
+the FENCES, TIMEOUTS and POISONED counters.
+
+A fence acts at the edges and in the trackers. The unpacker of a fenced link
+drops incoming flits and drains its FIFOs without presenting them, and the
+packer takes every message and beat the slices offer for that link and drops
+it, so no slice waits on a fenced link. The on-die port answers a new request
+homed at a fenced peer with a routing error. A resend that holds a
+reservation still takes its entry, because the reservation must be used up.
+
+Each tracker reacts to the fence bits on its own. A requester entry that owns
+its line and still expects its home's answer takes a made-up COMP with
+``RESP_ERR``. A read whose beats are cut off marks the missing beats, and its
+reader asks the line buffer for a poisoned beat of zero data in their place.
+A home entry waiting for a fenced peer's ACK goes on to write its record, and
+one waiting for the peer's write data replies with an error and is no longer
+offered to on-die snoops as a writeback. The gather clears a fenced peer from
+the snoops it still has to send and the answers it expects, as an answer of
+state I. If the fenced peer had announced data whose beats are missing, the
+slot completes without them and reports no dirty data.
+
+Timers
+~~~~~~
+
+The unit counts a tick every 1024 cycles and derives one step pulse per wait
+class (snoop, HN, remote home) from the limits. Each tracker has an
+``acb_cnt_timer`` over its entries with a 4-bit step count per entry. The
+count clears while the entry does not wait and whenever its wait restarts,
+and it advances on the step pulses of the entry's class. An entry whose count
+reaches the class's step number is expired, and a round-robin pick reports
+one expiry per tracker and cycle, with the line, the entry id and the peers
+waited on. The requester tracker times its home, the home tracker a peer's
+ACK or write data and the HN, and the gather the snooped peers that have not
+answered in full. Six sources reach the unit, three per slice.
+
+The hold of lines that a fenced peer may still cache is counted in ticks per
+peer from the fence, over the slack that the remote-home limit leaves above
+the home side's worst case.
 
 Pipelining
 ----------
