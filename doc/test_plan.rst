@@ -104,6 +104,24 @@ slice. Requests already on their way when a RETRY arrives can be retried as
 well, so an agent may hold more than one retried request. The largest number
 held is printed at the end of each test.
 
+Parameters
+~~~~~~~~~~
+
+Every value below runs in the ci suite at least once, most of them in short
+random_mixed runs. HT_DEPTH and RT_DEPTH are varied independently, and the
+extended suite runs longer random_mixed at further combinations of the same
+values.
+
+============= ====================================
+Parameter     Values
+============= ====================================
+NUM_SOCKETS   2, 3, 4
+HT_DEPTH      64, 96, 224, 384
+RT_DEPTH      64, 160, 224, 384
+SF_ENTRIES    1024, 2048, 4096, 16384, 262144
+SF_WAYS       4, 8, 16
+============= ====================================
+
 Performance runs
 ----------------
 
@@ -143,34 +161,26 @@ which the warm-up fills. It fails unless every home sends at least 0.8
 back-invalidations per read it serves in the window, which shows that
 evictions run at their steady rate. The extended test ``dr14`` runs the same
 traffic at the default sizes with 30% stores, so lines are also written back,
-and holds the same bound of 0.85.
-Parameters
-~~~~~~~~~~
+and holds the same bound of 0.85. It keeps 5 reads open per agent, because its
+writebacks take requester entries too, and each writeback comes from the agent
+that needs the room.
 
-Every value below runs in the ci suite at least once, most of them in short
-random_mixed runs. HT_DEPTH and RT_DEPTH are varied independently, and the
-extended suite runs longer random_mixed at further combinations of the same
-values.
-
-============= ====================================
-Parameter     Values
-============= ====================================
-NUM_SOCKETS   2, 3, 4
-HT_DEPTH      64, 96, 224, 384
-RT_DEPTH      64, 160, 224, 384
-SF_ENTRIES    1024, 2048, 4096, 16384, 262144
-SF_WAYS       4, 8, 16
-============= ====================================
+The warm-up and window lengths keep each throughput run near seven minutes of
+one core at the default sizes, sweep and drain included. A window of 3000
+cycles holds about 1300 reads per link direction at the target rate.
 
 Flooding
 ~~~~~~~~
 
-The flood test runs at four sockets and the default build. The three peers of
-one home (``+HOME``, socket 0 by default) read lines homed there. Every read is
+The flood test runs at four sockets and the default build, with the link and
+HN latencies of the functional tests. The three peers of one home (``+HOME``,
+socket 0 by default) read lines homed there. Every read is
 an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
 no two reads conflict and no record is evicted. A reader issues a read in a
 cycle with a fixed probability (``+RATE`` per mille), and the flooder
-(``+FLOODER``, peer 0 by default) with four times that probability. The arrival
+(``+FLOODER``, peer 0 by default) with four times that probability. A reader
+keeps at most 192 reads outstanding (``+FLOOD_LIMIT``), which stays below its
+requester-entry cap, so no read is retried. The arrival
 schedule of every reader is drawn once and used in both runs. With ``+HN_GAP``
 above 1 the home's HN returns request credits only in one cycle out of every
 HN_GAP, so issue to the HN is the resource the peers compete for. ``+WEIGHTS``
