@@ -19,6 +19,8 @@ class acb_link_model;
   int credit_limit[4];
   bit up;
   bit forced_down;
+  // the flits of a silent sender are taken from it and lost
+  bit silent;
 
   // throughput window
   bit window;
@@ -76,7 +78,7 @@ class acb_link_model;
       if (src_die.rst_status === 1'b1 && vif.tx_valid === 1'b1) begin
         sb.fail($sformatf("link %0d->%0d: flit valid while the sender is in reset or sweep", src, dst));
       end
-      if (up && vif.tx_ready && vif.tx_valid === 1'b1) take(vif.tx_flit);
+      if (up && vif.tx_ready && vif.tx_valid === 1'b1 && !silent) take(vif.tx_flit);
 
       @(negedge vif.clk);
       if (src_die.rst_status !== 1'b0 || dst_die.rst_status !== 1'b0 || !src_die.rst_n || !dst_die.rst_n) begin
