@@ -56,3 +56,65 @@
       op(1, OP_STORE, line(2, 49));
       settle();
     endtask
+
+    // short limits in every socket: S 1, H 2, R 17 ticks, F and T 0
+    task automatic short_limits();
+      for (int s = 0; s < n; s++) begin
+        env.apb_write(s, 'h02C, 32'h0);
+        env.apb_write(s, 'h020, 32'd1);
+        env.apb_write(s, 'h024, 32'd2);
+        env.apb_write(s, 'h028, 32'd17);
+      end
+    endtask
+
+    // socket 1 falls silent with its links up: its peers time it out and fence it
+    task automatic fence_silent();
+      logic [31:0] data;
+      longint start;
+      longint took;
+      int p01;
+      int p21;
+      p01 = peer_index(0, 1);
+      p21 = peer_index(2, 1);
+      short_limits();
+      op(0, OP_LOAD, line(1, 50));
+      op(2, OP_LOAD, line(0, 51));
+      settle();
+
+      for (int p = 0; p < n - 1; p++) env.links[1 * (n - 1) + p].silent = 1;
+      start = $time;
+      fork
+        env.die[0].cd.error_request(3, OP_RD_SHARED, line(1, 52));
+        env.die[2].cd.error_request(3, OP_RD_UNIQUE, line(1, 53));
+      join
+      took = ($time - start) / 2;
+      $display("[test] error responses from the silent home after %0d cycles", took);
+      // the requests the silent socket took are never answered on the link
+      settle();
+      env.sb.reset_links();
+      // a remote-home wait of R = 17 ticks expires after 24 to 27 ticks, steps of 3
+      if (took > 27 * 1024 + 500 || took < 24 * 1024) begin
+        env.sb.fail($sformatf("silent home ended with an error after %0d cycles", took));
+      end
+
+      for (int s = 0; s < n; s += 2) begin
+        int p;
+        p = (s == 0) ? p01 : p21;
+        env.apb_read(s, 'h038, data);
+        if (data != (32'(1) << p)) env.sb.fail($sformatf("s%0d: FENCE %h, expected bit %0d", s, data, p));
+        env.apb_read(s, 'h450 + 4 * p, data);
+        if (data != 1) env.sb.fail($sformatf("s%0d: TIMEOUTS_%0d %0d, expected 1", s, p, data));
+        env.apb_read(s, 'h460 + 4 * p, data);
+        if (data != 1) env.sb.fail($sformatf("s%0d: FENCES_%0d %0d, expected 1", s, p, data));
+        env.apb_read(s, 'h040, data);
+        if (data[31] != 1'b1 || data[3:0] != 4'd4 || data[9:8] != 2'(p)) begin
+          env.sb.fail($sformatf("s%0d: ERROR_INFO %h, expected a timeout on peer %0d", s, data, p));
+        end
+      end
+
+      // sockets 0 and 2 go on with each other
+      op(0, OP_LOAD, line(2, 54));
+      op(2, OP_STORE, line(0, 55));
+      op(2, OP_LOAD, line(0, 51));
+      settle();
+    endtask

@@ -76,6 +76,7 @@ package acb_test_pkg;
         "dr15": dr15();
         "model_case": model_case();
         "fence_sw": fence_sw();
+        "fence_silent": fence_silent();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
