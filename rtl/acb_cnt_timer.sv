@@ -110,6 +110,13 @@ module acb_cnt_timer
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(report_once, report |-> !reported_q[pick_index])
+
+  // the fence that follows an expired wait on a peer ends that wait
+  for (genvar entry = 0; entry < N; entry++) begin : g_check
+    `ACB_ASSERT(peer_wait_ends,
+                report && pick_onehot[entry] && (peers_i[entry] != '0)
+                |-> ##[1:8] (!wait_i[entry] || restart_i[entry]))
+  end
 `endif
 
 endmodule
