@@ -333,6 +333,7 @@
       reg_expect(s, REG_TIMEOUT_MARGIN, 32'h0004_0040, "TIMEOUT_MARGIN");
       reg_expect(s, REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
       reg_expect(s, REG_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE");
+      reg_expect(s, 'h038, 32'h0, "FENCE");
       reg_expect(s, REG_ERROR_INFO, 32'h0, "ERROR_INFO");
       reg_expect(s, REG_ERROR_ADDR_LO, 32'h0, "ERROR_ADDR_LO");
       reg_expect(s, REG_ERROR_ADDR_HI, 32'h0, "ERROR_ADDR_HI");
@@ -357,7 +358,7 @@
                              REG_TIMEOUTS, REG_FENCES, REG_POISONED};
 
     function void unmapped(ref int list[$]);
-      list = '{'h018, 'h01C, 'h038, 'h03C, 'h054, 'h080, 'h0FC, 'h100 + 16 * ROUTE_RANGES, 'h1FC, 'h218, 'h21C, 'h220, 'h24C, 'h250,
+      list = '{'h018, 'h01C, 'h03C, 'h054, 'h080, 'h0FC, 'h100 + 16 * ROUTE_RANGES, 'h1FC, 'h218, 'h21C, 'h220, 'h24C, 'h250,
                'h300 + 8 * (n - 1), 'h304 + 8 * (n - 1), 'h334, 'h3FC, 'h480, 'h4FC, 'h800, 'hFFC};
       for (int p = n - 1; p < PEERS_MAX + 1; p++) begin
         if (p < PEERS_MAX) begin
