@@ -126,6 +126,8 @@ module acb_icb
   // slot pool
   acb_quota_t [  CLASSES-1:0]                               slot_quota;
   logic       [  CLASSES-1:0]                               slot_can;
+  logic       [  CLASSES-1:0]                               slot_asking;
+  logic       [  CLASSES-1:0][ QOS_WEIGHT_W-1:0]            slot_weight;
   // verilator lint_off UNUSEDSIGNAL
   logic       [  CLASSES-1:0][QOS_CNT_W-1:0]                slot_used;
   // verilator lint_on UNUSEDSIGNAL
@@ -171,6 +173,30 @@ module acb_icb
     end
   end
 
+  // Classes asking for a slot: the request at its expected stamp without a reservation, and
+  // recorded requests at the expected stamp of their source. Homes take slots in equal rounds.
+  always_comb begin
+    slot_asking = '0;
+    if (req_valid_i && (distance == '0) && !use_reserved) begin
+      slot_asking[req_class] = 1'b1;
+    end
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      logic [WINDOW_W-1:0] index;
+      logic [         1:0] kind;
+      index = expect_q[s][WINDOW_W-1:0];
+      kind  = record_kind_q[s][index];
+      if (record_q[s][index] && !reserved_q[s]) begin
+        if (kind[0]) begin
+          slot_asking[NP] = 1'b1;
+        end else begin
+          slot_asking[record_peer_q[s][index]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign slot_weight = {CLASSES{QOS_WEIGHT_W'(1)}};
+
   acb_qos #(
       .CLASSES(CLASSES),
       .ENTRIES(DEPTH),
@@ -179,6 +205,8 @@ module acb_icb
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .quota_i      (slot_quota),
+      .weight_i     (slot_weight),
+      .request_i    (slot_asking),
       .alloc_valid_i(alloc_valid),
       .alloc_class_i(alloc_class),
       .free_count_i (free_count),

@@ -94,6 +94,7 @@ module acb_odp
   localparam int unsigned RETRY_COUNT_W = 8;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
+  localparam int unsigned RETRY_HELD_W = $clog2(NP * LOCAL_RSP_DEPTH + 1);
   localparam int unsigned RSP_SOURCES = RSP_SRC + 2 * NP;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
@@ -169,6 +170,8 @@ module acb_odp
   logic      [         NP-1:0]                                 local_full;
   logic      [         NP-1:0]                                 local_empty;
   acb_msg_t  [         NP-1:0]                                 local_head;
+  logic      [         NP-1:0][RETRY_HELD_W-1:0]               retry_held_q;
+  logic      [         NP-1:0]                                 retry_held;
 
   // inbound snoops
   logic      [         NP-1:0]                                 snp_pop;
@@ -562,7 +565,7 @@ module acb_odp
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
         grant_candidate[s][p] = head_valid[p] && (head_slice[p] == s[0]) && can_alloc[s][p]
-                             && !grant_full[p];
+                             && !grant_full[p] && !retry_held[p];
       end
     end
 
@@ -578,6 +581,33 @@ module acb_odp
     );
 
     assign grant_send[s] = (grant_candidate[s] != '0);
+  end
+
+  // A grant waits while a RETRY for its home is still queued toward the die, because an entry
+  // freed right after a retry would otherwise let the grant overtake the RETRY it answers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_held_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        logic [RETRY_HELD_W-1:0] count;
+        count = retry_held_q[p];
+        for (int unsigned l = 0; l < NP; l++) begin
+          count = count + RETRY_HELD_W'(retry[l] && (check_class[l] == CLASS_W'(p)));
+          count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
+                                        && !local_head[l].ordered
+                                        && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
+                                            == PEER_W'(p)));
+        end
+        retry_held_q[p] <= count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      retry_held[p] = (retry_held_q[p] != '0);
+    end
   end
 
   // retried requesters, in arrival order per home
@@ -802,6 +832,7 @@ module acb_odp
   for (genvar p = 0; p < NP; p++) begin : g_home_checks
     `ACB_ASSERT(grant_push_room, grant_push[p] |-> !grant_full[p])
     `ACB_ASSERT(one_grant_per_home, !(grant_onehot[0][p] && grant_onehot[1][p]))
+    `ACB_ASSERT(retry_held_bound, 32'(retry_held_q[p]) <= NP * LOCAL_RSP_DEPTH)
   end
 `endif
 
