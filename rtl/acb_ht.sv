@@ -52,6 +52,14 @@ module acb_ht
     output acb_msg_t die_rsp_msg_o,
     input  logic     die_rsp_ready_i,
 
+    // ordered writes waiting for their turn toward the home node
+    output logic                 ord_check_valid_o,
+    output logic [   PEER_W-1:0] ord_check_peer_o,
+    output logic [ORD_SRC_W-1:0] ord_check_src_o,
+    output logic [ORD_SEQ_W-1:0] ord_check_seq_o,
+    input  logic                 ord_check_turn_i,
+    output logic                 ord_issue_o,
+
     // sequencer
     output logic                   seq_lookup_valid_o,
     output logic [   SEQ_ID_W-1:0] seq_lookup_id_o,
@@ -183,6 +191,9 @@ module acb_ht
   logic        [ENTRIES-1:0]                  owned_q;
   logic        [ENTRIES-1:0][         NP-1:0] gone_q;
   acb_state_e  [ENTRIES-1:0]                  grant_state_q;
+  logic        [ENTRIES-1:0]                  ordered_q;
+  logic        [ENTRIES-1:0][  ORD_SRC_W-1:0] ord_src_q;
+  logic        [ENTRIES-1:0][  ORD_SEQ_W-1:0] ord_seq_q;
 
   // schedulers
   logic        [ENTRIES-1:0]              want_ack;
@@ -209,6 +220,11 @@ module acb_ht
   logic        [ENTRIES-1:0]              hn_data_take;
   logic        [     NP-1:0][ENTRIES-1:0] reply_take;
   acb_state_e  [     NP-1:0]              reply_state;
+  logic        [ENTRIES-1:0]              want_ord;
+  logic                                   pick_ord_valid;
+  logic        [INDEX_W-1:0]              pick_ord;
+  logic        [ENTRIES-1:0]              pick_ord_onehot;
+  logic        [ENTRIES-1:0]              ord_go;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -219,8 +235,10 @@ module acb_ht
       want_job[entry] = (state_q[entry] == HT_SNOOP);
       want_release[entry] = (state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
           && !entry_pin_i[entry];
+      want_ord[entry] = (state_q[entry] == HT_HN_REQ) && ordered_q[entry];
       for (int unsigned link = 0; link < NP; link++) begin
         want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ)
+                                   && (!ordered_q[entry] || ord_go[entry])
                                    && (peer_q[entry] == PEER_W'(link));
         want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY))
                                   && (peer_q[entry] == PEER_W'(link));
@@ -251,6 +269,27 @@ module acb_ht
       .index_o (pick_job),
       .onehot_o(pick_job_onehot)
   );
+
+  // One ordered write at a time is shown to the commit buffer. The pick moves on while the
+  // shown write is not in turn, and stays until it goes once it is.
+  acb_rr_pick #(
+      .N(ENTRIES)
+  ) u_ord_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_ord),
+      .take_i  (pick_ord_valid && (!ord_check_turn_i || ord_issue_o)),
+      .valid_o (pick_ord_valid),
+      .index_o (pick_ord),
+      .onehot_o(pick_ord_onehot)
+  );
+
+  assign ord_check_valid_o = pick_ord_valid;
+  assign ord_check_peer_o  = peer_q[pick_ord];
+  assign ord_check_src_o   = ord_src_q[pick_ord];
+  assign ord_check_seq_o   = ord_seq_q[pick_ord];
+  assign ord_go            = pick_ord_onehot & {ENTRIES{pick_ord_valid && ord_check_turn_i}};
+  assign ord_issue_o       = pick_ord_valid && ((hn_req_take & pick_ord_onehot) != '0);
 
   acb_rr_pick #(
       .N(ENTRIES)
@@ -772,6 +811,9 @@ module acb_ht
         gone_q[entry]        <= '0;
         snoop_peers_q[entry] <= '0;
         hn_state_q[entry]    <= ST_I;
+        ordered_q[entry]     <= alloc_msg.ordered && (alloc_msg.opcode == OP_WR_DEVICE);
+        ord_src_q[entry]     <= alloc_msg.ord_src;
+        ord_seq_q[entry]     <= alloc_msg.ord_seq;
       end
       if (hn_event) begin
         hn_txn_q[entry]   <= hn_msg.rtxn;
@@ -849,6 +891,8 @@ module acb_ht
     `ACB_ASSERT(ack_for_ht, link_rsp_valid_i[link] |-> (link_rsp_msg_i[link].opcode == OP_ACK))
   end
   `ACB_ASSERT(hn_req_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
+  `ACB_ASSERT(ord_pick_wanted, pick_ord_valid |-> want_ord[pick_ord])
+  `ACB_ASSERT(ord_issue_in_turn, (hn_req_take & want_ord & ~ord_go) == '0)
   `ACB_ASSERT(hn_ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
   `ACB_ASSERT(sf_req_held, sf_req_valid_o && !sf_req_ready_i |=> sf_req_valid_o)
   `ACB_ASSERT(result_for_lookup,

@@ -71,7 +71,15 @@ module acb_slice
     input  logic      [2:0] die_rsp_ready_i,
     output logic      [2:0] die_dat_valid_o,
     output acb_beat_t [2:0] die_dat_beat_o,
-    input  logic      [2:0] die_dat_ready_i
+    input  logic      [2:0] die_dat_ready_i,
+
+    // ordered writes of the home tracker and their turn
+    output logic                 ord_check_valid_o,
+    output logic [   PEER_W-1:0] ord_check_peer_o,
+    output logic [ORD_SRC_W-1:0] ord_check_src_o,
+    output logic [ORD_SEQ_W-1:0] ord_check_seq_o,
+    input  logic                 ord_check_turn_i,
+    output logic                 ord_issue_o
 );
 
   `include "acb_assert.svh"
@@ -399,7 +407,13 @@ module acb_slice
       .alloc_index_o      (ht_alloc_index),
       .alloc_addr_o       (ht_alloc_addr),
       .free_valid_o       (ht_free_valid),
-      .free_index_o       (ht_free_index)
+      .free_index_o       (ht_free_index),
+      .ord_check_valid_o  (ord_check_valid_o),
+      .ord_check_peer_o   (ord_check_peer_o),
+      .ord_check_src_o    (ord_check_src_o),
+      .ord_check_seq_o    (ord_check_seq_o),
+      .ord_check_turn_i   (ord_check_turn_i),
+      .ord_issue_o        (ord_issue_o)
   );
 
   assign lb_read_poison[NP:0] = '0;

@@ -158,6 +158,14 @@ module acb_top
   acb_beat_t [DIE_DAT_SRC-1:0] out_dat_beat;
   logic [DIE_DAT_SRC-1:0] out_dat_ready;
 
+  // ordered writes toward the home node
+  logic [NUM_SLICES-1:0] ord_check_valid;
+  logic [NUM_SLICES-1:0][PEER_W-1:0] ord_check_peer;
+  logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_check_src;
+  logic [NUM_SLICES-1:0][ORD_SEQ_W-1:0] ord_check_seq;
+  logic [NUM_SLICES-1:0] ord_check_turn;
+  logic [NUM_SLICES-1:0] ord_issue;
+
   // reset
   acb_rst_sync u_rst_sync (
     .clk_i (clk_i),
@@ -476,9 +484,30 @@ module acb_top
       .die_rsp_ready_i (out_rsp_ready[s*3+:3]),
       .die_dat_valid_o (out_dat_valid[s*3+:3]),
       .die_dat_beat_o  (out_dat_beat[s*3+:3]),
-      .die_dat_ready_i (out_dat_ready[s*3+:3])
+      .die_dat_ready_i (out_dat_ready[s*3+:3]),
+      .ord_check_valid_o(ord_check_valid[s]),
+      .ord_check_peer_o (ord_check_peer[s]),
+      .ord_check_src_o  (ord_check_src[s]),
+      .ord_check_seq_o  (ord_check_seq[s]),
+      .ord_check_turn_i (ord_check_turn[s]),
+      .ord_issue_o      (ord_issue[s])
     );
   end
+
+  // ordered writes of both slices released to the home node in number order
+  acb_icb_home #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .PORTS      (NUM_SLICES)
+  ) u_icb_home (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .check_valid_i(ord_check_valid),
+      .check_peer_i (ord_check_peer),
+      .check_src_i  (ord_check_src),
+      .check_seq_i  (ord_check_seq),
+      .check_turn_o (ord_check_turn),
+      .issue_i      (ord_issue)
+  );
 
   // timeout limits are used by the containment unit that follows
 

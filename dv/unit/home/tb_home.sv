@@ -50,6 +50,12 @@ module tb_home;
   logic       [   2:0]      die_dat_out_valid;
   acb_beat_t  [   2:0]      die_dat_out_beat;
 
+  logic                     ord_check_valid;
+  logic       [PEER_W-1:0]  ord_check_peer;
+  logic       [ORD_SRC_W-1:0] ord_check_src;
+  logic       [ORD_SEQ_W-1:0] ord_check_seq;
+  logic                     ord_check_turn;
+  logic                     ord_issue;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
@@ -118,7 +124,27 @@ module tb_home;
       .die_rsp_ready_i ('1),
       .die_dat_valid_o (die_dat_out_valid),
       .die_dat_beat_o  (die_dat_out_beat),
-      .die_dat_ready_i ('1)
+      .die_dat_ready_i ('1),
+      .ord_check_valid_o(ord_check_valid),
+      .ord_check_peer_o (ord_check_peer),
+      .ord_check_src_o  (ord_check_src),
+      .ord_check_seq_o  (ord_check_seq),
+      .ord_check_turn_i (ord_check_turn),
+      .ord_issue_o      (ord_issue)
+  );
+
+  acb_icb_home #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .PORTS      (1)
+  ) u_icb_home (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .check_valid_i(ord_check_valid),
+      .check_peer_i (ord_check_peer),
+      .check_src_i  (ord_check_src),
+      .check_seq_i  (ord_check_seq),
+      .check_turn_o (ord_check_turn),
+      .issue_i      (ord_issue)
   );
 
   initial begin
