@@ -32,7 +32,7 @@ snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victi
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
 commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
-                 ``acb_icb_home``          home (built, not yet connected)
+                 ``acb_icb_home``          home (home part connected, requester part not yet)
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
@@ -104,6 +104,12 @@ next to the slices' own responses. Each outbound channel gives its free lanes
 to sources from one rotating pointer, so a waiting source is passed by every
 other source at most once.
 
+A home's grants wait while any RETRY for that home is still in a lane FIFO.
+Without this, an entry freed just after a retry would let the grant leave
+ahead of the RETRY it answers, and the CD would see a grant for a request it
+does not yet know was retried. A count per home of queued RETRYs (not order
+retries) is enough, because records of one home are granted oldest first.
+
 The port keeps pace with 1.3 reads per cycle when every read is retried once,
 but the die's response lanes do not. Each read then adds a RETRY and a
 CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
@@ -115,8 +121,9 @@ Commit buffer
 
 The commit buffer has a requester part (``acb_icb``) beside the on-die port
 and a home part (``acb_icb_home``) shared by the home trackers of both slices.
-Both are built and tested on their own but not yet connected, so the port
-still ends ordered writes and fences with a routing error.
+The home part is connected. The requester part is built and tested on its
+own but not yet connected, so the port still ends ordered writes and fences
+with a routing error and no ordered write reaches a link.
 
 The requester part keeps per source the expected stamp, a reserved slot, the
 count and home of its outstanding writes, whether its last accepted write has
@@ -141,9 +148,14 @@ forwarded write carries its slot in ``txn`` and its link number in ``ord_seq``.
 The requester tracker returns the slot in the ``txn`` of its WR_GO and COMP,
 marked with ``ordered``, and the port restores the CD's ``txn``, ``ord_src``
 and stamp through the slot for the WR_GO and passes the COMP into the buffer.
-The buffer also watches ordered requests leave the trackers for the link. The
-home part holds the next number per peer and source, and a home tracker sends
-an ordered write to the HN only while the home part reports its turn.
+The buffer also watches ordered requests leave the trackers for the link.
+
+The home part holds the next number per peer and source. Each home tracker
+keeps ``ordered``, ``ord_src`` and ``ord_seq`` per entry and shows one ordered
+write that waits for the HN to the home part per cycle, picked in round robin.
+The pick moves on while the shown write is not in turn, and once it is, the
+write joins the HN request arbitration and stays shown until it goes. The
+tracker then pulses its issue port and the expected number advances.
 
 Sequencer
 ---------
