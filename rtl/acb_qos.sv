@@ -171,8 +171,9 @@ module acb_qos
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class_checks
     `ACB_ASSERT(no_free_below_zero, QOS_CNT_W'(free_count_i[c]) <= used_q[c])
-    `ACB_ASSERT(pool_within_weight,
-                WEIGHTED && alloc_hit[c] && above_floor[c] |-> (round_q[c] < weight[c]))
+    if (WEIGHTED) begin : g_weighted
+      `ACB_ASSERT(pool_within_weight, alloc_hit[c] && above_floor[c] |-> (round_q[c] < weight[c]))
+    end
   end
 `endif
 
