@@ -22,6 +22,10 @@ module acb_rt
     input  logic     [PEER_W-1:0]      req_peer_i,
     output logic     [    NP-1:0][1:0] free_count_o,
 
+    // ordered writes handed to a link, at most one per cycle
+    output logic                 ord_sent_valid_o,
+    output logic [ORD_SRC_W-1:0] ord_sent_src_o,
+
     // remote snoops, per link
     input  logic      [NP-1:0] link_snp_valid_i,
     input  acb_msg_t  [NP-1:0] link_snp_msg_i,
@@ -97,6 +101,9 @@ module acb_rt
     logic [TXN_W-1:0]       cd_txn;
     logic [LINE_ADDR_W-1:0] addr;
     logic [PEER_W-1:0]      peer;
+    logic                   ordered;
+    logic [ORD_SRC_W-1:0]   ord_src;
+    logic [ORD_SEQ_W-1:0]   ord_seq;
   } request_t;
 
   typedef struct packed {
@@ -173,7 +180,7 @@ module acb_rt
   endfunction
 
   function automatic kind_e kind_of(acb_opcode_e opcode, logic ordered);
-    if (ordered) begin
+    if (ordered && (opcode != OP_WR_DEVICE)) begin
       return KIND_ERROR;
     end
     case (opcode)
@@ -530,6 +537,9 @@ module acb_rt
         die_rsp_msg.data_follows = answer.data_follows;
       end
       KIND_WRITE: begin
+        die_rsp_msg.ordered = rsp_picked.request.ordered;
+        die_rsp_msg.ord_src = rsp_picked.request.ord_src;
+        die_rsp_msg.ord_seq = rsp_picked.request.ord_seq;
         if (!rsp_picked.cd_wr_go) begin
           die_rsp_msg.opcode = OP_WR_GO;
           die_rsp_msg.resp   = RESP_OK;
@@ -638,6 +648,14 @@ module acb_rt
   logic        [ N-1:0]                                  dirty_view;
   logic        [ N-1:0]                                  device_view;
   logic        [ N-1:0][AGENT_W-1:0]                     agent_view;
+  logic        [ N-1:0]                                  ordered_view;
+  logic        [ N-1:0][ORD_SRC_W-1:0]                   ord_src_view;
+  logic        [ N-1:0][ORD_SEQ_W-1:0]                   ord_seq_view;
+  logic        [NP-1:0]                                  link_req_valid;
+  logic        [NP-1:0]                                  link_req_ready;
+  logic        [NP-1:0]                                  link_req_ordered;
+  logic        [NP-1:0]                                  ord_link_turn;
+  logic        [PEER_W-1:0]                              ord_link_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
@@ -646,6 +664,9 @@ module acb_rt
       dirty_view[entry]  = request_q[entry].dirty;
       device_view[entry] = request_q[entry].device;
       agent_view[entry]  = request_q[entry].agent;
+      ordered_view[entry] = request_q[entry].ordered;
+      ord_src_view[entry] = request_q[entry].ord_src;
+      ord_seq_view[entry] = request_q[entry].ord_seq;
       for (int unsigned link = 0; link < NP; link++) begin
         req_want[link][entry] = busy_q[entry] && owner_q[entry] && !req_sent_q[entry]
                                 && (kind_q[entry] != KIND_ERROR)
@@ -678,6 +699,9 @@ module acb_rt
         .dirty_i          (dirty_view),
         .device_i         (device_view),
         .agent_i          (agent_view),
+        .ordered_i        (ordered_view),
+        .ord_src_i        (ord_src_view),
+        .ord_seq_i        (ord_seq_view),
         .addr_i           (line_addr),
         .home_txn_i       (home_txn_q),
         .beat_pending_i   (beat_pending),
@@ -695,13 +719,47 @@ module acb_rt
         .read_slot_o      (reader_slot[link]),
         .read_tag_o       (reader_tag[link]),
         .read_grant_i     (read_grant[link]),
-        .req_valid_o      (link_req_valid_o[link]),
+        .req_valid_o      (link_req_valid[link]),
         .req_msg_o        (link_req_msg_o[link]),
-        .req_ready_i      (link_req_ready_i[link]),
+        .req_ready_i      (link_req_ready[link]),
         .rsp_valid_o      (link_rsp_valid_o[link]),
         .rsp_msg_o        (link_rsp_msg_o[link]),
         .rsp_ready_i      (link_rsp_ready_i[link])
     );
+  end
+
+  // The commit buffer watches one ordered write per cycle leave, so ordered requests are
+  // handed to the links in turn. The turn stays on a link until its ordered request is taken.
+  always_comb begin
+    for (int unsigned link = 0; link < NP; link++) begin
+      link_req_ordered[link] = link_req_msg_o[link].ordered;
+      ord_link_turn[link]    = (ord_link_q == PEER_W'(link));
+      link_req_valid_o[link] = link_req_valid[link] && (!link_req_ordered[link] || ord_link_turn[link]);
+      link_req_ready[link]   = link_req_ready_i[link] && link_req_valid_o[link];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_link_q <= '0;
+    end else if ((link_req_valid_o & link_req_ordered & ~link_req_ready) != '0) begin
+      ord_link_q <= ord_link_q;
+    end else if (32'(ord_link_q) == NP - 1) begin
+      ord_link_q <= '0;
+    end else begin
+      ord_link_q <= ord_link_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    ord_sent_valid_o = 1'b0;
+    ord_sent_src_o   = '0;
+    for (int unsigned link = 0; link < NP; link++) begin
+      if (link_req_ready[link] && link_req_ordered[link]) begin
+        ord_sent_valid_o = 1'b1;
+        ord_sent_src_o   = link_req_msg_o[link].ord_src;
+      end
+    end
   end
 
   always_comb begin
@@ -867,7 +925,10 @@ module acb_rt
             agent: req_msg_i.agent,
             cd_txn: req_msg_i.txn,
             addr: req_msg_i.addr,
-            peer: req_peer_i
+            peer: req_peer_i,
+            ordered: req_msg_i.ordered,
+            ord_src: req_msg_i.ord_src,
+            ord_seq: req_msg_i.ord_seq
         };
       end
       if (home_arrive[entry]) begin
@@ -946,6 +1007,7 @@ module acb_rt
   end
 
   `ACB_ASSERT(die_rsp_hold, die_rsp_valid_o && !die_rsp_ready_i |=> $stable(die_rsp_msg_o))
+  `ACB_ASSERT(one_ordered_sent, $onehot0(link_req_ready & link_req_ordered))
   `ACB_ASSERT(die_dat_hold, die_dat_valid_o && !die_dat_ready_i |=> $stable(die_dat_beat_o))
 `endif
 

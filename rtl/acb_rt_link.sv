@@ -21,6 +21,9 @@ module acb_rt_link
     input  logic        [ENTRIES-1:0]                     dirty_i,
     input  logic        [ENTRIES-1:0]                     device_i,
     input  logic        [ENTRIES-1:0][       AGENT_W-1:0] agent_i,
+    input  logic        [ENTRIES-1:0]                     ordered_i,
+    input  logic        [ENTRIES-1:0][     ORD_SRC_W-1:0] ord_src_i,
+    input  logic        [ENTRIES-1:0][     ORD_SEQ_W-1:0] ord_seq_i,
     input  logic        [ENTRIES-1:0][   LINE_ADDR_W-1:0] addr_i,
     input  logic        [ENTRIES-1:0][         TXN_W-1:0] home_txn_i,
     input  logic        [ENTRIES-1:0][BEATS_PER_LINE-1:0] beat_pending_i,
@@ -70,6 +73,9 @@ module acb_rt_link
     logic                   dirty;
     logic                   device;
     logic [AGENT_W-1:0]     agent;
+    logic                   ordered;
+    logic [ORD_SRC_W-1:0]   ord_src;
+    logic [ORD_SEQ_W-1:0]   ord_seq;
     logic [LINE_ADDR_W-1:0] addr;
   } request_view_t;
 
@@ -94,6 +100,9 @@ module acb_rt_link
           dirty: dirty_i[entry],
           device: device_i[entry],
           agent: agent_i[entry],
+          ordered: ordered_i[entry],
+          ord_src: ord_src_i[entry],
+          ord_seq: ord_seq_i[entry],
           addr: addr_i[entry]
       };
       answer_view[entry] = '{
@@ -144,6 +153,9 @@ module acb_rt_link
     req_msg.src_socket = socket_id_i;
     req_msg.dst_socket = socket_of(socket_id_i, HOME_PEER, SOCKETS);
     req_msg.agent      = req_view.agent;
+    req_msg.ordered    = req_view.ordered;
+    req_msg.ord_src    = req_view.ord_src;
+    req_msg.ord_seq    = req_view.ord_seq;
     req_msg.txn        = rt_id(req_index);
     req_msg.addr       = req_view.addr;
   end
