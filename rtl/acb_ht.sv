@@ -235,7 +235,6 @@ module acb_ht
       want_job[entry] = (state_q[entry] == HT_SNOOP);
       want_release[entry] = (state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
           && !entry_pin_i[entry];
-      want_ord[entry] = (state_q[entry] == HT_HN_REQ) && ordered_q[entry];
       for (int unsigned link = 0; link < NP; link++) begin
         want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ)
                                    && (!ordered_q[entry] || ord_go[entry])
@@ -243,6 +242,12 @@ module acb_ht
         want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY))
                                   && (peer_q[entry] == PEER_W'(link));
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      want_ord[entry] = (state_q[entry] == HT_HN_REQ) && ordered_q[entry];
     end
   end
 

@@ -62,7 +62,10 @@ module acb_icb
     // completions to the die in stamp order
     output logic     rel_valid_o,
     output acb_msg_t rel_msg_o,
-    input  logic     rel_ready_i
+    input  logic     rel_ready_i,
+
+    // a write ended by the routing check leaves for the die
+    output logic rel_route_err_o
 );
 
   `include "acb_assert.svh"
@@ -108,6 +111,7 @@ module acb_icb
   logic       [    DEPTH-1:0]                               slot_fence_q;
   logic       [    DEPTH-1:0]                               slot_done_q;
   logic       [    DEPTH-1:0]                               slot_error_q;
+  logic       [    DEPTH-1:0]                               slot_route_q;
   logic       [    DEPTH-1:0]                               slot_first_q;
 
   // request decision
@@ -450,6 +454,7 @@ module acb_icb
       slot_agent_q[accept_slot] <= req_agent_i;
       slot_class_q[accept_slot] <= req_class;
       slot_fence_q[accept_slot] <= req_fence_i;
+      slot_route_q[accept_slot] <= req_error_i;
     end
   end
 
@@ -528,6 +533,10 @@ module acb_icb
     release_msg.txn     = slot_txn_q[release_slot];
     release_msg.ord_src = release_src;
     release_msg.ord_seq = slot_seq_q[release_slot];
+    // Only completions of the routing check carry rtxn 0, so the others carry their slot.
+    if (!slot_route_q[release_slot]) begin
+      release_msg.rtxn = {UNIT_RT, 1'b0, TXN_INDEX_W'(release_slot)};
+    end
     if (slot_fence_q[release_slot] ? failed_q[release_src] : slot_error_q[release_slot]) begin
       release_msg.resp = RESP_ERR;
     end else begin
@@ -552,7 +561,8 @@ module acb_icb
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign rel_valid_o    = !rel_empty;
+  assign rel_valid_o     = !rel_empty;
+  assign rel_route_err_o = release_go && slot_route_q[release_slot] && !slot_fence_q[release_slot];
 
   // slot contents
   assign lookup_txn_o   = slot_txn_q[lookup_slot_i];

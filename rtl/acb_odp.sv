@@ -81,6 +81,10 @@ module acb_odp
     input  acb_beat_t [DAT_SRC-1:0] out_dat_beat_i,
     output logic      [DAT_SRC-1:0] out_dat_ready_o,
 
+    // ordered writes handed to a link by the requester trackers
+    input logic [NUM_SLICES-1:0]                ord_sent_valid_i,
+    input logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src_i,
+
     // routing errors, retries and grants
     output logic route_err_o
 );
@@ -95,7 +99,11 @@ module acb_odp
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
   localparam int unsigned RETRY_HELD_W = $clog2(NP * LOCAL_RSP_DEPTH + 1);
-  localparam int unsigned RSP_SOURCES = RSP_SRC + 2 * NP;
+  localparam int unsigned RSP_SOURCES = RSP_SRC + 2 * NP + 2;
+  localparam int unsigned ORD_GRANT_SOURCE = RSP_SRC + 2 * NP;
+  localparam int unsigned RELEASE_SOURCE = RSP_SRC + 2 * NP + 1;
+  localparam int unsigned ICB_DEPTH = 128;
+  localparam int unsigned SLOT_W = $clog2(ICB_DEPTH);
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
 
@@ -121,11 +129,78 @@ module acb_odp
   logic      [         NP-1:0]                                 retry;
   logic      [         NP-1:0]                                 reject_request;
   logic      [         NP-1:0]                                 reject;
+  logic      [         NP-1:0]                                 reject_grant;
   logic      [         NP-1:0]                                 record_full;
+
+  // ordered writes and fences, one lane per cycle to the commit buffer
+  logic      [         NP-1:0]                                 check_ordered;
+  logic      [         NP-1:0]                                 ord_request;
+  logic      [         NP-1:0]                                 ord_lane;
+  logic                                                        ord_any;
+  // only the fields the commit buffer takes are read
+  // verilator lint_off UNUSEDSIGNAL
+  acb_msg_t                                                    ord_msg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [     PEER_W-1:0]                                 ord_peer;
+  logic                                                        ord_slice;
+  logic                                                        ord_error;
+  logic                                                        ord_fence;
+  logic                                                        ord_write;
+  logic                                                        ord_entry_free;
+  logic                                                        ord_entry_now;
+  logic                                                        ord_present;
+  logic                                                        ord_accept;
+  logic                                                        ord_order_retry;
+  logic                                                        ord_entry_retry;
+  logic                                                        ord_stale;
+  logic      [     SLOT_W-1:0]                                 ord_slot;
+  logic      [  ORD_SEQ_W-1:0]                                 ord_number;
+  logic                                                        ord_forward;
+  logic                                                        ord_err_now;
+  logic      [         NP-1:0]                                 ord_done;
+  logic      [         NP-1:0]                                 ord_entry_retry_lane;
+  acb_msg_t  [         NP-1:0]                                 lane_msg;
+
+  // order grants
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                icb_can_alloc;
+  logic                                                        ord_grant_valid;
+  logic                                                        ord_grant_write;
+  logic      [    AGENT_W-1:0]                                 ord_grant_agent;
+  logic      [  ORD_SRC_W-1:0]                                 ord_grant_src;
+  logic      [  ORD_SEQ_W-1:0]                                 ord_grant_seq;
+  logic      [     PEER_W-1:0]                                 ord_grant_peer;
+  logic                                                        ord_grant_slice;
+  logic      [ NUM_SLICES-1:0]                                 ord_grant_alloc;
+  acb_msg_t                                                    ord_grant_msg;
+  logic                                                        ord_grant_full;
+  logic                                                        ord_grant_empty;
+  acb_msg_t                                                    ord_grant_head;
+
+  // ordered completions and WR_GOs of the requester trackers
+  logic      [    RSP_SRC-1:0]                                 ord_comp_request;
+  logic      [    RSP_SRC-1:0]                                 ord_comp_take;
+  logic      [    RSP_SRC-1:0]                                 ord_wr_go_request;
+  logic      [    RSP_SRC-1:0]                                 ord_wr_go_pick;
+  logic                                                        icb_comp_valid;
+  logic      [     SLOT_W-1:0]                                 icb_comp_slot;
+  logic                                                        icb_comp_error;
+  logic      [     SLOT_W-1:0]                                 icb_wr_go_slot;
+  logic      [    TXN_W-1:0]                                   lookup_txn;
+  logic      [  AGENT_W-1:0]                                   lookup_agent;
+  logic      [  ORD_SRC_W-1:0]                                 lookup_src;
+  logic      [  ORD_SEQ_W-1:0]                                 lookup_seq;
+  logic      [    RSP_SRC-1:0]                                 slice_rsp_valid;
+  acb_msg_t  [    RSP_SRC-1:0]                                 slice_rsp_msg;
+  logic                                                        release_valid;
+  logic                                                        release_route_err;
+  acb_msg_t                                                    release_raw;
+  acb_msg_t                                                    release_msg;
+  logic      [RETRY_HELD_W-1:0]                                ord_retry_held_q;
 
   // one forward per slice
   logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_request;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_grant;
+  logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_won;
   logic      [ NUM_SLICES-1:0]                                 forward_any;
   logic      [ NUM_SLICES-1:0]                                 forward_reserved;
   logic      [ NUM_SLICES-1:0][     PEER_W-1:0]                forward_peer;
@@ -394,8 +469,11 @@ module acb_odp
       end
     end
 
-    assign want_forward[l] = check_valid[l] && !check_error[l] && (use_reservation[l] || may_alloc[l]);
-    assign want_retry[l] = check_valid[l] && !check_error[l] && !want_forward[l];
+    assign check_ordered[l] = check_valid[l] && ((check_msg[l].opcode == OP_FENCE)
+                           || ((check_msg[l].opcode == OP_WR_DEVICE) && check_msg[l].ordered));
+    assign want_forward[l] = check_valid[l] && !check_ordered[l] && !check_error[l]
+                          && (use_reservation[l] || may_alloc[l]);
+    assign want_retry[l] = check_valid[l] && !check_ordered[l] && !check_error[l] && !want_forward[l];
 
     always_comb begin
       forward[l] = 1'b0;
@@ -405,8 +483,9 @@ module acb_odp
     end
 
     assign retry[l] = want_retry[l] && !local_full[l] && !record_full[l];
-    assign reject_request[l] = check_valid[l] && check_error[l] && !local_full[l];
-    assign advance[l] = !check_valid[l] || forward[l] || retry[l] || reject[l];
+    assign reject_request[l] = check_valid[l] && !check_ordered[l] && check_error[l] && !local_full[l];
+    assign reject[l] = reject_grant[l] && !ord_err_now;
+    assign advance[l] = !check_valid[l] || forward[l] || retry[l] || reject[l] || ord_done[l];
 
     always_comb begin
       record_full[l] = 1'b0;
@@ -416,24 +495,46 @@ module acb_odp
     end
 
     // retry or routing error toward the requester
-    assign local_push[l] = retry[l] || reject[l];
+    assign local_push[l] = retry[l] || reject[l]
+                        || (ord_lane[l] && ord_present && (ord_order_retry || ord_entry_retry || ord_stale));
 
     always_comb begin
       local_msg[l]              = check_msg[l];
       local_msg[l].data_follows = 1'b0;
       local_msg[l].dirty        = 1'b0;
       local_msg[l].rtxn         = '0;
-      if (check_error[l]) begin
-        local_msg[l].opcode = OP_COMP;
-        local_msg[l].resp   = RESP_ERR;
-        local_msg[l].state  = ST_I;
+      local_msg[l].ordered      = 1'b0;
+      if (check_ordered[l] ? ord_stale : check_error[l]) begin
+        local_msg[l].opcode  = OP_COMP;
+        local_msg[l].resp    = RESP_ERR;
+        local_msg[l].state   = ST_I;
+        local_msg[l].ordered = check_ordered[l];
       end else begin
         local_msg[l].opcode     = OP_RETRY;
         local_msg[l].resp       = RESP_OK;
         local_msg[l].src_socket = socket_id_i;
         local_msg[l].dst_socket = check_home[l];
+        if (check_ordered[l] && ord_order_retry) begin
+          local_msg[l].ordered = 1'b1;
+          if (ord_fence || ord_error) begin
+            local_msg[l].dst_socket = socket_id_i;
+          end
+        end
       end
     end
+
+    // an accepted ordered write carries its slot as txn and its link number
+    always_comb begin
+      lane_msg[l] = check_msg[l];
+      if (check_ordered[l]) begin
+        lane_msg[l].txn     = TXN_W'(ord_slot);
+        lane_msg[l].ord_seq = ord_number;
+      end
+    end
+
+    assign ord_entry_retry_lane[l] = ord_lane[l] && ord_present && ord_entry_retry;
+    assign ord_done[l] = ord_lane[l] && ord_present
+                      && ((ord_accept && !ord_forward) || ord_order_retry || ord_entry_retry || ord_stale);
 
     // verilator lint_off PINCONNECTEMPTY
     acb_fifo #(
@@ -459,8 +560,9 @@ module acb_odp
     // grant takes the quota of the slice in the same cycle.
     always_comb begin
       for (int unsigned l = 0; l < NP; l++) begin
-        forward_request[s][l] = want_forward[l] && (check_slice[l] == s[0])
-                             && (use_reservation[l] || !grant_send[s]);
+        forward_request[s][l] = (want_forward[l] || (ord_lane[l] && ord_write && !ord_error))
+                             && (check_slice[l] == s[0])
+                             && (use_reservation[l] || (!grant_send[s] && !ord_grant_alloc[s]));
       end
     end
 
@@ -471,11 +573,18 @@ module acb_odp
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (forward_request[s]),
-        .grant_o      (forward_grant[s]),
+        .grant_o      (forward_won[s]),
         .grant_index_o(),
         .advance_i    (1'b1)
     );
     // verilator lint_on PINCONNECTEMPTY
+
+    // an ordered write that won goes only when the commit buffer accepts it
+    always_comb begin
+      for (int unsigned l = 0; l < NP; l++) begin
+        forward_grant[s][l] = forward_won[s][l] && (!check_ordered[l] || ord_forward);
+      end
+    end
 
     assign forward_any[s] = (forward_grant[s] != '0);
 
@@ -484,7 +593,7 @@ module acb_odp
       forward_peer[s]     = '0;
       forward_reserved[s] = 1'b0;
       for (int unsigned l = 0; l < NP; l++) begin
-        forward_msg[s]      = forward_msg[s] | ({MSG_W{forward_grant[s][l]}} & check_msg[l]);
+        forward_msg[s]      = forward_msg[s] | ({MSG_W{forward_grant[s][l]}} & lane_msg[l]);
         forward_peer[s]     = forward_peer[s] | ({PEER_W{forward_grant[s][l]}} & check_peer[l]);
         forward_reserved[s] = forward_reserved[s] || (forward_grant[s][l] && use_reservation[l]);
       end
@@ -500,9 +609,14 @@ module acb_odp
       req_msg_o[s].dst_socket = socket_of(socket_id_i, forward_peer[s], SOCKETS);
     end
 
-    // quota, with credit grants first
+    // quota, with order grants first and credit grants next
+    assign ord_grant_alloc[s] = ord_grant_valid && ord_grant_write && (ord_grant_slice == s[0]);
+
     always_comb begin
-      if (grant_send[s]) begin
+      if (ord_grant_alloc[s]) begin
+        alloc_valid[s] = 1'b1;
+        alloc_class[s] = $bits(alloc_class[s])'(ord_grant_peer);
+      end else if (grant_send[s]) begin
         alloc_valid[s] = 1'b1;
         alloc_class[s] = $bits(alloc_class[s])'(grant_peer[s]);
       end else begin
@@ -550,6 +664,7 @@ module acb_odp
         for (int unsigned p = 0; p < NP; p++) begin
           reserved_q[s][p] <= reserved_q[s][p]
                             + QOS_CNT_W'(grant_send[s] && (32'(grant_peer[s]) == p))
+                            + QOS_CNT_W'(ord_grant_alloc[s] && (32'(ord_grant_peer) == p))
                             - QOS_CNT_W'(forward_any[s] && forward_reserved[s] && (32'(forward_peer[s]) == p));
         end
       end
@@ -569,18 +684,25 @@ module acb_odp
       end
     end
 
+    logic [NP-1:0] grant_won;
+
     acb_rr_arb #(
         .N(NP)
     ) u_grant_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (grant_candidate[s]),
-        .grant_o      (grant_onehot[s]),
+        .grant_o      (grant_won),
         .grant_index_o(grant_peer[s]),
         .advance_i    (1'b1)
     );
 
-    assign grant_send[s] = (grant_candidate[s] != '0);
+    assign grant_send[s]   = (grant_candidate[s] != '0) && !ord_grant_alloc[s];
+    assign grant_onehot[s] = grant_won & {NP{grant_send[s]}};
+
+    for (genvar p = 0; p < NP; p++) begin : g_icb_can
+      assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p];
+    end
   end
 
   // A grant waits while a RETRY for its home is still queued toward the die, because an entry
@@ -593,7 +715,8 @@ module acb_odp
         logic [RETRY_HELD_W-1:0] count;
         count = retry_held_q[p];
         for (int unsigned l = 0; l < NP; l++) begin
-          count = count + RETRY_HELD_W'(retry[l] && (check_class[l] == CLASS_W'(p)));
+          count = count + RETRY_HELD_W'((retry[l] || ord_entry_retry_lane[l])
+                                        && (check_class[l] == CLASS_W'(p)));
           count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
                                         && !local_head[l].ordered
                                         && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
@@ -614,7 +737,7 @@ module acb_odp
   for (genvar p = 0; p < NP; p++) begin : g_home
     always_comb begin
       for (int unsigned l = 0; l < NP; l++) begin
-        record_push[p][l] = retry[l] && (check_class[l] == CLASS_W'(p));
+        record_push[p][l] = (retry[l] || ord_entry_retry_lane[l]) && (check_class[l] == CLASS_W'(p));
         lane_agent[p][l]  = check_msg[l].agent;
       end
     end
@@ -675,6 +798,227 @@ module acb_odp
     // verilator lint_on PINCONNECTEMPTY
   end
 
+  // ordered requests, one lane per cycle in turn
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      ord_request[l] = check_ordered[l] && !local_full[l] && !record_full[l];
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_arb #(
+      .N(NP)
+  ) u_ord_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ord_request),
+      .grant_o      (ord_lane),
+      .grant_index_o(),
+      .advance_i    (1'b1)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    ord_msg        = '0;
+    ord_peer       = '0;
+    ord_slice      = 1'b0;
+    ord_error      = 1'b0;
+    ord_entry_free = 1'b0;
+    ord_entry_now  = 1'b0;
+    for (int unsigned l = 0; l < NP; l++) begin
+      if (ord_lane[l]) begin
+        ord_msg        = check_msg[l];
+        ord_peer       = check_peer[l];
+        ord_slice      = check_slice[l];
+        ord_error      = check_error[l];
+        ord_entry_free = use_reservation[l] || may_alloc[l];
+        ord_entry_now  = forward_won[check_slice[l]][l];
+      end
+    end
+  end
+
+  // A write that could take an entry but lost its slice to another lane is not shown, so it
+  // holds instead of being retried.
+  assign ord_any     = (ord_lane != '0);
+  assign ord_fence   = (ord_msg.opcode == OP_FENCE);
+  assign ord_write   = !ord_fence;
+  // A write ended by the routing check is counted when its COMP is released, so its count and
+  // its COMP keep the order of the other routing errors. Nothing is shown in that cycle, because
+  // a stale stamp would count a second error.
+  assign ord_present = ord_any && !release_route_err
+                    && (ord_fence || ord_error || !ord_entry_free || ord_entry_now);
+  assign ord_forward = ord_accept && ord_write && !ord_error;
+  assign ord_err_now = (ord_present && ord_stale) || release_route_err;
+
+  acb_icb #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .DEPTH      (ICB_DEPTH)
+  ) u_icb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (ord_present),
+      .req_fence_i      (ord_fence),
+      .req_error_i      (ord_error),
+      .req_peer_i       (ord_peer),
+      .req_slice_i      (ord_slice),
+      .req_agent_i      (ord_msg.agent),
+      .req_src_i        (ord_msg.ord_src),
+      .req_seq_i        (ord_msg.ord_seq),
+      .req_txn_i        (ord_msg.txn),
+      .req_granted_i    (ord_msg.granted),
+      .req_entry_ok_i   (ord_entry_free),
+      .req_accept_o     (ord_accept),
+      .req_order_retry_o(ord_order_retry),
+      .req_entry_retry_o(ord_entry_retry),
+      .req_stale_o      (ord_stale),
+      // verilator lint_off PINCONNECTEMPTY
+      .req_hold_o       (),
+      // verilator lint_on PINCONNECTEMPTY
+      .req_slot_o       (ord_slot),
+      .req_number_o     (ord_number),
+      .can_alloc_i      (icb_can_alloc),
+      .grant_room_i     (!ord_grant_full && (ord_retry_held_q == '0)),
+      .grant_valid_o    (ord_grant_valid),
+      .grant_write_o    (ord_grant_write),
+      .grant_agent_o    (ord_grant_agent),
+      .grant_src_o      (ord_grant_src),
+      .grant_seq_o      (ord_grant_seq),
+      .grant_peer_o     (ord_grant_peer),
+      .grant_slice_o    (ord_grant_slice),
+      .comp_valid_i     (icb_comp_valid),
+      .comp_slot_i      (icb_comp_slot),
+      .comp_error_i     (icb_comp_error),
+      .lookup_slot_i    (icb_wr_go_slot),
+      .lookup_txn_o     (lookup_txn),
+      .lookup_agent_o   (lookup_agent),
+      .lookup_src_o     (lookup_src),
+      .lookup_seq_o     (lookup_seq),
+      .sent_valid_i     (ord_sent_valid_i),
+      .sent_src_i       (ord_sent_src_i),
+      .rel_valid_o      (release_valid),
+      .rel_msg_o        (release_raw),
+      .rel_ready_i      (out_rsp_ready[RELEASE_SOURCE]),
+      .rel_route_err_o  (release_route_err)
+  );
+
+  always_comb begin
+    release_msg            = release_raw;
+    release_msg.src_socket = socket_id_i;
+    release_msg.dst_socket = socket_id_i;
+  end
+
+  // Order grants wait while an order RETRY is queued toward the die, for the same reason as
+  // the credit grants.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_retry_held_q <= '0;
+    end else begin
+      logic [RETRY_HELD_W-1:0] count;
+      count = ord_retry_held_q + RETRY_HELD_W'(ord_present && ord_order_retry);
+      for (int unsigned l = 0; l < NP; l++) begin
+        count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
+                                      && local_head[l].ordered);
+      end
+      ord_retry_held_q <= count;
+    end
+  end
+
+  always_comb begin
+    ord_grant_msg            = '0;
+    ord_grant_msg.opcode     = OP_CREDIT_GRANT;
+    ord_grant_msg.resp       = RESP_OK;
+    ord_grant_msg.state      = ST_I;
+    ord_grant_msg.ordered    = 1'b1;
+    ord_grant_msg.agent      = ord_grant_agent;
+    ord_grant_msg.ord_src    = ord_grant_src;
+    ord_grant_msg.ord_seq    = ord_grant_seq;
+    ord_grant_msg.src_socket = socket_id_i;
+    ord_grant_msg.dst_socket = socket_id_i;
+    if (ord_grant_write) begin
+      ord_grant_msg.dst_socket = socket_of(socket_id_i, ord_grant_peer, SOCKETS);
+      ord_grant_msg.txn        = TXN_W'({2'b00, ord_grant_slice, TXN_INDEX_W'(0)});
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo #(
+      .T    (acb_msg_t),
+      .DEPTH(GRANT_DEPTH)
+  ) u_ord_grant_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ord_grant_valid),
+      .data_i (ord_grant_msg),
+      .full_o (ord_grant_full),
+      .pop_i  (out_rsp_ready[ORD_GRANT_SOURCE]),
+      .data_o (ord_grant_head),
+      .empty_o(ord_grant_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Ordered COMPs of the trackers go into the commit buffer, one per cycle. Ordered WR_GOs
+  // leave one per cycle, with the CD's txn, agent and stamp restored through the slot.
+  always_comb begin
+    for (int unsigned j = 0; j < RSP_SRC; j++) begin
+      ord_comp_request[j]  = out_rsp_valid_i[j] && out_rsp_msg_i[j].ordered
+                          && (out_rsp_msg_i[j].opcode == OP_COMP);
+      ord_wr_go_request[j] = out_rsp_valid_i[j] && out_rsp_msg_i[j].ordered
+                          && (out_rsp_msg_i[j].opcode == OP_WR_GO);
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_arb #(
+      .N(RSP_SRC)
+  ) u_comp_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ord_comp_request),
+      .grant_o      (ord_comp_take),
+      .grant_index_o(),
+      .advance_i    (1'b1)
+  );
+
+  acb_rr_arb #(
+      .N(RSP_SRC)
+  ) u_wr_go_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ord_wr_go_request),
+      .grant_o      (ord_wr_go_pick),
+      .grant_index_o(),
+      .advance_i    (1'b1)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    icb_comp_slot  = '0;
+    icb_comp_error = 1'b0;
+    icb_wr_go_slot = '0;
+    for (int unsigned j = 0; j < RSP_SRC; j++) begin
+      icb_comp_slot  = icb_comp_slot | ({SLOT_W{ord_comp_take[j]}} & out_rsp_msg_i[j].txn[SLOT_W-1:0]);
+      icb_comp_error = icb_comp_error || (ord_comp_take[j] && (out_rsp_msg_i[j].resp == RESP_ERR));
+      icb_wr_go_slot = icb_wr_go_slot | ({SLOT_W{ord_wr_go_pick[j]}} & out_rsp_msg_i[j].txn[SLOT_W-1:0]);
+    end
+  end
+
+  assign icb_comp_valid = (ord_comp_take != '0);
+
+  always_comb begin
+    for (int unsigned j = 0; j < RSP_SRC; j++) begin
+      slice_rsp_valid[j] = out_rsp_valid_i[j] && !ord_comp_request[j]
+                        && (!ord_wr_go_request[j] || ord_wr_go_pick[j]);
+      slice_rsp_msg[j]   = out_rsp_msg_i[j];
+      if (ord_wr_go_pick[j]) begin
+        slice_rsp_msg[j].txn     = lookup_txn;
+        slice_rsp_msg[j].agent   = lookup_agent;
+        slice_rsp_msg[j].ord_src = lookup_src;
+        slice_rsp_msg[j].ord_seq = lookup_seq;
+      end
+    end
+  end
+
   // The error count takes one pulse per cycle, so routing errors leave one at a time.
   // verilator lint_off PINCONNECTEMPTY
   acb_rr_arb #(
@@ -683,18 +1027,18 @@ module acb_odp
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (reject_request),
-      .grant_o      (reject),
+      .grant_o      (reject_grant),
       .grant_index_o(),
       .advance_i    (1'b1)
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign route_err_o     = |reject;
+  assign route_err_o     = (|reject) || ord_err_now;
 
   // outbound channels
-  assign out_rsp_valid   = {~grant_empty, ~local_empty, out_rsp_valid_i};
-  assign out_rsp_msg     = {grant_head, local_head, out_rsp_msg_i};
-  assign out_rsp_ready_o = out_rsp_ready[RSP_SRC-1:0];
+  assign out_rsp_valid   = {release_valid, ~ord_grant_empty, ~grant_empty, ~local_empty, slice_rsp_valid};
+  assign out_rsp_msg     = {release_msg, ord_grant_head, grant_head, local_head, slice_rsp_msg};
+  assign out_rsp_ready_o = out_rsp_ready[RSP_SRC-1:0] | ord_comp_take;
 
   acb_odp_out #(
       .T         (acb_msg_t),
@@ -812,7 +1156,7 @@ module acb_odp
       reserved_wait_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NP; l++) begin
-        if (check_valid[l] && use_reservation[l] && !forward[l]) begin
+        if (check_valid[l] && !check_ordered[l] && use_reservation[l] && !forward[l]) begin
           reserved_wait_q[l] <= reserved_wait_q[l] + 1'b1;
         end else begin
           reserved_wait_q[l] <= '0;
@@ -823,7 +1167,8 @@ module acb_odp
 
   for (genvar l = 0; l < NP; l++) begin : g_lane_req_checks
     `ACB_ASSERT(granted_has_reservation,
-                check_valid[l] && !check_error[l] && check_msg[l].granted |-> use_reservation[l])
+                check_valid[l] && !check_error[l] && check_msg[l].granted
+                && !(check_ordered[l] && (check_msg[l].opcode == OP_FENCE)) |-> use_reservation[l])
     `ACB_ASSERT(one_outcome, $onehot0({forward[l], retry[l], reject[l]}))
     `ACB_ASSERT(reserved_forward_bound, 32'(reserved_wait_q[l]) < NP)
     `ACB_ASSERT(local_push_room, local_push[l] |-> !local_full[l])

@@ -89,8 +89,8 @@ module acb_odp_route
 
     error = (32'(home) >= NUM_SOCKETS) || (home == socket_id_i);
 
-    // ordered writes and fences wait for the commit buffer
-    if (resolve_msg_q.ordered || (opcode == OP_FENCE)) begin
+    // the ordered bit is defined for WR_DEVICE only
+    if (resolve_msg_q.ordered && (opcode != OP_WR_DEVICE) && (opcode != OP_FENCE)) begin
       error = 1'b1;
     end
 
@@ -105,7 +105,8 @@ module acb_odp_route
           error = 1'b1;
         end
       end
-      default: error = 1'b1;
+      OP_FENCE: error = 1'b0;
+      default:  error = 1'b1;
     endcase
   end
 
@@ -143,7 +144,8 @@ module acb_odp_route
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(range_onehot_match, range_found |-> range_onehot[range_index])
-  `ACB_ASSERT(peer_in_range, valid_o && !error_o |-> 32'(peer_o) < NUM_SOCKETS - 1)
+  `ACB_ASSERT(peer_in_range,
+              valid_o && !error_o && (msg_o.opcode != OP_FENCE) |-> 32'(peer_o) < NUM_SOCKETS - 1)
 `endif
 
 endmodule

@@ -165,6 +165,8 @@ module acb_top
   logic [NUM_SLICES-1:0][ORD_SEQ_W-1:0] ord_check_seq;
   logic [NUM_SLICES-1:0] ord_check_turn;
   logic [NUM_SLICES-1:0] ord_issue;
+  logic [NUM_SLICES-1:0] ord_sent_valid;
+  logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src;
 
   // reset
   acb_rst_sync u_rst_sync (
@@ -293,6 +295,8 @@ module acb_top
     .req_msg_o       (odp_req_msg),
     .req_peer_o      (odp_req_peer),
     .rt_free_count_i (rt_free_count),
+    .ord_sent_valid_i(ord_sent_valid),
+    .ord_sent_src_i  (ord_sent_src),
     .snp_valid_o     (odp_snp_valid),
     .snp_msg_o       (odp_snp_msg),
     .snp_ready_i     (odp_snp_ready),
@@ -490,7 +494,9 @@ module acb_top
       .ord_check_src_o  (ord_check_src[s]),
       .ord_check_seq_o  (ord_check_seq[s]),
       .ord_check_turn_i (ord_check_turn[s]),
-      .ord_issue_o      (ord_issue[s])
+      .ord_issue_o      (ord_issue[s]),
+      .ord_sent_valid_o (ord_sent_valid[s]),
+      .ord_sent_src_o   (ord_sent_src[s])
     );
   end
 

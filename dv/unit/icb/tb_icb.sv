@@ -124,7 +124,8 @@ module tb_icb;
       .sent_src_i       (sent_src),
       .rel_valid_o      (rel_valid),
       .rel_msg_o        (rel_msg),
-      .rel_ready_i      (rel_ready)
+      .rel_ready_i      (rel_ready),
+      .rel_route_err_o  ()
   );
 
   // home side

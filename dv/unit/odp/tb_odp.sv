@@ -214,6 +214,8 @@ module tb_odp;
       .req_msg_o       (req_msg),
       .req_peer_o      (req_peer),
       .rt_free_count_i (rt_free_count),
+      .ord_sent_valid_i('0),
+      .ord_sent_src_i  ('0),
       .snp_valid_o     (snp_valid),
       .snp_msg_o       (snp_msg),
       .snp_ready_i     (snp_ready),
@@ -333,6 +335,7 @@ module tb_odp;
     if (!found) begin
       home = ref_intlv[4'(msg.addr>>ref_shift)];
     end
+    // ordered requests carry a stamp 128 away from the expected one, so they end at once
     error = (home == OWN) || msg.ordered || (msg.opcode == OP_FENCE);
     if ((msg.opcode == OP_RD_DEVICE) || (msg.opcode == OP_WR_DEVICE)) begin
       error = error || !device;
@@ -426,10 +429,12 @@ module tb_odp;
       default: msg.opcode = OP_RD_SHARED;
     endcase
     if (kind < 3) begin
-      msg.opcode = OP_FENCE;
+      msg.opcode  = OP_FENCE;
+      msg.ord_seq = 8'd128;
     end else if (kind < 6) begin
       msg.opcode  = OP_WR_DEVICE;
       msg.ordered = 1'b1;
+      msg.ord_seq = 8'd128;
     end
     pick = $urandom % 5;
     unique case (pick)
