@@ -42,6 +42,9 @@ class acb_caching_domain;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
 
+  // next ordering stamp per agent, each agent being its own ordering source
+  int ord_stamp[int];
+
   function new(acb_die die);
     this.die = die;
     cfg = die.cfg;
@@ -246,7 +249,8 @@ class acb_caching_domain;
   // one request to the bridge, through retry and credit grant, up to its response
   task automatic bridge_txn(int agent, acb_opcode_e opcode, longint la, bit expect_err, acb_line_t wdata,
                             logic [63:0] wmask, bit wpoison, output acb_msg_t resp, output acb_line_t rdata,
-                            output bit rpoison, output int status, input bit release_at_wr_go = 0);
+                            output bit rpoison, output int status, input bit release_at_wr_go = 0,
+                            input bit ordered = 0, input int ord_seq = 0);
     acb_slot slot;
     acb_msg_t m;
     acb_msg_t r;
@@ -263,6 +267,10 @@ class acb_caching_domain;
     m.dst_socket = SOCKET_W'(home < 0 ? 0 : home);
     m.device = opcode inside {OP_RD_DEVICE, OP_WR_DEVICE};
     m.state = ST_I;
+    m.ordered = ordered;
+    m.ord_src = ORD_SRC_W'(agent);
+    m.ord_seq = ORD_SEQ_W'(ord_seq);
+    if (opcode == OP_FENCE) m.dst_socket = SOCKET_W'(socket);
     granted = 0;
     status = 0;
     rpoison = 0;
@@ -285,9 +293,11 @@ class acb_caching_domain;
       if (r.opcode != OP_RETRY) break;
       sb.retries++;
       if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
-      if (r.agent != agent || int'(r.dst_socket) != home) sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d",
-                                                                            socket, la, r.agent, r.dst_socket));
-      key = retry_key(agent, home, slice_of(la[LINE_ADDR_W-1:0]));
+      if (r.agent != agent || int'(r.dst_socket) != int'(m.dst_socket)) begin
+        sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d", socket, la, r.agent, r.dst_socket));
+      end
+      if (ordered) check_ordered(r, agent, ord_seq);
+      key = retry_key(agent, int'(m.dst_socket), slice_of(la[LINE_ADDR_W-1:0]));
       if (pending_grants.exists(key) && pending_grants[key] > 0) begin
         pending_grants[key]--;
       end else begin
@@ -301,6 +311,7 @@ class acb_caching_domain;
       granted = 1;
     end
     resp = r;
+    if (ordered) check_ordered(r, agent, ord_seq);
     if (r.agent != agent) sb.fail($sformatf("s%0d CD: %s for %h with agent %0d, expected %0d", socket,
                                             r.opcode.name(), la, r.agent, agent));
     if (r.opcode == OP_COMP && r.resp == RESP_ERR) begin
@@ -347,6 +358,7 @@ class acb_caching_domain;
           end
           if (r.opcode != OP_COMP || r.resp != RESP_OK) sb.fail($sformatf("s%0d CD: %s of %h ended with %s", socket,
                                                                           opcode.name(), la, r.opcode.name()));
+          if (ordered) check_ordered(r, agent, ord_seq);
         end
       end
       default: begin
@@ -653,6 +665,65 @@ class acb_caching_domain;
     if (home == socket) die.hn.write_device(la, data, mask);
     else bridge_txn(agent, OP_WR_DEVICE, la, 0, data, mask, 0, r, line, bad, status);
     if (status == 0) sb.dev_write_end(la);
+  endtask
+
+  // an entry retry of an ordered write carries ordered 0, with the source and stamp
+  function void check_ordered(acb_msg_t r, int agent, int ord_seq);
+    if ((!r.ordered && r.opcode != OP_RETRY) || int'(r.ord_src) != agent || int'(r.ord_seq) != ord_seq) begin
+      sb.fail($sformatf("s%0d CD: %s for stamp %0d of source %0d carries ordered %0b source %0d stamp %0d", socket,
+                        r.opcode.name(), ord_seq, agent, r.ordered, r.ord_src, r.ord_seq));
+    end
+  endfunction
+
+  function int next_stamp(int agent);
+    int stamp;
+    if (!ord_stamp.exists(agent)) ord_stamp[agent] = 0;
+    stamp = ord_stamp[agent];
+    ord_stamp[agent] = (stamp + 1) % 256;
+    return stamp;
+  endfunction
+
+  // an ordered device write, its stamp taken at issue
+  task automatic ordered_write(int agent, longint la);
+    longint t;
+    acb_msg_t r;
+    acb_line_t line;
+    acb_line_t data;
+    logic [63:0] mask;
+    bit bad;
+    bit ok;
+    int status;
+    int stamp;
+    active_ops++;
+    lock(la, ok);
+    if (!ok) begin
+      active_ops--;
+      return;
+    end
+    t = sb.open_txn(socket, "ordered write");
+    data = {random_beat(), random_beat()};
+    mask = {$urandom, $urandom};
+    stamp = next_stamp(agent);
+    sb.dev_write_begin(la, data, mask);
+    bridge_txn(agent, OP_WR_DEVICE, la, 0, data, mask, 0, r, line, bad, status, 0, 1, stamp);
+    if (status == 0) sb.dev_write_end(la);
+    unlock(la);
+    sb.close_txn(t, status == 2);
+    active_ops--;
+  endtask
+
+  // a FENCE, complete once the agent's earlier ordered writes are
+  task automatic fence(int agent);
+    longint t;
+    acb_msg_t r;
+    acb_line_t line;
+    bit bad;
+    int status;
+    active_ops++;
+    t = sb.open_txn(socket, "fence");
+    bridge_txn(agent, OP_FENCE, 0, 0, '0, '0, 0, r, line, bad, status, 0, 1, next_stamp(agent));
+    sb.close_txn(t, status == 2);
+    active_ops--;
   endtask
 
   // a request the bridge must end with an error

@@ -35,7 +35,7 @@ package acb_test_pkg;
       foreach (link_vif[k]) env.attach_link(k, link_vif[k]);
       env.build();
       env.test_name = name;
-      if (name inside {"device_rw", "random_mixed", "errors", "reset_all", "model_case", "one_line"}) begin
+      if (name inside {"device_rw", "ordered", "random_mixed", "errors", "reset_all", "model_case", "one_line"}) begin
         env.add_device_ranges(8);
       end
       env.start();
@@ -51,6 +51,7 @@ package acb_test_pkg;
         "read_unique_forward": read_unique_forward();
         "upgrade": upgrade();
         "device_rw": device_rw();
+        "ordered": ordered();
         "writeback": writeback();
         "hn_snoop": hn_snoop();
         "remote_snoop": remote_snoop();
@@ -244,6 +245,48 @@ package acb_test_pkg;
           for (int t = 0; t < n; t++) op(t, OP_DEV_READ, la);
         end
       end
+    endtask
+
+    // Agents of each socket issue ordered writes to other homes and fences, each agent one at a
+    // time and the agents in parallel. Every line written is then written and read once more.
+    // Agents of each socket issue ordered writes to other homes and fences, each agent one at a
+    // time and the agents in parallel. The second pass runs with tight requester quotas, so
+    // writes are retried for entries. Every line is then written and read once more.
+    task automatic ordered();
+      for (int pass = 0; pass < 2; pass++) begin
+        int running;
+        running = 0;
+        if (pass == 1) begin
+          for (int s = 0; s < n; s++) begin
+            for (int p = 0; p < n - 1; p++) env.apb_write(s, 'h204 + 8 * p, {7'd0, 9'd1, 7'd0, 9'd0});
+          end
+        end
+        for (int s = 0; s < n; s++) begin
+          for (int a = 0; a < 4; a++) begin
+            fork
+              automatic int socket = s;
+              automatic int agent = a;
+              begin
+                longint pool[$];
+                foreach (env.die[socket].cd.device_write_lines[i]) begin
+                  longint la;
+                  la = env.die[socket].cd.device_write_lines[i];
+                  if (env.route.home(la) != socket) pool.push_back(la);
+                end
+                for (int k = 0; k < 12; k++) begin
+                  env.die[socket].cd.ordered_write(agent, pool[(agent + 4 * k) % pool.size()]);
+                  if (k % 4 == 3) env.die[socket].cd.fence(agent);
+                end
+                running--;
+              end
+            join_none
+            running++;
+          end
+        end
+        wait (running == 0);
+      end
+      if (env.sb.retries == 0) env.sb.fail("no ordered write was retried");
+      device_rw();
     endtask
 
     task automatic writeback();
