@@ -32,7 +32,7 @@ snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victi
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
 commit buffer    ``acb_icb``,      bridge  stamp order of ordered writes and fences, number order at the
-                 ``acb_icb_home``          home (home part connected, requester part not yet)
+                 ``acb_icb_home``          home
 containment      ``acb_cnt``       bridge  timers, fencing, error log (not yet built)
 ================ ================= ======= ==================================================================
 
@@ -119,11 +119,8 @@ lanes hold a bridge to about 0.75 reads per cycle.
 Commit buffer
 -------------
 
-The commit buffer has a requester part (``acb_icb``) beside the on-die port
+The commit buffer has a requester part (``acb_icb``) inside the on-die port
 and a home part (``acb_icb_home``) shared by the home trackers of both slices.
-The home part is connected. The requester part is built and tested on its
-own but not yet connected, so the port still ends ordered writes and fences
-with a routing error and no ordered write reaches a link.
 
 The requester part keeps per source the expected stamp, a reserved slot, the
 count and home of its outstanding writes, whether its last accepted write has
@@ -140,15 +137,37 @@ are accepted in stamp order, its slots form a list in stamp order, and only
 the head of each list can be released. A completion marks its slot, and one
 head whose completion is in is released per cycle, the two halves of the slots
 in turn. A FENCE and a write ended with a routing error are complete when
-accepted. Slot quotas use the QoS block of the trackers, with one class per
-home and one for fences and routing errors.
+accepted. Slot quotas use the QoS block of the trackers without weights, with
+one class per home and one for fences and routing errors. A released COMP
+carries its slot in ``rtxn`` (unit RT), except for a write ended by the
+routing check, whose COMP carries ``rtxn`` 0 like every other routing-error
+COMP. That write is counted as a routing error when its COMP is released, so
+the register log sees routing errors and their COMPs in the same order.
 
-The port is meant to present one ordered request per cycle, lanes in turn. A
-forwarded write carries its slot in ``txn`` and its link number in ``ord_seq``.
-The requester tracker returns the slot in the ``txn`` of its WR_GO and COMP,
-marked with ``ordered``, and the port restores the CD's ``txn``, ``ord_src``
-and stamp through the slot for the WR_GO and passes the COMP into the buffer.
-The buffer also watches ordered requests leave the trackers for the link.
+The port presents one ordered request per cycle to the buffer, the lanes with
+an ordered request at admission in round robin. A lane is presented only while
+its local FIFO and its home's record queue have room, because every outcome
+but acceptance pushes a RETRY or a COMP. A write that could take a requester
+entry but loses its slice to another lane in that cycle is not presented, so
+it holds instead of getting an entry retry. A forwarded write carries its slot
+in ``txn`` and its link number in ``ord_seq``. An entry retry is recorded with
+the retried requests of its home, like any other retry.
+
+Order grants take the slice's allocation before the credit grants, and a
+credit grant waits a cycle when an order grant takes its slice. Order grants
+for writes are offered only for homes with no retried request waiting, so a
+write never passes a request recorded before it. Like credit grants, order
+grants wait while an order RETRY is still queued toward the die. Order grants
+and held COMPs have a FIFO and a response source each.
+
+The requester tracker keeps ``ordered``, ``ord_src`` and the link number per
+entry, copies them into the link request and marks its WR_GO and COMP with
+them, the slot standing in ``txn``. The port takes one ordered COMP per cycle
+from the tracker sources into the buffer, and lets one ordered WR_GO per cycle
+leave with the CD's ``txn``, agent, source and stamp read through the slot.
+The buffer watches ordered requests pass from a tracker to a link packer, one
+per slice and cycle, so each tracker hands ordered requests to its links in
+turn and keeps the turn on a link until its ordered request is taken.
 
 The home part holds the next number per peer and source. Each home tracker
 keeps ``ordered``, ``ord_src`` and ``ord_seq`` per entry and shows one ordered

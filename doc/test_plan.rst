@@ -61,6 +61,8 @@ read_shared         RD_SHARED from a remote socket, grant states
 read_unique_forward RD_UNIQUE with a dirty peer, dirty data forwarded by the home
 upgrade             CLEAN_UNIQUE with and without the requester still listed
 device_rw           device reads and unordered device writes with byte enables
+ordered             ordered device writes and fences, one outstanding per source,
+                    several sources per socket, with and without entry retries
 writeback           WB_DIRTY and WB_CLEAN, record update
 hn_snoop            home-node snoops of the bridge, peers back-invalidated
 remote_snoop        snoops into the die from a remote home
