@@ -413,7 +413,10 @@ Coherence states and snoops
 The CD of each socket holds lines in MOESI states. A clean
 copy (S or E) may be dropped silently or by WB_CLEAN. A dirty copy (M or O)
 leaves only by WB_DIRTY. E may become M silently. The snoop filter is
-therefore a superset of the real holders.
+therefore a superset of the real holders. A CD that holds a line in O and
+needs it unique sends CLEAN_UNIQUE. It sends RD_SHARED only for a line it holds
+in I, and RD_UNIQUE only for a line it holds in I or S, because the home snoops
+no copy of the requester and the granted data replaces the copy it has.
 
 =============== ======== ============== =================================
 Snoop           Before   After          Answer
@@ -456,8 +459,8 @@ the first entry frees.
    (CLEAN_UNIQUE still held, or any error).
 4. R to CD: GRANT or COMP with the same state and resp, txn CDid, rtxn RTid,
    beats tagged CDid and the CD's agent.
-5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats. Not sent
-   for RD_DEVICE or an error COMP.
+5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats, or the
+   COMP of a CLEAN_UNIQUE. Not sent for RD_DEVICE or an error COMP.
 6. R to H: ACK, txn HTid. Sent only after step 5. The entry then frees.
 
 For RD_DEVICE and for an error COMP the entry frees after step 4.
