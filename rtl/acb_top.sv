@@ -189,6 +189,16 @@ module acb_top
   acb_beat_t [DIE_DAT_SRC-1:0] out_dat_beat;
   logic [DIE_DAT_SRC-1:0] out_dat_ready;
 
+  // ordered writes toward the home node
+  logic [NUM_SLICES-1:0] ord_check_valid;
+  logic [NUM_SLICES-1:0][PEER_W-1:0] ord_check_peer;
+  logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_check_src;
+  logic [NUM_SLICES-1:0][ORD_SEQ_W-1:0] ord_check_seq;
+  logic [NUM_SLICES-1:0] ord_check_turn;
+  logic [NUM_SLICES-1:0] ord_issue;
+  logic [NUM_SLICES-1:0] ord_sent_valid;
+  logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src;
+
   // reset
   acb_rst_sync u_rst_sync (
     .clk_i (clk_i),
@@ -375,6 +385,8 @@ module acb_top
     .req_msg_o       (odp_req_msg),
     .req_peer_o      (odp_req_peer),
     .rt_free_count_i (rt_free_count),
+    .ord_sent_valid_i(ord_sent_valid),
+    .ord_sent_src_i  (ord_sent_src),
     .snp_valid_o     (odp_snp_valid),
     .snp_msg_o       (odp_snp_msg),
     .snp_ready_i     (odp_snp_ready),
@@ -575,7 +587,15 @@ module acb_top
       .die_rsp_ready_i (out_rsp_ready[s*3+:3]),
       .die_dat_valid_o (out_dat_valid[s*3+:3]),
       .die_dat_beat_o  (out_dat_beat[s*3+:3]),
-      .die_dat_ready_i (out_dat_ready[s*3+:3])
+      .die_dat_ready_i (out_dat_ready[s*3+:3]),
+      .ord_check_valid_o(ord_check_valid[s]),
+      .ord_check_peer_o (ord_check_peer[s]),
+      .ord_check_src_o  (ord_check_src[s]),
+      .ord_check_seq_o  (ord_check_seq[s]),
+      .ord_check_turn_i (ord_check_turn[s]),
+      .ord_issue_o      (ord_issue[s]),
+      .ord_sent_valid_o (ord_sent_valid[s]),
+      .ord_sent_src_o   (ord_sent_src[s])
     );
   end
 
@@ -583,5 +603,21 @@ module acb_top
   assign poison_valid = '0;
   assign poison_peer  = '0;
   assign poison_addr  = '0;
+
+  // ordered writes of both slices released to the home node in number order
+  acb_icb_home #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .PORTS      (NUM_SLICES)
+  ) u_icb_home (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .check_valid_i(ord_check_valid),
+      .check_peer_i (ord_check_peer),
+      .check_src_i  (ord_check_src),
+      .check_seq_i  (ord_check_seq),
+      .check_turn_o (ord_check_turn),
+      .issue_i      (ord_issue)
+  );
+
 
 endmodule
