@@ -318,16 +318,14 @@ module acb_sf
     );
   end
 
-  // victim buffer as the lookups of stage 1 see it
-  vb_entry_t [VB_DEPTH-1:0] s1_vb;
+  // victim-buffer entries written in this cycle
+  logic [VB_DEPTH-1:0] vb_written;
 
   always_comb begin
-    s1_vb = vb_q;
+    vb_written = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
-      for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
-        if (s3_vb_write[port] && s3_vb_target[port][entry]) begin
-          s1_vb[entry] = s3_vb_entry_q[port];
-        end
+      if (s3_vb_write[port]) begin
+        vb_written = vb_written | s3_vb_target[port];
       end
     end
   end
@@ -373,8 +371,9 @@ module acb_sf
     logic        [  PLRU_W-1:0] s1_plru;
     logic        [ SF_WAYS-1:0] s1_way_valid;
     logic        [ SF_WAYS-1:0] s1_way_hit;
+    logic        [VB_DEPTH-1:0] s1_vb_match;
+    logic        [   PORTS-1:0] s1_write_hit;
     logic        [VB_DEPTH-1:0] s1_vb_hit;
-    acb_sf_rec_t                s1_vb_rec;
     logic                       s1_same_line;
     logic        [   PORTS-1:0] s1_ahead;
 
@@ -422,10 +421,23 @@ module acb_sf
         s1_way_valid[way] = s1_read_q && s1_entry[way].valid;
         s1_way_hit[way]   = s1_way_valid[way] && (s1_entry[way].tag == s1_tag);
       end
-      s1_vb_rec = '0;
+    end
+
+    // The buffer is compared as registered and against the writes of stage 3 apart, and the
+    // two are merged per entry at the end. The write targets come late from the free-entry
+    // search, so they select only in the last gate level.
+    always_comb begin
       for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
-        s1_vb_hit[entry] = s1_vb[entry].valid && (s1_vb[entry].addr == s1_addr);
-        s1_vb_rec = s1_vb_rec | ({REC_W{s1_vb_hit[entry]}} & s1_vb[entry].rec);
+        s1_vb_match[entry] = vb_q[entry].valid && (vb_q[entry].addr == s1_addr);
+      end
+      for (int unsigned other = 0; other < PORTS; other++) begin
+        s1_write_hit[other] = s3_vb_entry_q[other].valid && (s3_vb_entry_q[other].addr == s1_addr);
+      end
+      s1_vb_hit = s1_vb_match & ~vb_written;
+      for (int unsigned other = 0; other < PORTS; other++) begin
+        if (s3_vb_write[other] && s1_write_hit[other]) begin
+          s1_vb_hit = s1_vb_hit | s3_vb_target[other];
+        end
       end
     end
 
@@ -450,7 +462,6 @@ module acb_sf
     acb_sf_rec_t [ SF_WAYS-1:0]            s2_way_rec_q;
     logic        [  PLRU_W-1:0]            s2_plru_q;
     logic        [VB_DEPTH-1:0]            s2_vb_hit_q;
-    acb_sf_rec_t                           s2_vb_rec_q;
     logic                                  s2_same_line_q;
     logic        [   PORTS-1:0]            s2_ahead_q;
 
@@ -472,7 +483,6 @@ module acb_sf
         s2_way_hit_q    <= s1_way_hit;
         s2_plru_q       <= s1_plru;
         s2_vb_hit_q     <= s1_vb_hit;
-        s2_vb_rec_q     <= s1_vb_rec;
         s2_same_line_q  <= s1_same_line;
         s2_ahead_q      <= s1_ahead;
         for (int unsigned way = 0; way < SF_WAYS; way++) begin
@@ -507,7 +517,11 @@ module acb_sf
       s2_way_rec   = s2_way_rec_q;
       s2_plru      = s2_plru_q;
       s2_vb_hit    = s2_vb_hit_q;
-      s2_vb_rec    = s2_vb_rec_q;
+      s2_vb_rec    = '0;
+      // the buffer now holds what stage 1 compared, with that cycle's writes applied
+      for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
+        s2_vb_rec = s2_vb_rec | ({REC_W{s2_vb_hit_q[entry]}} & vb_q[entry].rec);
+      end
       for (int unsigned other = 0; other < PORTS; other++) begin
         if (s2_ahead_q[other] && s3_way_write[other]) begin
           s2_way_valid[s3_way_q[other]] = s3_entry_q[other].valid;
@@ -757,11 +771,18 @@ module acb_sf
   logic collision;
   int unsigned wait_cycles[PORTS];
 
+  // Lines stay distinct when every insertion brings a new line and other writes keep theirs,
+  // which costs one compare per entry instead of one per pair.
   always_comb begin
     vb_clash = 1'b0;
-    for (int unsigned first = 0; first < VB_DEPTH; first++) begin
-      for (int unsigned second = first + 1; second < VB_DEPTH; second++) begin
-        if (vb_q[first].valid && vb_q[second].valid && (vb_q[first].addr == vb_q[second].addr)) begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned entry = 0; entry < VB_DEPTH; entry++) begin
+        if (s3_vb_write[port] && s3_vb_insert_q[port] && vb_q[entry].valid
+            && (vb_q[entry].addr == s3_vb_entry_q[port].addr)) begin
+          vb_clash = 1'b1;
+        end
+        if (s3_vb_write[port] && !s3_vb_insert_q[port] && s3_vb_target[port][entry]
+            && s3_vb_entry_q[port].valid && (vb_q[entry].addr != s3_vb_entry_q[port].addr)) begin
           vb_clash = 1'b1;
         end
       end
