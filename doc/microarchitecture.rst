@@ -246,7 +246,11 @@ Operation       Ports    Effect
 
 An operation reads its bank in stage 0. Stage 1 compares the tag against every
 way and the line against the victim buffer, stage 2 chooses the way and the
-victim, and stage 3 writes and answers. A bank holds one write behind a read
+victim, and stage 3 writes and answers. The buffer compare in stage 1 uses the
+registered entries and, apart from them, the buffer writes of stage 3. The two
+results are merged per entry at the end, because the entry a victim is written
+to comes late from the free-entry search. Stage 2 reads the hit record from the
+buffer, which by then holds what stage 1 compared. A bank holds one write behind a read
 and performs it in the first cycle without a read. A bank that holds a write
 and receives another takes no read in that cycle. It is busy for at most three
 cycles in a row and then free for at least three. A request therefore waits
@@ -260,7 +264,10 @@ operation one ahead after it. The set matches for the first two are taken in
 stage 0, which leaves the tag compare as the one wide compare of stage 1.
 
 An allocation in a full set moves the victim's record to the victim buffer
-(``SF_VB_DEPTH`` records, in flops) and reuses the way in the same operation.
+and reuses the way in the same operation. The buffer holds ``SF_VB_DEPTH`` (60)
+records of 50 bits (valid, line and record), 3000 bits per slice, in flops.
+It is a CAM that every port compares in full each cycle, so it could not be a
+RAM in any case.
 The unit reports the victim's line, record and buffer index, and the snoop
 engine creates the eviction. At most one victim enters the buffer per cycle,
 because only port 0 allocates. Every operation compares the address against the
@@ -270,6 +277,13 @@ update empties it, because the eviction owns the entry until then. ``VB_FREE``
 reads no RAM and leaves the bank cycle to a held write. When the buffer is
 full, an allocation is answered with retry and the home entry repeats it.
 Evictions never wait for allocations, so the buffer always drains.
+
+An eviction holds its buffer record from its allocation to its ``VB_FREE``,
+which covers the snoop round trip to the peers and the writeback to the HN. A
+slice therefore sustains ``SF_VB_DEPTH`` / T evictions per cycle for an
+eviction life of T cycles. The depth of 60 keeps the engine's own entries
+(four on-die snoops and one per record) at 64, the width of its single-stage
+round-robin arbiters.
 
 Line buffers
 ------------
@@ -312,7 +326,7 @@ RAM                      Organization                        Macro              
 ======================== =================================== ====================== ======
 snoop-filter ways        8 banks x 16 ways x 2048 x 39       ``fakeram7_2048x39``   128
 pseudo-LRU               8 banks x 2048 x 15                 ``fakeram7_2048x39``   8
-home line buffer         2 slices x 3 banks x 136 x 289      ``fakeregfile_128x64`` 60
+home line buffer         2 slices x 3 banks x 171 x 289      ``fakeregfile_128x64`` 60
 requester line buffer    2 slices x 4 banks x 108 x 289      ``fakeregfile_128x64`` 40
 link data staging        3 links x 128 x 308                 ``fakeregfile_128x64`` 15
 die data staging         2 slices x 2 sides x 3 lanes x      ``fakeregfile_128x64`` 60
@@ -402,8 +416,9 @@ leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
 over the registered one-hot pick, with no index decode on the path. The
-snoop engine's own entries and the remote-snoop entries of a link are few and
-use the single-stage round-robin arbiter. Free-entry search uses the same
+snoop engine's own entries (64 per slice) and the remote-snoop entries of a
+link use the single-stage round-robin arbiter, which is one find-first over at
+most 64 entries. Free-entry search uses the same
 grouped picker.
 
 An entry that keeps wanting is taken before its scheduler has taken
