@@ -238,7 +238,7 @@ module acb_ht_lb
     `ACB_ASSERT(die_line_in_range, die_dat_valid_i[port] |-> 32'(die_slot[port]) < SLOTS)
   end
   for (genvar reader = 0; reader < READERS; reader++) begin : g_check_reader
-    `ACB_ASSERT(read_line_in_range, read_valid_i[reader] |-> (read_line_i[reader] < LINE_W'(LINES)))
+    `ACB_ASSERT(read_line_in_range, read_valid_i[reader] |-> (32'(read_line_i[reader]) < LINES))
     `ACB_ASSERT(out_beat_stable,
                 out_valid_o[reader] && !out_ready_i[reader] |=> out_valid_o[reader])
   end
