@@ -413,7 +413,10 @@ Coherence states and snoops
 The CD of each socket holds lines in MOESI states. A clean
 copy (S or E) may be dropped silently or by WB_CLEAN. A dirty copy (M or O)
 leaves only by WB_DIRTY. E may become M silently. The snoop filter is
-therefore a superset of the real holders.
+therefore a superset of the real holders. A CD that holds a line in O and
+needs it unique sends CLEAN_UNIQUE. It sends RD_SHARED only for a line it holds
+in I, and RD_UNIQUE only for a line it holds in I or S, because the home snoops
+no copy of the requester and the granted data replaces the copy it has.
 
 =============== ======== ============== =================================
 Snoop           Before   After          Answer
@@ -456,8 +459,8 @@ the first entry frees.
    (CLEAN_UNIQUE still held, or any error).
 4. R to CD: GRANT or COMP with the same state and resp, txn CDid, rtxn RTid,
    beats tagged CDid and the CD's agent.
-5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats. Not sent
-   for RD_DEVICE or an error COMP.
+5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats, or the
+   COMP of a CLEAN_UNIQUE. Not sent for RD_DEVICE or an error COMP.
 6. R to H: ACK, txn HTid. Sent only after step 5. The entry then frees.
 
 For RD_DEVICE and for an error COMP the entry frees after step 4.
@@ -1183,8 +1186,8 @@ every socket alike.
 
 With E = DEPTH/2 entries per slice, each quota resets to floor
 ``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
-depth that is floor 32 and cap 128. A quota write is refused if cap is below
-floor, cap is above E, or the floors of all peers would sum above E.
+depth that is floor 32 and cap 128. A quota write is refused if cap is 0, cap is
+below floor, cap is above E, or the floors of all peers would sum above E.
 
 A quota write changes allocation only. Entries already allocated, and
 requester entries already reserved for a CREDIT_GRANT, are unaffected. A peer
@@ -1210,10 +1213,12 @@ in place of the old one and refused unless all of the following hold, in
 exact integer arithmetic:
 
 * ``1 <= S < H < R``
-* ``R > F + T + 4*(H + 2*S)``
+* ``R > F + T + 4*(S + 2*H)``, because a round at the home waits at most on
+  the HN twice and on a peer once (a write or an eviction) or on the HN once
+  and on peers twice (a read), and the first is the longer
 
 A refused write is logged like every refused write. The reset values meet the
-rule (``F + T + 4*(H + 2*S)`` is 452). Because each write is checked on its
+rule (``F + T + 4*(S + 2*H)`` is 644). Because each write is checked on its
 own, limits are raised with R first and lowered with S first.
 
 Containment is not built yet. The limits are stored, checked and read back,
