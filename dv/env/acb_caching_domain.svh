@@ -1,3 +1,5 @@
+typedef class acb_ord_source;
+
 localparam int OP_LOAD = 0;
 localparam int OP_STORE = 1;
 localparam int OP_EVICT = 2;
@@ -21,6 +23,7 @@ class acb_caching_domain;
   int valid_count;
   int filling;
 
+  acb_ord_source sources[int];
   acb_slot retry_wait[int][$];
   int pending_grants[int];
   int retry_held[int];
@@ -79,7 +82,26 @@ class acb_caching_domain;
   endfunction
 
   function bit idle();
+    foreach (sources[src]) if (!sources[src].idle()) return 0;
     return active_ops == 0;
+  endfunction
+
+  // ordering sources, each on an agent of its own
+  function acb_ord_source source(int src, int agent);
+    if (!sources.exists(src)) sources[src] = new(die, src, agent);
+    return sources[src];
+  endfunction
+
+  function void receive_order_grant(acb_msg_t m);
+    if (!sources.exists(int'(m.ord_src))) begin
+      sb.fail($sformatf("s%0d: order grant for source %0d, which has issued nothing", socket, m.ord_src));
+      return;
+    end
+    sources[int'(m.ord_src)].receive_grant(m);
+  endfunction
+
+  function void request_sent(acb_msg_t m);
+    if ((m.ordered || m.opcode == OP_FENCE) && sources.exists(int'(m.ord_src))) sources[int'(m.ord_src)].request_sent(m);
   endfunction
 
   // the bridge reset ends every transaction; a system reset also empties the cache
@@ -222,6 +244,8 @@ class acb_caching_domain;
   function bit request_held(acb_msg_t m);
     int key;
     if (m.granted) return 0;
+    if ((m.ordered || m.opcode == OP_FENCE) && sources.exists(int'(m.ord_src)) &&
+        sources[int'(m.ord_src)].holds_back()) return 1;
     key = retry_key(int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
     return retry_held.exists(key) && retry_held[key] > 0;
   endfunction

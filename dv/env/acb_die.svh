@@ -83,7 +83,8 @@ class acb_die;
         if (!is_request(opcode) || opcode == OP_CLEAN_UNIQUE || opcode == OP_FENCE) begin
           sb.fail($sformatf("s%0d: %s on the request channel to the HN", socket, opcode.name()));
         end else begin
-          hn.receive_request(m);
+          sb.ord.hn_request(socket, m);
+          if (!port.hold_inbound(ch, m)) hn.receive_request(m);
         end
       end
       CH_SNP: begin
@@ -91,7 +92,10 @@ class acb_die;
         else if (!port.hold_inbound(ch, m)) cd.receive_snoop(m);
       end
       default: begin
-        if (opcode == OP_CREDIT_GRANT) begin
+        if (opcode == OP_CREDIT_GRANT && m.ordered) begin
+          sb.ord.order_grant(socket, m);
+          cd.receive_order_grant(m);
+        end else if (opcode == OP_CREDIT_GRANT) begin
           sb.die_credit_grant(socket, m);
           cd.receive_credit_grant(m);
         end else if (opcode inside {OP_GRANT, OP_COMP, OP_WR_GO, OP_RETRY, OP_ACK, OP_SNP_RESP}) begin
@@ -100,7 +104,7 @@ class acb_die;
           if (!slots.exists(int'(m.txn)) || slots[int'(m.txn)].owner != owner) begin
             sb.fail($sformatf("s%0d: %s for id %h, which is not open", socket, opcode.name(), m.txn));
           end else begin
-            if (opcode == OP_RETRY) begin
+            if (opcode == OP_RETRY && !m.ordered) begin
               sb.die_retry(socket, m);
               cd.note_retry(m);
             end

@@ -287,7 +287,10 @@ class acb_die_port;
             m = tx_queue[ch][pick];
             tx_queue[ch].delete(pick);
             vif.tx_msg[ch][l] = m;
-            if (ch == CH_REQ) sb.die_request(socket, m);
+            if (ch == CH_REQ) begin
+              sb.die_request(socket, m);
+              die.cd.request_sent(m);
+            end
 
             // the ack counts when it leaves the die, so a held ack is not yet given
             if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));

@@ -188,12 +188,22 @@ class acb_home_node;
         die.send_line(m.txn, HN_AGENT, device(la), 0);
       end
       OP_WR_DEVICE, OP_WB_DIRTY: begin
+        if (m.opcode == OP_WR_DEVICE && sb.ord.take_hn_fail(la)) begin
+          r = new_msg(OP_COMP, m.txn, la, HN_AGENT);
+          r.rtxn = TXN_W'(id);
+          r.resp = RESP_ERR;
+          sb.ord.hn_expect.delete(longint'(socket) * 4096 + m.txn);
+          die.send(CH_RSP, r);
+          die.free_id(id);
+          return;
+        end
         r = new_msg(OP_WR_GO, m.txn, la, HN_AGENT);
         r.rtxn = TXN_W'(id);
         die.send(CH_RSP, r);
         die.get_line(slot, id, HN_AGENT, m.opcode != OP_WR_DEVICE, line, poison, byte_en);
         if (slot.aborted) return;
         if (m.opcode == OP_WR_DEVICE) begin
+          sb.ord.hn_data(socket, int'(m.txn), line, byte_en);
           write_device(la, line, byte_en);
         end else if (held == ST_I) begin
           sb.stale_writebacks++;

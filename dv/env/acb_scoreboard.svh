@@ -49,10 +49,12 @@ class acb_scoreboard;
   longint progress;
   int errors;
   bit allow_poison_any;
+  acb_ord_ref ord;
 
   function new(acb_cfg cfg, acb_route_model route);
     this.cfg = cfg;
     this.route = route;
+    ord = new(this);
     num_sockets = cfg.num_sockets;
     void'($value$plusargs("TRACE=%h", trace_line));
   endfunction
@@ -212,6 +214,8 @@ class acb_scoreboard;
                      m.dst_socket));
     end
     if (is_request(opcode)) begin
+      if (m.ordered || opcode == OP_FENCE) ord.link_request(src, dst, m);
+      if (opcode == OP_FENCE) return;
       key = longint'(src) * 4096 + m.txn;
       if (link_reqs.exists(key)) fail($sformatf("link %0d->%0d: request id %h reused while open", src, dst, m.txn));
       if (route.home(m.addr) != dst) fail($sformatf("link %0d->%0d: %s %h sent to a socket that is not its home",
@@ -334,6 +338,10 @@ class acb_scoreboard;
     longint key;
     key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
     if (m.granted) begin
+      if ((m.ordered || m.opcode == OP_FENCE) && ord.use_order_grant(socket, m)) begin
+        die_granted_resends++;
+        return;
+      end
       if (!die_grants_unused.exists(key) || die_grants_unused[key] <= 0) begin
         fail($sformatf("s%0d agent %0d: granted %s of %h without a CREDIT_GRANT for home %0d slice %0d", socket,
                        m.agent, m.opcode.name(), m.addr, m.dst_socket, slice_of(m.addr)));
@@ -373,6 +381,7 @@ class acb_scoreboard;
     if (link_reqs.size() != 0) fail($sformatf("%0d link requests never completed", link_reqs.size()));
     if (link_acks.size() != 0) fail($sformatf("%0d link grants never acknowledged", link_acks.size()));
     if (link_snoops.size() != 0) fail($sformatf("%0d link snoops never answered", link_snoops.size()));
+    ord.final_check();
     $display("[sb] %s: issued %0d completed %0d aborted %0d error responses %0d retries %0d", test, issued,
              completed, aborted, error_resps, retries);
     $display("[sb] %s: snoops to caching domains %0d, back-invalidations %0d, HN snoops %0d, stale writebacks %0d",

@@ -1,0 +1,254 @@
+typedef class acb_scoreboard;
+
+localparam int ORD_WINDOW = 32;
+localparam int ORD_STAMPS = 256;
+
+class acb_ord_write;
+  int socket;
+  int src;
+  int stamp;
+  int home;
+  longint la;
+  bit fence;
+  bit route_err;
+  bit hn_err;
+  bit expect_err;
+  acb_line_t data;
+  logic [63:0] mask;
+  bit done;
+  longint done_cycle;
+endclass
+
+// reference model of ordered writes and fences, per socket and ordering source
+class acb_ord_ref;
+  acb_scoreboard sb;
+
+  acb_ord_write issued[int][$];
+  int next_stamp[int];
+  bit error_since_fence[int];
+  int line_owner[longint];
+  acb_ord_write link_queue[int][$];
+  int link_number[int];
+  acb_ord_write hn_queue[int][$];
+  acb_ord_write hn_expect[longint];
+  int order_grants[longint];
+  bit hn_fail[longint];
+  acb_ord_write early[$];
+
+  longint writes;
+  longint fences;
+  longint order_retries;
+  longint entry_retries;
+  longint completed;
+  longint hn_released;
+
+  function new(acb_scoreboard sb);
+    this.sb = sb;
+  endfunction
+
+  function int key(int socket, int src);
+    return socket * 64 + src;
+  endfunction
+
+  function int home_key(int socket, int src, int home);
+    return key(socket, src) * 4 + home;
+  endfunction
+
+  // a new stamp of a source, in issue order
+  function acb_ord_write issue(int socket, int src, bit fence, int home, longint la, acb_line_t data,
+                               logic [63:0] mask, bit route_err, bit hn_err);
+    acb_ord_write w;
+    int k;
+    k = key(socket, src);
+    if (!next_stamp.exists(k)) begin
+      next_stamp[k] = 0;
+      error_since_fence[k] = 0;
+    end
+    w = new();
+    w.socket = socket;
+    w.src = src;
+    w.stamp = next_stamp[k]++;
+    w.fence = fence;
+    w.home = home;
+    w.la = la;
+    w.data = data;
+    w.mask = mask;
+    w.route_err = route_err;
+    w.hn_err = hn_err;
+    if (fence) begin
+      w.expect_err = error_since_fence[k];
+      error_since_fence[k] = 0;
+      fences++;
+    end else begin
+      w.expect_err = route_err || hn_err;
+      if (w.expect_err) error_since_fence[k] = 1;
+      writes++;
+    end
+    issued[k].push_back(w);
+    if (!fence && !route_err) begin
+      int hk;
+      hk = home_key(socket, src, home);
+      if (line_owner.exists(la) && line_owner[la] != hk) sb.fail($sformatf("ordered line %h shared by two sources", la));
+      line_owner[la] = hk;
+      link_queue[hk].push_back(w);
+      hn_queue[hk].push_back(w);
+    end
+    return w;
+  endfunction
+
+  function bit is_ordered_line(longint la);
+    return line_owner.exists(la);
+  endfunction
+
+  // numbered requests leave the requester in number order per source and home
+  function void link_request(int src_socket, int dst, acb_msg_t m);
+    int hk;
+    acb_ord_write w;
+    if (m.opcode == OP_FENCE) begin
+      sb.fail($sformatf("link %0d->%0d: FENCE on the link", src_socket, dst));
+      return;
+    end
+    if (m.opcode != OP_WR_DEVICE) begin
+      sb.fail($sformatf("link %0d->%0d: %s with ordered set", src_socket, dst, m.opcode.name()));
+      return;
+    end
+    hk = home_key(src_socket, int'(m.ord_src), dst);
+    if (link_queue[hk].size() == 0) begin
+      sb.fail($sformatf("link %0d->%0d: ordered write %h of source %0d that was never issued", src_socket, dst, m.addr,
+                        m.ord_src));
+      return;
+    end
+    w = link_queue[hk].pop_front();
+    if (!link_number.exists(hk)) link_number[hk] = 0;
+    if (longint'(m.addr) != w.la || int'(m.ord_seq) != link_number[hk] % ORD_STAMPS) begin
+      sb.fail($sformatf("link %0d->%0d source %0d: write %h number %0d, expected %h number %0d (stamp %0d)", src_socket,
+                        dst, m.ord_src, m.addr, m.ord_seq, w.la, link_number[hk] % ORD_STAMPS, w.stamp));
+    end
+    link_number[hk]++;
+  endfunction
+
+  // the HN sees the writes of a source in stamp order, checked as they reach its port
+  function void hn_request(int socket, acb_msg_t m);
+    int hk;
+    acb_ord_write w;
+    if (!line_owner.exists(m.addr)) return;
+    if (m.opcode != OP_WR_DEVICE) return;
+    hk = line_owner[m.addr];
+    if (m.ordered) sb.fail($sformatf("s%0d HN: WR_DEVICE %h with ordered set", socket, m.addr));
+    if (hn_queue[hk].size() == 0) begin
+      sb.fail($sformatf("s%0d HN: ordered line %h written with no write outstanding", socket, m.addr));
+      return;
+    end
+    w = hn_queue[hk].pop_front();
+    if (w.la != longint'(m.addr) || w.home != socket) begin
+      sb.fail($sformatf("s%0d HN: write of %h released before %h (socket %0d source %0d stamp %0d)", socket, m.addr,
+                        w.la, w.socket, w.src, w.stamp));
+    end
+    hn_expect[longint'(socket) * 4096 + m.txn] = w;
+    hn_released++;
+  endfunction
+
+  // the data at the HN is the CD's data under the CD's byte enables
+  function void hn_data(int socket, int txn, acb_line_t line, logic [63:0] byte_en);
+    longint k;
+    acb_ord_write w;
+    k = longint'(socket) * 4096 + txn;
+    if (!hn_expect.exists(k)) return;
+    w = hn_expect[k];
+    hn_expect.delete(k);
+    if (byte_en != w.mask) begin
+      sb.fail($sformatf("s%0d HN: write %h stamp %0d byte enables %h, expected %h", socket, w.la, w.stamp, byte_en,
+                        w.mask));
+    end
+    for (int b = 0; b < 64; b++) begin
+      if (w.mask[b] && line[8*b +: 8] != w.data[8*b +: 8]) begin
+        sb.fail($sformatf("s%0d HN: write %h stamp %0d byte %0d is %h, expected %h", socket, w.la, w.stamp, b,
+                          line[8*b +: 8], w.data[8*b +: 8]));
+        break;
+      end
+    end
+  endfunction
+
+  // the HN ends the next write of a marked line with an error COMP
+  function bit take_hn_fail(longint la);
+    if (!hn_fail.exists(la)) return 0;
+    hn_fail.delete(la);
+    return 1;
+  endfunction
+
+  function void order_grant(int socket, acb_msg_t m);
+    longint k;
+    k = longint'(key(socket, int'(m.ord_src))) * ORD_STAMPS + m.ord_seq;
+    if (order_grants.exists(k)) order_grants[k]++;
+    else order_grants[k] = 1;
+  endfunction
+
+  // a granted resend after an order retry uses the order grant that named it
+  function bit use_order_grant(int socket, acb_msg_t m);
+    longint k;
+    k = longint'(key(socket, int'(m.ord_src))) * ORD_STAMPS + m.ord_seq;
+    if (!order_grants.exists(k) || order_grants[k] == 0) return 0;
+    order_grants[k]--;
+    return 1;
+  endfunction
+
+  // completions reach the source in stamp order; two in one cycle may come in either order
+  function void complete(acb_ord_write w, acb_msg_t m, longint cycle);
+    int k;
+    k = key(w.socket, w.src);
+    if (m.resp != (w.expect_err ? RESP_ERR : RESP_OK)) begin
+      sb.fail($sformatf("s%0d source %0d: %s stamp %0d ended %s, expected %s", w.socket, w.src,
+                        w.fence ? "FENCE" : "write", w.stamp, m.resp.name(), w.expect_err ? "RESP_ERR" : "RESP_OK"));
+    end
+    if (!m.ordered || int'(m.ord_src) != w.src || int'(m.ord_seq) != w.stamp % ORD_STAMPS) begin
+      sb.fail($sformatf("s%0d source %0d: COMP of stamp %0d with ordered %0d ord_src %0d ord_seq %0d", w.socket, w.src,
+                        w.stamp, m.ordered, m.ord_src, m.ord_seq));
+    end
+    w.done = 1;
+    w.done_cycle = cycle;
+    completed++;
+    for (int i = 0; i < issued[k].size(); i++) begin
+      if (issued[k][i] == w) break;
+      if (!issued[k][i].done) begin
+        early.push_back(w);
+        break;
+      end
+    end
+    for (int i = early.size() - 1; i >= 0; i--) begin
+      if (early[i].socket == w.socket && early[i].src == w.src && early[i].stamp > w.stamp) begin
+        if (early[i].done_cycle != cycle) begin
+          sb.fail($sformatf("s%0d source %0d: stamp %0d completed before stamp %0d", w.socket, w.src, early[i].stamp,
+                            w.stamp));
+        end
+      end
+    end
+    while (issued[k].size() != 0 && issued[k][0].done) void'(issued[k].pop_front());
+    for (int i = early.size() - 1; i >= 0; i--) begin
+      int ek;
+      ek = key(early[i].socket, early[i].src);
+      if (issued[ek].size() == 0 || issued[ek][0].stamp > early[i].stamp) early.delete(i);
+    end
+  endfunction
+
+  function int outstanding();
+    int total;
+    total = 0;
+    foreach (issued[k]) total += issued[k].size();
+    return total;
+  endfunction
+
+  function void final_check();
+    foreach (issued[k]) begin
+      if (issued[k].size() != 0) sb.fail($sformatf("socket %0d source %0d: %0d ordered requests never completed", k / 64,
+                                                   k % 64, issued[k].size()));
+    end
+    foreach (link_queue[k]) if (link_queue[k].size() != 0) sb.fail($sformatf("%0d ordered writes never crossed the link",
+                                                                               link_queue[k].size()));
+    foreach (hn_queue[k]) if (hn_queue[k].size() != 0) sb.fail($sformatf("%0d ordered writes never reached the HN",
+                                                                           hn_queue[k].size()));
+    if (writes + fences != 0) begin
+      $display("[sb] ordered writes %0d, fences %0d, completed %0d, order retries %0d, entry retries %0d", writes, fences,
+               completed, order_retries, entry_retries);
+    end
+  endfunction
+endclass
