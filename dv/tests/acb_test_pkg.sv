@@ -76,6 +76,7 @@ package acb_test_pkg;
         "dr15": dr15();
         "model_case": model_case();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
+        "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -997,6 +998,7 @@ package acb_test_pkg;
     endfunction
 
     `include "acb_spec_tests.svh"
+    `include "acb_order_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
