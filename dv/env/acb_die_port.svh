@@ -143,6 +143,10 @@ class acb_die_port;
     end
     if (!h.caught) return;
     sb.trace(h.la, $sformatf("s%0d port releases %s txn %h", socket, h.msg.opcode.name(), h.txn));
+    if (h.inbound && h.ch == CH_REQ) begin
+      die.hn.receive_request(h.msg);
+      return;
+    end
     if (h.inbound) begin
       die.receive(h.ch, h.msg);
       return;
