@@ -91,6 +91,16 @@ registers           reset value of every register, one wait state, read-only
 reg_events          error log, interrupt status and enables with ``irq_o``, the
                     event counters against the port events of mixed traffic
 dr*                 the design-review findings (see the design review)
+r2_4                second review R2-4, an ordered write to home C behind one to
+                    home B whose requester entries stay busy
+ordered_page        ordered writes held at the HN while device reads and
+                    unordered device writes use the same page
+ordered_wrap        more than 256 ordered writes from one source, so stamps and
+                    link numbers wrap
+ordered_errors      the error outcomes of ordered writes and fences
+ordered_full        more ordered writes to one home than its commit-buffer cap
+ordered_mixed       ordered writes and fences of two sources per socket joining
+                    random_mixed traffic with backpressure
 model_case          replay of the protocol models' counterexamples
 =================== ============================================================
 
@@ -103,6 +113,64 @@ every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
 slice. Requests already on their way when a RETRY arrives can be retried as
 well, so an agent may hold more than one retried request. The largest number
 held is printed at the end of each test.
+
+Ordered writes and fences
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ordering source of the die model runs on an agent of its own, stamps its
+ordered writes and fences in issue order and keeps at most ORD_WINDOW (32) of
+them open. A source answers an order retry by waiting for the CREDIT_GRANT
+that names its ``ord_src`` and ``ord_seq``, and an entry retry by waiting for
+an ordinary CREDIT_GRANT. After any retry, its later requests stay at the die
+port until the retried one has been resent. The HN model ends a write of a
+marked line with an error COMP when a test asks for it.
+
+The reference model keeps every open stamp of each source and checks the
+following:
+
+* Writes cross the link numbered 0, 1, 2 and so on per source and home,
+  modulo 256, with the addresses in stamp order. No FENCE crosses the link.
+* The writes of a source reach each HN's port in stamp order, with
+  ``ordered`` 0, and the data and byte enables are the CD's.
+* WR_GO and COMP carry ``ordered`` 1, ``ord_src`` and the stamp. COMPs reach
+  the source in stamp order. Two COMPs in one cycle may come in either order.
+* A write ends with ``RESP_ERR`` exactly when it has a routing error or its HN
+  answered with an error. A FENCE ends with ``RESP_ERR`` when a write of its
+  source since the previous FENCE did.
+* A resend with ``granted`` 1 follows a CREDIT_GRANT for it. An order grant of
+  a write names the write's home and slice, and one of a FENCE or of a write
+  with a routing error names the own socket with ``txn`` 0.
+
+The directed tests keep one ordered write at the HN's port to hold its
+source's later completions.
+
+=============== =================================================================
+Test            Case
+=============== =================================================================
+dr6             a source at B streams 48 ordered writes to A, whose home
+                entries for B are capped at two per slice, while the first is
+                held at A's HN. At four sockets another peer's stream to A
+                completes during the hold.
+dr7             stamps 0 and 1 to S1, 2 to S2, then 3 and 4 to S1, with stamp 1
+                held at S1's HN. The write to S2 must not reach its HN during
+                the hold. Then 40 writes in the same pattern without a hold.
+r2_4            12 agents read lines homed at B under a requester-entry cap of
+                one per slice, while a source writes W1 to B and W2 to C. Each
+                pair must complete within 3000 cycles.
+ordered_page    the first of 16 writes is held. Another source's writes, and
+                24 device reads and unordered writes to other lines of the
+                page, must complete during the hold, while the held source's
+                writes and FENCE stay open.
+ordered_errors  a write to normal memory and one to the own socket's device
+                range (routing errors), an error COMP from the HN, FENCEs at
+                distance 32, 40 and 255 from the expected stamp, then normal
+                writes. ``ROUTE_ERRS`` must count the routing errors and the
+                stamps too far off.
+ordered_full    four sources of one socket send 32 writes each to one home
+                with each first write held, which passes the home's cap of 86
+                slots. Writes of a fifth source to another home must complete
+                during the hold, and order retries must be seen.
+=============== =================================================================
 
 Parameters
 ~~~~~~~~~~
