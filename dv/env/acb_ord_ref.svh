@@ -192,7 +192,7 @@ class acb_ord_ref;
     return 1;
   endfunction
 
-  // completions reach the source in stamp order; two in one cycle may come in either order
+  // two completions in one cycle may come in either order
   function void complete(acb_ord_write w, acb_msg_t m, longint cycle);
     int k;
     k = key(w.socket, w.src);

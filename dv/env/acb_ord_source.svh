@@ -1,4 +1,4 @@
-// one ordering source of a die: stamps, window, retries and resends
+// one ordering source of a die
 class acb_ord_source;
   acb_die die;
   acb_scoreboard sb;

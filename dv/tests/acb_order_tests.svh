@@ -92,7 +92,7 @@
       env.wait_cycles(20);
       first = hold_at_hn(a, ord_line(a, b, 0, 0));
 
-      // the window closes while the first write is held, so the stream runs on its own
+      // the stream runs in its own process because the window closes while the first write is held
       fork
         for (int k = 0; k < 48; k++) write(b, 0, ord_line(a, b, 0, k));
       join_none
