@@ -143,6 +143,10 @@ class acb_die_port;
     end
     if (!h.caught) return;
     sb.trace(h.la, $sformatf("s%0d port releases %s txn %h", socket, h.msg.opcode.name(), h.txn));
+    if (h.inbound && h.ch == CH_REQ) begin
+      die.hn.receive_request(h.msg);
+      return;
+    end
     if (h.inbound) begin
       die.receive(h.ch, h.msg);
       return;
@@ -287,7 +291,10 @@ class acb_die_port;
             m = tx_queue[ch][pick];
             tx_queue[ch].delete(pick);
             vif.tx_msg[ch][l] = m;
-            if (ch == CH_REQ) sb.die_request(socket, m);
+            if (ch == CH_REQ) begin
+              sb.die_request(socket, m);
+              die.cd.request_sent(m);
+            end
 
             // the ack counts when it leaves the die, so a held ack is not yet given
             if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));
