@@ -1,10 +1,12 @@
 class acb_apb_master;
   virtual acb_die_if vif;
   int socket;
+  semaphore busy;
 
   function new(virtual acb_die_if vif, int socket);
     this.vif = vif;
     this.socket = socket;
+    busy = new(1);
   endfunction
 
   function void idle();
@@ -19,6 +21,7 @@ class acb_apb_master;
 
   task automatic access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
                         output logic [APB_DATA_W-1:0] rdata, output bit err);
+    busy.get();
     @(negedge vif.clk);
     vif.psel = 1'b1;
     vif.penable = 1'b0;
@@ -36,6 +39,7 @@ class acb_apb_master;
     err = vif.pslverr;
     @(negedge vif.clk);
     idle();
+    busy.put();
   endtask
 
   task automatic write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, output bit err);

@@ -41,6 +41,7 @@ class acb_caching_domain;
   longint round_trips;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
+  bit dropped_home[SOCKETS_MAX];
 
   function new(acb_die die);
     this.die = die;
@@ -305,7 +306,9 @@ class acb_caching_domain;
                                             r.opcode.name(), la, r.agent, agent));
     if (r.opcode == OP_COMP && r.resp == RESP_ERR) begin
       sb.error_resps++;
-      if (!expect_err) sb.fail($sformatf("s%0d CD: %s of %h ended with an error", socket, opcode.name(), la));
+      if (!expect_err && !sb.error_allowed(socket, la)) begin
+        sb.fail($sformatf("s%0d CD: %s of %h ended with an error", socket, opcode.name(), la));
+      end
       status = 1;
       die.free_id(id);
       return;
@@ -345,8 +348,12 @@ class acb_caching_domain;
             status = 2;
             return;
           end
-          if (r.opcode != OP_COMP || r.resp != RESP_OK) sb.fail($sformatf("s%0d CD: %s of %h ended with %s", socket,
-                                                                          opcode.name(), la, r.opcode.name()));
+          if (r.opcode == OP_COMP && r.resp == RESP_ERR && sb.error_allowed(socket, la)) begin
+            sb.error_resps++;
+            status = 1;
+          end else if (r.opcode != OP_COMP || r.resp != RESP_OK) begin
+            sb.fail($sformatf("s%0d CD: %s of %h ended with %s", socket, opcode.name(), la, r.opcode.name()));
+          end
         end
       end
       default: begin
@@ -404,7 +411,16 @@ class acb_caching_domain;
     awaiting_ack.delete(la);
     a = new_msg(OP_ACK, r.rtxn, la, agent);
     die.send(CH_RSP, a);
+    if (dropped_home[route.home(la)]) set_line(la, ST_I, 0, 0);
   endtask
+
+  // fence software: every local copy of a line homed at the fenced socket is discarded
+  function void drop_homed(int home);
+    longint copies[$];
+    dropped_home[home] = 1;
+    foreach (state[la]) if (route.home(la) == home) copies.push_back(la);
+    foreach (copies[i]) set_line(copies[i], ST_I, 0, 0);
+  endfunction
 
   task automatic make_room(longint la);
     int start_epoch;
@@ -636,8 +652,8 @@ class acb_caching_domain;
     bridge_txn(agent, OP_RD_DEVICE, la, 0, '0, '0, 0, r, line, bad, status);
     if (status != 0) return;
     if (r.state != ST_I) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h granted %s", socket, la, state_name(r.state)));
-    if (bad) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h poisoned", socket, la));
-    sb.dev_check(socket, la, line, first);
+    if (bad && !sb.error_allowed(socket, la)) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h poisoned", socket, la));
+    if (!bad) sb.dev_check(socket, la, line, first);
   endtask
 
   task automatic device_write(int agent, longint la, int home, output int status);

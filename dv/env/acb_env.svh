@@ -216,6 +216,71 @@ class acb_env;
     end
   endtask
 
+  // fence software of one socket: on the interrupt it reads FENCE, clears the status bits it saw
+  // and discards every local copy of lines homed at a newly fenced peer
+  longint fence_seen[SOCKETS_MAX][PEERS_MAX];
+  logic [31:0] fence_bits[SOCKETS_MAX];
+
+  task automatic fence_software(int s);
+    logic [31:0] fence;
+    logic [31:0] status;
+    longint cycle;
+    fence_bits[s] = '0;
+    forever begin
+      @(posedge die_vif[s].clk);
+      cycle++;
+      if (die_vif[s].irq !== 1'b1 || !die[s].port.ready) continue;
+      apb_read(s, 'h030, status);
+      apb_read(s, 'h038, fence);
+      if (status != 0) apb_write(s, 'h030, status);
+      for (int p = 0; p < cfg.num_sockets - 1; p++) begin
+        if (fence[p] && !fence_bits[s][p]) begin
+          fence_seen[s][p] = die[s].port.cycle;
+          die[s].cd.drop_homed((s + 1 + p) % cfg.num_sockets);
+        end
+      end
+      fence_bits[s] |= fence;
+    end
+  endtask
+
+  // lines whose record may name socket s as owner toward home h (h < 0 for every home)
+  function void mark_held(int s, int h);
+    foreach (die[s].cd.state[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
+    foreach (die[s].cd.busy[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
+    foreach (die[s].cd.wb_value[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
+  endfunction
+
+  function int link_index(int src, int dst);
+    int np;
+    np = cfg.num_sockets - 1;
+    return src * np + (dst - src - 1 + cfg.num_sockets) % cfg.num_sockets;
+  endfunction
+
+  // socket p stops answering: its outbound links swallow every flit, or all its links go down
+  function void silence(int p, bit link_down);
+    for (int s = 0; s < cfg.num_sockets; s++) begin
+      if (s == p) continue;
+      mark_held(s, p);
+      if (link_down) begin
+        links[link_index(p, s)].forced_down = 1;
+        links[link_index(s, p)].forced_down = 1;
+      end else begin
+        links[link_index(p, s)].silent = 1;
+      end
+    end
+    mark_held(p, -1);
+    sb.isolate(p);
+  endfunction
+
+  // only the link between a and b fails, in both directions
+  function void cut_link(int a, int b);
+    mark_held(a, b);
+    mark_held(b, a);
+    links[link_index(a, b)].forced_down = 1;
+    links[link_index(b, a)].forced_down = 1;
+    sb.cut_pair(a, b);
+  endfunction
+
   // device ranges: 16 pages per home socket
   function void add_device_ranges(int lines_per_socket);
     for (int s = 0; s < cfg.num_sockets; s++) begin

@@ -20,6 +20,11 @@ class acb_link_model;
   bit up;
   bit forced_down;
 
+  // containment knobs: a silent sender, and flits injected toward the receiver
+  bit silent;
+  acb_flit_t inject[$];
+  longint injected;
+
   // throughput window
   bit window;
   longint window_cycles;
@@ -85,8 +90,14 @@ class acb_link_model;
           for (int vc = 0; vc < 4; vc++) credits[vc] = 0;
         end
         up = 0;
+      end else if (forced_down) begin
+        if (up || pipe.size() != 0) begin
+          pipe.delete();
+          for (int vc = 0; vc < 4; vc++) credits[vc] = 0;
+        end
+        up = 0;
       end else begin
-        up = !forced_down;
+        up = 1;
       end
       vif.up = up;
       vif.tx_ready = up && !chance(cfg.link_stall_pct);
@@ -96,6 +107,10 @@ class acb_link_model;
         vif.rx_valid = 1'b1;
         vif.rx_flit = e.flit;
         deliver(e.flit);
+      end else if (up && inject.size() != 0) begin
+        vif.rx_valid = 1'b1;
+        vif.rx_flit = inject.pop_front();
+        injected++;
       end else begin
         vif.rx_valid = 1'b0;
       end
@@ -119,6 +134,7 @@ class acb_link_model;
     acb_link_entry e;
     int msgs;
     msgs = 0;
+    if (silent) return;
     e = new();
     e.flit = flit;
     e.due = cycle + cfg.link_latency;

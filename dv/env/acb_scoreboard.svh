@@ -50,6 +50,12 @@ class acb_scoreboard;
   int errors;
   bit allow_poison_any;
 
+  // containment: sockets the testbench made unreachable and the pairs that may fence each other
+  bit broken[SOCKETS_MAX];
+  bit cut[SOCKETS_MAX][SOCKETS_MAX];
+  bit suspect[longint];
+  bit strict_hn_poison;
+
   function new(acb_cfg cfg, acb_route_model route);
     this.cfg = cfg;
     this.route = route;
@@ -110,7 +116,7 @@ class acb_scoreboard;
     text = "";
     for (int s = 0; s < num_sockets; s++) begin
       acb_state_e st;
-      st = state_of(s, la);
+      st = broken[s] ? ST_I : state_of(s, la);
       text = {text, $sformatf(" s%0d=%s", s, state_name(st))};
       if (st != ST_I) holders++;
       if (st inside {ST_M, ST_E}) writers++;
@@ -130,6 +136,7 @@ class acb_scoreboard;
     if (state_of(socket, la) != ST_M) begin
       fail($sformatf("s%0d stores line %h in state %s", socket, la, state_name(state_of(socket, la))));
     end
+    if (broken[socket]) return latest_of(la) + 1;
     latest[la] = latest_of(la) + 1;
     if (stores.exists(la)) stores[la]++;
     else stores[la] = 1;
@@ -138,6 +145,17 @@ class acb_scoreboard;
   endfunction
 
   function void check_value(int socket, longint la, int value, bit poison, string where);
+    if (broken[socket]) return;
+    if (poison && error_allowed(socket, la)) return;
+
+    // a line a fenced owner may have held is either poisoned or has its last value seen by others
+    if (suspect.exists(la) && !poisoned.exists(la)) begin
+      if (!poison && value != latest_of(la)) begin
+        fail($sformatf("s%0d %s line %h: value %0d, latest write %0d, neither poisoned", socket, where, la, value,
+                       latest_of(la)));
+      end
+      return;
+    end
     if (poisoned.exists(la)) begin
       if (!poison) fail($sformatf("s%0d %s line %h: poison lost", socket, where, la));
       return;
@@ -153,6 +171,7 @@ class acb_scoreboard;
   endfunction
 
   function void poison(longint la);
+    if (suspect.exists(la)) return;
     poisoned[la] = 1;
   endfunction
 
@@ -207,6 +226,7 @@ class acb_scoreboard;
     opcode = m.opcode;
     trace(m.addr, $sformatf("link %0d->%0d %s txn %h rtxn %h state %s", src, dst, opcode.name(), m.txn, m.rtxn,
                             state_name(m.state)));
+    if (cut[src][dst]) return;
     if (m.src_socket != src || m.dst_socket != dst) begin
       fail($sformatf("link %0d->%0d: %s with src %0d dst %0d", src, dst, opcode.name(), m.src_socket,
                      m.dst_socket));
@@ -358,6 +378,48 @@ class acb_scoreboard;
     keys.delete();
     foreach (die_grants_unused[key]) if (key >= first && key < first + 512) keys.push_back(key);
     foreach (keys[i]) die_grants_unused.delete(keys[i]);
+  endfunction
+
+  // an error is expected only where a fence may end the transaction
+  function bit error_allowed(int socket, longint la);
+    int home;
+    if (broken[socket]) return 1;
+    home = route.home(la);
+    return home >= 0 && cut[socket][home];
+  endfunction
+
+  // sockets a and b may fence each other from now on: link tracking between them ends
+  function void cut_pair(int a, int b);
+    longint keys[$];
+    cut[a][b] = 1;
+    cut[b][a] = 1;
+    foreach (link_reqs[key]) begin
+      if ((link_reqs[key].requester == a && link_reqs[key].home == b) ||
+          (link_reqs[key].requester == b && link_reqs[key].home == a)) keys.push_back(key);
+    end
+    foreach (keys[i]) link_reqs.delete(keys[i]);
+    keys.delete();
+    foreach (link_acks[key]) begin
+      if ((link_acks[key].requester == a && link_acks[key].home == b) ||
+          (link_acks[key].requester == b && link_acks[key].home == a)) keys.push_back(key);
+    end
+    foreach (keys[i]) link_acks.delete(keys[i]);
+    keys.delete();
+    foreach (link_snoops[key]) begin
+      if ((link_snoops[key].requester == a && link_snoops[key].home == b) ||
+          (link_snoops[key].requester == b && link_snoops[key].home == a)) keys.push_back(key);
+    end
+    foreach (keys[i]) link_snoops.delete(keys[i]);
+  endfunction
+
+  // socket p drops out of the system: its own checks stop and every peer may fence it
+  function void isolate(int p);
+    broken[p] = 1;
+    for (int s = 0; s < num_sockets; s++) if (s != p) cut_pair(s, p);
+  endfunction
+
+  function void mark_suspect(longint la);
+    if (!poisoned.exists(la)) suspect[la] = 1;
   endfunction
 
   // everything that crosses the bridges is lost in a reset of all sockets
