@@ -1,0 +1,692 @@
+    task automatic cnt_test();
+      cfg.watchdog = 80000;
+      fork
+        cnt_monitor();
+      join_none
+      for (int s = 0; s < n; s++) begin
+        fork
+          automatic int socket = s;
+          env.fence_software(socket);
+        join_none
+      end
+      env.sb.strict_hn_poison = 1;
+      case (name)
+        "silent_peer": silent_peer();
+        "fence_modified": fence_modified();
+        "dr8": dr8();
+        "dr9": dr9();
+        "dr10_peer": dr10_peer();
+        "r2_2": r2_2();
+        "r2_3": r2_3();
+        "protocol_error": protocol_error();
+        "reset_alone": reset_alone();
+        "reset_first_cycle": reset_first_cycle();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+    endtask
+
+    localparam int REG_FENCE = 'h038;
+    localparam int ERROR_PROTOCOL = 2;
+    localparam int ERROR_TIMEOUT = 4;
+    localparam int ERROR_LINK_DOWN = 5;
+    localparam int ERROR_FENCE = 6;
+    localparam int ERROR_POISON = 7;
+
+    localparam int TICK = 1024;
+
+    typedef longint lines_queue[$];
+
+    // containment limits used by these tests, in ticks
+    int limit_s = 1;
+    int limit_h = 2;
+    int limit_f = 1;
+    int limit_t = 1;
+    int limit_r = 19;
+
+    // worst expiry of a wait after it starts, from the time base table
+    function int expiry_cycles(int limit, bit remote);
+      int steps;
+      int step;
+      if (remote) begin
+        steps = 9;
+        step = (limit + 7) / 8;
+      end else begin
+        steps = limit < 8 ? limit : 8;
+        step = limit / steps;
+      end
+      return TICK * steps * step + 64;
+    endfunction
+
+    function int hold_ticks();
+      return limit_r - (limit_f + limit_t + 4 * (limit_h + 2 * limit_s)) - 1;
+    endfunction
+
+    // lowered with S first and R last, so every write meets the ordering rule
+    task automatic program_limits(int s);
+      env.apb_write(s, REG_TIMEOUT_SNOOP, limit_s);
+      env.apb_write(s, REG_TIMEOUT_HN, limit_h);
+      env.apb_write(s, REG_TIMEOUT_MARGIN, (limit_t << 16) | limit_f);
+      env.apb_write(s, REG_TIMEOUT_HOME, limit_r);
+    endtask
+
+    task automatic program_all_limits();
+      for (int s = 0; s < n; s++) program_limits(s);
+    endtask
+
+    // transaction ends seen at the die ports, keyed by socket and die id
+    longint txn_issue[longint];
+    longint txn_end[longint];
+    bit txn_error[longint];
+    int txn_home[longint];
+    longint cnt_now;
+
+    // silent peer measurement
+    bit measuring;
+    int silent_socket;
+    longint silent_at;
+    int worst_involved;
+    int worst_other;
+    int limit_involved;
+    int limit_other;
+    int involved;
+    int others;
+    bit asked[SOCKETS_MAX];
+
+    function void account(longint key);
+      int s;
+      longint start;
+      int took;
+      s = int'(key / 4096);
+      if (!measuring || txn_end[key] < silent_at) return;
+      start = txn_issue[key] > silent_at ? txn_issue[key] : silent_at;
+      took = int'(txn_end[key] - start);
+      if (s == silent_socket || txn_home[key] == silent_socket) begin
+        involved++;
+        if (s != silent_socket) asked[s] = 1;
+        if (took > worst_involved) worst_involved = took;
+        if (took > limit_involved) env.sb.fail($sformatf("s%0d id %h involving s%0d ended after %0d cycles", s,
+                                                         key % 4096, silent_socket, took));
+      end else begin
+        others++;
+        if (txn_error[key]) env.sb.fail($sformatf("s%0d id %h not involving s%0d ended with an error", s, key % 4096,
+                                                  silent_socket));
+        if (took > worst_other) worst_other = took;
+        if (took > limit_other) env.sb.fail($sformatf("s%0d id %h not involving s%0d took %0d cycles", s, key % 4096,
+                                                      silent_socket, took));
+      end
+    endfunction
+
+    function longint txn_key(int s, int txn);
+      return longint'(s) * 4096 + txn;
+    endfunction
+
+    task automatic cnt_monitor();
+      forever begin
+        @(posedge die_vif[0].clk);
+        cnt_now++;
+        for (int s = 0; s < n; s++) begin
+          if (die_vif[s].rst_status !== 1'b0) continue;
+          for (int l = 0; l < n - 1; l++) begin
+            if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
+              acb_msg_t m;
+              longint key;
+              m = die_vif[s].tx_msg[CH_REQ][l];
+              key = txn_key(s, int'(m.txn));
+              if (!m.granted && (!txn_issue.exists(key) || txn_end.exists(key))) begin
+                txn_issue[key] = cnt_now;
+                txn_end.delete(key);
+                txn_error.delete(key);
+                txn_home[key] = env.route.home(m.addr);
+              end
+            end
+            if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) begin
+              acb_msg_t m;
+              longint key;
+              m = die_vif[s].rx_msg[CH_RSP][l];
+              key = txn_key(s, int'(m.txn));
+              if (txn_issue.exists(key) && !txn_end.exists(key) && m.opcode inside {OP_GRANT, OP_COMP}) begin
+                txn_end[key] = cnt_now;
+                txn_error[key] = m.opcode == OP_COMP && m.resp == RESP_ERR;
+                account(key);
+              end
+            end
+          end
+        end
+      end
+    endtask
+
+    function int index_of(int own, int socket);
+      return (socket - own - 1 + n) % n;
+    endfunction
+
+    task automatic expect_fence(int s, logic [31:0] want, string step);
+      logic [31:0] data;
+      env.apb_read(s, REG_FENCE, data);
+      if (data != want) env.sb.fail($sformatf("%s: s%0d FENCE %h, expected %h", step, s, data, want));
+    endtask
+
+    task automatic expect_counter(int s, int addr, int want, string what);
+      logic [31:0] data;
+      env.apb_read(s, addr, data);
+      if (data != want) env.sb.fail($sformatf("s%0d %s %0d, expected %0d", s, what, data, want));
+    endtask
+
+    task automatic expect_log(int s, int code, int peer_index, string step);
+      logic [31:0] data;
+      env.apb_read(s, REG_ERROR_INFO, data);
+      if (data[31] != 1'b1 || data[3:0] != code || data[9:8] != peer_index) begin
+        env.sb.fail($sformatf("%s: s%0d ERROR_INFO %h, expected code %0d peer %0d", step, s, data, code, peer_index));
+      end
+    endtask
+
+    task automatic clear_log(int s);
+      env.apb_write(s, REG_ERROR_INFO, 32'h8000_0000);
+    endtask
+
+    task automatic wait_fence(int s, int p, int limit, string step);
+      int waited;
+      waited = 0;
+      while (!env.fence_bits[s][p] && waited < limit) begin
+        env.wait_cycles(16);
+        waited += 16;
+      end
+      if (!env.fence_bits[s][p]) env.sb.fail($sformatf("%s: s%0d did not fence peer %0d within %0d cycles", step, s,
+                                                       p, limit));
+    endtask
+
+    // one socket stops answering in mid-traffic, with its link up or down
+    task automatic silent_peer();
+      bit link_down;
+      if (!$value$plusargs("SILENT=%d", silent_socket)) silent_socket = n - 1;
+      link_down = $test$plusargs("LINK_DOWN");
+      program_all_limits();
+      limit_involved = expiry_cycles(limit_r, 1) + 128;
+      limit_other = expiry_cycles(limit_s, 0) + 4096;
+      env.random_lines(32);
+      fork
+        env.traffic(cfg.ops_per_agent);
+      join_none
+      env.wait_cycles(2000);
+      silent_at = cnt_now;
+      measuring = 1;
+      env.silence(silent_socket, link_down);
+      $display("[test] s%0d silent at cycle %0d, link %s", silent_socket, silent_at, link_down ? "down" : "up");
+      foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(16);
+      env.drain(200000);
+      foreach (txn_issue[key]) begin
+        if (!txn_end.exists(key)) env.sb.fail($sformatf("s%0d id %h issued at cycle %0d never ended", key / 4096,
+                                                        key % 4096, txn_issue[key]));
+      end
+      $display("[test] %0d transactions involving s%0d, %0d not; worst of the others %0d cycles, limit %0d", involved,
+               silent_socket, others, worst_other, limit_other);
+      $display("FIGURE silent_peer worst %0d cycles, limit %0d cycles", worst_involved, limit_involved);
+
+      // only the silent peer is fenced, once, for the expected cause
+      for (int s = 0; s < n; s++) begin
+        int p;
+        if (s == silent_socket) continue;
+        p = index_of(s, silent_socket);
+        expect_only(s, silent_socket, "silent peer");
+        if (asked[s] || link_down) begin
+          expect_fence(s, 1 << p, "silent peer");
+          expect_counter(s, REG_FENCES + 4 * p, 1, "FENCES of the silent peer");
+          expect_log(s, link_down ? ERROR_LINK_DOWN : ERROR_TIMEOUT, p, "silent peer");
+        end
+      end
+    endtask
+
+    task automatic expect_only(int s, int allowed, string step);
+      logic [31:0] data;
+      env.apb_read(s, REG_FENCE, data);
+      if ((data & ~(32'd1 << index_of(s, allowed))) != 0) begin
+        env.sb.fail($sformatf("%s: s%0d fenced a healthy peer, FENCE %h", step, s, data));
+      end
+    endtask
+
+    // random traffic from every socket but one
+    task automatic traffic_except(int skip, int ops);
+      for (int s = 0; s < n; s++) begin
+        if (s == skip) continue;
+        env.die[s].cd.lines = lines_without(env.die[s].cd.lines, skip);
+        fork
+          automatic int socket = s;
+          env.die[socket].cd.traffic(ops);
+        join_none
+      end
+      #1;
+      foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(1);
+    endtask
+
+    // a peer fenced while it holds a line Modified: later accesses see poison
+    task automatic fence_modified();
+      longint x;
+      int owner;
+      int reader;
+      int p;
+      program_all_limits();
+      x = line(0, 40);
+      owner = 1;
+      reader = 2;
+      op(owner, OP_STORE, x);
+      expect_state(owner, x, ST_M, "owner store");
+      p = index_of(0, owner);
+
+      // the home alone fences the owner, so the owner's own view goes stale
+      env.sb.broken[owner] = 1;
+      env.mark_held(owner, 0);
+      env.sb.cut_pair(0, owner);
+      clear_log(0);
+      env.apb_write(0, REG_FENCE, 1 << p);
+      expect_fence(0, 1 << p, "fence write");
+      env.sb.suspect.delete(x);
+      env.sb.poisoned[x] = 1;
+      op(reader, OP_LOAD, x);
+      if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of a line the fenced peer owned not poisoned");
+      op(3, OP_LOAD, x);
+      op(0, OP_LOAD, x);
+      expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED of the fenced owner");
+      expect_counter(0, REG_FENCES + 4 * p, 1, "FENCES of the fenced owner");
+      expect_log(0, ERROR_FENCE, p, "fence write");
+      clear_log(0);
+
+      // a record written after the fence no longer names the owner
+      op(reader, OP_STORE, line(0, 41));
+      op(3, OP_LOAD, line(0, 41));
+      expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED after a clean line");
+      env.random_lines(16);
+      traffic_except(owner, 20);
+    endtask
+
+    // limits must rise from snoop to HN to remote home, and a write that breaks that is refused
+    task automatic dr8();
+      logic [31:0] data;
+      int s;
+      int h;
+      int f;
+      longint x;
+      bit err;
+      int holder;
+      int home;
+      int reader;
+      s = 0;
+      clear_log(s);
+      env.apb[s].write(REG_TIMEOUT_HN, 300, err);
+      if (!err) env.sb.fail("TIMEOUT_HN of 300 taken with R 1024, F 64, T 4, S 16");
+      env.apb_read(s, REG_TIMEOUT_HN, data);
+      if (data != 64) env.sb.fail($sformatf("TIMEOUT_HN %0d after a refused write", data));
+      expect_log(s, ERROR_REFUSED, 0, "refused limit");
+      env.apb_read(s, REG_ERROR_ADDR_LO, data);
+      if (data != REG_TIMEOUT_HN) env.sb.fail($sformatf("ERROR_ADDR_LO %h after a refused limit write", data));
+      env.apb[s].write(REG_TIMEOUT_SNOOP, 64, err);
+      if (!err) env.sb.fail("TIMEOUT_SNOOP equal to TIMEOUT_HN taken");
+      env.apb[s].write(REG_TIMEOUT_HOME, 300, err);
+      if (!err) env.sb.fail("TIMEOUT_HOME of 300 taken, below F + T + 4*(H + 2*S)");
+      env.apb[s].write(REG_TIMEOUT_MARGIN, 32'h0004_0400, err);
+      if (!err) env.sb.fail("TIMEOUT_MARGIN with F 512 taken");
+      env.apb_read(s, REG_ERROR_COUNT, data);
+      if (data != 4) env.sb.fail($sformatf("ERROR_COUNT %0d after four refused writes", data));
+      clear_log(s);
+      program_all_limits();
+
+      // S3 goes silent holding X homed at S1: S1 fences S3, and S0 never fences S1
+      home = 1;
+      holder = 3;
+      reader = 0;
+      x = line(home, 50);
+      op(holder, OP_STORE, x);
+      env.silence(holder, 0);
+      op(reader, OP_LOAD, x);
+      if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of a line the silent peer owned not poisoned");
+      wait_fence(home, index_of(home, holder), expiry_cycles(limit_s, 0) + 256, "home");
+      expect_fence(home, 1 << index_of(home, holder), "home");
+      expect_log(home, ERROR_TIMEOUT, index_of(home, holder), "home");
+      expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, holder), 1, "TIMEOUTS of the silent peer");
+      expect_fence(reader, 0, "reader");
+      env.random_lines(16);
+      traffic_except(holder, 20);
+      for (int k = 0; k < n; k++) if (k != holder) expect_only(k, holder, "after traffic");
+    endtask
+
+    function automatic lines_queue lines_without(lines_queue pool, int home);
+      lines_queue kept;
+      foreach (pool[i]) if (env.route.home(pool[i]) != home) kept.push_back(pool[i]);
+      return kept;
+    endfunction
+
+    // a read parked behind an entry that waits on a silent peer completes, and its own wait is timed afresh
+    task automatic dr9();
+      longint x;
+      int home;
+      int silent;
+      int first;
+      int parked;
+      acb_hold hold;
+      limit_s = 4;
+      limit_h = 5;
+      limit_r = 55;
+      program_all_limits();
+      home = 1;
+      silent = 3;
+      first = 2;
+      parked = 0;
+      x = line(home, 60);
+      op(silent, OP_STORE, x);
+      env.silence(silent, 0);
+
+      // the parked read's own snoop of the first reader meets a slow answer
+      hold = env.die[first].port.hold(CH_RSP, OP_SNP_RESP, x);
+      fork
+        op(first, OP_STORE, x);
+        begin
+          env.wait_cycles(100);
+          op(parked, OP_LOAD, x);
+        end
+        begin
+          while (!hold.caught) env.wait_cycles(1);
+          env.wait_cycles(TICK * (limit_s - 1) - 500);
+          env.die[first].port.release_hold(hold);
+        end
+      join
+      expect_fence(home, 1 << index_of(home, silent), "home after the parked read");
+      expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, first), 0, "TIMEOUTS of the first reader");
+      expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, parked), 0, "TIMEOUTS of the parked reader");
+      expect_fence(parked, 0, "parked reader");
+      expect_fence(first, 0, "first reader");
+    endtask
+
+    // one bridge is reset alone in mid-traffic while its peers run
+    task automatic dr10_peer();
+      int victim;
+      longint down_at;
+      longint status_cycles;
+      longint x;
+      if (!$value$plusargs("SOCKET=%d", victim)) victim = 2;
+      program_all_limits();
+      env.random_lines(32);
+      fork
+        env.traffic(cfg.ops_per_agent);
+      join_none
+      env.wait_cycles(1500);
+      bridge_reset(victim, status_cycles);
+      if (status_cycles < 2) env.sb.fail($sformatf("rst_status high for %0d cycles only", status_cycles));
+
+      // peers fence it on link-down, once
+      for (int s = 0; s < n; s++) begin
+        if (s == victim) continue;
+        wait_fence(s, index_of(s, victim), 2000, "peer of the reset bridge");
+        expect_log(s, ERROR_LINK_DOWN, index_of(s, victim), "peer of the reset bridge");
+        expect_counter(s, REG_FENCES + 4 * index_of(s, victim), 1, "FENCES of the reset bridge");
+      end
+
+      // its own registers start over, and a snoop missing the empty filter is poisoned
+      expect_fence(victim, 0, "reset bridge");
+      expect_counter(victim, REG_STATUS, 1, "STATUS of the reset bridge");
+      x = env.line_at(victim, 0, 900);
+      env.die[victim].hn.bridge_state[x] = ST_M;
+      env.sb.poisoned[x] = 1;
+      op(victim, OP_LOAD, x);
+      if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("snoop missing the swept filter not poisoned");
+
+      // its requests to the peers end by its own remote-home timers
+      for (int k = 0; k < n - 1; k++) begin
+        fork
+          automatic int h = peer(victim, k);
+          env.die[victim].cd.error_request(2 + k, OP_RD_SHARED, line(h, 300 + h));
+        join_none
+      end
+      #1;
+      while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
+      for (int p = 0; p < n - 1; p++) begin
+        wait_fence(victim, p, 4000, "reset bridge");
+      end
+      expect_fence(victim, (1 << (n - 1)) - 1, "reset bridge after its timers");
+      env.apb_write(victim, REG_CTRL, 1);
+    endtask
+
+    // reset one bridge and wait for its sweep; peers see its links fall
+    task automatic bridge_reset(int s, output longint status_cycles);
+      foreach (env.die[k]) if (k != s) env.mark_held(k, s);
+      env.mark_held(s, -1);
+      foreach (env.die[s].hn.bridge_state[la]) env.sb.mark_suspect(la);
+      env.sb.isolate(s);
+      @(negedge die_vif[s].clk);
+      die_vif[s].rst_n = 1'b0;
+      env.wait_cycles(20);
+      @(negedge die_vif[s].clk);
+      die_vif[s].rst_n = 1'b1;
+      status_cycles = 0;
+      while (die_vif[s].rst_status !== 1'b0) begin
+        @(posedge die_vif[s].clk);
+        status_cycles++;
+        if (env.die[s].port.tx_credit[CH_REQ][0] != 0) env.sb.fail("credit advertised before the sweep ended");
+      end
+      env.fence_bits[s] = '0;
+      env.die[s].cd.dropped_home = '{default: 0};
+    endtask
+
+    // only the link between home A and C fails: C must not keep reading a stale copy
+    task automatic r2_2();
+      longint x;
+      int a;
+      int b;
+      int c;
+      longint fenced_at;
+      longint granted_at;
+      int q;
+      limit_r = 23;
+      program_all_limits();
+      q = hold_ticks();
+      a = 0;
+      b = 1;
+      c = 2;
+      x = line(a, 70);
+      op(c, OP_LOAD, x);
+      op(b, OP_LOAD, x);
+      expect_state(c, x, ST_S, "C reads");
+      env.cut_link(a, c);
+      fenced_at = cnt_now;
+      wait_fence(a, index_of(a, c), 256, "home");
+      wait_fence(c, index_of(c, a), 512, "C");
+      expect_log(a, ERROR_LINK_DOWN, index_of(a, c), "home");
+      expect_log(c, ERROR_LINK_DOWN, index_of(c, a), "C");
+      if (env.die[c].cd.state_of(x) != ST_I) env.sb.fail("C kept its copy after the fence interrupt");
+
+      // B's write waits out the hold, and C's new read fails the routing check
+      op(b, OP_STORE, x);
+      granted_at = cnt_now;
+      if (granted_at - fenced_at < longint'(q - 1) * TICK) begin
+        env.sb.fail($sformatf("B's write of a held line done %0d cycles after the fence, hold is %0d ticks",
+                              granted_at - fenced_at, q));
+      end
+      $display("[test] B's write done %0d cycles after the fence, hold %0d ticks", granted_at - fenced_at, q);
+      env.die[c].cd.error_request(3, OP_RD_SHARED, x);
+      op(3, OP_LOAD, x);
+      expect_state(c, x, ST_I, "C after B's write");
+    endtask
+
+    // a peer that never acknowledges its grant is timed and fenced by the home
+    task automatic r2_3();
+      longint x;
+      int home;
+      int grantee;
+      int reader;
+      acb_hold hold;
+      program_all_limits();
+      home = 0;
+      grantee = 1;
+      reader = 2;
+      x = line(home, 80);
+      hold = env.die[grantee].port.hold(CH_RSP, OP_ACK, x);
+      fork
+        op(grantee, OP_STORE, x);
+      join_none
+      while (!hold.caught) env.wait_cycles(1);
+      env.sb.broken[grantee] = 1;
+      env.mark_held(grantee, home);
+      env.sb.cut_pair(home, grantee);
+      op(reader, OP_LOAD, x);
+      if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read after a silent grantee not poisoned");
+      expect_fence(home, 1 << index_of(home, grantee), "home");
+      expect_log(home, ERROR_TIMEOUT, index_of(home, grantee), "home");
+      expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, grantee), 1, "TIMEOUTS of the grantee");
+      env.die[grantee].port.release_hold(hold);
+      env.wait_cycles(200);
+    endtask
+
+    // a bad flit from one peer fences that peer only
+    task automatic protocol_error();
+      string kind;
+      acb_flit_t flit;
+      acb_msg_t m;
+      int victim;
+      int offender;
+      int p;
+      if (!$value$plusargs("KIND=%s", kind)) kind = "opcode";
+      program_all_limits();
+      victim = 0;
+      offender = n - 1;
+      p = index_of(victim, offender);
+      env.random_lines(24);
+      cfg.ops_per_agent = 20;
+      env.traffic(cfg.ops_per_agent);
+      env.drain();
+      clear_log(victim);
+      flit = '0;
+      flit.hdr.kind = FLIT_MSG;
+      m = new_msg(OP_COMP, 5, line(offender, 90), 1);
+      m.src_socket = SOCKET_W'(offender);
+      m.dst_socket = SOCKET_W'(victim);
+      case (kind)
+        "opcode": begin
+          m.opcode = acb_opcode_e'(6'h3F);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "class": begin
+          m.opcode = OP_CREDIT_GRANT;
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "credit": begin
+          if (env.links[env.link_index(victim, offender)].credits[VC_REQ] != LINK_CREDITS_REQ) begin
+            env.sb.fail("request credits of the idle link not full before the overflow");
+          end
+          flit.hdr.credit.req = 3'd7;
+        end
+        "idle": begin
+          m.opcode = OP_GRANT;
+          m.state = ST_S;
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        default: $fatal(1, "unknown protocol error kind %s", kind);
+      endcase
+      env.sb.broken[offender] = 1;
+      env.mark_held(offender, victim);
+      env.mark_held(victim, offender);
+      env.sb.cut_pair(victim, offender);
+      env.links[env.link_index(offender, victim)].inject.push_back(flit);
+      wait_fence(victim, p, 256, "protocol error");
+      expect_fence(victim, 1 << p, "protocol error");
+      expect_log(victim, ERROR_PROTOCOL, p, "protocol error");
+      expect_counter(victim, REG_ERROR_COUNT, 1, "ERROR_COUNT after one bad flit");
+      expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the offender");
+      for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets");
+
+      // the others run on
+      traffic_except(offender, cfg.ops_per_agent);
+      for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
+    endtask
+
+    // one bridge reset alone in mid-traffic, with accesses at its ports in the first cycle after
+    task automatic reset_alone();
+      int victim;
+      longint status_cycles;
+      logic [31:0] data;
+      bit err;
+      longint x;
+      if (!$value$plusargs("SOCKET=%d", victim)) victim = 0;
+      program_all_limits();
+      env.random_lines(32);
+      fork
+        env.traffic(cfg.ops_per_agent);
+      join_none
+      env.wait_cycles(1200);
+      x = env.line_at(victim, 1, 901);
+      fork
+        bridge_reset(victim, status_cycles);
+        begin
+          // started in reset, so it is stretched until the sweep ends
+          env.wait_cycles(5);
+          env.apb[victim].read(REG_STATUS, data, err);
+          if (err || data[0] !== 1'b1) env.sb.fail($sformatf("STATUS %h err %0d after the sweep", data, err));
+          if (die_vif[victim].rst_status !== 1'b0) env.sb.fail("APB access completed in the sweep");
+        end
+        begin
+          // a request per lane and an on-die snoop wait in the die for the first credits
+          while (die_vif[victim].rst_status !== 1'b1) env.wait_cycles(1);
+          env.wait_cycles(2);
+          env.die[victim].hn.bridge_state[x] = ST_M;
+          env.sb.poisoned[x] = 1;
+          fork
+            op(victim, OP_LOAD, x);
+            for (int k = 0; k < n - 1; k++) begin
+              fork
+                automatic int h = peer(victim, k);
+                env.die[victim].cd.error_request(2 + h, OP_RD_SHARED, line(h, 310 + h));
+              join_none
+            end
+          join_none
+        end
+      join
+      for (int s = 0; s < n; s++) if (s != victim) wait_fence(s, index_of(s, victim), 2000, "peer");
+      while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
+      if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("on-die snoop in the first cycles after reset not poisoned");
+    endtask
+
+    // reset of the whole system, with accesses at every port in the first cycle after it
+    task automatic reset_first_cycle();
+      logic [31:0] data[SOCKETS_MAX];
+      longint x[SOCKETS_MAX];
+      env.random_lines(32);
+      fork
+        env.traffic(cfg.ops_per_agent);
+      join_none
+      env.wait_cycles(1200);
+      fork
+        env.system_reset();
+        begin
+          while (die_vif[0].rst_status !== 1'b1) env.wait_cycles(1);
+          while (die_vif[0].rst_n !== 1'b1) env.wait_cycles(1);
+          for (int s = 0; s < n; s++) begin
+            x[s] = env.line_at(s, 0, 902);
+            env.die[s].hn.bridge_state[x[s]] = ST_M;
+            env.sb.poisoned[x[s]] = 1;
+          end
+          for (int s = 0; s < n; s++) begin
+            fork
+              automatic int socket = s;
+              begin
+                bit err;
+                env.apb[socket].read(REG_STATUS, data[socket], err);
+                if (err || data[socket][0] !== 1'b1) env.sb.fail($sformatf("s%0d STATUS %h after the sweep", socket,
+                                                                           data[socket]));
+              end
+              op(socket, OP_LOAD, x[socket]);
+              for (int k = 0; k < n - 1; k++) begin
+                fork
+                  automatic int h = peer(socket, k);
+                  op(socket, OP_LOAD, line(h, 320 + socket), 2 + k);
+                join_none
+              end
+            join_none
+          end
+        end
+      join
+      env.wait_ready();
+      env.wait_cycles(400);
+      for (int s = 0; s < n; s++) begin
+        if (!env.die[s].cd.poison.exists(x[s])) env.sb.fail($sformatf("s%0d snoop after reset not poisoned", s));
+      end
+      env.configure();
+    endtask
