@@ -91,6 +91,19 @@ registers           reset value of every register, one wait state, read-only
 reg_events          error log, interrupt status and enables with ``irq_o``, the
                     event counters against the port events of mixed traffic
 dr*                 the design-review findings (see the design review)
+silent_peer         one peer stops answering in mid-traffic, with its link up or
+                    down, and every transaction is held to its bound
+fence_modified      a peer fenced by a ``FENCE`` write while it holds a line
+                    Modified, poison to every later reader
+dr10_peer           one bridge reset alone while its peers run (DR10)
+r2_2, r2_3          the second review's fenced home and silent grantee cases
+protocol_error      a bad flit from one peer fences that peer only
+                    (``+KIND`` opcode, class, credit or idle)
+reset_alone         one bridge reset alone, with accesses queued at its ports
+                    for the first cycle after the sweep
+reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
+                    an on-die snoop and a request toward every peer queued for
+                    the first cycle after the sweep
 model_case          replay of the protocol models' counterexamples
 =================== ============================================================
 
@@ -221,6 +234,57 @@ where the bound applies. The dr13 test also checks that an eviction created
 while reads were parked on its line starts its round after those reads have
 been granted.
 
+Containment
+~~~~~~~~~~~
+
+The containment tests lower the timeout limits before traffic starts, so that
+a remote-home wait fits in a short run. They write S first and R last, which
+keeps every write legal.
+
+=================== ===================== ===================================
+Limit               Value in ticks        Latest expiry after the wait starts
+=================== ===================== ===================================
+S, snoop response   1                     1088 cycles
+H, home node        2                     2112 cycles
+F and T             1 each                not a wait
+R, remote home      19                    27712 cycles
+=================== ===================== ===================================
+
+The latest expiry is ``1024*M*E`` cycles plus the 64 cycles an expiry may take,
+with M and E from the time base. With these values the hold after a fence, Q,
+is 0 ticks. The r2_2 test raises R to 23 so that Q is 4 ticks, and dr9 uses S
+4, H 5 and R 55 so that a snoop wait cannot expire within 3072 cycles.
+
+The silent_peer test measures from port events. A transaction starts at its
+first request on ``die_req_valid_i`` and ends at the GRANT or COMP with the
+same ``txn`` on ``die_rsp_valid_o``. A resend after RETRY is not a new start.
+A transaction involves the silent peer when its home is that peer or its
+socket is the silent one. Its time is counted from the later of its start and
+the cycle the peer fell silent, and must not exceed the remote-home expiry
+plus 128 cycles for the on-die port in each direction (27840 cycles). A
+transaction that does not involve the peer must end without an error within
+the snoop expiry plus 4096 cycles of service under load (5184 cycles). A
+transaction that never ends fails the test. The test prints
+``FIGURE silent_peer worst N cycles, limit L cycles`` for the involving
+transactions. It then checks that every socket fenced only the silent peer,
+counted it once in FENCES_p and logged it with TIMEOUT, or with LINK_DOWN in
+the run whose links go down.
+
+The reference model knows which sockets the test has isolated and which pairs
+may fence each other. A transaction may end with an error only when its
+socket is isolated or its home may be fenced from its socket. When a peer is
+cut off, every line it holds or is working on becomes suspect. A read of a
+suspect line must return either poison or the latest value written by a
+socket still in the system. Stores of an isolated socket are not part of the
+global write order, and its own loads and states are not checked. The home
+node model fails on poisoned snoop data for a line that is neither suspect nor
+known to be poisoned. Every other line keeps the usual checks of data and of a
+single writer.
+
+The fence interrupt is served by a model of each socket's software. While
+``irq_o`` is high it reads ``IRQ_STATUS`` and ``FENCE``, clears the status bits
+it read, and drops every local copy of a line homed at a newly fenced peer.
+
 Cover points
 ------------
 
@@ -248,16 +312,6 @@ Not yet built
 The following cases are written into the specification and wait for their units.
 Each gets a directed test when its unit is built.
 
-* A link between two live sockets fails. Lines of the fenced home held by local
-  caching agents must be discarded before the home grants them again
-  (containment).
-* A peer goes silent after its data arrives and before its acknowledgement. The
-  home times the acknowledgement and fences that peer, not the healthy home
-  (containment).
-* A peer goes silent while other sockets run. Every transaction not involving it
-  completes and every one involving it ends with an error within the programmed
-  timeout (containment).
-* A bridge is reset alone while its peers run (containment).
 * An ordered write retried only for its order receives its grant once its
   predecessor is accepted, even when no entry toward its home is in use
   (commit buffer).
