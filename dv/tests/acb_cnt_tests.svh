@@ -120,13 +120,29 @@
       return longint'(s) * 4096 + txn;
     endfunction
 
+    // first transfers on each lane after a sweep ends
+    longint sweep_end[SOCKETS_MAX];
+    longint first_transfer[SOCKETS_MAX][3][PEERS_MAX];
+    bit in_status[SOCKETS_MAX];
+
     task automatic cnt_monitor();
       forever begin
         @(posedge die_vif[0].clk);
         cnt_now++;
         for (int s = 0; s < n; s++) begin
-          if (die_vif[s].rst_status !== 1'b0) continue;
+          if (die_vif[s].rst_status !== 1'b0) begin
+            in_status[s] = 1;
+            continue;
+          end
+          if (in_status[s]) begin
+            in_status[s] = 0;
+            sweep_end[s] = cnt_now;
+            for (int ch = 0; ch < 3; ch++) for (int l = 0; l < PEERS_MAX; l++) first_transfer[s][ch][l] = 0;
+          end
           for (int l = 0; l < n - 1; l++) begin
+            for (int ch = 0; ch < 3; ch++) begin
+              if (die_vif[s].tx_valid[ch][l] === 1'b1 && first_transfer[s][ch][l] == 0) first_transfer[s][ch][l] = cnt_now;
+            end
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
               acb_msg_t m;
               longint key;
@@ -278,15 +294,20 @@
       clear_log(0);
       env.apb_write(0, REG_FENCE, 1 << p);
       expect_fence(0, 1 << p, "fence write");
+      expect_log(0, ERROR_FENCE, p, "fence write");
+      expect_counter(0, REG_FENCES + 4 * p, 1, "FENCES of the fenced owner");
+      clear_log(0);
+
+      // the first reader gets the poison, and so does everyone after it
       env.sb.suspect.delete(x);
       env.sb.poisoned[x] = 1;
       op(reader, OP_LOAD, x);
       if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of a line the fenced peer owned not poisoned");
+      expect_log(0, ERROR_POISON, p, "poisoned line");
+      expect_counter(0, REG_ERROR_ADDR_LO, int'(x[31:0]), "ERROR_ADDR_LO of the poisoned line");
       op(3, OP_LOAD, x);
       op(0, OP_LOAD, x);
       expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED of the fenced owner");
-      expect_counter(0, REG_FENCES + 4 * p, 1, "FENCES of the fenced owner");
-      expect_log(0, ERROR_FENCE, p, "fence write");
       clear_log(0);
 
       // a record written after the fence no longer names the owner
@@ -671,6 +692,8 @@
                 env.apb[socket].read(REG_STATUS, data[socket], err);
                 if (err || data[socket][0] !== 1'b1) env.sb.fail($sformatf("s%0d STATUS %h after the sweep", socket,
                                                                            data[socket]));
+                if (cnt_now > sweep_end[socket] + 3) env.sb.fail($sformatf("s%0d APB read done %0d cycles after the sweep",
+                                                                           socket, cnt_now - sweep_end[socket]));
               end
               op(socket, OP_LOAD, x[socket]);
               for (int k = 0; k < n - 1; k++) begin
@@ -685,7 +708,19 @@
       join
       env.wait_ready();
       env.wait_cycles(400);
+
+      // a credit seen in cycle t is used in t+1, so queued transfers leave within three cycles
       for (int s = 0; s < n; s++) begin
+        bit snooped;
+        snooped = 0;
+        for (int l = 0; l < n - 1; l++) begin
+          if (first_transfer[s][CH_REQ][l] == 0 || first_transfer[s][CH_REQ][l] > sweep_end[s] + 3) begin
+            env.sb.fail($sformatf("s%0d lane %0d: first request %0d cycles after the sweep", s, l,
+                                  first_transfer[s][CH_REQ][l] - sweep_end[s]));
+          end
+          if (first_transfer[s][CH_SNP][l] != 0 && first_transfer[s][CH_SNP][l] <= sweep_end[s] + 3) snooped = 1;
+        end
+        if (!snooped) env.sb.fail($sformatf("s%0d: no on-die snoop in the first cycles after the sweep", s));
         if (!env.die[s].cd.poison.exists(x[s])) env.sb.fail($sformatf("s%0d snoop after reset not poisoned", s));
       end
       env.configure();
