@@ -414,7 +414,7 @@ class acb_caching_domain;
     if (dropped_home[route.home(la)]) set_line(la, ST_I, 0, 0);
   endtask
 
-  // fence software: every local copy of a line homed at the fenced socket is discarded
+  // copies dropped by fence software
   function void drop_homed(int home);
     longint copies[$];
     dropped_home[home] = 1;

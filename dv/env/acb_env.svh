@@ -216,8 +216,7 @@ class acb_env;
     end
   endtask
 
-  // fence software of one socket: on the interrupt it reads FENCE, clears the status bits it saw
-  // and discards every local copy of lines homed at a newly fenced peer
+  // fence software of one socket
   longint fence_seen[SOCKETS_MAX][PEERS_MAX];
   logic [31:0] fence_bits[SOCKETS_MAX];
 
@@ -243,7 +242,7 @@ class acb_env;
     end
   endtask
 
-  // lines whose record may name socket s as owner toward home h (h < 0 for every home)
+  // lines socket s may own toward home h, every home for h < 0
   function void mark_held(int s, int h);
     foreach (die[s].cd.state[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
     foreach (die[s].cd.busy[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
@@ -256,7 +255,7 @@ class acb_env;
     return src * np + (dst - src - 1 + cfg.num_sockets) % cfg.num_sockets;
   endfunction
 
-  // socket p stops answering: its outbound links swallow every flit, or all its links go down
+  // socket p silent or cut off
   function void silence(int p, bit link_down);
     for (int s = 0; s < cfg.num_sockets; s++) begin
       if (s == p) continue;
@@ -272,7 +271,7 @@ class acb_env;
     sb.isolate(p);
   endfunction
 
-  // only the link between a and b fails, in both directions
+  // one failed link
   function void cut_link(int a, int b);
     mark_held(a, b);
     mark_held(b, a);

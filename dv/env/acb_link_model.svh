@@ -20,7 +20,7 @@ class acb_link_model;
   bit up;
   bit forced_down;
 
-  // containment knobs: a silent sender, and flits injected toward the receiver
+  // silent sender and injected flits
   bit silent;
   acb_flit_t inject[$];
   longint injected;

@@ -50,7 +50,7 @@ class acb_scoreboard;
   int errors;
   bit allow_poison_any;
 
-  // containment: sockets the testbench made unreachable and the pairs that may fence each other
+  // cut-off sockets and fenced pairs
   bit broken[SOCKETS_MAX];
   bit cut[SOCKETS_MAX][SOCKETS_MAX];
   bit suspect[longint];
@@ -148,7 +148,7 @@ class acb_scoreboard;
     if (broken[socket]) return;
     if (poison && error_allowed(socket, la)) return;
 
-    // a line a fenced owner may have held is either poisoned or has its last value seen by others
+    // a line a fenced owner may hold is poisoned or keeps the last value the others wrote
     if (suspect.exists(la) && !poisoned.exists(la)) begin
       if (!poison && value != latest_of(la)) begin
         fail($sformatf("s%0d %s line %h: value %0d, latest write %0d, neither poisoned", socket, where, la, value,
@@ -380,7 +380,7 @@ class acb_scoreboard;
     foreach (keys[i]) die_grants_unused.delete(keys[i]);
   endfunction
 
-  // an error is expected only where a fence may end the transaction
+  // errors allowed by a fence
   function bit error_allowed(int socket, longint la);
     int home;
     if (broken[socket]) return 1;
@@ -388,7 +388,7 @@ class acb_scoreboard;
     return home >= 0 && cut[socket][home];
   endfunction
 
-  // sockets a and b may fence each other from now on: link tracking between them ends
+  // link tracking ends between fenced sockets
   function void cut_pair(int a, int b);
     longint keys[$];
     cut[a][b] = 1;
@@ -412,7 +412,7 @@ class acb_scoreboard;
     foreach (keys[i]) link_snoops.delete(keys[i]);
   endfunction
 
-  // socket p drops out of the system: its own checks stop and every peer may fence it
+  // socket p dropped from the checks
   function void isolate(int p);
     broken[p] = 1;
     for (int s = 0; s < num_sockets; s++) if (s != p) cut_pair(s, p);

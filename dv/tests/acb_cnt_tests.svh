@@ -36,14 +36,14 @@
 
     typedef longint lines_queue[$];
 
-    // containment limits used by these tests, in ticks
+    // limits in ticks
     int limit_s = 1;
     int limit_h = 2;
     int limit_f = 1;
     int limit_t = 1;
     int limit_r = 19;
 
-    // worst expiry of a wait after it starts, from the time base table
+    // latest expiry of a wait
     function int expiry_cycles(int limit, bit remote);
       int steps;
       int step;
@@ -61,7 +61,7 @@
       return limit_r - (limit_f + limit_t + 4 * (limit_h + 2 * limit_s)) - 1;
     endfunction
 
-    // lowered with S first and R last, so every write meets the ordering rule
+    // lowered with S first and R last, so every write is legal
     task automatic program_limits(int s);
       env.apb_write(s, REG_TIMEOUT_SNOOP, limit_s);
       env.apb_write(s, REG_TIMEOUT_HN, limit_h);
@@ -73,14 +73,14 @@
       for (int s = 0; s < n; s++) program_limits(s);
     endtask
 
-    // transaction ends seen at the die ports, keyed by socket and die id
+    // transactions at the die ports
     longint txn_issue[longint];
     longint txn_end[longint];
     bit txn_error[longint];
     int txn_home[longint];
     longint cnt_now;
 
-    // silent peer measurement
+    // silent peer bounds
     bit measuring;
     int silent_socket;
     longint silent_at;
@@ -120,7 +120,7 @@
       return longint'(s) * 4096 + txn;
     endfunction
 
-    // first transfers on each lane after a sweep ends
+    // first transfers after a sweep
     longint sweep_end[SOCKETS_MAX];
     longint first_transfer[SOCKETS_MAX][3][PEERS_MAX];
     bit in_status[SOCKETS_MAX];
@@ -210,7 +210,7 @@
                                                        p, limit));
     endtask
 
-    // one socket stops answering in mid-traffic, with its link up or down
+    // silent peer in mid-traffic
     task automatic silent_peer();
       bit link_down;
       if (!$value$plusargs("SILENT=%d", silent_socket)) silent_socket = n - 1;
@@ -237,7 +237,7 @@
                silent_socket, others, worst_other, limit_other);
       $display("FIGURE silent_peer worst %0d cycles, limit %0d cycles", worst_involved, limit_involved);
 
-      // only the silent peer is fenced, once, for the expected cause
+      // fences, counts and log
       for (int s = 0; s < n; s++) begin
         int p;
         if (s == silent_socket) continue;
@@ -259,7 +259,7 @@
       end
     endtask
 
-    // random traffic from every socket but one
+    // traffic without one socket
     task automatic traffic_except(int skip, int ops);
       for (int s = 0; s < n; s++) begin
         if (s == skip) continue;
@@ -273,7 +273,7 @@
       foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(1);
     endtask
 
-    // a peer fenced while it holds a line Modified: later accesses see poison
+    // fenced owner of a Modified line
     task automatic fence_modified();
       longint x;
       int owner;
@@ -287,7 +287,7 @@
       expect_state(owner, x, ST_M, "owner store");
       p = index_of(0, owner);
 
-      // the home alone fences the owner, so the owner's own view goes stale
+      // the home alone fences the owner, whose copies then go stale
       env.sb.broken[owner] = 1;
       env.mark_held(owner, 0);
       env.sb.cut_pair(0, owner);
@@ -298,7 +298,7 @@
       expect_counter(0, REG_FENCES + 4 * p, 1, "FENCES of the fenced owner");
       clear_log(0);
 
-      // the first reader gets the poison, and so does everyone after it
+      // poisoned reads
       env.sb.suspect.delete(x);
       env.sb.poisoned[x] = 1;
       op(reader, OP_LOAD, x);
@@ -310,7 +310,7 @@
       expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED of the fenced owner");
       clear_log(0);
 
-      // a record written after the fence no longer names the owner
+      // records written after the fence
       op(reader, OP_STORE, line(0, 41));
       op(3, OP_LOAD, line(0, 41));
       expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED after a clean line");
@@ -318,7 +318,7 @@
       traffic_except(owner, 20);
     endtask
 
-    // limits must rise from snoop to HN to remote home, and a write that breaks that is refused
+    // limit order and a silent holder
     task automatic dr8();
       logic [31:0] data;
       int s;
@@ -349,7 +349,7 @@
       clear_log(s);
       program_all_limits();
 
-      // S3 goes silent holding X homed at S1: S1 fences S3, and S0 never fences S1
+      // the home fences the silent holder, and the reader never fences the home
       home = 1;
       holder = 3;
       reader = 0;
@@ -374,7 +374,7 @@
       return kept;
     endfunction
 
-    // a read parked behind an entry that waits on a silent peer completes, and its own wait is timed afresh
+    // read parked behind a wait on a silent peer
     task automatic dr9();
       longint x;
       int home;
@@ -394,7 +394,7 @@
       op(silent, OP_STORE, x);
       env.silence(silent, 0);
 
-      // the parked read's own snoop of the first reader meets a slow answer
+      // slow answer to the parked read's snoop
       hold = env.die[first].port.hold(CH_RSP, OP_SNP_RESP, x);
       fork
         op(first, OP_STORE, x);
@@ -415,7 +415,7 @@
       expect_fence(first, 0, "first reader");
     endtask
 
-    // one bridge is reset alone in mid-traffic while its peers run
+    // one bridge reset in mid-traffic
     task automatic dr10_peer();
       int victim;
       longint down_at;
@@ -431,7 +431,7 @@
       bridge_reset(victim, status_cycles);
       if (status_cycles < 2) env.sb.fail($sformatf("rst_status high for %0d cycles only", status_cycles));
 
-      // peers fence it on link-down, once
+      // peers fence on link-down
       for (int s = 0; s < n; s++) begin
         if (s == victim) continue;
         wait_fence(s, index_of(s, victim), 2000, "peer of the reset bridge");
@@ -439,7 +439,7 @@
         expect_counter(s, REG_FENCES + 4 * index_of(s, victim), 1, "FENCES of the reset bridge");
       end
 
-      // its own registers start over, and a snoop missing the empty filter is poisoned
+      // registers and poisoned snoop
       expect_fence(victim, 0, "reset bridge");
       expect_counter(victim, REG_STATUS, 1, "STATUS of the reset bridge");
       x = env.line_at(victim, 0, 900);
@@ -448,7 +448,7 @@
       op(victim, OP_LOAD, x);
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("snoop missing the swept filter not poisoned");
 
-      // its requests to the peers end by its own remote-home timers
+      // requests ended by remote-home timers
       for (int k = 0; k < n - 1; k++) begin
         fork
           automatic int h = peer(victim, k);
@@ -464,7 +464,7 @@
       env.apb_write(victim, REG_CTRL, 1);
     endtask
 
-    // reset one bridge and wait for its sweep; peers see its links fall
+    // reset of one bridge
     task automatic bridge_reset(int s, output longint status_cycles);
       foreach (env.die[k]) if (k != s) env.mark_held(k, s);
       env.mark_held(s, -1);
@@ -485,7 +485,7 @@
       env.die[s].cd.dropped_home = '{default: 0};
     endtask
 
-    // only the link between home A and C fails: C must not keep reading a stale copy
+    // failed link between home and reader
     task automatic r2_2();
       longint x;
       int a;
@@ -512,7 +512,7 @@
       expect_log(c, ERROR_LINK_DOWN, index_of(c, a), "C");
       if (env.die[c].cd.state_of(x) != ST_I) env.sb.fail("C kept its copy after the fence interrupt");
 
-      // B's write waits out the hold, and C's new read fails the routing check
+      // write after the hold
       op(b, OP_STORE, x);
       granted_at = cnt_now;
       if (granted_at - fenced_at < longint'(q - 1) * TICK) begin
@@ -525,7 +525,7 @@
       expect_state(c, x, ST_I, "C after B's write");
     endtask
 
-    // a peer that never acknowledges its grant is timed and fenced by the home
+    // grant never acknowledged
     task automatic r2_3();
       longint x;
       int home;
@@ -554,7 +554,7 @@
       env.wait_cycles(200);
     endtask
 
-    // a bad flit from one peer fences that peer only
+    // bad flit from one peer
     task automatic protocol_error();
       string kind;
       acb_flit_t flit;
@@ -614,12 +614,12 @@
       expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the offender");
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets");
 
-      // the others run on
+      // traffic of the others
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
     endtask
 
-    // one bridge reset alone in mid-traffic, with accesses at its ports in the first cycle after
+    // first accesses after a reset of one bridge
     task automatic reset_alone();
       int victim;
       longint status_cycles;
@@ -637,14 +637,14 @@
       fork
         bridge_reset(victim, status_cycles);
         begin
-          // started in reset, so it is stretched until the sweep ends
+          // stretched until the sweep ends
           env.wait_cycles(5);
           env.apb[victim].read(REG_STATUS, data, err);
           if (err || data[0] !== 1'b1) env.sb.fail($sformatf("STATUS %h err %0d after the sweep", data, err));
           if (die_vif[victim].rst_status !== 1'b0) env.sb.fail("APB access completed in the sweep");
         end
         begin
-          // a request per lane and an on-die snoop wait in the die for the first credits
+          // requests and snoop queued for the first credits
           while (die_vif[victim].rst_status !== 1'b1) env.wait_cycles(1);
           env.wait_cycles(2);
           env.die[victim].hn.bridge_state[x] = ST_M;
@@ -665,7 +665,7 @@
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("on-die snoop in the first cycles after reset not poisoned");
     endtask
 
-    // reset of the whole system, with accesses at every port in the first cycle after it
+    // first accesses after a system reset
     task automatic reset_first_cycle();
       logic [31:0] data[SOCKETS_MAX];
       longint x[SOCKETS_MAX];
