@@ -106,6 +106,10 @@
         if (took > worst_involved) worst_involved = took;
         if (took > limit_involved) env.sb.fail($sformatf("s%0d id %h involving s%0d ended after %0d cycles", s,
                                                          key % 4096, silent_socket, took));
+        if (txn_issue[key] > silent_at && !txn_error[key]) begin
+          env.sb.fail($sformatf("s%0d id %h involving s%0d issued after the silence ended without an error", s,
+                                key % 4096, silent_socket));
+        end
       end else begin
         others++;
         if (txn_error[key]) env.sb.fail($sformatf("s%0d id %h not involving s%0d ended with an error", s, key % 4096,
