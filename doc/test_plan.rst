@@ -261,8 +261,9 @@ same ``txn`` on ``die_rsp_valid_o``. A resend after RETRY is not a new start.
 A transaction involves the silent peer when its home is that peer or its
 socket is the silent one. Its time is counted from the later of its start and
 the cycle the peer fell silent, and must not exceed the remote-home expiry
-plus 128 cycles for the on-die port in each direction (27840 cycles). A
-transaction that does not involve the peer must end without an error within
+plus 128 cycles for the on-die port in each direction (27840 cycles). Such a
+transaction issued after the peer fell silent must end with an error, because
+no answer can reach it. A transaction that does not involve the peer must end without an error within
 the snoop expiry plus 4096 cycles of service under load (5184 cycles). A
 transaction that never ends fails the test. The test prints
 ``FIGURE silent_peer worst N cycles, limit L cycles`` for the involving
