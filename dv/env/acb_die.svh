@@ -141,8 +141,11 @@ class acb_die;
       if (b.tag.agent != agent) sb.fail($sformatf("s%0d id %h: beat agent %0d, expected %0d", socket, txn,
                                                   b.tag.agent, agent));
       if (check_byte_en && b.tag.byte_en != '1) sb.fail($sformatf("s%0d id %h: partial byte enables", socket, txn));
-      if (n == 1 && b.tag.poison != poison) sb.fail($sformatf("s%0d id %h: poison differs between beats", socket, txn));
-      poison = b.tag.poison;
+      // a fenced home's missing beats arrive poisoned beside a clean one
+      if (n == 1 && b.tag.poison != poison && !sb.error_allowed(socket, slot.la)) begin
+        sb.fail($sformatf("s%0d id %h: poison differs between beats", socket, txn));
+      end
+      poison |= b.tag.poison;
       line[BEAT_W*b.tag.beat +: BEAT_W] = b.data;
       byte_en[32*b.tag.beat +: 32] = b.tag.byte_en;
     end

@@ -1,5 +1,6 @@
     task automatic cnt_test();
       cfg.watchdog = 80000;
+      cfg.max_errors = 200;
       fork
         cnt_monitor();
       join_none
