@@ -42,6 +42,8 @@ class acb_caching_domain;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
   bit dropped_home[SOCKETS_MAX];
+  int wb_open[longint];
+  longint snooped_at[longint];
 
   function new(acb_die die);
     this.die = die;
@@ -182,6 +184,7 @@ class acb_caching_domain;
                                                    socket, m.opcode.name(), la));
     prev = state_of(la);
     next = snoop_next(m.opcode, prev, data);
+    snooped_at[la] = die.port.cycle;
     r = new_msg(OP_SNP_RESP, m.txn, la, SNOOP_AGENT);
     r.state = next;
     r.data_follows = data;
@@ -486,7 +489,12 @@ class acb_caching_domain;
     if (epoch != start_epoch) return;
     active_ops++;
     t = sb.open_txn(socket, opcode.name());
+
+    // the line is unlocked at WR_GO while its beats are still on their way
+    if (wb_open.exists(la)) wb_open[la]++;
+    else wb_open[la] = 1;
     bridge_txn(agent, opcode, la, 0, die.coherent_line(la, data), '1, bad, r, line, rbad, status, 1);
+    if (--wb_open[la] == 0) wb_open.delete(la);
     if (epoch == start_epoch && (opcode == OP_WB_CLEAN || status == 1)) unlock(la);
     if (status != 0 && opcode == OP_WB_DIRTY) begin
       wb_value.delete(la);

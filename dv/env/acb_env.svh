@@ -247,6 +247,12 @@ class acb_env;
     foreach (die[s].cd.state[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
     foreach (die[s].cd.busy[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
     foreach (die[s].cd.wb_value[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
+    foreach (die[s].cd.wb_open[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
+
+    // a snoop answer still in flight may be lost with its data
+    foreach (die[s].cd.snooped_at[la]) begin
+      if ((h < 0 || route.home(la) == h) && die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) sb.mark_suspect(la);
+    end
   endfunction
 
   function int link_index(int src, int dst);
