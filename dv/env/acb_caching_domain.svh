@@ -425,7 +425,9 @@ class acb_caching_domain;
     foreach (copies[i]) set_line(copies[i], ST_I, 0, 0);
   endfunction
 
-  task automatic make_room(longint la);
+  // stream evictions come from the agent that needs the room, so that the retried writebacks
+  // of one agent do not hold back the evictions of all the others
+  task automatic make_room(longint la, int agent);
     int start_epoch;
     start_epoch = epoch;
     while (valid_count + filling >= cfg.cache_lines && epoch == start_epoch) begin
@@ -440,7 +442,7 @@ class acb_caching_domain;
       end
       victim = victims[$urandom % victims.size()];
       busy[victim] = 1;
-      if (!evict_line(SNOOP_AGENT + 1, victim)) unlock(victim);
+      if (!evict_line(stream ? agent : SNOOP_AGENT + 1, victim)) unlock(victim);
     end
   endtask
 
@@ -563,10 +565,10 @@ class acb_caching_domain;
         else skipped = 1;
       end
       OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
-        if (opcode == OP_RD_UNIQUE ? prev inside {ST_E, ST_M} : !(prev inside {ST_S, ST_O})) begin
+        if (opcode == OP_RD_UNIQUE ? prev inside {ST_E, ST_M, ST_O} : !(prev inside {ST_S, ST_O})) begin
           skipped = 1;
         end else begin
-          if (prev == ST_I) make_room(la);
+          if (prev == ST_I) make_room(la, agent);
           filling++;
           if (home == socket) die.hn.local_request(opcode, la, 0, status);
           else remote_read(agent, opcode, la, 0, status);
@@ -607,7 +609,7 @@ class acb_caching_domain;
       sb.check_value(socket, la, value_of(la), poison.exists(la), "load");
       return;
     end
-    make_room(la);
+    make_room(la, agent);
     if (epoch != start_epoch) begin
       status = 2;
       return;
@@ -630,11 +632,14 @@ class acb_caching_domain;
       store_now(la);
       return;
     end
-    if (prev inside {ST_S, ST_O}) begin
+    // an owner upgrades, because a unique grant would replace its dirty copy
+    if (prev == ST_O) begin
+      opcode = OP_CLEAN_UNIQUE;
+    end else if (prev == ST_S) begin
       opcode = chance(cfg.rd_unique_upgrade_pct) ? OP_RD_UNIQUE : OP_CLEAN_UNIQUE;
     end else begin
       opcode = OP_RD_UNIQUE;
-      make_room(la);
+      make_room(la, agent);
       if (epoch != start_epoch) begin
         status = 2;
         return;
