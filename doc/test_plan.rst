@@ -284,9 +284,9 @@ the run whose links go down.
 The reference model knows which sockets the test has isolated and which pairs
 may fence each other. A transaction may end with an error only when its
 socket is isolated or its home may be fenced from its socket. When a peer is
-cut off, every line it holds or is working on becomes suspect, and so does
-every line whose writeback or snoop answer it sent in the last 1000 cycles,
-because that data may be lost on the way. A read of a
+cut off, every line it holds or is working on becomes suspect. So does every
+line with a writeback still open and every line whose snoop it answered in the
+last 1000 cycles, because that data may be lost on the way. A read of a
 suspect line must return either poison or the latest value written by a
 socket still in the system. Stores of an isolated socket are not part of the
 global write order, and its own loads and states are not checked. The home
