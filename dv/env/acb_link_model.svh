@@ -19,9 +19,10 @@ class acb_link_model;
   int credit_limit[4];
   bit up;
   bit forced_down;
-
-  // silent sender and injected flits
+  // the flits of a silent sender are taken from it and lost
   bit silent;
+
+  // flits injected toward the receiver
   acb_flit_t inject[$];
   longint injected;
 
@@ -81,7 +82,7 @@ class acb_link_model;
       if (src_die.rst_status === 1'b1 && vif.tx_valid === 1'b1) begin
         sb.fail($sformatf("link %0d->%0d: flit valid while the sender is in reset or sweep", src, dst));
       end
-      if (up && vif.tx_ready && vif.tx_valid === 1'b1) take(vif.tx_flit);
+      if (up && vif.tx_ready && vif.tx_valid === 1'b1 && !silent) take(vif.tx_flit);
 
       @(negedge vif.clk);
       if (src_die.rst_status !== 1'b0 || dst_die.rst_status !== 1'b0 || !src_die.rst_n || !dst_die.rst_n) begin
@@ -134,7 +135,6 @@ class acb_link_model;
     acb_link_entry e;
     int msgs;
     msgs = 0;
-    if (silent) return;
     e = new();
     e.flit = flit;
     e.due = cycle + cfg.link_latency;

@@ -76,7 +76,7 @@ package acb_test_pkg;
         "dr15": dr15();
         "model_case": model_case();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
-        "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle": cnt_test();
+        "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle": fence_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -998,7 +998,7 @@ package acb_test_pkg;
     endfunction
 
     `include "acb_spec_tests.svh"
-    `include "acb_cnt_tests.svh"
+    `include "acb_fence_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;

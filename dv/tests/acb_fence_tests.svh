@@ -1,8 +1,8 @@
-    task automatic cnt_test();
+    task automatic fence_test();
       cfg.watchdog = 80000;
       cfg.max_errors = 200;
       fork
-        cnt_monitor();
+        fence_monitor();
       join_none
       for (int s = 0; s < n; s++) begin
         fork
@@ -79,7 +79,7 @@
     longint txn_end[longint];
     bit txn_error[longint];
     int txn_home[longint];
-    longint cnt_now;
+    longint fence_now;
 
     // silent peer bounds
     bit measuring;
@@ -130,10 +130,10 @@
     longint first_transfer[SOCKETS_MAX][3][PEERS_MAX];
     bit in_status[SOCKETS_MAX];
 
-    task automatic cnt_monitor();
+    task automatic fence_monitor();
       forever begin
         @(posedge die_vif[0].clk);
-        cnt_now++;
+        fence_now++;
         for (int s = 0; s < n; s++) begin
           if (die_vif[s].rst_status !== 1'b0) begin
             in_status[s] = 1;
@@ -141,12 +141,12 @@
           end
           if (in_status[s]) begin
             in_status[s] = 0;
-            sweep_end[s] = cnt_now;
+            sweep_end[s] = fence_now;
             for (int ch = 0; ch < 3; ch++) for (int l = 0; l < PEERS_MAX; l++) first_transfer[s][ch][l] = 0;
           end
           for (int l = 0; l < n - 1; l++) begin
             for (int ch = 0; ch < 3; ch++) begin
-              if (die_vif[s].tx_valid[ch][l] === 1'b1 && first_transfer[s][ch][l] == 0) first_transfer[s][ch][l] = cnt_now;
+              if (die_vif[s].tx_valid[ch][l] === 1'b1 && first_transfer[s][ch][l] == 0) first_transfer[s][ch][l] = fence_now;
             end
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
               acb_msg_t m;
@@ -154,7 +154,7 @@
               m = die_vif[s].tx_msg[CH_REQ][l];
               key = txn_key(s, int'(m.txn));
               if (!m.granted && (!txn_issue.exists(key) || txn_end.exists(key))) begin
-                txn_issue[key] = cnt_now;
+                txn_issue[key] = fence_now;
                 txn_end.delete(key);
                 txn_error.delete(key);
                 txn_home[key] = env.route.home(m.addr);
@@ -166,7 +166,7 @@
               m = die_vif[s].rx_msg[CH_RSP][l];
               key = txn_key(s, int'(m.txn));
               if (txn_issue.exists(key) && !txn_end.exists(key) && m.opcode inside {OP_GRANT, OP_COMP}) begin
-                txn_end[key] = cnt_now;
+                txn_end[key] = fence_now;
                 txn_error[key] = m.opcode == OP_COMP && m.resp == RESP_ERR;
                 account(key);
               end
@@ -228,7 +228,7 @@
         env.traffic(cfg.ops_per_agent);
       join_none
       env.wait_cycles(2000);
-      silent_at = cnt_now;
+      silent_at = fence_now;
       measuring = 1;
       env.silence(silent_socket, link_down);
       $display("[test] s%0d silent at cycle %0d, link %s", silent_socket, silent_at, link_down ? "down" : "up");
@@ -510,7 +510,7 @@
       op(b, OP_LOAD, x);
       expect_state(c, x, ST_S, "C reads");
       env.cut_link(a, c);
-      fenced_at = cnt_now;
+      fenced_at = fence_now;
       wait_fence(a, index_of(a, c), 256, "home");
       wait_fence(c, index_of(c, a), 512, "C");
       expect_log(a, ERROR_LINK_DOWN, index_of(a, c), "home");
@@ -519,7 +519,7 @@
 
       // write after the hold
       op(b, OP_STORE, x);
-      granted_at = cnt_now;
+      granted_at = fence_now;
       if (granted_at - fenced_at < longint'(q - 1) * TICK) begin
         env.sb.fail($sformatf("B's write of a held line done %0d cycles after the fence, hold is %0d ticks",
                               granted_at - fenced_at, q));
@@ -697,8 +697,8 @@
                 env.apb[socket].read(REG_STATUS, data[socket], err);
                 if (err || data[socket][0] !== 1'b1) env.sb.fail($sformatf("s%0d STATUS %h after the sweep", socket,
                                                                            data[socket]));
-                if (cnt_now > sweep_end[socket] + 3) env.sb.fail($sformatf("s%0d APB read done %0d cycles after the sweep",
-                                                                           socket, cnt_now - sweep_end[socket]));
+                if (fence_now > sweep_end[socket] + 3) env.sb.fail($sformatf("s%0d APB read done %0d cycles after the sweep",
+                                                                           socket, fence_now - sweep_end[socket]));
               end
               op(socket, OP_LOAD, x[socket]);
               for (int k = 0; k < n - 1; k++) begin
