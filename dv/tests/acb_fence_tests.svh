@@ -38,11 +38,12 @@
     typedef longint lines_queue[$];
 
     // limits in ticks
-    int limit_s = 1;
-    int limit_h = 2;
+    // a limit of S ticks may expire 1024*(S-1) cycles after its start, so S is 2 to spare healthy peers
+    int limit_s = 2;
+    int limit_h = 4;
     int limit_f = 1;
     int limit_t = 1;
-    int limit_r = 19;
+    int limit_r = 35;
 
     // latest expiry of a wait
     function int expiry_cycles(int limit, bit remote);
@@ -499,7 +500,7 @@
       longint fenced_at;
       longint granted_at;
       int q;
-      limit_r = 23;
+      limit_r = 39;
       program_all_limits();
       q = hold_ticks();
       a = 0;
