@@ -16,6 +16,15 @@ module acb_ht
     input logic       [SOCKET_W-1:0] socket_id_i,
     input acb_quota_t [      NP-1:0] ht_quota_i,
     input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
+    input logic       [      NP-1:0]                   fence_i,
+    input logic       [WAIT_CLASSES-1:0]               step_i,
+    input logic       [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
+
+    // expired waits on a peer or the home node
+    output logic                   expire_valid_o,
+    output logic [         NP-1:0] expire_peers_o,
+    output logic [LINE_ADDR_W-1:0] expire_addr_o,
+    output logic [      TXN_W-1:0] expire_txn_o,
 
     // peer requests
     input  logic     [NP-1:0] link_req_valid_i,
@@ -172,6 +181,7 @@ module acb_ht
   logic        [ENTRIES-1:0][      TXN_W-1:0] hn_txn_q;
   acb_state_e  [ENTRIES-1:0]                  hn_state_q;
   logic        [ENTRIES-1:0]                  error_q;
+  logic        [ENTRIES-1:0]                  lost_q;
   logic        [ENTRIES-1:0]                  granted_q;
   logic        [ENTRIES-1:0]                  ack_owed_q;
   logic        [ENTRIES-1:0][            1:0] beats_q;
@@ -537,6 +547,33 @@ module acb_ht
     end
   end
 
+  // waits on one party, timed by containment
+  logic [ENTRIES-1:0]                            timer_wait;
+  logic [ENTRIES-1:0][$clog2(WAIT_CLASSES)-1:0]  timer_class;
+  logic [ENTRIES-1:0]                            timer_restart;
+  logic [ENTRIES-1:0][NP-1:0]                    timer_peers;
+
+  acb_cnt_timer #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .N          (ENTRIES),
+      .UNIT       (UNIT_HT),
+      .SLICE      (SLICE)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (step_i),
+      .steps_i       (steps_i),
+      .wait_i        (timer_wait),
+      .class_i       (timer_class),
+      .restart_i     (timer_restart),
+      .peers_i       (timer_peers),
+      .addr_i        (addr_q),
+      .expire_valid_o(expire_valid_o),
+      .expire_peers_o(expire_peers_o),
+      .expire_addr_o (expire_addr_o),
+      .expire_txn_o  (expire_txn_o)
+  );
+
   // per-entry state
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     localparam logic [INDEX_W-1:0] ME = INDEX_W'(entry);
@@ -624,6 +661,8 @@ module acb_ht
         HT_DATA_WAIT: begin
           if (written == 2'b11) begin
             state_d = (opcode_q[entry] == OP_WR_DEVICE) ? HT_HN_REQ : HT_SF_REQ;
+          end else if ((fence_i & peer_bit(peer_q[entry])) != '0) begin
+            state_d = HT_REPLY;
           end
         end
         HT_HN_REQ: begin
@@ -684,7 +723,7 @@ module acb_ht
           end
         end
         HT_ACK_WAIT: begin
-          if (ack_event) begin
+          if (ack_event || ((fence_i & peer_bit(peer_q[entry])) != '0)) begin
             state_d = HT_REC_REQ;
           end
         end
@@ -764,6 +803,7 @@ module acb_ht
         req_agent_q[entry]   <= alloc_msg.agent;
         req_txn_q[entry]     <= alloc_msg.txn;
         error_q[entry]       <= (first_step(alloc_msg.opcode) == HT_REPLY);
+        lost_q[entry]        <= 1'b0;
         hit_q[entry]         <= 1'b0;
         rec_q[entry]         <= '0;
         wb_send_q[entry]     <= 1'b0;
@@ -783,6 +823,11 @@ module acb_ht
         if ((hn_msg.opcode == OP_COMP) && (state_q[entry] == HT_HN_WAIT)) begin
           error_q[entry] <= 1'b1;
         end
+      end
+      // write data lost to a fence
+      if ((state_q[entry] == HT_DATA_WAIT) && (state_d == HT_REPLY)) begin
+        error_q[entry] <= 1'b1;
+        lost_q[entry]  <= 1'b1;
       end
       if (sf_event && (state_q[entry] == HT_SF_WAIT) && !sf_rsp_retry_i) begin
         hit_q[entry]         <= sf_rsp_hit_i;
@@ -804,6 +849,19 @@ module acb_ht
       end
     end
 
+    // a peer's ACK or write data, or the home node's answer
+    logic peer_wait;
+    logic hn_wait;
+
+    assign peer_wait = ((state_q[entry] == HT_ACK_WAIT) || (state_q[entry] == HT_DATA_WAIT))
+                       && ((fence_i & peer_bit(peer_q[entry])) == '0);
+    assign hn_wait = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
+    assign timer_wait[entry] = peer_wait || hn_wait;
+    assign timer_class[entry] = peer_wait ? $clog2(WAIT_CLASSES)'(WAIT_SNOOP)
+                                          : $clog2(WAIT_CLASSES)'(WAIT_HN);
+    assign timer_restart[entry] = (state_d != state_q[entry]);
+    assign timer_peers[entry] = peer_wait ? peer_bit(peer_q[entry]) : '0;
+
     // status for home-node snoops
     assign entry_addr_o[entry] = addr_q[entry];
     assign entry_peer_o[entry] = peer_q[entry];
@@ -819,7 +877,8 @@ module acb_ht
             || (state_q[entry] == HT_REC_WAIT) || (state_q[entry] == HT_REPLY)
             || (state_q[entry] == HT_RELEASE));
     assign entry_wb_o[entry] = (opcode_q[entry] == OP_WB_DIRTY) && (state_q[entry] != HT_IDLE)
-                               && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED);
+                               && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED)
+                               && !lost_q[entry];
     assign entry_wb_data_o[entry] = entry_wb_o[entry] && (state_q[entry] != HT_WRGO)
                                     && (state_q[entry] != HT_DATA_WAIT);
 
