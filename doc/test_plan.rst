@@ -257,15 +257,15 @@ Limit               Value in ticks        Latest expiry after the wait starts
 S, snoop response   2                     2112 cycles
 H, home node        4                     4160 cycles
 F and T             1 each                not a wait
-R, remote home      35                    46144 cycles
+R, remote home      43                    55360 cycles
 =================== ===================== ===================================
 
 The latest expiry is ``1024*M*E`` cycles plus the 64 cycles an expiry may take,
 with M and E from the time base. A wait may expire as early as ``1024*(M-1)*E``
 cycles after its start, so a limit of 1 tick can fence a healthy peer at once.
 S is therefore 2, which leaves a healthy peer more than 1024 cycles to answer.
-With these values the hold after a fence, Q, is 0 ticks. The r2_2 test raises
-R to 39 so that Q is 4 ticks, and dr9 uses S 4, H 5 and R 55 so that a snoop
+With these values the hold after a fence, Q, is 8 ticks. The r2_2 test raises
+R to 47 so that Q is 12 ticks, and dr9 uses S 4, H 5 and R 59 so that a snoop
 wait cannot expire within 3072 cycles.
 
 The silent_peer test measures from port events. A transaction starts at its
@@ -274,10 +274,11 @@ same ``txn`` on ``die_rsp_valid_o``. A resend after RETRY is not a new start.
 A transaction involves the silent peer when its home is that peer or its
 socket is the silent one. Its time is counted from the later of its start and
 the cycle the peer fell silent, and must not exceed the remote-home expiry
-plus 128 cycles for the on-die port in each direction (46272 cycles). Such a
+plus 128 cycles for the on-die port in each direction (55488 cycles). Such a
 transaction issued after the peer fell silent must end with an error, because
 no answer can reach it. A transaction that does not involve the peer must end without an error within
-the snoop expiry plus 4096 cycles of service under load (6208 cycles). A
+the snoop expiry, the hold Q and 4096 cycles of service under load (14400
+cycles). A
 transaction that never ends fails the test. The test prints
 ``FIGURE silent_peer worst N cycles, limit L cycles`` for the involving
 transactions. It then checks that every socket fenced only the silent peer,

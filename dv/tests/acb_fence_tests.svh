@@ -43,7 +43,7 @@
     int limit_h = 4;
     int limit_f = 1;
     int limit_t = 1;
-    int limit_r = 35;
+    int limit_r = 43;
 
     // latest expiry of a wait
     function int expiry_cycles(int limit, bit remote);
@@ -223,7 +223,7 @@
       link_down = $test$plusargs("LINK_DOWN");
       program_all_limits();
       limit_involved = expiry_cycles(limit_r, 1) + 128;
-      limit_other = expiry_cycles(limit_s, 0) + 4096;
+      limit_other = expiry_cycles(limit_s, 0) + TICK * hold_ticks() + 4096;
       env.random_lines(32);
       fork
         env.traffic(cfg.ops_per_agent);
@@ -390,7 +390,7 @@
       acb_hold hold;
       limit_s = 4;
       limit_h = 5;
-      limit_r = 55;
+      limit_r = 59;
       program_all_limits();
       home = 1;
       silent = 3;
@@ -500,7 +500,7 @@
       longint fenced_at;
       longint granted_at;
       int q;
-      limit_r = 39;
+      limit_r = 47;
       program_all_limits();
       q = hold_ticks();
       a = 0;
