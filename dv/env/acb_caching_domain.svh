@@ -44,6 +44,9 @@ class acb_caching_domain;
   longint round_trips;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
+  bit dropped_home[SOCKETS_MAX];
+  int wb_open[longint];
+  longint snooped_at[longint];
 
   // next ordering stamp per agent, each agent being its own ordering source
   int ord_stamp[int];
@@ -206,6 +209,7 @@ class acb_caching_domain;
                                                    socket, m.opcode.name(), la));
     prev = state_of(la);
     next = snoop_next(m.opcode, prev, data);
+    snooped_at[la] = die.port.cycle;
     r = new_msg(OP_SNP_RESP, m.txn, la, SNOOP_AGENT);
     r.state = next;
     r.data_follows = data;
@@ -340,7 +344,9 @@ class acb_caching_domain;
                                             r.opcode.name(), la, r.agent, agent));
     if (r.opcode == OP_COMP && r.resp == RESP_ERR) begin
       sb.error_resps++;
-      if (!expect_err) sb.fail($sformatf("s%0d CD: %s of %h ended with an error", socket, opcode.name(), la));
+      if (!expect_err && !sb.error_allowed(socket, la)) begin
+        sb.fail($sformatf("s%0d CD: %s of %h ended with an error", socket, opcode.name(), la));
+      end
       status = 1;
       die.free_id(id);
       return;
@@ -380,8 +386,12 @@ class acb_caching_domain;
             status = 2;
             return;
           end
-          if (r.opcode != OP_COMP || r.resp != RESP_OK) sb.fail($sformatf("s%0d CD: %s of %h ended with %s", socket,
-                                                                          opcode.name(), la, r.opcode.name()));
+          if (r.opcode == OP_COMP && r.resp == RESP_ERR && sb.error_allowed(socket, la)) begin
+            sb.error_resps++;
+            status = 1;
+          end else if (r.opcode != OP_COMP || r.resp != RESP_OK) begin
+            sb.fail($sformatf("s%0d CD: %s of %h ended with %s", socket, opcode.name(), la, r.opcode.name()));
+          end
           if (ordered) check_ordered(r, agent, ord_seq);
         end
       end
@@ -440,7 +450,16 @@ class acb_caching_domain;
     awaiting_ack.delete(la);
     a = new_msg(OP_ACK, r.rtxn, la, agent);
     die.send(CH_RSP, a);
+    if (dropped_home[route.home(la)]) set_line(la, ST_I, 0, 0);
   endtask
+
+  // copies dropped by fence software
+  function void drop_homed(int home);
+    longint copies[$];
+    dropped_home[home] = 1;
+    foreach (state[la]) if (route.home(la) == home) copies.push_back(la);
+    foreach (copies[i]) set_line(copies[i], ST_I, 0, 0);
+  endfunction
 
   // stream evictions come from the agent that needs the room, so that the retried writebacks
   // of one agent do not hold back the evictions of all the others
@@ -508,7 +527,12 @@ class acb_caching_domain;
     if (epoch != start_epoch) return;
     active_ops++;
     t = sb.open_txn(socket, opcode.name());
+
+    // the line is unlocked at WR_GO while its beats are still on their way
+    if (wb_open.exists(la)) wb_open[la]++;
+    else wb_open[la] = 1;
     bridge_txn(agent, opcode, la, 0, die.coherent_line(la, data), '1, bad, r, line, rbad, status, 1);
+    if (--wb_open[la] == 0) wb_open.delete(la);
     if (epoch == start_epoch && (opcode == OP_WB_CLEAN || status == 1)) unlock(la);
     if (status != 0 && opcode == OP_WB_DIRTY) begin
       wb_value.delete(la);
@@ -677,8 +701,8 @@ class acb_caching_domain;
     bridge_txn(agent, OP_RD_DEVICE, la, 0, '0, '0, 0, r, line, bad, status);
     if (status != 0) return;
     if (r.state != ST_I) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h granted %s", socket, la, state_name(r.state)));
-    if (bad) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h poisoned", socket, la));
-    sb.dev_check(socket, la, line, first);
+    if (bad && !sb.error_allowed(socket, la)) sb.fail($sformatf("s%0d CD: RD_DEVICE of %h poisoned", socket, la));
+    if (!bad) sb.dev_check(socket, la, line, first);
   endtask
 
   task automatic device_write(int agent, longint la, int home, output int status);

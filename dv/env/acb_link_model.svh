@@ -22,6 +22,10 @@ class acb_link_model;
   // the flits of a silent sender are taken from it and lost
   bit silent;
 
+  // flits injected toward the receiver
+  acb_flit_t inject[$];
+  longint injected;
+
   // throughput window
   bit window;
   longint window_cycles;
@@ -87,8 +91,14 @@ class acb_link_model;
           for (int vc = 0; vc < 4; vc++) credits[vc] = 0;
         end
         up = 0;
+      end else if (forced_down) begin
+        if (up || pipe.size() != 0) begin
+          pipe.delete();
+          for (int vc = 0; vc < 4; vc++) credits[vc] = 0;
+        end
+        up = 0;
       end else begin
-        up = !forced_down;
+        up = 1;
       end
       vif.up = up;
       vif.tx_ready = up && !chance(cfg.link_stall_pct);
@@ -98,6 +108,10 @@ class acb_link_model;
         vif.rx_valid = 1'b1;
         vif.rx_flit = e.flit;
         deliver(e.flit);
+      end else if (up && inject.size() != 0) begin
+        vif.rx_valid = 1'b1;
+        vif.rx_flit = inject.pop_front();
+        injected++;
       end else begin
         vif.rx_valid = 1'b0;
       end
