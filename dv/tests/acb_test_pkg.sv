@@ -252,8 +252,6 @@ package acb_test_pkg;
     endtask
 
     // Agents of each socket issue ordered writes to other homes and fences, each agent one at a
-    // time and the agents in parallel. Every line written is then written and read once more.
-    // Agents of each socket issue ordered writes to other homes and fences, each agent one at a
     // time and the agents in parallel. The second pass runs with tight requester quotas, so
     // writes are retried for entries. Every line is then written and read once more.
     task automatic ordered();
