@@ -1250,11 +1250,11 @@ message that names an address range. Software of each socket invalidates, on
 the fence interrupt, every local copy of lines homed at a fenced peer.
 
 To give that software time, the home holds back lines that a fenced peer p may
-hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(H + 2*S)) - 1``
+hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(S + 2*H)) - 1``
 taken from the registers at the fence, a peer request, an eviction or an
 on-die snoop whose record lists p as present waits after its snoop-filter
 lookup and before its first snoop or answer. The hold ends at the Q-th tick
-after the fence (Q is 571 at the reset values). Q fits in the remote-home
+after the fence (Q is 379 at the reset values). Q fits in the remote-home
 limit, so no requester times out on a held line. A fence seen at both ends at
 once, as on link-down, thus gives the fenced socket's software Q ticks. A
 fence seen at one end only (a timeout or a protocol error) reaches the other

@@ -327,15 +327,15 @@ Limit               Value in ticks        Latest expiry after the wait starts
 S, snoop response   2                     2112 cycles
 H, home node        4                     4160 cycles
 F and T             1 each                not a wait
-R, remote home      43                    55360 cycles
+R, remote home      55                    64576 cycles
 =================== ===================== ===================================
 
 The latest expiry is ``1024*M*E`` cycles plus the 64 cycles an expiry may take,
 with M and E from the time base. A wait may expire as early as ``1024*(M-1)*E``
 cycles after its start, so a limit of 1 tick can fence a healthy peer at once.
 S is therefore 2, which leaves a healthy peer more than 1024 cycles to answer.
-With these values the hold after a fence, Q, is 8 ticks. The r2_2 test raises
-R to 47 so that Q is 12 ticks, and dr9 uses S 4, H 5 and R 59 so that a snoop
+With these values the hold after a fence, Q, is 12 ticks. The r2_2 test raises
+R to 59 so that Q is 16 ticks, and dr9 uses S 4, H 5 and R 59 so that a snoop
 wait cannot expire within 3072 cycles.
 
 The silent_peer test measures from port events. A transaction starts at its

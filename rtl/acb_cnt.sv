@@ -170,7 +170,7 @@ module acb_cnt
 
   always_comb begin
     home_side = BOUND_W'(fifo_wait_i) + BOUND_W'(round_trip_i)
-                + (BOUND_W'(limit_hn_i) << 2) + (BOUND_W'(limit_snoop_i) << 3);
+                + (BOUND_W'(limit_snoop_i) << 2) + (BOUND_W'(limit_hn_i) << 3);
     hold_len = BOUND_W'(limit_home_i) - home_side - 1'b1;
     if (BOUND_W'(limit_home_i) <= home_side) begin
       hold_len = '0;

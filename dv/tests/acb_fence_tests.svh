@@ -43,7 +43,7 @@
     int limit_h = 4;
     int limit_f = 1;
     int limit_t = 1;
-    int limit_r = 43;
+    int limit_r = 55;
 
     // latest expiry of a wait
     function int expiry_cycles(int limit, bit remote);
@@ -60,7 +60,7 @@
     endfunction
 
     function int hold_ticks();
-      return limit_r - (limit_f + limit_t + 4 * (limit_h + 2 * limit_s)) - 1;
+      return limit_r - (limit_f + limit_t + 4 * (limit_s + 2 * limit_h)) - 1;
     endfunction
 
     // lowered with S first and R last, so every write is legal
@@ -500,7 +500,7 @@
       longint fenced_at;
       longint granted_at;
       int q;
-      limit_r = 47;
+      limit_r = 59;
       program_all_limits();
       q = hold_ticks();
       a = 0;
