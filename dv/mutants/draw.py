@@ -86,7 +86,8 @@ def main():
 
     rows = TABLE.read_text().splitlines() if TABLE.exists() else ["id\tunit\tfile\tline\told\tnew\ttest"]
     taken = {tuple(r.split("\t")[2:4]) for r in rows[1:]}
-    next_id = len(rows)
+    # ids are never reused, also after rows whose lines are gone have left the table
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]], default=0) + 1
     for spec in args.unit:
         unit, test, files = spec.split("=")
         control, data = candidates(files.split(","))
