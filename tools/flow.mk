@@ -16,7 +16,7 @@ elab:
 	  test $${PIPESTATUS[0]} -eq 0
 
 # mutants of the units whose own tests pass
-MUTANT_UNITS := common,link,sf,odp,ht,snp,rt,seq
+MUTANT_UNITS := common,link,sf,odp,ht,snp,rt,seq,regs,qos,icb,cnt
 
 mutants:
 	python3 tools/run_mutants.py --jobs $(JOBS) --units $(MUTANT_UNITS)
