@@ -35,6 +35,9 @@ class acb_ord_ref;
   bit hn_fail[longint];
   acb_ord_write early[$];
 
+  // the model checks only tests that issue through the ordering sources
+  bit active;
+
   longint writes;
   longint fences;
   longint order_retries;
@@ -59,6 +62,7 @@ class acb_ord_ref;
                                logic [63:0] mask, bit route_err, bit hn_err);
     acb_ord_write w;
     int k;
+    active = 1;
     k = key(socket, src);
     if (!next_stamp.exists(k)) begin
       next_stamp[k] = 0;
@@ -104,6 +108,7 @@ class acb_ord_ref;
   function void link_request(int src_socket, int dst, acb_msg_t m);
     int hk;
     acb_ord_write w;
+    if (!active) return;
     if (m.opcode == OP_FENCE) begin
       sb.fail($sformatf("link %0d->%0d: FENCE on the link", src_socket, dst));
       return;
@@ -131,6 +136,7 @@ class acb_ord_ref;
   function void hn_request(int socket, acb_msg_t m);
     int hk;
     acb_ord_write w;
+    if (!active) return;
     if (!line_owner.exists(m.addr)) return;
     if (m.opcode != OP_WR_DEVICE) return;
     hk = line_owner[m.addr];
@@ -152,6 +158,7 @@ class acb_ord_ref;
   function void hn_data(int socket, int txn, acb_line_t line, logic [63:0] byte_en);
     longint k;
     acb_ord_write w;
+    if (!active) return;
     k = longint'(socket) * 4096 + txn;
     if (!hn_expect.exists(k)) return;
     w = hn_expect[k];
@@ -178,6 +185,7 @@ class acb_ord_ref;
 
   function void order_grant(int socket, acb_msg_t m);
     longint k;
+    if (!active) return;
     k = longint'(key(socket, int'(m.ord_src))) * ORD_STAMPS + m.ord_seq;
     if (order_grants.exists(k)) order_grants[k]++;
     else order_grants[k] = 1;
@@ -186,6 +194,7 @@ class acb_ord_ref;
   // a granted resend after an order retry uses the order grant that named it
   function bit use_order_grant(int socket, acb_msg_t m);
     longint k;
+    if (!active) return 0;
     k = longint'(key(socket, int'(m.ord_src))) * ORD_STAMPS + m.ord_seq;
     if (!order_grants.exists(k) || order_grants[k] == 0) return 0;
     order_grants[k]--;
@@ -238,6 +247,7 @@ class acb_ord_ref;
   endfunction
 
   function void final_check();
+    if (!active) return;
     foreach (issued[k]) begin
       if (issued[k].size() != 0) sb.fail($sformatf("socket %0d source %0d: %0d ordered requests never completed", k / 64,
                                                    k % 64, issued[k].size()));
