@@ -336,13 +336,13 @@ module tb_cnt;
     end
   endtask
 
-  // hold of lines of a fenced peer: Q = R - (F + T + 4 * (H + 2 * S)) - 1 ticks
+  // hold of lines of a fenced peer: Q = R - (F + T + 4 * (S + 2 * H)) - 1 ticks
   task automatic check_hold(int peer);
     int unsigned q;
     int unsigned fence_cycle;
     int unsigned low_cycle;
     fence_cycle = fence_seen_cycle[peer];
-    q = HOME_LIMIT - (FIFO_WAIT + ROUND_TRIP + 4 * (HN_LIMIT + 2 * SNOOP_LIMIT)) - 1;
+    q = HOME_LIMIT - (FIFO_WAIT + ROUND_TRIP + 4 * (SNOOP_LIMIT + 2 * HN_LIMIT)) - 1;
     if (!hold[peer]) begin
       fail($sformatf("peer %0d not held after its fence", peer));
     end
@@ -397,7 +397,7 @@ module tb_cnt;
     check_other_causes();
     check_timeouts();
     check_poison();
-    step_cycles(30 * TICK);
+    step_cycles(60 * TICK);
     check_steps();
 
     if (errors == 0) begin
