@@ -1279,7 +1279,7 @@ module tb_odp;
     wait_drained();
 
     // more retried requesters of one home than the record queue holds
-    apb_write(12'(32'h204), {7'b0, 9'd0, 7'b0, 9'd0}, 1'b0);
+    apb_write(12'(32'h204), {7'b0, 9'd1, 7'b0, 9'd0}, 1'b0);
     queue_reads(SPILL_PER_LANE, 2);
     while (retries - grants < NP * SPILL_PER_LANE && idle_cycles < 200) begin
       @(negedge clk);
