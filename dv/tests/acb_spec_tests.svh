@@ -548,6 +548,14 @@
         $display("[test] s%0d: limits S %0d H %0d R %0d F %0d T %0d after the random writes", s, limit_snoop,
                  limit_hn, limit_home, limit_fifo, limit_trip);
 
+        // reset limits again, so that the traffic below runs with the containment timers at rest
+        limit_write(s, REG_TIMEOUT_HOME, 32'h0000_FFFF, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_SNOOP, 1, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HN, 64, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_SNOOP, 16, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_MARGIN, 32'h0004_0040, 4'hF, refusals);
+        limit_write(s, REG_TIMEOUT_HOME, 1024, 4'hF, refusals);
+
         // error log of the refused writes
         reg_expect(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_REFUSED, "ERROR_INFO after refused writes");
         reg_expect(s, REG_ERROR_ADDR_LO, REG_ROUTE_SHIFT, "ERROR_ADDR_LO of the first refused write");
