@@ -20,6 +20,8 @@ module tb_odp;
   localparam int unsigned HT_CAP = HT_LIMIT - (NP - 1) * HT_FLOOR;
   localparam int unsigned DIE_ADVERTISED = 4;
   localparam int unsigned WATCHDOG_CYCLES = 4000;
+  // a run that keeps moving but never ends is a failure too
+  localparam int unsigned RUN_CYCLES = 100000;
   localparam int unsigned REQUESTS = 600;
   localparam int unsigned SIDE_MESSAGES = 300;
   localparam int unsigned CD_OUTSTANDING = 60;
@@ -266,6 +268,9 @@ module tb_odp;
     cycle++;
     if (idle_cycles > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+    end
+    if (cycle > RUN_CYCLES) begin
+      $fatal(1, "watchdog: no end after %0d cycles", RUN_CYCLES);
     end
     idle_cycles++;
   end
@@ -1334,7 +1339,7 @@ module tb_odp;
 
     $display("odp: %0d requests, %0d forwarded, %0d retried, %0d granted, %0d route errors",
              next_txn, forwarded, retries, grants, route_errors);
-    $display("odp: %0d outbound messages, %0d snoops", out_seen, snp_seen);
+    $display("odp: %0d outbound messages, %0d snoops in %0d cycles", out_seen, snp_seen, cycle);
     if (errors == 0) begin
       $display("PASS odp");
     end else begin
