@@ -64,27 +64,27 @@ First review
      - serious, hang
      - The requester accepts a source's ordered writes only in stamp order and
        sends its writes to one home in order.
-     - lands with the commit buffer
+     - ``dr6`` at four sockets (known issue, see the README)
    * - DR7
      - A source writes stamp 1 to S1, 2 to S2, then 3 and 4 to S1. S1 holds 4
        and cannot tell whether 2 and 3 are still coming.
      - serious, hang or misorder
      - Ordered writes are numbered per source and home, and the home releases
        them in that order.
-     - lands with the commit buffer
+     - ``dr7`` (known issue, see the README)
    * - DR8
      - S3 goes silent holding X, homed at S1. S0's wait on S1 expires before
        S1's wait on S3, and S0 fences the healthy S1.
      - serious, target 4
      - Timers measure waits on one party, with limits rising from snoop
        response to HN to remote home. A write breaking the order is refused.
-     - lands with containment
+     - ``dr8`` (known issue: fails for the missing poison), ``registers``
    * - DR9
      - A's read parks behind an entry that waits on silent peer F. F is fenced
        at the limit, and A's timer, started at arrival, then expires.
      - serious, target 4
      - Timers stop while an entry is parked and restart for each wait.
-     - lands with containment
+     - ``dr9`` (known issue: fails for the missing poison)
    * - DR10
      - One bridge is reset while the rest runs. Its filter holds garbage, its
        transactions are never answered, and the HN still lists it as holder of
@@ -93,7 +93,7 @@ First review
      - The filter is swept before credits are advertised, ``rst_status_o``
        tells the die agents to end their transactions, and on-die snoops that
        find no record are answered with poison until recovery-done is set.
-     - ``dr10`` (sweep before credits, reset-status output). A reset of one bridge alone lands with containment.
+     - ``dr10``, ``reset_first_cycle``; a reset of one bridge alone by ``dr10_peer`` and ``reset_alone`` (known issues)
    * - DR11
      - With message slots only in message flits, each pair of reads costs two
        data flits and one message flit per direction, so 67% of slots carry
@@ -154,28 +154,29 @@ Second review
        B's presence bits and lets C write X, while B's caching agents still
        hold X in S and read stale data.
      - serious, corruption
-     - Not built. When a home is fenced, every line homed there that a local
-       caching agent holds must be discarded. Containment signals the fence
-       and software invalidates those lines.
-     - lands with containment
+     - Built in part. A fence raises ``irq_o`` and sets its ``FENCE`` bit, and
+       software invalidates the local copies of lines homed at the fenced
+       peer. The home's hold of lines the fenced peer may still cache is
+       specified, not built.
+     - ``r2_2`` (known issue: the hold is specified, not built)
    * - R2-3
      - Silent grantee. B receives a grant or a WR_GO from A and then goes
        silent. A's entry holds the line forever, and every request parked on
        it waits without a timer.
      - serious, hang
-     - Not built. The home times a peer's ACK and write data and fences the
-       peer on expiry. These waits enter the minimum remote-home limit.
-     - lands with containment
+     - The home times a peer's ACK and write data with the snoop-response
+       limit and fences the peer on expiry.
+     - ``r2_3`` (known issue), ``fence_silent``
    * - R2-4
      - Order retry. A source's second ordered write is retried only because the
        first was. After the first is accepted, other agents' retried requests
        take every freed entry and the second write waits without bound.
      - serious, hang
-     - Specified, not yet built. Writes retried only for their order are
-       recorded apart. Once the predecessor is accepted, an entry is reserved
-       for the next write in stamp order, before the home's other retried
-       requests, and its credit grant is sent.
-     - lands with the commit buffer
+     - Writes retried only for their order are recorded apart. Once the
+       predecessor is accepted, an entry is reserved for the next write in
+       stamp order, before the home's other retried requests, and its order
+       grant is sent.
+     - ``r2_4`` (known issue, see the README)
    * - R2-5
      - Slots and ports. Under uniform reads a link direction carries two data
        flits, a grant, a request and an acknowledgement per read pair, so one
@@ -184,7 +185,7 @@ Second review
      - serious, targets 1 and 3
      - Flit format changed to two header slots in every flit. The sequencer
        has a lookup port of its own for evictions.
-     - ``dr11``, ``throughput``, ``home`` (sequencer with two lookup ports). The target with a full snoop filter is not yet measured.
+     - ``dr11``, ``throughput`` at the default size and with a full snoop filter (known issues), ``home`` (sequencer with two lookup ports)
 
 Third review
 ------------
@@ -222,8 +223,9 @@ known issues of the README.
        them. An agent that drops a grant it does not expect then waits for
        it forever.
      - serious, hang
-     - Open. A record must become grantable only once its RETRY has left.
-     - not yet covered
+     - A home's CREDIT_GRANT waits while a RETRY for that home is still queued
+       toward the die, and an order grant waits behind queued order retries.
+     - ``odp``
    * - R3-3
      - Die data credits are freed when a beat enters the slice's staging
        FIFO rather than at its bank write. Three lanes streaming into one
