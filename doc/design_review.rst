@@ -64,14 +64,14 @@ First review
      - serious, hang
      - The requester accepts a source's ordered writes only in stamp order and
        sends its writes to one home in order.
-     - ``dr6`` at four sockets (known issue, see the README)
+     - ``dr6`` (the hang case at four sockets)
    * - DR7
      - A source writes stamp 1 to S1, 2 to S2, then 3 and 4 to S1. S1 holds 4
        and cannot tell whether 2 and 3 are still coming.
      - serious, hang or misorder
      - Ordered writes are numbered per source and home, and the home releases
        them in that order.
-     - ``dr7`` (known issue, see the README)
+     - ``dr7``
    * - DR8
      - S3 goes silent holding X, homed at S1. S0's wait on S1 expires before
        S1's wait on S3, and S0 fences the healthy S1.
@@ -176,7 +176,7 @@ Second review
        predecessor is accepted, an entry is reserved for the next write in
        stamp order, before the home's other retried requests, and its order
        grant is sent.
-     - ``r2_4`` (known issue, see the README)
+     - ``r2_4``
    * - R2-5
      - Slots and ports. Under uniform reads a link direction carries two data
        flits, a grant, a request and an acknowledgement per read pair, so one
