@@ -80,6 +80,15 @@ module acb_regs_log
     error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
   end
 
+  function automatic logic [PEER_W-1:0] lowest_peer(logic [NP-1:0] peers);
+    lowest_peer = '0;
+    for (int unsigned p = NP; p > 0; p--) begin
+      if (peers[p-1]) begin
+        lowest_peer = PEER_W'(p - 1);
+      end
+    end
+  endfunction
+
   // lowest code first, then lowest peer
   always_comb begin
     new_code = ERR_NONE;
@@ -90,11 +99,7 @@ module acb_regs_log
       new_code = ERR_ROUTE;
     end else if (proto_err_i != '0) begin
       new_code = ERR_PROTOCOL;
-      for (int unsigned p = NP; p > 0; p--) begin
-        if (proto_err_i[p-1]) begin
-          new_peer = PEER_W'(p - 1);
-        end
-      end
+      new_peer = lowest_peer(proto_err_i);
     end else if (refused_i) begin
       new_code = ERR_REFUSED;
       new_addr = LINE_ADDR_W'(refused_addr_i);
@@ -105,18 +110,10 @@ module acb_regs_log
       new_txn  = timeout_txn_i;
     end else if (link_down_i != '0) begin
       new_code = ERR_LINK_DOWN;
-      for (int unsigned p = NP; p > 0; p--) begin
-        if (link_down_i[p-1]) begin
-          new_peer = PEER_W'(p - 1);
-        end
-      end
+      new_peer = lowest_peer(link_down_i);
     end else if (sw_fence_i != '0) begin
       new_code = ERR_FENCE;
-      for (int unsigned p = NP; p > 0; p--) begin
-        if (sw_fence_i[p-1]) begin
-          new_peer = PEER_W'(p - 1);
-        end
-      end
+      new_peer = lowest_peer(sw_fence_i);
     end else if (poison_i) begin
       new_code = ERR_POISON;
       new_peer = poison_peer_i;
