@@ -34,6 +34,7 @@
     localparam int ERROR_POISON = 7;
 
     localparam int TICK = 1024;
+    localparam int HOLD_SERVICE = 2048;
 
     typedef longint lines_queue[$];
 
@@ -61,6 +62,17 @@
 
     function int hold_ticks();
       return limit_r - (limit_f + limit_t + 4 * (limit_s + 2 * limit_h)) - 1;
+    endfunction
+
+    // a held transaction goes on at the Q-th tick after the fence, and ends within a round after it
+    function void check_hold(longint took, string what);
+      longint q;
+      q = hold_ticks();
+      if (took <= (q - 1) * TICK) env.sb.fail($sformatf("%s ended %0d cycles after the fence, hold is %0d ticks", what,
+                                                        took, q));
+      if (took > q * TICK + HOLD_SERVICE) env.sb.fail($sformatf("%s ended %0d cycles after the fence, past the hold of %0d ticks",
+                                                                what, took, q));
+      $display("[test] %s ended %0d cycles after the fence, hold %0d ticks", what, took, q);
     endfunction
 
     // lowered with S first and R last, so every write is legal
@@ -193,6 +205,19 @@
       if (data != want) env.sb.fail($sformatf("s%0d %s %0d, expected %0d", s, what, data, want));
     endtask
 
+    task automatic expect_reg(int s, int addr, logic [31:0] want, string what);
+      logic [31:0] data;
+      env.apb_read(s, addr, data);
+      if (data != want) env.sb.fail($sformatf("s%0d %s %h, expected %h", s, what, data, want));
+    endtask
+
+    // address and transaction fields of the logged error
+    task automatic expect_log_fields(int s, longint la, logic [31:0] txn_field, string step);
+      expect_reg(s, REG_ERROR_ADDR_LO, la[31:0], {step, ": ERROR_ADDR_LO"});
+      expect_reg(s, REG_ERROR_ADDR_HI, 32'(la[39:32]), {step, ": ERROR_ADDR_HI"});
+      expect_reg(s, REG_ERROR_TXN, txn_field, {step, ": ERROR_TXN"});
+    endtask
+
     task automatic expect_log(int s, int code, int peer_index, string step);
       logic [31:0] data;
       env.apb_read(s, REG_ERROR_INFO, data);
@@ -282,6 +307,7 @@
     // fenced owner of a Modified line
     task automatic fence_modified();
       longint x;
+      longint fenced_at;
       int owner;
       int reader;
       int p;
@@ -299,18 +325,21 @@
       env.sb.cut_pair(0, owner);
       clear_log(0);
       env.apb_write(0, REG_FENCE, 1 << p);
+      fenced_at = fence_now;
       expect_fence(0, 1 << p, "fence write");
       expect_log(0, ERROR_FENCE, p, "fence write");
+      expect_log_fields(0, 0, 0, "fence write");
       expect_counter(0, REG_FENCES + 4 * p, 1, "FENCES of the fenced owner");
       clear_log(0);
 
-      // poisoned reads
+      // poisoned read, held until the Q-th tick after the fence
       env.sb.suspect.delete(x);
       env.sb.poisoned[x] = 1;
       op(reader, OP_LOAD, x);
+      check_hold(fence_now - fenced_at, "read of the fenced owner's line");
       if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of a line the fenced peer owned not poisoned");
       expect_log(0, ERROR_POISON, p, "poisoned line");
-      expect_counter(0, REG_ERROR_ADDR_LO, int'(x[31:0]), "ERROR_ADDR_LO of the poisoned line");
+      expect_log_fields(0, x, 0, "poisoned line");
       op(3, OP_LOAD, x);
       op(0, OP_LOAD, x);
       expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED of the fenced owner");
