@@ -527,11 +527,8 @@
       int b;
       int c;
       longint fenced_at;
-      longint granted_at;
-      int q;
       limit_r = 59;
       program_all_limits();
-      q = hold_ticks();
       a = 0;
       b = 1;
       c = 2;
@@ -549,12 +546,7 @@
 
       // write after the hold
       op(b, OP_STORE, x);
-      granted_at = fence_now;
-      if (granted_at - fenced_at < longint'(q - 1) * TICK) begin
-        env.sb.fail($sformatf("B's write of a held line done %0d cycles after the fence, hold is %0d ticks",
-                              granted_at - fenced_at, q));
-      end
-      $display("[test] B's write done %0d cycles after the fence, hold %0d ticks", granted_at - fenced_at, q);
+      check_hold(fence_now - fenced_at, "B's write of a held line");
       env.die[c].cd.error_request(3, OP_RD_SHARED, x);
       op(3, OP_LOAD, x);
       expect_state(c, x, ST_I, "C after B's write");
