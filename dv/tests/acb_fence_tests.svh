@@ -376,9 +376,9 @@
       env.apb[s].write(REG_TIMEOUT_SNOOP, 64, err);
       if (!err) env.sb.fail("TIMEOUT_SNOOP equal to TIMEOUT_HN taken");
       env.apb[s].write(REG_TIMEOUT_HOME, 300, err);
-      if (!err) env.sb.fail("TIMEOUT_HOME of 300 taken, below F + T + 4*(H + 2*S)");
+      if (!err) env.sb.fail("TIMEOUT_HOME of 300 taken, below F + T + 4*(S + 2*H)");
       env.apb[s].write(REG_TIMEOUT_MARGIN, 32'h0004_0400, err);
-      if (!err) env.sb.fail("TIMEOUT_MARGIN with F 512 taken");
+      if (!err) env.sb.fail("TIMEOUT_MARGIN with F 1024 taken");
       env.apb_read(s, REG_ERROR_COUNT, data);
       if (data != 4) env.sb.fail($sformatf("ERROR_COUNT %0d after four refused writes", data));
       clear_log(s);
@@ -396,7 +396,10 @@
       wait_fence(home, index_of(home, holder), expiry_cycles(limit_s, 0) + 256, "home");
       expect_fence(home, 1 << index_of(home, holder), "home");
       expect_log(home, ERROR_TIMEOUT, index_of(home, holder), "home");
+      expect_reg(home, REG_ERROR_ADDR_LO, x[31:0], "ERROR_ADDR_LO of the timed-out snoop");
+      expect_reg(home, REG_ERROR_ADDR_HI, 32'(x[39:32]), "ERROR_ADDR_HI of the timed-out snoop");
       expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, holder), 1, "TIMEOUTS of the silent peer");
+      expect_counter(home, REG_POISONED + 4 * index_of(home, holder), 1, "POISONED of the silent peer");
       expect_fence(reader, 0, "reader");
       env.random_lines(16);
       traffic_except(holder, 20);
