@@ -576,10 +576,14 @@
       env.mark_held(grantee, home);
       env.sb.cut_pair(home, grantee);
       op(reader, OP_LOAD, x);
+      check_hold(env.die[home].port.cycle - env.fence_seen[home][index_of(home, grantee)], "read after a silent grantee");
       if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read after a silent grantee not poisoned");
       expect_fence(home, 1 << index_of(home, grantee), "home");
       expect_log(home, ERROR_TIMEOUT, index_of(home, grantee), "home");
+      expect_reg(home, REG_ERROR_ADDR_LO, x[31:0], "ERROR_ADDR_LO of the timed-out ACK");
+      expect_reg(home, REG_ERROR_ADDR_HI, 32'(x[39:32]), "ERROR_ADDR_HI of the timed-out ACK");
       expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, grantee), 1, "TIMEOUTS of the grantee");
+      expect_counter(home, REG_POISONED + 4 * index_of(home, grantee), 1, "POISONED of the grantee");
       env.die[grantee].port.release_hold(hold);
       env.wait_cycles(200);
     endtask
