@@ -277,6 +277,7 @@
         if (asked[s] || link_down) begin
           expect_fence(s, 1 << p, "silent peer");
           expect_counter(s, REG_FENCES + 4 * p, 1, "FENCES of the silent peer");
+          expect_counter(s, REG_TIMEOUTS + 4 * p, link_down ? 0 : 1, "TIMEOUTS of the silent peer");
           expect_log(s, link_down ? ERROR_LINK_DOWN : ERROR_TIMEOUT, p, "silent peer");
         end
       end
