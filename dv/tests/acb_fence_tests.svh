@@ -60,6 +60,20 @@
       return TICK * steps * step + 64;
     endfunction
 
+    // a wait expires only after more than M - 1 steps
+    function int earliest_expiry(int limit, bit remote);
+      int steps;
+      int step;
+      if (remote) begin
+        steps = 9;
+        step = (limit + 7) / 8;
+      end else begin
+        steps = limit < 8 ? limit : 8;
+        step = limit / steps;
+      end
+      return TICK * (steps - 1) * step;
+    endfunction
+
     function int hold_ticks();
       return limit_r - (limit_f + limit_t + 4 * (limit_s + 2 * limit_h)) - 1;
     endfunction
@@ -457,9 +471,11 @@
     // one bridge reset in mid-traffic
     task automatic dr10_peer();
       int victim;
-      longint down_at;
       longint status_cycles;
+      longint issued_at;
+      longint took;
       longint x;
+      logic [31:0] data;
       if (!$value$plusargs("SOCKET=%d", victim)) victim = 2;
       program_all_limits();
       env.random_lines(32);
@@ -467,8 +483,12 @@
         env.traffic(cfg.ops_per_agent);
       join_none
       env.wait_cycles(1500);
+
+      // the reset bridge comes back with the reset limits, so it issues nothing until the short ones are written
+      env.die[victim].cd.running = 0;
       bridge_reset(victim, status_cycles);
       if (status_cycles < 2) env.sb.fail($sformatf("rst_status high for %0d cycles only", status_cycles));
+      program_limits(victim);
 
       // peers fence on link-down
       for (int s = 0; s < n; s++) begin
@@ -488,6 +508,7 @@
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("snoop missing the swept filter not poisoned");
 
       // requests ended by remote-home timers
+      issued_at = fence_now;
       for (int k = 0; k < n - 1; k++) begin
         fork
           automatic int h = peer(victim, k);
@@ -496,10 +517,21 @@
       end
       #1;
       while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
+      took = fence_now - issued_at;
+      if (took <= earliest_expiry(limit_r, 1) || took > expiry_cycles(limit_r, 1) + 256) begin
+        env.sb.fail($sformatf("requests of the reset bridge ended %0d cycles after issue, remote-home wait %0d to %0d",
+                              took, earliest_expiry(limit_r, 1), expiry_cycles(limit_r, 1)));
+      end
       for (int p = 0; p < n - 1; p++) begin
         wait_fence(victim, p, 4000, "reset bridge");
+        expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the reset bridge's peer");
+        expect_counter(victim, REG_TIMEOUTS + 4 * p, 1, "TIMEOUTS of the reset bridge's peer");
       end
       expect_fence(victim, (1 << (n - 1)) - 1, "reset bridge after its timers");
+      env.apb_read(victim, REG_ERROR_INFO, data);
+      if (data[31] != 1'b1 || data[3:0] != ERROR_TIMEOUT) begin
+        env.sb.fail($sformatf("reset bridge: ERROR_INFO %h, expected a timeout", data));
+      end
       env.apb_write(victim, REG_CTRL, 1);
     endtask
 
