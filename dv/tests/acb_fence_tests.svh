@@ -690,6 +690,7 @@
     // first accesses after a reset of one bridge
     task automatic reset_alone();
       int victim;
+      int errors_open;
       longint status_cycles;
       logic [31:0] data;
       bit err;
@@ -702,6 +703,7 @@
       join_none
       env.wait_cycles(1200);
       x = env.line_at(victim, 1, 901);
+      errors_open = n - 1;
       fork
         bridge_reset(victim, status_cycles);
         begin
@@ -710,6 +712,8 @@
           env.apb[victim].read(REG_STATUS, data, err);
           if (err || data[0] !== 1'b1) env.sb.fail($sformatf("STATUS %h err %0d after the sweep", data, err));
           if (die_vif[victim].rst_status !== 1'b0) env.sb.fail("APB access completed in the sweep");
+          if (fence_now > sweep_end[victim] + 3) env.sb.fail($sformatf("APB read done %0d cycles after the sweep",
+                                                                       fence_now - sweep_end[victim]));
         end
         begin
           // requests and snoop queued for the first credits
@@ -722,16 +726,47 @@
             for (int k = 0; k < n - 1; k++) begin
               fork
                 automatic int h = peer(victim, k);
-                env.die[victim].cd.error_request(2 + h, OP_RD_SHARED, line(h, 310 + h));
+                begin
+                  env.die[victim].cd.error_request(2 + h, OP_RD_SHARED, line(h, 310 + h));
+                  errors_open--;
+                end
               join_none
             end
           join_none
         end
       join
       for (int s = 0; s < n; s++) if (s != victim) wait_fence(s, index_of(s, victim), 2000, "peer");
+      env.wait_cycles(400);
+      check_first_transfers(victim);
+
+      // the peers return no credits, and the reset limits let the requests wait far longer than the run
+      env.wait_cycles(4000);
+      if (errors_open != n - 1) begin
+        env.sb.fail($sformatf("%0d requests to the fencing peers ended before the reset bridge fenced them",
+                              n - 1 - errors_open));
+      end
+      expect_fence(victim, 0, "reset bridge before its software fence");
+      clear_log(victim);
+      env.apb_write(victim, REG_FENCE, (1 << (n - 1)) - 1);
       while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
+      expect_log(victim, ERROR_FENCE, 0, "software fence of every peer");
+      for (int p = 0; p < n - 1; p++) expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES after the software fence");
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("on-die snoop in the first cycles after reset not poisoned");
     endtask
+
+    // a credit seen in cycle t is used in t+1, so queued transfers leave within three cycles
+    function void check_first_transfers(int s);
+      bit snooped;
+      snooped = 0;
+      for (int l = 0; l < n - 1; l++) begin
+        if (first_transfer[s][CH_REQ][l] == 0 || first_transfer[s][CH_REQ][l] > sweep_end[s] + 3) begin
+          env.sb.fail($sformatf("s%0d lane %0d: first request %0d cycles after the sweep", s, l,
+                                first_transfer[s][CH_REQ][l] - sweep_end[s]));
+        end
+        if (first_transfer[s][CH_SNP][l] != 0 && first_transfer[s][CH_SNP][l] <= sweep_end[s] + 3) snooped = 1;
+      end
+      if (!snooped) env.sb.fail($sformatf("s%0d: no on-die snoop in the first cycles after the sweep", s));
+    endfunction
 
     // first accesses after a system reset
     task automatic reset_first_cycle();
@@ -777,18 +812,8 @@
       env.wait_ready();
       env.wait_cycles(400);
 
-      // a credit seen in cycle t is used in t+1, so queued transfers leave within three cycles
       for (int s = 0; s < n; s++) begin
-        bit snooped;
-        snooped = 0;
-        for (int l = 0; l < n - 1; l++) begin
-          if (first_transfer[s][CH_REQ][l] == 0 || first_transfer[s][CH_REQ][l] > sweep_end[s] + 3) begin
-            env.sb.fail($sformatf("s%0d lane %0d: first request %0d cycles after the sweep", s, l,
-                                  first_transfer[s][CH_REQ][l] - sweep_end[s]));
-          end
-          if (first_transfer[s][CH_SNP][l] != 0 && first_transfer[s][CH_SNP][l] <= sweep_end[s] + 3) snooped = 1;
-        end
-        if (!snooped) env.sb.fail($sformatf("s%0d: no on-die snoop in the first cycles after the sweep", s));
+        check_first_transfers(s);
         if (!env.die[s].cd.poison.exists(x[s])) env.sb.fail($sformatf("s%0d snoop after reset not poisoned", s));
       end
       env.configure();
