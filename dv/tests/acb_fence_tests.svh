@@ -22,6 +22,7 @@
         "protocol_error": protocol_error();
         "reset_alone": reset_alone();
         "reset_first_cycle": reset_first_cycle();
+        "hn_timeout": hn_timeout();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -685,6 +686,55 @@
       // traffic of the others
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
+    endtask
+
+    // an HN that does not answer a peer's read in time
+    task automatic hn_timeout();
+      longint x;
+      longint caught_at;
+      longint took;
+      int home;
+      int requester;
+      acb_hold hold;
+      program_all_limits();
+      home = 0;
+      requester = 1;
+      x = line(home, 95);
+      for (int s = 0; s < n; s++) clear_log(s);
+      hold = env.die[home].port.hold(CH_REQ, OP_RD_SHARED, x, 1, 1);
+      fork
+        env.die[requester].cd.error_request(1, OP_RD_SHARED, x);
+        begin
+          while (!hold.caught) env.wait_cycles(1);
+          caught_at = fence_now;
+        end
+      join
+      took = fence_now - caught_at;
+      $display("[test] error COMP at the requester %0d cycles after the request left for the HN", took);
+      if (!hold.caught) env.sb.fail("the home sent no request to the HN");
+      if (took <= earliest_expiry(limit_h, 0) || took > expiry_cycles(limit_h, 0) + 256) begin
+        env.sb.fail($sformatf("error COMP %0d cycles after the request left for the HN, HN wait %0d to %0d", took,
+                              earliest_expiry(limit_h, 0), expiry_cycles(limit_h, 0)));
+      end
+
+      // logged for the HN, fencing nobody and counted nowhere
+      expect_reg(home, REG_ERROR_INFO, 32'h8000_0000 | (32'd3 << 8) | ERROR_TIMEOUT, "ERROR_INFO of the HN timeout");
+      expect_log_fields(home, x, 32'(hold.txn), "HN timeout");
+      expect_counter(home, REG_ERROR_COUNT, 1, "ERROR_COUNT after the HN timeout");
+      for (int p = 0; p < n - 1; p++) begin
+        expect_counter(home, REG_TIMEOUTS + 4 * p, 0, "TIMEOUTS after the HN timeout");
+        expect_counter(home, REG_FENCES + 4 * p, 0, "FENCES after the HN timeout");
+      end
+      expect_reg(requester, REG_ERROR_INFO, 0, "ERROR_INFO of the requester");
+      for (int s = 0; s < n; s++) expect_fence(s, 0, "HN timeout");
+
+      // the late answer is completed on die, and the line serves the next read
+      env.die[home].port.release_hold(hold);
+      env.wait_cycles(500);
+      op(requester, OP_LOAD, x);
+      op(2, OP_STORE, x);
+      op(requester, OP_LOAD, x);
+      for (int s = 0; s < n; s++) expect_fence(s, 0, "traffic after the HN timeout");
     endtask
 
     // first accesses after a reset of one bridge
