@@ -118,3 +118,112 @@
       op(2, OP_LOAD, line(0, 51));
       settle();
     endtask
+
+    // two routing errors one cycle apart, where the log keeps the first one's address and transaction,
+    // and two in the same cycle, where it keeps either one's
+    task automatic r3_8();
+      int s;
+      int gap;
+      int reversed;
+      int rounds;
+      int logged;
+      longint lines[2];
+      longint cycle;
+      longint sent_at[2];
+      longint done_at[2];
+      int txn[2];
+      int lanes;
+      int fillers;
+      logic [31:0] data;
+      logic [31:0] addr_lo;
+      logic [31:0] addr_hi;
+      logic [31:0] txn_field;
+      rounds = 16;
+      reversed = 0;
+      lanes = n - 1;
+      fillers = cfg.die_credits * lanes;
+      for (int round = 0; round < rounds; round++) begin
+        s = round % n;
+        gap = (round / n) % 2 == 0 ? 1 : 0;
+        lines[0] = line(s, 200 + 2 * round);
+        lines[1] = line(s, 201 + 2 * round);
+        while (env.die[s].cd.active_ops != 0) env.wait_cycles(1);
+
+        // the die takes no more responses, so both error COMPs wait in the bridge
+        env.die[s].port.hold_rx[CH_RSP] = 1;
+        for (int k = 0; k < fillers; k++) begin
+          fork
+            automatic int index = k;
+            env.die[s].cd.error_request(10 + index % 8, OP_RD_SHARED, line(s, 400 + index));
+          join_none
+        end
+        #1;
+        for (int c = 0; c < 300 && env.die[s].cd.active_ops != 0; c++) env.wait_cycles(1);
+        env.apb_write(s, 'h040, 32'h8000_0000);
+
+        // both requests are queued at a rising edge, so each leaves in the cycle it is queued
+        sent_at = '{0, 0};
+        done_at = '{0, 0};
+        env.wait_cycles(1);
+        fork
+          env.die[s].cd.error_request(3, OP_RD_SHARED, lines[0]);
+          begin
+            env.wait_cycles(gap);
+            env.die[s].cd.error_request(4, OP_RD_SHARED, lines[1]);
+          end
+          begin
+            cycle = 0;
+            while (done_at[0] == 0 || done_at[1] == 0) begin
+              @(posedge die_vif[s].clk);
+              cycle++;
+              for (int l = 0; l < lanes; l++) begin
+                if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
+                  for (int k = 0; k < 2; k++) begin
+                    if (die_vif[s].tx_msg[CH_REQ][l].addr == lines[k]) begin
+                      sent_at[k] = cycle;
+                      txn[k] = int'(die_vif[s].tx_msg[CH_REQ][l].txn);
+                    end
+                  end
+                end
+                if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1 && die_vif[s].rx_msg[CH_RSP][l].opcode == OP_COMP) begin
+                  for (int k = 0; k < 2; k++) begin
+                    if (sent_at[k] != 0 && die_vif[s].rx_msg[CH_RSP][l].txn == txn[k]) done_at[k] = cycle;
+                  end
+                end
+              end
+              if (cycle == 200) env.die[s].port.hold_rx[CH_RSP] = 0;
+            end
+          end
+        join
+        if (sent_at[1] != sent_at[0] + gap) begin
+          env.sb.fail($sformatf("s%0d round %0d: routing errors sent in cycles %0d and %0d, %0d apart intended", s,
+                                round, sent_at[0], sent_at[1], gap));
+        end
+        if (gap == 1 && done_at[1] <= done_at[0]) reversed++;
+
+        env.apb_read(s, 'h040, data);
+        if (data != 32'h8000_0001) begin
+          env.sb.fail($sformatf("s%0d round %0d: ERROR_INFO %h after two routing errors", s, round, data));
+        end
+        env.apb_read(s, 'h044, addr_lo);
+        env.apb_read(s, 'h048, addr_hi);
+        env.apb_read(s, 'h04C, txn_field);
+        logged = -1;
+        for (int k = 0; k < 2; k++) begin
+          if (addr_lo == lines[k][31:0] && addr_hi == 32'(lines[k][39:32]) && txn_field == ((32'(3 + k) << 16) | 32'(txn[k]))) begin
+            logged = k;
+          end
+        end
+        if (logged < 0 || (gap == 1 && logged != 0)) begin
+          env.sb.fail($sformatf("s%0d round %0d, %0d cycles apart: log address %h_%h txn %h, first error %h txn %h, second %h txn %h",
+                                s, round, gap, addr_hi, addr_lo, txn_field, lines[0], (32'd3 << 16) | 32'(txn[0]),
+                                lines[1], (32'd4 << 16) | 32'(txn[1])));
+        end
+        env.apb_read(s, 'h050, data);
+        if (data != 2) env.sb.fail($sformatf("s%0d round %0d: ERROR_COUNT %0d after two routing errors", s, round, data));
+        env.apb_write(s, 'h030, 32'h1);
+        settle();
+      end
+      $display("[test] second error COMP left first or with the first in %0d of %0d rounds one cycle apart", reversed,
+               rounds / 2);
+    endtask
