@@ -242,16 +242,27 @@ class acb_env;
     end
   endtask
 
-  // lines socket s may own toward home h, every home for h < 0
-  function void mark_held(int s, int h);
-    foreach (die[s].cd.state[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
-    foreach (die[s].cd.busy[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
-    foreach (die[s].cd.wb_value[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
-    foreach (die[s].cd.wb_open[la]) if (h < 0 || route.home(la) == h) sb.mark_suspect(la);
+  // lines socket s may hold toward home h, every home for h < 0
+  function void mark_held(int s, int h, bit isolated = 0);
+    bit moving[longint];
+    foreach (die[s].cd.busy[la]) moving[la] = 1;
+    foreach (die[s].cd.wb_value[la]) moving[la] = 1;
+    foreach (die[s].cd.wb_open[la]) moving[la] = 1;
 
     // a snoop answer still in flight may be lost with its data
-    foreach (die[s].cd.snooped_at[la]) begin
-      if ((h < 0 || route.home(la) == h) && die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) sb.mark_suspect(la);
+    foreach (die[s].cd.snooped_at[la]) if (die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) moving[la] = 1;
+
+    foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
+    foreach (sb.owner_grant[s][la]) begin
+      if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
+    end
+    foreach (die[s].cd.state[la]) begin
+      acb_state_e st;
+      st = die[s].cd.state[la];
+      if (!(h < 0 || route.home(la) == h) || moving.exists(la)) continue;
+      if (st == ST_S || route.home(la) == s) sb.mark_suspect(la);
+      else if (isolated && st inside {ST_E, ST_M} && sb.owner_grant[s].exists(la)) sb.mark_poisoned(la);
+      else sb.mark_lost(la);
     end
   endfunction
 
@@ -273,7 +284,7 @@ class acb_env;
         links[link_index(p, s)].silent = 1;
       end
     end
-    mark_held(p, -1);
+    mark_held(p, -1, 1);
     sb.isolate(p);
   endfunction
 

@@ -294,7 +294,7 @@ class acb_home_node;
           return;
         end
         if (poison) begin
-          if (sb.strict_hn_poison && !sb.suspect.exists(la) && !sb.poisoned.exists(la)) begin
+          if (sb.strict_hn_poison && !sb.poison_allowed(la)) begin
             sb.fail($sformatf("s%0d HN: snoop data of %h poisoned with no fenced owner", socket, la));
           end
           sb.poison(la);

@@ -55,7 +55,11 @@ class acb_scoreboard;
   bit broken[SOCKETS_MAX];
   bit cut[SOCKETS_MAX][SOCKETS_MAX];
   bit suspect[longint];
+  bit owner_lost[longint];
   bit strict_hn_poison;
+
+  // peers a home may still list as owner, from the grants and answers on the links
+  bit owner_grant[SOCKETS_MAX][longint];
 
   function new(acb_cfg cfg, acb_route_model route);
     this.cfg = cfg;
@@ -150,8 +154,11 @@ class acb_scoreboard;
     if (broken[socket]) return;
     if (poison && error_allowed(socket, la)) return;
 
-    // a line a fenced owner may hold is poisoned or keeps the last value the others wrote
+    // a suspect line keeps the last value the others wrote, or is poisoned when a fenced peer may own it
     if (suspect.exists(la) && !poisoned.exists(la)) begin
+      if (poison && !owner_lost.exists(la) && !allow_poison_any) begin
+        fail($sformatf("s%0d %s line %h: poisoned, but no fenced peer may own it", socket, where, la));
+      end
       if (!poison && value != latest_of(la)) begin
         fail($sformatf("s%0d %s line %h: value %0d, latest write %0d, neither poisoned", socket, where, la, value,
                        latest_of(la)));
@@ -280,6 +287,11 @@ class acb_scoreboard;
         end
         link_reqs.delete(key);
         if (opcode == OP_COMP && m.resp == RESP_ERR) return;
+        if (opcode == OP_COMP && r.opcode inside {OP_WB_DIRTY, OP_WB_CLEAN}) owner_grant[dst].delete(r.la);
+        if ((opcode == OP_GRANT && r.opcode != OP_RD_DEVICE && m.state inside {ST_E, ST_M, ST_O}) ||
+            (opcode == OP_COMP && r.opcode == OP_CLEAN_UNIQUE)) begin
+          owner_grant[dst][r.la] = 1;
+        end
         if (opcode == OP_GRANT) begin
           if (!(r.opcode inside {OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE})) begin
             fail($sformatf("link: GRANT for %s", r.opcode.name()));
@@ -318,6 +330,7 @@ class acb_scoreboard;
         r = link_snoops[key];
         link_snoops.delete(key);
         if (r.requester != src) fail($sformatf("link %0d->%0d: SNP_RESP from a socket not snooped", src, dst));
+        if (m.state inside {ST_I, ST_S}) owner_grant[src].delete(r.la);
       end
       default: fail($sformatf("link %0d->%0d: opcode %h not allowed on the link", src, dst, m.opcode));
     endcase
@@ -428,6 +441,24 @@ class acb_scoreboard;
 
   function void mark_suspect(longint la);
     if (!poisoned.exists(la)) suspect[la] = 1;
+  endfunction
+
+  // the record may name a fenced peer as owner, so a reader may get poison
+  function void mark_lost(longint la);
+    if (poisoned.exists(la)) return;
+    suspect[la] = 1;
+    owner_lost[la] = 1;
+  endfunction
+
+  // a fenced peer was the only holder and the listed owner, so every later reader gets poison
+  function void mark_poisoned(longint la);
+    suspect.delete(la);
+    owner_lost.delete(la);
+    poisoned[la] = 1;
+  endfunction
+
+  function bit poison_allowed(longint la);
+    return owner_lost.exists(la) || poisoned.exists(la) || allow_poison_any;
   endfunction
 
   // everything that crosses the bridges is lost in a reset of all sockets

@@ -337,7 +337,7 @@
 
       // the home alone fences the owner, whose copies then go stale
       env.sb.broken[owner] = 1;
-      env.mark_held(owner, 0);
+      env.mark_held(owner, 0, 1);
       env.sb.cut_pair(0, owner);
       clear_log(0);
       env.apb_write(0, REG_FENCE, 1 << p);
@@ -539,8 +539,8 @@
     // reset of one bridge
     task automatic bridge_reset(int s, output longint status_cycles);
       foreach (env.die[k]) if (k != s) env.mark_held(k, s);
-      env.mark_held(s, -1);
-      foreach (env.die[s].hn.bridge_state[la]) env.sb.mark_suspect(la);
+      env.mark_held(s, -1, 1);
+      foreach (env.die[s].hn.bridge_state[la]) env.sb.mark_lost(la);
       env.sb.isolate(s);
       @(negedge die_vif[s].clk);
       die_vif[s].rst_n = 1'b0;
@@ -607,7 +607,7 @@
       join_none
       while (!hold.caught) env.wait_cycles(1);
       env.sb.broken[grantee] = 1;
-      env.mark_held(grantee, home);
+      env.mark_held(grantee, home, 1);
       env.sb.cut_pair(home, grantee);
       op(reader, OP_LOAD, x);
       check_hold(env.die[home].port.cycle - env.fence_seen[home][index_of(home, grantee)], "read after a silent grantee");
@@ -671,7 +671,7 @@
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
-      env.mark_held(offender, victim);
+      env.mark_held(offender, victim, 1);
       env.mark_held(victim, offender);
       env.sb.cut_pair(victim, offender);
       env.links[env.link_index(offender, victim)].inject.push_back(flit);
