@@ -57,13 +57,14 @@
       settle();
     endtask
 
-    // short limits in every socket: S 1, H 2, R 24 ticks, F and T 0
+    // short limits in every socket: S 2, H 3, R 33 ticks, F and T 0
+    // a limit of one tick may expire at the next tick, within one ACK round trip, so S is 2
     task automatic short_limits();
       for (int s = 0; s < n; s++) begin
         env.apb_write(s, 'h02C, 32'h0);
-        env.apb_write(s, 'h020, 32'd1);
-        env.apb_write(s, 'h024, 32'd2);
-        env.apb_write(s, 'h028, 32'd24);
+        env.apb_write(s, 'h020, 32'd2);
+        env.apb_write(s, 'h024, 32'd3);
+        env.apb_write(s, 'h028, 32'd33);
       end
     endtask
 
@@ -92,8 +93,8 @@
       // the requests the silent socket took are never answered on the link
       settle();
       env.sb.reset_links();
-      // a remote-home wait of R = 24 ticks expires after 24 to 27 ticks, steps of 3
-      if (took > 27 * 1024 + 500 || took < 24 * 1024) begin
+      // a remote-home wait of R = 33 ticks expires after 40 to 45 ticks, steps of 5
+      if (took > 45 * 1024 + 500 || took <= 40 * 1024) begin
         env.sb.fail($sformatf("silent home ended with an error after %0d cycles", took));
       end
 
