@@ -509,6 +509,9 @@
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("snoop missing the swept filter not poisoned");
 
       // requests ended by remote-home timers
+      fork
+        expect_no_flits_to(victim, 8000, "reset bridge waiting on its peers");
+      join_none
       issued_at = fence_now;
       for (int k = 0; k < n - 1; k++) begin
         fork
@@ -790,7 +793,7 @@
       check_first_transfers(victim);
 
       // the peers return no credits, and the reset limits let the requests wait far longer than the run
-      env.wait_cycles(4000);
+      expect_no_flits_to(victim, 4000, "reset bridge");
       if (errors_open != n - 1) begin
         env.sb.fail($sformatf("%0d requests to the fencing peers ended before the reset bridge fenced them",
                               n - 1 - errors_open));
@@ -802,6 +805,19 @@
       expect_log(victim, ERROR_FENCE, 0, "software fence of every peer");
       for (int p = 0; p < n - 1; p++) expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES after the software fence");
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("on-die snoop in the first cycles after reset not poisoned");
+    endtask
+
+    // peers keep a reset socket fenced after its links come up again
+    task automatic expect_no_flits_to(int victim, int cycles, string step);
+      int flits;
+      flits = 0;
+      repeat (cycles) begin
+        @(posedge die_vif[0].clk);
+        for (int s = 0; s < n; s++) begin
+          if (s != victim && link_vif[env.link_index(s, victim)].tx_valid === 1'b1) flits++;
+        end
+      end
+      if (flits != 0) env.sb.fail($sformatf("%s: %0d flits sent to the fenced s%0d", step, flits, victim));
     endtask
 
     // a credit seen in cycle t is used in t+1, so queued transfers leave within three cycles
