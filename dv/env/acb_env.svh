@@ -253,8 +253,8 @@ class acb_env;
     foreach (die[s].cd.snooped_at[la]) if (die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) moving[la] = 1;
 
     foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
-    foreach (sb.owner_grant[s][la]) begin
-      if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
+    foreach (sb.owner_grant[owner, la]) begin
+      if (owner == s && (h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
     end
     foreach (die[s].cd.state[la]) begin
       acb_state_e st;
