@@ -113,6 +113,11 @@ protocol_error      a bad flit from one peer fences that peer only
                     (``+KIND`` opcode, class, credit or idle)
 reset_alone         one bridge reset alone, with accesses queued at its ports
                     for the first cycle after the sweep
+hn_timeout          the HN leaves one peer read unanswered, the home ends it
+                    with COMP ``RESP_ERR`` within the HN limit and logs code 4
+                    for peer 3, and the late answer is completed on die
+r3_8                two routing errors one cycle apart and in one cycle, and the
+                    error log keeps the first error's address and transaction
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
@@ -360,9 +365,13 @@ may fence each other. A transaction may end with an error only when its
 socket is isolated or its home may be fenced from its socket. When a peer is
 cut off, every line it holds or is working on becomes suspect. So does every
 line with a writeback still open and every line whose snoop it answered in the
-last 1000 cycles, because that data may be lost on the way. A read of a
-suspect line must return either poison or the latest value written by a
-socket still in the system. Stores of an isolated socket are not part of the
+last 1000 cycles, because that data may be lost on the way. Ownership is
+tracked from the link traffic (grants in E, M or O, the COMP of CLEAN_UNIQUE,
+snoop answers and the COMPs of writebacks). Poison is allowed only on a line a
+fenced peer may own, and it is required for every later reader of a line that
+an isolated peer held alone in E or M. A read of any other suspect line must
+return either poison or the latest value written by a socket still in the
+system. Stores of an isolated socket are not part of the
 global write order, and its own loads and states are not checked. The home
 node model fails on poisoned snoop data for a line that is neither suspect nor
 known to be poisoned. Every other line keeps the usual checks of data and of a
