@@ -27,7 +27,10 @@ module acb_cnt_timer
     output logic                   expire_valid_o,
     output logic [         NP-1:0] expire_peers_o,
     output logic [LINE_ADDR_W-1:0] expire_addr_o,
-    output logic [      TXN_W-1:0] expire_txn_o
+    output logic [      TXN_W-1:0] expire_txn_o,
+
+    // the entry whose expiry is reported, a cycle ahead of the report
+    output logic [N-1:0] expire_entry_o
 );
 
   `include "acb_assert.svh"
@@ -85,6 +88,7 @@ module acb_cnt_timer
   );
 
   assign report = pick_valid && ((expired & pick_onehot) != '0);
+  assign expire_entry_o = pick_onehot & {N{report}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

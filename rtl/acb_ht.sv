@@ -192,6 +192,9 @@ module acb_ht
   logic        [ENTRIES-1:0]                  lost_q;
   logic        [ENTRIES-1:0]                  granted_q;
   logic        [ENTRIES-1:0]                  ack_owed_q;
+  logic        [ENTRIES-1:0]                  late_q;
+  logic        [ENTRIES-1:0]                  late_reply_q;
+  logic        [ENTRIES-1:0]                  late_round_q;
   logic        [ENTRIES-1:0][            1:0] beats_q;
   logic        [ENTRIES-1:0]                  hit_q;
   acb_sf_rec_t [ENTRIES-1:0]                  rec_q;
@@ -243,13 +246,15 @@ module acb_ht
       want_sf[entry] = (state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_WB_READ)
           || (state_q[entry] == HT_REC_REQ);
       want_job[entry] = (state_q[entry] == HT_SNOOP);
-      want_release[entry] = (state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
-          && !entry_pin_i[entry];
+      want_release[entry] = ((state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
+          && !entry_pin_i[entry] && !late_reply_q[entry])
+          || (late_round_q[entry] && !late_reply_q[entry]);
       for (int unsigned link = 0; link < NP; link++) begin
         want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ)
                                    && (!ordered_q[entry] || ord_go[entry])
                                    && (peer_q[entry] == PEER_W'(link));
-        want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY))
+        want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY)
+                                   || late_reply_q[entry])
                                   && (peer_q[entry] == PEER_W'(link));
       end
     end
@@ -461,18 +466,29 @@ module acb_ht
 
   // release and free, after any pending engine release
   logic [PEER_W-1:0] release_peer;
+  logic              release_round;
+  logic              release_free;
+  logic              take_free;
 
+  // An entry whose HN wait timed out ends its round first and is freed once the HN has answered.
   always_comb begin
-    release_peer = '0;
+    release_peer  = '0;
+    release_round = 1'b0;
+    release_free  = 1'b0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       release_peer = release_peer | (peer_q[entry] & {PEER_W{pick_release_onehot[entry]}});
+      release_round = release_round
+                      || (pick_release_onehot[entry] && (!late_q[entry] || late_round_q[entry]));
+      release_free = release_free
+                     || (pick_release_onehot[entry] && (state_q[entry] == HT_RELEASE));
     end
   end
 
   assign take_release        = pick_release_valid && seq_release_ready_i;
-  assign seq_release_valid_o = take_release;
+  assign take_free           = take_release && release_free;
+  assign seq_release_valid_o = take_release && release_round;
   assign seq_release_id_o    = seq_id(pick_release);
-  assign free_valid_o        = take_release;
+  assign free_valid_o        = take_free;
   assign free_index_o        = pick_release;
 
   // allocation
@@ -502,7 +518,7 @@ module acb_ht
       .link_req_msg_i  (link_req_msg_i),
       .link_req_ready_o(link_req_ready_o),
       .idle_i          (idle),
-      .free_valid_i    (take_release),
+      .free_valid_i    (take_free),
       .free_peer_i     (release_peer),
       .alloc_o         (alloc),
       .alloc_index_o   (free_index),
@@ -596,6 +612,7 @@ module acb_ht
   logic [ENTRIES-1:0][$clog2(WAIT_CLASSES)-1:0]  timer_class;
   logic [ENTRIES-1:0]                            timer_restart;
   logic [ENTRIES-1:0][NP-1:0]                    timer_peers;
+  logic [ENTRIES-1:0]                            timer_expire;
 
   acb_cnt_timer #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -615,7 +632,8 @@ module acb_ht
       .expire_valid_o(expire_valid_o),
       .expire_peers_o(expire_peers_o),
       .expire_addr_o (expire_addr_o),
-      .expire_txn_o  (expire_txn_o)
+      .expire_txn_o  (expire_txn_o),
+      .expire_entry_o(timer_expire)
   );
 
   // per-entry state
@@ -635,6 +653,8 @@ module acb_ht
     logic               alloc_me;
     logic      [NP-1:0] snoop_peers;
     ht_state_e          state_d;
+    logic               hn_wait;
+    logic               hn_expire;
 
     always_comb begin
       hn_event  = 1'b0;
@@ -678,6 +698,9 @@ module acb_ht
       end
     end
 
+    assign hn_wait   = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
+    assign hn_expire = timer_expire[entry] && hn_wait && !late_q[entry];
+
     // next step
     always_comb begin
       state_d = state_q[entry];
@@ -718,9 +741,10 @@ module acb_ht
           if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
             state_d = HT_HN_DATA;
           end else if (hn_event && (hn_msg.opcode == OP_COMP)) begin
-            state_d = HT_REPLY;
+            state_d = late_q[entry] ? HT_RELEASE : HT_REPLY;
           end else if (granted_q[entry] && (written == 2'b11)) begin
-            state_d = is_cacheable_read(opcode_q[entry]) ? HT_SF_REQ : HT_REPLY;
+            state_d = late_q[entry] ? HT_RELEASE
+                : is_cacheable_read(opcode_q[entry]) ? HT_SF_REQ : HT_REPLY;
           end
         end
         HT_HN_DATA: begin
@@ -730,7 +754,8 @@ module acb_ht
         end
         HT_HN_COMP: begin
           if (hn_event && (hn_msg.opcode == OP_COMP)) begin
-            state_d = (opcode_q[entry] == OP_WB_DIRTY) ? HT_WB_HOLD : HT_REPLY;
+            state_d = late_q[entry] ? HT_RELEASE
+                : (opcode_q[entry] == OP_WB_DIRTY) ? HT_WB_HOLD : HT_REPLY;
           end
         end
         HT_SF_REQ: begin
@@ -815,15 +840,32 @@ module acb_ht
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        state_q[entry]    <= HT_IDLE;
-        granted_q[entry]  <= 1'b0;
-        ack_owed_q[entry] <= 1'b0;
-        beats_q[entry]    <= '0;
+        state_q[entry]      <= HT_IDLE;
+        granted_q[entry]    <= 1'b0;
+        ack_owed_q[entry]   <= 1'b0;
+        late_q[entry]       <= 1'b0;
+        late_reply_q[entry] <= 1'b0;
+        late_round_q[entry] <= 1'b0;
+        beats_q[entry]      <= '0;
       end else begin
         state_q[entry] <= state_d;
         beats_q[entry] <= written;
         if (alloc_me) begin
           granted_q[entry] <= 1'b0;
+          late_q[entry]    <= 1'b0;
+        end
+
+        // timed-out HN wait: error COMP to the peer, then the end of the round
+        if (hn_expire) begin
+          late_q[entry]       <= 1'b1;
+          late_reply_q[entry] <= 1'b1;
+          late_round_q[entry] <= 1'b1;
+        end
+        if (late_reply_q[entry] && take_me_reply) begin
+          late_reply_q[entry] <= 1'b0;
+        end
+        if (late_round_q[entry] && take_release && pick_release_onehot[entry]) begin
+          late_round_q[entry] <= 1'b0;
         end
         if ((state_q[entry] == HT_HN_WAIT) && hn_event && (hn_msg.opcode == OP_GRANT)) begin
           granted_q[entry]  <= 1'b1;
@@ -871,6 +913,9 @@ module acb_ht
           error_q[entry] <= 1'b1;
         end
       end
+      if (hn_expire) begin
+        error_q[entry] <= 1'b1;
+      end
       // write data lost to a fence
       if ((state_q[entry] == HT_DATA_WAIT) && (state_d == HT_REPLY)) begin
         error_q[entry] <= 1'b1;
@@ -898,12 +943,10 @@ module acb_ht
 
     // a peer's ACK or write data, or the home node's answer
     logic peer_wait;
-    logic hn_wait;
 
     assign peer_wait = ((state_q[entry] == HT_ACK_WAIT) || (state_q[entry] == HT_DATA_WAIT))
                        && ((fence_i & peer_bit(peer_q[entry])) == '0);
-    assign hn_wait = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
-    assign timer_wait[entry] = peer_wait || hn_wait;
+    assign timer_wait[entry] = peer_wait || (hn_wait && !late_q[entry]);
     assign timer_class[entry] = peer_wait ? $clog2(WAIT_CLASSES)'(WAIT_SNOOP)
                                           : $clog2(WAIT_CLASSES)'(WAIT_HN);
     assign timer_restart[entry] = (state_d != state_q[entry]);

@@ -486,7 +486,8 @@ module acb_rt
       .expire_valid_o(expire_valid_o),
       .expire_peers_o(expire_peers_o),
       .expire_addr_o (expire_addr_o),
-      .expire_txn_o  (expire_txn_o)
+      .expire_txn_o  (expire_txn_o),
+      .expire_entry_o()
   );
 
   // progress per entry
