@@ -162,6 +162,8 @@ module acb_snp
   logic        [    ENTRIES-1:0]                  owned;
   logic        [    ENTRIES-1:0][         NP-1:0] gone;
   logic        [    ENTRIES-1:0][LINE_ADDR_W-1:0] slot_addr;
+  logic        [    ENTRIES-1:0]                  hn_wait;
+  logic        [    ENTRIES-1:0]                  hn_expire;
 
   // own entries
   own_state_e  [        OWN-1:0]                  own_state_q;
@@ -183,6 +185,8 @@ module acb_snp
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
+  logic        [   VB_DEPTH-1:0]                  late_q;
+  logic        [   VB_DEPTH-1:0]                  late_data_q;
 
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_slot_addr
     if (slot < HT_ENTRIES) begin : g_ht
@@ -213,6 +217,8 @@ module acb_snp
       .start_peers_i   (start_peers),
       .start_opcode_i  (start_opcode),
       .slot_addr_i     (slot_addr),
+      .hn_wait_i       (hn_wait),
+      .hn_expire_o     (hn_expire),
       .link_snp_valid_o(link_snp_valid_o),
       .link_snp_msg_o  (link_snp_msg_o),
       .link_snp_ready_i(link_snp_ready_i),
@@ -247,6 +253,7 @@ module acb_snp
   end
 
   for (genvar slot = 0; slot < HT_ENTRIES; slot++) begin : g_job
+    assign hn_wait[slot]      = 1'b0;
     assign start[slot]        = job_valid_i && (job_index_i == HT_INDEX_W'(slot));
     assign start_peers[slot]  = job_peers_i;
     assign start_opcode[slot] = job_opcode_i;
@@ -773,6 +780,7 @@ module acb_snp
       assign want_resp[own] = (own_state_q[own] == DIE_RESP);
       assign want_hn_req[own] = 1'b0;
       assign want_hn_data[own] = 1'b0;
+      assign hn_wait[SLOT] = 1'b0;
 
     end else begin : g_evict
       localparam logic [VB_W-1:0] EVICT = VB_W'(own - DIE_ENTRIES);
@@ -846,8 +854,11 @@ module acb_snp
               state_d = EVICT_READY;
             end
           end
+          // A record freed after a timed-out HN wait can be taken by a new eviction before the
+          // HN answers. That eviction waits, so the HN never sees two writebacks with one txn
+          // and late beats are still read from the old data.
           EVICT_READY: begin
-            if (!snoop_active) begin
+            if (!snoop_active && !late_q[EVICT]) begin
               state_d = EVICT_SF_REQ;
             end
           end
@@ -874,7 +885,9 @@ module acb_snp
             end
           end
           EVICT_HN_WAIT: begin
-            if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
+            if (hn_expire[SLOT]) begin
+              state_d = OWN_REC_REQ;
+            end else if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
               state_d = EVICT_HN_DATA;
             end else if (hn_event && (hn_msg.opcode == OP_COMP)) begin
               state_d = OWN_REC_REQ;
@@ -886,7 +899,7 @@ module acb_snp
             end
           end
           EVICT_HN_COMP: begin
-            if (hn_event && (hn_msg.opcode == OP_COMP)) begin
+            if (hn_expire[SLOT] || (hn_event && (hn_msg.opcode == OP_COMP))) begin
               state_d = OWN_REC_REQ;
             end
           end
@@ -927,13 +940,36 @@ module acb_snp
       assign want_sf[own] = (own_state_q[own] == EVICT_SF_REQ) || (own_state_q[own] == OWN_REC_REQ);
       assign want_resp[own] = 1'b0;
       assign want_hn_req[own] = (own_state_q[own] == EVICT_HN_REQ);
-      assign want_hn_data[own] = (own_state_q[own] == EVICT_HN_DATA);
+      assign want_hn_data[own] = (own_state_q[own] == EVICT_HN_DATA) || late_data_q[EVICT];
+      assign hn_wait[SLOT] = ((own_state_q[own] == EVICT_HN_WAIT)
+                              || (own_state_q[own] == EVICT_HN_COMP)) && !hn_event;
+
+      // after a timed-out wait, a late WR_GO still gets its beats and the COMP is dropped
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          late_q[EVICT]      <= 1'b0;
+          late_data_q[EVICT] <= 1'b0;
+        end else begin
+          if (hn_expire[SLOT]) begin
+            late_q[EVICT] <= 1'b1;
+          end else if (late_q[EVICT] && hn_event && (hn_msg.opcode == OP_COMP)) begin
+            late_q[EVICT] <= 1'b0;
+          end
+          if (late_q[EVICT] && hn_event && (hn_msg.opcode == OP_WR_GO)) begin
+            late_data_q[EVICT] <= 1'b1;
+          end else if (late_data_q[EVICT] && take_hn_data && (pick_hn_data == ME)) begin
+            late_data_q[EVICT] <= 1'b0;
+          end
+        end
+      end
 
 `ifndef SYNTHESIS
       `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))
       `ACB_ASSERT(
           evict_hn_expected,
-          hn_event |-> ((own_state_q[own] == EVICT_HN_WAIT) || (own_state_q[own] == EVICT_HN_COMP)))
+          hn_event |-> ((own_state_q[own] == EVICT_HN_WAIT) || (own_state_q[own] == EVICT_HN_COMP)
+                        || late_q[EVICT]))
+      `ACB_ASSERT(late_expire_in_wait, hn_expire[SLOT] |-> !late_q[EVICT])
 `endif
     end
 

@@ -28,6 +28,10 @@ module acb_snp_gather
     input acb_opcode_e [SLOTS-1:0]                  start_opcode_i,
     input logic        [SLOTS-1:0][LINE_ADDR_W-1:0] slot_addr_i,
 
+    // waits of the slot owners on the home node, timed here beside the snoops
+    input  logic [SLOTS-1:0] hn_wait_i,
+    output logic [SLOTS-1:0] hn_expire_o,
+
     // snoops out, answers and beats back
     output logic     [   NP-1:0]             link_snp_valid_o,
     output acb_msg_t [   NP-1:0]             link_snp_msg_o,
@@ -153,6 +157,9 @@ module acb_snp_gather
   logic [SLOTS-1:0]                            timer_wait;
   logic [SLOTS-1:0][$clog2(WAIT_CLASSES)-1:0]  timer_class;
   logic [SLOTS-1:0][NP-1:0]                    timer_peers;
+  logic [SLOTS-1:0]                            snoop_wait;
+  logic [SLOTS-1:0][NP-1:0]                    expire_peers;
+  logic [SLOTS-1:0]                            timer_expire;
 
   acb_cnt_timer #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -167,13 +174,16 @@ module acb_snp_gather
       .wait_i        (timer_wait),
       .class_i       (timer_class),
       .restart_i     (start_i),
-      .peers_i       (timer_peers),
+      .peers_i       (expire_peers),
       .addr_i        (slot_addr_i),
       .expire_valid_o(expire_valid_o),
       .expire_peers_o(expire_peers_o),
       .expire_addr_o (expire_addr_o),
-      .expire_txn_o  (expire_txn_o)
+      .expire_txn_o  (expire_txn_o),
+      .expire_entry_o(timer_expire)
   );
+
+  assign hn_expire_o = timer_expire & ~snoop_wait & hn_wait_i;
 
   // gather
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gather
@@ -244,8 +254,11 @@ module acb_snp_gather
     assign timer_peers[slot] = ((pending_q[slot] & ~send_q[slot])
                                 | ((data_live && (got_q[slot] != expect_q[slot])) ? data_link_q[slot] : '0))
                                & ~fence_i;
-    assign timer_wait[slot] = active_q[slot] && (timer_peers[slot] != '0);
-    assign timer_class[slot] = $clog2(WAIT_CLASSES)'(WAIT_SNOOP);
+    assign snoop_wait[slot] = active_q[slot] && (timer_peers[slot] != '0);
+    assign timer_wait[slot] = snoop_wait[slot] || hn_wait_i[slot];
+    assign timer_class[slot] = snoop_wait[slot] ? $clog2(WAIT_CLASSES)'(WAIT_SNOOP)
+                                                : $clog2(WAIT_CLASSES)'(WAIT_HN);
+    assign expire_peers[slot] = snoop_wait[slot] ? timer_peers[slot] : '0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
