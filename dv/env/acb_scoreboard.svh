@@ -54,6 +54,8 @@ class acb_scoreboard;
   // cut-off sockets and fenced pairs
   bit broken[SOCKETS_MAX];
   bit cut[SOCKETS_MAX][SOCKETS_MAX];
+  // lines whose requests may end with an error, such as a timed-out wait on the HN
+  bit error_lines[longint];
   bit suspect[longint];
   bit strict_hn_poison;
 
@@ -391,7 +393,7 @@ class acb_scoreboard;
   // errors allowed by a fence
   function bit error_allowed(int socket, longint la);
     int home;
-    if (broken[socket]) return 1;
+    if (broken[socket] || error_lines.exists(la)) return 1;
     home = route.home(la);
     return home >= 0 && cut[socket][home];
   endfunction

@@ -22,6 +22,7 @@
         "protocol_error": protocol_error();
         "reset_alone": reset_alone();
         "reset_first_cycle": reset_first_cycle();
+        "hn_timeout": hn_timeout();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -669,6 +670,101 @@
       for (int s = 0; s < n; s++) if (s != victim) wait_fence(s, index_of(s, victim), 2000, "peer");
       while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("on-die snoop in the first cycles after reset not poisoned");
+    endtask
+
+    // timed-out waits on the HN of one home
+    localparam int HN_PEER = 3;
+
+    task automatic expect_hn_timeout(int home, longint la, acb_hold hold, string step);
+      logic [31:0] data;
+      expect_log(home, ERROR_TIMEOUT, HN_PEER, step);
+      expect_counter(home, REG_ERROR_ADDR_LO, int'(la[31:0]), {step, ": ERROR_ADDR_LO"});
+      env.apb_read(home, REG_ERROR_TXN, data);
+      if (data[11:0] != 12'(hold.msg.txn)) begin
+        env.sb.fail($sformatf("%s: ERROR_TXN %h, expected the HN request's txn %h", step, data[11:0], hold.msg.txn));
+      end
+      for (int s = 0; s < n; s++) expect_fence(s, 0, step);
+      for (int p = 0; p < n - 1; p++) begin
+        expect_counter(home, REG_TIMEOUTS + 4 * p, 0, {step, ": TIMEOUTS"});
+        expect_counter(home, REG_FENCES + 4 * p, 0, {step, ": FENCES"});
+      end
+      clear_log(home);
+    endtask
+
+    // a late answer is completed on die once the HN is let go
+    task automatic release_late(int home, acb_hold hold);
+      env.die[home].port.release_hold(hold);
+      while (!env.die[home].hn.idle() || env.die[home].slots.size() != 0) env.wait_cycles(16);
+    endtask
+
+    task automatic hn_timeout();
+      int home;
+      int reader;
+      int other;
+      int lower;
+      int upper;
+      longint start;
+      longint took;
+      longint x;
+      longint y;
+      longint victim;
+      acb_hold hold;
+      acb_hold evict_holds[$];
+      home = 0;
+      reader = 1;
+      other = n > 2 ? 2 : 0;
+      program_all_limits();
+      for (int s = 0; s < n; s++) clear_log(s);
+      lower = TICK * (limit_h - 1);
+      upper = expiry_cycles(limit_h, 0) + 4 * cfg.link_latency + 256;
+
+      // peer read: error COMP within the HN limit, and the late GRANT acknowledged
+      x = line(home, 70);
+      hold = env.die[home].port.hold(CH_REQ, OP_RD_SHARED, x, 1, 1);
+      start = fence_now;
+      env.die[reader].cd.error_request(1, OP_RD_SHARED, x);
+      took = fence_now - start;
+      if (!hold.caught) env.sb.fail("peer read never reached the HN");
+      if (took <= lower || took > upper) begin
+        env.sb.fail($sformatf("peer read ended %0d cycles after its request, expected %0d to %0d", took, lower, upper));
+      end
+      expect_hn_timeout(home, x, hold, "peer read");
+      env.sb.mark_suspect(x);
+      release_late(home, hold);
+      op(other, OP_LOAD, line(home, 72));
+      expect_counter(home, REG_ERROR_INFO, 0, "ERROR_INFO after the late GRANT");
+
+      // peer writeback: error COMP, and the late WR_GO gets the written data
+      y = line(home, 71);
+      op(reader, OP_STORE, y);
+      env.sb.error_lines[y] = 1;
+      hold = env.die[home].port.hold(CH_REQ, OP_WB_DIRTY, y, 0, 1);
+      op(reader, OP_EVICT, y);
+      while (!hold.caught) env.wait_cycles(16);
+      while (env.die[reader].cd.wb_open.exists(y)) env.wait_cycles(16);
+      expect_hn_timeout(home, y, hold, "peer writeback");
+      release_late(home, hold);
+      env.sb.error_lines.delete(y);
+      op(other, OP_LOAD, y);
+      expect_counter(home, REG_ERROR_INFO, 0, "ERROR_INFO after the late writeback");
+
+      // eviction: the record is freed, and the late WR_GO gets the snooped data
+      for (int k = 0; k <= cfg.sf_ways; k++) begin
+        evict_holds.push_back(env.die[home].port.hold(CH_REQ, OP_WB_DIRTY, set_line(home, 30, k), 0, 1));
+      end
+      for (int k = 0; k <= cfg.sf_ways; k++) op(reader, OP_STORE, set_line(home, 30, k));
+      hold = null;
+      while (hold == null) begin
+        foreach (evict_holds[i]) if (evict_holds[i].caught) hold = evict_holds[i];
+        env.wait_cycles(16);
+      end
+      victim = hold.la;
+      env.wait_cycles(upper);
+      expect_hn_timeout(home, victim, hold, "eviction");
+      foreach (evict_holds[i]) if (evict_holds[i] != hold) env.die[home].port.release_hold(evict_holds[i]);
+      release_late(home, hold);
+      op(other, OP_LOAD, victim);
+      expect_counter(home, REG_ERROR_INFO, 0, "ERROR_INFO after the late eviction");
     endtask
 
     // first accesses after a system reset
