@@ -473,7 +473,29 @@ reaches the class's step number is expired, and a round-robin pick reports
 one expiry per tracker and cycle, with the line, the entry id and the peers
 waited on. The requester tracker times its home, the home tracker a peer's
 ACK or write data and the HN, and the gather the snooped peers that have not
-answered in full. Six sources reach the unit, three per slice.
+answered in full and the HN waits of evictions, each in the eviction's own
+slot. Six sources reach the unit, three per slice.
+
+An expired HN wait fences nobody, and the tracker that owns the wait ends the
+transaction itself. The timer marks the entry it reports in the cycle of the
+pick, so the tracker acts on exactly the expiry that is logged, and an HN
+answer in that cycle restarts the wait and prevents the expiry. A marked home
+entry sets its error bit and asks its peer's reply picker for an error COMP
+while it stays in its HN states. Once the COMP is taken, the release picker
+ends the entry's round in the sequencer without freeing the entry. The entry
+then completes the HN's late answer as usual. A GRANT is acknowledged and its
+beats are written into the entry's line, and a WR_GO has the entry's beats
+read out to the HN. After the HN's last message the entry goes to release,
+where it is freed without a second sequencer release. Its HN wait is not timed
+again.
+
+An eviction whose HN wait expires goes at once to its victim-buffer free,
+which also ends its round. A flag per victim-buffer record keeps the HN
+transaction open, so a late WR_GO is still followed by the eviction's beats
+and the late COMP is dropped. A new eviction given the same record waits
+before its record read until the flag clears. Its snoops would otherwise
+overwrite the line that the late beats are read from, and its writeback would
+carry the same ``txn`` as the open one.
 
 The hold of lines that a fenced peer may still cache is counted in ticks per
 peer from the fence, over the slack that the remote-home limit leaves above
