@@ -113,6 +113,10 @@ protocol_error      a bad flit from one peer fences that peer only
                     (``+KIND`` opcode, class, credit or idle)
 reset_alone         one bridge reset alone, with accesses queued at its ports
                     for the first cycle after the sweep
+hn_timeout          a peer read, a peer writeback and an eviction whose requests
+                    the HN holds past the HN limit, each ended with code 4 and
+                    peer 3 in the log and no fence, then completed on die when
+                    the HN lets the request go
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
