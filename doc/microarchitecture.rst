@@ -478,16 +478,16 @@ slot. Six sources reach the unit, three per slice.
 
 An expired HN wait fences nobody, and the tracker that owns the wait ends the
 transaction itself. The timer marks the entry it reports in the cycle of the
-pick, so the tracker acts on exactly the expiry that is logged, and an HN
-answer in that cycle restarts the wait and prevents the expiry. A marked home
-entry sets its error bit and asks its peer's reply picker for an error COMP
-while it stays in its HN states. Once the COMP is taken, the release picker
-ends the entry's round in the sequencer without freeing the entry. The entry
-then completes the HN's late answer as usual. A GRANT is acknowledged and its
-beats are written into the entry's line, and a WR_GO has the entry's beats
-read out to the HN. After the HN's last message the entry goes to release,
-where it is freed without a second sequencer release. Its HN wait is not timed
-again.
+pick, so the tracker acts on exactly the expiry that is logged. An entry that
+leaves its wait in that cycle restarts its count and is not reported. A marked
+home entry sets its error bit and asks its peer's reply picker for an error
+COMP while it stays in its HN states. Once the COMP is taken, the release
+picker ends the entry's round in the sequencer without freeing the entry. The
+entry then completes the HN's late answer as usual. A GRANT is acknowledged
+and its beats are written into the entry's line, and a WR_GO has the entry's
+beats read out to the HN. After the HN's last message the entry goes to
+release, where it is freed without a second sequencer release. Its HN wait is
+not timed again.
 
 An eviction whose HN wait expires goes at once to its victim-buffer free,
 which also ends its round. A flag per victim-buffer record keeps the HN
