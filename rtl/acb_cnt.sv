@@ -199,37 +199,39 @@ module acb_cnt
   assign hold_o = hold_q;
 
   // log events, lowest code first: protocol, timeout, link-down, software
-  logic                   expire_any;
-  logic [NP-1:0]          expire_peers;
+  logic                   expire_log;
+  logic [PEER_W-1:0]      expire_peer;
   logic [LINE_ADDR_W-1:0] expire_addr;
   logic [TXN_W-1:0]       expire_txn;
-  logic [PEER_W-1:0]      expire_peer;
-  logic                   expire_log;
 
-  always_comb begin
-    expire_any   = 1'b0;
-    expire_peers = '0;
-    expire_addr  = '0;
-    expire_txn   = '0;
-    for (int unsigned s = SOURCES; s > 0; s--) begin
-      if (expire_valid_i[s-1]) begin
-        expire_any   = 1'b1;
-        expire_peers = expire_peers_i[s-1];
-        expire_addr  = expire_addr_i[s-1];
-        expire_txn   = expire_txn_i[s-1];
-      end
-    end
-    expire_peer = HN_PEER;
+  function automatic logic [PEER_W-1:0] lowest_peer(logic [NP-1:0] peers);
+    lowest_peer = HN_PEER;
     for (int unsigned p = NP; p > 0; p--) begin
-      if (expire_peers[p-1]) begin
-        expire_peer = PEER_W'(p - 1);
+      if (peers[p-1]) begin
+        lowest_peer = PEER_W'(p - 1);
       end
     end
+  endfunction
 
-    // a wait on a peer already fenced is not logged again
-    expire_log = expire_any;
-    if (expire_peers != '0) begin
-      expire_log = ((expire_peers & fence_new & ~proto_err_i) != '0);
+  // Of the expiries of one cycle, the lowest peer newly fenced is logged, and a wait on the HN
+  // counts as peer 3. A wait on a peer already fenced is not logged again.
+  always_comb begin
+    expire_log  = 1'b0;
+    expire_peer = HN_PEER;
+    expire_addr = '0;
+    expire_txn  = '0;
+    for (int unsigned s = SOURCES; s > 0; s--) begin
+      logic [NP-1:0]     fresh;
+      logic [PEER_W-1:0] peer;
+      fresh = expire_peers_i[s-1] & fence_new & ~proto_err_i;
+      peer  = lowest_peer(fresh);
+      if (expire_valid_i[s-1] && ((expire_peers_i[s-1] == '0) || (fresh != '0))
+          && (!expire_log || (peer <= expire_peer))) begin
+        expire_log  = 1'b1;
+        expire_peer = peer;
+        expire_addr = expire_addr_i[s-1];
+        expire_txn  = expire_txn_i[s-1];
+      end
     end
   end
 
