@@ -279,6 +279,24 @@ module tb_cnt;
     if (timeout_count[2] != 1 || timeout_logs != logs_before + 2) begin
       fail("a timeout on a fenced peer was counted or logged");
     end
+
+    // beside a wait on a fenced peer, an HN wait of the same cycle is still logged
+    expire_valid    <= 2'b11;
+    expire_peers[0] <= 3'b100;
+    expire_addr[0]  <= LINE_ADDR_W'(40'h00_0000_00C0);
+    expire_txn[0]   <= TXN_W'(12'h403);
+    expire_peers[1] <= '0;
+    expire_addr[1]  <= LINE_ADDR_W'(40'h00_0000_0100);
+    expire_txn[1]   <= TXN_W'(12'h804);
+    step_cycles(1);
+    clear_inputs();
+    step_cycles(3);
+    if (timeout_count[2] != 1 || timeout_logs != logs_before + 3 || last_timeout_peer != HN_PEER
+        || last_timeout_addr != 40'h100 || last_timeout_txn != 12'h804) begin
+      fail($sformatf("HN timeout beside a fenced peer: counted %0d, logged %0d, peer %0d addr %h txn %h",
+                     timeout_count[2], timeout_logs - logs_before, last_timeout_peer,
+                     last_timeout_addr, last_timeout_txn));
+    end
   endtask
 
   task automatic check_poison();
