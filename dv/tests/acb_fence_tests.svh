@@ -707,6 +707,7 @@
       longint took;
       longint x;
       longint y;
+      longint z;
       longint victim;
       acb_hold hold;
       acb_hold evict_holds[$];
@@ -747,6 +748,20 @@
       env.sb.error_lines.delete(y);
       op(other, OP_LOAD, y);
       expect_counter(home, REG_ERROR_INFO, 0, "ERROR_INFO after the late writeback");
+
+      // peer writeback whose COMP is late: the wait after the beats times out alike
+      z = line(home, 73);
+      op(reader, OP_STORE, z);
+      env.sb.error_lines[z] = 1;
+      hold = env.die[home].port.hold(CH_RSP, OP_COMP, z);
+      op(reader, OP_EVICT, z);
+      while (!hold.caught) env.wait_cycles(16);
+      while (env.die[reader].cd.wb_open.exists(z)) env.wait_cycles(16);
+      expect_hn_timeout(home, z, hold, "peer writeback without COMP");
+      release_late(home, hold);
+      env.sb.error_lines.delete(z);
+      op(other, OP_LOAD, z);
+      expect_counter(home, REG_ERROR_INFO, 0, "ERROR_INFO after the late COMP");
 
       // eviction: the record is freed, and the late WR_GO gets the snooped data
       for (int k = 0; k <= cfg.sf_ways; k++) begin
