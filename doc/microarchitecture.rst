@@ -474,7 +474,10 @@ one expiry per tracker and cycle, with the line, the entry id and the peers
 waited on. The requester tracker times its home, the home tracker a peer's
 ACK or write data and the HN, and the gather the snooped peers that have not
 answered in full and the HN waits of evictions, each in the eviction's own
-slot. Six sources reach the unit, three per slice.
+slot. Six sources reach the unit, three per slice. Of the expiries of one
+cycle, the unit logs the one with the lowest peer it newly fences and counts
+a wait on the HN as peer 3. An expiry on a peer that is already fenced is
+skipped, so it never hides an HN expiry of the same cycle.
 
 An expired HN wait fences nobody, and the tracker that owns the wait ends the
 transaction itself. The timer marks the entry it reports in the cycle of the
