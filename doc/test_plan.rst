@@ -118,6 +118,10 @@ hn_timeout          the HN leaves one peer read unanswered, the home ends it
                     for peer 3, and the late answer is completed on die
 r3_8                two routing errors one cycle apart and in one cycle, and the
                     error log keeps the first error's address and transaction
+hn_timeout_late     a peer read, a peer writeback and an eviction whose requests
+                    the HN holds past the HN limit, each ended with code 4 and
+                    peer 3 in the log and no fence, then completed on die when
+                    the HN lets the request go
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
