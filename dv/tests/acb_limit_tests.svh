@@ -171,12 +171,12 @@
       return la;
     endfunction
 
-    // device lines of one home in one slice, from the top of its range down
+    // device lines of one home in one slice, 128 lines of the home's first pages per writer
     function longint limit_device_line(int home, int writer, int slice, int index);
       longint la;
       int found;
       found = 0;
-      la = ((64'h0300_0000 + 64'h100 * home) << 6) + 1023;
+      la = ((64'h0300_0000 + 64'h100 * home) << 6) + 128 * writer + 127;
       forever begin
         if (slice_of(la[LINE_ADDR_W-1:0]) == slice[0]) begin
           if (found == index) break;
