@@ -605,8 +605,8 @@
       int weight[SOCKETS_MAX];
       int classes[$];
       home = 0;
-      open = 8;
       floor = cfg.ht_depth / 2 / (n - 1);
+      open = floor;
       for (int p = 0; p < n - 1; p++) begin
         int s;
         s = peer(home, p);
@@ -617,9 +617,9 @@
       end
       throttle_on = 1;
       fork
-        throttle(24);
+        throttle(40);
       join_none
-      share_run(home, open, 600, 1200, classes);
+      share_run(home, open, 600, 1600, classes);
       throttle_on = 0;
       check_shares("issue to the HN", weight, classes, window_issues);
     endtask
