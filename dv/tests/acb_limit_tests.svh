@@ -14,6 +14,7 @@
         "ht_shares": ht_shares();
         "line_buffers": line_buffers();
         "hn_issue": hn_issue();
+        "rt_shares": rt_shares();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -39,11 +40,14 @@
     int hn_requests;
     int arrived_count[SOCKETS_MAX][SOCKETS_MAX];
     int issued_count[SOCKETS_MAX][SOCKETS_MAX];
+    int retried_open[SOCKETS_MAX][SOCKETS_MAX];
 
-    // share window at one home
+    // share window at one home, or at one requester when share_requester is set
     bit share_window;
     int share_home;
+    int share_requester = -1;
     int window_issues[SOCKETS_MAX];
+    int window_sends[SOCKETS_MAX];
     int asking_cycles[SOCKETS_MAX];
     int window_cycles;
 
@@ -73,7 +77,10 @@
         if (share_window) begin
           window_cycles++;
           for (int s = 0; s < n; s++) begin
-            if (arrived_count[share_home][s] > issued_count[share_home][s]) asking_cycles[s]++;
+            if (share_requester >= 0 ? retried_open[share_requester][s] > 0 :
+                arrived_count[share_home][s] > issued_count[share_home][s]) begin
+              asking_cycles[s]++;
+            end
           end
         end
       end
@@ -98,7 +105,10 @@
         return;
       end
       if (!arrived) begin
-        if (!link_sent.exists(la)) link_sent[la] = limit_now;
+        if (link_sent.exists(la)) return;
+        link_sent[la] = limit_now;
+        if (retry_at.exists(la)) retried_open[src][dst]--;
+        if (share_window && src == share_requester) window_sends[dst]++;
         return;
       end
       if (home_arrival.exists(la)) return;
@@ -133,7 +143,10 @@
       txn = acb_txn_t'(m.txn);
       la = longint'(m.addr);
       if (ch == CH_RSP) begin
-        if (m.opcode == OP_RETRY && !retry_at.exists(la)) retry_at[la] = limit_now;
+        if (m.opcode == OP_RETRY && !retry_at.exists(la)) begin
+          retry_at[la] = limit_now;
+          retried_open[s][int'(m.dst_socket)]++;
+        end
         if (m.opcode == OP_CREDIT_GRANT && !m.ordered) die_grants[s].push_back(m);
         return;
       end
@@ -191,6 +204,14 @@
     task automatic ht_quota(int home, int socket, int floor, int cap);
       env.apb_write(home, REG_HT_QUOTA + 8 * peer_index(home, socket), quota_value(floor, cap));
       limit_cap[home][socket] = cap;
+    endtask
+
+    // the same for the home entries of one peer
+    task automatic ht_open(int home, int socket, int cap);
+      for (int p = 0; p < n - 1; p++) begin
+        if (peer(home, p) != socket) env.apb_write(home, REG_HT_QUOTA + 8 * p, quota_value(0, quota_cap(cfg.ht_depth)));
+      end
+      ht_quota(home, socket, quota_floor(cfg.ht_depth), cap);
     endtask
 
     task automatic rt_quota(int socket, int home, int floor, int cap);
@@ -543,6 +564,10 @@
       readers_on = 1;
       share_home = home;
       foreach (classes[i]) reader(classes[i], home, open);
+      window_run(warmup, window, classes);
+    endtask
+
+    task automatic window_run(int warmup, int window, int classes[$]);
       env.wait_cycles(warmup);
       share_window = 1;
       env.wait_cycles(window);
@@ -581,6 +606,49 @@
       end
       share_run(home, open, 600, 1200, classes);
       check_shares("home-entry pool", weight, classes, window_issues);
+    endtask
+
+    // The requester has no floor toward any home, and the homes have weights 1, 2 and 3 there.
+    // Its agents keep more reads open toward one slice of every home than its entries hold, so
+    // the reads above the pool are retried and granted by the rounds.
+    task automatic rt_shares();
+      int r;
+      int agents;
+      int weight[SOCKETS_MAX];
+      int classes[$];
+      r = 0;
+      agents = 24;
+      cfg.hn_latency = 150;
+      for (int p = 0; p < n - 1; p++) begin
+        int h;
+        h = peer(r, p);
+        classes.push_back(h);
+        weight[h] = p + 1;
+        rt_quota(r, h, 0, cfg.rt_depth / 2);
+        env.apb_write(r, REG_WEIGHT + 4 * p, weight[h]);
+        ht_open(h, r, cfg.ht_depth / 2);
+      end
+      share_requester = r;
+      readers_on = 1;
+      foreach (classes[i]) begin
+        for (int a = 1; a <= agents; a++) begin
+          readers_live++;
+          fork
+            automatic int agent = a;
+            automatic int home = classes[i];
+            begin
+              while (readers_on) begin
+                longint la;
+                la = limit_line(home, r, 0, reader_next[home]++);
+                op(r, OP_LOAD, la, agent);
+              end
+              readers_live--;
+            end
+          join_none
+        end
+      end
+      window_run(600, 1200, classes);
+      check_shares("requester-entry pool", weight, classes, window_sends);
     endtask
 
     // the HN returns request credits in one cycle of every gap
