@@ -266,6 +266,24 @@
       return env.die[home].port.hold(CH_REQ, opcode, la, 0, 1);
     endfunction
 
+    // the oldest caught request goes on to the HN
+    task automatic release_one(int home, ref acb_hold list[$]);
+      foreach (list[k]) begin
+        if (!list[k].caught) continue;
+        env.die[home].port.release_hold(list[k]);
+        list.delete(k);
+        break;
+      end
+    endtask
+
+    task automatic expect_held(acb_hold list[$], int held, int done, string step);
+      env.wait_cycles(400);
+      if (caught(list) != held || limit_done != done) begin
+        env.sb.fail($sformatf("%s: %0d requests at the HN and %0d done, expected %0d and %0d", step, caught(list),
+                              limit_done, held, done));
+      end
+    endtask
+
     // an entry granted at once takes no longer than the same request on an idle bridge
     localparam int AT_ONCE_SLACK = 8;
 
@@ -337,17 +355,16 @@
       if (caught(holds) != 3) env.sb.fail($sformatf("%0d reads of s%0d at the HN after a read of s%0d", caught(holds), a,
                                                     b));
 
-      // one entry freed, one more of a's taken
-      for (int k = 0; k < holds.size(); k++) begin
-        if (!holds[k].caught) continue;
-        env.die[home].port.release_hold(holds[k]);
-        holds.delete(k);
-        break;
-      end
-      env.wait_cycles(400);
-      if (limit_done != 1) env.sb.fail($sformatf("%0d reads of s%0d done after one was released", limit_done, a));
-      if (caught(holds) != 3) env.sb.fail($sformatf("%0d reads of s%0d at the HN after one entry freed, expected 3",
-                                                    caught(holds), a));
+      // entries freed one at a time, with the cap lowered to two and raised again
+      release_one(home, holds);
+      expect_held(holds, 3, 1, "one entry freed at the cap");
+      ht_quota(home, a, 1, 2);
+      release_one(home, holds);
+      expect_held(holds, 2, 2, "use at the lowered cap");
+      release_one(home, holds);
+      expect_held(holds, 2, 3, "use below the lowered cap");
+      ht_quota(home, a, 1, 3);
+      expect_held(holds, 3, 3, "cap raised again");
       foreach (holds[k]) env.die[home].port.release_hold(holds[k]);
       wait_done(6, 4000, "reads above the cap");
       read_counter(home, REG_REQUESTS, a, requests_end);
