@@ -117,6 +117,16 @@ reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
 model_case          replay of the protocol models' counterexamples
+ht_cap              home entries of one peer stop at its cap while a peer below its
+                    floor is served at once, also with the cap lowered and raised
+ht_floor            a peer's floor of home entries while another peer holds the
+                    whole shared pool
+rt_cap              requester entries toward one home stop at its cap, retries are
+                    granted in arrival order, and other homes keep their floors
+ht_shares           home-entry pool shared among peers by weight
+rt_shares           requester-entry pool shared among homes by weight
+line_buffers        line data held with the entries at a cap, on both sides
+hn_issue            issue to the HN by weight when request credits are scarce
 =================== ============================================================
 
 The die model keeps the retry rule of the on-die protocol. An agent that holds
@@ -313,6 +323,81 @@ has ended. The four_rounds test keeps every peer below its home-entry floor,
 where the bound applies. The dr13 test also checks that an eviction created
 while reads were parked on its line starts its round after those reads have
 been granted.
+
+Partition limits
+~~~~~~~~~~~~~~~~
+
+The partition tests set floors, caps and weights through ``HT_QUOTA_p``,
+``RT_QUOTA_p`` and ``WEIGHT_p`` before their traffic starts. They run at four
+sockets, and ht_cap also at three, with HT_DEPTH and RT_DEPTH 64, so a slice
+has 32 entries. Every
+request uses a line of its own in slice 0, homed at socket 0 unless the case
+says otherwise. A request kept at the HN's port keeps its home entry busy, and
+with it the requester entry, until the test lets it go.
+
+Everything is seen at the ports. A home entry is taken when the home sends the
+request to its HN, or WR_GO for a write, and ``REQUESTS_p`` counts the requests
+that have left the link's request FIFO. A requester entry is taken when the
+request leaves on the link, and a request that finds none gets RETRY on die. A
+request that must get its entry at once may take at most 8 cycles longer than
+the same request on an idle bridge, which each test measures first. In every
+test, a home entry never sends a request to the HN while its previous request
+is unanswered (GRANT or COMP), and the requests of one peer open at the HN in
+one slice never outnumber its cap of home entries.
+
+============ ====================================================================
+Test         Case
+============ ====================================================================
+ht_cap       Peer a (floor 1, cap 3) sends six reads, all kept at the HN. Three
+             reach the HN, ``REQUESTS_p`` counts three, and none is retried. A
+             read of peer b (floor 2) then reaches the HN at once. After one
+             entry is freed a gets one more. With its cap lowered to 2 while it
+             holds three, a gets a new entry only once it holds one, and raising
+             the cap to 3 gives it one at once.
+ht_floor     Peer a (floor 0) has a cap equal to the shared pool of 28 entries
+             and fills it. Peers b and c (floor 2, cap 4) get two entries each at
+             once. A third read of b waits until a frees an entry and then takes
+             it.
+rt_cap       Socket 0 has floor 1 and cap 3 toward home 1 and floor 2 toward
+             home 2. Of five reads to home 1, sent 8 cycles apart, the first
+             three leave on the link and the others are retried. Reads within
+             the floors of homes 2 and 3 leave at once. A sixth read to home 1 is
+             retried while the others wait, and ``RETRIES_p`` counts three. As
+             home 1's entries free one by one, the CREDIT_GRANTs go to the
+             retried agents in arrival order.
+line_buffers Peer a (floor 1, cap 3) sends five device writes, kept at the HN
+             after their data, and gets three WR_GOs. Two writes of peer b within
+             its floor get WR_GO at once. Each sender must then hold all 128 data
+             credits of its link, because every beat has been taken into a line
+             buffer. Socket 0 then stops taking beats on die, uses up the data
+             credits its die has given, and reads from home 1 at a cap of 3 and
+             from home 2 within its floor of 2. The fourth read to home 1 is
+             retried, and every beat of the others is taken from the links while
+             the die takes none. The data of every write and read is checked once
+             the die takes beats again.
+============ ====================================================================
+
+The share tests give the classes weights 1, 2 and 3 and keep more requests
+open than the pool holds. In ht_shares the three peers of socket 0 have no
+floor and a cap of 32, and each keeps 24 reads open. In rt_shares socket 0 has
+no floor toward its three homes, and 24 agents keep a read open toward each
+home. The HN answers after 150 cycles in both, so the entries stay busy. These
+tests and hn_issue use a snoop filter of 4096 entries, so that their reads
+evict no record. In
+hn_issue each peer has floor and cap 10 and keeps 10 reads open, so no read
+waits for an entry, and the HN returns request credits in one cycle out of
+40.
+
+Allocations are counted in a window after a warm-up of 600 cycles. It is 1200
+cycles long in ht_shares and rt_shares and 1600 in hn_issue. ht_shares and
+hn_issue count the reads that reach the HN, and rt_shares the reads that leave
+socket 0 on the links. With T allocations in the window, class p must take
+T w_p / sum(w) within 2 w_p, which is one round at each end of the window. A
+peer asks while one of its reads has arrived at the home and not reached the
+HN, and a home asks while a retried read toward it has not left on the link.
+A test fails when a class asks in fewer than 90% of the window's cycles,
+because the window then does not load the limit. Each share is printed as
+``FIGURE <pool> s<socket> weight <w> took <count> of <total> (expected <value>)``.
 
 Containment
 ~~~~~~~~~~~
