@@ -65,11 +65,14 @@
           end
           if (link_vif[k].up === 1'b1 && link_vif[k].rx_valid === 1'b1) limit_flit(src, dst, link_vif[k].rx_flit, 1);
         end
+        // answers of a cycle close their requests before new ones open
         for (int s = 0; s < n; s++) begin
           if (die_vif[s].rst_status !== 1'b0) continue;
           for (int l = 0; l < n - 1; l++) begin
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) limit_die_in(s, CH_REQ, die_vif[s].tx_msg[CH_REQ][l]);
             if (die_vif[s].tx_valid[CH_RSP][l] === 1'b1) limit_die_in(s, CH_RSP, die_vif[s].tx_msg[CH_RSP][l]);
+          end
+          for (int l = 0; l < n - 1; l++) begin
             if (die_vif[s].rx_valid[CH_REQ][l] === 1'b1) limit_die_out(s, CH_REQ, die_vif[s].rx_msg[CH_REQ][l]);
             if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) limit_die_out(s, CH_RSP, die_vif[s].rx_msg[CH_RSP][l]);
           end
@@ -206,14 +209,6 @@
       limit_cap[home][socket] = cap;
     endtask
 
-    // the same for the home entries of one peer
-    task automatic ht_open(int home, int socket, int cap);
-      for (int p = 0; p < n - 1; p++) begin
-        if (peer(home, p) != socket) env.apb_write(home, REG_HT_QUOTA + 8 * p, quota_value(0, quota_cap(cfg.ht_depth)));
-      end
-      ht_quota(home, socket, quota_floor(cfg.ht_depth), cap);
-    endtask
-
     task automatic rt_quota(int socket, int home, int floor, int cap);
       env.apb_write(socket, REG_RT_QUOTA + 8 * peer_index(socket, home), quota_value(floor, cap));
     endtask
@@ -222,9 +217,19 @@
     // can reach a cap above its default share.
     task automatic rt_open(int socket, int home, int cap);
       for (int p = 0; p < n - 1; p++) begin
-        if (peer(socket, p) != home) env.apb_write(socket, REG_RT_QUOTA + 8 * p, quota_value(0, quota_cap(cfg.rt_depth)));
+        if (peer(socket, p) == home) continue;
+        env.apb_write(socket, REG_RT_QUOTA + 8 * p, quota_value(0, quota_cap(cfg.rt_depth)));
       end
       rt_quota(socket, home, quota_floor(cfg.rt_depth), cap);
+    endtask
+
+    // the same for the home entries of one peer
+    task automatic ht_open(int home, int socket, int cap);
+      for (int p = 0; p < n - 1; p++) begin
+        if (peer(home, p) == socket) continue;
+        env.apb_write(home, REG_HT_QUOTA + 8 * p, quota_value(0, quota_cap(cfg.ht_depth)));
+      end
+      ht_quota(home, socket, quota_floor(cfg.ht_depth), cap);
     endtask
 
     task automatic read_counter(int s, int base, int other, output int value);
@@ -340,20 +345,25 @@
       foreach (lines[k]) start_op(a, OP_LOAD, lines[k], 2 + k);
       env.wait_cycles(400);
       foreach (lines[k]) begin
-        if (!home_arrival.exists(lines[k])) env.sb.fail($sformatf("read %h of s%0d never reached the home", lines[k], a));
+        if (!home_arrival.exists(lines[k])) begin
+          env.sb.fail($sformatf("read %h of s%0d never reached the home", lines[k], a));
+        end
         if (retry_at.exists(lines[k])) env.sb.fail($sformatf("read %h of s%0d was retried", lines[k], a));
       end
       if (caught(holds) != 3) env.sb.fail($sformatf("%0d reads of s%0d at the HN, its cap is 3", caught(holds), a));
       read_counter(home, REG_REQUESTS, a, requests_end);
-      if (requests_end - requests_start != 3) env.sb.fail($sformatf("REQUESTS_%0d counted %0d with the peer at its cap of 3",
-                                                     peer_index(home, a), requests_end - requests_start));
+      if (requests_end - requests_start != 3) begin
+        env.sb.fail($sformatf("REQUESTS_%0d counted %0d with the peer at its cap of 3", peer_index(home, a),
+                              requests_end - requests_start));
+      end
 
       // b below its floor
       late = limit_line(home, b, 0, 1);
       op(b, OP_LOAD, late, 3);
       check_at_once("peer below its floor beside a peer at its cap", late, home_arrival, hn_issued, idle);
-      if (caught(holds) != 3) env.sb.fail($sformatf("%0d reads of s%0d at the HN after a read of s%0d", caught(holds), a,
-                                                    b));
+      if (caught(holds) != 3) begin
+        env.sb.fail($sformatf("%0d reads of s%0d at the HN after a read of s%0d", caught(holds), a, b));
+      end
 
       // entries freed one at a time, with the cap lowered to two and raised again
       release_one(home, holds);
@@ -368,8 +378,10 @@
       foreach (holds[k]) env.die[home].port.release_hold(holds[k]);
       wait_done(6, 4000, "reads above the cap");
       read_counter(home, REG_REQUESTS, a, requests_end);
-      if (requests_end - requests_start != 6) env.sb.fail($sformatf("REQUESTS_%0d counted %0d of 6 reads", peer_index(home, a),
-                                                     requests_end - requests_start));
+      if (requests_end - requests_start != 6) begin
+        env.sb.fail($sformatf("REQUESTS_%0d counted %0d of 6 reads", peer_index(home, a),
+                              requests_end - requests_start));
+      end
     endtask
 
     // Peer a holds the whole shared pool. Peers b and c still get their floors at once, and a
@@ -497,14 +509,18 @@
       foreach (others[k]) start_op(r, OP_LOAD, others[k], 20 + k);
       wait_done(others.size(), 2000, "reads to the other homes");
       foreach (others[k]) begin
-        if (retry_at.exists(others[k])) env.sb.fail($sformatf("read %h within its home's floor was retried", others[k]));
+        if (retry_at.exists(others[k])) begin
+          env.sb.fail($sformatf("read %h within its home's floor was retried", others[k]));
+        end
         check_at_once("request within its home's floor beside a capped home", others[k], die_arrival, link_sent, idle);
       end
 
       // a new request for h1 is retried behind the waiting ones
       start_op(r, OP_LOAD, lines[5], 7);
       env.wait_cycles(100);
-      if (!retry_at.exists(lines[5])) env.sb.fail("a new request was accepted while retried requests of its home waited");
+      if (!retry_at.exists(lines[5])) begin
+        env.sb.fail("a new request was accepted while retried requests of its home waited");
+      end
       grants = die_grants[r];
       foreach (grants[i]) if (int'(grants[i].dst_socket) == h1) env.sb.fail("CREDIT_GRANT for a home at its cap");
       read_counter(r, REG_RETRIES, h1, retries);
