@@ -353,7 +353,8 @@ ht_cap       Peer a (floor 1, cap 3) sends six reads, all kept at the HN. Three
              read of peer b (floor 2) then reaches the HN at once. After one
              entry is freed a gets one more. With its cap lowered to 2 while it
              holds three, a gets a new entry only once it holds one, and raising
-             the cap to 3 gives it one at once.
+             the cap to 3 gives it one at once. The reads of a reach the HN in
+             the order they arrived on the link.
 ht_floor     Peer a (floor 0) has a cap equal to the shared pool of 28 entries
              and fills it. Peers b and c (floor 2, cap 4) get two entries each at
              once. A third read of b waits until a frees an entry and then takes
@@ -386,12 +387,13 @@ tests and hn_issue use a snoop filter of 4096 entries, so that their reads
 evict no record. In
 hn_issue each peer has floor and cap 10 and keeps 10 reads open, so no read
 waits for an entry, and the HN returns request credits in one cycle out of
-40.
+40. After its first window hn_issue writes the weights 3, 2 and 0 while the
+reads go on, and a second window starts 200 cycles later, with the weight of 0
+counted as 1.
 
-Allocations are counted in a window after a warm-up of 600 cycles. It is 1200
-cycles long in ht_shares and rt_shares and 1600 in hn_issue. ht_shares and
-hn_issue count the reads that reach the HN, and rt_shares the reads that leave
-socket 0 on the links. With T allocations in the window, class p must take
+Allocations are counted in windows of 1200 cycles after a warm-up of 600
+cycles. ht_shares and hn_issue count the reads that reach the HN, and
+rt_shares the reads that leave socket 0 on the links. With T allocations in the window, class p must take
 T w_p / sum(w) within 2 w_p, which is one round at each end of the window. A
 peer asks while one of its reads has arrived at the home and not reached the
 HN, and a home asks while a retried read toward it has not left on the link.

@@ -377,6 +377,16 @@
       expect_held(holds, 3, 3, "cap raised again");
       foreach (holds[k]) env.die[home].port.release_hold(holds[k]);
       wait_done(6, 4000, "reads above the cap");
+
+      // a's reads took their entries in link order
+      foreach (lines[i]) begin
+        foreach (lines[j]) begin
+          if (home_arrival[lines[i]] < home_arrival[lines[j]] && hn_issued[lines[i]] > hn_issued[lines[j]]) begin
+            env.sb.fail($sformatf("read %h of s%0d reached the HN ahead of %h, which arrived before it", lines[j], a,
+                                  lines[i]));
+          end
+        end
+      end
       read_counter(home, REG_REQUESTS, a, requests_end);
       if (requests_end - requests_start != 6) begin
         env.sb.fail($sformatf("REQUESTS_%0d counted %0d of 6 reads", peer_index(home, a),
@@ -593,20 +603,28 @@
       end
     endtask
 
-    task automatic share_run(int home, int open, int warmup, int window, int classes[$]);
+    task automatic share_run(int home, int open, int warmup, int window, int classes[$], bit last = 1);
       readers_on = 1;
       share_home = home;
       foreach (classes[i]) reader(classes[i], home, open);
-      window_run(warmup, window, classes);
+      window_run(warmup, window, classes, last);
     endtask
 
-    task automatic window_run(int warmup, int window, int classes[$]);
+    task automatic window_run(int warmup, int window, int classes[$], bit last = 1);
       env.wait_cycles(warmup);
+      window_cycles = 0;
+      for (int s = 0; s < SOCKETS_MAX; s++) begin
+        asking_cycles[s] = 0;
+        window_issues[s] = 0;
+        window_sends[s] = 0;
+      end
       share_window = 1;
       env.wait_cycles(window);
       share_window = 0;
-      readers_on = 0;
-      while (readers_live != 0) env.wait_cycles(8);
+      if (last) begin
+        readers_on = 0;
+        while (readers_live != 0) env.wait_cycles(8);
+      end
       foreach (classes[i]) begin
         int s;
         s = classes[i];
@@ -698,7 +716,7 @@
     endtask
 
     // Every peer stays within its floor of home entries, so issue to the HN is what the peers
-    // compete for. Weights are 1, 2 and 3.
+    // compete for. Weights are 1, 2 and 3, and then 3, 2 and 0 while the reads go on.
     task automatic hn_issue();
       int home;
       int open;
@@ -720,9 +738,18 @@
       fork
         throttle(40);
       join_none
-      share_run(home, open, 600, 1600, classes);
-      throttle_on = 0;
+      share_run(home, open, 600, 1200, classes, 0);
       check_shares("issue to the HN", weight, classes, window_issues);
+
+      for (int p = 0; p < n - 1; p++) begin
+        int s;
+        s = peer(home, p);
+        weight[s] = n - 1 - p;
+        env.apb_write(home, REG_WEIGHT + 4 * p, p == n - 2 ? 0 : weight[s]);
+      end
+      window_run(200, 1200, classes);
+      throttle_on = 0;
+      check_shares("issue to the HN with new weights", weight, classes, window_issues);
     endtask
 
     function int dat_credits(int src, int dst);
