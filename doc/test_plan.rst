@@ -123,6 +123,8 @@ ht_floor            a peer's floor of home entries while another peer holds the
                     whole shared pool
 rt_cap              requester entries toward one home stop at its cap, retries are
                     granted in arrival order, and other homes keep their floors
+rt_floor            a home's floor of requester entries while another home holds
+                    the whole shared pool
 ht_shares           home-entry pool shared among peers by weight
 rt_shares           requester-entry pool shared among homes by weight
 line_buffers        line data held with the entries at a cap, on both sides
@@ -366,6 +368,11 @@ rt_cap       Socket 0 has floor 1 and cap 3 toward home 1 and floor 2 toward
              retried while the others wait, and ``RETRIES_p`` counts three. As
              home 1's entries free one by one, the CREDIT_GRANTs go to the
              retried agents in arrival order.
+rt_floor     Socket 0 has floor 0 toward home 1 and a cap equal to the shared
+             pool of 28 entries, which reads to home 1 fill. Homes 2 and 3 (floor
+             2, cap 4) get two reads each sent at once. A third read to home 2 is
+             retried, and its CREDIT_GRANT comes only after home 1 has completed
+             one read.
 line_buffers Peer a (floor 1, cap 3) sends five device writes, kept at the HN
              after their data, and gets three WR_GOs. Two writes of peer b within
              its floor get WR_GO at once. Each sender must then hold all 128 data

@@ -15,6 +15,7 @@
         "line_buffers": line_buffers();
         "hn_issue": hn_issue();
         "rt_shares": rt_shares();
+        "rt_floor": rt_floor();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -465,6 +466,94 @@
       foreach (holds[k]) env.die[home].port.release_hold(holds[k]);
       foreach (floor_holds[k]) env.die[home].port.release_hold(floor_holds[k]);
       env.die[home].port.release_hold(above_hold);
+      wait_done(pool + floors.size() + 1, 6000, "reads of the pool and the floors");
+    endtask
+
+    // Home h1 holds the whole shared pool of the requester's entries. Homes h2 and h3 still get
+    // their floors at once, and a request to h2 above its floor is retried until h1 frees an entry.
+    task automatic rt_floor();
+      int r;
+      int h1;
+      int h2;
+      int h3;
+      int pool;
+      int idle;
+      longint first;
+      longint above;
+      longint lines[$];
+      longint floors[$];
+      acb_hold holds[$];
+      acb_hold floor_holds[$];
+      acb_msg_t grants[$];
+      int granted;
+      r = 0;
+      h1 = peer(r, 0);
+      h2 = peer(r, 1);
+      h3 = n > 3 ? peer(r, 2) : -1;
+      pool = cfg.rt_depth / 2 - 2 * (n - 2);
+      rt_quota(r, h2, 2, 4);
+      if (h3 >= 0) rt_quota(r, h3, 2, 4);
+      rt_quota(r, h1, 0, pool);
+      ht_open(h1, r, cfg.ht_depth / 2);
+
+      first = limit_line(h2, r, 0, 0);
+      op(r, OP_LOAD, first, 2);
+      idle = latency(first, die_arrival, link_sent);
+      $display("[test] rt_floor: %0d cycles from the die to the link on an idle bridge, pool of %0d entries", idle,
+               pool);
+
+      // h1 takes the pool
+      for (int k = 0; k < pool; k++) begin
+        lines.push_back(limit_line(h1, r, 0, 1 + k));
+        holds.push_back(hold_hn(h1, OP_RD_SHARED, lines[k]));
+      end
+      limit_done = 0;
+      foreach (lines[k]) start_op(r, OP_LOAD, lines[k], 1 + k % 40);
+      for (int t = 0; t < 2000 && caught(holds) < pool; t++) env.wait_cycles(1);
+      foreach (lines[k]) begin
+        if (retry_at.exists(lines[k])) env.sb.fail($sformatf("read %h to home %0d retried within the pool", lines[k], h1));
+      end
+      if (caught(holds) != pool) env.sb.fail($sformatf("%0d reads to home %0d at its HN, expected the pool of %0d",
+                                                       caught(holds), h1, pool));
+      env.wait_cycles(50);
+
+      // h2 and h3 at their floors
+      for (int k = 0; k < 2; k++) begin
+        floors.push_back(limit_line(h2, r, 0, 1 + k));
+        floor_holds.push_back(hold_hn(h2, OP_RD_SHARED, floors[$]));
+        if (h3 >= 0) begin
+          floors.push_back(limit_line(h3, r, 0, 1 + k));
+          floor_holds.push_back(hold_hn(h3, OP_RD_SHARED, floors[$]));
+        end
+      end
+      foreach (floors[k]) start_op(r, OP_LOAD, floors[k], 50 + k);
+      env.wait_cycles(300);
+      foreach (floors[k]) begin
+        if (retry_at.exists(floors[k])) env.sb.fail($sformatf("read %h within its home's floor was retried", floors[k]));
+        check_at_once("home within its floor with the pool taken", floors[k], die_arrival, link_sent, idle);
+      end
+
+      // h2 above its floor is retried until the pool frees an entry
+      above = limit_line(h2, r, 0, 3);
+      start_op(r, OP_LOAD, above, 58);
+      env.wait_cycles(300);
+      if (!retry_at.exists(above) || link_sent.exists(above)) begin
+        env.sb.fail("a request above its home's floor was accepted while the pool was taken");
+      end
+      grants = die_grants[r];
+      granted = grants.size();
+      if (granted != 0) env.sb.fail($sformatf("%0d CREDIT_GRANTs while the pool was taken", granted));
+      env.die[h1].port.release_hold(holds.pop_front());
+      for (int t = 0; t < 600 && !link_sent.exists(above); t++) env.wait_cycles(1);
+      grants = die_grants[r];
+      if (!link_sent.exists(above) || grants.size() != 1 || int'(grants[0].dst_socket) != h2 ||
+          int'(grants[0].agent) != 58) begin
+        env.sb.fail($sformatf("after the pool freed an entry: %0d CREDIT_GRANTs, the retried read %s", grants.size(),
+                              link_sent.exists(above) ? "sent" : "not sent"));
+      end
+
+      foreach (holds[k]) env.die[h1].port.release_hold(holds[k]);
+      foreach (floor_holds[k]) env.die[route_home(floors[k])].port.release_hold(floor_holds[k]);
       wait_done(pool + floors.size() + 1, 6000, "reads of the pool and the floors");
     endtask
 
