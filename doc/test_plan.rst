@@ -212,7 +212,7 @@ Parameter     Values
 ============= ====================================
 NUM_SOCKETS   2, 3, 4
 HT_DEPTH      64, 96, 224, 384
-RT_DEPTH      64, 160, 224, 384
+RT_DEPTH      64, 128, 160, 224, 384
 SF_ENTRIES    1024, 2048, 4096, 16384, 262144
 SF_WAYS       4, 8, 16
 ============= ====================================
@@ -387,7 +387,10 @@ line_buffers Peer a (floor 1, cap 3) sends five device writes, kept at the HN
 
 The share tests give the classes weights 1, 2 and 3 and keep more requests
 open than the pool holds. In ht_shares the three peers of socket 0 have no
-floor and a cap of 32, and each keeps 24 reads open. In rt_shares socket 0 has
+floor and a cap of 32, and each keeps 40 reads open, which needs RT_DEPTH 128
+at the requesters. The peer of weight 3 then stops, and a second window starts
+once it has asked for nothing for a while, so the other two share the pool by
+1 to 2. In rt_shares socket 0 has
 no floor toward its three homes, and 24 agents keep a read open toward each
 home. The HN answers after 150 cycles in both, so the entries stay busy. These
 tests and hn_issue use a snoop filter of 4096 entries, so that their reads
@@ -398,14 +401,15 @@ waits for an entry, and the HN returns request credits in one cycle out of
 reads go on, and a second window starts 200 cycles later, with the weight of 0
 counted as 1.
 
-Allocations are counted in windows of 1200 cycles after a warm-up of 600
-cycles. ht_shares and hn_issue count the reads that reach the HN, and
+Allocations are counted in windows of 1200 cycles (800 in ht_shares) after a
+warm-up of 600 cycles. ht_shares and hn_issue count the reads that reach the HN, and
 rt_shares the reads that leave socket 0 on the links. With T allocations in the window, class p must take
 T w_p / sum(w) within 2 w_p, which is one round at each end of the window. A
 peer asks while one of its reads has arrived at the home and not reached the
 HN, and a home asks while a retried read toward it has not left on the link.
 A test fails when a class asks in fewer than 90% of the window's cycles,
-because the window then does not load the limit. Each share is printed as
+because the window then does not load the limit, and ht_shares also fails when
+the stopped peer asks or takes an entry in its second window. Each share is printed as
 ``FIGURE <pool> s<socket> weight <w> took <count> of <total> (expected <value>)``.
 
 Containment

@@ -51,6 +51,9 @@
     int window_sends[SOCKETS_MAX];
     int asking_cycles[SOCKETS_MAX];
     int window_cycles;
+    bit entry_busy[int];
+    int entries_busy[SOCKETS_MAX];
+    longint busy_sum;
 
     task automatic limit_monitor();
       forever begin
@@ -80,6 +83,7 @@
         end
         if (share_window) begin
           window_cycles++;
+          busy_sum += entries_busy[share_home];
           for (int s = 0; s < n; s++) begin
             if (share_requester >= 0 ? retried_open[share_requester][s] > 0 :
                 arrived_count[share_home][s] > issued_count[share_home][s]) begin
@@ -106,6 +110,10 @@
       la = longint'(m.addr);
       if (!is_request(m.opcode)) begin
         if (!arrived && m.opcode == OP_WR_GO && !wr_go_sent.exists(la)) wr_go_sent[la] = limit_now;
+        if (arrived && m.opcode == OP_ACK && entry_busy.exists(dst * 4096 + int'(m.txn))) begin
+          entry_busy.delete(dst * 4096 + int'(m.txn));
+          entries_busy[dst]--;
+        end
         return;
       end
       if (!arrived) begin
@@ -165,6 +173,10 @@
       if (!limit_owner.exists(la)) return;
       owner = limit_owner[la];
       if (!hn_issued.exists(la)) hn_issued[la] = limit_now;
+      if (m.opcode == OP_RD_SHARED && txn.slice == 0) begin
+        entry_busy[key] = 1;
+        entries_busy[s]++;
+      end
       issued_count[s][owner]++;
       if (share_window && s == share_home) window_issues[owner]++;
       hn_open_count[s][owner][txn.slice]++;
@@ -672,6 +684,7 @@
     int readers_live;
 
     int reader_next[SOCKETS_MAX];
+    bit reader_stop[SOCKETS_MAX];
 
     task automatic reader(int s, int home, int open);
       for (int k = 0; k < open; k++) begin
@@ -681,7 +694,7 @@
           automatic int socket = s;
           automatic int target = home;
           begin
-            while (readers_on) begin
+            while (readers_on && !reader_stop[socket]) begin
               longint la;
               la = limit_line(target, socket, 0, reader_next[socket]++);
               op(socket, OP_LOAD, la, agent);
@@ -702,6 +715,7 @@
     task automatic window_run(int warmup, int window, int classes[$], bit last = 1);
       env.wait_cycles(warmup);
       window_cycles = 0;
+      busy_sum = 0;
       for (int s = 0; s < SOCKETS_MAX; s++) begin
         asking_cycles[s] = 0;
         window_issues[s] = 0;
@@ -710,6 +724,10 @@
       share_window = 1;
       env.wait_cycles(window);
       share_window = 0;
+      if (share_requester < 0) begin
+        $display("[test] %s: %0.1f home entries of slice 0 in use at s%0d on average in the window", name,
+                 real'(busy_sum) / window_cycles, share_home);
+      end
       if (last) begin
         readers_on = 0;
         while (readers_live != 0) env.wait_cycles(8);
@@ -726,14 +744,16 @@
     endtask
 
     // The peers of one home have no floor and weights 1, 2 and 3. Each keeps more reads open
-    // toward one slice than the shared pool holds, and a slow HN keeps the entries busy.
+    // toward one slice than the shared pool holds, and a slow HN keeps the entries busy. The
+    // peer of weight 3 then stops, and the other two share the pool.
     task automatic ht_shares();
       int home;
       int open;
       int weight[SOCKETS_MAX];
       int classes[$];
+      int stopped;
       home = 0;
-      open = 24;
+      open = 40;
       cfg.hn_latency = 150;
       for (int p = 0; p < n - 1; p++) begin
         int s;
@@ -744,8 +764,18 @@
         env.apb_write(home, REG_WEIGHT + 4 * p, weight[s]);
         rt_open(s, home, open + 4);
       end
-      share_run(home, open, 600, 1200, classes);
+      share_run(home, open, 600, 800, classes, 0);
       check_shares("home-entry pool", weight, classes, window_issues);
+
+      // the stopped peer's waiting reads take entries for a while yet
+      stopped = classes.pop_back();
+      reader_stop[stopped] = 1;
+      window_run(800, 800, classes);
+      if (asking_cycles[stopped] != 0 || window_issues[stopped] != 0) begin
+        env.sb.fail($sformatf("s%0d still asked in %0d cycles of the window, so it was not idle", stopped,
+                              asking_cycles[stopped]));
+      end
+      check_shares("home-entry pool with one peer idle", weight, classes, window_issues);
     endtask
 
     // The requester has no floor toward any home, and the homes have weights 1, 2 and 3 there.
