@@ -117,12 +117,14 @@ reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
 model_case          replay of the protocol models' counterexamples
-ht_cap              home entries of one peer stop at its cap while a peer below its
-                    floor is served at once, also with the cap lowered and raised
+ht_cap              home entries of one peer stop at its cap while a peer below
+                    its floor is served at once, also with the cap lowered and
+                    raised
 ht_floor            a peer's floor of home entries while another peer holds the
                     whole shared pool
-rt_cap              requester entries toward one home stop at its cap, retries are
-                    granted in arrival order, and other homes keep their floors
+rt_cap              requester entries toward one home stop at its cap, retries
+                    are granted in arrival order, and other homes keep their
+                    floors
 rt_floor            a home's floor of requester entries while another home holds
                     the whole shared pool
 ht_shares           home-entry pool shared among peers by weight
@@ -361,10 +363,10 @@ ht_floor     Peer a (floor 0) has a cap equal to the shared pool of 28 entries
              and fills it. Peers b and c (floor 2, cap 4) get two entries each at
              once. A third read of b waits until a frees an entry and then takes
              it.
-rt_cap       Socket 0 has floor 1 and cap 3 toward home 1 and floor 2 toward
+rt_cap       Socket 0 has floor 1 and cap 3 toward home 1, and floor 2 toward
              home 2. Of five reads to home 1, sent 8 cycles apart, the first
-             three leave on the link and the others are retried. Reads within
-             the floors of homes 2 and 3 leave at once. A sixth read to home 1 is
+             three leave on the link and the others are retried. Reads within the
+             floors of homes 2 and 3 leave at once. A sixth read to home 1 is
              retried while the others wait, and ``RETRIES_p`` counts three. As
              home 1's entries free one by one, the CREDIT_GRANTs go to the
              retried agents in arrival order.
@@ -390,26 +392,25 @@ open than the pool holds. In ht_shares the three peers of socket 0 have no
 floor and a cap of 32, and each keeps 40 reads open, which needs RT_DEPTH 128
 at the requesters. The peer of weight 3 then stops, and a second window starts
 once it has asked for nothing for a while, so the other two share the pool by
-1 to 2. In rt_shares socket 0 has
-no floor toward its three homes, and 24 agents keep a read open toward each
-home. The HN answers after 150 cycles in both, so the entries stay busy. These
-tests and hn_issue use a snoop filter of 4096 entries, so that their reads
-evict no record. In
-hn_issue each peer has floor and cap 10 and keeps 10 reads open, so no read
-waits for an entry, and the HN returns request credits in one cycle out of
-40. After its first window hn_issue writes the weights 3, 2 and 0 while the
-reads go on, and a second window starts 200 cycles later, with the weight of 0
-counted as 1.
+1 to 2. In rt_shares socket 0 has no floor toward its three homes, and 24
+agents keep a read open toward each home. The HN answers after 150 cycles in
+both, so the entries stay busy. These tests and hn_issue use a snoop filter of
+4096 entries, so that their reads evict no record. In hn_issue each peer has
+floor and cap 10 and keeps 10 reads open, so no read waits for an entry, and
+the HN returns request credits in one cycle out of 40. After its first window
+hn_issue writes the weights 3, 2 and 0 while the reads go on, and a second
+window starts 200 cycles later, with the weight of 0 counted as 1.
 
 Allocations are counted in windows of 1200 cycles (800 in ht_shares) after a
-warm-up of 600 cycles. ht_shares and hn_issue count the reads that reach the HN, and
-rt_shares the reads that leave socket 0 on the links. With T allocations in the window, class p must take
-T w_p / sum(w) within 2 w_p, which is one round at each end of the window. A
-peer asks while one of its reads has arrived at the home and not reached the
-HN, and a home asks while a retried read toward it has not left on the link.
-A test fails when a class asks in fewer than 90% of the window's cycles,
-because the window then does not load the limit, and ht_shares also fails when
-the stopped peer asks or takes an entry in its second window. Each share is printed as
+warm-up of 600 cycles. ht_shares and hn_issue count the reads that reach the
+HN, and rt_shares the reads that leave socket 0 on the links. With T
+allocations in the window, class p must take T w_p / sum(w) within 2 w_p,
+which is one round at each end of the window. A peer asks while one of its
+reads has arrived at the home and not reached the HN, and a home asks while a
+retried read toward it has not left on the link. A test fails when a class
+asks in fewer than 90% of the window's cycles, because the window then does
+not load the limit, and ht_shares also fails when the stopped peer asks or
+takes an entry in its second window. Each share is printed as
 ``FIGURE <pool> s<socket> weight <w> took <count> of <total> (expected <value>)``.
 
 Containment
