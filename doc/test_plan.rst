@@ -401,8 +401,9 @@ the HN returns request credits in one cycle out of 40. After its first window
 hn_issue writes the weights 3, 2 and 0 while the reads go on, and a second
 window starts 200 cycles later, with the weight of 0 counted as 1.
 
-Allocations are counted in windows of 1200 cycles (800 in ht_shares) after a
-warm-up of 600 cycles. ht_shares and hn_issue count the reads that reach the
+Allocations are counted in windows of 1200 cycles after a warm-up of 600
+cycles. ht_shares uses windows of 600 cycles after 500, with 600 cycles between
+them. ht_shares and hn_issue count the reads that reach the
 HN, and rt_shares the reads that leave socket 0 on the links. With T
 allocations in the window, class p must take T w_p / sum(w) within 2 w_p,
 which is one round at each end of the window. A peer asks while one of its

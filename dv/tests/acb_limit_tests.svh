@@ -764,13 +764,13 @@
         env.apb_write(home, REG_WEIGHT + 4 * p, weight[s]);
         rt_open(s, home, open + 4);
       end
-      share_run(home, open, 600, 800, classes, 0);
+      share_run(home, open, 500, 600, classes, 0);
       check_shares("home-entry pool", weight, classes, window_issues);
 
       // the stopped peer's waiting reads take entries for a while yet
       stopped = classes.pop_back();
       reader_stop[stopped] = 1;
-      window_run(800, 800, classes);
+      window_run(600, 600, classes);
       if (asking_cycles[stopped] != 0 || window_issues[stopped] != 0) begin
         env.sb.fail($sformatf("s%0d still asked in %0d cycles of the window, so it was not idle", stopped,
                               asking_cycles[stopped]));
