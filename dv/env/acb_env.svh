@@ -341,7 +341,7 @@ class acb_env;
       @(posedge die_vif[0].clk);
       all = 1;
       foreach (die[s]) all &= die[s].idle();
-      foreach (links[k]) all &= links[k].pipe.size() == 0;
+      foreach (links[k]) all &= links[k].empty();
       quiet = all ? quiet + 1 : 0;
     end
     if (quiet < 200) begin
@@ -349,6 +349,24 @@ class acb_env;
       sb.fail("drain did not reach an idle system");
     end
   endtask
+
+  function void link_report();
+    longint passed;
+    longint requests;
+    longint empty;
+    passed = 0;
+    requests = 0;
+    empty = 0;
+    foreach (links[k]) begin
+      passed += links[k].passed_older;
+      requests += links[k].requests_passed_responses;
+      empty += links[k].credit_empty_cycles;
+    end
+    $display("[env] links: %0d messages passed an older one of another VC, %0d of them requests passing a response",
+             passed, requests);
+    $display("[env] links: %0d link cycles with a sender out of credits on some VC", empty);
+    if (cfg.link_reorder > 0 && passed == 0) sb.fail("links reordered no message");
+  endfunction
 
   function void finish();
     foreach (die[s]) begin
@@ -359,6 +377,7 @@ class acb_env;
         if (die[s].cd.retry_wait[key].size() != 0) sb.fail($sformatf("s%0d: retried request never granted", s));
       end
     end
+    if (cfg.link_reorder > 0 || cfg.link_credit_hold > 0) link_report();
     sb.final_check(test_name);
     if (sb.errors != 0) $fatal(1, "[env] %s failed with %0d errors", test_name, sb.errors);
     $display("PASS %s", test_name);

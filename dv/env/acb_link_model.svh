@@ -3,6 +3,29 @@ class acb_link_entry;
   longint due;
 endclass
 
+// one message or beat of a split flit, kept in the queue of its VC
+class acb_link_item;
+  int vc;
+  longint seq;
+  acb_msg_t msg;
+  acb_beat_tag_t tag;
+  logic [BEAT_W-1:0] data;
+  longint due;
+endclass
+
+class acb_link_credit;
+  int ret[4];
+  longint due;
+endclass
+
+// one message kept on the link by a directed test, and the rest of its VC behind it
+class acb_link_hold;
+  acb_opcode_e opcode;
+  longint la;
+  acb_link_item item;
+  int passed;
+endclass
+
 class acb_link_model;
   virtual acb_link_if vif;
   virtual acb_die_if src_die;
@@ -15,6 +38,20 @@ class acb_link_model;
 
   acb_link_entry pipe[$];
   longint cycle;
+
+  // split flits, queued per VC
+  acb_link_item vc_queue[4][$];
+  acb_link_credit credit_queue[$];
+  acb_link_hold holds[$];
+  int lag[4];
+  longint lag_until[4];
+  longint last_due[4];
+  int owed[4];
+  longint credit_hold_until[4];
+  longint taken_items;
+  longint passed_older;
+  longint requests_passed_responses;
+  longint credit_empty_cycles;
   int credits[4];
   int credit_limit[4];
   bit up;
@@ -83,40 +120,242 @@ class acb_link_model;
         sb.fail($sformatf("link %0d->%0d: flit valid while the sender is in reset or sweep", src, dst));
       end
       if (up && vif.tx_ready && vif.tx_valid === 1'b1 && !silent) take(vif.tx_flit);
+      if (up && (credits[VC_REQ] == 0 || credits[VC_SNP] == 0 || credits[VC_RSP] == 0 || credits[VC_DAT] == 0)) begin
+        credit_empty_cycles++;
+      end
 
       @(negedge vif.clk);
-      if (src_die.rst_status !== 1'b0 || dst_die.rst_status !== 1'b0 || !src_die.rst_n || !dst_die.rst_n) begin
-        if (up || pipe.size() != 0) begin
-          pipe.delete();
-          for (int vc = 0; vc < 4; vc++) credits[vc] = 0;
-        end
-        up = 0;
-      end else if (forced_down) begin
-        if (up || pipe.size() != 0) begin
-          pipe.delete();
-          for (int vc = 0; vc < 4; vc++) credits[vc] = 0;
-        end
+      if (src_die.rst_status !== 1'b0 || dst_die.rst_status !== 1'b0 || !src_die.rst_n || !dst_die.rst_n ||
+          forced_down) begin
+        if (up || !empty()) clear();
         up = 0;
       end else begin
         up = 1;
       end
       vif.up = up;
       vif.tx_ready = up && !chance(cfg.link_stall_pct);
-      if (up && pipe.size() != 0 && pipe[0].due <= cycle) begin
-        acb_link_entry e;
-        e = pipe.pop_front();
-        vif.rx_valid = 1'b1;
-        vif.rx_flit = e.flit;
-        deliver(e.flit);
-      end else if (up && inject.size() != 0) begin
-        vif.rx_valid = 1'b1;
-        vif.rx_flit = inject.pop_front();
-        injected++;
-      end else begin
-        vif.rx_valid = 1'b0;
-      end
+      vif.rx_valid = 1'b0;
+      if (up) send();
     end
   endtask
+
+  function bit split_mode();
+    if (cfg.link_reorder > 0 || cfg.link_credit_hold > 0 || holds.size() != 0) return 1;
+    foreach (vc_queue[vc]) if (vc_queue[vc].size() != 0) return 1;
+    return 0;
+  endfunction
+
+  function bit empty();
+    foreach (vc_queue[vc]) if (vc_queue[vc].size() != 0) return 0;
+    return pipe.size() == 0;
+  endfunction
+
+  function void clear();
+    pipe.delete();
+    foreach (vc_queue[vc]) vc_queue[vc].delete();
+    credit_queue.delete();
+    foreach (holds[i]) holds[i].item = null;
+    for (int vc = 0; vc < 4; vc++) begin
+      credits[vc] = 0;
+      owed[vc] = 0;
+      last_due[vc] = 0;
+      credit_hold_until[vc] = 0;
+    end
+  endfunction
+
+  // one flit toward the receiver per cycle
+  function void send();
+    acb_flit_t flit;
+    bit ready;
+    ready = 0;
+    while (credit_queue.size() != 0 && credit_queue[0].due <= cycle) begin
+      acb_link_credit c;
+      c = credit_queue.pop_front();
+      for (int vc = 0; vc < 4; vc++) owed[vc] += c.ret[vc];
+    end
+    if (cfg.link_credit_hold > 0) start_credit_holds();
+
+    // flits taken before the split keep their place ahead of it
+    if (pipe.size() != 0) begin
+      if (pipe[0].due <= cycle) begin
+        acb_link_entry e;
+        e = pipe.pop_front();
+        flit = e.flit;
+        owed[VC_REQ] += flit.hdr.credit.req;
+        owed[VC_SNP] += flit.hdr.credit.snp;
+        owed[VC_RSP] += flit.hdr.credit.rsp;
+        owed[VC_DAT] += flit.hdr.credit.dat;
+        ready = 1;
+      end
+    end else begin
+      ready = pack(flit);
+    end
+
+    if (!ready && inject.size() != 0) begin
+      vif.rx_valid = 1'b1;
+      vif.rx_flit = inject.pop_front();
+      injected++;
+      return;
+    end
+    if (!ready) begin
+      flit = '0;
+      flit.hdr.kind = FLIT_MSG;
+      for (int vc = 0; vc < 4; vc++) ready |= owed[vc] != 0 && cycle >= credit_hold_until[vc];
+    end
+    if (!ready) return;
+    add_credits(flit);
+    vif.rx_valid = 1'b1;
+    vif.rx_flit = flit;
+    deliver(flit);
+  endfunction
+
+  function void add_credits(ref acb_flit_t flit);
+    int n[4];
+    for (int vc = 0; vc < 4; vc++) begin
+      n[vc] = 0;
+      if (cycle >= credit_hold_until[vc]) n[vc] = owed[vc] > 7 ? 7 : owed[vc];
+      owed[vc] -= n[vc];
+    end
+    flit.hdr.credit.req = 3'(n[VC_REQ]);
+    flit.hdr.credit.snp = 3'(n[VC_SNP]);
+    flit.hdr.credit.rsp = 3'(n[VC_RSP]);
+    flit.hdr.credit.dat = 3'(n[VC_DAT]);
+  endfunction
+
+  // a VC's returned credits are kept back now and then, long enough to run the sender dry
+  function void start_credit_holds();
+    for (int vc = 0; vc < 4; vc++) begin
+      if (cycle < credit_hold_until[vc]) continue;
+      if ($urandom_range(2 * cfg.link_credit_hold - 1) == 0) begin
+        credit_hold_until[vc] = cycle + rand_range(cfg.link_credit_hold / 2, cfg.link_credit_hold);
+      end
+    end
+  endfunction
+
+  function bit vc_ready(int vc);
+    acb_link_item head;
+    if (vc_queue[vc].size() == 0) return 0;
+    head = vc_queue[vc][0];
+    if (head.due > cycle) return 0;
+    foreach (holds[i]) begin
+      if (holds[i].item == head) return 0;
+      if (holds[i].item == null && vc != VC_DAT && head.msg.opcode == holds[i].opcode &&
+          longint'(head.msg.addr) == holds[i].la) begin
+        holds[i].item = head;
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // due beats first, then due messages of the VCs in random order, slots from the front
+  function bit pack(output acb_flit_t flit);
+    int slots;
+    int limit;
+    flit = '0;
+    flit.hdr.kind = FLIT_MSG;
+    limit = FLIT_SLOTS;
+    if (vc_ready(VC_DAT)) begin
+      acb_link_item beat;
+      beat = vc_queue[VC_DAT].pop_front();
+      flit.hdr.kind = FLIT_DATA;
+      flit.hdr.tag = beat.tag;
+      flit.body = beat.data;
+      limit = HDR_SLOTS;
+    end
+
+    slots = 0;
+    while (slots < limit) begin
+      int ready[$];
+      int vc;
+      acb_link_item item;
+      for (int v = VC_REQ; v <= VC_RSP; v++) if (vc_ready(v)) ready.push_back(v);
+      if (ready.size() == 0) break;
+      vc = ready[$urandom % ready.size()];
+      item = vc_queue[vc].pop_front();
+      count_passes(item);
+      if (vc == VC_REQ) foreach (holds[i]) if (holds[i].item != null && longint'(item.msg.addr) == holds[i].la) holds[i].passed++;
+      if (slots < HDR_SLOTS) begin
+        flit.hdr.hdr_valid[slots] = 1'b1;
+        flit.hdr.hdr_msg[slots] = item.msg;
+      end else begin
+        flit.hdr.body_valid[slots-HDR_SLOTS] = 1'b1;
+        flit.body[MSG_W*(slots-HDR_SLOTS)+:MSG_W] = item.msg;
+      end
+      slots++;
+    end
+    return flit.hdr.kind == FLIT_DATA || slots != 0;
+  endfunction
+
+  function void count_passes(acb_link_item item);
+    bit older;
+    older = 0;
+    foreach (vc_queue[v]) older |= vc_queue[v].size() != 0 && vc_queue[v][0].seq < item.seq;
+    if (older) passed_older++;
+    if (item.vc == VC_REQ && vc_queue[VC_RSP].size() != 0 && vc_queue[VC_RSP][0].seq < item.seq) begin
+      requests_passed_responses++;
+    end
+  endfunction
+
+  function acb_link_hold hold(acb_opcode_e opcode, longint la);
+    acb_link_hold h;
+    h = new();
+    h.opcode = opcode;
+    h.la = la;
+    holds.push_back(h);
+    return h;
+  endfunction
+
+  function void release_hold(acb_link_hold h);
+    foreach (holds[i]) begin
+      if (holds[i] == h) begin
+        holds.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function void queue_item(acb_link_item item);
+    if (cfg.link_reorder > 0 && cycle >= lag_until[item.vc]) begin
+      lag[item.vc] = rand_range(0, cfg.link_reorder);
+      lag_until[item.vc] = cycle + rand_range(8, 64);
+    end
+    item.seq = taken_items++;
+    item.due = cycle + cfg.link_latency + lag[item.vc];
+    if (item.due < last_due[item.vc]) item.due = last_due[item.vc];
+    last_due[item.vc] = item.due;
+    vc_queue[item.vc].push_back(item);
+  endfunction
+
+  // the receiver sees each VC in send order, and no order between VCs
+  function void split(acb_flit_t flit);
+    acb_link_credit c;
+    c = new();
+    c.due = cycle + cfg.link_latency;
+    c.ret[VC_REQ] = flit.hdr.credit.req;
+    c.ret[VC_SNP] = flit.hdr.credit.snp;
+    c.ret[VC_RSP] = flit.hdr.credit.rsp;
+    c.ret[VC_DAT] = flit.hdr.credit.dat;
+    credit_queue.push_back(c);
+    for (int i = 0; i < FLIT_SLOTS; i++) begin
+      acb_link_item item;
+      bit valid;
+      valid = i < HDR_SLOTS ? flit.hdr.hdr_valid[i] : flit.hdr.kind == FLIT_MSG && flit.hdr.body_valid[i-HDR_SLOTS];
+      if (!valid) continue;
+      item = new();
+      item.msg = i < HDR_SLOTS ? flit.hdr.hdr_msg[i] : flit.body[MSG_W*(i-HDR_SLOTS)+:MSG_W];
+      item.vc = int'(vc_of(item.msg.opcode));
+      queue_item(item);
+    end
+    if (flit.hdr.kind == FLIT_DATA) begin
+      acb_link_item beat;
+      beat = new();
+      beat.vc = VC_DAT;
+      beat.tag = flit.hdr.tag;
+      beat.data = flit.body;
+      queue_item(beat);
+    end
+  endfunction
 
   function void spend(int vc, string what);
     credits[vc]--;
@@ -135,10 +374,14 @@ class acb_link_model;
     acb_link_entry e;
     int msgs;
     msgs = 0;
-    e = new();
-    e.flit = flit;
-    e.due = cycle + cfg.link_latency;
-    pipe.push_back(e);
+    if (split_mode()) begin
+      split(flit);
+    end else begin
+      e = new();
+      e.flit = flit;
+      e.due = cycle + cfg.link_latency;
+      pipe.push_back(e);
+    end
 
     // message slots in send order
     for (int i = 0; i < HDR_SLOTS; i++) begin
