@@ -267,7 +267,8 @@ known issues of the README.
      - minor
      - Open. The sequencer's round assertion counts from the round in which
        the request arrives.
-     - ``four_rounds``, ``dr13`` (largest count seen 2)
+     - ``four_rounds``, ``dr13`` (largest count seen 2), ``model_case``
+       (ack_overtake, a WB_CLEAN passing its sender's ACK on the link)
    * - R3-8
      - The error log takes a routing error's address from its COMP as it
        leaves on die. Two routing errors on different lanes may leave in

@@ -262,7 +262,9 @@ Request overtakes its sender's ACK
   Socket 1 acknowledges a grant and frees its requester entry, then sends
   WB_CLEAN for the same line. The request overtakes the ACK on the link and
   finds the home entry of socket 1 still waiting for the ACK. It must take a
-  new entry and park, not be treated as a duplicate.
+  new entry and park, not be treated as a duplicate. The directed case keeps
+  the ACK on the link until the WB_CLEAN has passed it, and the home must not
+  answer the WB_CLEAN before the ACK arrives.
 
 Parked on a stale compare
   A request compares its line in the cycle before the owner releases it and
@@ -288,5 +290,9 @@ WB_CLEAN), STORE (the CD writes a line it holds E or M), EVICT (the home
 snoop filter is made to evict the record of the address, for example by an
 allocation to another line of the same set), SNP_UNIQUE (the home node of
 socket 0 snoops the bridge), and ACK. The optional fourth field ``hold``
-keeps the message of that event in its channel until the RELEASE event of
-the same socket and address.
+keeps the message of that event in its on-die channel until the RELEASE event
+of the same socket and address. On an ACK the field ``link`` instead keeps the
+bridge's ACK on the link toward the home, with the rest of its VC behind it.
+Its RELEASE waits until a later request of the same socket and line has
+passed the ACK and the home has had 500 cycles to answer it, and fails when
+no request passed or the home already answered.

@@ -909,7 +909,7 @@ package acb_test_pkg;
       throughput(0.0);
     endtask
 
-    // counterexample replay of the protocol models: lines of "socket EVENT address [hold]"
+    // counterexample replay of the protocol models: lines of "socket EVENT address [hold|link]"
     task automatic model_case();
       string path;
       string text;
@@ -917,8 +917,10 @@ package acb_test_pkg;
       int sockets[$];
       longint addresses[$];
       bit held[$];
+      bit on_link[$];
       longint lines[longint];
       acb_hold holds[string][$];
+      acb_link_hold link_holds[string][$];
       bit done[$];
       int fills;
       int fd;
@@ -935,11 +937,13 @@ package acb_test_pkg;
         flag = "";
         fields = $sscanf(text, "%d %s %h %s", socket, event_name, address, flag);
         if (fields < 3) $fatal(1, "%s: cannot read line: %s", path, text);
-        if (fields == 4 && flag != "hold") $fatal(1, "%s: unknown field %s", path, flag);
+        if (fields == 4 && !(flag inside {"hold", "link"})) $fatal(1, "%s: unknown field %s", path, flag);
+        if (flag == "link" && event_name != "ACK") $fatal(1, "%s: only an ACK can be held on the link", path);
         events.push_back(event_name);
         sockets.push_back(socket);
         addresses.push_back(address);
-        held.push_back(fields == 4);
+        held.push_back(flag == "hold");
+        on_link.push_back(flag == "link");
       end
       $fclose(fd);
 
@@ -958,18 +962,25 @@ package acb_test_pkg;
         key = $sformatf("%0d %h", s, la);
         done.push_back(0);
         if (s >= n) $fatal(1, "%s: socket %0d with %0d sockets", path, s, n);
-        $display("[test] %s: %0d %s %h%s", path, s, events[i], la, held[i] ? " hold" : "");
+        $display("[test] %s: %0d %s %h%s%s", path, s, events[i], la, held[i] ? " hold" : "", on_link[i] ? " link" : "");
 
         // the ack of a request leaves before the ack line is read, so its hold is armed here
         for (int j = i + 1; j < events.size() && events[i] inside {"RD_SHARED", "RD_UNIQUE", "CLEAN_UNIQUE"}; j++) begin
           if (sockets[j] != s || addresses[j] != addresses[i] || events[j] inside {"STORE", "RELEASE"}) continue;
           if (events[j] != "ACK") break;
           if (held[j]) holds[key].push_back(env.die[s].port.hold(CH_RSP, OP_ACK, la));
+          if (on_link[j]) link_holds[key].push_back(env.links[env.link_index(s, route_home(la))].hold(OP_ACK, la));
         end
 
         case (events[i])
           "ACK": done[i] = 1;
           "RELEASE": begin
+            if (link_holds.exists(key)) begin
+              wait_passed(path, link_holds[key]);
+              check_parked(path, s, la);
+              release_links(link_holds[key]);
+            end
+            link_holds.delete(key);
             if (holds.exists(key)) release_all(holds[key]);
             holds.delete(key);
             done[i] = 1;
@@ -1017,6 +1028,8 @@ package acb_test_pkg;
       // whatever is still held goes now
       foreach (holds[key]) release_all(holds[key]);
       holds.delete();
+      foreach (link_holds[key]) release_links(link_holds[key]);
+      link_holds.delete();
       for (int c = 0; c < 20000; c++) begin
         bit all;
         all = 1;
@@ -1035,6 +1048,33 @@ package acb_test_pkg;
 
     function void release_all(acb_hold list[$]);
       foreach (list[k]) env.die[list[k].socket].port.release_hold(list[k]);
+    endfunction
+
+    function void release_links(acb_link_hold list[$]);
+      foreach (list[k]) begin
+        foreach (env.links[l]) env.links[l].release_hold(list[k]);
+      end
+    endfunction
+
+    // A held ACK is let go only once a later request of its line has passed it on the link and
+    // the home has had time to answer that request if it did not park it.
+    task automatic wait_passed(string path, acb_link_hold list[$]);
+      foreach (list[k]) begin
+        for (int c = 0; c < 3000 && list[k].passed == 0; c++) env.wait_cycles(1);
+        if (list[k].item == null) env.sb.fail($sformatf("%s: the held ACK never reached the link", path));
+        else if (list[k].passed == 0) env.sb.fail($sformatf("%s: no request passed the held ACK", path));
+        else $display("[test] %s: %0d request of the line passed the held ACK", path, list[k].passed);
+      end
+      env.wait_cycles(500);
+    endtask
+
+    // the round of a request that passed the ACK starts only after the ACK ends the round before,
+    // so the home has not answered it yet
+    function void check_parked(string path, int socket, longint la);
+      bit open;
+      open = 0;
+      foreach (env.sb.link_reqs[key]) open |= env.sb.link_reqs[key].requester == socket && env.sb.link_reqs[key].la == la;
+      if (!open) env.sb.fail($sformatf("%s: the request of s%0d that passed the held ACK was answered before it", path, socket));
     endfunction
 
     function int route_home(longint la);
