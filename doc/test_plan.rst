@@ -69,9 +69,11 @@ remote_snoop        snoops into the die from a remote home
 sf_evict            evictions with back-invalidation of every present peer
 sf_evict_wb_cross   a back-invalidation crossing a writeback of the same line
 random_mixed        random loads, stores, device traffic and evictions with
-                    backpressure on every channel, also from random initial state
+                    backpressure on every channel, also from random initial
+                    state, and with ordered writes and fences, reordered VCs and
+                    held link credits
 req_starve          a request channel out of credits while responses drain
-one_line            every socket on one line at once
+one_line            every socket on one line at once, also with reordered VCs
 retry               on-die retry and credit grants under a small quota
 errors              routing errors, device attribute mismatches, refused requests
 reset_all           every socket reset together in mid-traffic, then an access in
@@ -86,7 +88,8 @@ flood               shares at the home and 99th-percentile read latency of the
                     their rate (see flooding)
 four_rounds         every socket on one line with several agents each, on-die
                     retries, evictions of the line's record and HN snoops, each
-                    peer request within NUM_SOCKETS rounds (see rounds)
+                    peer request within NUM_SOCKETS rounds (see rounds), also
+                    with reordered VCs
 registers           reset value of every register, one wait state, read-only
                     and unmapped addresses, byte strobes, unlisted bits, refused
                     routing, quota and timeout-limit writes, flit counters
@@ -102,7 +105,8 @@ ordered_wrap        more than 256 ordered writes from one source, so stamps and
 ordered_errors      the error outcomes of ordered writes and fences
 ordered_full        more ordered writes to one home than its commit-buffer cap
 ordered_mixed       ordered writes and fences of two sources per socket joining
-                    random_mixed traffic with backpressure
+                    random_mixed traffic with backpressure, also with reordered
+                    VCs
 silent_peer         one peer stops answering in mid-traffic, with its link up or
                     down, and every transaction is held to its bound
 fence_modified      a peer fenced by a ``FENCE`` write while it holds a line
@@ -128,6 +132,37 @@ every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
 slice. Requests already on their way when a RETRY arrives can be retried as
 well, so an agent may hold more than one retried request. The largest number
 held is printed at the end of each test.
+
+Link model
+~~~~~~~~~~
+
+By default the link model delivers every flit whole and in order, 40 cycles
+after it left. Because the specification keeps order only within a VC, the
+model can instead split each flit into its messages and beats and queue them
+per VC. Each VC then lags by a random delay that changes every 8 to 64
+cycles, and the messages that are due are packed into new flits in a random
+order of VCs, beats first, with slots filled from the front. The model can
+also hold back the credits a receiver returns on one VC, so that its sender
+runs dry on that VC while the others flow. Runs with either option print how
+many messages passed an older message of another VC, how many of them were
+requests passing a response, and the cycles in which a sender had no credit
+on some VC. A run with reordering fails when no message was reordered.
+
+======================== ==========================================================
+Plusarg                  Effect
+======================== ==========================================================
+``+LINK_LATENCY=c``      link delay in cycles (40)
+``+LINK_STALL=p``        the link refuses a flit in p percent of cycles
+``+LINK_REORDER=c``      flits split per VC, each VC lagging by 0 to c cycles
+``+LINK_CREDIT_HOLD=c``  a VC's returned credits held for c/2 to c cycles, starting
+                         at random about a quarter of the time
+``+DIE_TX_STALL=p``      the die sends nothing on a lane and channel in p percent of
+                         chances
+``+DIE_RX_STALL=p``      the die stops taking arrivals, and so returning credits,
+                         in p percent of chances
+``+ORD_SOURCES=k``       random_mixed adds k ordering sources per socket, which
+                         write to random homes with a FENCE as 15% of operations
+======================== ==========================================================
 
 Ordered writes and fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~

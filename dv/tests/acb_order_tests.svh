@@ -329,16 +329,19 @@
 
     // ordered sources joining random mixed traffic
     task automatic ordered_mixed();
-      int ops;
       cfg.hn_exclusive_pct = 50;
       cfg.rd_unique_upgrade_pct = 25;
       cfg.cache_lines = 16;
       cfg.snoop_delay_max = 8;
       cfg.ack_delay_max = 8;
       env.random_lines(48);
-      ops = cfg.ops_per_agent;
+      ordered_traffic(2, cfg.ops_per_agent);
+      env.traffic(cfg.ops_per_agent);
+    endtask
+
+    task automatic ordered_traffic(int sources, int ops);
       for (int s = 0; s < n; s++) begin
-        for (int src = 0; src < 2; src++) begin
+        for (int src = 0; src < sources; src++) begin
           fork
             automatic int socket = s;
             automatic int source_index = src;
@@ -352,5 +355,4 @@
           join_none
         end
       end
-      env.traffic(ops);
     endtask

@@ -430,8 +430,12 @@ package acb_test_pkg;
     endtask
 
     task automatic random_mixed();
+      int sources;
+      if (!$value$plusargs("ORD_SOURCES=%d", sources)) sources = 0;
       env.random_lines(48);
+      if (sources > 0) ordered_traffic(sources, cfg.ops_per_agent);
       env.traffic(cfg.ops_per_agent);
+      if (sources > 0) wait_sources(20000);
     endtask
 
     task automatic one_line();
