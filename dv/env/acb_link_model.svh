@@ -274,7 +274,9 @@ class acb_link_model;
       vc = ready[$urandom % ready.size()];
       item = vc_queue[vc].pop_front();
       count_passes(item);
-      if (vc == VC_REQ) foreach (holds[i]) if (holds[i].item != null && longint'(item.msg.addr) == holds[i].la) holds[i].passed++;
+      if (vc == VC_REQ) begin
+        foreach (holds[i]) if (holds[i].item != null && longint'(item.msg.addr) == holds[i].la) holds[i].passed++;
+      end
       if (slots < HDR_SLOTS) begin
         flit.hdr.hdr_valid[slots] = 1'b1;
         flit.hdr.hdr_msg[slots] = item.msg;

@@ -1060,8 +1060,8 @@ package acb_test_pkg;
       end
     endfunction
 
-    // A held ACK is let go only once a later request of its line has passed it on the link and
-    // the home has had time to answer that request if it did not park it.
+    // a held ACK is let go only once a later request of its line has passed it on the link and
+    // the home has had time to answer that request if it did not park it
     task automatic wait_passed(string path, acb_link_hold list[$]);
       foreach (list[k]) begin
         for (int c = 0; c < 3000 && list[k].passed == 0; c++) env.wait_cycles(1);
@@ -1077,8 +1077,12 @@ package acb_test_pkg;
     function void check_parked(string path, int socket, longint la);
       bit open;
       open = 0;
-      foreach (env.sb.link_reqs[key]) open |= env.sb.link_reqs[key].requester == socket && env.sb.link_reqs[key].la == la;
-      if (!open) env.sb.fail($sformatf("%s: the request of s%0d that passed the held ACK was answered before it", path, socket));
+      foreach (env.sb.link_reqs[key]) begin
+        open |= env.sb.link_reqs[key].requester == socket && env.sb.link_reqs[key].la == la;
+      end
+      if (!open) begin
+        env.sb.fail($sformatf("%s: the request of s%0d that passed the held ACK was answered before it", path, socket));
+      end
     endfunction
 
     function int route_home(longint la);
