@@ -55,13 +55,48 @@
       for (int c = 0; c < limit && !sources_idle(); c++) env.wait_cycles(1);
       if (!sources_idle()) begin
         env.sb.fail($sformatf("ordered writes or fences still open after %0d cycles", limit));
+        report_sources();
+      end
+    endtask
+
+    function void report_sources();
+      foreach (env.die[s]) begin
+        foreach (env.die[s].cd.sources[src]) begin
+          $display("[test] s%0d source %0d: %0d open, %0d waiting for a resend", s, src,
+                   env.die[s].cd.sources[src].open, env.die[s].cd.sources[src].retried);
+        end
+      end
+    endfunction
+
+    // Sources that write to changing homes wait a round trip at each change, so they can run
+    // far past the random traffic. Only a source whose open count stands still fails.
+    task automatic wait_sources_moving(int quiet_limit);
+      longint start;
+      int last[string];
+      int quiet[string];
+      bit stuck;
+      start = env.die[0].port.cycle;
+      stuck = 0;
+      while (!sources_idle() && !stuck) begin
+        env.wait_cycles(1);
         foreach (env.die[s]) begin
           foreach (env.die[s].cd.sources[src]) begin
-            $display("[test] s%0d source %0d: %0d open, %0d waiting for a resend", s, src,
-                     env.die[s].cd.sources[src].open, env.die[s].cd.sources[src].retried);
+            string key;
+            int open;
+            key = $sformatf("%0d %0d", s, src);
+            open = env.die[s].cd.sources[src].open;
+            quiet[key] = last.exists(key) && last[key] == open && open != 0 ? quiet[key] + 1 : 0;
+            last[key] = open;
+            if (quiet[key] >= quiet_limit) begin
+              env.sb.fail($sformatf("s%0d source %0d: %0d open with no change for %0d cycles", s, src, open,
+                                    quiet_limit));
+              stuck = 1;
+            end
           end
         end
       end
+      if (stuck) report_sources();
+      else $display("[test] ordered sources done %0d cycles after the other traffic", env.die[0].port.cycle - start);
     endtask
 
     task automatic wait_source(int socket, int src, int limit, string step);

@@ -435,7 +435,7 @@ package acb_test_pkg;
       env.random_lines(48);
       if (sources > 0) ordered_traffic(sources, cfg.ops_per_agent);
       env.traffic(cfg.ops_per_agent);
-      if (sources > 0) wait_sources(20000);
+      if (sources > 0) wait_sources_moving(20000);
     endtask
 
     task automatic one_line();
