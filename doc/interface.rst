@@ -282,7 +282,9 @@ Link protocol
 -------------
 
 Link p carries flits between this bridge and peer p. The link layer below the
-flit port delivers flits in order and without error, or drops ``link_up_i``.
+flit port delivers every message and beat without error, keeping the send
+order within each VC, or drops ``link_up_i``. It may reorder traffic of
+different VCs, so a message can overtake an earlier one of another VC.
 While ``link_up_i`` is low, the bridge sends no flit and ignores
 ``link_rx_valid_i``. The link model raises ``link_up_i`` only after both
 bridges on the link have ``rst_status_o`` low, and keeps it low while either
