@@ -296,3 +296,82 @@ known issues of the README.
      - The CD upgrades an owned line with CLEAN_UNIQUE and reads only lines
        it holds in I or S.
      - ``random_mixed``, ``four_rounds``
+
+Fourth review
+-------------
+
+The specification's changes for protocol errors of a peer, the admission of
+ordered writes, the grant bound of retried requesters, issue and snoop-filter
+turns by floor groups, and poison and the hold of lines were reviewed from the
+documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - Stamp 0 of a source has a routing error and ends with COMP
+       ``RESP_ERR`` without entering a link, or goes to a home whose link
+       returns no request credits until that home is fenced. Stamp 1 to a
+       healthy home waits for its predecessor to enter the link, so it and
+       every later stamp are order-retried without end.
+     - major, hang
+     - Open. A write may be admitted once its predecessor has entered the
+       link or has ended.
+     - not yet covered
+   * - R4-2
+     - Order grants reserve a freed requester entry ahead of the home's
+       retried requesters. Sources alternating ordered writes between two
+       homes take every freed entry of one home, and an agent's retried read
+       for that home waits as long as the writes go on.
+     - major, starvation
+     - Open. Order grants join the home's retried requesters in arrival
+       order, and the grant bound counts them.
+     - not yet covered
+   * - R4-3
+     - With a long remote-home limit, a request held for one fenced peer is
+       held again when a second peer is fenced near the end of the first
+       hold, and its requester's remote-home wait expires and fences the
+       healthy home.
+     - major
+     - Open. A transaction is held for at most Q ticks from the first fence
+       that held it.
+     - not yet covered
+   * - R4-4
+     - An on-die snoop held for a fenced peer that held the line in S takes no
+       round, so a peer read of the line reaches the HN and is ordered behind
+       the held snoop. Its HN wait expires during the hold and the read ends
+       with an error.
+     - major
+     - Open. A peer request for a line with a held on-die snoop waits, untimed,
+       before its HN request until the hold ends.
+     - not yet covered
+   * - R4-5
+     - An owner's SNP_RESP in O with data is cut off by the fence after one
+       beat. The specification does not say whether the answer stands, and a
+       standing O answer leaves the dirty data only in the reader's clean
+       copy.
+     - minor
+     - Open. An answer of a fenced owner that is incomplete at the fence is
+       taken as state I with two poisoned beats.
+     - not yet covered
+   * - R4-6
+     - "Entered the link" for the predecessor of an ordered write is not
+       defined as handing to the packer or as the flit transfer, and under the
+       first reading writes of two slices can reach flits in either order.
+     - minor
+     - Open. Entry is the flit transfer on the link.
+     - not yet covered
+   * - R4-7
+     - A GRANT with data naming a writeback entry, a WR_GO naming a read entry
+       or a second beat 0 names an entry that waits for some message of the
+       peer, so no idle-entry check fails and the outcome is not given.
+     - minor
+     - Open. The check is keyed by opcode and entry kind, with one beat per
+       beat number.
+     - not yet covered
