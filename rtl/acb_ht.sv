@@ -17,6 +17,7 @@ module acb_ht
     input acb_quota_t [      NP-1:0] ht_quota_i,
     input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
     input logic       [      NP-1:0]                   fence_i,
+    input logic       [      NP-1:0]                   fence_hold_i,
     input logic       [WAIT_CLASSES-1:0]               step_i,
     input logic       [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
 
@@ -46,6 +47,7 @@ module acb_ht
     output logic [     NP:0][ LINE_W-1:0] lb_read_line_o,
     output logic [     NP:0][AGENT_W-1:0] lb_read_agent_o,
     output logic [     NP:0][  TXN_W-1:0] lb_read_txn_o,
+    output logic [     NP:0]              lb_read_poison_o,
     output logic [     NP:0]              lb_read_keep_mask_o,
 
     // to the requesters
@@ -100,10 +102,13 @@ module acb_ht
     output logic        [INDEX_W-1:0]         job_index_o,
     output logic        [     NP-1:0]         job_peers_o,
     output acb_opcode_e                       job_opcode_o,
+    output logic                              job_owner_valid_o,
+    output logic        [ PEER_W-1:0]         job_owner_o,
     input  logic        [ENTRIES-1:0]         gather_done_i,
     input  logic        [ENTRIES-1:0]         gather_dirty_i,
     input  logic        [ENTRIES-1:0]         gather_owned_i,
     input  logic        [ENTRIES-1:0][NP-1:0] gather_gone_i,
+    input  logic        [ENTRIES-1:0]         gather_poison_i,
 
     // entry status for home-node snoops
     output logic [    ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr_o,
@@ -144,7 +149,8 @@ module acb_ht
     HT_WB_READ_WAIT,
     HT_REC_REQ,
     HT_REC_WAIT,
-    HT_RELEASE
+    HT_RELEASE,
+    HT_HOLD
   } ht_state_e;
 
 
@@ -200,6 +206,7 @@ module acb_ht
   logic        [ENTRIES-1:0]                  dirty_q;
   logic        [ENTRIES-1:0]                  owned_q;
   logic        [ENTRIES-1:0][         NP-1:0] gone_q;
+  logic        [ENTRIES-1:0]                  poison_q;
   acb_state_e  [ENTRIES-1:0]                  grant_state_q;
   logic        [ENTRIES-1:0]                  ordered_q;
   logic        [ENTRIES-1:0][  ORD_SRC_W-1:0] ord_src_q;
@@ -355,6 +362,7 @@ module acb_ht
   );
 
   assign lb_read_keep_mask_o[NP] = 1'b1;
+  assign lb_read_poison_o[NP]    = 1'b0;
 
   // snoop filter: allocation or lookup first, the record update after the requester is done
   logic                          sf_valid_q;
@@ -369,9 +377,11 @@ module acb_ht
     acb_sf_rec_t    old_rec;
     logic [NP-1:0]  requester;
     logic [NP-1:0]  present;
+    logic [NP-1:0]  dropped;
     old_rec   = rec_q[pick_sf];
     requester = peer_bit(peer_q[pick_sf]);
     present   = old_rec.present[NP-1:0];
+    dropped   = fence_i & ~fence_hold_i;
     sf_rec    = old_rec;
     sf_op     = SF_OP_UPDATE;
     if (state_q[pick_sf] == HT_SF_REQ) begin
@@ -381,11 +391,11 @@ module acb_ht
     end else begin
       case (opcode_q[pick_sf])
         OP_RD_SHARED: begin
-          sf_rec.present = present_vector((present & ~gone_q[pick_sf]) | requester);
+          sf_rec.present = present_vector(((present & ~gone_q[pick_sf]) | requester) & ~dropped);
           if (owned_q[pick_sf]) begin
             sf_rec.owner_valid = 1'b1;
-          end else if ((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_O)
-                       || (grant_state_q[pick_sf] == ST_M)) begin
+          end else if (((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_O)
+                        || (grant_state_q[pick_sf] == ST_M)) && ((requester & dropped) == '0)) begin
             sf_rec.owner_valid = 1'b1;
             sf_rec.owner       = peer_q[pick_sf];
           end else begin
@@ -395,14 +405,19 @@ module acb_ht
                                 ? ST_M : hn_state_q[pick_sf];
         end
         OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
-          sf_rec.present = present_vector(requester);
-          sf_rec.owner_valid = 1'b1;
+          sf_rec.present = present_vector(requester & ~dropped);
+          sf_rec.owner_valid = ((requester & dropped) == '0);
           sf_rec.owner = peer_q[pick_sf];
           sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
                                 ? ST_M : hn_state_q[pick_sf];
         end
+        // A writeback does not take a fenced owner's answer, so that owner stays in the record
+        // until a later transaction poisons the line.
         default: begin
-          sf_rec.present = present_vector(present & ~requester);
+          if (old_rec.owner_valid && (old_rec.owner != peer_q[pick_sf])) begin
+            dropped = fence_i & ~fence_hold_i & ~peer_bit(old_rec.owner);
+          end
+          sf_rec.present = present_vector(present & ~requester & ~dropped);
           if (old_rec.owner_valid && (old_rec.owner == peer_q[pick_sf])) begin
             sf_rec.owner_valid = 1'b0;
             if (wb_send_q[pick_sf]) begin
@@ -443,16 +458,24 @@ module acb_ht
 
   // snoop jobs are always taken by the gather slot of the same index
   always_comb begin
-    logic [NP-1:0] peers;
-    logic          shared;
-    peers  = '0;
-    shared = 1'b0;
+    logic [    NP-1:0] peers;
+    logic              shared;
+    logic              owner_valid;
+    logic [PEER_W-1:0] owner;
+    peers       = '0;
+    shared      = 1'b0;
+    owner_valid = 1'b0;
+    owner       = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      peers  = peers | (snoop_peers_q[entry] & {NP{pick_job_onehot[entry]}});
-      shared = shared | (pick_job_onehot[entry] && (opcode_q[entry] == OP_RD_SHARED));
+      peers       = peers | (snoop_peers_q[entry] & {NP{pick_job_onehot[entry]}});
+      shared      = shared | (pick_job_onehot[entry] && (opcode_q[entry] == OP_RD_SHARED));
+      owner_valid = owner_valid | (pick_job_onehot[entry] && rec_q[entry].owner_valid);
+      owner       = owner | (rec_q[entry].owner & {PEER_W{pick_job_onehot[entry]}});
     end
-    job_peers_o  = peers;
-    job_opcode_o = shared ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+    job_peers_o       = peers;
+    job_opcode_o      = shared ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+    job_owner_valid_o = owner_valid;
+    job_owner_o       = owner;
   end
 
   assign take_job    = pick_job_valid;
@@ -519,10 +542,13 @@ module acb_ht
   assign alloc_addr_o    = alloc_msg.addr;
 
   // replies to the requesters, with the line when it carries data
-  logic [ENTRIES-1:0] reply_wr_go;
+  logic [ENTRIES-1:0]         reply_wr_go;
+  logic [ENTRIES-1:0][NP-1:0] reply_gone;
 
+  // a fenced peer's copy counts as gone
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_wr_go
     assign reply_wr_go[entry] = (state_q[entry] == HT_WRGO);
+    assign reply_gone[entry]  = gone_q[entry] | fence_i;
   end
 
   acb_ht_reply #(
@@ -543,7 +569,8 @@ module acb_ht
       .owned_i         (owned_q),
       .rec_i           (rec_q),
       .peer_i          (peer_q),
-      .gone_i          (gone_q),
+      .gone_i          (reply_gone),
+      .poison_i        (poison_q),
       .hit_i           (hit_q),
       .req_socket_i    (req_socket_q),
       .req_agent_i     (req_agent_q),
@@ -558,7 +585,8 @@ module acb_ht
       .lb_read_ready_i (lb_read_ready_i[NP-1:0]),
       .lb_read_line_o  (lb_read_line_o[NP-1:0]),
       .lb_read_agent_o (lb_read_agent_o[NP-1:0]),
-      .lb_read_txn_o   (lb_read_txn_o[NP-1:0])
+      .lb_read_txn_o   (lb_read_txn_o[NP-1:0]),
+      .lb_read_poison_o(lb_read_poison_o[NP-1:0])
   );
 
   assign lb_read_keep_mask_o[NP-1:0] = '0;
@@ -741,6 +769,9 @@ module acb_ht
         HT_SF_WAIT: begin
           if (sf_event && sf_rsp_retry_i) begin
             state_d = HT_SF_REQ;
+          end else if (sf_event && sf_rsp_hit_i && (opcode_q[entry] != OP_WB_DIRTY)
+                       && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0)) begin
+            state_d = HT_HOLD;
           end else if (sf_event && is_cacheable_read(opcode_q[entry])) begin
             state_d = (snoop_peers != '0) ? HT_SNOOP : HT_REPLY;
           end else if (sf_event && (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
@@ -748,6 +779,16 @@ module acb_ht
             state_d = HT_HN_REQ;
           end else if (sf_event) begin
             state_d = sf_rsp_hit_i ? HT_WB_HOLD : HT_REPLY;
+          end
+        end
+        // lines a fenced peer may still hold wait for the hold to end
+        HT_HOLD: begin
+          if ((rec_q[entry].present[NP-1:0] & fence_hold_i) == '0) begin
+            if (is_cacheable_read(opcode_q[entry])) begin
+              state_d = (snoop_peers_q[entry] != '0) ? HT_SNOOP : HT_REPLY;
+            end else begin
+              state_d = HT_WB_HOLD;
+            end
           end
         end
         HT_SNOOP: begin
@@ -854,6 +895,7 @@ module acb_ht
         dirty_q[entry]       <= 1'b0;
         owned_q[entry]       <= 1'b0;
         gone_q[entry]        <= '0;
+        poison_q[entry]      <= 1'b0;
         snoop_peers_q[entry] <= '0;
         hn_state_q[entry]    <= ST_I;
         ordered_q[entry]     <= alloc_msg.ordered && (alloc_msg.opcode == OP_WR_DEVICE);
@@ -890,6 +932,7 @@ module acb_ht
         dirty_q[entry] <= gather_dirty_i[entry];
         owned_q[entry] <= gather_owned_i[entry];
         gone_q[entry]  <= gather_gone_i[entry];
+        poison_q[entry] <= gather_poison_i[entry];
       end
       if (take_me_reply && (state_q[entry] == HT_REPLY)) begin
         grant_state_q[entry] <= reply_state_me;

@@ -27,6 +27,7 @@ module acb_ht_reply
     input  logic        [ENTRIES-1:0][     PEER_W-1:0]              peer_i,
     input  logic        [ENTRIES-1:0][         NP-1:0]              gone_i,
     input  logic        [ENTRIES-1:0]                               hit_i,
+    input  logic        [ENTRIES-1:0]                               poison_i,
     input  logic        [ENTRIES-1:0][   SOCKET_W-1:0]              req_socket_i,
     input  logic        [ENTRIES-1:0][    AGENT_W-1:0]              req_agent_i,
     input  logic        [ENTRIES-1:0][      TXN_W-1:0]              req_txn_i,
@@ -42,7 +43,8 @@ module acb_ht_reply
     input  logic     [NP-1:0]              lb_read_ready_i,
     output logic     [NP-1:0][ LINE_W-1:0] lb_read_line_o,
     output logic     [NP-1:0][AGENT_W-1:0] lb_read_agent_o,
-    output logic     [NP-1:0][  TXN_W-1:0] lb_read_txn_o
+    output logic     [NP-1:0][  TXN_W-1:0] lb_read_txn_o,
+    output logic     [NP-1:0]              lb_read_poison_o
 );
 
   `include "acb_assert.svh"
@@ -65,6 +67,7 @@ module acb_ht_reply
     logic                   others;
     logic                   kept;
     logic                   record_m;
+    logic                   poison;
     logic [SOCKET_W-1:0]    req_socket;
     logic [AGENT_W-1:0]     req_agent;
     logic [TXN_W-1:0]       req_txn;
@@ -87,6 +90,7 @@ module acb_ht_reply
           others: (rec_i[entry].present[NP-1:0] & ~peer_bit(peer_i[entry]) & ~gone_i[entry]) != '0,
           kept: hit_i[entry] && ((rec_i[entry].present[NP-1:0] & peer_bit(peer_i[entry])) != '0),
           record_m: rec_i[entry].bridge_state == ST_M,
+          poison: poison_i[entry],
           req_socket: req_socket_i[entry],
           req_agent: req_agent_i[entry],
           req_txn: req_txn_i[entry],
@@ -202,6 +206,7 @@ module acb_ht_reply
     assign lb_read_line_o[link]   = LINE_W'(pick_index);
     assign lb_read_agent_o[link]  = picked.req_agent;
     assign lb_read_txn_o[link]    = picked.req_txn;
+    assign lb_read_poison_o[link] = picked.poison;
 
 `ifndef SYNTHESIS
     `ACB_ASSERT(reply_held,

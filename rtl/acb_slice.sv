@@ -19,6 +19,7 @@ module acb_slice
     input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
     input logic                                  recovery_done_i,
     input logic       [NP-1:0]                   fence_i,
+    input logic       [NP-1:0]                   fence_hold_i,
 
     // containment time base and expired waits: home tracker (0), snoop engine (1), requester (2)
     input  logic [WAIT_CLASSES-1:0]                    step_i,
@@ -27,6 +28,11 @@ module acb_slice
     output logic [             2:0][         NP-1:0]   expire_peers_o,
     output logic [             2:0][LINE_ADDR_W-1:0]   expire_addr_o,
     output logic [             2:0][      TXN_W-1:0]   expire_txn_o,
+
+    // lines poisoned for a fenced owner
+    output logic                                       poison_valid_o,
+    output logic [          PEER_W-1:0]                poison_peer_o,
+    output logic [     LINE_ADDR_W-1:0]                poison_addr_o,
 
     // from the unpackers, per link
     input  logic      [NP-1:0] link_req_valid_i,
@@ -323,6 +329,9 @@ module acb_slice
   logic        [ HT_INDEX_W-1:0]                  job_index;
   logic        [         NP-1:0]                  job_peers;
   acb_opcode_e                                    job_opcode;
+  logic                                           job_owner_valid;
+  logic        [     PEER_W-1:0]                  job_owner;
+  logic        [ HT_ENTRIES-1:0]                  gather_poison;
   logic        [ HT_ENTRIES-1:0]                  gather_done;
   logic        [ HT_ENTRIES-1:0]                  gather_dirty;
   logic        [ HT_ENTRIES-1:0]                  gather_owned;
@@ -354,6 +363,7 @@ module acb_slice
       .ht_quota_i         (ht_quota_i),
       .weight_i           (weight_i),
       .fence_i            (fence_i),
+      .fence_hold_i       (fence_hold_i),
       .step_i             (step_i),
       .steps_i            (steps_i),
       .expire_valid_o     (expire_valid_o[0]),
@@ -375,6 +385,7 @@ module acb_slice
       .lb_read_line_o     (lb_read_line[NP:0]),
       .lb_read_agent_o    (lb_read_agent[NP:0]),
       .lb_read_txn_o      (lb_read_txn[NP:0]),
+      .lb_read_poison_o   (lb_read_poison[NP:0]),
       .lb_read_keep_mask_o(lb_read_keep_mask[NP:0]),
       .link_rsp_valid_o   (ht_link_rsp_valid_out),
       .link_rsp_msg_o     (ht_link_rsp_msg_out),
@@ -411,10 +422,13 @@ module acb_slice
       .job_index_o        (job_index),
       .job_peers_o        (job_peers),
       .job_opcode_o       (job_opcode),
+      .job_owner_valid_o  (job_owner_valid),
+      .job_owner_o        (job_owner),
       .gather_done_i      (gather_done),
       .gather_dirty_i     (gather_dirty),
       .gather_owned_i     (gather_owned),
       .gather_gone_i      (gather_gone),
+      .gather_poison_i    (gather_poison),
       .entry_addr_o       (entry_addr),
       .entry_hold_o       (entry_hold),
       .entry_wb_o         (entry_wb),
@@ -436,8 +450,6 @@ module acb_slice
       .ord_issue_o        (ord_issue_o)
   );
 
-  assign lb_read_poison[NP:0] = '0;
-
   acb_snp #(
       .NUM_SOCKETS(NUM_SOCKETS),
       .HT_DEPTH   (HT_DEPTH),
@@ -452,20 +464,27 @@ module acb_slice
       .socket_id_i        (socket_id_i),
       .recovery_done_i    (recovery_done_i),
       .fence_i            (fence_i),
+      .fence_hold_i       (fence_hold_i),
       .step_i             (step_i),
       .steps_i            (steps_i),
       .expire_valid_o     (expire_valid_o[1]),
       .expire_peers_o     (expire_peers_o[1]),
       .expire_addr_o      (expire_addr_o[1]),
       .expire_txn_o       (expire_txn_o[1]),
+      .poison_valid_o     (poison_valid_o),
+      .poison_peer_o      (poison_peer_o),
+      .poison_addr_o      (poison_addr_o),
       .job_valid_i        (job_valid),
       .job_index_i        (job_index),
       .job_peers_i        (job_peers),
       .job_opcode_i       (job_opcode),
+      .job_owner_valid_i  (job_owner_valid),
+      .job_owner_i        (job_owner),
       .gather_done_o      (gather_done),
       .gather_dirty_o     (gather_dirty),
       .gather_owned_o     (gather_owned),
       .gather_gone_o      (gather_gone),
+      .gather_poison_o    (gather_poison),
       .ht_addr_i          (entry_addr),
       .ht_hold_i          (entry_hold),
       .ht_wb_i            (entry_wb),

@@ -21,22 +21,29 @@ module acb_snp
     input logic [SOCKET_W-1:0] socket_id_i,
     input logic                recovery_done_i,
     input logic [      NP-1:0] fence_i,
+    input logic [      NP-1:0] fence_hold_i,
     input logic [WAIT_CLASSES-1:0]                   step_i,
     input logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
     output logic                                     expire_valid_o,
     output logic [          NP-1:0]                  expire_peers_o,
     output logic [ LINE_ADDR_W-1:0]                  expire_addr_o,
     output logic [       TXN_W-1:0]                  expire_txn_o,
+    output logic                                     poison_valid_o,
+    output logic [      PEER_W-1:0]                  poison_peer_o,
+    output logic [ LINE_ADDR_W-1:0]                  poison_addr_o,
 
     // gather jobs from the home tracker, one slot per tracker entry
     input  logic                                 job_valid_i,
     input  logic        [HT_INDEX_W-1:0]         job_index_i,
     input  logic        [        NP-1:0]         job_peers_i,
     input  acb_opcode_e                          job_opcode_i,
+    input  logic                                 job_owner_valid_i,
+    input  logic        [    PEER_W-1:0]         job_owner_i,
     output logic        [HT_ENTRIES-1:0]         gather_done_o,
     output logic        [HT_ENTRIES-1:0]         gather_dirty_o,
     output logic        [HT_ENTRIES-1:0]         gather_owned_o,
     output logic        [HT_ENTRIES-1:0][NP-1:0] gather_gone_o,
+    output logic        [HT_ENTRIES-1:0]         gather_poison_o,
 
     // home tracker entries, as seen by home-node snoops
     input  logic [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] ht_addr_i,
@@ -139,7 +146,9 @@ module acb_snp
     EVICT_HN_REQ,
     EVICT_HN_WAIT,
     EVICT_HN_DATA,
-    EVICT_HN_COMP
+    EVICT_HN_COMP,
+    DIE_HOLD,
+    EVICT_HOLD
   } own_state_e;
 
   typedef enum logic [1:0] {
@@ -157,6 +166,9 @@ module acb_snp
   logic        [    ENTRIES-1:0]                  start;
   logic        [    ENTRIES-1:0][         NP-1:0] start_peers;
   acb_opcode_e [    ENTRIES-1:0]                  start_opcode;
+  logic        [    ENTRIES-1:0]                  start_owner_valid;
+  logic        [    ENTRIES-1:0][     PEER_W-1:0] start_owner;
+  logic        [    ENTRIES-1:0]                  poison;
   logic        [    ENTRIES-1:0]                  done;
   logic        [    ENTRIES-1:0]                  dirty;
   logic        [    ENTRIES-1:0]                  owned;
@@ -175,11 +187,15 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
+  logic        [DIE_ENTRIES-1:0]                  die_poison;
   logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
   logic        [DIE_ENTRIES-1:0]                  die_dirty;
   logic        [DIE_ENTRIES-1:0]                  die_owned;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_gone;
   logic        [   VB_DEPTH-1:0]                  evict_dirty_q;
+  logic        [   VB_DEPTH-1:0]                  evict_poison_q;
+  acb_sf_rec_t [   VB_DEPTH-1:0]                  evict_rec_q;
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
@@ -213,6 +229,8 @@ module acb_snp
       .start_peers_i   (start_peers),
       .start_opcode_i  (start_opcode),
       .slot_addr_i     (slot_addr),
+      .start_owner_valid_i(start_owner_valid),
+      .start_owner_i   (start_owner),
       .link_snp_valid_o(link_snp_valid_o),
       .link_snp_msg_o  (link_snp_msg_o),
       .link_snp_ready_i(link_snp_ready_i),
@@ -223,7 +241,11 @@ module acb_snp
       .done_o          (done),
       .dirty_o         (dirty),
       .owned_o         (owned),
-      .gone_o          (gone)
+      .gone_o          (gone),
+      .poison_o        (poison),
+      .poison_valid_o  (poison_valid_o),
+      .poison_peer_o   (poison_peer_o),
+      .poison_addr_o   (poison_addr_o)
   );
 
   // Writebacks of a line whose snoop has read the record hold their own record read, and with
@@ -244,18 +266,22 @@ module acb_snp
     assign die_dirty[die] = die_gathered_q[die] && dirty[DIE_BASE+die];
     assign die_owned[die] = die_gathered_q[die] && owned[DIE_BASE+die];
     assign die_gone[die]  = die_gathered_q[die] ? gone[DIE_BASE+die] : '0;
+    assign die_poison[die] = die_gathered_q[die] && poison[DIE_BASE+die];
   end
 
   for (genvar slot = 0; slot < HT_ENTRIES; slot++) begin : g_job
     assign start[slot]        = job_valid_i && (job_index_i == HT_INDEX_W'(slot));
     assign start_peers[slot]  = job_peers_i;
     assign start_opcode[slot] = job_opcode_i;
+    assign start_owner_valid[slot] = job_owner_valid_i;
+    assign start_owner[slot] = job_owner_i;
   end
 
   assign gather_done_o  = done[HT_ENTRIES-1:0];
   assign gather_dirty_o = dirty[HT_ENTRIES-1:0];
   assign gather_owned_o = owned[HT_ENTRIES-1:0];
   assign gather_gone_o  = gone[HT_ENTRIES-1:0];
+  assign gather_poison_o = poison[HT_ENTRIES-1:0];
 
   // shared requests of the own entries
   logic [  OWN-1:0] want_sf;
@@ -353,7 +379,8 @@ module acb_snp
     end else if ((pick_sf < OWN_W'(DIE_ENTRIES))
                  && (die_msg_q[sf_die].opcode == OP_SNP_SHARED)) begin
       sf_rec                 = die_rec_q[sf_die];
-      sf_rec.present[NP-1:0] = die_rec_q[sf_die].present[NP-1:0] & ~die_gone[sf_die];
+      sf_rec.present[NP-1:0] = die_rec_q[sf_die].present[NP-1:0] & ~die_gone[sf_die]
+                               & ~(fence_i & ~fence_hold_i);
       sf_rec.owner_valid     = die_rec_q[sf_die].owner_valid && die_owned[sf_die];
       sf_rec.bridge_state    = die_owned[sf_die] ? ST_O : ST_S;
     end
@@ -503,7 +530,13 @@ module acb_snp
     lb_read_line_o   = die_line_q[resp_die];
     lb_read_agent_o  = die_msg_q[resp_die].agent;
     lb_read_txn_o    = die_msg_q[resp_die].txn;
-    lb_read_poison_o = (die_source_q[resp_die] == SOURCE_POISON);
+    case (die_source_q[resp_die])
+      SOURCE_POISON: lb_read_poison_o = 1'b1;
+      SOURCE_OWN: lb_read_poison_o = die_poison[resp_die];
+      SOURCE_EVICT:
+      lb_read_poison_o = evict_poison_q[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
+      default: lb_read_poison_o = 1'b0;
+    endcase
     if (take_resp && resp_data) begin
       lb_read_valid_o = 1'b1;
     end else if (take_hn_data) begin
@@ -511,7 +544,7 @@ module acb_snp
       lb_read_line_o   = LINE_W'(EVICT_BASE) + LINE_W'(hn_data_evict);
       lb_read_agent_o  = evict_hn_agent_q[hn_data_evict];
       lb_read_txn_o    = evict_hn_txn_q[hn_data_evict];
-      lb_read_poison_o = 1'b0;
+      lb_read_poison_o = evict_poison_q[hn_data_evict];
     end
   end
 
@@ -626,7 +659,8 @@ module acb_snp
         for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
           if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
             case (own_state_q[DIE_ENTRIES+evict])
-              EVICT_READY, EVICT_SF_REQ, EVICT_SF_WAIT, OWN_GATHER: evict_running = 1'b1;
+              EVICT_READY, EVICT_SF_REQ, EVICT_SF_WAIT, EVICT_HOLD, OWN_GATHER:
+              evict_running = 1'b1;
               EVICT_HN_REQ, EVICT_HN_WAIT, EVICT_HN_DATA, EVICT_HN_COMP, OWN_REC_REQ,
               OWN_REC_WAIT: begin
                 evict_answer = 1'b1;
@@ -674,10 +708,18 @@ module acb_snp
           DIE_SF_WAIT: begin
             if (sf_event && sf_rsp_retry_i) begin
               state_d = DIE_SF_REQ;
+            end else if (sf_event && sf_rsp_hit_i
+                         && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0)) begin
+              state_d = DIE_HOLD;
             end else if (sf_event && sf_rsp_hit_i) begin
               state_d = (peers != '0) ? OWN_GATHER : OWN_REC_REQ;
             end else if (sf_event) begin
               state_d = DIE_RESP;
+            end
+          end
+          DIE_HOLD: begin
+            if ((die_rec_q[own].present[NP-1:0] & fence_hold_i) == '0) begin
+              state_d = (die_peers_q[own] != '0) ? OWN_GATHER : OWN_REC_REQ;
             end
           end
           OWN_GATHER: begin
@@ -738,8 +780,9 @@ module acb_snp
           end
         end
         if ((own_state_q[own] == DIE_SF_WAIT) && sf_event && !sf_rsp_retry_i) begin
-          die_hit_q[own] <= sf_rsp_hit_i;
-          die_rec_q[own] <= sf_rsp_rec_i;
+          die_hit_q[own]   <= sf_rsp_hit_i;
+          die_rec_q[own]   <= sf_rsp_rec_i;
+          die_peers_q[own] <= peers;
           if (!sf_rsp_hit_i) begin
             die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
           end else if (wb_owner) begin
@@ -763,8 +806,13 @@ module acb_snp
         end
       end
 
-      assign start[SLOT] = (own_state_q[own] == DIE_SF_WAIT) && (state_d == OWN_GATHER);
-      assign start_peers[SLOT] = peers;
+      assign start[SLOT] = ((own_state_q[own] == DIE_SF_WAIT) || (own_state_q[own] == DIE_HOLD))
+                           && (state_d == OWN_GATHER);
+      assign start_peers[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_peers_q[own] : peers;
+      assign start_owner_valid[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner_valid
+                                                                      : sf_rsp_rec_i.owner_valid;
+      assign start_owner[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner
+                                                                : sf_rsp_rec_i.owner;
       assign start_opcode[SLOT] = (die_msg_q[own].opcode == OP_SNP_SHARED) ? OP_SNP_SHARED
                                                                              : OP_SNP_UNIQUE;
       assign want_sf[own]       = (own_state_q[own] == DIE_SF_REQ)
@@ -819,7 +867,8 @@ module acb_snp
         for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
           if ((own_addr_q[die] == own_addr_q[own])
               && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
-                  || (own_state_q[die] == OWN_GATHER) || (own_state_q[die] == OWN_REC_REQ)
+                  || (own_state_q[die] == DIE_HOLD) || (own_state_q[die] == OWN_GATHER)
+                  || (own_state_q[die] == OWN_REC_REQ)
                   || (own_state_q[die] == OWN_REC_WAIT))) begin
             snoop_active = 1'b1;
           end
@@ -859,8 +908,16 @@ module acb_snp
           EVICT_SF_WAIT: begin
             if (sf_rsp_valid_i && (sf_rsp_index_i == ME) && sf_rsp_retry_i) begin
               state_d = EVICT_SF_REQ;
+            end else if (sf_event && sf_rsp_hit_i
+                         && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0)) begin
+              state_d = EVICT_HOLD;
             end else if (sf_event) begin
               state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
+            end
+          end
+          EVICT_HOLD: begin
+            if ((evict_rec_q[EVICT].present[NP-1:0] & fence_hold_i) == '0) begin
+              state_d = (evict_rec_q[EVICT].present[NP-1:0] != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
           OWN_GATHER: begin
@@ -908,11 +965,16 @@ module acb_snp
 
       always_ff @(posedge clk_i) begin
         if (created) begin
-          own_addr_q[own]      <= sf_evict_addr_i;
-          evict_dirty_q[EVICT] <= 1'b0;
+          own_addr_q[own]       <= sf_evict_addr_i;
+          evict_dirty_q[EVICT]  <= 1'b0;
+          evict_poison_q[EVICT] <= 1'b0;
+        end
+        if ((own_state_q[own] == EVICT_SF_WAIT) && sf_event) begin
+          evict_rec_q[EVICT] <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
         end
         if ((own_state_q[own] == OWN_GATHER) && done[SLOT]) begin
-          evict_dirty_q[EVICT] <= dirty[SLOT];
+          evict_dirty_q[EVICT]  <= dirty[SLOT];
+          evict_poison_q[EVICT] <= poison[SLOT];
         end
         if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
           evict_hn_agent_q[EVICT] <= hn_msg.agent;
@@ -921,8 +983,15 @@ module acb_snp
       end
 
       assign evict_addr[EVICT] = own_addr_q[own];
-      assign start[SLOT] = (own_state_q[own] == EVICT_SF_WAIT) && sf_event && (peers != '0);
-      assign start_peers[SLOT] = peers;
+      assign start[SLOT] = ((own_state_q[own] == EVICT_SF_WAIT) || (own_state_q[own] == EVICT_HOLD))
+                           && (state_d == OWN_GATHER);
+      assign start_peers[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].present[NP-1:0]
+                                                                  : peers;
+      assign start_owner_valid[SLOT] = (own_state_q[own] == EVICT_HOLD)
+                                       ? evict_rec_q[EVICT].owner_valid
+                                       : (sf_rsp_hit_i && sf_rsp_rec_i.owner_valid);
+      assign start_owner[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].owner
+                                                                  : sf_rsp_rec_i.owner;
       assign start_opcode[SLOT] = OP_SNP_INV;
       assign want_sf[own] = (own_state_q[own] == EVICT_SF_REQ) || (own_state_q[own] == OWN_REC_REQ);
       assign want_resp[own] = 1'b0;

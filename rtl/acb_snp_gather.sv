@@ -27,6 +27,8 @@ module acb_snp_gather
     input logic        [SLOTS-1:0][         NP-1:0] start_peers_i,
     input acb_opcode_e [SLOTS-1:0]                  start_opcode_i,
     input logic        [SLOTS-1:0][LINE_ADDR_W-1:0] slot_addr_i,
+    input logic        [SLOTS-1:0]                  start_owner_valid_i,
+    input logic        [SLOTS-1:0][     PEER_W-1:0] start_owner_i,
 
     // snoops out, answers and beats back
     output logic     [   NP-1:0]             link_snp_valid_o,
@@ -41,7 +43,13 @@ module acb_snp_gather
     output logic [SLOTS-1:0]         done_o,
     output logic [SLOTS-1:0]         dirty_o,
     output logic [SLOTS-1:0]         owned_o,
-    output logic [SLOTS-1:0][NP-1:0] gone_o
+    output logic [SLOTS-1:0][NP-1:0] gone_o,
+    output logic [SLOTS-1:0]         poison_o,
+
+    // lines poisoned for a fenced owner, one per cycle
+    output logic                   poison_valid_o,
+    output logic [     PEER_W-1:0] poison_peer_o,
+    output logic [LINE_ADDR_W-1:0] poison_addr_o
 );
 
   `include "acb_assert.svh"
@@ -63,6 +71,11 @@ module acb_snp_gather
   logic        [SLOTS-1:0][     NP-1:0] data_link_q;
   logic        [SLOTS-1:0]              cut_q;
   logic        [SLOTS-1:0]              lost_q;
+  logic        [SLOTS-1:0]              owner_valid_q;
+  logic        [SLOTS-1:0][ PEER_W-1:0] owner_q;
+  logic        [SLOTS-1:0]              poison_q;
+  logic        [SLOTS-1:0]              report_q;
+  logic        [SLOTS-1:0]              report_take;
 
 
   // snoop issue, per link
@@ -191,6 +204,8 @@ module acb_snp_gather
     logic [NP-1:0] fenced_pending;
     logic          data_answer;
     logic [NP-1:0] data_link;
+    logic [NP-1:0] owner_bit;
+    logic          poison_new;
 
     always_comb begin
       answered       = '0;
@@ -238,8 +253,16 @@ module acb_snp_gather
     assign data_fenced = data_valid_q[slot] && ((data_link_q[slot] & fence_i) != '0);
     assign data_live = data_valid_q[slot] && ((data_link_q[slot] & fence_i) == '0);
     assign beats_done = (got_q[slot] == expect_q[slot]) || (cut_q[slot] && !data_live);
+
+    // A fenced owner that still owes its answer or its beats is taken as a dirty answer of state
+    // I with poisoned data. The slot completes only once the line has been reported.
+    assign owner_bit = owner_valid_q[slot] ? (NP'(1) << owner_q[slot]) : '0;
+    assign poison_new = active_q[slot] && !poison_q[slot]
+                        && (((owner_bit & fenced_pending) != '0)
+                            || (data_fenced && (got_q[slot] != expect_q[slot])
+                                && ((data_link_q[slot] & owner_bit) != '0)));
     assign complete = active_q[slot] && (send_q[slot] == '0) && (pending_q[slot] == '0)
-                      && beats_done;
+                      && beats_done && !poison_new && !report_q[slot];
 
     assign timer_peers[slot] = ((pending_q[slot] & ~send_q[slot])
                                 | ((data_live && (got_q[slot] != expect_q[slot])) ? data_link_q[slot] : '0))
@@ -259,14 +282,23 @@ module acb_snp_gather
         done_q[slot]    <= 1'b0;
         expect_q[slot]  <= '0;
         got_q[slot]     <= '0;
+        poison_q[slot]  <= 1'b0;
+        report_q[slot]  <= 1'b0;
       end else begin
         done_q[slot] <= complete;
+        if (poison_new) begin
+          poison_q[slot] <= 1'b1;
+          report_q[slot] <= 1'b1;
+        end else if (report_take[slot]) begin
+          report_q[slot] <= 1'b0;
+        end
         if (start_i[slot]) begin
           data_valid_q[slot] <= 1'b0;
           cut_q[slot]        <= 1'b0;
           lost_q[slot]       <= 1'b0;
+          poison_q[slot]     <= 1'b0;
           active_q[slot]  <= 1'b1;
-          send_q[slot]    <= start_peers_i[slot];
+          send_q[slot]    <= start_peers_i[slot] & ~fence_i;
           pending_q[slot] <= start_peers_i[slot];
           expect_q[slot]  <= '0;
           got_q[slot]     <= '0;
@@ -296,14 +328,18 @@ module acb_snp_gather
 
     always_ff @(posedge clk_i) begin
       if (start_i[slot]) begin
-        opcode_q[slot] <= start_opcode_i[slot];
-        dirty_q[slot]  <= 1'b0;
-        owned_q[slot]  <= 1'b0;
-        gone_q[slot]   <= '0;
+        opcode_q[slot]      <= start_opcode_i[slot];
+        dirty_q[slot]       <= 1'b0;
+        owned_q[slot]       <= 1'b0;
+        gone_q[slot]        <= '0;
+        owner_valid_q[slot] <= start_owner_valid_i[slot]
+                               && ((start_peers_i[slot] & (NP'(1) << start_owner_i[slot])) != '0);
+        owner_q[slot]       <= start_owner_i[slot];
       end else begin
         dirty_q[slot] <= dirty_q[slot] || answered_dirty;
         owned_q[slot] <= owned_q[slot] || answered_owned;
-        gone_q[slot]  <= gone_q[slot] | answered_gone | (pending_q[slot] & fence_i);
+        gone_q[slot]  <= gone_q[slot] | answered_gone | (pending_q[slot] & fence_i)
+                         | (poison_new ? owner_bit : '0);
       end
     end
 
@@ -315,13 +351,74 @@ module acb_snp_gather
       `ACB_ASSERT(no_beat_for_idle_slot, (beat_count != '0) |-> active_q[slot])
     end
     `ACB_ASSERT(beats_bounded, got_q[slot] <= 3'd6)
+    `ACB_ASSERT(report_while_active, report_q[slot] |-> active_q[slot])
 `endif
   end
 
-  assign done_o  = done_q;
-  assign dirty_o = dirty_q & ~lost_q;
-  assign owned_o = owned_q;
-  assign gone_o  = gone_q;
+  // a poisoned owner gave up the line
+  assign done_o   = done_q;
+  assign dirty_o  = (dirty_q & ~lost_q) | poison_q;
+  assign owned_o  = owned_q & ~poison_q;
+  assign gone_o   = gone_q;
+  assign poison_o = poison_q;
+
+  // poison reports
+  logic                   report_valid;
+  logic [      SLOTS-1:0] report_onehot;
+  logic [     PEER_W-1:0] report_peer_d;
+  logic [LINE_ADDR_W-1:0] report_addr_d;
+  logic                   report_valid_q;
+  logic [     PEER_W-1:0] report_peer_q;
+  logic [LINE_ADDR_W-1:0] report_addr_q;
+
+  // the fields are read through the one-hot pick
+  // verilator lint_off PINCONNECTEMPTY
+  acb_rr_pick #(
+      .N(SLOTS)
+  ) u_report_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (report_q),
+      .take_i  (report_valid),
+      .valid_o (report_valid),
+      .index_o (),
+      .onehot_o(report_onehot)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign report_take = report_onehot & {SLOTS{report_valid}};
+
+  always_comb begin
+    logic [LINE_ADDR_W-1:0] addr;
+    logic [     PEER_W-1:0] peer;
+    addr = '0;
+    peer = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      addr = addr | (slot_addr_i[slot] & {LINE_ADDR_W{report_onehot[slot]}});
+      peer = peer | (owner_q[slot] & {PEER_W{report_onehot[slot]}});
+    end
+    report_addr_d = addr;
+    report_peer_d = peer;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= report_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_valid) begin
+      report_peer_q <= report_peer_d;
+      report_addr_q <= report_addr_d;
+    end
+  end
+
+  assign poison_valid_o = report_valid_q;
+  assign poison_peer_o  = report_peer_q;
+  assign poison_addr_o  = report_addr_q;
 
 `ifndef SYNTHESIS
   for (genvar link = 0; link < NP; link++) begin : g_check_link

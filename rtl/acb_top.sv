@@ -96,10 +96,7 @@ module acb_top
   // containment
   logic [NP-1:0] fenced;
   logic [NP-1:0] sw_fence;
-  // verilator lint_off UNUSEDSIGNAL
-  // the hold of fenced lines is not connected yet
   logic [NP-1:0] held;
-  // verilator lint_on UNUSEDSIGNAL
   logic [WAIT_CLASSES-1:0] wait_step;
   logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] wait_steps;
   logic [NUM_SLICES*3-1:0] expire_valid;
@@ -536,12 +533,16 @@ module acb_top
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .fence_i         (fenced),
+      .fence_hold_i    (held),
       .step_i          (wait_step),
       .steps_i         (wait_steps),
       .expire_valid_o  (expire_valid[s*3+:3]),
       .expire_peers_o  (expire_peers[s*3+:3]),
       .expire_addr_o   (expire_addr[s*3+:3]),
       .expire_txn_o    (expire_txn[s*3+:3]),
+      .poison_valid_o  (poison_valid[s]),
+      .poison_peer_o   (poison_peer[s]),
+      .poison_addr_o   (poison_addr[s]),
       .link_req_valid_i(link_req_valid_in),
       .link_req_msg_i  (fup_req_msg),
       .link_req_ready_o(link_req_ready_out),
@@ -598,11 +599,6 @@ module acb_top
       .ord_sent_src_o   (ord_sent_src[s])
     );
   end
-
-  // poison reports come with the poison of fenced owners
-  assign poison_valid = '0;
-  assign poison_peer  = '0;
-  assign poison_addr  = '0;
 
   // ordered writes of both slices released to the home node in number order
   acb_icb_home #(
