@@ -461,6 +461,55 @@ the snoops it still has to send and the answers it expects, as an answer of
 state I. If the fenced peer had announced data whose beats are missing, the
 slot completes without them and reports no dirty data.
 
+Poison
+~~~~~~
+
+Each gather slot is started with the owner named by the record it snoops
+from, and the owner is kept only when it is among the peers to snoop. When a
+fence finds that owner still owing its answer, or owing beats it announced,
+the slot takes it as a dirty answer of state I and marks itself poisoned. A
+peer fenced before the slot starts is never snooped and is caught the same
+way in the slot's first cycle. The results then read as dirty, not owned and
+with the owner gone, so the grant, the writeback to the HN and the answer to
+the HN follow their usual tables. The reader that sends the line (the reply
+reader of a home entry, the answer reader of an on-die snoop, or the
+writeback reader of an eviction, also when an on-die snoop is answered from
+the eviction's buffer) asks the line buffer for poisoned beats of zero data.
+
+A poisoned slot completes only after its line has been reported, so the
+address is still held when the report is made. A round-robin pick over the
+slots reports one line per slice and cycle to the containment unit, which
+counts it in POISONED and logs it with code 7. The record write that follows
+removes the owner, so a line is poisoned once.
+
+Record writes drop fenced peers from the presence bits once their hold has
+ended. While the hold runs, a record written by a read or a snoop keeps the
+fenced peer's presence bit, because the record write of a read that was
+granted just before the fence would otherwise release the line from the hold.
+A writeback does not take the owner's answer, so it keeps a fenced owner and
+its presence bit, and the poison is left to the next read, eviction or on-die
+snoop. The grant state counts a fenced peer's presence bit as clear.
+
+Hold of fenced lines
+~~~~~~~~~~~~~~~~~~~~
+
+The unit keeps one hold bit per peer. It is set at the fence and falls at the
+Q-th tick after it, Q being the slack that the remote-home limit leaves above
+the home side's worst case. A home entry, an on-die snoop or an eviction whose
+snoop-filter lookup finds a held peer present moves to a hold state
+(``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the record it read, and it
+resumes where it would have gone once no peer of that record is held. A
+writeback whose WR_GO has already gone is not held. The hold state sends
+nothing, is not timed and asks no scheduler, so entries of other lines pass a
+held one, and it ends within Q ticks because a hold bit never rises again.
+Transactions on the same line wait behind the held one in the sequencer, and
+an on-die snoop of the line waits as it does for any read after its HN grant.
+
+A held on-die snoop keeps its snoop-engine entry, and a held eviction keeps
+its victim-buffer record. With four on-die snoop entries per slice, four held
+on-die snoops stop the intake of HN snoops until the hold ends, and held
+evictions that fill the victim buffer make allocations retry.
+
 Timers
 ~~~~~~
 
@@ -474,10 +523,6 @@ one expiry per tracker and cycle, with the line, the entry id and the peers
 waited on. The requester tracker times its home, the home tracker a peer's
 ACK or write data and the HN, and the gather the snooped peers that have not
 answered in full. Six sources reach the unit, three per slice.
-
-The hold of lines that a fenced peer may still cache is counted in ticks per
-peer from the fence, over the slack that the remote-home limit leaves above
-the home side's worst case.
 
 Pipelining
 ----------
