@@ -390,32 +390,34 @@ module acb_ht
       sf_op = SF_OP_LOOKUP;
     end else begin
       case (opcode_q[pick_sf])
+        // a fenced owner stays in the record until a transaction takes its answer as poison
         OP_RD_SHARED: begin
-          sf_rec.present = present_vector(((present & ~gone_q[pick_sf]) | requester) & ~dropped);
           if (owned_q[pick_sf]) begin
             sf_rec.owner_valid = 1'b1;
-          end else if (((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_O)
-                        || (grant_state_q[pick_sf] == ST_M)) && ((requester & dropped) == '0)) begin
+          end else if ((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_O)
+                       || (grant_state_q[pick_sf] == ST_M)) begin
             sf_rec.owner_valid = 1'b1;
             sf_rec.owner       = peer_q[pick_sf];
           end else begin
             sf_rec.owner_valid = 1'b0;
           end
+          if (sf_rec.owner_valid) begin
+            dropped = dropped & ~peer_bit(sf_rec.owner);
+          end
+          sf_rec.present = present_vector(((present & ~gone_q[pick_sf]) | requester) & ~dropped);
           sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
                                 ? ST_M : hn_state_q[pick_sf];
         end
         OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
-          sf_rec.present = present_vector(requester & ~dropped);
-          sf_rec.owner_valid = ((requester & dropped) == '0);
+          sf_rec.present = present_vector(requester);
+          sf_rec.owner_valid = 1'b1;
           sf_rec.owner = peer_q[pick_sf];
           sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
                                 ? ST_M : hn_state_q[pick_sf];
         end
-        // A writeback does not take a fenced owner's answer, so that owner stays in the record
-        // until a later transaction poisons the line.
         default: begin
-          if (old_rec.owner_valid && (old_rec.owner != peer_q[pick_sf])) begin
-            dropped = fence_i & ~fence_hold_i & ~peer_bit(old_rec.owner);
+          if (old_rec.owner_valid) begin
+            dropped = dropped & ~peer_bit(old_rec.owner);
           end
           sf_rec.present = present_vector(present & ~requester & ~dropped);
           if (old_rec.owner_valid && (old_rec.owner == peer_q[pick_sf])) begin
