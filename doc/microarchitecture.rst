@@ -483,12 +483,14 @@ counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
 
 Record writes drop fenced peers from the presence bits once their hold has
-ended. While the hold runs, a record written by a read or a snoop keeps the
-fenced peer's presence bit, because the record write of a read that was
-granted just before the fence would otherwise release the line from the hold.
-A writeback does not take the owner's answer, so it keeps a fenced owner and
-its presence bit, and the poison is left to the next read, eviction or on-die
-snoop. The grant state counts a fenced peer's presence bit as clear.
+ended. While the hold runs, a record write keeps the fenced peer's presence
+bit, because the record write of a read that was granted just before the
+fence would otherwise release the line from the hold. A fenced owner stays in
+the record with its presence bit until a transaction takes its answer as
+poison. This covers a writeback of another peer, which does not take the
+owner's answer, and the record write of the fenced peer's own read whose ACK
+wait ended at the fence, after which its copy may be dirty. The grant state
+counts a fenced peer's presence bit as clear.
 
 Hold of fenced lines
 ~~~~~~~~~~~~~~~~~~~~
