@@ -982,6 +982,8 @@ module acb_ht
                 sf_event |-> ((state_q[entry] == HT_SF_WAIT) || (state_q[entry] == HT_WB_READ_WAIT)
                               || (state_q[entry] == HT_REC_WAIT)))
     `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
+    `ACB_ASSERT(hold_for_fenced,
+                (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
     `ACB_ASSERT(no_beat_for_idle_entry,
                 (written != beats_q[entry])
                 |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_DATA_WAIT)

@@ -822,6 +822,12 @@ module acb_snp
       assign want_hn_req[own] = 1'b0;
       assign want_hn_data[own] = 1'b0;
 
+`ifndef SYNTHESIS
+      `ACB_ASSERT(die_hold_for_fenced,
+                  (own_state_q[own] == DIE_HOLD)
+                  |-> ((die_rec_q[own].present[NP-1:0] & fence_i) != '0))
+`endif
+
     end else begin : g_evict
       localparam logic [VB_W-1:0] EVICT = VB_W'(own - DIE_ENTRIES);
       localparam logic [SEQ_ID_W-1:0] SEQ_ID = SEQ_ID_W'(HT_ENTRIES + own - DIE_ENTRIES);
@@ -1000,6 +1006,9 @@ module acb_snp
 
 `ifndef SYNTHESIS
       `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))
+      `ACB_ASSERT(evict_hold_for_fenced,
+                  (own_state_q[own] == EVICT_HOLD)
+                  |-> ((evict_rec_q[EVICT].present[NP-1:0] & fence_i) != '0))
       `ACB_ASSERT(
           evict_hn_expected,
           hn_event |-> ((own_state_q[own] == EVICT_HN_WAIT) || (own_state_q[own] == EVICT_HN_COMP)))
