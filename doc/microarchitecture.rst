@@ -88,7 +88,8 @@ forward to the same slice in one cycle are served in round robin and the
 others hold for a cycle. A resend that holds a reservation needs no quota. Other
 requests allocate from the slice's quota only when no credit grant takes it in
 the same cycle, because the quota pool takes one allocation per cycle. Routing
-errors leave one per cycle, because the error count takes one pulse.
+errors leave one per cycle, because the error count takes one pulse. Each error
+is passed to the register log with the address, txn and agent of its request.
 
 Retried requesters are kept per home in a queue of 64 records, which takes one
 push per lane per cycle in lane order. Past that, they are counted per agent
@@ -142,8 +143,8 @@ accepted. Slot quotas use the QoS block of the trackers without weights, with
 one class per home and one for fences and routing errors. A released COMP
 carries its slot in ``rtxn`` (unit RT), except for a write ended by the
 routing check, whose COMP carries ``rtxn`` 0 like every other routing-error
-COMP. That write is counted as a routing error when its COMP is released, so
-the register log sees routing errors and their COMPs in the same order.
+COMP. That write is counted as a routing error when the buffer accepts it,
+because the slot keeps no address for the register log.
 
 The port presents one ordered request per cycle to the buffer, the lanes with
 an ordered request at admission in round robin. A lane is presented only while

@@ -86,8 +86,11 @@ module acb_odp
     input logic [NUM_SLICES-1:0]                ord_sent_valid_i,
     input logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src_i,
 
-    // routing errors, retries and grants
-    output logic route_err_o
+    // routing errors, one per cycle, with the failed request
+    output logic                   route_err_o,
+    output logic [LINE_ADDR_W-1:0] route_err_addr_o,
+    output logic [      TXN_W-1:0] route_err_txn_o,
+    output logic [    AGENT_W-1:0] route_err_agent_o
 );
 
   `include "acb_assert.svh"
@@ -133,6 +136,10 @@ module acb_odp
   logic      [         NP-1:0]                                 reject_request;
   logic      [         NP-1:0]                                 reject;
   logic      [         NP-1:0]                                 reject_grant;
+  // only the logged fields are read
+  // verilator lint_off UNUSEDSIGNAL
+  acb_msg_t                                                    reject_msg;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [         NP-1:0]                                 record_full;
 
   // ordered writes and fences, one lane per cycle to the commit buffer
@@ -858,13 +865,11 @@ module acb_odp
   assign ord_any     = (ord_lane != '0);
   assign ord_fence   = (ord_msg.opcode == OP_FENCE);
   assign ord_write   = !ord_fence;
-  // A write ended by the routing check is counted when its COMP is released, so its count and
-  // its COMP keep the order of the other routing errors. Nothing is shown in that cycle, because
-  // a stale stamp would count a second error.
-  assign ord_present = ord_any && !release_route_err
-                    && (ord_fence || ord_error || !ord_entry_free || ord_entry_now);
+  // A write with a routing error is counted when the commit buffer takes it, although its COMP is
+  // released later in stamp order, so the log gets its address from the request.
+  assign ord_present = ord_any && (ord_fence || ord_error || !ord_entry_free || ord_entry_now);
   assign ord_forward = ord_accept && ord_write && !ord_error;
-  assign ord_err_now = (ord_present && ord_stale) || release_route_err;
+  assign ord_err_now = ord_present && (ord_stale || (ord_accept && ord_write && ord_error));
 
   acb_icb #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -1049,7 +1054,20 @@ module acb_odp
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign route_err_o     = (|reject) || ord_err_now;
+  always_comb begin
+    reject_msg = ord_msg;
+    if (!ord_err_now) begin
+      reject_msg = '0;
+      for (int unsigned l = 0; l < NP; l++) begin
+        reject_msg = reject_msg | ({MSG_W{reject[l]}} & check_msg[l]);
+      end
+    end
+  end
+
+  assign route_err_o       = (|reject) || ord_err_now;
+  assign route_err_addr_o  = reject_msg.addr;
+  assign route_err_txn_o   = reject_msg.txn;
+  assign route_err_agent_o = reject_msg.agent;
 
   // outbound channels
   assign out_rsp_valid   = {release_valid, ~ord_grant_empty, ~grant_empty, ~local_empty, slice_rsp_valid};
@@ -1153,6 +1171,21 @@ module acb_odp
     `ACB_ASSERT(die_rsp_credit_bound, 32'(die_rsp_held_q[l]) <= ODP_CREDITS_RSP)
     `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
   end
+
+  // a write released with a routing error was counted when the commit buffer took it
+  int unsigned ord_route_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_route_open <= 0;
+    end else begin
+      ord_route_open <= ord_route_open + 32'(ord_present && ord_accept && ord_write && ord_error)
+                        - 32'(release_route_err);
+    end
+  end
+
+  `ACB_ASSERT(ord_route_counted, release_route_err |-> ord_route_open != 0)
+  `ACB_ASSERT(one_reject, $onehot0(reject))
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks
     `ACB_ASSERT(snp_held_until_taken,

@@ -29,10 +29,15 @@ module acb_regs_events
     // responses leaving on die
     input logic     [NP-1:0] die_rsp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // only the fields that classify and log a response are looked at
+    // only the opcode and destination of a response are looked at
     input acb_msg_t [NP-1:0] die_rsp_msg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic              route_err_i,
+
+    // routing errors with their requests
+    input logic                   route_err_i,
+    input logic [LINE_ADDR_W-1:0] route_err_addr_i,
+    input logic [      TXN_W-1:0] route_err_txn_i,
+    input logic [    AGENT_W-1:0] route_err_agent_i,
 
     // containment counts, registered
     input logic [NP-1:0] count_timeout_i,
@@ -42,10 +47,9 @@ module acb_regs_events
     output acb_stat_t [         NP-1:0] stat_o,
     output logic      [         NP-1:0] proto_err_o,
     output logic                        route_err_o,
-    output logic                        route_reply_valid_o,
-    output logic      [LINE_ADDR_W-1:0] route_reply_addr_o,
-    output logic      [      TXN_W-1:0] route_reply_txn_o,
-    output logic      [    AGENT_W-1:0] route_reply_agent_o
+    output logic      [LINE_ADDR_W-1:0] route_err_addr_o,
+    output logic      [      TXN_W-1:0] route_err_txn_o,
+    output logic      [    AGENT_W-1:0] route_err_agent_o
 );
 
   `include "acb_assert.svh"
@@ -54,9 +58,6 @@ module acb_regs_events
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
 
   acb_stat_t [NP-1:0] stat_d;
-  logic      [NP-1:0] reply_lanes;
-  logic               reply_valid;
-  acb_msg_t           reply_msg;
 
   function automatic logic [STAT_INC_W-1:0] count_ones(logic [SNP_SRC-1:0] bits);
     logic [STAT_INC_W-1:0] sum;
@@ -103,37 +104,22 @@ module acb_regs_events
     end
   end
 
-  // Error completions made by the routing check carry rtxn 0, while completions passed on from a
-  // home carry the requester entry. They leave in the order of their route_err_i pulses.
-  always_comb begin
-    reply_msg = '0;
-    for (int unsigned l = 0; l < NP; l++) begin
-      reply_lanes[l] = die_rsp_valid_i[l] && (die_rsp_msg_i[l].opcode == OP_COMP)
-                       && (die_rsp_msg_i[l].resp == RESP_ERR) && (die_rsp_msg_i[l].rtxn == '0);
-      reply_msg = reply_msg | ({MSG_W{reply_lanes[l]}} & die_rsp_msg_i[l]);
-    end
-  end
-
-  assign reply_valid = (reply_lanes != '0);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_o              <= '0;
-      proto_err_o         <= '0;
-      route_err_o         <= 1'b0;
-      route_reply_valid_o <= 1'b0;
+      stat_o      <= '0;
+      proto_err_o <= '0;
+      route_err_o <= 1'b0;
     end else begin
-      stat_o              <= stat_d;
-      proto_err_o         <= proto_err_i;
-      route_err_o         <= route_err_i;
-      route_reply_valid_o <= reply_valid;
+      stat_o      <= stat_d;
+      proto_err_o <= proto_err_i;
+      route_err_o <= route_err_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    route_reply_addr_o  <= reply_msg.addr;
-    route_reply_txn_o   <= reply_msg.txn;
-    route_reply_agent_o <= reply_msg.agent;
+    route_err_addr_o  <= route_err_addr_i;
+    route_err_txn_o   <= route_err_txn_i;
+    route_err_agent_o <= route_err_agent_i;
   end
 
 `ifndef SYNTHESIS
@@ -141,22 +127,6 @@ module acb_regs_events
     assert ((SNP_SRC < (1 << STAT_INC_W)) && (NP < (1 << STAT_INC_W)))
     else $error("%m: event counts do not fit STAT_INC_W");
   end
-
-  `ACB_ASSERT(one_route_reply, $onehot0(reply_lanes))
-
-  // the register log matches completions to errors by a 4-bit sequence number
-  int unsigned route_outstanding;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      route_outstanding <= 0;
-    end else begin
-      route_outstanding <= route_outstanding + 32'(route_err_i) - 32'(reply_valid);
-    end
-  end
-
-  `ACB_ASSERT(route_reply_after_error, reply_valid |-> route_outstanding != 0)
-  `ACB_ASSERT(route_errors_bounded, route_outstanding < 8)
 
   for (genvar p = 0; p < NP; p++) begin : g_checks
     `ACB_ASSERT(one_request_per_link, $onehot0(link_req_valid_i[p] & link_req_ready_i[p]))

@@ -13,12 +13,11 @@ module acb_regs_log
     // errors, registered
     input logic [         NP-1:0] proto_err_i,
     input logic                   route_err_i,
+    input logic [LINE_ADDR_W-1:0] route_err_addr_i,
+    input logic [      TXN_W-1:0] route_err_txn_i,
+    input logic [    AGENT_W-1:0] route_err_agent_i,
     input logic                   refused_i,
     input logic [ APB_ADDR_W-1:0] refused_addr_i,
-    input logic                   route_reply_valid_i,
-    input logic [LINE_ADDR_W-1:0] route_reply_addr_i,
-    input logic [      TXN_W-1:0] route_reply_txn_i,
-    input logic [    AGENT_W-1:0] route_reply_agent_i,
     input logic                   timeout_i,
     input logic [     PEER_W-1:0] timeout_peer_i,
     input logic [LINE_ADDR_W-1:0] timeout_addr_i,
@@ -47,23 +46,19 @@ module acb_regs_log
 
   localparam int unsigned DATA_W = APB_DATA_W;
   localparam int unsigned ERROR_INC_W = 4;
-  localparam int unsigned ROUTE_SEQ_W = 4;
 
   logic                         log_capture;
   acb_error_e                   new_code;
   logic       [     PEER_W-1:0] new_peer;
   logic       [LINE_ADDR_W-1:0] new_addr;
   logic       [      TXN_W-1:0] new_txn;
+  logic       [    AGENT_W-1:0] new_agent;
   logic                         log_valid_q;
   acb_error_e                   log_code_q;
   logic       [     PEER_W-1:0] log_peer_q;
   logic       [LINE_ADDR_W-1:0] log_addr_q;
   logic       [      TXN_W-1:0] log_txn_q;
   logic       [    AGENT_W-1:0] log_agent_q;
-  logic                         detail_pending_q;
-  logic       [ROUTE_SEQ_W-1:0] detail_tag_q;
-  logic       [ROUTE_SEQ_W-1:0] route_pushed_q;
-  logic       [ROUTE_SEQ_W-1:0] route_sent_q;
   logic       [ERROR_INC_W-1:0] error_events;
   logic       [       DATA_W:0] error_sum;
   logic       [     DATA_W-1:0] error_count_q;
@@ -91,12 +86,16 @@ module acb_regs_log
 
   // lowest code first, then lowest peer
   always_comb begin
-    new_code = ERR_NONE;
-    new_peer = '0;
-    new_addr = '0;
-    new_txn  = '0;
+    new_code  = ERR_NONE;
+    new_peer  = '0;
+    new_addr  = '0;
+    new_txn   = '0;
+    new_agent = '0;
     if (route_err_i) begin
-      new_code = ERR_ROUTE;
+      new_code  = ERR_ROUTE;
+      new_addr  = route_err_addr_i;
+      new_txn   = route_err_txn_i;
+      new_agent = route_err_agent_i;
     end else if (proto_err_i != '0) begin
       new_code = ERR_PROTOCOL;
       new_peer = lowest_peer(proto_err_i);
@@ -123,53 +122,30 @@ module acb_regs_log
 
   assign log_capture = (new_code != ERR_NONE) && (!log_valid_q || clear_i);
 
-  // The error completion of a routing error leaves on die some cycles after the error, in the
-  // order of the errors, so the logged one is found by its sequence number.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_valid_q      <= 1'b0;
-      log_code_q       <= ERR_NONE;
-      log_peer_q       <= '0;
-      log_addr_q       <= '0;
-      log_txn_q        <= '0;
-      log_agent_q      <= '0;
-      detail_pending_q <= 1'b0;
-      detail_tag_q     <= '0;
-      route_pushed_q   <= '0;
-      route_sent_q     <= '0;
-      error_count_q    <= '0;
+      log_valid_q   <= 1'b0;
+      log_code_q    <= ERR_NONE;
+      log_peer_q    <= '0;
+      log_addr_q    <= '0;
+      log_txn_q     <= '0;
+      log_agent_q   <= '0;
+      error_count_q <= '0;
     end else begin
-      if (route_err_i) begin
-        route_pushed_q <= route_pushed_q + 1'b1;
-      end
-      if (route_reply_valid_i) begin
-        route_sent_q <= route_sent_q + 1'b1;
-      end
-
-      if (clear_i) begin
-        log_valid_q      <= 1'b0;
-        log_code_q       <= ERR_NONE;
-        log_peer_q       <= '0;
-        log_addr_q       <= '0;
-        log_txn_q        <= '0;
-        log_agent_q      <= '0;
-        detail_pending_q <= 1'b0;
-      end else if (detail_pending_q && route_reply_valid_i && (route_sent_q == detail_tag_q)) begin
-        log_addr_q       <= route_reply_addr_i;
-        log_txn_q        <= route_reply_txn_i;
-        log_agent_q      <= route_reply_agent_i;
-        detail_pending_q <= 1'b0;
-      end
-
       if (log_capture) begin
-        log_valid_q      <= 1'b1;
-        log_code_q       <= new_code;
-        log_peer_q       <= new_peer;
-        log_addr_q       <= new_addr;
-        log_txn_q        <= new_txn;
-        log_agent_q      <= '0;
-        detail_pending_q <= (new_code == ERR_ROUTE);
-        detail_tag_q     <= route_pushed_q;
+        log_valid_q <= 1'b1;
+        log_code_q  <= new_code;
+        log_peer_q  <= new_peer;
+        log_addr_q  <= new_addr;
+        log_txn_q   <= new_txn;
+        log_agent_q <= new_agent;
+      end else if (clear_i) begin
+        log_valid_q <= 1'b0;
+        log_code_q  <= ERR_NONE;
+        log_peer_q  <= '0;
+        log_addr_q  <= '0;
+        log_txn_q   <= '0;
+        log_agent_q <= '0;
       end
 
       if (clear_i) begin
@@ -210,7 +186,6 @@ module acb_regs_log
   assign irq_status_o  = irq_status_q;
 
 `ifndef SYNTHESIS
-  `ACB_ASSERT(route_reply_after_error, route_reply_valid_i |-> route_pushed_q != route_sent_q)
   `ACB_ASSERT(code_when_valid, log_valid_q == (log_code_q != ERR_NONE))
 `endif
 

@@ -69,15 +69,17 @@ module tb_regs;
   logic            [          NP-1:0]                 rsp_valid;
   acb_msg_t        [          NP-1:0]                 rsp_msg;
   logic                                               route_err;
+  logic            [ LINE_ADDR_W-1:0]                 route_err_addr;
+  logic            [       TXN_W-1:0]                 route_err_txn;
+  logic            [     AGENT_W-1:0]                 route_err_agent;
 
   // between the two units
   acb_stat_t       [          NP-1:0]                 stat;
   logic            [          NP-1:0]                 stat_proto_err;
   logic                                               stat_route_err;
-  logic                                               reply_valid;
-  logic            [ LINE_ADDR_W-1:0]                 reply_addr;
-  logic            [       TXN_W-1:0]                 reply_txn;
-  logic            [     AGENT_W-1:0]                 reply_agent;
+  logic            [ LINE_ADDR_W-1:0]                 stat_route_err_addr;
+  logic            [       TXN_W-1:0]                 stat_route_err_txn;
+  logic            [     AGENT_W-1:0]                 stat_route_err_agent;
   logic            [   TIMEOUT_W-1:0]                 snoop_limit;
   logic            [   TIMEOUT_W-1:0]                 hn_limit;
   logic            [   TIMEOUT_W-1:0]                 home_limit;
@@ -85,37 +87,39 @@ module tb_regs;
   logic            [          NP-1:0]                 fenced;
 
   // expected counts
-  longint unsigned                                    expected       [NP][KINDS];
+  longint unsigned                                    expected             [NP][KINDS];
 
   acb_regs_events #(
       .NUM_SOCKETS(NUM_SOCKETS),
       .HT_DEPTH   (HT_DEPTH),
       .SNP_SRC    (SNP_SRC)
   ) u_events (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .socket_id_i        (OWN),
-      .flit_i             (flit),
-      .data_flit_i        (data_flit),
-      .link_req_valid_i   (req_valid),
-      .link_req_ready_i   (req_ready),
-      .link_snp_valid_i   (snp_valid),
-      .link_snp_msg_i     (snp_msg),
-      .link_snp_ready_i   (snp_ready),
-      .proto_err_i        (proto_err),
-      .die_rsp_valid_i    (rsp_valid),
-      .die_rsp_msg_i      (rsp_msg),
-      .route_err_i        (route_err),
-      .count_timeout_i    ('0),
-      .count_fence_i      ('0),
-      .count_poison_i     ('0),
-      .stat_o             (stat),
-      .proto_err_o        (stat_proto_err),
-      .route_err_o        (stat_route_err),
-      .route_reply_valid_o(reply_valid),
-      .route_reply_addr_o (reply_addr),
-      .route_reply_txn_o  (reply_txn),
-      .route_reply_agent_o(reply_agent)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .socket_id_i      (OWN),
+      .flit_i           (flit),
+      .data_flit_i      (data_flit),
+      .link_req_valid_i (req_valid),
+      .link_req_ready_i (req_ready),
+      .link_snp_valid_i (snp_valid),
+      .link_snp_msg_i   (snp_msg),
+      .link_snp_ready_i (snp_ready),
+      .proto_err_i      (proto_err),
+      .die_rsp_valid_i  (rsp_valid),
+      .die_rsp_msg_i    (rsp_msg),
+      .route_err_i      (route_err),
+      .route_err_addr_i (route_err_addr),
+      .route_err_txn_i  (route_err_txn),
+      .route_err_agent_i(route_err_agent),
+      .count_timeout_i  ('0),
+      .count_fence_i    ('0),
+      .count_poison_i   ('0),
+      .stat_o           (stat),
+      .proto_err_o      (stat_proto_err),
+      .route_err_o      (stat_route_err),
+      .route_err_addr_o (stat_route_err_addr),
+      .route_err_txn_o  (stat_route_err_txn),
+      .route_err_agent_o(stat_route_err_agent)
   );
 
   // verilator lint_off PINCONNECTEMPTY
@@ -126,51 +130,50 @@ module tb_regs;
       .SF_ENTRIES (1024),
       .SF_WAYS    (4)
   ) u_regs (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .socket_id_i        (OWN),
-      .ready_i            (ready),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .paddr_i            (paddr),
-      .pwdata_i           (pwdata),
-      .pstrb_i            (pstrb),
-      .pprot_i            (3'b000),
-      .prdata_o           (prdata),
-      .pready_o           (pready),
-      .pslverr_o          (pslverr),
-      .route_range_o      (),
-      .route_intlv_o      (),
-      .route_shift_o      (),
-      .ht_quota_o         (),
-      .rt_quota_o         (),
-      .weight_o           (),
-      .recovery_done_o    (),
-      .timeout_snoop_o    (snoop_limit),
-      .timeout_hn_o       (hn_limit),
-      .timeout_home_o     (home_limit),
-      .fifo_wait_o        (),
-      .round_trip_o       (),
-      .sw_fence_o         (sw_fence),
-      .fenced_i           (fenced),
-      .stat_i             (stat),
-      .proto_err_i        (stat_proto_err),
-      .route_err_i        (stat_route_err),
-      .route_reply_valid_i(reply_valid),
-      .route_reply_addr_i (reply_addr),
-      .route_reply_txn_i  (reply_txn),
-      .route_reply_agent_i(reply_agent),
-      .timeout_i          (1'b0),
-      .timeout_peer_i     ('0),
-      .timeout_addr_i     ('0),
-      .timeout_txn_i      ('0),
-      .link_down_i        ('0),
-      .fence_log_i        ('0),
-      .poison_i           (1'b0),
-      .poison_peer_i      ('0),
-      .poison_addr_i      ('0),
-      .irq_o              (irq)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .socket_id_i      (OWN),
+      .ready_i          (ready),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (pstrb),
+      .pprot_i          (3'b000),
+      .prdata_o         (prdata),
+      .pready_o         (pready),
+      .pslverr_o        (pslverr),
+      .route_range_o    (),
+      .route_intlv_o    (),
+      .route_shift_o    (),
+      .ht_quota_o       (),
+      .rt_quota_o       (),
+      .weight_o         (),
+      .recovery_done_o  (),
+      .timeout_snoop_o  (snoop_limit),
+      .timeout_hn_o     (hn_limit),
+      .timeout_home_o   (home_limit),
+      .fifo_wait_o      (),
+      .round_trip_o     (),
+      .sw_fence_o       (sw_fence),
+      .fenced_i         (fenced),
+      .stat_i           (stat),
+      .proto_err_i      (stat_proto_err),
+      .route_err_i      (stat_route_err),
+      .route_err_addr_i (stat_route_err_addr),
+      .route_err_txn_i  (stat_route_err_txn),
+      .route_err_agent_i(stat_route_err_agent),
+      .timeout_i        (1'b0),
+      .timeout_peer_i   ('0),
+      .timeout_addr_i   ('0),
+      .timeout_txn_i    ('0),
+      .link_down_i      ('0),
+      .fence_log_i      ('0),
+      .poison_i         (1'b0),
+      .poison_peer_i    ('0),
+      .poison_addr_i    ('0),
+      .irq_o            (irq)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -416,27 +419,18 @@ module tb_regs;
   endtask
 
   // error log, error count and interrupts
-  task automatic pulse_route_error();
+  task automatic pulse_route_error(input logic [LINE_ADDR_W-1:0] addr, input logic [TXN_W-1:0] txn,
+                                   input logic [AGENT_W-1:0] agent);
     @(negedge clk);
-    route_err <= 1'b1;
+    route_err       <= 1'b1;
+    route_err_addr  <= addr;
+    route_err_txn   <= txn;
+    route_err_agent <= agent;
     @(negedge clk);
-    route_err <= 1'b0;
-  endtask
-
-  task automatic send_route_reply(input logic [LINE_ADDR_W-1:0] addr, input logic [TXN_W-1:0] txn,
-                                  input logic [AGENT_W-1:0] agent, input int lane);
-    acb_msg_t msg;
-    msg        = '0;
-    msg.opcode = OP_COMP;
-    msg.resp   = RESP_ERR;
-    msg.addr   = addr;
-    msg.txn    = txn;
-    msg.agent  = agent;
-    @(negedge clk);
-    rsp_valid[lane] <= 1'b1;
-    rsp_msg[lane]   <= msg;
-    @(negedge clk);
-    rsp_valid[lane] <= 1'b0;
+    route_err       <= 1'b0;
+    route_err_addr  <= '0;
+    route_err_txn   <= '0;
+    route_err_agent <= '0;
   endtask
 
   task automatic check_error_log();
@@ -457,13 +451,9 @@ module tb_regs;
     check(ERROR_INFO, 32'h0);
     if (irq) fail("irq without an error");
 
-    // first routing error kept with its request
-    pulse_route_error();
-    repeat (2) @(negedge clk);
-    send_route_reply(40'hAB_CDEF_0123, 12'h345, 6'h2A, 1);
-    pulse_route_error();
-    repeat (2) @(negedge clk);
-    send_route_reply(40'h11_1111_1111, 12'h111, 6'h11, 2);
+    // first routing error kept with its request, back to back with the second
+    pulse_route_error(40'hAB_CDEF_0123, 12'h345, 6'h2A);
+    pulse_route_error(40'h11_1111_1111, 12'h111, 6'h11);
     repeat (3) @(negedge clk);
     check(ERROR_INFO, VALID | 32'(ERR_ROUTE));
     check(ERROR_ADDR_LO, 32'hCDEF_0123);
@@ -494,15 +484,12 @@ module tb_regs;
     check(ERROR_ADDR_LO, 32'h0);
     check(ERROR_COUNT, 32'h0);
 
-    // a log cleared while completions are outstanding takes the right one
+    // a log cleared after two routing errors takes the next one
     write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
-    pulse_route_error();
-    pulse_route_error();
+    pulse_route_error(40'h00_0000_0001, 12'h001, 6'h01);
+    pulse_route_error(40'h00_0000_0002, 12'h002, 6'h02);
     write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
-    pulse_route_error();
-    send_route_reply(40'h00_0000_0001, 12'h001, 6'h01, 0);
-    send_route_reply(40'h00_0000_0002, 12'h002, 6'h02, 1);
-    send_route_reply(40'h00_0000_0003, 12'h003, 6'h03, 2);
+    pulse_route_error(40'h00_0000_0003, 12'h003, 6'h03);
     repeat (3) @(negedge clk);
     check(ERROR_ADDR_LO, 32'h3);
     check(ERROR_TXN, {10'd0, 6'h03, 4'd0, 12'h003});
@@ -523,12 +510,14 @@ module tb_regs;
     // a routing error in the same cycle wins
     write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
     @(negedge clk);
-    proto_err <= 3'b001;
-    route_err <= 1'b1;
+    proto_err       <= 3'b001;
+    route_err       <= 1'b1;
+    route_err_addr  <= 40'h00_0000_0042;
+    route_err_txn   <= 12'h042;
+    route_err_agent <= 6'h04;
     @(negedge clk);
     proto_err <= 3'b000;
     route_err <= 1'b0;
-    send_route_reply(40'h00_0000_0042, 12'h042, 6'h04, 0);
     repeat (3) @(negedge clk);
     check(ERROR_INFO, VALID | 32'(ERR_ROUTE));
     check(ERROR_ADDR_LO, 32'h42);
@@ -641,27 +630,30 @@ module tb_regs;
   endtask
 
   initial begin
-    psel      = 1'b0;
-    penable   = 1'b0;
-    pwrite    = 1'b0;
-    paddr     = '0;
-    pwdata    = '0;
-    pstrb     = '0;
-    ready     = 1'b0;
-    rst_n     = 1'b0;
-    flit      = '0;
-    data_flit = '0;
-    req_valid = '0;
-    req_ready = '0;
-    snp_valid = '0;
-    snp_ready = '0;
-    snp_msg   = '0;
-    proto_err = '0;
-    rsp_valid = '0;
-    rsp_msg   = '0;
-    route_err = 1'b0;
-    cycle     = 0;
-    errors    = 0;
+    psel            = 1'b0;
+    penable         = 1'b0;
+    pwrite          = 1'b0;
+    paddr           = '0;
+    pwdata          = '0;
+    pstrb           = '0;
+    ready           = 1'b0;
+    rst_n           = 1'b0;
+    flit            = '0;
+    data_flit       = '0;
+    req_valid       = '0;
+    req_ready       = '0;
+    snp_valid       = '0;
+    snp_ready       = '0;
+    snp_msg         = '0;
+    proto_err       = '0;
+    rsp_valid       = '0;
+    rsp_msg         = '0;
+    route_err       = 1'b0;
+    route_err_addr  = '0;
+    route_err_txn   = '0;
+    route_err_agent = '0;
+    cycle           = 0;
+    errors          = 0;
     for (int p = 0; p < NP; p++) begin
       for (int k = 0; k < KINDS; k++) begin
         expected[p][k] = 0;
