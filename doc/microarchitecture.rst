@@ -88,8 +88,11 @@ forward to the same slice in one cycle are served in round robin and the
 others hold for a cycle. A resend that holds a reservation needs no quota. Other
 requests allocate from the slice's quota only when no credit grant takes it in
 the same cycle, because the quota pool takes one allocation per cycle. Routing
-errors leave one per cycle, because the error count takes one pulse. Each error
-is passed to the register log with the address, txn and agent of its request.
+errors are taken one per cycle, because the error count takes one pulse. An age
+matrix of the lanes keeps them in arrival order, lowest lane first within a
+cycle, and an older error whose lane FIFO is full holds back the younger ones.
+Each error is passed to the register log with the address, txn and agent of
+its request.
 
 Retried requesters are kept per home in a queue of 64 records, which takes one
 push per lane per cycle in lane order. Past that, they are counted per agent

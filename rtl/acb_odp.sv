@@ -136,6 +136,10 @@ module acb_odp
   logic      [         NP-1:0]                                 reject_request;
   logic      [         NP-1:0]                                 reject;
   logic      [         NP-1:0]                                 reject_grant;
+  logic      [         NP-1:0]                                 reject_pending;
+  logic      [         NP-1:0]                                 reject_held_q;
+  logic      [         NP-1:0][         NP-1:0]                reject_before;
+  logic      [         NP-1:0][         NP-1:0]                reject_before_q;
   // only the logged fields are read
   // verilator lint_off UNUSEDSIGNAL
   acb_msg_t                                                    reject_msg;
@@ -506,7 +510,8 @@ module acb_odp
     end
 
     assign retry[l] = want_retry[l] && !local_full[l] && !record_full[l];
-    assign reject_request[l] = check_valid[l] && !check_ordered[l] && check_error[l] && !local_full[l];
+    assign reject_pending[l] = check_valid[l] && !check_ordered[l] && check_error[l];
+    assign reject_request[l] = reject_pending[l] && !local_full[l];
     assign reject[l] = reject_grant[l] && !ord_err_now;
     assign advance[l] = !check_valid[l] || forward[l] || retry[l] || reject[l] || ord_done[l];
 
@@ -1040,19 +1045,41 @@ module acb_odp
     end
   end
 
-  // The error count takes one pulse per cycle, so routing errors leave one at a time.
-  // verilator lint_off PINCONNECTEMPTY
-  acb_rr_arb #(
-      .N(NP)
-  ) u_reject_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (reject_request),
-      .grant_o      (reject_grant),
-      .grant_index_o(),
-      .advance_i    (1'b1)
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  // The error count takes one pulse per cycle, so routing errors are taken one at a time, oldest
+  // first and lowest lane first among those that reached the check together. An older one whose
+  // lane FIFO is full holds back the younger ones, so the log always keeps the oldest.
+  always_comb begin
+    for (int unsigned i = 0; i < NP; i++) begin
+      for (int unsigned j = 0; j < NP; j++) begin
+        if (reject_held_q[i] && reject_held_q[j]) begin
+          reject_before[i][j] = reject_before_q[i][j];
+        end else if (reject_held_q[i] != reject_held_q[j]) begin
+          reject_before[i][j] = reject_held_q[i];
+        end else begin
+          reject_before[i][j] = (i < j);
+        end
+      end
+    end
+
+    for (int unsigned l = 0; l < NP; l++) begin
+      reject_grant[l] = reject_request[l];
+      for (int unsigned j = 0; j < NP; j++) begin
+        if ((j != l) && reject_pending[j] && reject_before[j][l]) begin
+          reject_grant[l] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_held_q   <= '0;
+      reject_before_q <= '0;
+    end else begin
+      reject_held_q   <= reject_pending & ~reject;
+      reject_before_q <= reject_before;
+    end
+  end
 
   always_comb begin
     reject_msg = ord_msg;
