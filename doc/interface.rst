@@ -1420,6 +1420,13 @@ ERROR_COUNT. An error in the same cycle as the clear is logged and counted.
 Among errors of one cycle the lowest code is logged, and among equal codes the
 lowest peer.
 
+Routing errors are taken one per cycle in the order their requests arrive at
+the admission check (see "Line order and rounds"). Of requests that arrive in
+the same cycle, the one on the lowest lane is taken first, so of two routing
+errors that arrive together the one on the lower lane is logged. An ordered
+write or FENCE that ends with COMP ``RESP_ERR`` is taken when the commit buffer
+accepts or answers it, ahead of the requests of the other lanes.
+
 ==== ============= ========================================================================================================
 Code Name          Event and logged fields
 ==== ============= ========================================================================================================
@@ -1439,8 +1446,6 @@ Each flit with a protocol error counts once, whatever the number of bad slots
 in it. An access to an unmapped address and a write to a read-only register
 are not logged. A peer fenced for a protocol error is logged with code 2
 only.
-The address and ``txn`` of a ROUTE error are taken from its error COMP as it
-leaves on die, so they may read 0 for a few cycles after valid is set.
 
 IRQ_STATUS bit c-1 is set by every error of code c, whether or not it is
 logged. ``irq_o`` is high while any IRQ_STATUS bit is set together with its
