@@ -1157,8 +1157,12 @@ Because the remote-home limit exceeds the home side's worst case (see
 "Timeout limits"), a requester never fences a healthy home that is itself
 waiting on a silent peer.
 
-A limit written while waits are running takes effect at the next step
-boundary, and a running wait may then expire under either limit.
+A limit written while waits are running applies to them from the cycle after
+the write, with the M and E of the new limit. The step in progress ends at the
+first tick at which it has lasted E ticks, or at the next tick if it has
+already lasted longer. A running wait keeps the boundaries it has seen, so one
+that has seen M or more expires at once. A wait running at the write thus
+expires at most ``1024*M*E`` cycles after the write.
 
 Causes and records
 ~~~~~~~~~~~~~~~~~~

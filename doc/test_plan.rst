@@ -44,6 +44,8 @@ seq         sequencer with most entries on one line for long enough that stamps
 qos         one entry pool: floors always granted, caps never passed, pool shares
             w_p / sum(w) within 1% with all classes asking, with one idle, and
             with one capped
+cnt         fence causes and their logs, timeouts, poison, the hold after a
+            fence, step boundaries, and a limit written in the middle of a step
 =========== ====================================================================
 
 Top-level tests

@@ -336,6 +336,50 @@ module tb_cnt;
     end
   endtask
 
+  // a limit written mid-step applies to the step in progress
+  task automatic wait_home_step(output int unsigned at);
+    int unsigned seen;
+    seen = step_seen[WAIT_HOME].size();
+    while (step_seen[WAIT_HOME].size() == seen) begin
+      @(negedge clk);
+    end
+    at = step_seen[WAIT_HOME][seen];
+  endtask
+
+  task automatic check_limit_write();
+    int unsigned start;
+    int unsigned next;
+
+    // R 100 to 16 after 5 ticks of a 13-tick step: it ends at the next tick, then every 2
+    wait_home_step(start);
+    step_cycles(5 * TICK + 100);
+    limit_home  <= TIMEOUT_W'(16);
+    limit_snoop <= TIMEOUT_W'(20);
+    step_cycles(2);
+    if (steps[WAIT_SNOOP] != WAIT_COUNT_W'(8) || steps[WAIT_HOME] != WAIT_COUNT_W'(9)) begin
+      fail($sformatf("after the write: %0d snoop steps, %0d home steps", steps[WAIT_SNOOP],
+                     steps[WAIT_HOME]));
+    end
+    wait_home_step(next);
+    if (next - start != 6 * TICK) begin
+      fail($sformatf("shortened step lasted %0d cycles, expected %0d", next - start, 6 * TICK));
+    end
+    start = next;
+    wait_home_step(next);
+    if (next - start != 2 * TICK) begin
+      fail($sformatf("step of R 16 lasted %0d cycles, expected %0d", next - start, 2 * TICK));
+    end
+
+    // R 16 to 200 after 1 tick of a 2-tick step: it lasts 25 ticks in all
+    start = next;
+    step_cycles(TICK + 100);
+    limit_home <= TIMEOUT_W'(200);
+    wait_home_step(next);
+    if (next - start != 25 * TICK) begin
+      fail($sformatf("lengthened step lasted %0d cycles, expected %0d", next - start, 25 * TICK));
+    end
+  endtask
+
   // hold of lines of a fenced peer: Q = R - (F + T + 4 * (S + 2 * H)) - 1 ticks
   task automatic check_hold(int peer);
     int unsigned q;
@@ -399,6 +443,7 @@ module tb_cnt;
     check_poison();
     step_cycles(60 * TICK);
     check_steps();
+    check_limit_write();
 
     if (errors == 0) begin
       $display("PASS cnt");
