@@ -97,6 +97,9 @@ reg_events          error log, interrupt status and enables with ``irq_o``, the
 dr*                 the design-review findings (see the design review)
 r2_4                second review R2-4, an ordered write to home C behind one to
                     home B whose requester entries stay busy
+r3_8                third review R3-8, two routing errors one cycle apart or in
+                    one cycle while the die holds its response credits, then the
+                    logged address, txn and agent and ERROR_COUNT
 ordered_page        ordered writes held at the HN while device reads and
                     unordered device writes use the same page
 ordered_wrap        more than 256 ordered writes from one source, so stamps and

@@ -121,7 +121,7 @@
     endtask
 
     // two routing errors one cycle apart, where the log keeps the first one's address and transaction,
-    // and two in the same cycle, where it keeps either one's
+    // and two in the same cycle, where it keeps the one on the lower lane
     task automatic r3_8();
       int s;
       int gap;
@@ -133,6 +133,7 @@
       longint sent_at[2];
       longint done_at[2];
       int txn[2];
+      int lane[2];
       int lanes;
       int fillers;
       logic [31:0] data;
@@ -183,6 +184,7 @@
                     if (die_vif[s].tx_msg[CH_REQ][l].addr == lines[k]) begin
                       sent_at[k] = cycle;
                       txn[k] = int'(die_vif[s].tx_msg[CH_REQ][l].txn);
+                      lane[k] = l;
                     end
                   end
                 end
@@ -215,10 +217,10 @@
             logged = k;
           end
         end
-        if (logged < 0 || (gap == 1 && logged != 0)) begin
-          env.sb.fail($sformatf("s%0d round %0d, %0d cycles apart: log address %h_%h txn %h, first error %h txn %h, second %h txn %h",
+        if (logged < 0 || (gap == 1 && logged != 0) || (gap == 0 && lane[logged] > lane[1 - logged])) begin
+          env.sb.fail($sformatf("s%0d round %0d, %0d cycles apart: log address %h_%h txn %h, first error %h txn %h lane %0d, second %h txn %h lane %0d",
                                 s, round, gap, addr_hi, addr_lo, txn_field, lines[0], (32'd3 << 16) | 32'(txn[0]),
-                                lines[1], (32'd4 << 16) | 32'(txn[1])));
+                                lane[0], lines[1], (32'd4 << 16) | 32'(txn[1]), lane[1]));
         end
         env.apb_read(s, 'h050, data);
         if (data != 2) env.sb.fail($sformatf("s%0d round %0d: ERROR_COUNT %0d after two routing errors", s, round, data));
