@@ -271,10 +271,14 @@ known issues of the README.
    * - R3-8
      - The error log takes a routing error's address from its COMP as it
        leaves on die. Two routing errors on different lanes may leave in
-       either order, so the log may show the second request's address.
+       either order or in one cycle, so the log may show the second request's
+       address with another transaction.
      - minor
-     - Open. The address must be taken at the routing check.
-     - not yet covered
+     - The routing check passes the address, txn and agent of the failed
+       request with its error. Routing errors are taken in arrival order,
+       lowest lane first within a cycle, and an ordered write is counted when
+       the commit buffer takes it.
+     - ``r3_8``
    * - R3-9
      - The specification did not say whether the CD acknowledges a
        CLEAN_UNIQUE answered with COMP and no data.
