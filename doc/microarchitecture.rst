@@ -469,7 +469,10 @@ Timers
 ~~~~~~
 
 The unit counts a tick every 1024 cycles and derives one step pulse per wait
-class (snoop, HN, remote home) from the limits. Each tracker has an
+class (snoop, HN, remote home) from the limits. The step length and number are
+taken from the limit registers every cycle, and the ticks of the step in
+progress are compared with the current length, so a written limit applies to
+running waits at once. Each tracker has an
 ``acb_cnt_timer`` over its entries with a 4-bit step count per entry. The
 count clears while the entry does not wait and whenever its wait restarts,
 and it advances on the step pulses of the entry's class. An entry whose count
