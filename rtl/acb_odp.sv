@@ -870,8 +870,8 @@ module acb_odp
   assign ord_any     = (ord_lane != '0);
   assign ord_fence   = (ord_msg.opcode == OP_FENCE);
   assign ord_write   = !ord_fence;
-  // A write with a routing error is counted when the commit buffer takes it, although its COMP is
-  // released later in stamp order, so the log gets its address from the request.
+  // A write with a routing error is counted when the commit buffer takes it, not when its COMP is
+  // released, because the slot keeps no address for the log.
   assign ord_present = ord_any && (ord_fence || ord_error || !ord_entry_free || ord_entry_now);
   assign ord_forward = ord_accept && ord_write && !ord_error;
   assign ord_err_now = ord_present && (ord_stale || (ord_accept && ord_write && ord_error));
@@ -1045,9 +1045,9 @@ module acb_odp
     end
   end
 
-  // The error count takes one pulse per cycle, so routing errors are taken one at a time, oldest
-  // first and lowest lane first among those that reached the check together. An older one whose
-  // lane FIFO is full holds back the younger ones, so the log always keeps the oldest.
+  // Routing errors are taken one per cycle for the error count, oldest first and lowest lane first
+  // among those that reached the check together. An older error whose lane FIFO is full holds back
+  // the younger ones to keep that order for the log.
   always_comb begin
     for (int unsigned i = 0; i < NP; i++) begin
       for (int unsigned j = 0; j < NP; j++) begin

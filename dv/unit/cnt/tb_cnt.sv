@@ -350,7 +350,7 @@ module tb_cnt;
     int unsigned start;
     int unsigned next;
 
-    // R 100 to 16 after 5 ticks of a 13-tick step: it ends at the next tick, then every 2
+    // R from 100 to 16 after 5 ticks of a 13-tick step ends it at the next tick
     wait_home_step(start);
     step_cycles(5 * TICK + 100);
     limit_home  <= TIMEOUT_W'(16);
@@ -370,7 +370,7 @@ module tb_cnt;
       fail($sformatf("step of R 16 lasted %0d cycles, expected %0d", next - start, 2 * TICK));
     end
 
-    // R 16 to 200 after 1 tick of a 2-tick step: it lasts 25 ticks in all
+    // R from 16 to 200 after 1 tick of a 2-tick step makes it 25 ticks long
     start = next;
     step_cycles(TICK + 100);
     limit_home <= TIMEOUT_W'(200);
