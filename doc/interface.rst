@@ -1159,8 +1159,12 @@ Because the remote-home limit exceeds the home side's worst case (see
 "Timeout limits"), a requester never fences a healthy home that is itself
 waiting on a silent peer.
 
-A limit written while waits are running takes effect at the next step
-boundary, and a running wait may then expire under either limit.
+A limit written while waits are running applies to them from the cycle after
+the write, with the M and E of the new limit. The step in progress ends at the
+first tick at which it has lasted E ticks, or at the next tick if it has
+already lasted longer. A running wait keeps the boundaries it has seen, so one
+that has seen M or more expires at once. A wait running at the write thus
+expires at most ``1024*M*E`` cycles after the write.
 
 Causes and records
 ~~~~~~~~~~~~~~~~~~
@@ -1422,6 +1426,13 @@ ERROR_COUNT. An error in the same cycle as the clear is logged and counted.
 Among errors of one cycle the lowest code is logged, and among equal codes the
 lowest peer.
 
+Routing errors are taken one per cycle in the order their requests arrive at
+the admission check (see "Line order and rounds"). Of requests that arrive in
+the same cycle, the one on the lowest lane is taken first, so of two routing
+errors that arrive together the one on the lower lane is logged. An ordered
+write or FENCE that ends with COMP ``RESP_ERR`` is taken when the commit buffer
+accepts or answers it, ahead of the requests of the other lanes.
+
 ==== ============= ========================================================================================================
 Code Name          Event and logged fields
 ==== ============= ========================================================================================================
@@ -1441,8 +1452,6 @@ Each flit with a protocol error counts once, whatever the number of bad slots
 in it. An access to an unmapped address and a write to a read-only register
 are not logged. A peer fenced for a protocol error is logged with code 2
 only.
-The address and ``txn`` of a ROUTE error are taken from its error COMP as it
-leaves on die, so they may read 0 for a few cycles after valid is set.
 
 IRQ_STATUS bit c-1 is set by every error of code c, whether or not it is
 logged. ``irq_o`` is high while any IRQ_STATUS bit is set together with its

@@ -88,7 +88,11 @@ forward to the same slice in one cycle are served in round robin and the
 others hold for a cycle. A resend that holds a reservation needs no quota. Other
 requests allocate from the slice's quota only when no credit grant takes it in
 the same cycle, because the quota pool takes one allocation per cycle. Routing
-errors leave one per cycle, because the error count takes one pulse.
+errors are taken one per cycle, because the error count takes one pulse. An age
+matrix of the lanes keeps them in arrival order, lowest lane first within a
+cycle, and an older error whose lane FIFO is full holds back the younger ones.
+Each error is passed to the register log with the address, txn and agent of
+its request.
 
 Retried requesters are kept per home in a queue of 64 records, which takes one
 push per lane per cycle in lane order. Past that, they are counted per agent
@@ -142,8 +146,8 @@ accepted. Slot quotas use the QoS block of the trackers without weights, with
 one class per home and one for fences and routing errors. A released COMP
 carries its slot in ``rtxn`` (unit RT), except for a write ended by the
 routing check, whose COMP carries ``rtxn`` 0 like every other routing-error
-COMP. That write is counted as a routing error when its COMP is released, so
-the register log sees routing errors and their COMPs in the same order.
+COMP. That write is counted as a routing error when the buffer accepts it,
+because the slot keeps no address for the register log.
 
 The port presents one ordered request per cycle to the buffer, the lanes with
 an ordered request at admission in round robin. A lane is presented only while
@@ -516,7 +520,10 @@ Timers
 ~~~~~~
 
 The unit counts a tick every 1024 cycles and derives one step pulse per wait
-class (snoop, HN, remote home) from the limits. Each tracker has an
+class (snoop, HN, remote home) from the limits. The step length and number are
+taken from the limit registers every cycle, and the ticks of the step in
+progress are compared with the current length, so a written limit applies to
+running waits at once. Each tracker has an
 ``acb_cnt_timer`` over its entries with a 4-bit step count per entry. The
 count clears while the entry does not wait and whenever its wait restarts,
 and it advances on the step pulses of the entry's class. An entry whose count

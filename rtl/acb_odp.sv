@@ -86,8 +86,11 @@ module acb_odp
     input logic [NUM_SLICES-1:0]                ord_sent_valid_i,
     input logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src_i,
 
-    // routing errors, retries and grants
-    output logic route_err_o
+    // routing errors, one per cycle, with the failed request
+    output logic                   route_err_o,
+    output logic [LINE_ADDR_W-1:0] route_err_addr_o,
+    output logic [      TXN_W-1:0] route_err_txn_o,
+    output logic [    AGENT_W-1:0] route_err_agent_o
 );
 
   `include "acb_assert.svh"
@@ -133,6 +136,14 @@ module acb_odp
   logic      [         NP-1:0]                                 reject_request;
   logic      [         NP-1:0]                                 reject;
   logic      [         NP-1:0]                                 reject_grant;
+  logic      [         NP-1:0]                                 reject_pending;
+  logic      [         NP-1:0]                                 reject_held_q;
+  logic      [         NP-1:0][         NP-1:0]                reject_before;
+  logic      [         NP-1:0][         NP-1:0]                reject_before_q;
+  // only the logged fields are read
+  // verilator lint_off UNUSEDSIGNAL
+  acb_msg_t                                                    reject_msg;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [         NP-1:0]                                 record_full;
 
   // ordered writes and fences, one lane per cycle to the commit buffer
@@ -499,7 +510,8 @@ module acb_odp
     end
 
     assign retry[l] = want_retry[l] && !local_full[l] && !record_full[l];
-    assign reject_request[l] = check_valid[l] && !check_ordered[l] && check_error[l] && !local_full[l];
+    assign reject_pending[l] = check_valid[l] && !check_ordered[l] && check_error[l];
+    assign reject_request[l] = reject_pending[l] && !local_full[l];
     assign reject[l] = reject_grant[l] && !ord_err_now;
     assign advance[l] = !check_valid[l] || forward[l] || retry[l] || reject[l] || ord_done[l];
 
@@ -858,13 +870,11 @@ module acb_odp
   assign ord_any     = (ord_lane != '0);
   assign ord_fence   = (ord_msg.opcode == OP_FENCE);
   assign ord_write   = !ord_fence;
-  // A write ended by the routing check is counted when its COMP is released, so its count and
-  // its COMP keep the order of the other routing errors. Nothing is shown in that cycle, because
-  // a stale stamp would count a second error.
-  assign ord_present = ord_any && !release_route_err
-                    && (ord_fence || ord_error || !ord_entry_free || ord_entry_now);
+  // A write with a routing error is counted when the commit buffer takes it, not when its COMP is
+  // released, because the slot keeps no address for the log.
+  assign ord_present = ord_any && (ord_fence || ord_error || !ord_entry_free || ord_entry_now);
   assign ord_forward = ord_accept && ord_write && !ord_error;
-  assign ord_err_now = (ord_present && ord_stale) || release_route_err;
+  assign ord_err_now = ord_present && (ord_stale || (ord_accept && ord_write && ord_error));
 
   acb_icb #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -1035,21 +1045,56 @@ module acb_odp
     end
   end
 
-  // The error count takes one pulse per cycle, so routing errors leave one at a time.
-  // verilator lint_off PINCONNECTEMPTY
-  acb_rr_arb #(
-      .N(NP)
-  ) u_reject_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (reject_request),
-      .grant_o      (reject_grant),
-      .grant_index_o(),
-      .advance_i    (1'b1)
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  // Routing errors are taken one per cycle for the error count, oldest first and lowest lane first
+  // among those that reached the check together. An older error whose lane FIFO is full holds back
+  // the younger ones to keep that order for the log.
+  always_comb begin
+    for (int unsigned i = 0; i < NP; i++) begin
+      for (int unsigned j = 0; j < NP; j++) begin
+        if (reject_held_q[i] && reject_held_q[j]) begin
+          reject_before[i][j] = reject_before_q[i][j];
+        end else if (reject_held_q[i] != reject_held_q[j]) begin
+          reject_before[i][j] = reject_held_q[i];
+        end else begin
+          reject_before[i][j] = (i < j);
+        end
+      end
+    end
 
-  assign route_err_o     = (|reject) || ord_err_now;
+    for (int unsigned l = 0; l < NP; l++) begin
+      reject_grant[l] = reject_request[l];
+      for (int unsigned j = 0; j < NP; j++) begin
+        if ((j != l) && reject_pending[j] && reject_before[j][l]) begin
+          reject_grant[l] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reject_held_q   <= '0;
+      reject_before_q <= '0;
+    end else begin
+      reject_held_q   <= reject_pending & ~reject;
+      reject_before_q <= reject_before;
+    end
+  end
+
+  always_comb begin
+    reject_msg = ord_msg;
+    if (!ord_err_now) begin
+      reject_msg = '0;
+      for (int unsigned l = 0; l < NP; l++) begin
+        reject_msg = reject_msg | ({MSG_W{reject[l]}} & check_msg[l]);
+      end
+    end
+  end
+
+  assign route_err_o       = (|reject) || ord_err_now;
+  assign route_err_addr_o  = reject_msg.addr;
+  assign route_err_txn_o   = reject_msg.txn;
+  assign route_err_agent_o = reject_msg.agent;
 
   // outbound channels
   assign out_rsp_valid   = {release_valid, ~ord_grant_empty, ~grant_empty, ~local_empty, slice_rsp_valid};
@@ -1153,6 +1198,21 @@ module acb_odp
     `ACB_ASSERT(die_rsp_credit_bound, 32'(die_rsp_held_q[l]) <= ODP_CREDITS_RSP)
     `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
   end
+
+  // a write released with a routing error was counted when the commit buffer took it
+  int unsigned ord_route_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_route_open <= 0;
+    end else begin
+      ord_route_open <= ord_route_open + 32'(ord_present && ord_accept && ord_write && ord_error)
+                        - 32'(release_route_err);
+    end
+  end
+
+  `ACB_ASSERT(ord_route_counted, release_route_err |-> ord_route_open != 0)
+  `ACB_ASSERT(one_reject, $onehot0(reject))
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks
     `ACB_ASSERT(snp_held_until_taken,
