@@ -81,6 +81,8 @@ module acb_icb
   localparam int unsigned HALF = DEPTH / 2;
   localparam int unsigned OUT_W = $clog2(WINDOW + 1);
   localparam int unsigned REL_DEPTH = 2;
+  localparam int unsigned SEND_WAIT = 16;
+  localparam int unsigned SEND_WAIT_W = $clog2(SEND_WAIT + 1);
 
   // source state
   logic       [  SOURCES-1:0][ORD_SEQ_W-1:0]                expect_q;
@@ -90,6 +92,7 @@ module acb_icb
   logic       [  SOURCES-1:0][    OUT_W-1:0]                outstanding_q;
   logic       [  SOURCES-1:0][   PEER_W-1:0]                home_q;
   logic       [  SOURCES-1:0]                               unsent_q;
+  logic       [  SOURCES-1:0][SEND_WAIT_W-1:0]              unsent_age_q;
   logic       [  SOURCES-1:0]                               listed_q;
   logic       [  SOURCES-1:0][   SLOT_W-1:0]                first_q;
   logic       [  SOURCES-1:0][   SLOT_W-1:0]                last_q;
@@ -122,6 +125,7 @@ module acb_icb
   logic                                                     slot_free;
   logic                                                     use_reserved;
   logic                                                     other_home;
+  logic                                                     send_late;
   logic                                                     record_push;
   logic                                                     take_slot;
   logic       [   SLOT_W-1:0]                               new_slot;
@@ -220,6 +224,7 @@ module acb_icb
   assign req_class    = req_write ? CLASS_W'(req_peer_i) : CLASS_W'(NP);
   assign use_reserved = reserved_q[src] && req_granted_i;
   assign other_home   = (outstanding_q[src] != '0) && (home_q[src] != req_peer_i);
+  assign send_late    = unsent_q[src] && (32'(unsent_age_q[src]) == SEND_WAIT);
 
   // An order grant takes the slot pool first, so a request that needs a new slot in that
   // cycle holds for a cycle instead of being retried.
@@ -240,8 +245,6 @@ module acb_icb
       end else if (use_reserved) begin
         if (req_write && !req_entry_ok_i) begin
           req_hold_o = 1'b1;
-        end else if (req_write && unsent_q[src]) begin
-          req_hold_o = 1'b1;
         end else begin
           req_accept_o = 1'b1;
         end
@@ -253,6 +256,8 @@ module acb_icb
         req_accept_o = 1'b1;
         take_slot    = 1'b1;
       end else if (other_home) begin
+        req_order_retry_o = 1'b1;
+      end else if (send_late) begin
         req_order_retry_o = 1'b1;
       end else if (unsent_q[src]) begin
         req_hold_o = 1'b1;
@@ -296,7 +301,7 @@ module acb_icb
       end else begin
         for (int unsigned p = 0; p < NP; p++) begin
           if (32'(peer) == p) begin
-            allowed = slot_can[p] && can_alloc_i[slice][p]
+            allowed = slot_can[p] && can_alloc_i[slice][p] && !unsent_q[s]
                    && ((outstanding_q[s] == '0) || (home_q[s] == peer));
           end
         end
@@ -347,6 +352,7 @@ module acb_icb
       reserved_q    <= '0;
       outstanding_q <= '0;
       unsent_q      <= '0;
+      unsent_age_q  <= '0;
       listed_q      <= '0;
       failed_q      <= '0;
       number_q      <= '0;
@@ -355,6 +361,12 @@ module acb_icb
     end else begin
       if (alloc_valid && (32'(fresh_q) < DEPTH)) begin
         fresh_q <= fresh_q + 1'b1;
+      end
+
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        if (unsent_q[s] && (32'(unsent_age_q[s]) != SEND_WAIT)) begin
+          unsent_age_q[s] <= unsent_age_q[s] + 1'b1;
+        end
       end
 
       for (int unsigned k = 0; k < NUM_SLICES; k++) begin
@@ -384,7 +396,8 @@ module acb_icb
         expect_q[src]   <= expect_q[src] + 1'b1;
         reserved_q[src] <= 1'b0;
         if (req_write) begin
-          unsent_q[src] <= 1'b1;
+          unsent_q[src]     <= 1'b1;
+          unsent_age_q[src] <= '0;
           for (int unsigned p = 0; p < NP; p++) begin
             if (32'(req_peer_i) == p) begin
               number_q[src][p] <= req_number_o + 1'b1;
@@ -593,6 +606,8 @@ module acb_icb
   `ACB_ASSERT(released_head_listed,
               release_go |-> listed_q[release_src] && first_q[release_src] == release_slot)
   `ACB_ASSERT(outstanding_within_window, req_accept_o |-> 32'(outstanding_q[src]) < WINDOW)
+  `ACB_ASSERT(reserved_write_after_send,
+              req_valid_i && (distance == '0) && use_reserved && req_write |-> !unsent_q[src])
 `endif
 
 endmodule
