@@ -902,6 +902,9 @@ d = 0, write with a routing error               Accepted and ended in stamp orde
                                                 ``ROUTE_ERRS`` counts it. Nothing goes to a home.
 d = 0, write to a home other than the one of    Order retry, recorded. The write waits until those writes have
 the source's writes still outstanding           completed, that is until their COMPs have reached the requester.
+d = 0, write while the source's previous write  The write is held at admission until 16 cycles after the previous
+has not entered the link                        write was accepted. If that write has still not entered the link,
+                                                the write gets an order retry and is recorded.
 d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write, and the bridge
 rules of retry and credit grant on die          answers RETRY with ``ordered`` 0 and records it with the other
                                                 retried requests of its home.
@@ -913,7 +916,9 @@ After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
 the reserved slot makes sure it is accepted. While the write at the expected
 stamp is retried, every later write and fence of its source is at distance 1
 or more and gets an order retry, so later writes never hold the slots or
-entries that an earlier one needs.
+entries that an earlier one needs. A write held behind its source's previous
+write keeps its lane for at most the 16 cycles of the table, so requests behind
+it on the lane never wait for a home whose link is out of request credits.
 
 A write that got an order retry is resent only after a CREDIT_GRANT with
 ``ordered`` 1, ``ord_src`` and ``ord_seq`` that names it. The grant carries the
@@ -925,9 +930,11 @@ The commit buffer sends it once the recorded request is at distance 0 and
 * a slot can be reserved for it,
 * for a write, a requester entry can be reserved in its slice toward its home,
   before any request recorded for that home by an entry retry, and
-* for a write, no write of its source to another home is outstanding.
+* for a write, no write of its source to another home is outstanding, and
+  the source's previous write has entered the link.
 
-All three are then reserved, and the resend with ``granted`` 1 is accepted.
+The slot and the entry are then reserved, and the resend with ``granted`` 1
+is accepted.
 When an accepted request advances the expected stamp to a recorded one, its
 grant goes out in the next cycles if these hold, without waiting for another
 event.
@@ -946,7 +953,8 @@ The requester numbers the accepted ordered writes of each source and home 0,
 ``ord_seq`` of the request on the link. ``ord_src`` is passed unchanged. A
 FENCE and a write ended with a routing error take no number. The writes of one
 source to one home enter the link in number order without waiting for
-completions. Because a write to another home waits for completion, the writes
+completions, because a write is accepted only after the previous one has
+entered the link. Because a write to another home waits for completion, the writes
 of one source are outstanding at one home at a time.
 
 The home keeps the next expected number of each peer and source, 0 after

@@ -125,7 +125,10 @@ and a home part (``acb_icb_home``) shared by the home trackers of both slices.
 
 The requester part keeps per source the expected stamp, a reserved slot, the
 count and home of its outstanding writes, whether its last accepted write has
-left for the link, and its link numbers per home. Order-retry records are kept
+left for the link and for how many cycles it has waited (counting to 16), and
+its link numbers per home. A write behind an unsent predecessor holds its lane
+while that count is below 16 and then gets an order retry. Its order grant is
+offered only once the predecessor has left, so a granted resend never holds. Order-retry records are kept
 per source and stamp position (32 per source) as a valid bit, the home and a
 kind that also carries the slice, in flop arrays of at most 4096 bits. The
 record of each source's expected stamp is read directly, so an order grant can
