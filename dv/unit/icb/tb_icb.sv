@@ -197,6 +197,8 @@ module tb_icb;
   int unsigned release_count;
   int unsigned home_waits;
   int unsigned slot_waits;
+  int unsigned send_waits;
+  int unsigned accepted_at    [SOURCES];
 
   // completions and link sends pending in the trackers
   int unsigned comp_due       [int];
@@ -332,6 +334,9 @@ module tb_icb;
           if (distance == 0 && !items[s][stamp].fence && !items[s][stamp].error
               && open_writes[s] != 0 && open_home[s] != items[s][stamp].peer) begin
             home_waits++;
+          end else if (distance == 0 && !items[s][stamp].fence && !items[s][stamp].error
+                       && unsent[s] && (cycle - accepted_at[s] >= 16)) begin
+            send_waits++;
           end else if (distance == 0) begin
             slot_waits++;
           end
@@ -378,7 +383,8 @@ module tb_icb;
       open_writes[s]++;
       open_home[s] = item.peer;
       unsent[s] = 1'b1;
-      sent_due[s] = cycle + 1 + $urandom % 8;
+      accepted_at[s] = cycle;
+      sent_due[s] = cycle + 1 + (($urandom % 8 == 0) ? $urandom % 40 : $urandom % 8);
       comp_due[int'(req_slot)] = cycle + 4 + $urandom % 40;
       comp_source[int'(req_slot)] = s;
       comp_stamp[int'(req_slot)] = stamp;
@@ -456,6 +462,9 @@ module tb_icb;
         end
         if (grant_write && (int'(grant_peer) != item.peer || grant_slice != item.slice)) begin
           fail($sformatf("order grant for source %0d stamp %0d: wrong home or slice", s, stamp));
+        end
+        if (grant_write && unsent[s]) begin
+          fail($sformatf("order grant for source %0d stamp %0d before its predecessor left", s, stamp));
         end
         if (grant_write && open_writes[s] != 0 && open_home[s] != item.peer) begin
           fail($sformatf(
@@ -695,8 +704,9 @@ module tb_icb;
     $display("icb: %0d order grants, %0d stale stamps, %0d completions, %0d waits for a slot",
              grants, stale_count, release_count, slot_waits);
     $display("icb: %0d writes released to the HN in number order", home_count);
+    $display("icb: %0d writes retried behind a predecessor that had not left", send_waits);
     if (order_retries == 0 || entry_retries == 0 || grants == 0 || stale_count == 0
-        || home_waits == 0 || slot_waits == 0) begin
+        || home_waits == 0 || slot_waits == 0 || send_waits == 0) begin
       fail("a case was never reached");
     end
     if (u_icb.listed_q != '0 || u_icb.reserved_q != '0) begin
