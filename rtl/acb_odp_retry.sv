@@ -218,6 +218,29 @@ module acb_odp_retry
   assign empty_o      = queue_empty && !spilled;
 
 `ifndef SYNTHESIS
+  // pops of this home since each counted key last became waiting or was served
+  logic [KEYS-1:0][15:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < KEYS; k++) begin
+        if (!waiting[k] || (spill_pop && (32'(spill_head_q) == k))) begin
+          passed_q[k] <= '0;
+        end else if (pop_i) begin
+          passed_q[k] <= passed_q[k] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The records queued ahead, then at most one turn of every other key of the own slice and
+  // one of the other slice per own turn, so a counted key is served before DEPTH + KEYS pops.
+  for (genvar k = 0; k < KEYS; k++) begin : g_key_checks
+    `ACB_ASSERT(counted_served_in_bound, 32'(passed_q[k]) < DEPTH + KEYS)
+  end
+
   `ACB_ASSERT(pop_only_head, pop_i |-> head_valid_o)
   `ACB_ASSERT(fill_within_depth, 32'(fill_q) <= DEPTH)
   `ACB_ASSERT(spilled_head_waits, spill_pop |-> count_q[32'(spill_head_q)] != '0)
