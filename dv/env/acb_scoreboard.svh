@@ -46,6 +46,18 @@ class acb_scoreboard;
   int die_retries_held_max;
   longint die_granted_resends;
 
+  // grant bound of retried requests: the k-th grant of a key is at most the
+  // (64 + 128k)-th grant of its home after the RETRY
+  localparam int RETRY_RECORDS = 64;
+  localparam int RETRY_KEYS = 128;
+  int die_home_grants[SOCKETS_MAX][SOCKETS_MAX];
+  int die_home_waiting[SOCKETS_MAX][SOCKETS_MAX];
+  int die_home_waiting_max;
+  int die_grant_wait_max;
+  int die_wait_start[longint][$];
+  int die_wait_left[longint][$];
+  int die_wait_place[longint][$];
+
   longint progress;
   int errors;
   bit allow_poison_any;
@@ -341,6 +353,15 @@ class acb_scoreboard;
     if (die_retries_open.exists(key)) die_retries_open[key]++;
     else die_retries_open[key] = 1;
     if (die_retries_open[key] > die_retries_held_max) die_retries_held_max = die_retries_open[key];
+    if (die_retries_open[key] > 0) begin
+      die_wait_start[key].push_back(die_home_grants[socket][m.dst_socket]);
+      die_wait_left[key].push_back(die_retries_open[key]);
+      die_wait_place[key].push_back(die_retries_open[key]);
+    end
+    die_home_waiting[socket][m.dst_socket]++;
+    if (die_home_waiting[socket][m.dst_socket] > die_home_waiting_max) begin
+      die_home_waiting_max = die_home_waiting[socket][m.dst_socket];
+    end
   endfunction
 
   function void die_credit_grant(int socket, acb_msg_t m);
@@ -352,6 +373,23 @@ class acb_scoreboard;
     else die_retries_open[key] = -1;
     if (die_grants_unused.exists(key)) die_grants_unused[key]++;
     else die_grants_unused[key] = 1;
+    die_home_grants[socket][m.dst_socket]++;
+    if (die_home_waiting[socket][m.dst_socket] > 0) die_home_waiting[socket][m.dst_socket]--;
+    if (die_wait_left.exists(key)) begin
+      for (int i = 0; i < die_wait_left[key].size(); i++) die_wait_left[key][i]--;
+      while (die_wait_left[key].size() != 0 && die_wait_left[key][0] <= 0) begin
+        int waited;
+        int place;
+        waited = die_home_grants[socket][m.dst_socket] - die_wait_start[key].pop_front();
+        place = die_wait_place[key].pop_front();
+        void'(die_wait_left[key].pop_front());
+        if (waited > die_grant_wait_max) die_grant_wait_max = waited;
+        if (waited > RETRY_RECORDS + RETRY_KEYS * place) begin
+          fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its home, bound %0d",
+                         socket, m.agent, m.dst_socket, txn.slice, waited, RETRY_RECORDS + RETRY_KEYS * place));
+        end
+      end
+    end
   endfunction
 
   function void die_request(int socket, acb_msg_t m);
@@ -386,6 +424,14 @@ class acb_scoreboard;
     keys.delete();
     foreach (die_grants_unused[key]) if (key >= first && key < first + 512) keys.push_back(key);
     foreach (keys[i]) die_grants_unused.delete(keys[i]);
+    keys.delete();
+    foreach (die_wait_left[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (keys[i]) begin
+      die_wait_start.delete(keys[i]);
+      die_wait_left.delete(keys[i]);
+      die_wait_place.delete(keys[i]);
+    end
+    for (int h = 0; h < SOCKETS_MAX; h++) die_home_waiting[socket][h] = 0;
   endfunction
 
   // errors allowed by a fence
@@ -450,5 +496,7 @@ class acb_scoreboard;
              test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
     $display("[sb] %s: granted resends %0d, retried requests held per agent, home and slice at most %0d", test,
              die_granted_resends, die_retries_held_max);
+    $display("[sb] %s: retried requests waiting per home at most %0d, granted within %0d grants of the home", test,
+             die_home_waiting_max, die_grant_wait_max);
   endfunction
 endclass

@@ -59,6 +59,7 @@ package acb_test_pkg;
         "sf_evict_wb_cross": sf_evict_wb_cross();
         "random_mixed": random_mixed();
         "req_starve": req_starve();
+        "r3_6": r3_6();
         "one_line": one_line();
         "retry": retry();
         "errors": errors();
@@ -452,6 +453,34 @@ package acb_test_pkg;
       env.random_lines(96);
       env.traffic(cfg.ops_per_agent / 2);
       if (env.sb.retries == 0) env.sb.fail("no RETRY seen");
+    endtask
+
+    // more retried requesters of one home than its records, two requester entries per slice
+    task automatic r3_6();
+      int home;
+      int live;
+      home = peer(0, 0);
+      env.apb_write(0, 'h204, {7'd0, 9'd2, 7'd0, 9'd0});
+      live = 0;
+      for (int agent = 3; agent < 64; agent++) begin
+        for (int slice = 0; slice < 2; slice++) begin
+          fork
+            automatic int a = agent;
+            automatic int sl = slice;
+            begin
+              live++;
+              for (int k = 0; k < 3; k++) op(0, OP_LOAD, env.line_at(home, sl, 64 + (a * 2 + sl) * 4 + k), a);
+              live--;
+            end
+          join_none
+        end
+      end
+      env.wait_cycles(1);
+      for (int c = 0; c < 200000 && live != 0; c++) env.wait_cycles(1);
+      if (live != 0) env.sb.fail($sformatf("%0d requesters still loading", live));
+      if (env.sb.die_home_waiting_max <= 64) begin
+        env.sb.fail($sformatf("at most %0d retried requests waited for one home", env.sb.die_home_waiting_max));
+      end
     endtask
 
     task automatic req_starve();
