@@ -257,9 +257,14 @@ known issues of the README.
        hold more than one retried request per home and slice when its second
        request was sent before its first RETRY arrived.
      - serious, hang
-     - Open. Counted requesters must be granted ahead of records queued after
-       them.
-     - not yet covered
+     - Once a requester is counted, every later retried requester of the
+       home is counted too until none is left, so no record is queued after
+       a counted one. Counted requesters are served in turn, and every
+       retried request is granted within 64 + 128k grants of its home, k
+       being its place among its agent's retried requests for that home and
+       slice. An assertion checks the bound per key and the scoreboard checks
+       it in every test.
+     - ``r3_6``
    * - R3-7
      - A peer's next request to a line can reach the home before its own ACK
        has released the line, so a later request can see the current owner's

@@ -754,6 +754,9 @@ its eviction ends. Requests from different peers that arrive within a few
 cycles of each other may reach the sequencer in either order, and the order
 they take is free.
 
+Retry and credit grant on die
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 A CD request is accepted only if the slice of its line has a requester entry
 free toward its home, within the per-home floor, shared pool and cap of
 ``RT_QUOTA_p``, and no retried request for that home is still waiting.
@@ -781,12 +784,24 @@ response to the die, and no source of the response channel waits longer than
 one turn of the others while a lane has a credit.
 
 An agent that holds a retried request for a home and slice sends no other
-request for that home and slice until its CREDIT_GRANT arrives. The bridge
-therefore keeps at most one record per agent, home and slice. The bridge holds
-64 records per home and grants them in arrival order. Past that, a home's
-retried requesters are counted per agent and slice and granted in turn after
-the records, one resend per grant, so a retry never stalls the request
+request for that home and slice until its CREDIT_GRANT arrives. A second
+request sent before the first RETRY arrived can still be retried, so an agent
+may hold more than one retried request for a home and slice. The bridge holds
+64 records per home and grants them in arrival order. A requester that finds
+them full is counted per agent and slice instead, and so is every later
+retried requester of that home until no counted one is left, so a record is
+never queued behind a counted requester. Counted requesters are granted after
+the records, one grant per turn of an agent and slice, in turn within each
+slice and alternating between the slices. A retry never stalls the request
 pipeline.
+
+Every retried request is granted within a bound counted in CREDIT_GRANTs of
+its home. Let k be the number of retried requests that its agent holds for its
+home and slice just after its RETRY, this one included. Then the k-th
+CREDIT_GRANT to that agent, home and slice after the RETRY is at the latest the
+(64 + 128k)-th CREDIT_GRANT of the home after the RETRY. The bound counts
+grants rather than cycles, because each grant waits for a requester entry to
+free.
 
 On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Requester and home entries are
@@ -1074,8 +1089,9 @@ Every socket requests one line at once       Local requests at H go to the HN di
                                              rounds"). The order among peers is free, and the final holders follow the order taken.
 Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
                                              header slots of data flits. Only the requests wait.
-Retries competing for a requester entry      Retried requesters of one home are granted in arrival order, each when its slice has an
-                                             entry. A granted resend is always accepted.
+Retries competing for a requester entry      Retried requesters of one home are granted in arrival order while they fit the 64
+                                             records, and in turn past them, each within the bound of "Retry and credit grant
+                                             on die". A granted resend is always accepted.
 Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
                                              peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
                                              and weights"). A peer's own requests are taken in link order.

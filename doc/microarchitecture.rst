@@ -93,7 +93,11 @@ errors leave one per cycle, because the error count takes one pulse.
 Retried requesters are kept per home in a queue of 64 records, which takes one
 push per lane per cycle in lane order. Past that, they are counted per agent
 and slice, and the counted requesters are served in round robin, one half of
-the keys per slice with the halves alternating. A spilled grant takes two
+the keys per slice with the halves alternating. Once a requester is counted,
+every later one of its home is counted too until all counts are zero, so the
+queue cannot refill ahead of a counted requester. A counted key is therefore
+served before 192 pops of its home (64 records, 63 keys of its half and 64
+turns of the other half), which an assertion checks per key. A spilled grant takes two
 cycles, because the head is registered. Each slice sends at most one credit
 grant per cycle, chosen in round robin among the homes whose oldest record is
 for that slice and can take an entry. The port therefore sends up to two

@@ -73,6 +73,9 @@ random_mixed        random loads, stores, device traffic and evictions with
 req_starve          a request channel out of credits while responses drain
 one_line            every socket on one line at once
 retry               on-die retry and credit grants under a small quota
+r3_6                61 agents of one socket load lines of one home in both
+                    slices under a requester-entry cap of two per slice, so
+                    more retried requesters wait than the home's 64 records
 errors              routing errors, device attribute mismatches, refused requests
 reset_all           every socket reset together in mid-traffic, then an access in
                     the first cycle after reset
@@ -127,7 +130,11 @@ against the RETRY and CREDIT_GRANT messages the die has taken, and checks that
 every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
 slice. Requests already on their way when a RETRY arrives can be retried as
 well, so an agent may hold more than one retried request. The largest number
-held is printed at the end of each test.
+held is printed at the end of each test. Every CREDIT_GRANT is also checked
+against the grant bound of retried requests, and the largest number of
+retried requests waiting for one home and the longest wait in grants are
+printed. ``r3_6`` fails unless more than 64 retried requests waited for one
+home.
 
 Ordered writes and fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~
