@@ -17,6 +17,7 @@ module acb_ht_lb
     output logic      [NP-1:0] link_dat_ready_o,
     input  logic      [NP-1:0] die_dat_valid_i,
     input  acb_beat_t [NP-1:0] die_dat_beat_i,
+    output logic      [NP-1:0] die_dat_written_o,
 
     // beats now readable, one per bank per cycle
     output logic [BANKS-1:0]             written_valid_o,
@@ -127,6 +128,7 @@ module acb_ht_lb
       .die_valid_i    (die_dat_valid_i),
       .die_slot_i     (die_slot),
       .die_word_i     (die_word),
+      .die_written_o  (die_dat_written_o),
       .written_valid_o(written_valid_o),
       .written_slot_o (written_slot),
       .read_valid_i   (read_want),

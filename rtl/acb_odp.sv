@@ -67,6 +67,8 @@ module acb_odp
     output acb_msg_t  [        NP-1:0]         rsp_msg_o,
     output logic      [NUM_SLICES-1:0][NP-1:0] dat_valid_o,
     output acb_beat_t [        NP-1:0]         dat_beat_o,
+    // beats written into the line buffers, per slice, lane and side
+    input  logic      [NUM_SLICES-1:0][NP-1:0][1:0] dat_written_i,
 
     // outbound sources, spread over the lanes
     input  logic      [REQ_SRC-1:0] out_req_valid_i,
@@ -107,6 +109,7 @@ module acb_odp
   localparam int unsigned SLOT_W = $clog2(ICB_DEPTH);
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
+  localparam int unsigned DAT_FREE_W = $clog2(2 * NUM_SLICES + 1);
 
   // inbound request fifos
   logic      [         NP-1:0]                                 req_pop;
@@ -264,6 +267,7 @@ module acb_odp
   logic      [         NP-1:0]                                 rsp_valid_q;
   acb_msg_t  [         NP-1:0]                                 rsp_msg_q;
   logic      [         NP-1:0]                                 dat_valid_q;
+  logic      [         NP-1:0][ DAT_FREE_W-1:0]                dat_written_count;
   acb_beat_t [         NP-1:0]                                 dat_beat_q;
 
   // outbound responses, grants and local ones after the slices' own
@@ -338,13 +342,25 @@ module acb_odp
         .pending_o()
     );
 
+    // A beat frees its credit only when it is written into its bank, because the slice
+    // staging FIFOs are sized to the lane credits and bank contention can hold them.
+    always_comb begin
+      dat_written_count[l] = '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        for (int unsigned side = 0; side < 2; side++) begin
+          dat_written_count[l] = dat_written_count[l] + DAT_FREE_W'(dat_written_i[s][l][side]);
+        end
+      end
+    end
+
     acb_credit_return #(
-        .INIT(ODP_CREDITS_DAT)
+        .INIT  (ODP_CREDITS_DAT),
+        .FREE_W(DAT_FREE_W)
     ) u_dat_credit (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .start_i  (start_i),
-        .free_i   (dat_valid_q[l]),
+        .free_i   (dat_written_count[l]),
         .return_o (die_dat_credit_o[l]),
         .pending_o()
     );
@@ -1127,6 +1143,20 @@ module acb_odp
   logic [NP-1:0][ODP_CREDIT_W:0] die_rsp_held_q;
   logic [NP-1:0][ODP_CREDIT_W:0] die_dat_held_q;
 
+  // beats of each lane between the port and their banks
+  logic [NP-1:0][ODP_CREDIT_W:0] dat_staged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_staged_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NP; l++) begin
+        dat_staged_q[l] <= dat_staged_q[l] + (ODP_CREDIT_W + 1)'(dat_valid_q[l])
+                         - (ODP_CREDIT_W + 1)'(dat_written_count[l]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       die_req_held_q <= '0;
@@ -1152,6 +1182,9 @@ module acb_odp
     `ACB_ASSERT(die_snp_credit_bound, 32'(die_snp_held_q[l]) <= ODP_CREDITS_SNP)
     `ACB_ASSERT(die_rsp_credit_bound, 32'(die_rsp_held_q[l]) <= ODP_CREDITS_RSP)
     `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
+    `ACB_ASSERT(die_dat_staged_within_credits, 32'(dat_staged_q[l]) <= ODP_CREDITS_DAT)
+    `ACB_ASSERT(die_dat_written_after_passed,
+                32'(dat_written_count[l]) <= 32'(dat_staged_q[l]))
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks

@@ -50,6 +50,7 @@ module acb_rt
     input  acb_msg_t  [NP-1:0] die_rsp_msg_i,
     input  logic      [NP-1:0] die_dat_valid_i,
     input  acb_beat_t [NP-1:0] die_dat_beat_i,
+    output logic      [NP-1:0] die_dat_written_o,
 
     // to the links
     output logic      [NP-1:0] link_req_valid_o,
@@ -352,6 +353,7 @@ module acb_rt
       .write_slot_i   (write_slot),
       .write_word_i   (write_word),
       .link_ready_o   (link_dat_ready_o),
+      .die_written_o  (die_dat_written_o),
       .written_valid_o(written_valid),
       .written_slot_o (written_slot),
       .read_valid_i   (reader_valid),

@@ -67,6 +67,8 @@ module acb_slice
     input  acb_msg_t  [    NP-1:0]      die_rsp_msg_i,
     input  logic      [    NP-1:0]      die_dat_valid_i,
     input  acb_beat_t [    NP-1:0]      die_dat_beat_i,
+    // die beats written into the line buffers per lane, home side (0) and requester side (1)
+    output logic      [    NP-1:0][1:0] die_dat_written_o,
 
     // to the on-die port: req from ht (0) and snp (1); snp from rt; rsp and dat from rt (0), ht (1), snp (2)
     output logic      [1:0] die_req_valid_o,
@@ -130,6 +132,8 @@ module acb_slice
   logic [NP-1:0] snp_die_rsp_valid;
   logic [NP-1:0] rt_die_rsp_valid;
   logic [NP-1:0] home_die_dat_valid;
+  logic [NP-1:0] home_die_dat_written;
+  logic [NP-1:0] rt_die_dat_written;
   logic [NP-1:0] rt_die_dat_valid;
 
   always_comb begin
@@ -178,6 +182,7 @@ module acb_slice
       .link_dat_ready_o(home_link_dat_ready),
       .die_dat_valid_i (home_die_dat_valid),
       .die_dat_beat_i  (die_dat_beat_i),
+      .die_dat_written_o(home_die_dat_written),
       .written_valid_o (written_valid),
       .written_line_o  (written_line),
       .written_beat_o  (written_beat),
@@ -573,6 +578,7 @@ module acb_slice
       .die_rsp_msg_i   (die_rsp_msg_i),
       .die_dat_valid_i (rt_die_dat_valid),
       .die_dat_beat_i  (die_dat_beat_i),
+      .die_dat_written_o(rt_die_dat_written),
       .link_req_valid_o(link_req_valid_o),
       .link_req_msg_o  (link_req_msg_o),
       .link_req_ready_i(link_req_ready_i),
@@ -594,6 +600,12 @@ module acb_slice
   );
 
   assign link_dat_ready_o = home_link_dat_ready | rt_link_dat_ready;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NP; lane++) begin
+      die_dat_written_o[lane] = {rt_die_dat_written[lane], home_die_dat_written[lane]};
+    end
+  end
 
   // outbound sources
   always_comb begin

@@ -176,6 +176,7 @@ module acb_top
   acb_msg_t [NP-1:0] odp_rsp_msg;
   logic [NUM_SLICES-1:0][NP-1:0] odp_dat_valid;
   acb_beat_t [NP-1:0] odp_dat_beat;
+  logic [NUM_SLICES-1:0][NP-1:0][1:0] odp_dat_written;
   logic [DIE_REQ_SRC-1:0] out_req_valid;
   acb_msg_t [DIE_REQ_SRC-1:0] out_req_msg;
   logic [DIE_REQ_SRC-1:0] out_req_ready;
@@ -394,6 +395,7 @@ module acb_top
     .rsp_msg_o       (odp_rsp_msg),
     .dat_valid_o     (odp_dat_valid),
     .dat_beat_o      (odp_dat_beat),
+    .dat_written_i   (odp_dat_written),
     .out_req_valid_i (out_req_valid),
     .out_req_msg_i   (out_req_msg),
     .out_req_ready_o (out_req_ready),
@@ -576,6 +578,7 @@ module acb_top
       .die_rsp_msg_i   (odp_rsp_msg),
       .die_dat_valid_i (odp_dat_valid[s]),
       .die_dat_beat_i  (odp_dat_beat),
+      .die_dat_written_o(odp_dat_written[s]),
       .die_req_valid_o (out_req_valid[s*2+:2]),
       .die_req_msg_o   (out_req_msg[s*2+:2]),
       .die_req_ready_i (out_req_ready[s*2+:2]),

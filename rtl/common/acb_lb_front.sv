@@ -21,9 +21,11 @@ module acb_lb_front #(
     output logic [LINK_PORTS-1:0]             link_ready_o,
 
     // die beats, never held
-    input logic [DIE_PORTS-1:0]             die_valid_i,
-    input logic [DIE_PORTS-1:0][SLOT_W-1:0] die_slot_i,
-    input logic [DIE_PORTS-1:0][WORD_W-1:0] die_word_i,
+    input  logic [DIE_PORTS-1:0]             die_valid_i,
+    input  logic [DIE_PORTS-1:0][SLOT_W-1:0] die_slot_i,
+    input  logic [DIE_PORTS-1:0][WORD_W-1:0] die_word_i,
+    // die beats written into their banks, which frees their lane credits
+    output logic [DIE_PORTS-1:0]             die_written_o,
 
     // slots written into the banks this cycle
     output logic [BANKS-1:0]             written_valid_o,
@@ -190,8 +192,9 @@ module acb_lb_front #(
     end
   end
 
-  assign link_ready_o = port_taken[LINK_PORTS-1:0];
-  assign stage_pop    = port_taken[PORTS-1:LINK_PORTS];
+  assign link_ready_o  = port_taken[LINK_PORTS-1:0];
+  assign stage_pop     = port_taken[PORTS-1:LINK_PORTS];
+  assign die_written_o = stage_pop;
 
   // read data
   always_ff @(posedge clk_i) begin

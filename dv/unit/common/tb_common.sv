@@ -587,6 +587,8 @@ module tb_common;
     front_word_t [  FRONT_LINKS-1:0] link_word;
     logic        [  FRONT_LINKS-1:0] link_ready;
     logic        [   FRONT_DIES-1:0] die_valid;
+    logic        [   FRONT_DIES-1:0] die_written;
+    logic        [   FRONT_DIES-1:0] die_expect_written;
     front_slot_t [   FRONT_DIES-1:0] die_slot;
     front_word_t [   FRONT_DIES-1:0] die_word;
     logic        [        BANKS-1:0] written_valid;
@@ -625,6 +627,7 @@ module tb_common;
         .die_valid_i    (die_valid),
         .die_slot_i     (die_slot),
         .die_word_i     (die_word),
+        .die_written_o  (die_written),
         .written_valid_o(written_valid),
         .written_slot_o (written_slot),
         .read_valid_i   (read_valid),
@@ -713,6 +716,7 @@ module tb_common;
         end
 
         // bank writes, in order per port
+        die_expect_written = '0;
         for (int unsigned bank = 0; bank < BANKS; bank++) begin
           automatic int unsigned requests = 0;
           for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
@@ -733,7 +737,10 @@ module tb_common;
                 fail($sformatf("front %0d: port %0d out of order", variant, port));
               if (port < FRONT_LINKS && !link_taken[port])
                 fail($sformatf("front %0d: link %0d written without ready", variant, port));
-              if (port >= FRONT_LINKS) die_credit[port-FRONT_LINKS]++;
+              if (port >= FRONT_LINKS) begin
+                die_credit[port-FRONT_LINKS]++;
+                die_expect_written[port-FRONT_LINKS] = 1'b1;
+              end
               memory[slot] = beat.word;
               known[slot]  = 1'b1;
               front_writes[variant]++;
@@ -741,6 +748,8 @@ module tb_common;
             end
           end
         end
+        if (die_written !== die_expect_written)
+          fail($sformatf("front %0d: die writes %b shown as %b", variant, die_expect_written, die_written));
         for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
           if (link_taken[port] && sent[port].size() != 0)
             fail($sformatf("front %0d: link %0d ready but not written", variant, port));

@@ -120,6 +120,7 @@ module tb_home;
       .die_rsp_msg_i   (die_rsp_in_msg),
       .die_dat_valid_i (die_dat_in_valid),
       .die_dat_beat_i  (die_dat_in_beat),
+      .die_dat_written_o(),
       .die_req_valid_o (die_req_out_valid),
       .die_req_msg_o   (die_req_out_msg),
       .die_req_ready_i (die_req_ready),

@@ -239,6 +239,7 @@ module tb_odp;
       .rsp_msg_o       (rsp_msg),
       .dat_valid_o     (dat_valid),
       .dat_beat_o      (dat_beat),
+      .dat_written_i   (dat_written),
       .out_req_valid_i (out_req_valid),
       .out_req_msg_i   (out_req_msg),
       .out_req_ready_o (out_req_ready),
@@ -913,6 +914,41 @@ module tb_odp;
     end
   end
 
+  // Line-buffer banks of the slices, slow in alternate phases as under bank contention. A beat
+  // is written from the cycle after it reaches its staging FIFO.
+  logic [NUM_SLICES-1:0][NP-1:0][1:0] dat_written;
+  int                                 staged           [NUM_SLICES][NP][2];
+  int                                 staged_max;
+  int unsigned                        bank_phase;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      dat_written <= '0;
+      staged      = '{default: 0};
+      staged_max  = 0;
+      bank_phase  = 0;
+    end else begin
+      bank_phase++;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int l = 0; l < NP; l++) begin
+          for (int side = 0; side < 2; side++) begin
+            staged[s][l][side] -= int'(dat_written[s][l][side]);
+            dat_written[s][l][side] <= (staged[s][l][side] > 0)
+                && ((bank_phase / 300) % 2 == 0 ? $urandom % 3 == 0 : $urandom % 40 == 0);
+          end
+          if (dat_valid[s][l]) begin
+            automatic int side = $urandom % 2;
+            staged[s][l][side]++;
+            if (staged[s][l][side] > staged_max) staged_max = staged[s][l][side];
+            if (staged[s][l][side] > ODP_CREDITS_DAT) begin
+              fail($sformatf("slice %0d lane %0d side %0d: staging FIFO overflow", s, l, side));
+            end
+          end
+        end
+      end
+    end
+  end
+
   // snoops, responses and beats from the die
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -1340,6 +1376,8 @@ module tb_odp;
     $display("odp: %0d requests, %0d forwarded, %0d retried, %0d granted, %0d route errors",
              next_txn, forwarded, retries, grants, route_errors);
     $display("odp: %0d outbound messages, %0d snoops in %0d cycles", out_seen, snp_seen, cycle);
+    $display("odp: at most %0d die beats in one staging FIFO", staged_max);
+    if (staged_max < ODP_CREDITS_DAT / 2) fail("the staging FIFOs never filled under slow banks");
     if (errors == 0) begin
       $display("PASS odp");
     end else begin

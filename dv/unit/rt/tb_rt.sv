@@ -64,6 +64,17 @@ module tb_rt #(
   logic                        die_dat_valid;
   acb_beat_t                   die_dat_beat;
   logic                        die_dat_ready;
+  logic      [    NP-1:0]      die_dat_written;
+  int unsigned                 die_beats_in;
+  int unsigned                 die_beats_written;
+
+  // die beats in and shown as written
+  always @(posedge clk) begin
+    if (rst_n) begin
+      die_beats_in      += $countones(die_dat_valid_in);
+      die_beats_written += $countones(die_dat_written);
+    end
+  end
 
   acb_rt #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -98,6 +109,7 @@ module tb_rt #(
       .die_rsp_msg_i   (die_rsp_msg_in),
       .die_dat_valid_i (die_dat_valid_in),
       .die_dat_beat_i  (die_dat_beat_in),
+      .die_dat_written_o(die_dat_written),
       .link_req_valid_o(link_req_valid),
       .link_req_msg_o  (link_req_msg),
       .link_req_ready_i(link_req_ready),
@@ -1556,6 +1568,11 @@ module tb_rt #(
     test_writes();
     backpressure = 1'b0;
     test_random(RANDOM_REQUESTS, RANDOM_SNOOPS);
+    repeat (20) @(posedge clk);
+    if (die_beats_written != die_beats_in) begin
+      errors++;
+      $error("%0d die beats in, %0d written into the banks", die_beats_in, die_beats_written);
+    end
     test_reset_in_traffic();
 
     repeat (20) @(posedge clk);
