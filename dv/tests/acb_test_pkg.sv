@@ -60,6 +60,7 @@ package acb_test_pkg;
         "random_mixed": random_mixed();
         "req_starve": req_starve();
         "r3_6": r3_6();
+        "r3_3": r3_3();
         "one_line": one_line();
         "retry": retry();
         "errors": errors();
@@ -481,6 +482,44 @@ package acb_test_pkg;
       if (env.sb.die_home_waiting_max <= 64) begin
         env.sb.fail($sformatf("at most %0d retried requests waited for one home", env.sb.die_home_waiting_max));
       end
+    endtask
+
+    // a device line of one home in slice 0
+    function longint device_line(int home, int index);
+      longint la;
+      la = ((64'h0300_0000 + 64'h100 * home) << 6) + longint'(index * 2 % 1024);
+      if (slice_of(la[LINE_ADDR_W-1:0]) != 1'b0) la ^= 1;
+      return la;
+    endfunction
+
+    // Device writes load the die staging FIFOs of slice 0's requester side while read data
+    // from the links loads the same banks.
+    task automatic r3_3();
+      int live;
+      env.add_device_ranges(8);
+      env.configure();
+      live = 0;
+      for (int agent = 3; agent < 64; agent++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          fork
+            automatic int a = agent;
+            automatic int write = kind;
+            begin
+              live++;
+              for (int k = 0; k < 6; k++) begin
+                int home;
+                home = peer(0, (a + k) % (n - 1));
+                if (write) op(0, OP_DEV_WRITE, device_line(home, a * 6 + k), a);
+                else op(0, OP_LOAD, env.line_at(home, 0, 64 + a * 6 + k), a);
+              end
+              live--;
+            end
+          join_none
+        end
+      end
+      env.wait_cycles(1);
+      for (int c = 0; c < 200000 && live != 0; c++) env.wait_cycles(1);
+      if (live != 0) env.sb.fail($sformatf("%0d requesters still busy", live));
     endtask
 
     task automatic req_starve();
