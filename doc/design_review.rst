@@ -232,9 +232,11 @@ known issues of the README.
        slice side while link beats load the same banks can overflow the
        32-beat FIFO.
      - serious, corruption
-     - Open. The lane credit must be freed at the bank write, as on the link
-       side.
-     - not yet covered
+     - The lane credit is freed at the bank write, as on the link side, so
+       the beats of a lane between the port and the banks never exceed its
+       32 credits. The port asserts that bound per lane and the front end
+       asserts that no staging FIFO overflows.
+     - ``odp`` (slow banks), ``common`` (one hot bank), ``r3_3``
    * - R3-4
      - The timeout order check assumes that a home round is one HN wait and
        two peer waits. A writeback, device write or eviction round is one

@@ -341,8 +341,15 @@ the FIFO in the cycle its bank grants the write, and only then frees its link
 credit. Because the FIFO holds ``LINK_CREDITS_DAT`` beats and a beat is
 nowhere else between the link and its bank, no beat can be lost. Die beats
 have no ready, so the front end stages them per lane in a FIFO of
-``ODP_CREDITS_DAT`` beats. The on-die port frees the lane credit when it
-passes the beat to the slice.
+``ODP_CREDITS_DAT`` beats. The front end reports every die beat in the cycle
+its bank takes it, and the on-die port frees the lane credit only then, as on
+the link side. The beats of one lane between the port and the banks therefore
+never exceed its credits, whichever slice and side they go to, and no staging
+FIFO can overflow however long its banks are busy. An assertion in the port
+checks that count per lane. A lane can have up to four beats written in one
+cycle (two slices, two sides), and the port returns them from a count, one
+credit per cycle. The credit loop takes about ten cycles without contention,
+well inside the 32 credits, so a lane still moves a beat per cycle.
 
 A bank write waits on nothing but that bank's write arbitration. A link head
 whose bank is busy holds back the beats behind it, but it is written within

@@ -33,7 +33,9 @@ sf          snoop filter at the smallest and default sizes: records, allocation
             hazards, sweep after reset, fixed latency
 odp         routing ranges and interleave table, routing errors, steering, retry
             then credit grant oldest first, credits in both directions, register
-            reset values and refused writes
+            reset values and refused writes, die data credits freed only at the
+            bank writes of a bank model that is slow in alternate phases, with
+            no staging FIFO past 32 beats
 rt          requester flows, acknowledgement order, writeback answers to snoops,
             line serialization, snoop-entry backpressure, reset in mid-traffic
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
@@ -73,6 +75,9 @@ random_mixed        random loads, stores, device traffic and evictions with
 req_starve          a request channel out of credits while responses drain
 one_line            every socket on one line at once
 retry               on-die retry and credit grants under a small quota
+r3_3                61 agents of one socket send device writes and load remote
+                    lines, all in slice 0, so die and link beats load the same
+                    requester-side banks
 r3_6                61 agents of one socket load lines of one home in both
                     slices under a requester-entry cap of two per slice, so
                     more retried requesters wait than the home's 64 records
