@@ -236,7 +236,8 @@ known issues of the README.
        the beats of a lane between the port and the banks never exceed its
        32 credits. The port asserts that bound per lane and the front end
        asserts that no staging FIFO overflows.
-     - ``odp`` (slow banks), ``common`` (one hot bank), ``r3_3``
+     - ``odp`` (slow banks, fails with the credit freed early), ``common``
+       (one hot bank), ``r3_3``
    * - R3-4
      - The timeout order check assumes that a home round is one HN wait and
        two peer waits. A writeback, device write or eviction round is one

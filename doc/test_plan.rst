@@ -77,7 +77,9 @@ one_line            every socket on one line at once
 retry               on-die retry and credit grants under a small quota
 r3_3                61 agents of one socket send device writes and load remote
                     lines, all in slice 0, so die and link beats load the same
-                    requester-side banks
+                    requester-side banks. This load stays below the staging
+                    FIFO's 32 beats even with credits freed early, and the
+                    overflow itself is shown by the ``odp`` bench.
 r3_6                61 agents of one socket load lines of one home in both
                     slices under a requester-entry cap of two per slice, so
                     more retried requesters wait than the home's 64 records
