@@ -224,6 +224,9 @@ module acb_icb
   assign req_class    = req_write ? CLASS_W'(req_peer_i) : CLASS_W'(NP);
   assign use_reserved = reserved_q[src] && req_granted_i;
   assign other_home   = (outstanding_q[src] != '0) && (home_q[src] != req_peer_i);
+
+  // A write behind a predecessor that has not left for the link holds its lane for at most
+  // SEND_WAIT cycles and is then retried, so the lane never waits on a link out of credits.
   assign send_late    = unsent_q[src] && (32'(unsent_age_q[src]) == SEND_WAIT);
 
   // An order grant takes the slot pool first, so a request that needs a new slot in that
