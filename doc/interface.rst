@@ -756,6 +756,9 @@ its eviction ends. Requests from different peers that arrive within a few
 cycles of each other may reach the sequencer in either order, and the order
 they take is free.
 
+Retry and credit grant on die
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 A CD request is accepted only if the slice of its line has a requester entry
 free toward its home, within the per-home floor, shared pool and cap of
 ``RT_QUOTA_p``, and no retried request for that home is still waiting.
@@ -783,12 +786,24 @@ response to the die, and no source of the response channel waits longer than
 one turn of the others while a lane has a credit.
 
 An agent that holds a retried request for a home and slice sends no other
-request for that home and slice until its CREDIT_GRANT arrives. The bridge
-therefore keeps at most one record per agent, home and slice. The bridge holds
-64 records per home and grants them in arrival order. Past that, a home's
-retried requesters are counted per agent and slice and granted in turn after
-the records, one resend per grant, so a retry never stalls the request
+request for that home and slice until its CREDIT_GRANT arrives. A second
+request sent before the first RETRY arrived can still be retried, so an agent
+may hold more than one retried request for a home and slice. The bridge holds
+64 records per home and grants them in arrival order. A requester that finds
+them full is counted per agent and slice instead, and so is every later
+retried requester of that home until no counted one is left, so a record is
+never queued behind a counted requester. Counted requesters are granted after
+the records, one grant per turn of an agent and slice, in turn within each
+slice and alternating between the slices. A retry never stalls the request
 pipeline.
+
+Every retried request is granted within a bound counted in CREDIT_GRANTs of
+its home. Let k be the number of retried requests that its agent holds for its
+home and slice just after its RETRY, this one included. Then the k-th
+CREDIT_GRANT to that agent, home and slice after the RETRY is at the latest the
+(64 + 128k)-th CREDIT_GRANT of the home after the RETRY. The bound counts
+grants rather than cycles, because each grant waits for a requester entry to
+free.
 
 On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Requester and home entries are
@@ -904,6 +919,9 @@ d = 0, write with a routing error               Accepted and ended in stamp orde
                                                 ``ROUTE_ERRS`` counts it. Nothing goes to a home.
 d = 0, write to a home other than the one of    Order retry, recorded. The write waits until those writes have
 the source's writes still outstanding           completed, that is until their COMPs have reached the requester.
+d = 0, write while the source's previous write  The write is held at admission until 16 cycles after the previous
+has not entered the link                        write was accepted. If that write has still not entered the link,
+                                                the write gets an order retry and is recorded.
 d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write, and the bridge
 rules of retry and credit grant on die          answers RETRY with ``ordered`` 0 and records it with the other
                                                 retried requests of its home.
@@ -915,7 +933,9 @@ After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
 the reserved slot makes sure it is accepted. While the write at the expected
 stamp is retried, every later write and fence of its source is at distance 1
 or more and gets an order retry, so later writes never hold the slots or
-entries that an earlier one needs.
+entries that an earlier one needs. A write held behind its source's previous
+write keeps its lane for at most the 16 cycles of the table, so requests behind
+it on the lane never wait for a home whose link is out of request credits.
 
 A write that got an order retry is resent only after a CREDIT_GRANT with
 ``ordered`` 1, ``ord_src`` and ``ord_seq`` that names it. The grant carries the
@@ -927,9 +947,11 @@ The commit buffer sends it once the recorded request is at distance 0 and
 * a slot can be reserved for it,
 * for a write, a requester entry can be reserved in its slice toward its home,
   before any request recorded for that home by an entry retry, and
-* for a write, no write of its source to another home is outstanding.
+* for a write, no write of its source to another home is outstanding, and
+  the source's previous write has entered the link.
 
-All three are then reserved, and the resend with ``granted`` 1 is accepted.
+The slot and the entry are then reserved, and the resend with ``granted`` 1
+is accepted.
 When an accepted request advances the expected stamp to a recorded one, its
 grant goes out in the next cycles if these hold, without waiting for another
 event.
@@ -948,7 +970,8 @@ The requester numbers the accepted ordered writes of each source and home 0,
 ``ord_seq`` of the request on the link. ``ord_src`` is passed unchanged. A
 FENCE and a write ended with a routing error take no number. The writes of one
 source to one home enter the link in number order without waiting for
-completions. Because a write to another home waits for completion, the writes
+completions, because a write is accepted only after the previous one has
+entered the link. Because a write to another home waits for completion, the writes
 of one source are outstanding at one home at a time.
 
 The home keeps the next expected number of each peer and source, 0 after
@@ -1068,8 +1091,9 @@ Every socket requests one line at once       Local requests at H go to the HN di
                                              rounds"). The order among peers is free, and the final holders follow the order taken.
 Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
                                              header slots of data flits. Only the requests wait.
-Retries competing for a requester entry      Retried requesters of one home are granted in arrival order, each when its slice has an
-                                             entry. A granted resend is always accepted.
+Retries competing for a requester entry      Retried requesters of one home are granted in arrival order while they fit the 64
+                                             records, and in turn past them, each within the bound of "Retry and credit grant
+                                             on die". A granted resend is always accepted.
 Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
                                              peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
                                              and weights"). A peer's own requests are taken in link order.

@@ -97,7 +97,11 @@ its request.
 Retried requesters are kept per home in a queue of 64 records, which takes one
 push per lane per cycle in lane order. Past that, they are counted per agent
 and slice, and the counted requesters are served in round robin, one half of
-the keys per slice with the halves alternating. A spilled grant takes two
+the keys per slice with the halves alternating. Once a requester is counted,
+every later one of its home is counted too until all counts are zero, so the
+queue cannot refill ahead of a counted requester. A counted key is therefore
+served before 192 pops of its home (64 records, 63 keys of its half and 64
+turns of the other half), which an assertion checks per key. A spilled grant takes two
 cycles, because the head is registered. Each slice sends at most one credit
 grant per cycle, chosen in round robin among the homes whose oldest record is
 for that slice and can take an entry. The port therefore sends up to two
@@ -129,7 +133,10 @@ and a home part (``acb_icb_home``) shared by the home trackers of both slices.
 
 The requester part keeps per source the expected stamp, a reserved slot, the
 count and home of its outstanding writes, whether its last accepted write has
-left for the link, and its link numbers per home. Order-retry records are kept
+left for the link and for how many cycles it has waited (counting to 16), and
+its link numbers per home. A write behind an unsent predecessor holds its lane
+while that count is below 16 and then gets an order retry. Its order grant is
+offered only once the predecessor has left, so a granted resend never holds. Order-retry records are kept
 per source and stamp position (32 per source) as a valid bit, the home and a
 kind that also carries the slice, in flop arrays of at most 4096 bits. The
 record of each source's expected stamp is read directly, so an order grant can
@@ -338,8 +345,15 @@ the FIFO in the cycle its bank grants the write, and only then frees its link
 credit. Because the FIFO holds ``LINK_CREDITS_DAT`` beats and a beat is
 nowhere else between the link and its bank, no beat can be lost. Die beats
 have no ready, so the front end stages them per lane in a FIFO of
-``ODP_CREDITS_DAT`` beats. The on-die port frees the lane credit when it
-passes the beat to the slice.
+``ODP_CREDITS_DAT`` beats. The front end reports every die beat in the cycle
+its bank takes it, and the on-die port frees the lane credit only then, as on
+the link side. The beats of one lane between the port and the banks therefore
+never exceed its credits, whichever slice and side they go to, and no staging
+FIFO can overflow however long its banks are busy. An assertion in the port
+checks that count per lane. A lane can have up to four beats written in one
+cycle (two slices, two sides), and the port returns them from a count, one
+credit per cycle. The credit loop takes about ten cycles without contention,
+well inside the 32 credits, so a lane still moves a beat per cycle.
 
 A bank write waits on nothing but that bank's write arbitration. A link head
 whose bank is busy holds back the beats behind it, but it is written within

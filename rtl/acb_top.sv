@@ -175,6 +175,7 @@ module acb_top
   acb_msg_t [NP-1:0] odp_rsp_msg;
   logic [NUM_SLICES-1:0][NP-1:0] odp_dat_valid;
   acb_beat_t [NP-1:0] odp_dat_beat;
+  logic [NUM_SLICES-1:0][NP-1:0][1:0] odp_dat_written;
   logic [DIE_REQ_SRC-1:0] out_req_valid;
   acb_msg_t [DIE_REQ_SRC-1:0] out_req_msg;
   logic [DIE_REQ_SRC-1:0] out_req_ready;
@@ -409,7 +410,8 @@ module acb_top
     .route_err_o      (route_err),
     .route_err_addr_o (route_err_addr),
     .route_err_txn_o  (route_err_txn),
-    .route_err_agent_o(route_err_agent)
+    .route_err_agent_o(route_err_agent),
+    .dat_written_i   (odp_dat_written)
   );
 
   // links
@@ -583,6 +585,7 @@ module acb_top
       .die_rsp_msg_i   (odp_rsp_msg),
       .die_dat_valid_i (odp_dat_valid[s]),
       .die_dat_beat_i  (odp_dat_beat),
+      .die_dat_written_o(odp_dat_written[s]),
       .die_req_valid_o (out_req_valid[s*2+:2]),
       .die_req_msg_o   (out_req_msg[s*2+:2]),
       .die_req_ready_i (out_req_ready[s*2+:2]),
