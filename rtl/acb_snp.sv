@@ -1002,8 +1002,13 @@ module acb_snp
       end
 
       assign evict_addr[EVICT] = own_addr_q[own];
-      assign start[SLOT] = ((own_state_q[own] == EVICT_SF_WAIT) || (own_state_q[own] == EVICT_HOLD))
-                           && (state_d == OWN_GATHER);
+      // decoded apart from state_d, which also takes the HN expiry fed by this start
+      assign start[SLOT] = ((own_state_q[own] == EVICT_SF_WAIT) && sf_event
+                            && !(sf_rsp_hit_i && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0))
+                            && (peers != '0))
+                           || ((own_state_q[own] == EVICT_HOLD)
+                               && ((evict_rec_q[EVICT].present[NP-1:0] & fence_hold_i) == '0)
+                               && (evict_rec_q[EVICT].present[NP-1:0] != '0));
       assign start_peers[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].present[NP-1:0]
                                                                   : peers;
       assign start_owner_valid[SLOT] = (own_state_q[own] == EVICT_HOLD)
@@ -1040,6 +1045,9 @@ module acb_snp
 
 `ifndef SYNTHESIS
       `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))
+      `ACB_ASSERT(evict_start_decode,
+                  start[SLOT] == (((own_state_q[own] == EVICT_SF_WAIT) || (own_state_q[own] == EVICT_HOLD))
+                                  && (state_d == OWN_GATHER)))
       `ACB_ASSERT(evict_hold_for_fenced,
                   (own_state_q[own] == EVICT_HOLD)
                   |-> ((evict_rec_q[EVICT].present[NP-1:0] & fence_i) != '0))
