@@ -34,6 +34,9 @@ module acb_ht
     // responses addressed to UNIT_HT: acks from the links, home-node answers from the lanes
     input logic     [NP-1:0] link_rsp_valid_i,
     input acb_msg_t [NP-1:0] link_rsp_msg_i,
+    // an ACK that names no entry waiting for it, a cycle later, and the entries that take write data
+    output logic    [NP-1:0] link_idle_o,
+    output logic    [ENTRIES-1:0][NP-1:0] write_wait_o,
     input logic     [NP-1:0] die_rsp_valid_i,
     input acb_msg_t [NP-1:0] die_rsp_msg_i,
 
@@ -618,6 +621,33 @@ module acb_ht
       .expire_txn_o  (expire_txn_o)
   );
 
+  // acks and write data a peer may send
+  logic [NP-1:0][ENTRIES-1:0] ack_wait;
+  logic [NP-1:0]              ack_ok;
+  logic [NP-1:0]              link_idle_q;
+
+  always_comb begin
+    for (int unsigned link = 0; link < NP; link++) begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        ack_wait[link][entry] = (state_q[entry] == HT_ACK_WAIT) && (peer_q[entry] == PEER_W'(link));
+        write_wait_o[entry][link] = (state_q[entry] == HT_DATA_WAIT)
+                                    && (peer_q[entry] == PEER_W'(link));
+      end
+      ack_ok[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < ENTRIES)
+                     && ack_wait[link][INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_idle_q <= '0;
+    end else begin
+      link_idle_q <= link_rsp_valid_i & ~ack_ok;
+    end
+  end
+
+  assign link_idle_o = link_idle_q;
+
   // per-entry state
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     localparam logic [INDEX_W-1:0] ME = INDEX_W'(entry);
@@ -646,7 +676,7 @@ module acb_ht
           hn_event = 1'b1;
           hn_msg   = die_rsp_msg_i[lane];
         end
-        if (link_rsp_valid_i[lane] && (link_rsp_msg_i[lane].opcode == OP_ACK)
+        if (link_rsp_valid_i[lane] && ack_ok[lane] && (link_rsp_msg_i[lane].opcode == OP_ACK)
             && (link_rsp_msg_i[lane].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(entry))) begin
           ack_event = 1'b1;
         end

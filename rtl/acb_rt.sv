@@ -45,6 +45,8 @@ module acb_rt
     input  logic      [NP-1:0] link_dat_valid_i,
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
     output logic      [NP-1:0] link_dat_ready_o,
+    // a link response or beat that names no entry waiting for it, a cycle later
+    output logic      [NP-1:0] link_idle_o,
     // die responses and beats addressed to UNIT_RT or UNIT_RTS of this slice, per lane
     input  logic      [NP-1:0] die_rsp_valid_i,
     input  acb_msg_t  [NP-1:0] die_rsp_msg_i,
@@ -264,18 +266,64 @@ module acb_rt
     end
   end
 
-  // home answers and caching-domain acks
+  // entries waiting on their home
+  logic     [ N-1:0] answer_wait;
+  logic     [ N-1:0] data_wait;
   acb_txn_t [NP-1:0] home_txn;
   acb_txn_t [NP-1:0] ack_txn;
+  acb_txn_t [NP-1:0] link_beat_txn;
+  logic     [NP-1:0] answer_ok;
+  logic     [NP-1:0] beat_ok;
+  logic     [NP-1:0] link_idle_q;
 
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      case (kind_q[entry])
+        KIND_READ, KIND_DEVICE_READ: answer_wait[entry] = !answered_q[entry];
+        KIND_WRITE, KIND_CLEAN: answer_wait[entry] = !comp_q[entry];
+        default: answer_wait[entry] = 1'b0;
+      endcase
+      answer_wait[entry] = answer_wait[entry] && busy_q[entry] && req_sent_q[entry];
+      data_wait[entry] = busy_q[entry] && req_sent_q[entry]
+                         && ((kind_q[entry] == KIND_READ) || (kind_q[entry] == KIND_DEVICE_READ));
+    end
+  end
+
+  // an answer or beat must name an entry waiting on the home of its link
+  always_comb begin
+    for (int unsigned link = 0; link < NP; link++) begin
+      automatic logic [INDEX_W-1:0] answer_index;
+      automatic logic [INDEX_W-1:0] beat_index;
+      home_txn[link]      = acb_txn_t'(link_rsp_msg_i[link].txn);
+      link_beat_txn[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
+      answer_index        = INDEX_W'(home_txn[link].index);
+      beat_index          = INDEX_W'(link_beat_txn[link].index);
+      answer_ok[link] = (32'(home_txn[link].index) < N) && answer_wait[answer_index]
+                        && (request_q[answer_index].peer == PEER_W'(link));
+      beat_ok[link] = (32'(link_beat_txn[link].index) < N) && data_wait[beat_index]
+                      && (request_q[beat_index].peer == PEER_W'(link))
+                      && !beat_in_q[beat_index][link_dat_beat_i[link].tag.beat];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_idle_q <= '0;
+    end else begin
+      link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok);
+    end
+  end
+
+  assign link_idle_o = link_idle_q;
+
+  // home answers and caching-domain acks
   always_comb begin
     home_arrive = '0;
     home_link   = '0;
     ack_arrive  = '0;
     for (int unsigned link = 0; link < NP; link++) begin
-      home_txn[link] = acb_txn_t'(link_rsp_msg_i[link].txn);
-      ack_txn[link]  = acb_txn_t'(die_rsp_msg_i[link].txn);
-      if (link_rsp_valid_i[link] && (home_txn[link].unit == UNIT_RT)) begin
+      ack_txn[link] = acb_txn_t'(die_rsp_msg_i[link].txn);
+      if (link_rsp_valid_i[link] && answer_ok[link]) begin
         home_arrive[INDEX_W'(home_txn[link].index)] = 1'b1;
         home_link[INDEX_W'(home_txn[link].index)]   = PEER_W'(link);
       end
@@ -308,15 +356,13 @@ module acb_rt
   logic          [READERS-1:0]             read_grant;
   logic          [READERS-1:0]             beat_valid;
   acb_beat_t     [READERS-1:0]             beat_out;
-  acb_txn_t      [     NP-1:0]             link_beat_txn;
   acb_txn_t      [     NP-1:0]             die_beat_txn;
 
   always_comb begin
     for (int unsigned port = 0; port < NP; port++) begin
-      link_beat_txn[port] = acb_txn_t'(link_dat_beat_i[port].tag.txn);
       die_beat_txn[port] = acb_txn_t'(die_dat_beat_i[port].tag.txn);
 
-      write_valid[port] = link_dat_valid_i[port];
+      write_valid[port] = link_dat_valid_i[port] && beat_ok[port];
       write_slot[port] =
           rt_slot(INDEX_W'(link_beat_txn[port].index), link_dat_beat_i[port].tag.beat);
       write_word[port] = '{
@@ -1091,7 +1137,7 @@ module acb_rt
     `ACB_ASSERT(link_rsp_unit, link_rsp_valid_i[link] |-> home_txn[link].unit == UNIT_RT)
     `ACB_ASSERT(link_beat_unit, link_dat_valid_i[link] |-> link_beat_txn[link].unit == UNIT_RT)
     `ACB_ASSERT(link_beat_for_busy,
-                link_dat_valid_i[link] |-> busy_q[link_beat_index] && req_sent_q[link_beat_index])
+                write_valid[link] |-> busy_q[link_beat_index] && req_sent_q[link_beat_index])
     `ACB_ASSERT(die_beat_for_busy,
                 die_beat_to_rt |-> busy_q[die_beat_index] && cd_wr_go_q[die_beat_index])
     `ACB_ASSERT(

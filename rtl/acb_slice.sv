@@ -40,6 +40,8 @@ module acb_slice
     input  logic      [NP-1:0] link_dat_valid_i,
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
     output logic      [NP-1:0] link_dat_ready_o,
+    // a response or beat that names no entry waiting for it
+    output logic      [NP-1:0] link_idle_o,
 
     // to the packers, per link: req from rt, snp from snp, rsp and dat from ht (0) and rt (1)
     output logic      [NP-1:0]      link_req_valid_o,
@@ -120,6 +122,39 @@ module acb_slice
     return txn_unpack(txn).unit == unit;
   endfunction
 
+  // home-side beats must name an entry or slot waiting on their link
+  logic [HT_ENTRIES-1:0][NP-1:0] ht_write_wait;
+  logic [  LB_LINES-1:0][NP-1:0] snp_data_wait;
+  logic [        NP-1:0]         ht_link_idle;
+  logic [        NP-1:0]         snp_link_idle;
+  logic [        NP-1:0]         rt_link_idle;
+  logic [        NP-1:0]         home_beat_ok;
+  logic [        NP-1:0]         home_beat_idle_q;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      automatic logic [TXN_INDEX_W-1:0] index = txn_unpack(link_dat_beat_i[port].tag.txn).index;
+      if (is_unit(link_dat_beat_i[port].tag.txn, UNIT_HT)) begin
+        home_beat_ok[port] = (32'(index) < HT_ENTRIES) && ht_write_wait[HT_INDEX_W'(index)][port];
+      end else begin
+        home_beat_ok[port] = (32'(index) < LB_LINES) && snp_data_wait[LINE_W'(index)][port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      home_beat_idle_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NP; port++) begin
+        home_beat_idle_q[port] <= link_dat_valid_i[port]
+                                  && is_home(link_dat_beat_i[port].tag.txn) && !home_beat_ok[port];
+      end
+    end
+  end
+
+  assign link_idle_o = ht_link_idle | snp_link_idle | rt_link_idle | home_beat_idle_q;
+
   // inbound steering by unit
   logic [NP-1:0] ht_link_rsp_valid;
   logic [NP-1:0] snp_link_rsp_valid;
@@ -139,7 +174,8 @@ module acb_slice
       snp_link_rsp_valid[port] = link_rsp_valid_i[port] &&
           is_unit(link_rsp_msg_i[port].txn, UNIT_SNP);
       rt_link_rsp_valid[port] = link_rsp_valid_i[port] && !is_home(link_rsp_msg_i[port].txn);
-      home_link_dat_valid[port] = link_dat_valid_i[port] && is_home(link_dat_beat_i[port].tag.txn);
+      home_link_dat_valid[port] = link_dat_valid_i[port] && is_home(link_dat_beat_i[port].tag.txn)
+                                  && home_beat_ok[port];
       rt_link_dat_valid[port] = link_dat_valid_i[port] && !is_home(link_dat_beat_i[port].tag.txn);
       ht_die_rsp_valid[port] = die_rsp_valid_i[port] && is_unit(die_rsp_msg_i[port].txn, UNIT_HT);
       snp_die_rsp_valid[port] = die_rsp_valid_i[port] && is_unit(die_rsp_msg_i[port].txn, UNIT_SNP);
@@ -365,6 +401,8 @@ module acb_slice
       .link_req_ready_o   (link_req_ready_o),
       .link_rsp_valid_i   (ht_link_rsp_valid),
       .link_rsp_msg_i     (link_rsp_msg_i),
+      .link_idle_o        (ht_link_idle),
+      .write_wait_o       (ht_write_wait),
       .die_rsp_valid_i    (ht_die_rsp_valid),
       .die_rsp_msg_i      (die_rsp_msg_i),
       .written_valid_i    (written_valid),
@@ -484,6 +522,8 @@ module acb_slice
       .link_snp_ready_i   (link_snp_ready_i),
       .link_rsp_valid_i   (snp_link_rsp_valid),
       .link_rsp_msg_i     (link_rsp_msg_i),
+      .link_idle_o        (snp_link_idle),
+      .data_wait_o        (snp_data_wait),
       .written_valid_i    (written_valid),
       .written_line_i     (written_line),
       .die_snp_valid_i    (die_snp_valid_i),
@@ -569,6 +609,7 @@ module acb_slice
       .link_dat_valid_i(rt_link_dat_valid),
       .link_dat_beat_i (link_dat_beat_i),
       .link_dat_ready_o(rt_link_dat_ready),
+      .link_idle_o     (rt_link_idle),
       .die_rsp_valid_i (rt_die_rsp_valid),
       .die_rsp_msg_i   (die_rsp_msg_i),
       .die_dat_valid_i (rt_die_dat_valid),

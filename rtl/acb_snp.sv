@@ -59,6 +59,8 @@ module acb_snp
     input  logic     [   NP-1:0]             link_snp_ready_i,
     input  logic     [   NP-1:0]             link_rsp_valid_i,
     input  acb_msg_t [   NP-1:0]             link_rsp_msg_i,
+    output logic     [   NP-1:0]             link_idle_o,
+    output logic     [HT_ENTRIES+OWN-1:0][NP-1:0] data_wait_o,
     input  logic     [BANKS-1:0]             written_valid_i,
     input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
 
@@ -218,6 +220,8 @@ module acb_snp
       .link_snp_ready_i(link_snp_ready_i),
       .link_rsp_valid_i(link_rsp_valid_i),
       .link_rsp_msg_i  (link_rsp_msg_i),
+      .link_idle_o     (link_idle_o),
+      .data_wait_o     (data_wait_o),
       .written_valid_i (written_valid_i),
       .written_line_i  (written_line_i),
       .done_o          (done),

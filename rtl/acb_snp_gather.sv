@@ -34,6 +34,9 @@ module acb_snp_gather
     input  logic     [   NP-1:0]             link_snp_ready_i,
     input  logic     [   NP-1:0]             link_rsp_valid_i,
     input  acb_msg_t [   NP-1:0]             link_rsp_msg_i,
+    // an answer that names no slot waiting for it, a cycle later, and the slots that take beats
+    output logic     [   NP-1:0]             link_idle_o,
+    output logic     [SLOTS-1:0][    NP-1:0] data_wait_o,
     input  logic     [BANKS-1:0]             written_valid_i,
     input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
 
@@ -73,6 +76,33 @@ module acb_snp_gather
   logic        [   NP-1:0]              take_send;
   logic        [   NP-1:0]              snoop_valid_q;
   acb_msg_t    [   NP-1:0]              snoop_msg_q;
+
+  // answers and beats a peer may send
+  logic [NP-1:0] answer_ok;
+  logic [NP-1:0] link_idle_q;
+
+  always_comb begin
+    for (int unsigned link = 0; link < NP; link++) begin
+      answer_ok[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < SLOTS)
+          && pending_q[INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])][link];
+    end
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      data_wait_o[slot] = '0;
+      if (active_q[slot]) begin
+        data_wait_o[slot] = pending_q[slot] | (data_valid_q[slot] ? data_link_q[slot] : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_idle_q <= '0;
+    end else begin
+      link_idle_q <= link_rsp_valid_i & ~answer_ok;
+    end
+  end
+
+  assign link_idle_o = link_idle_q;
 
   for (genvar link = 0; link < NP; link++) begin : g_link
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_want
@@ -201,7 +231,7 @@ module acb_snp_gather
       data_answer    = 1'b0;
       data_link      = '0;
       for (int unsigned link = 0; link < NP; link++) begin
-        if (link_rsp_valid_i[link]
+        if (link_rsp_valid_i[link] && answer_ok[link]
             && (link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(slot))) begin
           answered[link] = 1'b1;
           if (link_rsp_msg_i[link].data_follows) begin
