@@ -25,6 +25,8 @@ module acb_fpk
     input  acb_credit_ret_t peer_credit_i,
     input  acb_credit_ret_t owe_i,
     output acb_credit_ret_t owe_taken_o,
+    // the peer returned more credits than its buffers hold
+    output logic            credit_err_o,
 
     input  logic      [REQ_SRC-1:0] req_valid_i,
     input  acb_msg_t  [REQ_SRC-1:0] req_msg_i,
@@ -280,6 +282,7 @@ module acb_fpk
   logic [NUM_VCS-1:0][CREDIT_RET_W-1:0] credit_return;
   logic [NUM_VCS-1:0][TAKE_W-1:0] credit_used;
   logic [CREDIT_SUM_W-1:0] credit_sum[NUM_VCS];
+  logic [NUM_VCS-1:0] credit_over;
 
   assign credit_return[VC_REQ] = peer_credit_i.req;
   assign credit_return[VC_SNP] = peer_credit_i.snp;
@@ -289,17 +292,21 @@ module acb_fpk
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_credit
     assign credit_sum[vc] = CREDIT_SUM_W'(credit_q[vc]) + CREDIT_SUM_W'(credit_return[vc])
                             - CREDIT_SUM_W'(credit_used[vc]);
+    assign credit_over[vc] = credit_sum[vc] > CREDIT_SUM_W'(CREDIT_LIMIT[vc]);
 
+    // an excess return is not counted
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q[vc] <= '0;
+      end else if (credit_over[vc]) begin
+        credit_q[vc] <= credit_q[vc] - LINK_CREDIT_W'(credit_used[vc]);
       end else begin
         credit_q[vc] <= LINK_CREDIT_W'(credit_sum[vc]);
       end
     end
 
 `ifndef SYNTHESIS
-    `ACB_ASSERT(credit_in_range, credit_sum[vc] <= CREDIT_SUM_W'(CREDIT_LIMIT[vc]))
+    `ACB_ASSERT(credit_in_range, credit_q[vc] <= CREDIT_LIMIT[vc])
     `ACB_ASSERT(credit_held, LINK_CREDIT_W'(credit_used[vc]) <= credit_q[vc])
 `endif
   end
@@ -422,6 +429,7 @@ module acb_fpk
     owe_taken_o         = load ? owe_i : '0;
   end
 
+  assign credit_err_o     = credit_over != '0;
   assign stat_flit_o      = accept;
   assign stat_data_flit_o = accept && (out_flit_q.hdr.kind == FLIT_DATA);
 

@@ -34,7 +34,11 @@ module acb_fup
     output acb_beat_t                  dat_beat_o,
     input  logic      [NUM_SLICES-1:0] dat_ready_i,
 
-    // unknown opcode, credit overflow or a message of the wrong class
+    // credits the peer returned beyond its buffers, from the packer of this link
+    input logic credit_err_i,
+    // a response or beat that names no waiting entry, from the trackers
+    input logic idle_err_i,
+
     output logic proto_err_o
 );
 
@@ -57,12 +61,15 @@ module acb_fup
       credit_count_t'(LINK_CREDITS_DAT)
   };
 
-  function automatic logic opcode_known(input acb_opcode_e opcode);
+  // opcodes a peer may send, and the unit a response must name
+  function automatic logic link_class_ok(input acb_opcode_e opcode, input acb_unit_e unit);
     case (opcode)
       OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE, OP_WR_DEVICE, OP_WB_DIRTY,
-      OP_WB_CLEAN, OP_FENCE, OP_SNP_SHARED, OP_SNP_UNIQUE, OP_SNP_INV, OP_GRANT, OP_COMP,
-      OP_WR_GO, OP_ACK, OP_SNP_RESP, OP_RETRY, OP_CREDIT_GRANT:
+      OP_WB_CLEAN, OP_SNP_SHARED, OP_SNP_UNIQUE, OP_SNP_INV:
       return 1'b1;
+      OP_GRANT, OP_COMP, OP_WR_GO: return unit == UNIT_RT;
+      OP_ACK: return unit == UNIT_HT;
+      OP_SNP_RESP: return unit == UNIT_SNP;
       default: return 1'b0;
     endcase
   endfunction
@@ -91,16 +98,21 @@ module acb_fup
   assign peer_credit_o = rx_valid_q ? rx_flit_q.hdr.credit : '0;
 
   // slot decode
-  acb_msg_t [FLIT_SLOTS-1:0] slot_msg;
-  logic     [FLIT_SLOTS-1:0] slot_valid;
-  logic     [FLIT_SLOTS-1:0] slot_good;
-  logic     [FLIT_SLOTS-1:0] slot_bad;
-  logic     [FLIT_SLOTS-1:0] slot_vc_match[MSG_VCS];
-  logic                      rx_data;
-  logic                      body_misuse;
+  acb_msg_t  [FLIT_SLOTS-1:0] slot_msg;
+  logic      [FLIT_SLOTS-1:0] slot_valid;
+  logic      [FLIT_SLOTS-1:0] slot_good;
+  logic      [FLIT_SLOTS-1:0] slot_bad;
+  logic      [FLIT_SLOTS-1:0] slot_vc_match[MSG_VCS];
+  logic      [FLIT_SLOTS-1:0] slot_take    [MSG_VCS];
+  logic                       rx_data;
+  logic                       body_misuse;
+  logic                       beat_bad;
+  acb_unit_e                  rx_beat_unit;
 
-  assign rx_data     = rx_valid_q && (rx_flit_q.hdr.kind == FLIT_DATA);
-  assign body_misuse = rx_data && (rx_flit_q.hdr.body_valid != '0);
+  assign rx_data      = rx_valid_q && (rx_flit_q.hdr.kind == FLIT_DATA);
+  assign body_misuse  = rx_data && (rx_flit_q.hdr.body_valid != '0);
+  assign rx_beat_unit = txn_unpack(rx_flit_q.hdr.tag.txn).unit;
+  assign beat_bad     = rx_data && (rx_beat_unit == UNIT_RTS);
 
   always_comb begin
     for (int unsigned slot = 0; slot < HDR_SLOTS; slot++) begin
@@ -113,7 +125,8 @@ module acb_fup
                                    && rx_flit_q.hdr.body_valid[slot];
     end
     for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
-      slot_good[slot] = slot_valid[slot] && opcode_known(slot_msg[slot].opcode) &&
+      slot_good[slot] = slot_valid[slot] &&
+          link_class_ok(slot_msg[slot].opcode, txn_unpack(slot_msg[slot].txn).unit) &&
           (32'(slot_msg[slot].src_socket) < NUM_SOCKETS) &&
           (32'(slot_msg[slot].dst_socket) < NUM_SOCKETS);
       slot_bad[slot] = slot_valid[slot] && !slot_good[slot];
@@ -124,11 +137,44 @@ module acb_fup
     end
   end
 
+  // credits the peer still holds
+  // Credits count as the peer's once the packer takes them, before they are on the link, so a
+  // message can never be sent against a credit that is not counted yet.
+  credit_count_t [NUM_VCS-1:0] peer_avail_q;
+  logic          [MSG_VCS-1:0] overflow;
+  logic          [   BANK_W:0] arrive_count [MSG_VCS];
+  logic          [   BANK_W:0] take_count   [MSG_VCS];
+  logic                        dat_overflow;
+  logic                        flit_bad;
+  logic                        dat_push;
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < MSG_VCS; vc++) begin
+      arrive_count[vc] = '0;
+      for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+        arrive_count[vc] = arrive_count[vc] + (BANK_W + 1)'(slot_vc_match[vc][slot]);
+      end
+      overflow[vc] = credit_count_t'(arrive_count[vc]) > peer_avail_q[vc];
+    end
+  end
+
+  assign dat_overflow = rx_data && (peer_avail_q[VC_DAT] == '0);
+
+  // a flit that fails a check is dropped whole
+  assign flit_bad = (slot_bad != '0) || body_misuse || beat_bad || (overflow != '0) || dat_overflow;
+  assign dat_push = rx_data && !flit_bad;
+
+  always_comb begin
+    for (int unsigned vc = 0; vc < MSG_VCS; vc++) begin
+      slot_take[vc]  = flit_bad ? '0 : slot_vc_match[vc];
+      take_count[vc] = flit_bad ? '0 : arrive_count[vc];
+    end
+  end
+
   // message FIFOs
   logic     [MSG_VCS-1:0] queue_empty;
   acb_msg_t [MSG_VCS-1:0] queue_head;
   logic     [MSG_VCS-1:0] queue_pop;
-  logic     [MSG_VCS-1:0] queue_overflow;
 
   for (genvar vc = 0; vc < MSG_VCS; vc++) begin : g_queue
     localparam int unsigned CREDITS = (vc == VC_REQ) ? LINK_CREDITS_REQ
@@ -138,9 +184,7 @@ module acb_fup
     logic     [BANK_W-1:0] write_sel_q;
     logic     [BANK_W-1:0] read_sel_q;
     logic     [BANK_W-1:0] slot_bank   [FLIT_SLOTS];
-    logic     [  BANK_W:0] push_count;
     logic     [ BANKS-1:0] bank_push;
-    logic     [ BANKS-1:0] bank_write;
     logic     [ BANKS-1:0] bank_pop;
     logic     [ BANKS-1:0] bank_full;
     logic     [ BANKS-1:0] bank_empty;
@@ -150,16 +194,14 @@ module acb_fup
     // the n-th message of this VC in the flit goes to bank write_sel + n
     always_comb begin
       automatic logic [BANK_W-1:0] rank = '0;
-      push_count = '0;
-      bank_push  = '0;
-      bank_in    = '0;
+      bank_push = '0;
+      bank_in   = '0;
       for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
         slot_bank[slot] = write_sel_q + rank;
-        if (slot_vc_match[vc][slot]) begin
+        if (slot_take[vc][slot]) begin
           bank_push[slot_bank[slot]] = 1'b1;
           bank_in[slot_bank[slot]]   = slot_msg[slot];
           rank                       = rank + 1'b1;
-          push_count                 = push_count + 1'b1;
         end
       end
     end
@@ -169,11 +211,8 @@ module acb_fup
       bank_pop[read_sel_q] = queue_pop[vc];
     end
 
-    // a message beyond the credits is dropped and reported
-    assign bank_write         = bank_push & ~(bank_full & ~bank_pop);
-    assign queue_overflow[vc] = (bank_push & bank_full & ~bank_pop) != '0;
-    assign queue_empty[vc]    = bank_empty[read_sel_q];
-    assign queue_head[vc]     = bank_head[read_sel_q];
+    assign queue_empty[vc] = bank_empty[read_sel_q];
+    assign queue_head[vc]  = bank_head[read_sel_q];
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       // verilator lint_off PINCONNECTEMPTY
@@ -183,7 +222,7 @@ module acb_fup
       ) u_bank (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .push_i (bank_write[bank]),
+          .push_i (bank_push[bank]),
           .data_i (bank_in[bank]),
           .full_o (bank_full[bank]),
           .pop_i  (bank_pop[bank]),
@@ -199,7 +238,7 @@ module acb_fup
         write_sel_q <= '0;
         read_sel_q  <= '0;
       end else begin
-        write_sel_q <= write_sel_q + BANK_W'(push_count);
+        write_sel_q <= write_sel_q + BANK_W'(take_count[vc]);
         if (queue_pop[vc]) begin
           read_sel_q <= read_sel_q + 1'b1;
         end
@@ -209,6 +248,7 @@ module acb_fup
 `ifndef SYNTHESIS
     `ACB_ASSERT(pop_not_empty, queue_pop[vc] |-> !queue_empty[vc])
     `ACB_ASSERT(empty_means_all_empty, queue_empty[vc] |-> bank_empty == '1)
+    `ACB_ASSERT(no_bank_overflow, (bank_push & bank_full & ~bank_pop) == '0)
 `endif
   end
 
@@ -226,8 +266,8 @@ module acb_fup
     snp_valid_o[snp_slice] = !queue_empty[VC_SNP] && !fence_i;
   end
 
-  assign req_msg_o         = queue_head[VC_REQ];
-  assign snp_msg_o         = queue_head[VC_SNP];
+  assign req_msg_o = queue_head[VC_REQ];
+  assign snp_msg_o = queue_head[VC_SNP];
   // a fenced peer's messages are drained and dropped
   assign queue_pop[VC_REQ] = ((req_valid_o & req_ready_i) != '0) || (fence_i && !queue_empty[VC_REQ]);
   assign queue_pop[VC_SNP] = ((snp_valid_o & snp_ready_i) != '0) || (fence_i && !queue_empty[VC_SNP]);
@@ -248,21 +288,14 @@ module acb_fup
   end
 
   // data staging, beat and tag in RAM
-  // The head leaves, and frees its credit, only when its line-buffer bank takes it. A beat
-  // that finds the FIFO full was sent without a credit even if the head leaves in that cycle,
-  // so the overflow check ignores the pop, which keeps the bank grant off the RAM write enable.
-  // A malformed data flit is dropped and returns no credit.
-  logic     dat_push;
+  // The head leaves, and frees its credit, only when its line-buffer bank takes it. The credit
+  // check reads only the peer's credit count, which keeps the bank grant off the RAM write enable.
   logic     dat_full;
   logic     dat_empty;
   logic     dat_pop;
-  logic     dat_overflow;
   // verilator lint_off UNUSEDSIGNAL
   acb_txn_t dat_txn;
   // verilator lint_on UNUSEDSIGNAL
-
-  assign dat_overflow = rx_data && dat_full;
-  assign dat_push     = rx_data && !body_misuse && !dat_overflow;
 
   // verilator lint_off PINCONNECTEMPTY
   acb_fifo_ram #(
@@ -296,11 +329,21 @@ module acb_fup
   logic          [      NUM_VCS-1:0][CREDIT_RET_W-1:0] owe;
   logic          [      NUM_VCS-1:0][CREDIT_RET_W-1:0] owe_taken;
   logic          [PENDING_SUM_W-1:0]                   pending_sum[NUM_VCS];
+  logic          [      NUM_VCS-1:0][        BANK_W:0] taken;
+  logic          [PENDING_SUM_W-1:0]                   avail_sum  [NUM_VCS];
 
   assign freed[VC_REQ] = queue_pop[VC_REQ];
   assign freed[VC_SNP] = queue_pop[VC_SNP];
+  // A response frees its credit as the slice takes it. A response for an idle entry is reported
+  // a cycle later and fences the peer in the cycle after that, which is before the packer can send
+  // the credit.
   assign freed[VC_RSP] = queue_pop[VC_RSP];
   assign freed[VC_DAT] = dat_pop;
+
+  assign taken[VC_REQ] = take_count[VC_REQ];
+  assign taken[VC_SNP] = take_count[VC_SNP];
+  assign taken[VC_RSP] = take_count[VC_RSP];
+  assign taken[VC_DAT] = (BANK_W + 1)'(dat_push);
 
   assign owe_taken[VC_REQ] = owe_taken_i.req;
   assign owe_taken[VC_SNP] = owe_taken_i.snp;
@@ -324,17 +367,23 @@ module acb_fup
       end
     end
 
+    assign avail_sum[vc] = PENDING_SUM_W'(peer_avail_q[vc]) + PENDING_SUM_W'(owe_taken[vc])
+                           - PENDING_SUM_W'(taken[vc]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pending_q[vc] <= '0;
+        pending_q[vc]    <= '0;
+        peer_avail_q[vc] <= '0;
       end else begin
-        pending_q[vc] <= LINK_CREDIT_W'(pending_sum[vc]);
+        pending_q[vc]    <= LINK_CREDIT_W'(pending_sum[vc]);
+        peer_avail_q[vc] <= LINK_CREDIT_W'(avail_sum[vc]);
       end
     end
 
 `ifndef SYNTHESIS
     `ACB_ASSERT(owe_taken_in_range, owe_taken[vc] <= owe[vc])
     `ACB_ASSERT(pending_in_range, pending_sum[vc] <= PENDING_SUM_W'(CREDIT_INIT[vc]))
+    `ACB_ASSERT(avail_in_range, avail_sum[vc] <= PENDING_SUM_W'(CREDIT_INIT[vc]))
 `endif
   end
 
@@ -346,25 +395,22 @@ module acb_fup
     end
   end
 
-  // protocol errors
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      proto_err_o <= 1'b0;
-    end else begin
-      proto_err_o <= !fence_i
-                     && ((slot_bad != '0) || body_misuse || (queue_overflow != '0) || dat_overflow);
-    end
-  end
+  // protocol errors, from registered state so the fence follows in the next cycle
+  assign proto_err_o = !fence_i && (flit_bad || credit_err_i || idle_err_i);
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(req_onehot, $onehot0(req_valid_o))
   `ACB_ASSERT(snp_onehot, $onehot0(snp_valid_o))
   `ACB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
   `ACB_ASSERT(dat_onehot, $onehot0(dat_valid_o))
-  `ACB_ASSERT(req_held, (req_valid_o & ~req_ready_i) != '0 |=> fence_i || ($stable(req_valid_o) && $stable(req_msg_o)))
-  `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> fence_i || ($stable(snp_valid_o) && $stable(snp_msg_o)))
-  `ACB_ASSERT(dat_held, (dat_valid_o & ~dat_ready_i) != '0 |=> fence_i || ($stable(dat_valid_o) && $stable(dat_beat_o)))
+  `ACB_ASSERT(req_held, (req_valid_o & ~req_ready_i) != '0 |=> fence_i || ($stable(req_valid_o)
+                        && $stable(req_msg_o)))
+  `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> fence_i || ($stable(snp_valid_o)
+                        && $stable(snp_msg_o)))
+  `ACB_ASSERT(dat_held, (dat_valid_o & ~dat_ready_i) != '0 |=> fence_i || ($stable(dat_valid_o)
+                        && $stable(dat_beat_o)))
   `ACB_ASSERT(no_credit_before_start, !started_q |-> owe_o == '0)
+  `ACB_ASSERT(dat_no_overflow, dat_push |-> !dat_full)
   `ACB_ASSERT(no_receive_link_down, !link_up_i |=> !rx_valid_q)
   `ACB_ASSERT(no_receive_fenced, fence_i |=> !rx_valid_q && !proto_err_o)
   `ACB_ASSERT(nothing_out_fenced,

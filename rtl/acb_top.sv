@@ -147,6 +147,16 @@ module acb_top
   acb_credit_ret_t [NP-1:0] owe;
   acb_credit_ret_t [NP-1:0] owe_taken;
   logic [NP-1:0] proto_err;
+  logic [NP-1:0] credit_err;
+  logic [NP-1:0] idle_err;
+  logic [NUM_SLICES-1:0][NP-1:0] slice_idle_err;
+
+  always_comb begin
+    idle_err = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      idle_err = idle_err | slice_idle_err[s];
+    end
+  end
 
   // slices to packers
   logic [NP-1:0][LINK_REQ_SRC-1:0] fpk_req_valid;
@@ -435,6 +445,8 @@ module acb_top
       .dat_valid_o  (fup_dat_valid[p]),
       .dat_beat_o   (fup_dat_beat[p]),
       .dat_ready_i  (fup_dat_ready[p]),
+      .credit_err_i (credit_err[p]),
+      .idle_err_i   (idle_err[p]),
       .proto_err_o  (proto_err[p])
     );
 
@@ -456,6 +468,7 @@ module acb_top
       .peer_credit_i   (peer_credit[p]),
       .owe_i           (owe[p]),
       .owe_taken_o     (owe_taken[p]),
+      .credit_err_o    (credit_err[p]),
       .req_valid_i     (fpk_req_valid[p]),
       .req_msg_i       (fpk_req_msg[p]),
       .req_ready_o     (fpk_req_ready[p]),
@@ -553,6 +566,7 @@ module acb_top
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (fup_dat_beat),
       .link_dat_ready_o(link_dat_ready_out),
+      .link_idle_o     (slice_idle_err[s]),
       .link_req_valid_o(link_req_valid_out),
       .link_req_msg_o  (link_req_msg_out),
       .link_req_ready_i(link_req_ready_in),
