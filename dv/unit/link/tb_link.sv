@@ -83,6 +83,8 @@ module tb_link;
   logic                                        stat_flit     [SIDES];
   logic                                        stat_data_flit[SIDES];
   logic                                        proto_err     [SIDES];
+  logic                                        credit_err    [SIDES];
+  logic                                        idle_err      [SIDES];
 
   // sources
   logic            [SIDES-1:0][   REQ_SRC-1:0] req_valid;
@@ -136,6 +138,7 @@ module tb_link;
         .peer_credit_i   (peer_credit[side]),
         .owe_i           (owe[side]),
         .owe_taken_o     (owe_taken[side]),
+        .credit_err_o    (credit_err[side]),
         .req_valid_i     (req_valid[side]),
         .req_msg_i       (req_msg[side]),
         .req_ready_o     (req_ready[side]),
@@ -176,6 +179,8 @@ module tb_link;
         .dat_valid_o  (out_dat_valid[side]),
         .dat_beat_o   (out_dat_beat[side]),
         .dat_ready_i  (out_dat_ready[side]),
+        .credit_err_i (credit_err[side]),
+        .idle_err_i   (idle_err[side]),
         .proto_err_o  (proto_err[side])
     );
   end
@@ -241,16 +246,23 @@ module tb_link;
         endcase
       end
       default: begin
-        case ($urandom % 7)
+        case ($urandom % 5)
           0: return OP_GRANT;
           1: return OP_COMP;
           2: return OP_WR_GO;
           3: return OP_ACK;
-          4: return OP_SNP_RESP;
-          5: return OP_RETRY;
-          default: return OP_CREDIT_GRANT;
+          default: return OP_SNP_RESP;
         endcase
       end
+    endcase
+  endfunction
+
+  // the unit a peer's response must name
+  function automatic acb_unit_e unit_of(input acb_opcode_e opcode);
+    case (opcode)
+      OP_ACK: return UNIT_HT;
+      OP_SNP_RESP: return UNIT_SNP;
+      default: return UNIT_RT;
     endcase
   endfunction
 
@@ -264,6 +276,7 @@ module tb_link;
     msg.dst_socket = SOCKET_W'($urandom);
     msg.agent      = AGENT_W'($urandom);
     msg.txn        = TXN_W'($urandom);
+    if (vc == int'(VC_RSP)) msg.txn[TXN_W-1-:2] = unit_of(msg.opcode);
     msg.rtxn       = TXN_W'($urandom);
     msg.ord_src    = ORD_SRC_W'(src);
     msg.ord_seq    = ORD_SEQ_W'(sequence_number);
@@ -277,6 +290,7 @@ module tb_link;
     acb_beat_t beat;
     beat.tag.agent   = AGENT_W'(src);
     beat.tag.txn     = TXN_W'($urandom);
+    beat.tag.txn[TXN_W-1-:2] = acb_unit_e'($urandom % 3);
     beat.tag.beat    = 1'($urandom);
     beat.tag.poison  = ($urandom % 16) == 0;
     beat.tag.byte_en = {$urandom, $urandom} == 0 ? '0 : '1;
@@ -545,14 +559,51 @@ module tb_link;
   // verilator lint_on BLKSEQ
 
   // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than
-  // credits, case 3: more beats than credits
+  // credits, case 3: more beats than credits, case 4: a request beside a CREDIT_GRANT, case 5: a
+  // GRANT for a home entry, case 6: a beat for a requester snoop entry, case 7: credits returned
+  // beyond the buffers, case 8: a tracker reports a message for an idle entry
+  // A dropped message or beat that reached a slice would fail the scoreboard, which holds nothing
+  // from side 1 at this point.
   task automatic inject_error_flit(input int error_case);
     acb_flit_t   flit;
     acb_msg_t    msg;
     int unsigned errors_before = proto_err_count[0];
+    int unsigned limit = 3;
     flit = '0;
     msg  = random_msg(int'(VC_REQ), 0);
     case (error_case)
+      4: begin
+        flit.hdr.hdr_valid = 2'b11;
+        flit.hdr.hdr_msg[0] = msg;
+        flit.hdr.hdr_msg[1] = msg;
+        flit.hdr.hdr_msg[1].opcode = OP_CREDIT_GRANT;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      5: begin
+        flit.hdr.body_valid = 2'b10;
+        msg.opcode = OP_GRANT;
+        msg.txn[TXN_W-1-:2] = UNIT_HT;
+        flit.body[MSG_W+:MSG_W] = msg;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      6: begin
+        flit.hdr.kind = FLIT_DATA;
+        flit.hdr.tag = random_beat(0).tag;
+        flit.hdr.tag.txn[TXN_W-1-:2] = UNIT_RTS;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      7: begin
+        if (g_side[0].u_fpk.credit_q[VC_RSP] != LINK_CREDIT_W'(LINK_CREDITS_RSP))
+          fail("response credits not full before the excess return");
+        flit.hdr.credit.rsp = 3'd1;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      8: begin
+        @(negedge clk);
+        idle_err[0] = 1'b1;
+        @(negedge clk);
+        idle_err[0] = 1'b0;
+      end
       0: begin
         flit.hdr.hdr_valid = 2'b01;
         flit.hdr.hdr_msg[0] = msg;
@@ -587,9 +638,13 @@ module tb_link;
         end
       end
     endcase
-    repeat (20) @(posedge clk);
+    if (error_case <= 3) limit = 20;
+    repeat (limit) @(posedge clk);
     if (proto_err_count[0] == errors_before)
-      fail($sformatf("error case %0d not reported", error_case));
+      fail($sformatf("error case %0d not reported within %0d cycles", error_case, limit));
+    if (error_case == 7 && g_side[0].u_fpk.credit_q[VC_RSP] != LINK_CREDIT_W'(LINK_CREDITS_RSP))
+      fail("an excess credit return was counted");
+    repeat (20) @(posedge clk);
   endtask
 
   // sequence
@@ -604,6 +659,7 @@ module tb_link;
     hold_requests       = 1'b0;
     hold_data           = 1'b0;
     proto_err_count     = '{default: 0};
+    idle_err            = '{default: 1'b0};
     data_only           = 1'b0;
     cycle               = 0;
     errors              = 0;
@@ -724,6 +780,7 @@ module tb_link;
       fail("data flit fraction with the read mix below the bound");
     // malformed traffic into side 0 must raise a protocol error
     expect_errors = 1'b1;
+    for (int error_case = 4; error_case <= 8; error_case++) inject_error_flit(error_case);
     inject_error_flit(0);
     inject_error_flit(1);
     inject_error_flit(2);
