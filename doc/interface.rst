@@ -1173,7 +1173,7 @@ Cause                                              Log code         Counters
 a timed-out wait on peer p                         4 TIMEOUT        TIMEOUTS_p, FENCES_p
 ``link_up_i[p]`` falls after it has been high      5 LINK_DOWN      FENCES_p
 since the end of the sweep
-a flit from link p with a protocol error           2 PROTOCOL       FENCES_p
+a protocol error in the traffic of link p          2 PROTOCOL       FENCES_p
 a write of 1 to ``FENCE`` bit p                    6 FENCE          FENCES_p
 ================================================== ================ ============================
 
@@ -1185,6 +1185,65 @@ fences nobody. It is logged with code 4 and peer 3, and no counter counts it.
 The logged fields are listed under "Error log and interrupts". A link that has
 not yet come up after reset is not fenced for being down, and its requests
 are ended by the remote-home timer.
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+The traffic of link p has a protocol error when it fails one of the checks
+below. The unpacker checks a flit in the cycle after the flit is at the port,
+and that check is the cause. A response or beat that names an entry is also
+checked against that entry when its slice takes it. For a response this is its
+cycle at the head of the response buffer, and for a beat every cycle in which
+it waits at the head of the data staging FIFO. The entry lookup takes one
+cycle, so the peer is fenced two cycles after the slice takes or is offered the
+message.
+
+=========== =================================================================== ==========
+Class       The traffic fails the check when                                    Checked by
+=========== =================================================================== ==========
+opcode      a valid slot holds an opcode outside the opcode table, or a          unpacker
+            ``src_socket`` or ``dst_socket`` at or above NUM_SOCKETS
+class       a valid slot holds RETRY, CREDIT_GRANT or FENCE, which never         unpacker
+            travel on a link
+class       a response names a unit that does not take it from a link.          unpacker
+            GRANT, COMP and WR_GO must name ``UNIT_RT``, ACK ``UNIT_HT`` and
+            SNP_RESP ``UNIT_SNP``
+class       a beat names ``UNIT_RTS``, or a data flit has ``body_valid`` set     unpacker
+credit      a flit carries more messages of one VC, or more beats, than the     unpacker
+            peer holds credits for. A credit counts as the peer's from the
+            cycle in which the packer puts it into a flit
+credit      a flit header returns credits that would raise this bridge's count  packer
+            of a VC above the value in "Link credits"
+idle entry  a response or beat names no entry that waits for it from peer p     tracker
+            (table below)
+=========== =================================================================== ==========
+
+The following entries wait for a message from peer p. An index at or above
+the unit's number of entries names no entry.
+
+===================== ============================================================================
+Message               Waiting entry
+===================== ============================================================================
+GRANT, COMP, WR_GO    A requester entry whose request went to home p and that has had no GRANT
+                      or COMP (a read) or no COMP (a write or WB_CLEAN).
+read beat             A requester entry whose read went to home p and that has not yet had a
+                      beat with this ``beat`` number.
+ACK                   A home entry of peer p that waits for the ACK of its GRANT or COMP.
+write beat            A home entry of peer p that waits for the data of its WR_GO.
+SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
+                      p yet.
+snoop beat            A gather slot or snoop-engine entry that snooped p and either has no
+                      answer from p yet or had an answer from p that announced data.
+===================== ============================================================================
+
+When a flit fails a check of the unpacker, its messages and its beat are
+dropped and return no credit, and the credits in its header are still counted.
+A header that fails the packer's check is not counted for the VC it would
+overflow, and the rest of the flit is taken. A response for an idle entry is
+dropped without effect on any entry, and the fence comes before its credit
+can be returned. A beat for an idle entry is not written and stays at the
+head of the data staging FIFO until the fence drops it. A healthy peer never
+fails these checks, at any load.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~
