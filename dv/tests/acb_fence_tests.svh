@@ -606,6 +606,33 @@
           flit.hdr.hdr_valid[0] = 1'b1;
           flit.hdr.hdr_msg[0] = m;
         end
+        // answers and a beat that pass the unpacker's checks and name an idle entry of slice 0
+        "idle_rt": begin
+          m.opcode = OP_GRANT;
+          m.state = ST_S;
+          m.txn = TXN_W'((int'(UNIT_RT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "idle_ack": begin
+          m.opcode = OP_ACK;
+          m.txn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "idle_snp": begin
+          m.opcode = OP_SNP_RESP;
+          m.txn = TXN_W'((int'(UNIT_SNP) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "idle_beat": begin
+          acb_beat_t b;
+          b = new_beat((int'(UNIT_RT) << (TXN_W - 2)) | 5, 1, 0, '0, 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.body = b.data;
+        end
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
