@@ -386,6 +386,31 @@ The data staging FIFO keeps each beat and its tag in one RAM word and feeds a
 two-entry flop head from registered state only. A bank grant then pops flops
 and never reaches the RAM address, at the cost of one cycle of latency.
 
+The unpacker checks each flit in its input register. It decodes the opcode of
+every valid slot, checks that a response or beat names a unit that takes it
+from a link, and compares the messages of each VC with the credits the peer
+still holds. That count rises when the packer puts owed credits into a flit
+and falls with every message or beat the unpacker accepts. An overflow is
+therefore seen in the flit that causes it, before any buffer fills, and the
+message FIFO banks and the staging FIFO never overflow (concurrent assertions
+check both). A flit that fails a check is dropped whole, and the error goes to
+containment in the same cycle, which fences the peer in the next. The packer
+compares each received credit return with its own count and does not count a
+return that would pass the receiver's buffer size.
+
+Responses and beats that pass the unpacker are checked against the entry they
+name. The requester tracker, the home tracker and the gather of the snoop
+engine each look up the entry of a response in the cycle the slice takes it.
+A response for an entry that does not wait for it from that link changes no
+state, and the result is registered. Requester beats are checked in the
+requester tracker. Home-side beats are checked in the slice against the
+waiting entries that the home tracker and the gather export. A rejected beat
+is not offered to its bank and stays at the head of the staging FIFO until the
+fence drains it. The registered results of both slices are ORed per link into
+the unpacker's error output. A rejected response has already freed its
+credit, but the peer is fenced two cycles after the slice took it, and the
+packer cannot send that credit before then.
+
 The packer keeps per-VC queues fed from both slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
 fills a data flit's body with a beat and its two header slots with messages,
@@ -438,8 +463,9 @@ Containment
 
 The containment unit (``acb_cnt``) keeps one fence bit per peer and hands
 it to every unit that touches that peer. A fence bit is set by a fall of
-``link_up_i`` after the link has been up, by a protocol error of the link's
-unpacker, by a software write or by an expired wait on the peer, and it is
+``link_up_i`` after the link has been up, by a protocol error that the link's
+unpacker, its packer or a tracker finds, by a software write or by an expired
+wait on the peer, and it is
 cleared only by reset. The unit also drives the events of the error log and
 the FENCES, TIMEOUTS and POISONED counters.
 
