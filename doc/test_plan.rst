@@ -26,8 +26,9 @@ common      FIFOs (flop and RAM), credit counters, credit return, round-robin an
             against reference models in the testbench
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
-            right slice, credits never exceeded, protocol errors flagged, data
-            flits favoured, home-side beat share w/(w+1) under saturation
+            right slice, credits never exceeded, no protocol error at full
+            rate, each class of protocol error flagged and its flit dropped,
+            data flits favoured, home-side beat share w/(w+1) under saturation
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
             hazards, sweep after reset, fixed latency
@@ -110,7 +111,9 @@ fence_modified      a peer fenced by a ``FENCE`` write while it holds a line
 dr10_peer           one bridge reset alone while its peers run (DR10)
 r2_2, r2_3          the second review's fenced home and silent grantee cases
 protocol_error      a bad flit from one peer fences that peer only
-                    (``+KIND`` opcode, class, credit or idle)
+                    (``+KIND`` opcode, class, credit or idle). The kinds
+                    idle_rt, idle_ack, idle_snp and idle_beat pass the
+                    unpacker and are found by the entry lookup
 reset_alone         one bridge reset alone, with accesses queued at its ports
                     for the first cycle after the sweep
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
