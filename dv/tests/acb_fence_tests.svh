@@ -22,6 +22,7 @@
         "protocol_error": protocol_error();
         "reset_alone": reset_alone();
         "reset_first_cycle": reset_first_cycle();
+        "hn_timeout": hn_timeout();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -34,6 +35,7 @@
     localparam int ERROR_POISON = 7;
 
     localparam int TICK = 1024;
+    localparam int HOLD_SERVICE = 2048;
 
     typedef longint lines_queue[$];
 
@@ -59,8 +61,33 @@
       return TICK * steps * step + 64;
     endfunction
 
+    // a wait expires only after more than M - 1 steps
+    function int earliest_expiry(int limit, bit remote);
+      int steps;
+      int step;
+      if (remote) begin
+        steps = 9;
+        step = (limit + 7) / 8;
+      end else begin
+        steps = limit < 8 ? limit : 8;
+        step = limit / steps;
+      end
+      return TICK * (steps - 1) * step;
+    endfunction
+
     function int hold_ticks();
       return limit_r - (limit_f + limit_t + 4 * (limit_s + 2 * limit_h)) - 1;
+    endfunction
+
+    // a held transaction goes on at the Q-th tick after the fence, and ends within a round after it
+    function void check_hold(longint took, string what);
+      longint q;
+      q = hold_ticks();
+      if (took <= (q - 1) * TICK) env.sb.fail($sformatf("%s ended %0d cycles after the fence, hold is %0d ticks", what,
+                                                        took, q));
+      if (took > q * TICK + HOLD_SERVICE) env.sb.fail($sformatf("%s ended %0d cycles after the fence, past the hold of %0d ticks",
+                                                                what, took, q));
+      $display("[test] %s ended %0d cycles after the fence, hold %0d ticks", what, took, q);
     endfunction
 
     // lowered with S first and R last, so every write is legal
@@ -193,6 +220,19 @@
       if (data != want) env.sb.fail($sformatf("s%0d %s %0d, expected %0d", s, what, data, want));
     endtask
 
+    task automatic expect_reg(int s, int addr, logic [31:0] want, string what);
+      logic [31:0] data;
+      env.apb_read(s, addr, data);
+      if (data != want) env.sb.fail($sformatf("s%0d %s %h, expected %h", s, what, data, want));
+    endtask
+
+    // address and transaction fields of the logged error
+    task automatic expect_log_fields(int s, longint la, logic [31:0] txn_field, string step);
+      expect_reg(s, REG_ERROR_ADDR_LO, la[31:0], {step, ": ERROR_ADDR_LO"});
+      expect_reg(s, REG_ERROR_ADDR_HI, 32'(la[39:32]), {step, ": ERROR_ADDR_HI"});
+      expect_reg(s, REG_ERROR_TXN, txn_field, {step, ": ERROR_TXN"});
+    endtask
+
     task automatic expect_log(int s, int code, int peer_index, string step);
       logic [31:0] data;
       env.apb_read(s, REG_ERROR_INFO, data);
@@ -252,6 +292,7 @@
         if (asked[s] || link_down) begin
           expect_fence(s, 1 << p, "silent peer");
           expect_counter(s, REG_FENCES + 4 * p, 1, "FENCES of the silent peer");
+          expect_counter(s, REG_TIMEOUTS + 4 * p, link_down ? 0 : 1, "TIMEOUTS of the silent peer");
           expect_log(s, link_down ? ERROR_LINK_DOWN : ERROR_TIMEOUT, p, "silent peer");
         end
       end
@@ -282,6 +323,7 @@
     // fenced owner of a Modified line
     task automatic fence_modified();
       longint x;
+      longint fenced_at;
       int owner;
       int reader;
       int p;
@@ -295,22 +337,25 @@
 
       // the home alone fences the owner, whose copies then go stale
       env.sb.broken[owner] = 1;
-      env.mark_held(owner, 0);
+      env.mark_held(owner, 0, 1);
       env.sb.cut_pair(0, owner);
       clear_log(0);
       env.apb_write(0, REG_FENCE, 1 << p);
+      fenced_at = fence_now;
       expect_fence(0, 1 << p, "fence write");
       expect_log(0, ERROR_FENCE, p, "fence write");
+      expect_log_fields(0, 0, 0, "fence write");
       expect_counter(0, REG_FENCES + 4 * p, 1, "FENCES of the fenced owner");
       clear_log(0);
 
-      // poisoned reads
+      // poisoned read, held until the Q-th tick after the fence
       env.sb.suspect.delete(x);
       env.sb.poisoned[x] = 1;
       op(reader, OP_LOAD, x);
+      check_hold(fence_now - fenced_at, "read of the fenced owner's line");
       if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of a line the fenced peer owned not poisoned");
       expect_log(0, ERROR_POISON, p, "poisoned line");
-      expect_counter(0, REG_ERROR_ADDR_LO, int'(x[31:0]), "ERROR_ADDR_LO of the poisoned line");
+      expect_log_fields(0, x, 0, "poisoned line");
       op(3, OP_LOAD, x);
       op(0, OP_LOAD, x);
       expect_counter(0, REG_POISONED + 4 * p, 1, "POISONED of the fenced owner");
@@ -347,9 +392,9 @@
       env.apb[s].write(REG_TIMEOUT_SNOOP, 64, err);
       if (!err) env.sb.fail("TIMEOUT_SNOOP equal to TIMEOUT_HN taken");
       env.apb[s].write(REG_TIMEOUT_HOME, 300, err);
-      if (!err) env.sb.fail("TIMEOUT_HOME of 300 taken, below F + T + 4*(H + 2*S)");
+      if (!err) env.sb.fail("TIMEOUT_HOME of 300 taken, below F + T + 4*(S + 2*H)");
       env.apb[s].write(REG_TIMEOUT_MARGIN, 32'h0004_0400, err);
-      if (!err) env.sb.fail("TIMEOUT_MARGIN with F 512 taken");
+      if (!err) env.sb.fail("TIMEOUT_MARGIN with F 1024 taken");
       env.apb_read(s, REG_ERROR_COUNT, data);
       if (data != 4) env.sb.fail($sformatf("ERROR_COUNT %0d after four refused writes", data));
       clear_log(s);
@@ -367,7 +412,10 @@
       wait_fence(home, index_of(home, holder), expiry_cycles(limit_s, 0) + 256, "home");
       expect_fence(home, 1 << index_of(home, holder), "home");
       expect_log(home, ERROR_TIMEOUT, index_of(home, holder), "home");
+      expect_reg(home, REG_ERROR_ADDR_LO, x[31:0], "ERROR_ADDR_LO of the timed-out snoop");
+      expect_reg(home, REG_ERROR_ADDR_HI, 32'(x[39:32]), "ERROR_ADDR_HI of the timed-out snoop");
       expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, holder), 1, "TIMEOUTS of the silent peer");
+      expect_counter(home, REG_POISONED + 4 * index_of(home, holder), 1, "POISONED of the silent peer");
       expect_fence(reader, 0, "reader");
       env.random_lines(16);
       traffic_except(holder, 20);
@@ -424,9 +472,11 @@
     // one bridge reset in mid-traffic
     task automatic dr10_peer();
       int victim;
-      longint down_at;
       longint status_cycles;
+      longint issued_at;
+      longint took;
       longint x;
+      logic [31:0] data;
       if (!$value$plusargs("SOCKET=%d", victim)) victim = 2;
       program_all_limits();
       env.random_lines(32);
@@ -434,8 +484,12 @@
         env.traffic(cfg.ops_per_agent);
       join_none
       env.wait_cycles(1500);
+
+      // the reset bridge comes back with the reset limits, so it issues nothing until the short ones are written
+      env.die[victim].cd.running = 0;
       bridge_reset(victim, status_cycles);
       if (status_cycles < 2) env.sb.fail($sformatf("rst_status high for %0d cycles only", status_cycles));
+      program_limits(victim);
 
       // peers fence on link-down
       for (int s = 0; s < n; s++) begin
@@ -455,6 +509,10 @@
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("snoop missing the swept filter not poisoned");
 
       // requests ended by remote-home timers
+      fork
+        expect_no_flits_to(victim, 8000, "reset bridge waiting on its peers");
+      join_none
+      issued_at = fence_now;
       for (int k = 0; k < n - 1; k++) begin
         fork
           automatic int h = peer(victim, k);
@@ -463,18 +521,29 @@
       end
       #1;
       while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
+      took = fence_now - issued_at;
+      if (took <= earliest_expiry(limit_r, 1) || took > expiry_cycles(limit_r, 1) + 256) begin
+        env.sb.fail($sformatf("requests of the reset bridge ended %0d cycles after issue, remote-home wait %0d to %0d",
+                              took, earliest_expiry(limit_r, 1), expiry_cycles(limit_r, 1)));
+      end
       for (int p = 0; p < n - 1; p++) begin
         wait_fence(victim, p, 4000, "reset bridge");
+        expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the reset bridge's peer");
+        expect_counter(victim, REG_TIMEOUTS + 4 * p, 1, "TIMEOUTS of the reset bridge's peer");
       end
       expect_fence(victim, (1 << (n - 1)) - 1, "reset bridge after its timers");
+      env.apb_read(victim, REG_ERROR_INFO, data);
+      if (data[31] != 1'b1 || data[3:0] != ERROR_TIMEOUT) begin
+        env.sb.fail($sformatf("reset bridge: ERROR_INFO %h, expected a timeout", data));
+      end
       env.apb_write(victim, REG_CTRL, 1);
     endtask
 
     // reset of one bridge
     task automatic bridge_reset(int s, output longint status_cycles);
       foreach (env.die[k]) if (k != s) env.mark_held(k, s);
-      env.mark_held(s, -1);
-      foreach (env.die[s].hn.bridge_state[la]) env.sb.mark_suspect(la);
+      env.mark_held(s, -1, 1);
+      foreach (env.die[s].hn.bridge_state[la]) env.sb.mark_lost(la);
       env.sb.isolate(s);
       @(negedge die_vif[s].clk);
       die_vif[s].rst_n = 1'b0;
@@ -498,11 +567,8 @@
       int b;
       int c;
       longint fenced_at;
-      longint granted_at;
-      int q;
       limit_r = 59;
       program_all_limits();
-      q = hold_ticks();
       a = 0;
       b = 1;
       c = 2;
@@ -520,12 +586,7 @@
 
       // write after the hold
       op(b, OP_STORE, x);
-      granted_at = fence_now;
-      if (granted_at - fenced_at < longint'(q - 1) * TICK) begin
-        env.sb.fail($sformatf("B's write of a held line done %0d cycles after the fence, hold is %0d ticks",
-                              granted_at - fenced_at, q));
-      end
-      $display("[test] B's write done %0d cycles after the fence, hold %0d ticks", granted_at - fenced_at, q);
+      check_hold(fence_now - fenced_at, "B's write of a held line");
       env.die[c].cd.error_request(3, OP_RD_SHARED, x);
       op(3, OP_LOAD, x);
       expect_state(c, x, ST_I, "C after B's write");
@@ -549,13 +610,17 @@
       join_none
       while (!hold.caught) env.wait_cycles(1);
       env.sb.broken[grantee] = 1;
-      env.mark_held(grantee, home);
+      env.mark_held(grantee, home, 1);
       env.sb.cut_pair(home, grantee);
       op(reader, OP_LOAD, x);
+      check_hold(env.die[home].port.cycle - env.fence_seen[home][index_of(home, grantee)], "read after a silent grantee");
       if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read after a silent grantee not poisoned");
       expect_fence(home, 1 << index_of(home, grantee), "home");
       expect_log(home, ERROR_TIMEOUT, index_of(home, grantee), "home");
+      expect_reg(home, REG_ERROR_ADDR_LO, x[31:0], "ERROR_ADDR_LO of the timed-out ACK");
+      expect_reg(home, REG_ERROR_ADDR_HI, 32'(x[39:32]), "ERROR_ADDR_HI of the timed-out ACK");
       expect_counter(home, REG_TIMEOUTS + 4 * index_of(home, grantee), 1, "TIMEOUTS of the grantee");
+      expect_counter(home, REG_POISONED + 4 * index_of(home, grantee), 1, "POISONED of the grantee");
       env.die[grantee].port.release_hold(hold);
       env.wait_cycles(200);
     endtask
@@ -636,13 +701,14 @@
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
-      env.mark_held(offender, victim);
+      env.mark_held(offender, victim, 1);
       env.mark_held(victim, offender);
       env.sb.cut_pair(victim, offender);
       env.links[env.link_index(offender, victim)].inject.push_back(flit);
       wait_fence(victim, p, 256, "protocol error");
       expect_fence(victim, 1 << p, "protocol error");
       expect_log(victim, ERROR_PROTOCOL, p, "protocol error");
+      expect_log_fields(victim, 0, 0, "protocol error");
       expect_counter(victim, REG_ERROR_COUNT, 1, "ERROR_COUNT after one bad flit");
       expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the offender");
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets");
@@ -652,9 +718,59 @@
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
     endtask
 
+    // an HN that does not answer a peer's read in time
+    task automatic hn_timeout();
+      longint x;
+      longint caught_at;
+      longint took;
+      int home;
+      int requester;
+      acb_hold hold;
+      program_all_limits();
+      home = 0;
+      requester = 1;
+      x = line(home, 95);
+      for (int s = 0; s < n; s++) clear_log(s);
+      hold = env.die[home].port.hold(CH_REQ, OP_RD_SHARED, x, 1, 1);
+      fork
+        env.die[requester].cd.error_request(1, OP_RD_SHARED, x);
+        begin
+          while (!hold.caught) env.wait_cycles(1);
+          caught_at = fence_now;
+        end
+      join
+      took = fence_now - caught_at;
+      $display("[test] error COMP at the requester %0d cycles after the request left for the HN", took);
+      if (!hold.caught) env.sb.fail("the home sent no request to the HN");
+      if (took <= earliest_expiry(limit_h, 0) || took > expiry_cycles(limit_h, 0) + 256) begin
+        env.sb.fail($sformatf("error COMP %0d cycles after the request left for the HN, HN wait %0d to %0d", took,
+                              earliest_expiry(limit_h, 0), expiry_cycles(limit_h, 0)));
+      end
+
+      // logged for the HN, fencing nobody and counted nowhere
+      expect_reg(home, REG_ERROR_INFO, 32'h8000_0000 | (32'd3 << 8) | ERROR_TIMEOUT, "ERROR_INFO of the HN timeout");
+      expect_log_fields(home, x, 32'(hold.txn), "HN timeout");
+      expect_counter(home, REG_ERROR_COUNT, 1, "ERROR_COUNT after the HN timeout");
+      for (int p = 0; p < n - 1; p++) begin
+        expect_counter(home, REG_TIMEOUTS + 4 * p, 0, "TIMEOUTS after the HN timeout");
+        expect_counter(home, REG_FENCES + 4 * p, 0, "FENCES after the HN timeout");
+      end
+      expect_reg(requester, REG_ERROR_INFO, 0, "ERROR_INFO of the requester");
+      for (int s = 0; s < n; s++) expect_fence(s, 0, "HN timeout");
+
+      // the late answer is completed on die, and the line serves the next read
+      env.die[home].port.release_hold(hold);
+      env.wait_cycles(500);
+      op(requester, OP_LOAD, x);
+      op(2, OP_STORE, x);
+      op(requester, OP_LOAD, x);
+      for (int s = 0; s < n; s++) expect_fence(s, 0, "traffic after the HN timeout");
+    endtask
+
     // first accesses after a reset of one bridge
     task automatic reset_alone();
       int victim;
+      int errors_open;
       longint status_cycles;
       logic [31:0] data;
       bit err;
@@ -667,6 +783,7 @@
       join_none
       env.wait_cycles(1200);
       x = env.line_at(victim, 1, 901);
+      errors_open = n - 1;
       fork
         bridge_reset(victim, status_cycles);
         begin
@@ -675,6 +792,8 @@
           env.apb[victim].read(REG_STATUS, data, err);
           if (err || data[0] !== 1'b1) env.sb.fail($sformatf("STATUS %h err %0d after the sweep", data, err));
           if (die_vif[victim].rst_status !== 1'b0) env.sb.fail("APB access completed in the sweep");
+          if (fence_now > sweep_end[victim] + 3) env.sb.fail($sformatf("APB read done %0d cycles after the sweep",
+                                                                       fence_now - sweep_end[victim]));
         end
         begin
           // requests and snoop queued for the first credits
@@ -687,16 +806,60 @@
             for (int k = 0; k < n - 1; k++) begin
               fork
                 automatic int h = peer(victim, k);
-                env.die[victim].cd.error_request(2 + h, OP_RD_SHARED, line(h, 310 + h));
+                begin
+                  env.die[victim].cd.error_request(2 + h, OP_RD_SHARED, line(h, 310 + h));
+                  errors_open--;
+                end
               join_none
             end
           join_none
         end
       join
       for (int s = 0; s < n; s++) if (s != victim) wait_fence(s, index_of(s, victim), 2000, "peer");
+      env.wait_cycles(400);
+      check_first_transfers(victim);
+
+      // the peers return no credits, and the reset limits let the requests wait far longer than the run
+      expect_no_flits_to(victim, 4000, "reset bridge");
+      if (errors_open != n - 1) begin
+        env.sb.fail($sformatf("%0d requests to the fencing peers ended before the reset bridge fenced them",
+                              n - 1 - errors_open));
+      end
+      expect_fence(victim, 0, "reset bridge before its software fence");
+      clear_log(victim);
+      env.apb_write(victim, REG_FENCE, (1 << (n - 1)) - 1);
       while (env.die[victim].cd.active_ops != 0) env.wait_cycles(16);
+      expect_log(victim, ERROR_FENCE, 0, "software fence of every peer");
+      for (int p = 0; p < n - 1; p++) expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES after the software fence");
       if (!env.die[victim].cd.poison.exists(x)) env.sb.fail("on-die snoop in the first cycles after reset not poisoned");
     endtask
+
+    // peers keep a reset socket fenced after its links come up again
+    task automatic expect_no_flits_to(int victim, int cycles, string step);
+      int flits;
+      flits = 0;
+      repeat (cycles) begin
+        @(posedge die_vif[0].clk);
+        for (int s = 0; s < n; s++) begin
+          if (s != victim && link_vif[env.link_index(s, victim)].tx_valid === 1'b1) flits++;
+        end
+      end
+      if (flits != 0) env.sb.fail($sformatf("%s: %0d flits sent to the fenced s%0d", step, flits, victim));
+    endtask
+
+    // a credit seen in cycle t is used in t+1, so queued transfers leave within three cycles
+    function void check_first_transfers(int s);
+      bit snooped;
+      snooped = 0;
+      for (int l = 0; l < n - 1; l++) begin
+        if (first_transfer[s][CH_REQ][l] == 0 || first_transfer[s][CH_REQ][l] > sweep_end[s] + 3) begin
+          env.sb.fail($sformatf("s%0d lane %0d: first request %0d cycles after the sweep", s, l,
+                                first_transfer[s][CH_REQ][l] - sweep_end[s]));
+        end
+        if (first_transfer[s][CH_SNP][l] != 0 && first_transfer[s][CH_SNP][l] <= sweep_end[s] + 3) snooped = 1;
+      end
+      if (!snooped) env.sb.fail($sformatf("s%0d: no on-die snoop in the first cycles after the sweep", s));
+    endfunction
 
     // first accesses after a system reset
     task automatic reset_first_cycle();
@@ -742,18 +905,8 @@
       env.wait_ready();
       env.wait_cycles(400);
 
-      // a credit seen in cycle t is used in t+1, so queued transfers leave within three cycles
       for (int s = 0; s < n; s++) begin
-        bit snooped;
-        snooped = 0;
-        for (int l = 0; l < n - 1; l++) begin
-          if (first_transfer[s][CH_REQ][l] == 0 || first_transfer[s][CH_REQ][l] > sweep_end[s] + 3) begin
-            env.sb.fail($sformatf("s%0d lane %0d: first request %0d cycles after the sweep", s, l,
-                                  first_transfer[s][CH_REQ][l] - sweep_end[s]));
-          end
-          if (first_transfer[s][CH_SNP][l] != 0 && first_transfer[s][CH_SNP][l] <= sweep_end[s] + 3) snooped = 1;
-        end
-        if (!snooped) env.sb.fail($sformatf("s%0d: no on-die snoop in the first cycles after the sweep", s));
+        check_first_transfers(s);
         if (!env.die[s].cd.poison.exists(x[s])) env.sb.fail($sformatf("s%0d snoop after reset not poisoned", s));
       end
       env.configure();
