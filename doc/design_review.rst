@@ -78,13 +78,13 @@ First review
      - serious, target 4
      - Timers measure waits on one party, with limits rising from snoop
        response to HN to remote home. A write breaking the order is refused.
-     - ``dr8`` (known issue: fails for the missing poison), ``registers``
+     - ``dr8``, ``registers``
    * - DR9
      - A's read parks behind an entry that waits on silent peer F. F is fenced
        at the limit, and A's timer, started at arrival, then expires.
      - serious, target 4
      - Timers stop while an entry is parked and restart for each wait.
-     - ``dr9`` (known issue: fails for the missing poison)
+     - ``dr9``
    * - DR10
      - One bridge is reset while the rest runs. Its filter holds garbage, its
        transactions are never answered, and the HN still lists it as holder of
@@ -93,7 +93,7 @@ First review
      - The filter is swept before credits are advertised, ``rst_status_o``
        tells the die agents to end their transactions, and on-die snoops that
        find no record are answered with poison until recovery-done is set.
-     - ``dr10``, ``reset_first_cycle``; a reset of one bridge alone by ``dr10_peer`` and ``reset_alone`` (known issues)
+     - ``dr10``, ``reset_first_cycle``; a reset of one bridge alone by ``reset_alone`` and ``dr10_peer`` (known issue: a poisoned line later read without poison)
    * - DR11
      - With message slots only in message flits, each pair of reads costs two
        data flits and one message flit per direction, so 67% of slots carry
@@ -158,7 +158,7 @@ Second review
        software invalidates the local copies of lines homed at the fenced
        peer. The home's hold of lines the fenced peer may still cache is
        specified, not built.
-     - ``r2_2`` (known issue: the hold is specified, not built)
+     - ``r2_2``
    * - R2-3
      - Silent grantee. B receives a grant or a WR_GO from A and then goes
        silent. A's entry holds the line forever, and every request parked on
@@ -166,7 +166,7 @@ Second review
      - serious, hang
      - The home times a peer's ACK and write data with the snoop-response
        limit and fences the peer on expiry.
-     - ``r2_3`` (known issue), ``fence_silent``
+     - ``r2_3``, ``fence_silent``
    * - R2-4
      - Order retry. A source's second ordered write is retried only because the
        first was. After the first is accepted, other agents' retried requests
@@ -360,9 +360,9 @@ documents alone.
        the held snoop. Its HN wait expires during the hold and the read ends
        with an error.
      - major
-     - Open. A peer request for a line with a held on-die snoop waits, untimed,
-       before its HN request until the hold ends.
-     - not yet covered
+     - HN waits do not advance while a hold runs, so a request the HN orders
+       behind a held snoop is not ended with an error.
+     - ``silent_peer``, ``protocol_error`` (both fail without the fix), ``cnt``
    * - R4-5
      - An owner's SNP_RESP in O with data is cut off by the fence after one
        beat. The specification does not say whether the answer stands, and a
