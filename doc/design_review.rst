@@ -154,10 +154,10 @@ Second review
        B's presence bits and lets C write X, while B's caching agents still
        hold X in S and read stale data.
      - serious, corruption
-     - Built in part. A fence raises ``irq_o`` and sets its ``FENCE`` bit, and
-       software invalidates the local copies of lines homed at the fenced
-       peer. The home's hold of lines the fenced peer may still cache is
-       specified, not built.
+     - A fence raises ``irq_o`` and sets its ``FENCE`` bit, and software
+       invalidates the local copies of lines homed at the fenced peer. The
+       home holds lines the fenced peer may still cache for Q ticks after the
+       fence.
      - ``r2_2``
    * - R2-3
      - Silent grantee. B receives a grant or a WR_GO from A and then goes
