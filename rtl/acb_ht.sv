@@ -212,6 +212,7 @@ module acb_ht
   logic        [ENTRIES-1:0]              want_job;
   logic        [ENTRIES-1:0]              want_release;
   logic        [     NP-1:0][ENTRIES-1:0] want_hn_req;
+  logic        [     NP-1:0]              within_floor;
   logic        [     NP-1:0][ENTRIES-1:0] want_reply;
   logic                                   pick_sf_valid;
   logic        [INDEX_W-1:0]              pick_sf;
@@ -329,6 +330,7 @@ module acb_ht
       .rst_ni         (rst_ni),
       .socket_id_i    (socket_id_i),
       .weight_i       (weight_i),
+      .within_floor_i (within_floor),
       .req_want_i     (want_hn_req),
       .ack_want_i     (want_ack),
       .data_want_i    (want_hn_data),
@@ -508,6 +510,7 @@ module acb_ht
       .alloc_index_o   (free_index),
       .alloc_peer_o    (alloc_link),
       .alloc_msg_o     (alloc_msg),
+      .within_floor_o  (within_floor),
       .lookup_valid_o  (seq_lookup_valid_o),
       .lookup_index_o  (lookup_index),
       .lookup_addr_o   (seq_lookup_addr_o)

@@ -25,6 +25,9 @@ module acb_ht_alloc
     output logic [ PEER_W-1:0] alloc_peer_o,
     output acb_msg_t           alloc_msg_o,
 
+    // peers holding no more entries than their floor, a cycle late
+    output logic [NP-1:0] within_floor_o,
+
     // the sequencer looks the new entry up in the next cycle
     output logic                   lookup_valid_o,
     output logic [    INDEX_W-1:0] lookup_index_o,
@@ -37,13 +40,15 @@ module acb_ht_alloc
   // the quota unit's class port is [$clog2(CLASSES)-1:0], two bits wide at one class
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 2;
 
-  logic                    free_found;
-  logic [     NP-1:0]      can_alloc;
-  logic [     NP-1:0]      request;
-  logic [     NP-1:0]      grant;
-  logic [ LINK_W-1:0]      link;
-  logic [CLASS_W-1:0]      alloc_class;
-  logic [     NP-1:0][1:0] freed;
+  logic                                free_found;
+  logic [     NP-1:0]                  can_alloc;
+  logic [     NP-1:0]                  request;
+  logic [     NP-1:0]                  grant;
+  logic [ LINK_W-1:0]                  link;
+  logic [CLASS_W-1:0]                  alloc_class;
+  logic [     NP-1:0][            1:0] freed;
+  logic [     NP-1:0][  QOS_CNT_W-1:0] used;
+  logic [     NP-1:0]                  within_floor_q;
 
   // verilator lint_off PINCONNECTEMPTY
   acb_rr_pick #(
@@ -88,8 +93,6 @@ module acb_ht_alloc
     end
   end
 
-  // outputs not needed here are left open
-  // verilator lint_off PINCONNECTEMPTY
   acb_qos #(
       .CLASSES(NP),
       .ENTRIES(ENTRIES),
@@ -104,9 +107,20 @@ module acb_ht_alloc
       .alloc_class_i(alloc_class),
       .free_count_i (freed),
       .can_alloc_o  (can_alloc),
-      .used_o       ()
+      .used_o       (used)
   );
-  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      within_floor_q <= '0;
+    end else begin
+      for (int unsigned peer = 0; peer < NP; peer++) begin
+        within_floor_q[peer] <= (used[peer] <= ht_quota_i[peer].floor);
+      end
+    end
+  end
+
+  assign within_floor_o = within_floor_q;
 
   assign request = link_req_valid_i & can_alloc;
 

@@ -15,6 +15,7 @@ module acb_ht_hn
     // verilator lint_on SYNCASYNCNET
     input logic [SOCKET_W-1:0]                   socket_id_i,
     input logic [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
+    input logic [      NP-1:0]                   within_floor_i,
 
     // entries
     input  logic        [NP-1:0][ENTRIES-1:0]                  req_want_i,
@@ -112,20 +113,67 @@ module acb_ht_hn
         .onehot_o(peer_onehot[peer])
     );
   end
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Peers within their floor of home entries issue ahead of the others, so a flooding peer's
+  // backlog does not hold the HN credits that the other peers' reads wait for. A waiting peer
+  // above its floor is passed by at most PASS_LIMIT requests in a row.
+  localparam int unsigned PASS_LIMIT = 8;
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
+
+  logic [    NP-1:0] floor_valid;
+  logic [    NP-1:0] pool_valid;
+  logic [    NP-1:0] floor_grant;
+  logic [    NP-1:0] pool_grant;
+  logic              pool_turn;
+  logic              take_floor;
+  logic              take_pool;
+  logic [PASS_W-1:0] passed_q;
+
+  assign floor_valid = peer_valid & within_floor_i;
+  assign pool_valid  = peer_valid & ~within_floor_i;
+  assign pool_turn   = (pool_valid != '0) && ((floor_valid == '0) || (32'(passed_q) >= PASS_LIMIT));
+  assign peer_grant  = pool_turn ? pool_grant : floor_grant;
+  assign take_floor  = take_req && !pool_turn;
+  assign take_pool   = take_req && pool_turn;
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_wrr_arb #(
+      .N       (NP),
+      .WEIGHT_W(QOS_WEIGHT_W)
+  ) u_floor_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (floor_valid),
+      .weight_i     (weight_i),
+      .grant_o      (floor_grant),
+      .grant_index_o(),
+      .advance_i    (take_floor)
+  );
 
   acb_wrr_arb #(
       .N       (NP),
       .WEIGHT_W(QOS_WEIGHT_W)
-  ) u_peer_arb (
+  ) u_pool_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (peer_valid),
+      .req_i        (pool_valid),
       .weight_i     (weight_i),
-      .grant_o      (peer_grant),
+      .grant_o      (pool_grant),
       .grant_index_o(),
-      .advance_i    (take_req)
+      .advance_i    (take_pool)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else if (take_pool || (pool_valid == '0)) begin
+      passed_q <= '0;
+    end else if (take_floor) begin
+      passed_q <= passed_q + 1'b1;
+    end
+  end
 
   always_comb begin
     req_pick = '0;
@@ -295,8 +343,9 @@ module acb_ht_hn
   assign data_take_o     = data_pick & {ENTRIES{take_data}};
 
 `ifndef SYNTHESIS
-  // a peer with requests waits at most for every other peer's full weight
-  localparam int unsigned PEER_BOUND = (NP - 1) * (1 << QOS_WEIGHT_W);
+  // every other peer's full weight, and a turn of the peers above their floor after each
+  // PASS_LIMIT requests
+  localparam int unsigned PEER_BOUND = ((NP - 1) * (1 << QOS_WEIGHT_W) + 1) * (PASS_LIMIT + 1);
 
   logic [NP-1:0][$clog2(PEER_BOUND+2)-1:0] peer_waits_q;
 
@@ -321,6 +370,7 @@ module acb_ht_hn
   `ACB_ASSERT(req_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
   `ACB_ASSERT(ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
   `ACB_ASSERT(req_pick_onehot, $onehot0(req_pick))
+  `ACB_ASSERT(pool_passed_bounded, 32'(passed_q) <= PASS_LIMIT)
 `endif
 
 endmodule
