@@ -831,15 +831,22 @@ home entries, per slice      ``HT_QUOTA_p`` floor            E minus all floors 
 requester entries, per slice ``RT_QUOTA_p`` floor            E minus all floors       ``RT_QUOTA_p`` cap          weighted rounds, by home
 line buffers, per slice side two beats per entry of the      none beyond the entries  two beats per entry of the  as the entries
                              floor, held with the entry                               cap
-on-die credits toward HNs    none                            all credits the die      one request per home entry  weighted round robin at issue
-                                                             advertises
+on-die credits toward HNs    none                            all credits the die      one request per home entry  peers within their home-entry
+                                                             advertises                                           floor first, then weighted round
+                                                                                                                  robin at issue
 link buffers                 the whole buffer of each link   none                     the whole buffer            none, one peer per link
 ============================ =============================== ======================== =========================== ==================================
 
 A home entry has at most one request toward the HN at a time, so a peer never
-holds more request credits than its cap of home entries. Requests to the
-HNs on behalf of different peers are issued by weighted round robin, in which
-peer p may issue up to w_p requests in a row while others wait. The link
+holds more request credits than its cap of home entries. Requests to the HNs
+on behalf of different peers are issued in two groups. A peer that holds no
+more home entries of the slice than its floor issues ahead of the peers above
+their floors, which take the credits it leaves. Within each group the peers
+take turns by weighted round robin, in which peer p may issue up to w_p
+requests in a row while the others of its group wait. A request of a peer above
+its floor is passed by at most 8 requests of the first group in a row. A
+flooding peer therefore fills the shared pool with its own requests, but the
+reads of a peer that stays within its floor do not wait behind them. The link
 buffers need no partition, because each link carries one peer's traffic and a
 flooding peer fills only its own request FIFO.
 
