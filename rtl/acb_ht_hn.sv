@@ -87,17 +87,16 @@ module acb_ht_hn
   end
 
   // requests, round robin per peer and weighted among the peers
-  logic [     NP-1:0]                     peer_valid;
-  logic [     NP-1:0][       ENTRIES-1:0] peer_onehot;
-  logic [     NP-1:0]                     peer_grant;
-  logic [     NP-1:0]                     peer_take;
-  logic [ENTRIES-1:0]                     req_pick;
-  logic                                   req_valid;
-  logic                                   take_req;
-  logic                                   req_valid_q;
-  acb_msg_t                               req_msg_q;
-  acb_msg_t                               req_msg;
-  request_view_t                          req_view;
+  logic          [     NP-1:0]              peer_valid;
+  logic          [     NP-1:0][ENTRIES-1:0] peer_onehot;
+  logic          [     NP-1:0]              peer_grant;
+  logic          [     NP-1:0]              peer_take;
+  logic          [ENTRIES-1:0]              req_pick;
+  logic                                     take_req;
+  logic                                     req_valid_q;
+  acb_msg_t                                 req_msg_q;
+  acb_msg_t                                 req_msg;
+  request_view_t                            req_view;
 
   // verilator lint_off PINCONNECTEMPTY
   for (genvar peer = 0; peer < NP; peer++) begin : g_peer
@@ -115,27 +114,48 @@ module acb_ht_hn
   end
   // verilator lint_on PINCONNECTEMPTY
 
-  // Peers within their floor of home entries issue ahead of the others, so a flooding peer's
-  // backlog does not hold the HN credits that the other peers' reads wait for. A waiting peer
-  // above its floor is passed by at most PASS_LIMIT requests in a row.
+  // Requests of peers within their floor of home entries go ahead of the others, so that a
+  // flooding peer's backlog does not take the HN credits ahead of them. A waiting request of a
+  // peer above its floor is passed by at most PASS_LIMIT of them in a row.
   localparam int unsigned PASS_LIMIT = 8;
   localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
 
-  logic [    NP-1:0] floor_valid;
-  logic [    NP-1:0] pool_valid;
-  logic [    NP-1:0] floor_grant;
-  logic [    NP-1:0] pool_grant;
-  logic              pool_turn;
-  logic              take_floor;
-  logic              take_pool;
-  logic [PASS_W-1:0] passed_q;
+  logic     [    NP-1:0] floor_valid;
+  logic     [    NP-1:0] pool_valid;
+  logic     [    NP-1:0] floor_grant;
+  logic     [    NP-1:0] pool_grant;
+  logic                  pool_waiting;
+  logic                  pool_turn;
+  logic                  out_free;
+  logic                  swap;
+  logic                  unpark;
+  logic                  take_floor;
+  logic                  take_pool;
+  logic     [PASS_W-1:0] passed_q;
+  logic                  req_floor_q;
+  logic     [    NP-1:0] req_peer_q;
+  logic                  park_valid_q;
+  logic     [    NP-1:0] park_peer_q;
+  acb_msg_t              park_msg_q;
 
-  assign floor_valid = peer_valid & within_floor_i;
-  assign pool_valid  = peer_valid & ~within_floor_i;
-  assign pool_turn   = (pool_valid != '0) && ((floor_valid == '0) || (32'(passed_q) >= PASS_LIMIT));
-  assign peer_grant  = pool_turn ? pool_grant : floor_grant;
-  assign take_floor  = take_req && !pool_turn;
-  assign take_pool   = take_req && pool_turn;
+  // A peer's requests leave in the order they were picked, so neither a parked peer nor the
+  // peer of a stalled request that may be parked is offered among the floor picks.
+  assign floor_valid  = peer_valid & within_floor_i & ~(park_valid_q ? park_peer_q : '0)
+                        & ~((req_valid_q && !req_floor_q) ? req_peer_q : '0);
+  assign pool_valid   = peer_valid & ~within_floor_i;
+  assign pool_waiting = (pool_valid != '0) || park_valid_q;
+  assign pool_turn    = pool_waiting && ((floor_valid == '0) || (32'(passed_q) >= PASS_LIMIT));
+  assign out_free     = !req_valid_q || die_req_ready_i;
+
+  // A pool request that waits for a credit is parked for a floor request, once at a time.
+  assign swap   = req_valid_q && !die_req_ready_i && !req_floor_q && !park_valid_q
+                  && !pool_turn && (floor_valid != '0);
+  assign unpark = out_free && pool_turn && park_valid_q;
+
+  assign take_req   = (out_free && (pool_turn ? !park_valid_q : (floor_valid != '0))) || swap;
+  assign take_floor = take_req && !pool_turn;
+  assign take_pool  = take_req && pool_turn;
+  assign peer_grant = pool_turn ? pool_grant : floor_grant;
 
   // verilator lint_off PINCONNECTEMPTY
   acb_wrr_arb #(
@@ -168,10 +188,10 @@ module acb_ht_hn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_q <= '0;
-    end else if (take_pool || (pool_valid == '0)) begin
-      passed_q <= '0;
-    end else if (take_floor) begin
+    end else if (take_floor && (pool_waiting || swap)) begin
       passed_q <= passed_q + 1'b1;
+    end else if (!pool_waiting || (out_free && pool_turn)) begin
+      passed_q <= '0;
     end
   end
 
@@ -182,8 +202,6 @@ module acb_ht_hn
     end
   end
 
-  assign req_valid = |peer_valid;
-  assign take_req  = req_valid && (!req_valid_q || die_req_ready_i);
   assign peer_take = peer_grant & {NP{take_req}};
 
   always_comb begin
@@ -226,19 +244,39 @@ module acb_ht_hn
     endcase
   end
 
+  // output and parking registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else if (take_req) begin
-      req_valid_q <= 1'b1;
-    end else if (die_req_ready_i) begin
-      req_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+      req_floor_q  <= 1'b0;
+      req_peer_q   <= '0;
+      park_valid_q <= 1'b0;
+      park_peer_q  <= '0;
+    end else begin
+      if (take_req || unpark) begin
+        req_valid_q <= 1'b1;
+        req_floor_q <= take_floor;
+        req_peer_q  <= unpark ? park_peer_q : peer_grant;
+      end else if (die_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+      if (swap) begin
+        park_valid_q <= 1'b1;
+        park_peer_q  <= req_peer_q;
+      end else if (unpark) begin
+        park_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take_req) begin
       req_msg_q <= req_msg;
+    end else if (unpark) begin
+      req_msg_q <= park_msg_q;
+    end
+    if (swap) begin
+      park_msg_q <= req_msg_q;
     end
   end
 
@@ -371,6 +409,23 @@ module acb_ht_hn
   `ACB_ASSERT(ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
   `ACB_ASSERT(req_pick_onehot, $onehot0(req_pick))
   `ACB_ASSERT(pool_passed_bounded, 32'(passed_q) <= PASS_LIMIT)
+  `ACB_ASSERT(park_only_pool, swap |-> !req_floor_q && !park_valid_q)
+  `ACB_ASSERT(take_or_unpark, !(take_req && unpark))
+
+  // a parked request leaves after at most PASS_LIMIT floor requests
+  logic [PASS_W:0] park_waits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_waits_q <= '0;
+    end else if (!park_valid_q || unpark) begin
+      park_waits_q <= '0;
+    end else if (take_req && (32'(park_waits_q) <= PASS_LIMIT)) begin
+      park_waits_q <= park_waits_q + 1'b1;
+    end
+  end
+
+  `ACB_ASSERT(park_wait_bounded, 32'(park_waits_q) <= PASS_LIMIT)
 `endif
 
 endmodule
