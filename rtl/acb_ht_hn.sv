@@ -132,24 +132,22 @@ module acb_ht_hn
   logic                  take_floor;
   logic                  take_pool;
   logic     [PASS_W-1:0] passed_q;
-  logic                  req_floor_q;
   logic     [    NP-1:0] req_peer_q;
   logic                  park_valid_q;
   logic     [    NP-1:0] park_peer_q;
   acb_msg_t              park_msg_q;
 
-  // A peer's requests leave in the order they were picked, so neither a parked peer nor the
-  // peer of a stalled request that may be parked is offered among the floor picks.
-  assign floor_valid  = peer_valid & within_floor_i & ~(park_valid_q ? park_peer_q : '0)
-                        & ~((req_valid_q && !req_floor_q) ? req_peer_q : '0);
+  // A peer's requests leave in the order they were picked, so a parked peer is not offered
+  // among the floor picks.
+  assign floor_valid  = peer_valid & within_floor_i & ~(park_valid_q ? park_peer_q : '0);
   assign pool_valid   = peer_valid & ~within_floor_i;
   assign pool_waiting = (pool_valid != '0) || park_valid_q;
   assign pool_turn    = pool_waiting && ((floor_valid == '0) || (32'(passed_q) >= PASS_LIMIT));
   assign out_free     = !req_valid_q || die_req_ready_i;
 
-  // A pool request that waits for a credit is parked for a floor request, once at a time.
-  assign swap   = req_valid_q && !die_req_ready_i && !req_floor_q && !park_valid_q
-                  && !pool_turn && (floor_valid != '0);
+  // A waiting request of a peer now above its floor is parked for a floor request, one at a time.
+  assign swap   = req_valid_q && !die_req_ready_i && ((req_peer_q & ~within_floor_i) != '0)
+                  && !park_valid_q && !pool_turn && (floor_valid != '0);
   assign unpark = out_free && pool_turn && park_valid_q;
 
   assign take_req   = (out_free && (pool_turn ? !park_valid_q : (floor_valid != '0))) || swap;
@@ -248,14 +246,12 @@ module acb_ht_hn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q  <= 1'b0;
-      req_floor_q  <= 1'b0;
       req_peer_q   <= '0;
       park_valid_q <= 1'b0;
       park_peer_q  <= '0;
     end else begin
       if (take_req || unpark) begin
         req_valid_q <= 1'b1;
-        req_floor_q <= take_floor;
         req_peer_q  <= unpark ? park_peer_q : peer_grant;
       end else if (die_req_ready_i) begin
         req_valid_q <= 1'b0;
@@ -409,7 +405,8 @@ module acb_ht_hn
   `ACB_ASSERT(ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
   `ACB_ASSERT(req_pick_onehot, $onehot0(req_pick))
   `ACB_ASSERT(pool_passed_bounded, 32'(passed_q) <= PASS_LIMIT)
-  `ACB_ASSERT(park_only_pool, swap |-> !req_floor_q && !park_valid_q)
+  `ACB_ASSERT(park_one, swap |-> !park_valid_q)
+  `ACB_ASSERT(park_other_peer, swap |-> (req_peer_q & peer_grant) == '0)
   `ACB_ASSERT(take_or_unpark, !(take_req && unpark))
 
   // a parked request leaves after at most PASS_LIMIT floor requests
