@@ -613,6 +613,8 @@ module tb_home;
   // lines 0x300 to 0x700 share one filter set (bank 0, set 0) of four ways
   localparam logic [LINE_ADDR_W-1:0] SET_BASE = 40'h300;
   localparam int unsigned WRR_READS = 4;
+  // twice the floor, so the backlogged peer is above it
+  localparam int unsigned FLOOR_READS = 8;
 
   initial begin
     acb_msg_t  hn_request;
@@ -1026,6 +1028,54 @@ module tb_home;
       end
     end
     $display("tb_home: home-node requests followed the peer weights");
+
+    // a read of a peer within its floor goes to the home node ahead of a backlog above the floor
+    begin
+      logic        [LINE_ADDR_W-1:0] lines[FLOOR_READS+1];
+      logic        [LINE_ADDR_W-1:0] candidate;
+      int unsigned                   peer;
+
+      candidate = 40'h9040;
+      for (int unsigned read = 0; read <= FLOOR_READS; read++) begin
+        while (slice_of(candidate) != 1'b0) candidate++;
+        lines[read] = candidate;
+        candidate++;
+      end
+
+      die_req_ready[0] = 1'b0;
+      for (int unsigned read = 0; read < FLOOR_READS; read++) begin
+        send_link_req(0, make_msg(OP_RD_SHARED, rt_txn(80 + read), lines[read]));
+      end
+      repeat (40) @(posedge clk);
+      send_link_req(1, make_msg(OP_RD_SHARED, rt_txn(80 + FLOOR_READS), lines[FLOOR_READS]));
+      repeat (40) @(posedge clk);
+      @(negedge clk);
+      die_req_ready[0] = 1'b1;
+
+      for (int unsigned request = 0; request <= FLOOR_READS; request++) begin
+        wait_hn_req(hn_request);
+        peer = (hn_request.addr == lines[FLOOR_READS]) ? 1 : 0;
+        if ((request == 0) != (peer == 1)) begin
+          fail($sformatf("home-node request %0d for peer %0d, the read within the floor goes first",
+                         request, peer));
+        end
+        grant              = make_msg(OP_GRANT, hn_request.txn, hn_request.addr);
+        grant.rtxn         = 12'h0c0 + TXN_W'(request);
+        grant.state        = ST_E;
+        grant.data_follows = 1'b1;
+        fork
+          send_die_rsp(0, grant);
+          send_die_line(1, hn_request.txn, 200 + request);
+        join
+        wait_hn_rsp(msg);
+        expect_msg("ack to the home node", msg, OP_ACK, hn_request.addr);
+        wait_peer_rsp(peer, msg);
+        expect_msg("grant to the requester", msg, OP_GRANT, hn_request.addr);
+        expect_line_to_peer(peer, msg.txn, 200 + request);
+        send_link_rsp(peer, make_msg(OP_ACK, msg.rtxn, hn_request.addr));
+      end
+    end
+    $display("tb_home: a read within its peer's floor passed the backlog above another floor");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
