@@ -424,10 +424,24 @@ count includes the allocation of the current cycle. Several classes may hold
 permission at once, and the allocator's own round robin picks among them, so
 the pool never idles while an asking class has weight left.
 
-Issue to the HN from the home tracker is weighted by peer in the same way. The
-packer of link p weights its home-side response and beat sources, which carry
-peer p's traffic, by ``WEIGHT_p`` against its requester-side sources, which
-carry this socket's. It uses the pointer-based weighted arbiter of
+Issue to the HN from the home tracker follows the home-entry pool. The pool
+registers, per peer, whether the peer holds no more entries than its floor, and
+the issue picker serves those peers with one weighted arbiter ahead of the
+others, which have a second. A pass counter gives the second group its turn
+once the first has gone ahead of one of its waiting requests the number of
+times the specification allows. The picker's output register holds a request
+until an on-die credit takes it. When it holds a request of a peer that is now
+above its floor and a request of the first group is ready, the held request
+moves to a parking register and the new one takes its place. A read of a peer
+within its floor therefore waits only for the next credit, even when a
+flooding peer's requests took every credit before it. The parked request goes
+out before any other request of the second group, and its peer is left out of
+the first group while it waits, so the requests of one peer reach the die in
+the order they were picked.
+
+The packer of link p weights its home-side response and beat sources, which
+carry peer p's traffic, by ``WEIGHT_p`` against its requester-side sources,
+which carry this socket's. It uses the pointer-based weighted arbiter of
 ``rtl/common``, in which the source under the pointer keeps the grant for up to
 its weight in a row. Requests and snoops on a link each come from one side, so
 their sources stay in plain round robin, and the shares of snoops follow the
@@ -505,9 +519,14 @@ single-stage arbiter of N entries. An assertion checks this bound for every
 entry of every scheduler.
 
 Requests to the HN are picked round robin within each peer and then by
-weighted round robin among the peers, so peer p is given up to ``WEIGHT_p``
-issues in a row (0 counts as 1). Snoop answers and eviction data take turns
-at the snoop engine's line-buffer reader when both are waiting.
+weighted round robin among the peers of the group being served, so peer p is
+given up to ``WEIGHT_p`` issues in a row (0 counts as 1). The group of each
+peer comes from a register in the home-entry pool, which keeps the use counts
+off the picker's path. A request of the second group waits for at most
+(NP - 1) x 16 + 1 turns of its group, each after the longest run of the first
+group, and an assertion checks this bound for both groups and the parking
+register. Snoop answers and eviction data take turns at the snoop engine's
+line-buffer reader when both are waiting.
 
 The home tracker and the gather see a beat written into the home line buffer
 one cycle after the write, which takes the staging FIFOs and the bank
