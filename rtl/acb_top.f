@@ -10,6 +10,7 @@ rtl/common/acb_wrr_arb.sv
 rtl/common/acb_find_first.sv
 rtl/common/acb_find_first_pipe.sv
 rtl/common/acb_rr_pick.sv
+rtl/common/acb_group_pick.sv
 rtl/common/acb_rst_sync.sv
 rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
