@@ -262,12 +262,23 @@ module acb_ht
     end
   end
 
-  acb_rr_pick #(
+  // Snoop-filter requests of peers within their floor go first, so that a flooding peer's
+  // backlog at the request port does not hold back the other peers' grants.
+  logic [ENTRIES-1:0] sf_first;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      sf_first[entry] = (peer_bit(peer_q[entry]) & within_floor) != '0;
+    end
+  end
+
+  acb_group_pick #(
       .N(ENTRIES)
   ) u_sf_pick (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .want_i  (want_sf),
+      .first_i (sf_first),
       .take_i  (take_sf),
       .valid_o (pick_sf_valid),
       .index_o (pick_sf),
