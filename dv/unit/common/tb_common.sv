@@ -762,6 +762,68 @@ module tb_common;
     // verilator lint_on BLKSEQ
   end
 
+  // two-group picker: 16 entries, the lower half first in the first phase, none in the second
+  localparam int unsigned GROUP_N = 16;
+  localparam int unsigned GROUP_PASS = 8;
+
+  logic [GROUP_N-1:0] group_want;
+  logic [GROUP_N-1:0] group_first;
+  logic               group_valid;
+  logic [        3:0] group_index;
+  logic [GROUP_N-1:0] group_onehot;
+  int unsigned        group_run;
+  int unsigned        group_picks      [2];
+  int unsigned        group_waits      [GROUP_N];
+
+  acb_group_pick #(
+      .N         (GROUP_N),
+      .PASS_LIMIT(GROUP_PASS)
+  ) u_group_pick (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .want_i  (group_want),
+      .first_i (group_first),
+      .take_i  (group_valid),
+      .valid_o (group_valid),
+      .index_o (group_index),
+      .onehot_o(group_onehot)
+  );
+
+  assign group_want  = '1;
+  assign group_first = (cycle < CYCLES / 2) ? GROUP_N'(16'h00ff) : '0;
+
+  // Both groups keep wanting, so after the first pick of the second group it takes exactly one
+  // pick in every GROUP_PASS + 1, and within a group every entry is picked in turn.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (cycle == CYCLES / 2) begin
+      for (int entry = 0; entry < GROUP_N; entry++) group_waits[entry] = 0;
+    end
+    if (rst_n && group_valid && (cycle > 10) && (cycle != CYCLES / 2)) begin
+      automatic bit second = !group_first[group_index];
+      if (group_onehot != (GROUP_N'(1) << group_index)) fail("group pick index");
+      group_picks[second]++;
+      if (cycle < CYCLES / 2) begin
+        if (second && (group_run != GROUP_PASS) && (group_picks[1] > 1)) begin
+          fail($sformatf("second group picked after %0d first picks", group_run));
+        end
+        if (!second && (group_run >= GROUP_PASS)) fail("first group passed the second too often");
+        group_run = second ? 0 : group_run + 1;
+      end else if (!second) begin
+        fail("first group picked while none of it wants");
+      end
+      for (int entry = 0; entry < GROUP_N; entry++) begin
+        if (entry == group_index) begin
+          group_waits[entry] = 0;
+        end else if (group_first[entry] == group_first[group_index]) begin
+          group_waits[entry]++;
+          if (group_waits[entry] > GROUP_N) fail($sformatf("group entry %0d starved", entry));
+        end
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
   // reset synchronizer: released on the second edge
   initial begin
     wrr_weight = {4'd0, 4'd3, 4'd2, 4'd1};
@@ -795,6 +857,8 @@ module tb_common;
       fail("wrr shares");
     $display("wrr grants %0d %0d %0d %0d", wrr_grants[0], wrr_grants[1], wrr_grants[2],
              wrr_grants[3]);
+    if (group_picks[1] < CYCLES / 2 / (GROUP_PASS + 1)) fail("too few second-group picks");
+    $display("group picks %0d first, %0d second", group_picks[0], group_picks[1]);
     if (ram_fills == 0) fail("ram fifo never filled");
     if (sp_reads < 1000) fail("too few single port ram reads checked");
     for (int variant = 0; variant < FRONT_VARIANTS; variant++) begin
