@@ -439,6 +439,13 @@ out before any other request of the second group, and its peer is left out of
 the first group while it waits, so the requests of one peer reach the die in
 the order they were picked.
 
+The home tracker's snoop-filter port is split the same way. Its scheduler keeps
+one grouped picker for the entries of peers within their floor and one for the
+others, and serves the second after at most 8 picks of the first in a row. Each
+read sends an allocation and a record update through this port, so it is the
+first shared unit to saturate when one peer floods a home without the HN
+slowing it, and a flooding peer's entries then wait there behind the others.
+
 The packer of link p weights its home-side response and beat sources, which
 carry peer p's traffic, by ``WEIGHT_p`` against its requester-side sources,
 which carry this socket's. It uses the pointer-based weighted arbiter of
@@ -499,7 +506,9 @@ Pipelining
 At 533 MHz a stage holds at most one wide compare, one add or one find-first
 over 64 entries. The CAM reduction takes two stages.
 
-Every scheduler in the trackers and the snoop engine is round robin. A
+Every scheduler in the trackers and the snoop engine is round robin, and two
+of the home tracker's are split in two groups by the peer's floor as described
+under "QoS and partitioning". A
 scheduler over tracker entries (up to 204 per slice) splits them into groups
 of 64. Each group searches its wanting entries from just past its last pick
 and holds the result in a register, and a round robin over the groups offers

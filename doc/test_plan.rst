@@ -23,7 +23,8 @@ Test        What it checks
 =========== ====================================================================
 common      FIFOs (flop and RAM), credit counters, credit return, round-robin and
             weighted arbiters, find-first, reset synchronizer and RAM wrappers
-            against reference models in the testbench
+            against reference models in the testbench, the two-group picker's
+            run limit and turns within each group
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, protocol errors flagged, data
@@ -37,7 +38,9 @@ odp         routing ranges and interleave table, routing errors, steering, retry
 rt          requester flows, acknowledgement order, writeback answers to snoops,
             line serialization, snoop-entry backpressure, reset in mid-traffic
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
-            eviction, device traffic, the sequencer against a per-line queue model
+            eviction, device traffic, the sequencer against a per-line queue model,
+            weighted issue to the HN, a read of a peer within its floor issued
+            ahead of another peer's backlog above its floor
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line
