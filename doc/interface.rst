@@ -844,9 +844,11 @@ more home entries of the slice than its floor issues ahead of the peers above
 their floors, which take the credits it leaves. Within each group the peers
 take turns by weighted round robin, in which peer p may issue up to w_p
 requests in a row while the others of its group wait. A request of a peer above
-its floor is passed by at most 8 requests of the first group in a row. A
-flooding peer therefore fills the shared pool with its own requests, but the
-reads of a peer that stays within its floor do not wait behind them. The link
+its floor is passed by at most 8 requests of the first group in a row. The
+home entries of a slice take turns at the snoop filter in the same two groups
+with the same limit. A flooding peer therefore fills the shared pool with its
+own requests, but the reads of a peer that stays within its floor do not wait
+behind them. The link
 buffers need no partition, because each link carries one peer's traffic and a
 flooding peer fills only its own request FIFO.
 
