@@ -225,6 +225,7 @@ module acb_ht
   logic        [ENTRIES-1:0]              want_job;
   logic        [ENTRIES-1:0]              want_release;
   logic        [     NP-1:0][ENTRIES-1:0] want_hn_req;
+  logic        [     NP-1:0]              within_floor;
   logic        [     NP-1:0][ENTRIES-1:0] want_reply;
   logic                                   pick_sf_valid;
   logic        [INDEX_W-1:0]              pick_sf;
@@ -276,12 +277,23 @@ module acb_ht
     end
   end
 
-  acb_rr_pick #(
+  // Snoop-filter requests of peers within their floor go first, so that a flooding peer's
+  // backlog at the request port does not hold back the other peers' grants.
+  logic [ENTRIES-1:0] sf_first;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      sf_first[entry] = (peer_bit(peer_q[entry]) & within_floor) != '0;
+    end
+  end
+
+  acb_group_pick #(
       .N(ENTRIES)
   ) u_sf_pick (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .want_i  (want_sf),
+      .first_i (sf_first),
       .take_i  (take_sf),
       .valid_o (pick_sf_valid),
       .index_o (pick_sf),
@@ -344,6 +356,7 @@ module acb_ht
       .rst_ni         (rst_ni),
       .socket_id_i    (socket_id_i),
       .weight_i       (weight_i),
+      .within_floor_i (within_floor),
       .req_want_i     (want_hn_req),
       .ack_want_i     (want_ack),
       .data_want_i    (want_hn_data),
@@ -552,6 +565,7 @@ module acb_ht
       .alloc_index_o   (free_index),
       .alloc_peer_o    (alloc_link),
       .alloc_msg_o     (alloc_msg),
+      .within_floor_o  (within_floor),
       .lookup_valid_o  (seq_lookup_valid_o),
       .lookup_index_o  (lookup_index),
       .lookup_addr_o   (seq_lookup_addr_o)
