@@ -387,3 +387,62 @@ documents alone.
      - Open. The check is keyed by opcode and entry kind, with one beat per
        beat number.
      - not yet covered
+
+Fifth review
+------------
+
+The later changes to the link order, the error log of routing errors, limit
+writes under running waits, HN waits during a hold, fences during a hold and
+poison of an incomplete owner's answer were reviewed from the documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - HN waits stand still while any hold runs. Two fences 378 ticks apart
+       keep holds running for 757 ticks, so a peer read whose HN request was
+       lost is ended after its requester's remote-home wait has expired, and
+       the requester fences the healthy home.
+     - major
+     - Open. Only the HN wait of an entry whose line has a held on-die snoop
+       stands still, so the added delay is at most Q per transaction.
+     - not yet covered
+   * - R5-2
+     - A home entry's HN request leaves in the cycle the HN sends a snoop of
+       the same line that is then held. The HN orders the read behind the
+       held snoop, and without the stand-still the read would end with an
+       error although it does not involve the fenced peer.
+     - major
+     - Covered by the stand-still of HN waits during a hold (R4-4); the
+       per-entry form of R5-1 must keep it.
+     - ``silent_peer``, ``protocol_error``
+   * - R5-3
+     - A fence of a second present peer during a hold for the first does not
+       prolong the hold, so the second peer's software gets less than Q ticks
+       before the line is granted to another socket.
+     - major
+     - Open. Either the hold restarts for a newly fenced present peer and the
+       remote-home limit covers the chained holds, or the Q-tick promise is
+       withdrawn for fences that arrive during a hold.
+     - not yet covered
+   * - R5-4
+     - A burst of routing errors on every lane exceeds the one error taken per
+       cycle, and the specification does not say when ERROR_COUNT counts or
+       which error is logged after a clear during the backlog.
+     - minor
+     - Open. Every routing error counts in its arrival cycle, and the backlog
+       depth and stall are stated.
+     - not yet covered
+   * - R5-5
+     - An ordered write or FENCE that ends with COMP ``RESP_ERR`` for another
+       reason than the routing check is taken as a routing error by the text
+       of the error log.
+     - minor
+     - Open. The sentence covers only writes that fail the routing check.
+     - not yet covered
