@@ -178,6 +178,9 @@ class acb_caching_domain;
       sb.fail($sformatf("s%0d CD: line %h is %s after a unique request", socket, la, state_name(state_of(la))));
       return;
     end
+    // a store issued before its line was poisoned is dropped when the fill comes poisoned,
+    // as a store to a line known to be poisoned is turned into a load
+    if (poison.exists(la)) return;
     set_line(la, ST_M, value_of(la), 0);
     value[la] = sb.store(socket, la);
   endfunction
