@@ -126,6 +126,7 @@ module acb_cnt
     end
   end
 
+  assign step_o  = step_q;
   assign steps_o = steps_q;
 
   // fence causes
@@ -196,14 +197,6 @@ module acb_cnt
   end
 
   assign hold_o = hold_q;
-
-  // HN waits stand still during a hold, since the HN can order a request behind a held snoop
-  always_comb begin
-    step_o = step_q;
-    if (hold_q != '0) begin
-      step_o[WAIT_HN] = 1'b0;
-    end
-  end
 
   // log events, lowest code first: protocol, timeout, link-down, software
   logic                   expire_log;

@@ -328,14 +328,6 @@ module tb_cnt;
           step_seen[c].push_back(cycle);
         end
       end
-
-      // HN waits stand still during a hold, and the series starts again after it
-      if (hold != '0) begin
-        if (step[WAIT_HN]) begin
-          fail("HN step boundary during a hold");
-        end
-        step_seen[WAIT_HN].delete();
-      end
     end
   end
 
