@@ -1152,11 +1152,6 @@ the home's answer to a requester entry        the home    R       the home peer 
 COMP of a write)
 ============================================= =========== ======= ==================================================
 
-While a hold of lines runs (see "Lines held by a fenced socket"), HN waits do
-not advance. The HN can order a request behind an on-die snoop that is held,
-and the request does not involve the fenced peer, so it must not end with an
-error. An HN wait that overlaps a hold therefore expires up to Q ticks later.
-
 A snoop wait starts when the snoop is handed to the packer and ends when the
 answer and any beats it announces are in. An ACK or write-data wait starts
 when the GRANT or WR_GO is handed to the packer. An HN wait starts when the
