@@ -1220,9 +1220,10 @@ home entry serving p                      Its messages to p are dropped. A wait 
                                           completed on die as usual.
 snoop answer awaited from p               Taken as SNP_RESP state I without data, or as state I with dirty poisoned
                                           data when the record names p as owner.
-later transaction at the home             p is never snooped. Its presence bit counts as clear, and a record written
-                                          after the fence lists neither p nor p as owner. A record that still names p
-                                          as owner is answered for p with dirty poisoned data.
+later transaction at the home             p is never snooped and its presence bit counts as clear. A record written
+                                          after p's hold has ended does not list p, except a record that still names p
+                                          as owner, which keeps p until the line is poisoned. Such a record is answered
+                                          for p with dirty poisoned data.
 ========================================= ==============================================================================
 
 The fence also raises its IRQ_STATUS bit and with it ``irq_o`` when enabled.
