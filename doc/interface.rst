@@ -1219,7 +1219,10 @@ home entry serving p                      Its messages to p are dropped. A wait 
                                           is not changed. Whatever the entry has already started with the HN is
                                           completed on die as usual.
 snoop answer awaited from p               Taken as SNP_RESP state I without data, or as state I with dirty poisoned
-                                          data when the record names p as owner.
+                                          data when the record names p as owner. An owner's answer that is incomplete
+                                          at the fence, because its SNP_RESP or one of the beats it announced is
+                                          missing, is taken the same way, and beats it sent before the fence are
+                                          replaced by the two poisoned beats.
 later transaction at the home             p is never snooped and its presence bit counts as clear. A record written
                                           after p's hold has ended does not list p, except a record that still names p
                                           as owner, which keeps p until the line is poisoned. Such a record is answered
