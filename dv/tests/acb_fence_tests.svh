@@ -24,6 +24,7 @@
         "reset_first_cycle": reset_first_cycle();
         "hn_timeout": hn_timeout();
         "hn_timeout_late": hn_timeout_late();
+        "r4_5": r4_5();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -624,6 +625,65 @@
       expect_counter(home, REG_POISONED + 4 * index_of(home, grantee), 1, "POISONED of the grantee");
       env.die[grantee].port.release_hold(hold);
       env.wait_cycles(200);
+    endtask
+
+    // owner fenced between the beats of its answer
+    task automatic r4_5();
+      longint x;
+      int a;
+      int b;
+      int c;
+      int p;
+      acb_hold hold;
+      acb_beat_t second;
+      logic [31:0] data;
+      limit_s = 4;
+      limit_h = 5;
+      limit_r = 62;
+      program_all_limits();
+      a = 0;
+      b = 1;
+      c = 2;
+      p = index_of(a, b);
+      x = line(a, 90);
+      op(b, OP_STORE, x);
+      expect_state(b, x, ST_M, "B stores");
+
+      // the poison of code 7 would be cleared by the fence interrupt, so its interrupt stays off
+      clear_log(a);
+      env.apb_write(a, REG_IRQ_ENABLE, 32'h3F);
+
+      // B's answer leaves with its first beat only
+      hold = env.die[b].port.hold(CH_RSP, OP_SNP_RESP, x);
+      fork
+        op(c, OP_LOAD, x);
+        begin
+          while (!hold.caught || hold.beats.size() < 2) env.wait_cycles(1);
+          if (!hold.msg.data_follows) env.sb.fail("B answered without data");
+          second = hold.beats.pop_back();
+          env.die[b].port.release_hold(hold);
+          env.wait_cycles(400);
+          env.sb.broken[b] = 1;
+          env.mark_held(b, a, 1);
+          env.sb.cut_pair(a, b);
+          env.sb.mark_poisoned(x);
+          env.apb_write(a, REG_FENCE, 1 << p);
+          env.die[b].port.tx_beats.push_back(second);
+        end
+      join
+      if (!env.die[c].cd.poison.exists(x)) env.sb.fail("read answered by a fenced owner's partial data not poisoned");
+      expect_fence(a, 1 << p, "home");
+      expect_log(a, ERROR_FENCE, p, "home");
+      expect_counter(a, REG_POISONED + 4 * p, 1, "POISONED of the fenced owner");
+      expect_counter(a, REG_ERROR_COUNT, 2, "ERROR_COUNT after the fence and the poison");
+      env.apb_read(a, REG_IRQ_STATUS, data);
+      if (data[ERROR_POISON-1] != 1'b1) env.sb.fail($sformatf("IRQ_STATUS %h without the poison bit", data));
+      env.apb_write(a, REG_IRQ_ENABLE, 32'h7F);
+
+      // poisoned once
+      op(3, OP_LOAD, x);
+      op(0, OP_LOAD, x);
+      expect_counter(a, REG_POISONED + 4 * p, 1, "POISONED after later reads");
     endtask
 
     // bad flit from one peer
