@@ -1260,12 +1260,14 @@ hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(S + 2*H)) - 1``
 taken from the registers at the fence, a peer request, an eviction or an
 on-die snoop whose record lists p as present waits after its snoop-filter
 lookup and before its first snoop or answer. The hold ends at the Q-th tick
-after the fence (Q is 379 at the reset values). Q fits in the remote-home
-limit, so no requester times out on a held line. A fence seen at both ends at
-once, as on link-down, thus gives the fenced socket's software Q ticks. A
-fence seen at one end only (a timeout or a protocol error) reaches the other
-socket later, through its own timers or link-down, and lines it reads in
-between may be stale.
+after the fence (Q is 379 at the reset values). Only the peers held at the
+lookup hold a transaction, and a peer fenced while it waits does not prolong
+its hold. A transaction is therefore held for at most Q ticks after its
+lookup. Q fits in the remote-home limit, so no requester times out on a held
+line. A fence seen at both ends at once, as on link-down, thus gives the
+fenced socket's software Q ticks. A fence seen at one end only (a timeout or a
+protocol error) reaches the other socket later, through its own timers or
+link-down, and lines it reads in between may be stale.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
