@@ -204,6 +204,7 @@ module acb_ht
   logic        [ENTRIES-1:0][            1:0] beats_q;
   logic        [ENTRIES-1:0]                  hit_q;
   acb_sf_rec_t [ENTRIES-1:0]                  rec_q;
+  logic        [ENTRIES-1:0][         NP-1:0] held_by_q;
   logic        [ENTRIES-1:0][         NP-1:0] snoop_peers_q;
   logic        [ENTRIES-1:0]                  wb_send_q;
   logic        [ENTRIES-1:0]                  dirty_q;
@@ -808,9 +809,10 @@ module acb_ht
             state_d = sf_rsp_hit_i ? HT_WB_HOLD : HT_REPLY;
           end
         end
-        // lines a fenced peer may still hold wait for the hold to end
+        // Only the peers held at the lookup keep the entry here. A peer fenced during the hold
+        // would otherwise prolong it past the requester's remote-home limit.
         HT_HOLD: begin
-          if ((rec_q[entry].present[NP-1:0] & fence_hold_i) == '0) begin
+          if ((held_by_q[entry] & fence_hold_i) == '0) begin
             if (is_cacheable_read(opcode_q[entry])) begin
               state_d = (snoop_peers_q[entry] != '0) ? HT_SNOOP : HT_REPLY;
             end else begin
@@ -968,6 +970,7 @@ module acb_ht
       if (sf_event && (state_q[entry] == HT_SF_WAIT) && !sf_rsp_retry_i) begin
         hit_q[entry]         <= sf_rsp_hit_i;
         rec_q[entry]         <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+        held_by_q[entry]     <= sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) : '0;
         snoop_peers_q[entry] <= snoop_peers;
         wb_send_q[entry]     <= (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
                                 && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry]);
@@ -1027,6 +1030,8 @@ module acb_ht
     `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
     `ACB_ASSERT(hold_for_fenced,
                 (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
+    `ACB_ASSERT(held_by_present,
+                (state_q[entry] == HT_HOLD) |-> ((held_by_q[entry] & ~rec_q[entry].present[NP-1:0]) == '0))
     `ACB_ASSERT(no_beat_for_idle_entry,
                 (written != beats_q[entry])
                 |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_DATA_WAIT)

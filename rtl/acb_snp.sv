@@ -189,6 +189,7 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_held_by_q;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
   logic        [DIE_ENTRIES-1:0]                  die_poison;
   logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
@@ -198,6 +199,7 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_dirty_q;
   logic        [   VB_DEPTH-1:0]                  evict_poison_q;
   acb_sf_rec_t [   VB_DEPTH-1:0]                  evict_rec_q;
+  logic        [   VB_DEPTH-1:0][         NP-1:0] evict_held_by_q;
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
@@ -724,8 +726,9 @@ module acb_snp
               state_d = DIE_RESP;
             end
           end
+          // a peer fenced during the hold does not prolong it
           DIE_HOLD: begin
-            if ((die_rec_q[own].present[NP-1:0] & fence_hold_i) == '0) begin
+            if ((die_held_by_q[own] & fence_hold_i) == '0) begin
               state_d = (die_peers_q[own] != '0) ? OWN_GATHER : OWN_REC_REQ;
             end
           end
@@ -788,8 +791,9 @@ module acb_snp
         end
         if ((own_state_q[own] == DIE_SF_WAIT) && sf_event && !sf_rsp_retry_i) begin
           die_hit_q[own]   <= sf_rsp_hit_i;
-          die_rec_q[own]   <= sf_rsp_rec_i;
-          die_peers_q[own] <= peers;
+          die_rec_q[own]     <= sf_rsp_rec_i;
+          die_held_by_q[own] <= sf_rsp_rec_i.present[NP-1:0] & fence_hold_i;
+          die_peers_q[own]   <= peers;
           if (!sf_rsp_hit_i) begin
             die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
           end else if (wb_owner) begin
@@ -845,6 +849,7 @@ module acb_snp
       logic     snoop_active;
       logic     sf_event;
       logic     hn_event;
+      logic     gather_go;
       // verilator lint_off UNUSEDSIGNAL
       // only the opcode and the write-data ids are read
       acb_msg_t hn_msg;
@@ -933,7 +938,7 @@ module acb_snp
             end
           end
           EVICT_HOLD: begin
-            if ((evict_rec_q[EVICT].present[NP-1:0] & fence_hold_i) == '0) begin
+            if ((evict_held_by_q[EVICT] & fence_hold_i) == '0) begin
               state_d = (evict_rec_q[EVICT].present[NP-1:0] != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
@@ -989,7 +994,8 @@ module acb_snp
           evict_poison_q[EVICT] <= 1'b0;
         end
         if ((own_state_q[own] == EVICT_SF_WAIT) && sf_event) begin
-          evict_rec_q[EVICT] <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+          evict_rec_q[EVICT]     <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+          evict_held_by_q[EVICT] <= sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) : '0;
         end
         if ((own_state_q[own] == OWN_GATHER) && done[SLOT]) begin
           evict_dirty_q[EVICT]  <= dirty[SLOT];
@@ -1002,8 +1008,14 @@ module acb_snp
       end
 
       assign evict_addr[EVICT] = own_addr_q[own];
-      assign start[SLOT] = ((own_state_q[own] == EVICT_SF_WAIT) || (own_state_q[own] == EVICT_HOLD))
-                           && (state_d == OWN_GATHER);
+      // The start is decoded apart from the next state, which also follows the HN timer, and the
+      // timer in turn follows the start. Taking it from the next state closes a loop.
+      assign gather_go = ((own_state_q[own] == EVICT_SF_WAIT) && sf_event
+                          && ((peers & fence_hold_i) == '0) && (peers != '0))
+                         || ((own_state_q[own] == EVICT_HOLD)
+                             && ((evict_held_by_q[EVICT] & fence_hold_i) == '0)
+                             && (evict_rec_q[EVICT].present[NP-1:0] != '0));
+      assign start[SLOT] = gather_go;
       assign start_peers[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].present[NP-1:0]
                                                                   : peers;
       assign start_owner_valid[SLOT] = (own_state_q[own] == EVICT_HOLD)
@@ -1040,6 +1052,10 @@ module acb_snp
 
 `ifndef SYNTHESIS
       `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))
+      `ACB_ASSERT(evict_start_matches_state,
+                  gather_go == (((own_state_q[own] == EVICT_SF_WAIT)
+                                 || (own_state_q[own] == EVICT_HOLD))
+                                && (state_d == OWN_GATHER)))
       `ACB_ASSERT(evict_hold_for_fenced,
                   (own_state_q[own] == EVICT_HOLD)
                   |-> ((evict_rec_q[EVICT].present[NP-1:0] & fence_i) != '0))
