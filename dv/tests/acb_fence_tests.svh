@@ -24,6 +24,7 @@
         "reset_first_cycle": reset_first_cycle();
         "hn_timeout": hn_timeout();
         "hn_timeout_late": hn_timeout_late();
+        "r4_3": r4_3();
         "r4_5": r4_5();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -625,6 +626,54 @@
       expect_counter(home, REG_POISONED + 4 * index_of(home, grantee), 1, "POISONED of the grantee");
       env.die[grantee].port.release_hold(hold);
       env.wait_cycles(200);
+    endtask
+
+    // second fence during a hold, with a hold close to the remote-home limit
+    task automatic r4_3();
+      longint x;
+      longint fenced_at;
+      longint took;
+      int a;
+      int b;
+      int c;
+      int d;
+      limit_s = 2;
+      limit_h = 3;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 100;
+      program_all_limits();
+      cfg.watchdog = 200000;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      x = line(a, 95);
+      op(b, OP_LOAD, x);
+      op(c, OP_LOAD, x);
+      expect_state(b, x, ST_S, "B reads");
+      expect_state(c, x, ST_S, "C reads");
+
+      // D's read is held for B, and C is fenced late in that hold
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+      fork
+        op(d, OP_LOAD, x);
+        begin
+          env.wait_cycles((hold_ticks() - 5) * TICK);
+          env.sb.broken[c] = 1;
+          env.mark_held(c, a, 1);
+          env.sb.cut_pair(a, c);
+          env.apb_write(a, REG_FENCE, 1 << index_of(a, c));
+        end
+      join
+      took = fence_now - fenced_at;
+      check_hold(took, "D's read held for B and then C");
+      expect_state(d, x, ST_E, "D reads a line whose other holders are fenced");
+      expect_fence(d, 0, "D");
+      expect_counter(d, REG_TIMEOUTS + 4 * index_of(d, a), 0, "TIMEOUTS of the home at D");
+      expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, c)), "home");
     endtask
 
     // owner fenced between the beats of its answer
