@@ -117,6 +117,7 @@ module acb_ht
     output logic [    ENTRIES-1:0]                  entry_wb_data_o,
     output logic [    ENTRIES-1:0][     PEER_W-1:0] entry_peer_o,
     input  logic [    ENTRIES-1:0]                  entry_pin_i,
+    input  logic [    ENTRIES-1:0]                  snoop_held_i,
     output logic [    ENTRIES-1:0]                  entry_writeback_o,
     output logic [    ENTRIES-1:0]                  entry_rmw_o,
     output logic                                    alloc_valid_o,
@@ -258,7 +259,7 @@ module acb_ht
           && !entry_pin_i[entry] && !late_reply_q[entry])
           || (late_round_q[entry] && !late_reply_q[entry]);
       for (int unsigned link = 0; link < NP; link++) begin
-        want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ)
+        want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ) && !snoop_held_i[entry]
                                    && (!ordered_q[entry] || ord_go[entry])
                                    && (peer_q[entry] == PEER_W'(link));
         want_reply[link][entry] = ((state_q[entry] == HT_WRGO) || (state_q[entry] == HT_REPLY)

@@ -345,6 +345,7 @@ module acb_slice
   logic        [ HT_ENTRIES-1:0]                  entry_rmw;
   logic        [ HT_ENTRIES-1:0]                  entry_writeback;
   logic        [ HT_ENTRIES-1:0]                  entry_pin;
+  logic        [ HT_ENTRIES-1:0]                  entry_snoop_held;
   logic                                           ht_alloc_valid;
   logic        [ HT_INDEX_W-1:0]                  ht_alloc_index;
   logic        [LINE_ADDR_W-1:0]                  ht_alloc_addr;
@@ -435,6 +436,7 @@ module acb_slice
       .entry_wb_data_o    (entry_wb_data),
       .entry_peer_o       (entry_peer),
       .entry_pin_i        (entry_pin),
+      .snoop_held_i       (entry_snoop_held),
       .entry_writeback_o  (entry_writeback),
       .entry_rmw_o        (entry_rmw),
       .alloc_valid_o      (ht_alloc_valid),
@@ -491,6 +493,7 @@ module acb_slice
       .ht_wb_data_i       (entry_wb_data),
       .ht_peer_i          (entry_peer),
       .ht_pin_o           (entry_pin),
+      .ht_snoop_held_o    (entry_snoop_held),
       .ht_writeback_i     (entry_writeback),
       .ht_rmw_i           (entry_rmw),
       .ht_alloc_valid_i   (ht_alloc_valid),

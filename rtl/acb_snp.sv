@@ -52,6 +52,7 @@ module acb_snp
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
     input  logic [ HT_ENTRIES-1:0][     PEER_W-1:0] ht_peer_i,
     output logic [ HT_ENTRIES-1:0]                  ht_pin_o,
+    output logic [ HT_ENTRIES-1:0]                  ht_snoop_held_o,
     input  logic [ HT_ENTRIES-1:0]                  ht_writeback_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_rmw_i,
     input  logic                                    ht_alloc_valid_i,
@@ -265,6 +266,19 @@ module acb_snp
       if ((own_state_q[die] != OWN_IDLE) && (own_state_q[die] != DIE_MATCH)
           && (own_state_q[die] != DIE_WAIT)) begin
         ht_pin_o = ht_pin_o | (die_match_q[die] & ht_writeback_i);
+      end
+    end
+  end
+
+  // The HN orders a request of the line behind a held snoop, and the hold outlasts the HN
+  // limit, so tracker entries of that line keep their HN request back until the hold ends.
+  // The lookup is included because it may end in a hold.
+  always_comb begin
+    ht_snoop_held_o = '0;
+    for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
+      if ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
+          || (own_state_q[die] == DIE_HOLD)) begin
+        ht_snoop_held_o = ht_snoop_held_o | die_match_q[die];
       end
     end
   end
