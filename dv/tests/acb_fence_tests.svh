@@ -25,6 +25,7 @@
         "hn_timeout": hn_timeout();
         "hn_timeout_late": hn_timeout_late();
         "r4_3": r4_3();
+        "r4_4": r4_4();
         "r4_5": r4_5();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -674,6 +675,43 @@
       expect_fence(d, 0, "D");
       expect_counter(d, REG_TIMEOUTS + 4 * index_of(d, a), 0, "TIMEOUTS of the home at D");
       expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, c)), "home");
+    endtask
+
+    // peer read of a line whose on-die snoop is held
+    task automatic r4_4();
+      longint x;
+      longint fenced_at;
+      int a;
+      int b;
+      int c;
+      program_all_limits();
+      a = 0;
+      b = 1;
+      c = 2;
+      x = line(a, 97);
+      op(b, OP_LOAD, x);
+      op(3, OP_LOAD, x);
+      expect_state(b, x, ST_S, "B reads");
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+      clear_log(a);
+
+      // the local store's snoop is held for B, and C reads behind it
+      fork
+        begin
+          op(a, OP_STORE, x);
+          check_hold(fence_now - fenced_at, "local store snooping a held line");
+        end
+        begin
+          env.wait_cycles(2 * TICK);
+          op(c, OP_LOAD, x);
+          check_hold(fence_now - fenced_at, "C's read behind the held snoop");
+        end
+      join
+      if (state(c, x) == ST_I) env.sb.fail("C's read behind the held snoop left no copy");
+      expect_counter(a, REG_ERROR_COUNT, 0, "ERROR_COUNT of the home after the hold");
+      expect_fence(c, 0, "C");
     endtask
 
     // owner fenced between the beats of its answer
