@@ -1272,9 +1272,9 @@ link-down, and lines it reads in between may be stale.
 The HN orders a request behind a snoop it has sent for the same line, and a
 hold outlasts the HN limit. A home entry for a line whose on-die snoop is held
 (or is still at its snoop-filter lookup) therefore keeps its request to the HN
-back until that snoop goes on. This wait is not timed. A request that left
-for the HN before the snoop reached its lookup is not covered, and its HN wait
-can still expire during the hold.
+back until that snoop goes on. This wait is not timed. An entry whose request
+is already at the HN is not timed on the HN while the snoop is held, and its
+HN wait is timed afresh once the snoop goes on.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
