@@ -995,7 +995,9 @@ module acb_ht
 
     assign peer_wait = ((state_q[entry] == HT_ACK_WAIT) || (state_q[entry] == HT_DATA_WAIT))
                        && ((fence_i & peer_bit(peer_q[entry])) == '0);
-    assign timer_wait[entry] = peer_wait || (hn_wait && !late_q[entry]);
+    // The HN may have ordered this request behind a held on-die snoop, so the HN wait is not
+    // timed until that snoop goes on and is then timed afresh.
+    assign timer_wait[entry] = peer_wait || (hn_wait && !late_q[entry] && !snoop_held_i[entry]);
     assign timer_class[entry] = peer_wait ? $clog2(WAIT_CLASSES)'(WAIT_SNOOP)
                                           : $clog2(WAIT_CLASSES)'(WAIT_HN);
     assign timer_restart[entry] = (state_d != state_q[entry]);
