@@ -1315,10 +1315,14 @@ home entry serving p                      Its messages to p are dropped. A wait 
                                           is not changed. Whatever the entry has already started with the HN is
                                           completed on die as usual.
 snoop answer awaited from p               Taken as SNP_RESP state I without data, or as state I with dirty poisoned
-                                          data when the record names p as owner.
-later transaction at the home             p is never snooped. Its presence bit counts as clear, and a record written
-                                          after the fence lists neither p nor p as owner. A record that still names p
-                                          as owner is answered for p with dirty poisoned data.
+                                          data when the record names p as owner. An owner's answer that is incomplete
+                                          at the fence, because its SNP_RESP or one of the beats it announced is
+                                          missing, is taken the same way, and beats it sent before the fence are
+                                          replaced by the two poisoned beats.
+later transaction at the home             p is never snooped and its presence bit counts as clear. A record written
+                                          after p's hold has ended does not list p, except a record that still names p
+                                          as owner, which keeps p until the line is poisoned. Such a record is answered
+                                          for p with dirty poisoned data.
 ========================================= ==============================================================================
 
 The fence also raises its IRQ_STATUS bit and with it ``irq_o`` when enabled.
@@ -1352,12 +1356,21 @@ hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(S + 2*H)) - 1``
 taken from the registers at the fence, a peer request, an eviction or an
 on-die snoop whose record lists p as present waits after its snoop-filter
 lookup and before its first snoop or answer. The hold ends at the Q-th tick
-after the fence (Q is 379 at the reset values). Q fits in the remote-home
-limit, so no requester times out on a held line. A fence seen at both ends at
-once, as on link-down, thus gives the fenced socket's software Q ticks. A
-fence seen at one end only (a timeout or a protocol error) reaches the other
-socket later, through its own timers or link-down, and lines it reads in
-between may be stale.
+after the fence (Q is 379 at the reset values). Only the peers held at the
+lookup hold a transaction, and a peer fenced while it waits does not prolong
+its hold. A transaction is therefore held for at most Q ticks after its
+lookup. Q fits in the remote-home limit, so no requester times out on a held
+line. A fence seen at both ends at once, as on link-down, thus gives the
+fenced socket's software Q ticks. A fence seen at one end only (a timeout or a
+protocol error) reaches the other socket later, through its own timers or
+link-down, and lines it reads in between may be stale.
+
+The HN orders a request behind a snoop it has sent for the same line, and a
+hold outlasts the HN limit. A home entry for a line whose on-die snoop is held
+(or is still at its snoop-filter lookup) therefore keeps its request to the HN
+back until that snoop goes on. This wait is not timed. An entry whose request
+is already at the HN is not timed on the HN while the snoop is held, and its
+HN wait is timed afresh once the snoop goes on.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~

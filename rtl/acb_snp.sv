@@ -52,6 +52,7 @@ module acb_snp
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
     input  logic [ HT_ENTRIES-1:0][     PEER_W-1:0] ht_peer_i,
     output logic [ HT_ENTRIES-1:0]                  ht_pin_o,
+    output logic [ HT_ENTRIES-1:0]                  ht_snoop_held_o,
     input  logic [ HT_ENTRIES-1:0]                  ht_writeback_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_rmw_i,
     input  logic                                    ht_alloc_valid_i,
@@ -191,6 +192,7 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_held_by_q;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
   logic        [DIE_ENTRIES-1:0]                  die_poison;
   logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
@@ -200,6 +202,7 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_dirty_q;
   logic        [   VB_DEPTH-1:0]                  evict_poison_q;
   acb_sf_rec_t [   VB_DEPTH-1:0]                  evict_rec_q;
+  logic        [   VB_DEPTH-1:0][         NP-1:0] evict_held_by_q;
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
@@ -267,6 +270,19 @@ module acb_snp
       if ((own_state_q[die] != OWN_IDLE) && (own_state_q[die] != DIE_MATCH)
           && (own_state_q[die] != DIE_WAIT)) begin
         ht_pin_o = ht_pin_o | (die_match_q[die] & ht_writeback_i);
+      end
+    end
+  end
+
+  // The HN orders a request of the line behind a held snoop, and the hold outlasts the HN
+  // limit, so tracker entries of that line keep their HN request back until the hold ends.
+  // The lookup is included because it may end in a hold.
+  always_comb begin
+    ht_snoop_held_o = '0;
+    for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
+      if ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
+          || (own_state_q[die] == DIE_HOLD)) begin
+        ht_snoop_held_o = ht_snoop_held_o | die_match_q[die];
       end
     end
   end
@@ -728,8 +744,9 @@ module acb_snp
               state_d = DIE_RESP;
             end
           end
+          // a peer fenced during the hold does not prolong it
           DIE_HOLD: begin
-            if ((die_rec_q[own].present[NP-1:0] & fence_hold_i) == '0) begin
+            if ((die_held_by_q[own] & fence_hold_i) == '0) begin
               state_d = (die_peers_q[own] != '0) ? OWN_GATHER : OWN_REC_REQ;
             end
           end
@@ -792,8 +809,9 @@ module acb_snp
         end
         if ((own_state_q[own] == DIE_SF_WAIT) && sf_event && !sf_rsp_retry_i) begin
           die_hit_q[own]   <= sf_rsp_hit_i;
-          die_rec_q[own]   <= sf_rsp_rec_i;
-          die_peers_q[own] <= peers;
+          die_rec_q[own]     <= sf_rsp_rec_i;
+          die_held_by_q[own] <= sf_rsp_rec_i.present[NP-1:0] & fence_hold_i;
+          die_peers_q[own]   <= peers;
           if (!sf_rsp_hit_i) begin
             die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
           end else if (wb_owner) begin
@@ -849,6 +867,7 @@ module acb_snp
       logic     snoop_active;
       logic     sf_event;
       logic     hn_event;
+      logic     gather_go;
       // verilator lint_off UNUSEDSIGNAL
       // only the opcode and the write-data ids are read
       acb_msg_t hn_msg;
@@ -937,7 +956,7 @@ module acb_snp
             end
           end
           EVICT_HOLD: begin
-            if ((evict_rec_q[EVICT].present[NP-1:0] & fence_hold_i) == '0) begin
+            if ((evict_held_by_q[EVICT] & fence_hold_i) == '0) begin
               state_d = (evict_rec_q[EVICT].present[NP-1:0] != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
@@ -993,7 +1012,8 @@ module acb_snp
           evict_poison_q[EVICT] <= 1'b0;
         end
         if ((own_state_q[own] == EVICT_SF_WAIT) && sf_event) begin
-          evict_rec_q[EVICT] <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+          evict_rec_q[EVICT]     <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+          evict_held_by_q[EVICT] <= sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) : '0;
         end
         if ((own_state_q[own] == OWN_GATHER) && done[SLOT]) begin
           evict_dirty_q[EVICT]  <= dirty[SLOT];
@@ -1006,13 +1026,14 @@ module acb_snp
       end
 
       assign evict_addr[EVICT] = own_addr_q[own];
-      // decoded apart from state_d, which also takes the HN expiry fed by this start
-      assign start[SLOT] = ((own_state_q[own] == EVICT_SF_WAIT) && sf_event
-                            && !(sf_rsp_hit_i && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0))
-                            && (peers != '0))
-                           || ((own_state_q[own] == EVICT_HOLD)
-                               && ((evict_rec_q[EVICT].present[NP-1:0] & fence_hold_i) == '0)
-                               && (evict_rec_q[EVICT].present[NP-1:0] != '0));
+      // The start is decoded apart from the next state, which also follows the HN timer, and the
+      // timer in turn follows the start. Taking it from the next state closes a loop.
+      assign gather_go = ((own_state_q[own] == EVICT_SF_WAIT) && sf_event
+                          && ((peers & fence_hold_i) == '0) && (peers != '0))
+                         || ((own_state_q[own] == EVICT_HOLD)
+                             && ((evict_held_by_q[EVICT] & fence_hold_i) == '0)
+                             && (evict_rec_q[EVICT].present[NP-1:0] != '0));
+      assign start[SLOT] = gather_go;
       assign start_peers[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].present[NP-1:0]
                                                                   : peers;
       assign start_owner_valid[SLOT] = (own_state_q[own] == EVICT_HOLD)
@@ -1049,9 +1070,10 @@ module acb_snp
 
 `ifndef SYNTHESIS
       `ACB_ASSERT(evict_into_idle, created |-> (own_state_q[own] == OWN_IDLE))
-      `ACB_ASSERT(evict_start_decode,
-                  start[SLOT] == (((own_state_q[own] == EVICT_SF_WAIT) || (own_state_q[own] == EVICT_HOLD))
-                                  && (state_d == OWN_GATHER)))
+      `ACB_ASSERT(evict_start_matches_state,
+                  gather_go == (((own_state_q[own] == EVICT_SF_WAIT)
+                                 || (own_state_q[own] == EVICT_HOLD))
+                                && (state_d == OWN_GATHER)))
       `ACB_ASSERT(evict_hold_for_fenced,
                   (own_state_q[own] == EVICT_HOLD)
                   |-> ((evict_rec_q[EVICT].present[NP-1:0] & fence_i) != '0))
