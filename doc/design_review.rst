@@ -351,27 +351,28 @@ documents alone.
        hold, and its requester's remote-home wait expires and fences the
        healthy home.
      - major
-     - Open. A transaction is held for at most Q ticks from the first fence
-       that held it.
-     - not yet covered
+     - A transaction is held only by the peers held at its snoop-filter
+       lookup, so a later fence does not prolong the hold past Q ticks.
+     - ``r4_3``
    * - R4-4
      - An on-die snoop held for a fenced peer that held the line in S takes no
        round, so a peer read of the line reaches the HN and is ordered behind
        the held snoop. Its HN wait expires during the hold and the read ends
        with an error.
      - major
-     - HN waits do not advance while a hold runs, so a request the HN orders
-       behind a held snoop is not ended with an error.
-     - ``silent_peer``, ``protocol_error`` (both fail without the fix), ``cnt``
+     - A home entry on a line whose on-die snoop is held keeps its HN request
+       back, untimed, and an entry already at the HN is not timed on the HN
+       while the snoop is held.
+     - ``r4_4``, ``silent_peer``, ``protocol_error``
    * - R4-5
      - An owner's SNP_RESP in O with data is cut off by the fence after one
        beat. The specification does not say whether the answer stands, and a
        standing O answer leaves the dirty data only in the reader's clean
        copy.
      - minor
-     - Open. An answer of a fenced owner that is incomplete at the fence is
-       taken as state I with two poisoned beats.
-     - not yet covered
+     - An answer of a fenced owner that is incomplete at the fence is taken as
+       state I with two poisoned beats.
+     - ``r4_5``
    * - R4-6
      - "Entered the link" for the predecessor of an ordered write is not
        defined as handing to the packer or as the flit transfer, and under the
@@ -410,18 +411,19 @@ poison of an incomplete owner's answer were reviewed from the documents alone.
        lost is ended after its requester's remote-home wait has expired, and
        the requester fences the healthy home.
      - major
-     - Open. Only the HN wait of an entry whose line has a held on-die snoop
-       stands still, so the added delay is at most Q per transaction.
-     - not yet covered
+     - Only the HN wait of an entry whose line has a held on-die snoop stands
+       still (the fix of R4-4), so the added delay is at most Q per
+       transaction.
+     - ``r4_4``
    * - R5-2
      - A home entry's HN request leaves in the cycle the HN sends a snoop of
        the same line that is then held. The HN orders the read behind the
        held snoop, and without the stand-still the read would end with an
        error although it does not involve the fenced peer.
      - major
-     - Covered by the stand-still of HN waits during a hold (R4-4); the
-       per-entry form of R5-1 must keep it.
-     - ``silent_peer``, ``protocol_error``
+     - Covered by the fix of R4-4, which stops the HN timer of an entry whose
+       request is already at the HN while the snoop is held.
+     - ``r4_4``
    * - R5-3
      - A fence of a second present peer during a hold for the first does not
        prolong the hold, so the second peer's software gets less than Q ticks

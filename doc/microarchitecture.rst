@@ -564,11 +564,19 @@ The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
 the home side's worst case. A home entry, an on-die snoop or an eviction whose
 snoop-filter lookup finds a held peer present moves to a hold state
-(``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the record it read, and it
-resumes where it would have gone once no peer of that record is held. A
-writeback whose WR_GO has already gone is not held. The hold state sends
-nothing, is not timed and asks no scheduler, so entries of other lines pass a
-held one, and it ends within Q ticks because a hold bit never rises again.
+(``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the record it read and the
+set of peers held at the lookup, and it resumes where it would have gone once
+none of those peers is held. A peer fenced later does not prolong the hold, so
+it ends within Q ticks of the lookup. A writeback whose WR_GO has already gone
+is not held. The hold state sends nothing, is not timed and asks no
+scheduler, so entries of other lines pass a held one.
+
+While an on-die snoop of a line is held (or still in its lookup), the snoop
+engine tells the home tracker, and a home entry of that line keeps its HN
+request back, untimed. An entry whose request is already at the HN is not
+timed on the HN while the snoop is held, and its HN wait is timed afresh
+afterwards, because the HN may have ordered the request behind the held
+snoop.
 Transactions on the same line wait behind the held one in the sequencer, and
 an on-die snoop of the line waits as it does for any read after its HN grant.
 
