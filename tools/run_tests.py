@@ -7,6 +7,7 @@ import pathlib
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -63,7 +64,23 @@ def parse(list_file, suites):
     return tests
 
 
+# default-size builds take several GB each, and more than three at once page the machine to a crawl
+LARGE = threading.Semaphore(3)
+
+
+def large(test):
+    extra = test[5]
+    return "-GSF_ENTRIES=262144" in extra or ("-GHT_DEPTH=384" in extra and "-GRT_DEPTH=384" in extra)
+
+
 def run(test, build, timeout, threads):
+    if large(test):
+        with LARGE:
+            return run_one(test, build, timeout, threads)
+    return run_one(test, build, timeout, threads)
+
+
+def run_one(test, build, timeout, threads):
     name, suite, top, lists, seed, extra = test
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -110,6 +127,8 @@ def main():
             print(test[0], test[1])
         return 0
     build = ROOT / args.build
+    # the long default-size runs start first, so they do not finish last
+    tests.sort(key=lambda t: not large(t))
     failed, known_failed, passed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, suite, ok, seconds, output in pool.map(lambda t: run(t, build, args.timeout, args.threads), tests):
