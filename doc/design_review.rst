@@ -333,18 +333,21 @@ documents alone.
        healthy home waits for its predecessor to enter the link, so it and
        every later stamp are order-retried without end.
      - major, hang
-     - Open. A write may be admitted once its predecessor has entered the
-       link or has ended.
-     - not yet covered
+     - A write's predecessor stops being pending when it enters the link or
+       when no write of its source is outstanding, and a write ended by the
+       routing check is no predecessor.
+     - ``r4_1``
    * - R4-2
      - Order grants reserve a freed requester entry ahead of the home's
        retried requesters. Sources alternating ordered writes between two
        homes take every freed entry of one home, and an agent's retried read
        for that home waits as long as the writes go on.
      - major, starvation
-     - Open. Order grants join the home's retried requesters in arrival
-       order, and the grant bound counts them.
-     - not yet covered
+     - An order grant reserves a requester entry only when a new request
+       would get one. Otherwise it reserves the slot alone, and the resend
+       gets an entry retry and joins the home's retried requesters in arrival
+       order, counted in the grant bound.
+     - ``r4_2``
    * - R4-3
      - With a long remote-home limit, a request held for one fenced peer is
        held again when a second peer is fenced near the end of the first
@@ -378,8 +381,9 @@ documents alone.
        defined as handing to the packer or as the flit transfer, and under the
        first reading writes of two slices can reach flits in either order.
      - minor
-     - Open. Entry is the flit transfer on the link.
-     - not yet covered
+     - Entry is the transfer of the flit that carries the write, which the
+       link packer reports per slot.
+     - ``r4_6``
    * - R4-7
      - A GRANT with data naming a writeback entry, a WR_GO naming a read entry
        or a second beat 0 names an entry that waits for some message of the
@@ -446,5 +450,8 @@ poison of an incomplete owner's answer were reviewed from the documents alone.
        reason than the routing check is taken as a routing error by the text
        of the error log.
      - minor
-     - Open. The sentence covers only writes that fail the routing check.
-     - not yet covered
+     - Only writes that fail the routing check and stamps 32 or more ahead
+       are routing errors; other error COMPs of ordered writes and fences are
+       neither counted nor logged. The cross-reference names "Retry and
+       credit grant on die".
+     - ``r5_5``

@@ -918,8 +918,9 @@ d at or above 32                                COMP ``RESP_ERR`` at once, outsi
                                                 stale stamp, or more than 32 outstanding).
 d from 1 to 31                                  Order retry: RETRY with ``ordered`` 1, recorded by the commit
                                                 buffer.
-d = 0, ``granted`` 1 with a reservation         Accepted.
-d = 0, no slot free for it                      Order retry, recorded. The request waits for a slot. A write
+d = 0, ``granted`` 1 with a reservation of a    Accepted.
+slot and, for a write, of a requester entry
+d = 0, no slot reserved for it and none free    Order retry, recorded. The request waits for a slot. A write
                                                 takes a slot within its home's floor, the shared pool and the
                                                 home's cap. A FENCE and a write with a routing error take one
                                                 from the shared pool.
@@ -929,13 +930,24 @@ d = 0, write with a routing error               Accepted and ended in stamp orde
 d = 0, write to a home other than the one of    Order retry, recorded. The write waits until those writes have
 the source's writes still outstanding           completed, that is until their COMPs have reached the requester.
 d = 0, write while the source's previous write  The write is held at admission until 16 cycles after the previous
-has not entered the link                        write was accepted. If that write has still not entered the link,
-                                                the write gets an order retry and is recorded.
-d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write, and the bridge
-rules of retry and credit grant on die          answers RETRY with ``ordered`` 0 and records it with the other
-                                                retried requests of its home.
+is pending                                      write was accepted. If that write is still pending, the write
+                                                gets an order retry and is recorded.
+d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write (or the one its
+rules of retry and credit grant on die          order grant reserved is kept), and the bridge answers RETRY with
+                                                ``ordered`` 0 and records it with the other retried requests of
+                                                its home, in arrival order.
 d = 0, otherwise                                Accepted.
 =============================================== ================================================================
+
+The previous write of a source is the last write it had accepted toward a
+home; a FENCE and a write ended by the routing check are not previous writes.
+That write is pending until it has entered the link or no write of the source
+is outstanding, whichever comes first. A write enters the link in the cycle
+the flit that carries it is transferred (``link_tx_valid_o`` and
+``link_tx_ready_i``). A write that never enters a link, because its home is
+fenced first, thus stops being pending when it and the earlier writes of its
+source have completed, so the later stamps of its source are not held without
+end.
 
 A RETRY carries the request's ``ord_src`` and ``ord_seq`` in either case.
 After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
@@ -953,14 +965,21 @@ slice of the write's line and the other bits zero. For a FENCE or a write with
 a routing error, ``dst_socket`` is the own socket and ``txn`` is zero.
 The commit buffer sends it once the recorded request is at distance 0 and
 
-* a slot can be reserved for it,
-* for a write, a requester entry can be reserved in its slice toward its home,
-  before any request recorded for that home by an entry retry, and
+* a slot can be reserved for it, and
 * for a write, no write of its source to another home is outstanding, and
-  the source's previous write has entered the link.
+  the source's previous write is not pending.
 
-The slot and the entry are then reserved, and the resend with ``granted`` 1
-is accepted.
+The slot is then reserved. For a write the grant also reserves a requester
+entry in its slice toward its home when a new request for that home would be
+given one in that cycle, that is when an entry is free under the rules of
+retry and credit grant on die and no retried request of that home waits. The
+resend with ``granted`` 1 is then accepted. Otherwise the grant reserves the
+slot only, and the resend is taken like a new write at distance 0: accepted if
+an entry is free for it by then, else given an entry retry that keeps the
+slot, so the write joins the retried requests of its home in arrival order and
+is counted in their grant bound. An order grant thus never takes an entry
+ahead of a retried request of its home, and a write is never kept waiting for
+the home's records to empty.
 When an accepted request advances the expected stamp to a recorded one, its
 grant goes out in the next cycles if these hold, without waiting for another
 event.
@@ -980,7 +999,7 @@ The requester numbers the accepted ordered writes of each source and home 0,
 FENCE and a write ended with a routing error take no number. The writes of one
 source to one home enter the link in number order without waiting for
 completions, because a write is accepted only after the previous one has
-entered the link. Because a write to another home waits for completion, the writes
+entered the link (or has completed). Because a write to another home waits for completion, the writes
 of one source are outstanding at one home at a time.
 
 The home keeps the next expected number of each peer and source, 0 after
@@ -1532,11 +1551,17 @@ Among errors of one cycle the lowest code is logged, and among equal codes the
 lowest peer.
 
 Routing errors are taken one per cycle in the order their requests arrive at
-the admission check (see "Line order and rounds"). Of requests that arrive in
+the admission check (see "Retry and credit grant on die"). Of requests that arrive in
 the same cycle, the one on the lowest lane is taken first, so of two routing
-errors that arrive together the one on the lower lane is logged. An ordered
-write or FENCE that ends with COMP ``RESP_ERR`` is taken when the commit buffer
-accepts or answers it, ahead of the requests of the other lanes.
+errors that arrive together the one on the lower lane is logged. Of ordered
+writes and fences, only two kinds are routing errors: a write that fails the
+routing check (a write to a fenced home included), taken when the commit
+buffer accepts it, and a request whose stamp is 32 or more ahead of the
+expected one, taken when the buffer answers it; both are taken ahead of the
+requests of the other lanes. An ordered write or FENCE that ends with COMP
+``RESP_ERR`` for any other reason (an error COMP from the HN, a home fenced
+after the write was accepted, a FENCE after a failed write) is not a routing
+error: ``ROUTE_ERRS`` does not count it and the log does not take it.
 
 ==== ============= ========================================================================================================
 Code Name          Event and logged fields

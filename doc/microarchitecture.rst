@@ -134,9 +134,11 @@ and a home part (``acb_icb_home``) shared by the home trackers of both slices.
 The requester part keeps per source the expected stamp, a reserved slot, the
 count and home of its outstanding writes, whether its last accepted write has
 left for the link and for how many cycles it has waited (counting to 16), and
-its link numbers per home. A write behind an unsent predecessor holds its lane
-while that count is below 16 and then gets an order retry. Its order grant is
-offered only once the predecessor has left, so a granted resend never holds. Order-retry records are kept
+its link numbers per home. A write behind a pending predecessor holds its lane
+while that count is below 16 and then gets an order retry. The predecessor
+stops being pending when a link reports it transferred or when the source's
+count of outstanding writes falls to zero. Its order grant is offered only
+once the predecessor is no longer pending, so a granted resend never holds. Order-retry records are kept
 per source and stamp position (32 per source) as a valid bit, the home and a
 kind that also carries the slice, in flop arrays of at most 4096 bits. The
 record of each source's expected stamp is read directly, so an order grant can
@@ -166,9 +168,12 @@ in ``txn`` and its link number in ``ord_seq``. An entry retry is recorded with
 the retried requests of its home, like any other retry.
 
 Order grants take the slice's allocation before the credit grants, and a
-credit grant waits a cycle when an order grant takes its slice. Order grants
-for writes are offered only for homes with no retried request waiting, so a
-write never passes a request recorded before it. Like credit grants, order
+credit grant waits a cycle when an order grant takes its slice. An order grant
+for a write reserves a requester entry only for a home with no retried request
+waiting, so a write never passes a request recorded before it. For a home with
+retried requests waiting it reserves the slot alone; the resend then gets an
+entry retry, keeps its slot and is recorded behind them, so the write neither
+passes them nor waits for the records to empty. Like credit grants, order
 grants wait while an order RETRY is still queued toward the die. Order grants
 and held COMPs have a FIFO and a response source each.
 
@@ -177,9 +182,10 @@ entry, copies them into the link request and marks its WR_GO and COMP with
 them, the slot standing in ``txn``. The port takes one ordered COMP per cycle
 from the tracker sources into the buffer, and lets one ordered WR_GO per cycle
 leave with the CD's ``txn``, agent, source and stamp read through the slot.
-The buffer watches ordered requests pass from a tracker to a link packer, one
-per slice and cycle, so each tracker hands ordered requests to its links in
-turn and keeps the turn on a link until its ordered request is taken.
+Each link packer reports the ordered writes in the flit it transfers, with
+their sources, one report per flit slot, and the buffer clears the pending
+flag of each reported source. A packer that drops a fenced peer's requests
+reports none of them.
 
 The home part holds the next number per peer and source. Each home tracker
 keeps ``ordered``, ``ord_src`` and ``ord_seq`` per entry and shows one ordered
