@@ -22,6 +22,10 @@ module acb_fpk
     output acb_flit_t tx_flit_o,
     input  logic      tx_ready_i,
 
+    // ordered writes in the transferred flit, per slot
+    output logic [FLIT_SLOTS-1:0]                ord_sent_valid_o,
+    output logic [FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src_o,
+
     input  acb_credit_ret_t peer_credit_i,
     input  acb_credit_ret_t owe_i,
     output acb_credit_ret_t owe_taken_o,
@@ -345,14 +349,26 @@ module acb_fpk
     taken          = SLOT_W'(want[VC_RSP]) + SLOT_W'(want[VC_SNP]) + SLOT_W'(want[VC_REQ]);
   end
 
+  // ordered writes at the request heads
+  logic [BANKS-1:0] head_ordered;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < BANKS; entry++) begin
+      head_ordered[entry] = head_msg[VC_REQ][entry].ordered
+                            && (head_msg[VC_REQ][entry].opcode == OP_WR_DEVICE);
+    end
+  end
+
   // slot order: responses, snoops, requests, oldest first within each
   acb_msg_t [FLIT_SLOTS-1:0] slot_msg;
   logic     [FLIT_SLOTS-1:0] slot_valid;
+  logic     [FLIT_SLOTS-1:0] slot_ordered;
 
   always_comb begin
     automatic logic        [SLOT_W-1:0] position;
     automatic int unsigned              vc;
-    slot_msg = '0;
+    slot_msg     = '0;
+    slot_ordered = '0;
     for (int unsigned rank = 0; rank < MSG_VCS; rank++) begin
       vc = (rank == 0) ? int'(VC_RSP) : (rank == 1) ? int'(VC_SNP) : int'(VC_REQ);
       position = (rank == 0) ? '0 : (rank == 1) ? SLOT_W'(want[VC_RSP])
@@ -361,6 +377,9 @@ module acb_fpk
         for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
           if ((TAKE_W'(entry) < want[vc]) && (position + SLOT_W'(entry) == SLOT_W'(slot))) begin
             slot_msg[slot] = slot_msg[slot] | head_msg[vc][entry];
+            if (vc == int'(VC_REQ)) begin
+              slot_ordered[slot] = slot_ordered[slot] | head_ordered[entry];
+            end
           end
         end
       end
@@ -392,10 +411,11 @@ module acb_fpk
   end
 
   // output register: the flit holds until the link takes it
-  logic      out_valid_q;
-  acb_flit_t out_flit_q;
-  logic      accept;
-  logic      load;
+  logic                       out_valid_q;
+  acb_flit_t                  out_flit_q;
+  logic      [FLIT_SLOTS-1:0] out_ordered_q;
+  logic                       accept;
+  logic                       load;
 
   assign tx_valid_o = out_valid_q && link_open;
   assign tx_flit_o  = out_flit_q;
@@ -404,11 +424,14 @@ module acb_fpk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+      out_ordered_q <= '0;
     end else if (load) begin
-      out_valid_q <= 1'b1;
+      out_valid_q   <= 1'b1;
+      out_ordered_q <= slot_ordered;
     end else if (accept) begin
-      out_valid_q <= 1'b0;
+      out_valid_q   <= 1'b0;
+      out_ordered_q <= '0;
     end
   end
 
@@ -428,6 +451,23 @@ module acb_fpk
     credit_used[VC_DAT] = TAKE_W'(dat_pop);
     owe_taken_o         = load ? owe_i : '0;
   end
+
+  // ordered writes entering the link
+  acb_msg_t [FLIT_SLOTS-1:0] out_slot_msg;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < HDR_SLOTS; slot++) begin
+      out_slot_msg[slot] = out_flit_q.hdr.hdr_msg[slot];
+    end
+    for (int unsigned slot = 0; slot < BODY_SLOTS; slot++) begin
+      out_slot_msg[HDR_SLOTS+slot] = out_flit_q.body[slot*MSG_W+:MSG_W];
+    end
+    for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+      ord_sent_src_o[slot] = out_slot_msg[slot].ord_src;
+    end
+  end
+
+  assign ord_sent_valid_o = accept ? out_ordered_q : '0;
 
   assign credit_err_o     = credit_over != '0;
   assign stat_flit_o      = accept;
@@ -449,6 +489,25 @@ module acb_fpk
   `ACB_ASSERT(rsp_ready_valid, (rsp_ready_o & ~rsp_valid_i) == '0)
   `ACB_ASSERT(dat_ready_valid, (dat_ready_o & ~dat_valid_i) == '0)
   `ACB_ASSERT(owe_taken_whole, owe_taken_o == '0 || owe_taken_o == owe_i)
+  `ACB_ASSERT(no_report_fenced, fence_i |-> ord_sent_valid_o == '0)
+
+  // report against the transferred flit
+  for (genvar slot = 0; slot < FLIT_SLOTS; slot++) begin : g_report_check
+    logic out_slot_valid;
+    logic out_slot_ordered;
+
+    if (slot < HDR_SLOTS) begin : g_hdr
+      assign out_slot_valid = out_flit_q.hdr.hdr_valid[slot];
+    end else begin : g_body
+      assign out_slot_valid = (out_flit_q.hdr.kind == FLIT_MSG)
+                              && out_flit_q.hdr.body_valid[slot-HDR_SLOTS];
+    end
+    assign out_slot_ordered = out_slot_valid && out_slot_msg[slot].ordered
+                              && (out_slot_msg[slot].opcode == OP_WR_DEVICE);
+
+    `ACB_ASSERT(report_ordered_write, ord_sent_valid_o[slot] |-> accept && out_slot_ordered)
+    `ACB_ASSERT(ordered_write_reported, accept && out_slot_ordered |-> ord_sent_valid_o[slot])
+  end
 `endif
 
 endmodule

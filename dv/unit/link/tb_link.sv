@@ -31,6 +31,8 @@ module tb_link;
   localparam int unsigned MIX_FRACTION_MIN = 85;
   localparam int unsigned DATA_FRACTION_MIN = 95;
   localparam int unsigned SHARE_TOLERANCE = 2;
+  localparam int unsigned FENCE_HOLD = 40;
+  localparam int unsigned FENCE_CYCLES = 200;
 
   localparam int unsigned CREDITS[NUM_VCS] = '{
       LINK_CREDITS_REQ,
@@ -61,6 +63,11 @@ module tb_link;
   int unsigned home_beats[SIDES];
   int unsigned own_beats[SIDES];
 
+  // fence phase
+  logic fence_offer;
+  logic tx_hold    [SIDES];
+  logic tx_fence   [SIDES];
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -85,6 +92,10 @@ module tb_link;
   logic                                        proto_err     [SIDES];
   logic                                        credit_err    [SIDES];
   logic                                        idle_err      [SIDES];
+
+  // ordered-write reports
+  logic [SIDES-1:0][FLIT_SLOTS-1:0]                ord_sent_valid;
+  logic [SIDES-1:0][FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src;
 
   // sources
   logic            [SIDES-1:0][   REQ_SRC-1:0] req_valid;
@@ -130,11 +141,13 @@ module tb_link;
         .clk_i           (clk),
         .rst_ni          (rst_n),
         .link_up_i       (link_up),
-        .fence_i         (1'b0),
+        .fence_i         (tx_fence[side]),
         .weight_i        (weight[side]),
         .tx_valid_o      (tx_valid[side]),
         .tx_flit_o       (tx_flit[side]),
         .tx_ready_i      (tx_ready[side]),
+        .ord_sent_valid_o(ord_sent_valid[side]),
+        .ord_sent_src_o  (ord_sent_src[side]),
         .peer_credit_i   (peer_credit[side]),
         .owe_i           (owe[side]),
         .owe_taken_o     (owe_taken[side]),
@@ -203,6 +216,13 @@ module tb_link;
   end
   int sequence_number;
   int unsigned dat_full_cycles;
+
+  // ordered writes taken from the sources and reported at the transfer
+  int unsigned ordered_taken   [SIDES] [REQ_SRC];
+  int unsigned ordered_reported[SIDES] [REQ_SRC];
+  logic        ordered_held    [SIDES];
+  int unsigned held_reports    [SIDES];
+  int unsigned fenced_dropped;
 
   // the data staging must fill up to the credits while side 0 holds its beats
   always @(posedge clk) begin
@@ -278,8 +298,13 @@ module tb_link;
     msg.txn        = TXN_W'($urandom);
     if (vc == int'(VC_RSP)) msg.txn[TXN_W-1-:2] = unit_of(msg.opcode);
     msg.rtxn       = TXN_W'($urandom);
+    msg.ordered    = 1'($urandom);
     msg.ord_src    = ORD_SRC_W'(src);
     msg.ord_seq    = ORD_SEQ_W'(sequence_number);
+    if (fence_offer && vc == int'(VC_REQ)) begin
+      msg.opcode  = OP_WR_DEVICE;
+      msg.ordered = 1'b1;
+    end
     msg.addr       = {8'($urandom), $urandom};
     msg.rsvd       = MSG_RSVD_W'(sequence_number);
     sequence_number++;
@@ -298,6 +323,23 @@ module tb_link;
       beat.data[word*32+:32] = $urandom;
     end
     return beat;
+  endfunction
+
+  function automatic acb_msg_t slot_msg(input acb_flit_t flit, input int slot);
+    if (slot < HDR_SLOTS) return flit.hdr.hdr_msg[slot];
+    return flit.body[(slot-HDR_SLOTS)*MSG_W+:MSG_W];
+  endfunction
+
+  // slots that carry an ordered write
+  function automatic logic [FLIT_SLOTS-1:0] ordered_slots(input acb_flit_t flit);
+    logic [FLIT_SLOTS-1:0] found = '0;
+    for (int slot = 0; slot < FLIT_SLOTS; slot++) begin
+      acb_msg_t msg = slot_msg(flit, slot);
+      logic used = (slot < HDR_SLOTS) ? flit.hdr.hdr_valid[slot]
+                 : (flit.hdr.kind == FLIT_MSG) && flit.hdr.body_valid[slot-HDR_SLOTS];
+      found[slot] = used && msg.ordered && (msg.opcode == OP_WR_DEVICE);
+    end
+    return found;
   endfunction
 
   function automatic int slots_of_vc(input acb_flit_t flit, input int vc);
@@ -327,6 +369,9 @@ module tb_link;
     end
     if (data_only) begin
       return (vc == int'(VC_DAT)) ? 100 : 2;
+    end
+    if (fence_offer) begin
+      return (vc == int'(VC_REQ)) ? 100 : 0;
     end
     return (vc == int'(VC_DAT)) ? 30 : 25;
   endfunction
@@ -400,7 +445,8 @@ module tb_link;
         // a source holds its message until taken, then may offer the next
         for (int src = 0; src < REQ_SRC; src++) begin
           if (!req_valid[side][src] || req_taken[side][src]) begin
-            req_valid[side][src] <= sources_on && ($urandom % 100 < offer_rate(int'(VC_REQ)));
+            req_valid[side][src] <= (sources_on || (fence_offer && side == 0))
+                                    && ($urandom % 100 < offer_rate(int'(VC_REQ)));
             req_msg[side][src]   <= random_msg(int'(VC_REQ), src);
           end
         end
@@ -424,7 +470,9 @@ module tb_link;
         end
 
         // link stalls, none while measuring, and side 1 held long enough to starve side 0 of credits
-        if (data_only) begin
+        if (tx_hold[side]) begin
+          tx_ready[side] <= 1'b0;
+        end else if (data_only) begin
           tx_ready[side] <= 1'b1;
         end else if (side == 1 && since_up >= TX_HOLD_START && since_up < TX_HOLD_END) begin
           tx_ready[side] <= 1'b0;
@@ -467,7 +515,13 @@ module tb_link;
         // source handshakes
         for (int src = 0; src < REQ_SRC; src++) begin
           req_taken[side][src] = req_valid[side][src] && req_ready[side][src];
-          if (req_taken[side][src]) sent_msg[side][VC_REQ][src].push_back(req_msg[side][src]);
+          if (req_taken[side][src] && !fence_offer)
+            sent_msg[side][VC_REQ][src].push_back(req_msg[side][src]);
+          if (req_taken[side][src] && req_msg[side][src].ordered
+              && req_msg[side][src].opcode == OP_WR_DEVICE) begin
+            if (tx_fence[side]) fenced_dropped++;
+            else ordered_taken[side][src]++;
+          end
         end
         for (int src = 0; src < SNP_SRC; src++) begin
           snp_taken[side][src] = snp_valid[side][src] && snp_ready[side][src];
@@ -494,6 +548,32 @@ module tb_link;
           end
           if (tx_flit[side].hdr.kind == FLIT_DATA) in_flight[side][VC_DAT]++;
           if ($urandom % 64 == 0) latency[side] = $urandom % LATENCY_MAX;
+        end
+        if (tx_valid[side] && tx_fence[side])
+          fail($sformatf("side %0d: flit sent while fenced", side));
+
+        // ordered-write reports: the ordered writes of the transferred flit and nothing else
+        begin
+          automatic logic [FLIT_SLOTS-1:0] expected = '0;
+          if (tx_valid[side] && tx_ready[side]) expected = ordered_slots(tx_flit[side]);
+          if (ord_sent_valid[side] !== expected)
+            fail($sformatf("side %0d: ordered writes reported %b, transferred %b", side,
+                           ord_sent_valid[side], expected));
+          for (int slot = 0; slot < FLIT_SLOTS; slot++) begin
+            if (expected[slot]) begin
+              automatic int src = int'(slot_msg(tx_flit[side], slot).ord_src);
+              if (ord_sent_src[side][slot] !== ORD_SRC_W'(src))
+                fail($sformatf("side %0d slot %0d: reported source %0d, flit holds %0d", side, slot,
+                               ord_sent_src[side][slot], src));
+              if (src < REQ_SRC) ordered_reported[side][src]++;
+            end
+          end
+          if (tx_valid[side] && tx_ready[side]) begin
+            if (ordered_held[side] && expected != '0) held_reports[side]++;
+            ordered_held[side] = 1'b0;
+          end else if (tx_valid[side] && ordered_slots(tx_flit[side]) != '0) begin
+            ordered_held[side] = 1'b1;
+          end
         end
 
         // deliveries at the unpacker
@@ -681,6 +761,14 @@ module tb_link;
     in_flight_peak      = '{default: 0};
     credit_seen         = '{default: 1'b0};
     credit_exhausted    = '{default: 1'b0};
+    fence_offer         = 1'b0;
+    tx_hold             = '{default: 1'b0};
+    tx_fence            = '{default: 1'b0};
+    ordered_taken       = '{default: 0};
+    ordered_reported    = '{default: 0};
+    ordered_held        = '{default: 1'b0};
+    held_reports        = '{default: 0};
+    fenced_dropped      = 0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -739,6 +827,19 @@ module tb_link;
                "side %0d data src %0d: %0d beats lost", side, src, sent_beat[side][src].size()));
       end
     end
+    for (int side = 0; side < SIDES; side++) begin
+      for (int src = 0; src < REQ_SRC; src++) begin
+        if (ordered_reported[side][src] != ordered_taken[side][src])
+          fail($sformatf("side %0d src %0d: %0d ordered writes taken, %0d reported", side, src,
+                         ordered_taken[side][src], ordered_reported[side][src]));
+        if (ordered_taken[side][src] < 100)
+          fail($sformatf("side %0d src %0d: too few ordered writes", side, src));
+      end
+      $display("side %0d: %0d reports of ordered writes after their flit was held", side,
+               held_reports[side]);
+      if (held_reports[side] == 0)
+        fail($sformatf("side %0d: no ordered write held by the link before its report", side));
+    end
     if (g_side[0].u_fpk.credit_q[VC_REQ] != LINK_CREDIT_W'(LINK_CREDITS_REQ)
         || g_side[0].u_fpk.credit_q[VC_DAT] != LINK_CREDIT_W'(LINK_CREDITS_DAT)
         || g_side[1].u_fpk.credit_q[VC_RSP] != LINK_CREDIT_W'(LINK_CREDITS_RSP)
@@ -786,6 +887,21 @@ module tb_link;
     inject_error_flit(2);
     inject_error_flit(3);
     if (proto_err_count[1] != 0) fail("protocol error on the clean side");
+
+    // Side 0 holds a flit of ordered writes when it is fenced. The packer then drops every
+    // request it is offered and reports none, the held flit included.
+    @(negedge clk);
+    fence_offer = 1'b1;
+    tx_hold[0]  = 1'b1;
+    repeat (FENCE_HOLD) @(negedge clk);
+    if (!tx_valid[0] || ordered_slots(tx_flit[0]) == '0)
+      fail("no flit of ordered writes held before the fence");
+    tx_fence[0] = 1'b1;
+    repeat (2) @(negedge clk);
+    tx_hold[0] = 1'b0;
+    repeat (FENCE_CYCLES) @(negedge clk);
+    $display("%0d ordered writes dropped by the fenced packer", fenced_dropped);
+    if (fenced_dropped == 0) fail("the fenced packer dropped no ordered write");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS link");
