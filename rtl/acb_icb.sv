@@ -3,6 +3,7 @@ module acb_icb
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned DEPTH = 128,
+    parameter int unsigned SENT_PORTS = (NUM_SOCKETS - 1) * FLIT_SLOTS,
     localparam int unsigned NP = NUM_SOCKETS - 1,
     localparam int unsigned SLOT_W = $clog2(DEPTH)
 ) (
@@ -55,9 +56,9 @@ module acb_icb
     output logic [ORD_SRC_W-1:0] lookup_src_o,
     output logic [ORD_SEQ_W-1:0] lookup_seq_o,
 
-    // ordered writes leaving for the link
-    input logic [NUM_SLICES-1:0]                sent_valid_i,
-    input logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] sent_src_i,
+    // ordered writes entering the links, one port per link and flit slot
+    input logic [SENT_PORTS-1:0]                sent_valid_i,
+    input logic [SENT_PORTS-1:0][ORD_SRC_W-1:0] sent_src_i,
 
     // completions to the die in stamp order
     output logic     rel_valid_o,
@@ -372,7 +373,7 @@ module acb_icb
         end
       end
 
-      for (int unsigned k = 0; k < NUM_SLICES; k++) begin
+      for (int unsigned k = 0; k < SENT_PORTS; k++) begin
         if (sent_valid_i[k]) begin
           unsent_q[sent_src_i[k]] <= 1'b0;
         end

@@ -84,9 +84,9 @@ module acb_odp
     input  acb_beat_t [DAT_SRC-1:0] out_dat_beat_i,
     output logic      [DAT_SRC-1:0] out_dat_ready_o,
 
-    // ordered writes handed to a link by the requester trackers
-    input logic [NUM_SLICES-1:0]                ord_sent_valid_i,
-    input logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src_i,
+    // ordered writes in the flits the link packers transfer, per link and slot
+    input logic [NP-1:0][FLIT_SLOTS-1:0]                ord_sent_valid_i,
+    input logic [NP-1:0][FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src_i,
 
     // routing errors, one per cycle, with the failed request
     output logic                   route_err_o,
@@ -894,7 +894,8 @@ module acb_odp
 
   acb_icb #(
       .NUM_SOCKETS(NUM_SOCKETS),
-      .DEPTH      (ICB_DEPTH)
+      .DEPTH      (ICB_DEPTH),
+      .SENT_PORTS (NP * FLIT_SLOTS)
   ) u_icb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -31,10 +31,6 @@ module acb_rt
     input  logic     [PEER_W-1:0]      req_peer_i,
     output logic     [    NP-1:0][1:0] free_count_o,
 
-    // ordered writes handed to a link, at most one per cycle
-    output logic                 ord_sent_valid_o,
-    output logic [ORD_SRC_W-1:0] ord_sent_src_o,
-
     // remote snoops, per link
     input  logic      [NP-1:0] link_snp_valid_i,
     input  acb_msg_t  [NP-1:0] link_snp_msg_i,
@@ -770,11 +766,6 @@ module acb_rt
   logic        [ N-1:0]                                  ordered_view;
   logic        [ N-1:0][ORD_SRC_W-1:0]                   ord_src_view;
   logic        [ N-1:0][ORD_SEQ_W-1:0]                   ord_seq_view;
-  logic        [NP-1:0]                                  link_req_valid;
-  logic        [NP-1:0]                                  link_req_ready;
-  logic        [NP-1:0]                                  link_req_ordered;
-  logic        [NP-1:0]                                  ord_link_turn;
-  logic        [PEER_W-1:0]                              ord_link_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
@@ -838,47 +829,13 @@ module acb_rt
         .read_slot_o      (reader_slot[link]),
         .read_tag_o       (reader_tag[link]),
         .read_grant_i     (read_grant[link]),
-        .req_valid_o      (link_req_valid[link]),
+        .req_valid_o      (link_req_valid_o[link]),
         .req_msg_o        (link_req_msg_o[link]),
-        .req_ready_i      (link_req_ready[link]),
+        .req_ready_i      (link_req_ready_i[link]),
         .rsp_valid_o      (link_rsp_valid_o[link]),
         .rsp_msg_o        (link_rsp_msg_o[link]),
         .rsp_ready_i      (link_rsp_ready_i[link])
     );
-  end
-
-  // The commit buffer watches one ordered write per cycle leave, so ordered requests are
-  // handed to the links in turn. The turn stays on a link until its ordered request is taken.
-  always_comb begin
-    for (int unsigned link = 0; link < NP; link++) begin
-      link_req_ordered[link] = link_req_msg_o[link].ordered;
-      ord_link_turn[link]    = (ord_link_q == PEER_W'(link));
-      link_req_valid_o[link] = link_req_valid[link] && (!link_req_ordered[link] || ord_link_turn[link]);
-      link_req_ready[link]   = link_req_ready_i[link] && link_req_valid_o[link];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ord_link_q <= '0;
-    end else if ((link_req_valid_o & link_req_ordered & ~link_req_ready) != '0) begin
-      ord_link_q <= ord_link_q;
-    end else if (32'(ord_link_q) == NP - 1) begin
-      ord_link_q <= '0;
-    end else begin
-      ord_link_q <= ord_link_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    ord_sent_valid_o = 1'b0;
-    ord_sent_src_o   = '0;
-    for (int unsigned link = 0; link < NP; link++) begin
-      if (link_req_ready[link] && link_req_ordered[link]) begin
-        ord_sent_valid_o = 1'b1;
-        ord_sent_src_o   = link_req_msg_o[link].ord_src;
-      end
-    end
   end
 
   always_comb begin
@@ -1149,7 +1106,6 @@ module acb_rt
   end
 
   `ACB_ASSERT(die_rsp_hold, die_rsp_valid_o && !die_rsp_ready_i |=> $stable(die_rsp_msg_o))
-  `ACB_ASSERT(one_ordered_sent, $onehot0(link_req_ready & link_req_ordered))
   `ACB_ASSERT(die_dat_hold, die_dat_valid_o && !die_dat_ready_i |=> $stable(die_dat_beat_o))
 `endif
 

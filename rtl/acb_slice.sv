@@ -98,11 +98,7 @@ module acb_slice
     output logic [ORD_SRC_W-1:0] ord_check_src_o,
     output logic [ORD_SEQ_W-1:0] ord_check_seq_o,
     input  logic                 ord_check_turn_i,
-    output logic                 ord_issue_o,
-
-    // ordered writes of the requester tracker handed to a link
-    output logic                 ord_sent_valid_o,
-    output logic [ORD_SRC_W-1:0] ord_sent_src_o
+    output logic                 ord_issue_o
 );
 
   `include "acb_assert.svh"
@@ -626,8 +622,6 @@ module acb_slice
       .req_msg_i       (die_req_msg_i),
       .req_peer_i      (die_req_peer_i),
       .free_count_o    (rt_free_count_o),
-      .ord_sent_valid_o(ord_sent_valid_o),
-      .ord_sent_src_o  (ord_sent_src_o),
       .link_snp_valid_i(link_snp_valid_i),
       .link_snp_msg_i  (link_snp_msg_i),
       .link_snp_ready_o(link_snp_ready_o),

@@ -206,8 +206,8 @@ module acb_top
   logic [NUM_SLICES-1:0][ORD_SEQ_W-1:0] ord_check_seq;
   logic [NUM_SLICES-1:0] ord_check_turn;
   logic [NUM_SLICES-1:0] ord_issue;
-  logic [NUM_SLICES-1:0] ord_sent_valid;
-  logic [NUM_SLICES-1:0][ORD_SRC_W-1:0] ord_sent_src;
+  logic [NP-1:0][FLIT_SLOTS-1:0] ord_sent_valid;
+  logic [NP-1:0][FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src;
 
   // reset
   acb_rst_sync u_rst_sync (
@@ -470,6 +470,8 @@ module acb_top
       .tx_valid_o      (link_tx_valid_o[p]),
       .tx_flit_o       (link_tx_flit_o[p]),
       .tx_ready_i      (link_tx_ready_i[p]),
+      .ord_sent_valid_o(ord_sent_valid[p]),
+      .ord_sent_src_o  (ord_sent_src[p]),
       .peer_credit_i   (peer_credit[p]),
       .owe_i           (owe[p]),
       .owe_taken_o     (owe_taken[p]),
@@ -617,9 +619,7 @@ module acb_top
       .ord_check_src_o  (ord_check_src[s]),
       .ord_check_seq_o  (ord_check_seq[s]),
       .ord_check_turn_i (ord_check_turn[s]),
-      .ord_issue_o      (ord_issue[s]),
-      .ord_sent_valid_o (ord_sent_valid[s]),
-      .ord_sent_src_o   (ord_sent_src[s])
+      .ord_issue_o      (ord_issue[s])
     );
   end
 

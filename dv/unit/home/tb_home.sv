@@ -142,9 +142,7 @@ module tb_home;
       .ord_check_src_o  (ord_check_src),
       .ord_check_seq_o  (ord_check_seq),
       .ord_check_turn_i (ord_check_turn),
-      .ord_issue_o      (ord_issue),
-      .ord_sent_valid_o (),
-      .ord_sent_src_o   ()
+      .ord_issue_o      (ord_issue)
   );
 
   acb_icb_home #(

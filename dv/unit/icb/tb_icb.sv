@@ -5,6 +5,7 @@ module tb_icb;
   localparam int unsigned NP = NUM_SOCKETS - 1;
   localparam int unsigned DEPTH = 128;
   localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned SENT_PORTS = NP * FLIT_SLOTS;
   localparam int unsigned WINDOW = 32;
   localparam int unsigned SOURCES = 6;
   localparam int unsigned PER_SOURCE = 300;
@@ -73,15 +74,16 @@ module tb_icb;
   logic     [   AGENT_W-1:0]                lookup_agent;
   logic     [ ORD_SRC_W-1:0]                lookup_src;
   logic     [ ORD_SEQ_W-1:0]                lookup_seq;
-  logic     [NUM_SLICES-1:0]                sent_valid;
-  logic     [NUM_SLICES-1:0][ORD_SRC_W-1:0] sent_src;
+  logic     [SENT_PORTS-1:0]                sent_valid;
+  logic     [SENT_PORTS-1:0][ORD_SRC_W-1:0] sent_src;
   logic                                     rel_valid;
   acb_msg_t                                 rel_msg;
   logic                                     rel_ready;
 
   acb_icb #(
       .NUM_SOCKETS(NUM_SOCKETS),
-      .DEPTH      (DEPTH)
+      .DEPTH      (DEPTH),
+      .SENT_PORTS (SENT_PORTS)
   ) u_icb (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -511,14 +513,20 @@ module tb_icb;
 
       sent_valid <= '0;
       begin
-        int port;
-        port = 0;
-        for (int s = 0; s < SOURCES && port < NUM_SLICES; s++) begin
+        logic [SENT_PORTS-1:0] used;
+        int                    port;
+        int                    count;
+        used  = '0;
+        count = 0;
+        for (int s = 0; s < SOURCES && count < SENT_PORTS; s++) begin
           if (unsent[s] && sent_due[s] <= cycle) begin
+            port = $urandom % SENT_PORTS;
+            while (used[port]) port = (port + 1) % SENT_PORTS;
+            used[port] = 1'b1;
             sent_valid[port] <= 1'b1;
             sent_src[port]   <= ORD_SRC_W'(s);
             unsent[s] = 1'b0;
-            port++;
+            count++;
           end
         end
       end

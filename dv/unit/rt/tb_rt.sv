@@ -95,8 +95,6 @@ module tb_rt #(
       .req_msg_i       (req_msg),
       .req_peer_i      (req_peer),
       .free_count_o    (free_count),
-      .ord_sent_valid_o(),
-      .ord_sent_src_o  (),
       .link_snp_valid_i(link_snp_valid),
       .link_snp_msg_i  (link_snp_msg),
       .link_snp_ready_o(link_snp_ready),
