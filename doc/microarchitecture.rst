@@ -185,7 +185,11 @@ leave with the CD's ``txn``, agent, source and stamp read through the slot.
 Each link packer reports the ordered writes in the flit it transfers, with
 their sources, one report per flit slot, and the buffer clears the pending
 flag of each reported source. A packer that drops a fenced peer's requests
-reports none of them.
+reports none of them. The packer sets a flag per slot for an ordered write as
+it loads its output register, and the report is that flag gated by the
+transfer, with the source read from the held flit. The path from
+``link_tx_ready_i`` to the pending flags then holds only that gate and the
+buffer's decode of the source.
 
 The home part holds the next number per peer and source. Each home tracker
 keeps ``ordered``, ``ord_src`` and ``ord_seq`` per entry and shows one ordered
