@@ -19,7 +19,9 @@ MODELS_F := rtl/models.f
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS))
+# the four builds are linted side by side
+lint:
+	$(MAKE) --no-print-directory -j4 $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
