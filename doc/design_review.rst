@@ -455,3 +455,99 @@ poison of an incomplete owner's answer were reviewed from the documents alone.
        neither counted nor logged. The cross-reference names "Retry and
        credit grant on die".
      - ``r5_5``
+
+Sixth review
+------------
+
+The changes for R4-1, R4-2, R4-6 and R5-5 (the pending predecessor, order
+grants that reserve a slot alone, link entry at flit transfer, and routing
+errors of ordered writes) were reviewed from the documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - A peer's ordered writes W(n) and W(n+1) of one source reach home H, and
+       the beats of W(n+1) arrive first. H fences the peer before the beats of
+       W(n) come. W(n) ends with nothing sent to the HN, so the expected
+       number stays at n, and W(n+1) keeps its home entry and the round of its
+       line for good. A third peer's request for that line then waits until
+       its requester fences the healthy home.
+     - major, hang
+     - At the fence, every ordered write of the fenced peer that has not yet
+       gone to the HN ends like a write whose data wait ended.
+     - ``r6_1``
+   * - R6-2
+     - An agent holds a CREDIT_GRANT reservation for a read and gets a
+       slot-only order grant for a write of the same home and slice. The
+       write's resend with ``granted`` 1 could take the read's entry, and the
+       read's resend is then a protocol error, or the write's own resend is.
+     - major
+     - A resend on a slot-only order grant is checked as a new write that
+       holds a slot, is no protocol error, and never takes an entry reserved
+       by an ordinary CREDIT_GRANT.
+     - ``r6_2``
+   * - R6-3
+     - The RETRY of an agent's read reaches the agent before an order grant
+       that reserved the last entry for the agent's write. If the agent holds
+       back every request of that home and slice until the read's grant, the
+       write is never resent and the read is never granted.
+     - major, hang
+     - The agent rule holds back new requests only, and a resend that answers
+       any CREDIT_GRANT is sent at once.
+     - ``r6_2``
+   * - R6-4
+     - The grant bound of retried requesters counts CREDIT_GRANTs of the home,
+       and order grants among them let a counted read be granted later than
+       the bound, or let a slot-only order grant pass for the read's grant.
+     - minor
+     - The bound counts only CREDIT_GRANTs with ``ordered`` 0.
+     - ``r4_2``
+   * - R6-5
+     - A write resent after its home was fenced gets two outcomes: accepted
+       and ended as an unanswered entry, or a routing error.
+     - minor
+     - A resend holding an entry reserved by its grant is accepted and ends
+       as an unanswered entry. One holding only a slot fails the routing
+       check and is a routing error.
+     - ``r6_5``
+   * - R6-6
+     - Whether a write that arrives while its predecessor is pending is held
+       or gets an order retry depends on cycles the ports do not show.
+     - minor
+     - Either outcome is correct. The write is never accepted before its
+       predecessor's flit was transferred, unless no write of its source is
+       outstanding, and holds its lane at most 16 cycles.
+     - ``r4_6``
+   * - R6-7
+     - Two peers' ordered writes to two lines of different slices reach the
+       sequencers crosswise, and each write that waits for its number holds a
+       round that the other's predecessor waits for.
+     - minor, hang
+     - A peer's requests reach the sequencers of both slices in the order
+       they leave the link's request FIFO, because each takes its stamp in
+       the cycle after it gets its home entry. With that order no cycle
+       forms.
+     - no test. The unpacker steers one request at a time from a single
+       request queue, and allocation reaches the sequencer in the next cycle
+       in both slices.
+   * - R6-8
+     - A repeated or stale stamp (distance 255) can be read as not being a
+       routing error in the error log text.
+     - minor
+     - The text names distance 32 or more, repeated and stale stamps
+       included.
+     - ``r5_5``
+   * - R6-9
+     - The microarchitecture described the source's flag as "left for the
+       link" while the specification ends pending at the flit transfer or
+       when nothing is outstanding.
+     - minor
+     - The flag is described as the pending flag.
+     - document only

@@ -754,7 +754,9 @@ keeps one entry per line active toward the home. At most one eviction of a line
 exists at a time, because the line's record stays in the victim buffer until
 its eviction ends. Requests from different peers that arrive within a few
 cycles of each other may reach the sequencer in either order, and the order
-they take is free.
+they take is free. The requests of one peer reach the sequencers of both
+slices in the order they leave the link's request FIFO, because each takes its
+stamp in the cycle after it gets its home entry.
 
 Retry and credit grant on die
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -786,7 +788,9 @@ response to the die, and no source of the response channel waits longer than
 one turn of the others while a lane has a credit.
 
 An agent that holds a retried request for a home and slice sends no other
-request for that home and slice until its CREDIT_GRANT arrives. A second
+new request for that home and slice until its CREDIT_GRANT arrives. The rule
+holds back new requests only: a resend that answers a CREDIT_GRANT, with
+``ordered`` 0 or 1, is sent whatever retried requests the agent holds. A second
 request sent before the first RETRY arrived can still be retried, so an agent
 may hold more than one retried request for a home and slice. The bridge holds
 64 records per home and grants them in arrival order. A requester that finds
@@ -798,7 +802,7 @@ slice and alternating between the slices. A retry never stalls the request
 pipeline.
 
 Every retried request is granted within a bound counted in CREDIT_GRANTs of
-its home. Let k be the number of retried requests that its agent holds for its
+its home with ``ordered`` 0, the only grants that this paragraph counts. Let k be the number of retried requests that its agent holds for its
 home and slice just after its RETRY, this one included. Then the k-th
 CREDIT_GRANT to that agent, home and slice after the RETRY is at the latest the
 (64 + 128k)-th CREDIT_GRANT of the home after the RETRY. The bound counts
@@ -949,6 +953,13 @@ fenced first, thus stops being pending when it and the earlier writes of its
 source have completed, so the later stamps of its source are not held without
 end.
 
+Acceptance and the end of pending are not seen at the ports. A write that
+reaches the bridge while its predecessor is pending may therefore be held and
+accepted or get an order retry, and either outcome is correct. It is never
+accepted before the flit of its predecessor has been transferred, unless no
+write of its source is outstanding, and it never holds its lane longer than
+16 cycles.
+
 A RETRY carries the request's ``ord_src`` and ``ord_seq`` in either case.
 After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
 the reserved slot makes sure it is accepted. While the write at the expected
@@ -974,10 +985,14 @@ entry in its slice toward its home when a new request for that home would be
 given one in that cycle, that is when an entry is free under the rules of
 retry and credit grant on die and no retried request of that home waits. The
 resend with ``granted`` 1 is then accepted. Otherwise the grant reserves the
-slot only, and the resend is taken like a new write at distance 0: accepted if
-an entry is free for it by then, else given an entry retry that keeps the
-slot, so the write joins the retried requests of its home in arrival order and
-is counted in their grant bound. An order grant thus never takes an entry
+slot only, and the resend is checked like a new write at distance 0 that
+already holds a slot: it fails the routing check if its home has been fenced
+meanwhile, is accepted if an entry is free for it, and is otherwise given an
+entry retry that keeps the slot, so the write joins the retried requests of
+its home in arrival order and is counted in their grant bound. Such a resend
+is not a protocol error although it carries ``granted`` 1, and it never takes
+an entry reserved by a CREDIT_GRANT with ``ordered`` 0 for its agent, home and
+slice, which stays with the request it was granted to. An order grant thus never takes an entry
 ahead of a retried request of its home, and a write is never kept waiting for
 the home's records to empty.
 When an accepted request advances the expected stamp to a recorded one, its
@@ -1121,7 +1136,7 @@ Request channel out of credits               Responses, snoop answers and beats 
                                              header slots of data flits. Only the requests wait.
 Retries competing for a requester entry      Retried requesters of one home are granted in arrival order while they fit the 64
                                              records, and in turn past them, each within the bound of "Retry and credit grant
-                                             on die". A granted resend is always accepted.
+                                             on die". A resend on a grant that reserved an entry is always accepted.
 Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
                                              peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
                                              and weights"). A peer's own requests are taken in link order.
@@ -1318,7 +1333,7 @@ link p out                                No flit is sent. ``link_tx_valid_o[p]`
 link p in                                 Flits are ignored without protocol checks. Messages and beats of p received
                                           before the fence and not yet taken by a slice are dropped.
 new local request homed at p              It fails the routing check, as if its home were invalid: COMP ``RESP_ERR``,
-                                          ROUTE_ERRS and code 1. A resend that holds a reservation is accepted and
+                                          ROUTE_ERRS and code 1. A resend that holds an entry reservation is accepted and
                                           ends as a requester entry not yet answered.
 requester entry for home p, not yet       A read or WB_CLEAN ends with COMP ``RESP_ERR``. A write first gets its WR_GO
 answered                                  and the CD's beats on die as usual and then ends with COMP ``RESP_ERR``, and
@@ -1331,8 +1346,10 @@ snoop from p in progress                  The snoop to the CD still runs, and th
 request of p not yet in a home entry      Dropped.
 home entry serving p                      Its messages to p are dropped. A wait on p's ACK ends as if the ACK had come.
                                           A wait on p's write data ends the write: nothing goes to the HN and the record
-                                          is not changed. Whatever the entry has already started with the HN is
-                                          completed on die as usual.
+                                          is not changed. An ordered write of p that has not yet gone to the HN ends the
+                                          same way, with or without its data, so no write of p waits for a number that
+                                          will not come. Whatever the entry has already started with the HN is completed
+                                          on die as usual.
 snoop answer awaited from p               Taken as SNP_RESP state I without data, or as state I with dirty poisoned
                                           data when the record names p as owner. An owner's answer that is incomplete
                                           at the fence, because its SNP_RESP or one of the beats it announced is
@@ -1555,12 +1572,14 @@ the admission check (see "Retry and credit grant on die"). Of requests that arri
 the same cycle, the one on the lowest lane is taken first, so of two routing
 errors that arrive together the one on the lower lane is logged. Of ordered
 writes and fences, only two kinds are routing errors: a write that fails the
-routing check (a write to a fenced home included), taken when the commit
-buffer accepts it, and a request whose stamp is 32 or more ahead of the
-expected one, taken when the buffer answers it; both are taken ahead of the
+routing check (a write to a fenced home included, unless it holds an entry
+reserved by its grant), taken when the commit buffer accepts it, and a request
+at distance 32 or more from the expected stamp (repeated and stale stamps
+included), taken when the buffer answers it; both are taken ahead of the
 requests of the other lanes. An ordered write or FENCE that ends with COMP
 ``RESP_ERR`` for any other reason (an error COMP from the HN, a home fenced
-after the write was accepted, a FENCE after a failed write) is not a routing
+after the write was accepted or after its grant reserved an entry, a FENCE
+after a failed write) is not a routing
 error: ``ROUTE_ERRS`` does not count it and the log does not take it.
 
 ==== ============= ========================================================================================================

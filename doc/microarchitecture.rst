@@ -132,8 +132,8 @@ The commit buffer has a requester part (``acb_icb``) inside the on-die port
 and a home part (``acb_icb_home``) shared by the home trackers of both slices.
 
 The requester part keeps per source the expected stamp, a reserved slot, the
-count and home of its outstanding writes, whether its last accepted write has
-left for the link and for how many cycles it has waited (counting to 16), and
+count and home of its outstanding writes, whether its last accepted write is
+still pending and for how many cycles it has waited (counting to 16), and
 its link numbers per home. A write behind a pending predecessor holds its lane
 while that count is below 16 and then gets an order retry. The predecessor
 stops being pending when a link reports it transferred or when the source's
