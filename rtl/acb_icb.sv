@@ -92,6 +92,7 @@ module acb_icb
   logic       [  SOURCES-1:0][    OUT_W-1:0]                outstanding_q;
   logic       [  SOURCES-1:0][   PEER_W-1:0]                home_q;
   logic       [  SOURCES-1:0]                               unsent_q;
+  logic       [  SOURCES-1:0]                               pending;
   logic       [  SOURCES-1:0][SEND_WAIT_W-1:0]              unsent_age_q;
   logic       [  SOURCES-1:0]                               listed_q;
   logic       [  SOURCES-1:0][   SLOT_W-1:0]                first_q;
@@ -217,6 +218,12 @@ module acb_icb
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  // A write to a fenced home completes without entering the link, so its successor must stop
+  // waiting once nothing of the source is outstanding.
+  for (genvar s = 0; s < SOURCES; s++) begin : g_pending
+    assign pending[s] = unsent_q[s] && (outstanding_q[s] != '0);
+  end
+
   // request decision
   assign src          = req_src_i;
   assign distance     = req_seq_i - expect_q[src];
@@ -225,9 +232,9 @@ module acb_icb
   assign use_reserved = reserved_q[src] && req_granted_i;
   assign other_home   = (outstanding_q[src] != '0) && (home_q[src] != req_peer_i);
 
-  // A write behind a predecessor that has not left for the link holds its lane for at most
-  // SEND_WAIT cycles and is then retried, so the lane never waits on a link out of credits.
-  assign send_late    = unsent_q[src] && (32'(unsent_age_q[src]) == SEND_WAIT);
+  // A write behind a pending predecessor holds its lane for at most SEND_WAIT cycles and is
+  // then retried, so the lane never waits on a link out of credits.
+  assign send_late    = pending[src] && (32'(unsent_age_q[src]) == SEND_WAIT);
 
   // An order grant takes the slot pool first, so a request that needs a new slot in that
   // cycle holds for a cycle instead of being retried.
@@ -262,7 +269,7 @@ module acb_icb
         req_order_retry_o = 1'b1;
       end else if (send_late) begin
         req_order_retry_o = 1'b1;
-      end else if (unsent_q[src]) begin
+      end else if (pending[src]) begin
         req_hold_o = 1'b1;
       end else if (!req_entry_ok_i) begin
         req_entry_retry_o = 1'b1;
@@ -304,7 +311,7 @@ module acb_icb
       end else begin
         for (int unsigned p = 0; p < NP; p++) begin
           if (32'(peer) == p) begin
-            allowed = slot_can[p] && can_alloc_i[slice][p] && !unsent_q[s]
+            allowed = slot_can[p] && can_alloc_i[slice][p] && !pending[s]
                    && ((outstanding_q[s] == '0) || (home_q[s] == peer));
           end
         end
@@ -367,7 +374,7 @@ module acb_icb
       end
 
       for (int unsigned s = 0; s < SOURCES; s++) begin
-        if (unsent_q[s] && (32'(unsent_age_q[s]) != SEND_WAIT)) begin
+        if (pending[s] && (32'(unsent_age_q[s]) != SEND_WAIT)) begin
           unsent_age_q[s] <= unsent_age_q[s] + 1'b1;
         end
       end
@@ -610,7 +617,7 @@ module acb_icb
               release_go |-> listed_q[release_src] && first_q[release_src] == release_slot)
   `ACB_ASSERT(outstanding_within_window, req_accept_o |-> 32'(outstanding_q[src]) < WINDOW)
   `ACB_ASSERT(reserved_write_after_send,
-              req_valid_i && (distance == '0) && use_reserved && req_write |-> !unsent_q[src])
+              req_valid_i && (distance == '0) && use_reserved && req_write |-> !pending[src])
 `endif
 
 endmodule

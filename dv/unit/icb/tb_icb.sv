@@ -198,16 +198,23 @@ module tb_icb;
   int unsigned home_waits;
   int unsigned slot_waits;
   int unsigned send_waits;
+  int unsigned unsent_ends;
   int unsigned accepted_at    [SOURCES];
 
   // completions and link sends pending in the trackers
   int unsigned comp_due       [int];
   int unsigned comp_source    [int];
   int unsigned comp_stamp     [int];
+  logic        comp_fail      [int];
   int unsigned sent_due       [SOURCES];
 
   function automatic logic source_done(int s);
     return released[s] == PER_SOURCE;
+  endfunction
+
+  // the previous write holds later ones back until it enters the link or nothing is outstanding
+  function automatic logic pending(int s);
+    return unsent[s] && open_writes[s] != 0;
   endfunction
 
   // stamps sent and not yet completed to the source
@@ -335,7 +342,7 @@ module tb_icb;
               && open_writes[s] != 0 && open_home[s] != items[s][stamp].peer) begin
             home_waits++;
           end else if (distance == 0 && !items[s][stamp].fence && !items[s][stamp].error
-                       && unsent[s] && (cycle - accepted_at[s] >= 16)) begin
+                       && pending(s) && (cycle - accepted_at[s] >= 16)) begin
             send_waits++;
           end else if (distance == 0) begin
             slot_waits++;
@@ -367,8 +374,11 @@ module tb_icb;
              open_home[s]
              ));
       end
-      if (unsent[s]) begin
+      if (pending(s)) begin
         fail($sformatf("source %0d stamp %0d: accepted before its predecessor left", s, stamp));
+      end
+      if (unsent[s]) begin
+        unsent_ends++;
       end
       if (int'(req_number) != (number[s][item.peer] & 255)) begin
         fail($sformatf(
@@ -386,6 +396,15 @@ module tb_icb;
       accepted_at[s] = cycle;
       sent_due[s] = cycle + 1 + (($urandom % 8 == 0) ? $urandom % 40 : $urandom % 8);
       comp_due[int'(req_slot)] = cycle + 4 + $urandom % 40;
+      comp_fail[int'(req_slot)] = 1'b0;
+      // A write to a home fenced before it leaves never enters the link and ends with an error.
+      // Any other write completes only after it has entered the link.
+      if ($urandom % 12 == 0) begin
+        sent_due[s] = '1;
+        comp_fail[int'(req_slot)] = 1'b1;
+      end else if (comp_due[int'(req_slot)] <= sent_due[s]) begin
+        comp_due[int'(req_slot)] = sent_due[s] + 1;
+      end
       comp_source[int'(req_slot)] = s;
       comp_stamp[int'(req_slot)] = stamp;
     end
@@ -463,7 +482,7 @@ module tb_icb;
         if (grant_write && (int'(grant_peer) != item.peer || grant_slice != item.slice)) begin
           fail($sformatf("order grant for source %0d stamp %0d: wrong home or slice", s, stamp));
         end
-        if (grant_write && unsent[s]) begin
+        if (grant_write && pending(s)) begin
           fail($sformatf("order grant for source %0d stamp %0d before its predecessor left", s, stamp));
         end
         if (grant_write && open_writes[s] != 0 && open_home[s] != item.peer) begin
@@ -499,7 +518,7 @@ module tb_icb;
         slot  = ready[$urandom%ready.size()];
         s     = comp_source[slot];
         stamp = comp_stamp[slot];
-        error = ($urandom % 10 == 0);
+        error = comp_fail[slot] || ($urandom % 10 == 0);
         comp_valid <= 1'b1;
         comp_slot  <= SLOT_W'(slot);
         comp_error <= error;
@@ -507,6 +526,7 @@ module tb_icb;
         items[s][stamp].failed = error;
         open_writes[s]--;
         comp_due.delete(slot);
+        comp_fail.delete(slot);
       end
 
       sent_valid <= '0;
@@ -705,8 +725,10 @@ module tb_icb;
              grants, stale_count, release_count, slot_waits);
     $display("icb: %0d writes released to the HN in number order", home_count);
     $display("icb: %0d writes retried behind a predecessor that had not left", send_waits);
+    $display("icb: %0d writes accepted after a predecessor that never left had completed",
+             unsent_ends);
     if (order_retries == 0 || entry_retries == 0 || grants == 0 || stale_count == 0
-        || home_waits == 0 || slot_waits == 0 || send_waits == 0) begin
+        || home_waits == 0 || slot_waits == 0 || send_waits == 0 || unsent_ends == 0) begin
       fail("a case was never reached");
     end
     if (u_icb.listed_q != '0 || u_icb.reserved_q != '0) begin
