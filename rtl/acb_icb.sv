@@ -4,7 +4,8 @@ module acb_icb
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned DEPTH = 128,
     localparam int unsigned NP = NUM_SOCKETS - 1,
-    localparam int unsigned SLOT_W = $clog2(DEPTH)
+    localparam int unsigned SLOT_W = $clog2(DEPTH),
+    localparam int unsigned SOURCES = 1 << ORD_SRC_W
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the async reset
@@ -32,7 +33,7 @@ module acb_icb
     output logic [   SLOT_W-1:0] req_slot_o,
     output logic [ORD_SEQ_W-1:0] req_number_o,
 
-    // order grants, the port reserving the requester entry of a write
+    // order grants, and the sources whose reservation holds a slot only
     input  logic [NUM_SLICES-1:0][NP-1:0] can_alloc_i,
     input  logic                          grant_room_i,
     output logic                          grant_valid_o,
@@ -42,6 +43,8 @@ module acb_icb
     output logic [ ORD_SEQ_W-1:0]         grant_seq_o,
     output logic [    PEER_W-1:0]         grant_peer_o,
     output logic                          grant_slice_o,
+    output logic                          grant_entry_o,
+    output logic [   SOURCES-1:0]         slot_only_o,
 
     // completions of ordered writes from the requester trackers
     input logic              comp_valid_i,
@@ -70,7 +73,6 @@ module acb_icb
 
   `include "acb_assert.svh"
 
-  localparam int unsigned SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned WINDOW = 32;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned CLASSES = NP + 1;
@@ -89,6 +91,7 @@ module acb_icb
   logic       [  SOURCES-1:0][  AGENT_W-1:0]                agent_q;
   logic       [  SOURCES-1:0]                               reserved_q;
   logic       [  SOURCES-1:0][   SLOT_W-1:0]                reserved_slot_q;
+  logic       [  SOURCES-1:0]                               slot_only_q;
   logic       [  SOURCES-1:0][    OUT_W-1:0]                outstanding_q;
   logic       [  SOURCES-1:0][   PEER_W-1:0]                home_q;
   logic       [  SOURCES-1:0]                               unsent_q;
@@ -147,6 +150,7 @@ module acb_icb
 
   // order grants
   logic       [  SOURCES-1:0]                               grant_candidate;
+  logic       [  SOURCES-1:0]                               grant_entry;
   logic       [ORD_SRC_W-1:0]                               grant_src;
   logic       [ WINDOW_W-1:0]                               grant_index;
   logic       [          1:0]                               grant_kind;
@@ -253,10 +257,12 @@ module acb_icb
       end else if (distance != '0) begin
         req_order_retry_o = 1'b1;
       end else if (use_reserved) begin
-        if (req_write && !req_entry_ok_i) begin
-          req_hold_o = 1'b1;
-        end else begin
+        if (!req_write || req_entry_ok_i) begin
           req_accept_o = 1'b1;
+        end else if (slot_only_q[src]) begin
+          req_entry_retry_o = 1'b1;
+        end else begin
+          req_hold_o = 1'b1;
         end
       end else if (!slot_can[req_class]) begin
         req_order_retry_o = 1'b1;
@@ -301,22 +307,26 @@ module acb_icb
       logic [         1:0] kind;
       logic                slice;
       logic                allowed;
+      logic                entry;
       index   = expect_q[s][WINDOW_W-1:0];
       peer    = record_peer_q[s][index];
       kind    = record_kind_q[s][index];
       slice   = kind[1];
       allowed = 1'b0;
+      entry   = 1'b0;
       if (kind[0]) begin
         allowed = slot_can[NP];
       end else begin
         for (int unsigned p = 0; p < NP; p++) begin
           if (32'(peer) == p) begin
-            allowed = slot_can[p] && can_alloc_i[slice][p] && !pending[s]
+            allowed = slot_can[p] && !pending[s]
                    && ((outstanding_q[s] == '0) || (home_q[s] == peer));
+            entry   = can_alloc_i[slice][p];
           end
         end
       end
       grant_candidate[s] = record_q[s][index] && !reserved_q[s] && allowed && grant_room_i;
+      grant_entry[s]     = entry;
     end
   end
 
@@ -343,6 +353,8 @@ module acb_icb
   assign grant_seq_o = expect_q[grant_src];
   assign grant_peer_o = record_peer_q[grant_src][grant_index];
   assign grant_slice_o = grant_write_o && grant_kind[1];
+  assign grant_entry_o = grant_write_o && grant_entry[grant_src];
+  assign slot_only_o = slot_only_q;
 
   // one slot taken per cycle
   always_comb begin
@@ -360,6 +372,7 @@ module acb_icb
     if (!rst_ni) begin
       expect_q      <= '0;
       reserved_q    <= '0;
+      slot_only_q   <= '0;
       outstanding_q <= '0;
       unsent_q      <= '0;
       unsent_age_q  <= '0;
@@ -390,7 +403,8 @@ module acb_icb
       end
 
       if (grant_valid_o) begin
-        reserved_q[grant_src] <= 1'b1;
+        reserved_q[grant_src]            <= 1'b1;
+        slot_only_q[grant_src]           <= grant_write_o && !grant_entry_o;
         record_q[grant_src][grant_index] <= 1'b0;
       end
 
@@ -399,12 +413,14 @@ module acb_icb
       end
 
       if (req_entry_retry_o) begin
-        reserved_q[src] <= 1'b1;
+        reserved_q[src]  <= 1'b1;
+        slot_only_q[src] <= 1'b0;
       end
 
       if (req_accept_o) begin
-        expect_q[src]   <= expect_q[src] + 1'b1;
-        reserved_q[src] <= 1'b0;
+        expect_q[src]    <= expect_q[src] + 1'b1;
+        reserved_q[src]  <= 1'b0;
+        slot_only_q[src] <= 1'b0;
         if (req_write) begin
           unsent_q[src]     <= 1'b1;
           unsent_age_q[src] <= '0;
@@ -443,7 +459,7 @@ module acb_icb
     if (grant_valid_o) begin
       reserved_slot_q[grant_src] <= new_slot;
     end
-    if (req_entry_retry_o) begin
+    if (req_entry_retry_o && take_slot) begin
       reserved_slot_q[src] <= new_slot;
     end
     if (record_push) begin
@@ -470,12 +486,15 @@ module acb_icb
 
   // slots
   always_ff @(posedge clk_i) begin
+    // A reserved slot keeps the class it was taken for, even if the write then fails routing.
+    if (alloc_valid) begin
+      slot_class_q[new_slot] <= alloc_class;
+    end
     if (req_accept_o) begin
       slot_src_q[accept_slot]   <= src;
       slot_seq_q[accept_slot]   <= req_seq_i;
       slot_txn_q[accept_slot]   <= req_txn_i;
       slot_agent_q[accept_slot] <= req_agent_i;
-      slot_class_q[accept_slot] <= req_class;
       slot_fence_q[accept_slot] <= req_fence_i;
       slot_route_q[accept_slot] <= req_error_i;
     end
@@ -618,6 +637,7 @@ module acb_icb
   `ACB_ASSERT(outstanding_within_window, req_accept_o |-> 32'(outstanding_q[src]) < WINDOW)
   `ACB_ASSERT(reserved_write_after_send,
               req_valid_i && (distance == '0) && use_reserved && req_write |-> !pending[src])
+  `ACB_ASSERT(slot_only_is_reserved, (slot_only_q & ~reserved_q) == '0)
 `endif
 
 endmodule

@@ -110,6 +110,7 @@ module acb_odp
   localparam int unsigned RELEASE_SOURCE = RSP_SRC + 2 * NP + 1;
   localparam int unsigned ICB_DEPTH = 128;
   localparam int unsigned SLOT_W = $clog2(ICB_DEPTH);
+  localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
   localparam int unsigned DAT_FREE_W = $clog2(2 * NUM_SLICES + 1);
@@ -132,6 +133,7 @@ module acb_odp
   logic      [         NP-1:0]                                 home_fenced;
   logic      [         NP-1:0]                                 use_reservation;
   logic      [         NP-1:0]                                 may_alloc;
+  logic      [         NP-1:0]                                 entry_granted;
   logic      [         NP-1:0]                                 want_forward;
   logic      [         NP-1:0]                                 want_retry;
   logic      [         NP-1:0]                                 forward;
@@ -188,6 +190,8 @@ module acb_odp
   logic      [     PEER_W-1:0]                                 ord_grant_peer;
   logic                                                        ord_grant_slice;
   logic      [ NUM_SLICES-1:0]                                 ord_grant_alloc;
+  logic                                                        ord_grant_entry;
+  logic      [ORD_SOURCES-1:0]                                 ord_slot_only;
   acb_msg_t                                                    ord_grant_msg;
   logic                                                        ord_grant_full;
   logic                                                        ord_grant_empty;
@@ -488,12 +492,16 @@ module acb_odp
     assign check_class[l] = CLASS_W'(check_peer[l]);
     assign check_slice[l] = slice_of(check_msg[l].addr);
 
+    // An ordered resend whose order grant reserved no entry is admitted like a new request.
+    assign entry_granted[l] = check_msg[l].granted
+                           && !(check_ordered[l] && ord_slot_only[check_msg[l].ord_src]);
+
     always_comb begin
       use_reservation[l] = 1'b0;
       may_alloc[l]       = 1'b0;
       for (int unsigned p = 0; p < NP; p++) begin
         if (check_class[l] == CLASS_W'(p)) begin
-          use_reservation[l] = check_msg[l].granted && reserved_any[check_slice[l]][p];
+          use_reservation[l] = entry_granted[l] && reserved_any[check_slice[l]][p];
           may_alloc[l]       = can_alloc[check_slice[l]][p] && record_empty[p];
         end
       end
@@ -654,7 +662,8 @@ module acb_odp
     end
 
     // quota, with order grants first and credit grants next
-    assign ord_grant_alloc[s] = ord_grant_valid && ord_grant_write && (ord_grant_slice == s[0]);
+    assign ord_grant_alloc[s] = ord_grant_valid && ord_grant_write && ord_grant_entry
+                             && (ord_grant_slice == s[0]);
 
     always_comb begin
       if (ord_grant_alloc[s]) begin
@@ -927,6 +936,8 @@ module acb_odp
       .grant_seq_o      (ord_grant_seq),
       .grant_peer_o     (ord_grant_peer),
       .grant_slice_o    (ord_grant_slice),
+      .grant_entry_o    (ord_grant_entry),
+      .slot_only_o      (ord_slot_only),
       .comp_valid_i     (icb_comp_valid),
       .comp_slot_i      (icb_comp_slot),
       .comp_error_i     (icb_comp_error),
@@ -1276,7 +1287,7 @@ module acb_odp
 
   for (genvar l = 0; l < NP; l++) begin : g_lane_req_checks
     `ACB_ASSERT(granted_has_reservation,
-                check_valid[l] && !check_error[l] && check_msg[l].granted
+                check_valid[l] && !check_error[l] && entry_granted[l]
                 && !(check_ordered[l] && (check_msg[l].opcode == OP_FENCE)) |-> use_reservation[l])
     `ACB_ASSERT(one_outcome, $onehot0({forward[l], retry[l], reject[l]}))
     `ACB_ASSERT(reserved_forward_bound, 32'(reserved_wait_q[l]) < NP)

@@ -6,6 +6,7 @@ module tb_icb;
   localparam int unsigned DEPTH = 128;
   localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned WINDOW = 32;
+  localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned SOURCES = 6;
   localparam int unsigned PER_SOURCE = 300;
   localparam int unsigned WATCHDOG_CYCLES = 5000;
@@ -30,6 +31,7 @@ module tb_icb;
     int unsigned txn;
     item_state_e state;
     logic        granted;
+    logic        entry;
     int unsigned due;
     int unsigned slot;
     logic        failed;
@@ -65,6 +67,8 @@ module tb_icb;
   logic     [ ORD_SEQ_W-1:0]                grant_seq;
   logic     [    PEER_W-1:0]                grant_peer;
   logic                                     grant_slice;
+  logic                                     grant_entry;
+  logic     [   ORD_SOURCES-1:0]            slot_only;
   logic                                     comp_valid;
   logic     [    SLOT_W-1:0]                comp_slot;
   logic                                     comp_error;
@@ -112,6 +116,8 @@ module tb_icb;
       .grant_seq_o      (grant_seq),
       .grant_peer_o     (grant_peer),
       .grant_slice_o    (grant_slice),
+      .grant_entry_o    (grant_entry),
+      .slot_only_o      (slot_only),
       .comp_valid_i     (comp_valid),
       .comp_slot_i      (comp_slot),
       .comp_error_i     (comp_error),
@@ -199,6 +205,9 @@ module tb_icb;
   int unsigned slot_waits;
   int unsigned send_waits;
   int unsigned unsent_ends;
+  int unsigned bare_grants;
+  int unsigned bare_accepts;
+  int unsigned bare_retries;
   int unsigned accepted_at    [SOURCES];
 
   // completions and link sends pending in the trackers
@@ -252,6 +261,7 @@ module tb_icb;
           item.txn            = ++next_txn % (1 << TXN_W);
           item.state          = ST_ISSUED;
           item.granted        = 1'b0;
+          item.entry          = 1'b0;
           item.due            = cycle + $urandom % 6;
           item.failed         = 1'b0;
           items[s][issued[s]] = item;
@@ -290,7 +300,7 @@ module tb_icb;
         req_seq      <= ORD_SEQ_W'(item.stamp);
         req_txn      <= TXN_W'(item.txn);
         req_granted  <= item.granted;
-        req_entry_ok <= item.granted || ($urandom % 4 != 0);
+        req_entry_ok <= (item.granted && item.entry) || ($urandom % 4 != 0);
       end else if (expected[0] > 2 && issued[0] < PER_SOURCE && $urandom % 50 == 0) begin
         // a repeated stamp from the die
         pick_stale  = 1'b1;
@@ -330,8 +340,24 @@ module tb_icb;
           fail($sformatf("source %0d stamp %0d refused as stale", s, stamp));
         end else if (distance != 0 && !req_order_retry) begin
           fail($sformatf("source %0d stamp %0d at distance %0d not retried", s, stamp, distance));
-        end else if (items[s][stamp].granted && (req_order_retry || req_entry_retry)) begin
+        end else if (items[s][stamp].granted && (req_order_retry
+                     || (req_entry_retry && (items[s][stamp].entry || req_entry_ok)))) begin
           fail($sformatf("source %0d stamp %0d retried after its grant", s, stamp));
+        end else if (items[s][stamp].granted && !items[s][stamp].entry && !req_entry_ok
+                     && !req_entry_retry) begin
+          fail($sformatf("source %0d stamp %0d: resend without an entry not entry-retried", s,
+                         stamp));
+        end
+        if (items[s][stamp].granted && !items[s][stamp].entry) begin
+          if (req_accept) begin
+            bare_accepts++;
+          end else if (req_entry_retry) begin
+            bare_retries++;
+          end
+        end
+        if (req_accept && items[s][stamp].granted && items[s][stamp].slot != int'(req_slot)) begin
+          fail($sformatf("source %0d stamp %0d: accepted in slot %0d, reserved %0d", s, stamp,
+                         req_slot, items[s][stamp].slot));
         end
         if (req_accept) begin
           accept(s, stamp);
@@ -351,8 +377,13 @@ module tb_icb;
           if (distance != 0 || items[s][stamp].fence || items[s][stamp].error) begin
             fail($sformatf("source %0d stamp %0d: entry retry out of place", s, stamp));
           end
+          if (items[s][stamp].granted && items[s][stamp].slot != int'(req_slot)) begin
+            fail($sformatf("source %0d stamp %0d: entry retry gave up slot %0d", s, stamp,
+                           items[s][stamp].slot));
+          end
           items[s][stamp].state = ST_ENTRY_WAIT;
           items[s][stamp].due   = cycle + 5 + $urandom % 20;
+          items[s][stamp].slot  = int'(req_slot);
           entry_retries++;
         end
       end
@@ -452,6 +483,7 @@ module tb_icb;
           if (items[s][stamps[i]].state == ST_ENTRY_WAIT && items[s][stamps[i]].due <= cycle) begin
             items[s][stamps[i]].state   = ST_RESEND;
             items[s][stamps[i]].granted = 1'b1;
+            items[s][stamps[i]].entry   = 1'b1;
           end
         end
       end
@@ -489,9 +521,18 @@ module tb_icb;
           fail($sformatf(
                "order grant for source %0d stamp %0d while another home has writes", s, stamp));
         end
+        if (grant_entry != (grant_write && can_alloc[grant_slice][grant_peer])) begin
+          fail($sformatf("order grant for source %0d stamp %0d: entry %0b", s, stamp,
+                         grant_entry));
+        end
+        if (grant_write && !grant_entry) begin
+          bare_grants++;
+        end
         items[s][stamp].state   = ST_RESEND;
         items[s][stamp].granted = 1'b1;
+        items[s][stamp].entry   = grant_entry || !grant_write;
         items[s][stamp].due     = cycle + 1 + $urandom % 4;
+        items[s][stamp].slot    = int'(u_icb.new_slot);
       end
     end
   end
@@ -727,11 +768,15 @@ module tb_icb;
     $display("icb: %0d writes retried behind a predecessor that had not left", send_waits);
     $display("icb: %0d writes accepted after a predecessor that never left had completed",
              unsent_ends);
+    $display("icb: %0d order grants without an entry, then %0d accepted and %0d entry-retried",
+             bare_grants, bare_accepts, bare_retries);
     if (order_retries == 0 || entry_retries == 0 || grants == 0 || stale_count == 0
-        || home_waits == 0 || slot_waits == 0 || send_waits == 0 || unsent_ends == 0) begin
+        || home_waits == 0 || slot_waits == 0 || send_waits == 0 || unsent_ends == 0
+        || bare_grants == 0 || bare_accepts == 0 || bare_retries == 0) begin
       fail("a case was never reached");
     end
-    if (u_icb.listed_q != '0 || u_icb.reserved_q != '0) begin
+    if (u_icb.listed_q != '0 || u_icb.reserved_q != '0 || slot_only != '0
+        || u_icb.slot_used != '0) begin
       fail("commit buffer not empty after the drain");
     end
     if (errors == 0) begin
