@@ -195,6 +195,7 @@ module tb_icb;
   int unsigned next_txn;
   logic        issue_on;
   logic        slow_release;
+  logic        directed;
   int unsigned accepted_count;
   int unsigned order_retries;
   int unsigned entry_retries;
@@ -239,7 +240,7 @@ module tb_icb;
   always @(negedge clk) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
-    end else begin
+    end else if (!directed) begin
       int candidates[$];
       candidates.delete();
 
@@ -323,7 +324,7 @@ module tb_icb;
   // Answers are combinational, so they are sampled shortly before the rising edge.
   always @(negedge clk) begin
     #3;
-    if (rst_n && req_valid) begin
+    if (rst_n && req_valid && !directed) begin
       int s;
       int stamp;
       s = int'(req_src);
@@ -469,7 +470,7 @@ module tb_icb;
 
   // order grants and the port's ordinary grants
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !directed) begin
       grant_room <= ($urandom % 5 != 0);
       for (int c = 0; c < NUM_SLICES; c++) begin
         for (int p = 0; p < NP; p++) begin
@@ -492,7 +493,7 @@ module tb_icb;
 
   always @(negedge clk) begin
     #3;
-    if (rst_n && grant_valid) begin
+    if (rst_n && grant_valid && !directed) begin
       int s;
       int stamp;
       s = int'(grant_src);
@@ -542,7 +543,7 @@ module tb_icb;
     if (!rst_n) begin
       comp_valid <= 1'b0;
       sent_valid <= '0;
-    end else begin
+    end else if (!directed) begin
       int ready[$];
       ready.delete();
       comp_valid <= 1'b0;
@@ -592,7 +593,7 @@ module tb_icb;
   // completions returned to the sources
   always @(negedge clk) begin
     #3;
-    if (rst_n && rel_valid && rel_ready) begin
+    if (rst_n && rel_valid && rel_ready && !directed) begin
       int s;
       int stamp;
       s = int'(rel_msg.ord_src);
@@ -718,8 +719,249 @@ module tb_icb;
     end
   end
 
+
+  // directed cases, run after the random traffic has drained
+  typedef enum int {
+    ANS_ACCEPT,
+    ANS_ORDER_RETRY,
+    ANS_ENTRY_RETRY,
+    ANS_STALE,
+    ANS_HOLD
+  } answer_e;
+
+  typedef struct {
+    int unsigned src;
+    int unsigned seq;
+    logic        write;
+    int unsigned peer;
+    logic        slice;
+    logic        entry;
+  } grant_t;
+
+  grant_t      seen_grants  [$];
+  int unsigned seen_releases[$];
+  logic        seen_errors  [$];
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && directed) begin
+      if (grant_valid) begin
+        seen_grants.push_back('{int'(grant_src), int'(grant_seq), grant_write, int'(grant_peer),
+                               grant_slice, grant_entry});
+      end
+      if (rel_valid && rel_ready) begin
+        seen_releases.push_back(int'(rel_msg.ord_src) * 256 + int'(rel_msg.ord_seq));
+        seen_errors.push_back(rel_msg.resp == RESP_ERR);
+      end
+    end
+  end
+
+  // ends the cycle and clears the single-cycle inputs
+  task automatic tick(int cycles = 1);
+    repeat (cycles) begin
+      @(negedge clk);
+      req_valid  <= 1'b0;
+      comp_valid <= 1'b0;
+      sent_valid <= '0;
+    end
+  endtask
+
+  // an ordered write presented at admission this cycle, answered before the next edge
+  task automatic present(int s, int seq, int peer, logic slice, logic granted, logic entry_ok,
+                         logic error, output answer_e answer, output int slot);
+    req_valid    <= 1'b1;
+    req_fence    <= 1'b0;
+    req_error    <= error;
+    req_peer     <= PEER_W'(peer);
+    req_slice    <= slice;
+    req_agent    <= AGENT_W'(s + 10);
+    req_src      <= ORD_SRC_W'(s);
+    req_seq      <= ORD_SEQ_W'(seq);
+    req_txn      <= TXN_W'(s * 256 + seq);
+    req_granted  <= granted;
+    req_entry_ok <= entry_ok;
+    #3;
+    slot = int'(req_slot);
+    unique case (1'b1)
+      req_accept:      answer = ANS_ACCEPT;
+      req_order_retry: answer = ANS_ORDER_RETRY;
+      req_entry_retry: answer = ANS_ENTRY_RETRY;
+      req_stale:       answer = ANS_STALE;
+      default:         answer = ANS_HOLD;
+    endcase
+    tick();
+  endtask
+
+  // a lane keeps presenting a held write
+  task automatic offer(int s, int seq, int peer, logic slice, logic granted, logic entry_ok,
+                       answer_e expected, output int slot, input logic error = 1'b0);
+    answer_e answer;
+    int      held;
+    held = 0;
+    do begin
+      present(s, seq, peer, slice, granted, entry_ok, error, answer, slot);
+      held++;
+    end while (answer == ANS_HOLD && held < 40);
+    if (answer != expected) begin
+      fail($sformatf("directed: source %0d stamp %0d answered %s, expected %s", s, seq,
+                     answer.name(), expected.name()));
+    end
+  endtask
+
+  task automatic complete(int slot, logic error);
+    comp_valid <= 1'b1;
+    comp_slot  <= SLOT_W'(slot);
+    comp_error <= error;
+    tick();
+  endtask
+
+  task automatic report_sent(int s);
+    sent_valid[0] <= 1'b1;
+    sent_src[0]   <= ORD_SRC_W'(s);
+    tick();
+  endtask
+
+  // the next order grant, due within a few cycles
+  task automatic expect_grant(int s, int seq, int peer, logic slice, logic entry);
+    grant_t grant;
+    for (int wait_cycles = 0; wait_cycles < 8 && seen_grants.size() == 0; wait_cycles++) begin
+      tick();
+    end
+    if (seen_grants.size() == 0) begin
+      fail($sformatf("directed: no order grant for source %0d stamp %0d", s, seq));
+      return;
+    end
+    grant = seen_grants.pop_front();
+    if (grant.src != s || grant.seq != seq || !grant.write || grant.peer != peer
+        || grant.slice != slice || grant.entry != entry) begin
+      fail($sformatf(
+           "directed: order grant source %0d stamp %0d peer %0d slice %0b entry %0b",
+           grant.src,
+           grant.seq,
+           grant.peer,
+           grant.slice,
+           grant.entry
+           ));
+    end
+  endtask
+
+  task automatic expect_no_grant(int cycles);
+    tick(cycles);
+    if (seen_grants.size() != 0) begin
+      fail($sformatf("directed: order grant for source %0d stamp %0d too early",
+                     seen_grants[0].src, seen_grants[0].seq));
+      seen_grants.delete();
+    end
+  endtask
+
+  task automatic expect_releases(int s, int first, int count, logic error_first);
+    tick(10);
+    for (int k = 0; k < count; k++) begin
+      if (seen_releases.size() == 0) begin
+        fail($sformatf("directed: source %0d stamp %0d not completed", s, first + k));
+        return;
+      end
+      if (seen_releases[0] != s * 256 + first + k || seen_errors[0] != (error_first && k == 0))
+      begin
+        fail($sformatf("directed: completion %0d error %0b, expected source %0d stamp %0d",
+                       seen_releases[0], seen_errors[0], s, first + k));
+      end
+      void'(seen_releases.pop_front());
+      void'(seen_errors.pop_front());
+    end
+  endtask
+
+  task automatic run_directed();
+    int slot_first;
+    int slot_second;
+    int slot_kept;
+    directed = 1'b1;
+    tick();
+    grant_room <= 1'b1;
+    rel_ready  <= 1'b1;
+    can_alloc  <= '1;
+    tick();
+
+    // predecessor that never enters the link
+    offer(40, 0, 0, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    offer(40, 1, 0, 1'b0, 1'b0, 1'b1, ANS_ORDER_RETRY, slot_second);
+    expect_no_grant(60);
+    complete(slot_first, 1'b1);
+    expect_grant(40, 1, 0, 1'b0, 1'b1);
+    offer(40, 1, 0, 1'b0, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    complete(slot_second, 1'b0);
+    expect_releases(40, 0, 2, 1'b1);
+
+    // records that never drain, then an entry retry and a credit grant
+    can_alloc <= '0;
+    offer(41, 1, 1, 1'b1, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(41, 0, 1, 1'b1, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    expect_no_grant(4);
+    report_sent(41);
+    expect_grant(41, 1, 1, 1'b1, 1'b0);
+    if (slot_only != ORD_SOURCES'(1) << 41) begin
+      fail("directed: order grant without an entry not kept as such");
+    end
+    offer(41, 1, 1, 1'b1, 1'b1, 1'b0, ANS_ENTRY_RETRY, slot_kept);
+    if (slot_only != '0 || !u_icb.reserved_q[41]) begin
+      fail("directed: entry retry did not keep the slot alone");
+    end
+    expect_no_grant(30);
+    offer(41, 1, 1, 1'b1, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    if (slot_second != slot_kept) begin
+      fail($sformatf("directed: accepted in slot %0d, the entry retry kept %0d", slot_second,
+                     slot_kept));
+    end
+    report_sent(41);
+    complete(slot_first, 1'b0);
+    complete(slot_second, 1'b0);
+    expect_releases(41, 0, 2, 1'b0);
+
+    // entry free again by the resend
+    offer(42, 1, 2, 1'b0, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(42, 0, 2, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    report_sent(42);
+    expect_grant(42, 1, 2, 1'b0, 1'b0);
+    offer(42, 1, 2, 1'b0, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    report_sent(42);
+    complete(slot_first, 1'b0);
+    complete(slot_second, 1'b0);
+    expect_releases(42, 0, 2, 1'b0);
+
+    // home fenced before the resend
+    offer(43, 1, 0, 1'b1, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(43, 0, 0, 1'b1, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    report_sent(43);
+    expect_grant(43, 1, 0, 1'b1, 1'b0);
+    offer(43, 1, 0, 1'b1, 1'b1, 1'b0, ANS_ACCEPT, slot_second, 1'b1);
+    complete(slot_first, 1'b0);
+    tick(10);
+    if (seen_releases.size() != 2 || seen_errors[0] || !seen_errors[1]) begin
+      fail("directed: completions of the write to a fenced home");
+    end
+    seen_releases.delete();
+    seen_errors.delete();
+
+    // grant with an entry
+    can_alloc <= '1;
+    offer(44, 1, 1, 1'b0, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(44, 0, 1, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    report_sent(44);
+    expect_grant(44, 1, 1, 1'b0, 1'b1);
+    if (slot_only != '0) begin
+      fail("directed: order grant with an entry taken as slot only");
+    end
+    offer(44, 1, 1, 1'b0, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    report_sent(44);
+    complete(slot_first, 1'b0);
+    complete(slot_second, 1'b0);
+    expect_releases(44, 0, 2, 1'b0);
+    tick(5);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
+    directed     = 1'b0;
     issue_on     = 1'b0;
     slow_release = 1'b0;
     cycle        = 0;
@@ -759,6 +1001,7 @@ module tb_icb;
       @(negedge clk);
     end
     repeat (50) @(negedge clk);
+    run_directed();
 
     $display("icb: %0d accepted, %0d order retries (%0d for another home), %0d entry retries",
              accepted_count, order_retries, home_waits, entry_retries);
