@@ -332,6 +332,9 @@ module tb_odp;
     end
   endtask
 
+  // ordered writes run by hand instead of ending at once
+  logic ord_on;
+
   // reference routing
   logic        [  PAGE_W-1:0] ref_base  [ROUTE_RANGES];
   logic        [  PAGE_W-1:0] ref_limit [ROUTE_RANGES];
@@ -361,7 +364,7 @@ module tb_odp;
       home = ref_intlv[4'(msg.addr>>ref_shift)];
     end
     // ordered requests carry a stamp 128 away from the expected one, so they end at once
-    error = (home == OWN) || msg.ordered || (msg.opcode == OP_FENCE);
+    error = (home == OWN) || ((msg.ordered || (msg.opcode == OP_FENCE)) && !ord_on);
     if ((msg.opcode == OP_RD_DEVICE) || (msg.opcode == OP_WR_DEVICE)) begin
       error = error || !device;
     end else begin
@@ -411,6 +414,14 @@ module tb_odp;
   // retries past the record queue
   logic                         spill_seen        [NP];
   int unsigned                  spilled_grants;
+
+  // ordered writes of one source, run by hand
+  acb_msg_t                     ord_waiting       [int];
+  int unsigned                  ord_slots         [         $];
+  acb_msg_t                     ord_comps         [         $];
+  acb_msg_t                     ord_comp_out      [         $];
+  acb_msg_t                     ord_grants        [         $];
+  int unsigned                  ord_entry_retries;
 
   // die side credits
   int                           die_credit        [         4] [NP];
@@ -586,6 +597,14 @@ module tb_odp;
           msg = req_msg[s];
           txn = int'(msg.txn);
           idle_cycles = 0;
+          if (ord_on && msg.ordered) begin
+            ord_slots.push_back(int'(msg.txn));
+            foreach (pending_req[t]) begin
+              if (pending_req[t].ordered && pending_req[t].addr == msg.addr) begin
+                txn = t;
+              end
+            end
+          end
           if (!pending_req.exists(txn)) begin
             fail($sformatf("rt %0d: unknown txn %0d", s, txn));
           end else begin
@@ -745,7 +764,9 @@ module tb_odp;
             OP_COMP: begin
               int txn;
               txn = int'(msg.txn);
-              if (msg.resp != RESP_ERR || !pending_req.exists(txn) || !pending_error[txn]) begin
+              if (ord_on && msg.ordered) begin
+                ord_comps.push_back(msg);
+              end else if (msg.resp != RESP_ERR || !pending_req.exists(txn) || !pending_error[txn]) begin
                 fail($sformatf("unexpected COMP for txn %0d", txn));
               end else if (msg.agent != pending_req[txn].agent) begin
                 fail($sformatf("COMP for txn %0d: agent not echoed", txn));
@@ -761,11 +782,19 @@ module tb_odp;
               txn = int'(msg.txn);
               if (!pending_req.exists(txn) || pending_error[txn]) begin
                 fail($sformatf("unexpected RETRY for txn %0d", txn));
-              end else if (pending_req[txn].granted) begin
+              end else if (ord_on && msg.ordered) begin
+                ord_waiting[int'(msg.ord_seq)] = pending_req[txn];
+                pending_req.delete(txn);
+                pending_home.delete(txn);
+                pending_error.delete(txn);
+              end else if (pending_req[txn].granted && !(ord_on && pending_req[txn].ordered)) begin
                 fail($sformatf("granted txn %0d was retried", txn));
               end else if (msg.agent != pending_req[txn].agent) begin
                 fail($sformatf("RETRY for txn %0d: agent not echoed", txn));
               end else begin
+                if (pending_req[txn].ordered) begin
+                  ord_entry_retries++;
+                end
                 retried[peer_index(pending_home[txn])][pending_lane[txn]].push_back(pending_req[txn]);
                 if (waiting_records(peer_index(pending_home[txn])) > RETRY_RECORDS) begin
                   spill_seen[peer_index(pending_home[txn])] = 1'b1;
@@ -787,52 +816,56 @@ module tb_odp;
               int p;
               int taken;
               int position;
-              p = peer_index(msg.dst_socket);
-              // records of one lane keep their order, lanes of one cycle are merged
-              taken = -1;
-              for (int r = 0; r < NP; r++) begin
-                if (retried[p][r].size() != 0 && retried[p][r][0].agent == msg.agent
-                    && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
-                    && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
-                  taken = r;
-                end
-              end
-              // past the record queue, requesters are served in turn by agent and slice
-              position = 0;
-              if (taken < 0 && spill_seen[p]) begin
+              if (ord_on && msg.ordered) begin
+                ord_grants.push_back(msg);
+              end else begin
+                p = peer_index(msg.dst_socket);
+                // records of one lane keep their order, lanes of one cycle are merged
+                taken = -1;
                 for (int r = 0; r < NP; r++) begin
-                  for (int i = 0; i < retried[p][r].size(); i++) begin
-                    if (taken < 0 && retried[p][r][i].agent == msg.agent
-                        && slice_of(retried[p][r][i].addr) == txn_unpack(msg.txn).slice) begin
-                      taken    = r;
-                      position = i;
+                  if (retried[p][r].size() != 0 && retried[p][r][0].agent == msg.agent
+                      && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
+                      && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
+                    taken = r;
+                  end
+                end
+                // past the record queue, requesters are served in turn by agent and slice
+                position = 0;
+                if (taken < 0 && spill_seen[p]) begin
+                  for (int r = 0; r < NP; r++) begin
+                    for (int i = 0; i < retried[p][r].size(); i++) begin
+                      if (taken < 0 && retried[p][r][i].agent == msg.agent
+                          && slice_of(retried[p][r][i].addr) == txn_unpack(msg.txn).slice) begin
+                        taken    = r;
+                        position = i;
+                      end
                     end
                   end
-                end
-                if (taken >= 0) begin
-                  spilled_grants++;
-                end
-              end
-              if (msg.dst_socket == OWN || taken < 0) begin
-                fail($sformatf(
-                     "CREDIT_GRANT toward %0d for agent %0d slice %0d matches no oldest record",
-                     msg.dst_socket,
-                     msg.agent,
-                     txn_unpack(msg.txn).slice
-                     ));
-              end else begin
-                acb_msg_t again;
-                again = retried[p][taken][position];
-                retried[p][taken].delete(position);
-                again.granted = 1'b1;
-                resend.push_back(again);
-                grants++;
-                if (rate_on) begin
-                  if (rate_grants == 0) begin
-                    rate_first_grant = cycle;
+                  if (taken >= 0) begin
+                    spilled_grants++;
                   end
-                  rate_grants++;
-                  rate_last_grant = cycle;
+                end
+                if (msg.dst_socket == OWN || taken < 0) begin
+                  fail($sformatf(
+                       "CREDIT_GRANT toward %0d for agent %0d slice %0d matches no oldest record",
+                       msg.dst_socket,
+                       msg.agent,
+                       txn_unpack(msg.txn).slice
+                       ));
+                end else begin
+                  acb_msg_t again;
+                  again = retried[p][taken][position];
+                  retried[p][taken].delete(position);
+                  again.granted = 1'b1;
+                  resend.push_back(again);
+                  grants++;
+                  if (rate_on) begin
+                    if (rate_grants == 0) begin
+                      rate_first_grant = cycle;
+                    end
+                    rate_grants++;
+                    rate_last_grant = cycle;
+                  end
                 end
               end
             end
@@ -904,6 +937,10 @@ module tb_odp;
           snp_valid_next[i] = 1'b1;
           out_snp_msg[i] <= msg;
         end
+      end
+      if (!rsp_valid_next[0] && ord_comp_out.size() != 0) begin
+        rsp_valid_next[0] = 1'b1;
+        out_rsp_msg[0] <= ord_comp_out.pop_front();
       end
       for (int i = 0; i < RSP_SRC; i++) begin
         if (side_on && !rsp_valid_next[i] && $urandom % 2 == 0) begin
@@ -1178,6 +1215,106 @@ module tb_odp;
     apb_check(12'h014, intlv);
   endtask
 
+  // an ordered write of source 5 to the device range of socket 3 (peer 1)
+  function automatic acb_msg_t make_ordered(int stamp, logic granted = 1'b0);
+    acb_msg_t msg;
+    msg         = '0;
+    msg.opcode  = OP_WR_DEVICE;
+    msg.ordered = 1'b1;
+    msg.granted = granted;
+    msg.ord_src = ORD_SRC_W'(5);
+    msg.ord_seq = ORD_SEQ_W'(stamp);
+    msg.addr    = {PAGE_W'(34'h2000 + 34'(stamp)), 6'd0};
+    msg.agent   = AGENT_W'(7);
+    return msg;
+  endfunction
+
+  task automatic wait_for(ref acb_msg_t queue[$], input int count, input string what);
+    for (int k = 0; k < 200 && queue.size() < count; k++) begin
+      @(negedge clk);
+    end
+    if (queue.size() < count) begin
+      fail($sformatf("ordered writes: %s never came", what));
+    end
+  endtask
+
+  // ordered write behind a predecessor that never leaves, at a home whose records never drain
+  task automatic run_ordered();
+    acb_msg_t grant;
+    acb_msg_t comp;
+    ord_on = 1'b1;
+    lane_queue[0].push_back(make_ordered(1));
+    lane_queue[0].push_back(make_ordered(0));
+    requests_sent += 2;
+    for (int k = 0; k < 200 && (ord_slots.size() == 0 || !ord_waiting.exists(1)); k++) begin
+      @(negedge clk);
+    end
+    if (ord_slots.size() != 1 || !ord_waiting.exists(1)) begin
+      fail("ordered writes: stamp 0 not accepted or stamp 1 not order-retried");
+    end
+
+    // entries of peer 1 held, later requests recorded
+    rt_hold_all = 1'b1;
+    queue_reads(RATE_FILL, 0);
+    while (waiting_records(1) < NP * RATE_FILL / 2 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    repeat (40) @(negedge clk);
+    if (ord_grants.size() != 0) begin
+      fail("ordered writes: stamp 1 granted while stamp 0 was pending");
+    end
+
+    // stamp 0 ends with an error without entering the link
+    comp         = '0;
+    comp.opcode  = OP_COMP;
+    comp.resp    = RESP_ERR;
+    comp.ordered = 1'b1;
+    comp.ord_src = ORD_SRC_W'(5);
+    comp.txn     = TXN_W'(ord_slots[0]);
+    ord_comp_out.push_back(comp);
+    wait_for(ord_grants, 1, "order grant of stamp 1");
+    if (ord_grants.size() != 0) begin
+      grant = ord_grants.pop_front();
+      if (int'(grant.ord_seq) != 1 || grant.dst_socket != 2'd3
+          || u_odp.reserved_q[slice_of(make_ordered(1).addr)][1] != 0) begin
+        fail("ordered writes: order grant of stamp 1 names the wrong write or took an entry");
+      end
+    end
+    if (waiting_records(1) == 0) begin
+      fail("ordered writes: the records of peer 1 drained");
+    end
+    resend.push_back(make_ordered(1, 1'b1));
+    ord_waiting.delete(1);
+    while (ord_entry_retries == 0 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+
+    // entries freed, the records granted in order, the write last
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    while (ord_slots.size() < 2 && idle_cycles < 400) begin
+      @(negedge clk);
+    end
+    rt_release = 1'b0;
+    if (ord_slots.size() == 2) begin
+      comp.resp = RESP_OK;
+      comp.txn  = TXN_W'(ord_slots[1]);
+      ord_comp_out.push_back(comp);
+    end else begin
+      fail("ordered writes: stamp 1 never accepted");
+    end
+    wait_for(ord_comps, 2, "completions of stamps 0 and 1");
+    if (ord_comps.size() == 2 && (ord_comps[0].ord_seq != 0 || ord_comps[0].resp != RESP_ERR
+                                  || ord_comps[1].ord_seq != 1 || ord_comps[1].resp != RESP_OK))
+    begin
+      fail("ordered writes: completions out of order or with the wrong response");
+    end
+    wait_drained();
+    ord_on = 1'b0;
+    $display("odp: ordered write granted behind %0d waiting records, %0d entry retry",
+             NP * RATE_FILL / 2, ord_entry_retries);
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1210,6 +1347,8 @@ module tb_odp;
     rate_retries   = 0;
     rate_grants    = 0;
     spilled_grants = 0;
+    ord_on         = 1'b0;
+    ord_entry_retries = 0;
     for (int p = 0; p < NP; p++) begin
       spill_seen[p] = 1'b0;
     end
@@ -1354,6 +1493,8 @@ module tb_odp;
     end
     $display("odp: %0d grants past the record queue", spilled_grants);
     fast_credit = 1'b0;
+
+    run_ordered();
 
     apb_check(12'h330, 32'(route_errors));
     if (irq != (route_errors != 0)) begin
