@@ -131,32 +131,36 @@ Commit buffer
 The commit buffer has a requester part (``acb_icb``) inside the on-die port
 and a home part (``acb_icb_home``) shared by the home trackers of both slices.
 
-The requester part keeps per source the expected stamp, a reserved slot, the
-count and home of its outstanding writes, whether its last accepted write has
-left for the link and for how many cycles it has waited (counting to 16), and
-its link numbers per home. A write behind a pending predecessor holds its lane
-while that count is below 16 and then gets an order retry. The predecessor
-stops being pending when a link reports it transferred or when the source's
-count of outstanding writes falls to zero. Its order grant is offered only
-once the predecessor is no longer pending, so a granted resend never holds. Order-retry records are kept
+The requester part keeps per source the expected stamp, a reserved slot and
+whether that reservation holds the slot alone, the count and home of its
+outstanding writes, whether its last accepted write has left for the link and
+for how many cycles it has waited (counting to 16), and its link numbers per
+home. A write behind a pending predecessor holds its lane while that count is
+below 16 and then gets an order retry. The predecessor stops being pending when
+a link reports it transferred or when the source's count of outstanding writes
+falls to zero. The flag is cleared only by the link reports, and a count of
+zero masks it. Its order grant is offered only once the predecessor is no
+longer pending, so a granted resend never holds. Order-retry records are kept
 per source and stamp position (32 per source) as a valid bit, the home and a
 kind that also carries the slice, in flop arrays of at most 4096 bits. The
 record of each source's expected stamp is read directly, so an order grant can
 be chosen in the cycle after its predecessor is accepted. Grants go to the
-sources in round robin, one per cycle, and take the slot pool before the
-port's own requests.
+sources in round robin, one per cycle, and take the slot pool before the port's
+own requests.
 
 The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
-are accepted in stamp order, its slots form a list in stamp order, and only
-the head of each list can be released. A completion marks its slot, and one
-head whose completion is in is released per cycle, the two halves of the slots
-in turn. A FENCE and a write ended with a routing error are complete when
+are accepted in stamp order, its slots form a list in stamp order, and only the
+head of each list can be released. A completion marks its slot, and one head
+whose completion is in is released per cycle, the two halves of the slots in
+turn. A FENCE and a write ended with a routing error are complete when
 accepted. Slot quotas use the QoS block of the trackers without weights, with
-one class per home and one for fences and routing errors. A released COMP
-carries its slot in ``rtxn`` (unit RT), except for a write ended by the
-routing check, whose COMP carries ``rtxn`` 0 like every other routing-error
-COMP. That write is counted as a routing error when the buffer accepts it,
-because the slot keeps no address for the register log.
+one class per home and one for fences and routing errors. A slot keeps the
+class it was taken for, so a write whose home is fenced between its order grant
+and its resend frees a slot of its home. A released COMP carries its slot in
+``rtxn`` (unit RT), except for a write ended by the routing check, whose COMP
+carries ``rtxn`` 0 like every other routing-error COMP. That write is counted
+as a routing error when the buffer accepts it, because the slot keeps no
+address for the register log.
 
 The port presents one ordered request per cycle to the buffer, the lanes with
 an ordered request at admission in round robin. A lane is presented only while
@@ -167,15 +171,19 @@ it holds instead of getting an entry retry. A forwarded write carries its slot
 in ``txn`` and its link number in ``ord_seq``. An entry retry is recorded with
 the retried requests of its home, like any other retry.
 
-Order grants take the slice's allocation before the credit grants, and a
-credit grant waits a cycle when an order grant takes its slice. An order grant
-for a write reserves a requester entry only for a home with no retried request
-waiting, so a write never passes a request recorded before it. For a home with
-retried requests waiting it reserves the slot alone; the resend then gets an
-entry retry, keeps its slot and is recorded behind them, so the write neither
-passes them nor waits for the records to empty. Like credit grants, order
-grants wait while an order RETRY is still queued toward the die. Order grants
-and held COMPs have a FIFO and a response source each.
+An order grant for a write reserves a requester entry only when a new request
+for its home would get one in that cycle, that is when an entry is free and no
+retried request of the home waits, so a write never passes a request recorded
+before it. Such a grant takes the slice's allocation before the credit grants,
+and a credit grant waits a cycle when an order grant takes its slice. Otherwise
+the grant reserves the slot alone, and the buffer marks the source. The port
+admits a resend of a marked source like a new request, so it draws on no
+reserved entry of the slice and is not taken for ``granted`` 1 without a
+reservation. If no entry is free by then, the resend gets an entry retry, keeps
+its slot and is recorded behind the home's retried requests, so the write
+neither passes them nor waits for the records to empty. Like credit grants,
+order grants wait while an order RETRY is still queued toward the die. Order
+grants and held COMPs have a FIFO and a response source each.
 
 The requester tracker keeps ``ordered``, ``ord_src`` and the link number per
 entry, copies them into the link request and marks its WR_GO and COMP with
