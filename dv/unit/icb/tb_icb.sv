@@ -7,6 +7,7 @@ module tb_icb;
   localparam int unsigned SLOT_W = $clog2(DEPTH);
   localparam int unsigned SENT_PORTS = NP * FLIT_SLOTS;
   localparam int unsigned WINDOW = 32;
+  localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned SOURCES = 6;
   localparam int unsigned PER_SOURCE = 300;
   localparam int unsigned WATCHDOG_CYCLES = 5000;
@@ -31,6 +32,7 @@ module tb_icb;
     int unsigned txn;
     item_state_e state;
     logic        granted;
+    logic        entry;
     int unsigned due;
     int unsigned slot;
     logic        failed;
@@ -66,6 +68,8 @@ module tb_icb;
   logic     [ ORD_SEQ_W-1:0]                grant_seq;
   logic     [    PEER_W-1:0]                grant_peer;
   logic                                     grant_slice;
+  logic                                     grant_entry;
+  logic     [   ORD_SOURCES-1:0]            slot_only;
   logic                                     comp_valid;
   logic     [    SLOT_W-1:0]                comp_slot;
   logic                                     comp_error;
@@ -114,6 +118,8 @@ module tb_icb;
       .grant_seq_o      (grant_seq),
       .grant_peer_o     (grant_peer),
       .grant_slice_o    (grant_slice),
+      .grant_entry_o    (grant_entry),
+      .slot_only_o      (slot_only),
       .comp_valid_i     (comp_valid),
       .comp_slot_i      (comp_slot),
       .comp_error_i     (comp_error),
@@ -191,6 +197,7 @@ module tb_icb;
   int unsigned next_txn;
   logic        issue_on;
   logic        slow_release;
+  logic        directed;
   int unsigned accepted_count;
   int unsigned order_retries;
   int unsigned entry_retries;
@@ -200,16 +207,26 @@ module tb_icb;
   int unsigned home_waits;
   int unsigned slot_waits;
   int unsigned send_waits;
+  int unsigned unsent_ends;
+  int unsigned bare_grants;
+  int unsigned bare_accepts;
+  int unsigned bare_retries;
   int unsigned accepted_at    [SOURCES];
 
   // completions and link sends pending in the trackers
   int unsigned comp_due       [int];
   int unsigned comp_source    [int];
   int unsigned comp_stamp     [int];
+  logic        comp_fail      [int];
   int unsigned sent_due       [SOURCES];
 
   function automatic logic source_done(int s);
     return released[s] == PER_SOURCE;
+  endfunction
+
+  // the previous write holds later ones back until it enters the link or nothing is outstanding
+  function automatic logic pending(int s);
+    return unsent[s] && open_writes[s] != 0;
   endfunction
 
   // stamps sent and not yet completed to the source
@@ -225,7 +242,7 @@ module tb_icb;
   always @(negedge clk) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
-    end else begin
+    end else if (!directed) begin
       int candidates[$];
       candidates.delete();
 
@@ -247,6 +264,7 @@ module tb_icb;
           item.txn            = ++next_txn % (1 << TXN_W);
           item.state          = ST_ISSUED;
           item.granted        = 1'b0;
+          item.entry          = 1'b0;
           item.due            = cycle + $urandom % 6;
           item.failed         = 1'b0;
           items[s][issued[s]] = item;
@@ -285,7 +303,7 @@ module tb_icb;
         req_seq      <= ORD_SEQ_W'(item.stamp);
         req_txn      <= TXN_W'(item.txn);
         req_granted  <= item.granted;
-        req_entry_ok <= item.granted || ($urandom % 4 != 0);
+        req_entry_ok <= (item.granted && item.entry) || ($urandom % 4 != 0);
       end else if (expected[0] > 2 && issued[0] < PER_SOURCE && $urandom % 50 == 0) begin
         // a repeated stamp from the die
         pick_stale  = 1'b1;
@@ -308,7 +326,7 @@ module tb_icb;
   // Answers are combinational, so they are sampled shortly before the rising edge.
   always @(negedge clk) begin
     #3;
-    if (rst_n && req_valid) begin
+    if (rst_n && req_valid && !directed) begin
       int s;
       int stamp;
       s = int'(req_src);
@@ -325,8 +343,24 @@ module tb_icb;
           fail($sformatf("source %0d stamp %0d refused as stale", s, stamp));
         end else if (distance != 0 && !req_order_retry) begin
           fail($sformatf("source %0d stamp %0d at distance %0d not retried", s, stamp, distance));
-        end else if (items[s][stamp].granted && (req_order_retry || req_entry_retry)) begin
+        end else if (items[s][stamp].granted && (req_order_retry
+                     || (req_entry_retry && (items[s][stamp].entry || req_entry_ok)))) begin
           fail($sformatf("source %0d stamp %0d retried after its grant", s, stamp));
+        end else if (items[s][stamp].granted && !items[s][stamp].entry && !req_entry_ok
+                     && !req_entry_retry) begin
+          fail($sformatf("source %0d stamp %0d: resend without an entry not entry-retried", s,
+                         stamp));
+        end
+        if (items[s][stamp].granted && !items[s][stamp].entry) begin
+          if (req_accept) begin
+            bare_accepts++;
+          end else if (req_entry_retry) begin
+            bare_retries++;
+          end
+        end
+        if (req_accept && items[s][stamp].granted && items[s][stamp].slot != int'(req_slot)) begin
+          fail($sformatf("source %0d stamp %0d: accepted in slot %0d, reserved %0d", s, stamp,
+                         req_slot, items[s][stamp].slot));
         end
         if (req_accept) begin
           accept(s, stamp);
@@ -337,7 +371,7 @@ module tb_icb;
               && open_writes[s] != 0 && open_home[s] != items[s][stamp].peer) begin
             home_waits++;
           end else if (distance == 0 && !items[s][stamp].fence && !items[s][stamp].error
-                       && unsent[s] && (cycle - accepted_at[s] >= 16)) begin
+                       && pending(s) && (cycle - accepted_at[s] >= 16)) begin
             send_waits++;
           end else if (distance == 0) begin
             slot_waits++;
@@ -346,8 +380,13 @@ module tb_icb;
           if (distance != 0 || items[s][stamp].fence || items[s][stamp].error) begin
             fail($sformatf("source %0d stamp %0d: entry retry out of place", s, stamp));
           end
+          if (items[s][stamp].granted && items[s][stamp].slot != int'(req_slot)) begin
+            fail($sformatf("source %0d stamp %0d: entry retry gave up slot %0d", s, stamp,
+                           items[s][stamp].slot));
+          end
           items[s][stamp].state = ST_ENTRY_WAIT;
           items[s][stamp].due   = cycle + 5 + $urandom % 20;
+          items[s][stamp].slot  = int'(req_slot);
           entry_retries++;
         end
       end
@@ -369,8 +408,11 @@ module tb_icb;
              open_home[s]
              ));
       end
-      if (unsent[s]) begin
+      if (pending(s)) begin
         fail($sformatf("source %0d stamp %0d: accepted before its predecessor left", s, stamp));
+      end
+      if (unsent[s]) begin
+        unsent_ends++;
       end
       if (int'(req_number) != (number[s][item.peer] & 255)) begin
         fail($sformatf(
@@ -388,6 +430,15 @@ module tb_icb;
       accepted_at[s] = cycle;
       sent_due[s] = cycle + 1 + (($urandom % 8 == 0) ? $urandom % 40 : $urandom % 8);
       comp_due[int'(req_slot)] = cycle + 4 + $urandom % 40;
+      comp_fail[int'(req_slot)] = 1'b0;
+      // A write to a home fenced before it leaves never enters the link and ends with an error.
+      // Any other write completes only after it has entered the link.
+      if ($urandom % 12 == 0) begin
+        sent_due[s] = '1;
+        comp_fail[int'(req_slot)] = 1'b1;
+      end else if (comp_due[int'(req_slot)] <= sent_due[s]) begin
+        comp_due[int'(req_slot)] = sent_due[s] + 1;
+      end
       comp_source[int'(req_slot)] = s;
       comp_stamp[int'(req_slot)] = stamp;
     end
@@ -421,7 +472,7 @@ module tb_icb;
 
   // order grants and the port's ordinary grants
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !directed) begin
       grant_room <= ($urandom % 5 != 0);
       for (int c = 0; c < NUM_SLICES; c++) begin
         for (int p = 0; p < NP; p++) begin
@@ -435,6 +486,7 @@ module tb_icb;
           if (items[s][stamps[i]].state == ST_ENTRY_WAIT && items[s][stamps[i]].due <= cycle) begin
             items[s][stamps[i]].state   = ST_RESEND;
             items[s][stamps[i]].granted = 1'b1;
+            items[s][stamps[i]].entry   = 1'b1;
           end
         end
       end
@@ -443,7 +495,7 @@ module tb_icb;
 
   always @(negedge clk) begin
     #3;
-    if (rst_n && grant_valid) begin
+    if (rst_n && grant_valid && !directed) begin
       int s;
       int stamp;
       s = int'(grant_src);
@@ -465,16 +517,25 @@ module tb_icb;
         if (grant_write && (int'(grant_peer) != item.peer || grant_slice != item.slice)) begin
           fail($sformatf("order grant for source %0d stamp %0d: wrong home or slice", s, stamp));
         end
-        if (grant_write && unsent[s]) begin
+        if (grant_write && pending(s)) begin
           fail($sformatf("order grant for source %0d stamp %0d before its predecessor left", s, stamp));
         end
         if (grant_write && open_writes[s] != 0 && open_home[s] != item.peer) begin
           fail($sformatf(
                "order grant for source %0d stamp %0d while another home has writes", s, stamp));
         end
+        if (grant_entry != (grant_write && can_alloc[grant_slice][grant_peer])) begin
+          fail($sformatf("order grant for source %0d stamp %0d: entry %0b", s, stamp,
+                         grant_entry));
+        end
+        if (grant_write && !grant_entry) begin
+          bare_grants++;
+        end
         items[s][stamp].state   = ST_RESEND;
         items[s][stamp].granted = 1'b1;
+        items[s][stamp].entry   = grant_entry || !grant_write;
         items[s][stamp].due     = cycle + 1 + $urandom % 4;
+        items[s][stamp].slot    = int'(u_icb.new_slot);
       end
     end
   end
@@ -484,7 +545,7 @@ module tb_icb;
     if (!rst_n) begin
       comp_valid <= 1'b0;
       sent_valid <= '0;
-    end else begin
+    end else if (!directed) begin
       int ready[$];
       ready.delete();
       comp_valid <= 1'b0;
@@ -501,7 +562,7 @@ module tb_icb;
         slot  = ready[$urandom%ready.size()];
         s     = comp_source[slot];
         stamp = comp_stamp[slot];
-        error = ($urandom % 10 == 0);
+        error = comp_fail[slot] || ($urandom % 10 == 0);
         comp_valid <= 1'b1;
         comp_slot  <= SLOT_W'(slot);
         comp_error <= error;
@@ -509,6 +570,7 @@ module tb_icb;
         items[s][stamp].failed = error;
         open_writes[s]--;
         comp_due.delete(slot);
+        comp_fail.delete(slot);
       end
 
       sent_valid <= '0;
@@ -539,7 +601,7 @@ module tb_icb;
   // completions returned to the sources
   always @(negedge clk) begin
     #3;
-    if (rst_n && rel_valid && rel_ready) begin
+    if (rst_n && rel_valid && rel_ready && !directed) begin
       int s;
       int stamp;
       s = int'(rel_msg.ord_src);
@@ -665,8 +727,249 @@ module tb_icb;
     end
   end
 
+
+  // directed cases, run after the random traffic has drained
+  typedef enum int {
+    ANS_ACCEPT,
+    ANS_ORDER_RETRY,
+    ANS_ENTRY_RETRY,
+    ANS_STALE,
+    ANS_HOLD
+  } answer_e;
+
+  typedef struct {
+    int unsigned src;
+    int unsigned seq;
+    logic        write;
+    int unsigned peer;
+    logic        slice;
+    logic        entry;
+  } grant_t;
+
+  grant_t      seen_grants  [$];
+  int unsigned seen_releases[$];
+  logic        seen_errors  [$];
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && directed) begin
+      if (grant_valid) begin
+        seen_grants.push_back('{int'(grant_src), int'(grant_seq), grant_write, int'(grant_peer),
+                               grant_slice, grant_entry});
+      end
+      if (rel_valid && rel_ready) begin
+        seen_releases.push_back(int'(rel_msg.ord_src) * 256 + int'(rel_msg.ord_seq));
+        seen_errors.push_back(rel_msg.resp == RESP_ERR);
+      end
+    end
+  end
+
+  // ends the cycle and clears the single-cycle inputs
+  task automatic tick(int cycles = 1);
+    repeat (cycles) begin
+      @(negedge clk);
+      req_valid  <= 1'b0;
+      comp_valid <= 1'b0;
+      sent_valid <= '0;
+    end
+  endtask
+
+  // an ordered write presented at admission this cycle, answered before the next edge
+  task automatic present(int s, int seq, int peer, logic slice, logic granted, logic entry_ok,
+                         logic error, output answer_e answer, output int slot);
+    req_valid    <= 1'b1;
+    req_fence    <= 1'b0;
+    req_error    <= error;
+    req_peer     <= PEER_W'(peer);
+    req_slice    <= slice;
+    req_agent    <= AGENT_W'(s + 10);
+    req_src      <= ORD_SRC_W'(s);
+    req_seq      <= ORD_SEQ_W'(seq);
+    req_txn      <= TXN_W'(s * 256 + seq);
+    req_granted  <= granted;
+    req_entry_ok <= entry_ok;
+    #3;
+    slot = int'(req_slot);
+    unique case (1'b1)
+      req_accept:      answer = ANS_ACCEPT;
+      req_order_retry: answer = ANS_ORDER_RETRY;
+      req_entry_retry: answer = ANS_ENTRY_RETRY;
+      req_stale:       answer = ANS_STALE;
+      default:         answer = ANS_HOLD;
+    endcase
+    tick();
+  endtask
+
+  // a lane keeps presenting a held write
+  task automatic offer(int s, int seq, int peer, logic slice, logic granted, logic entry_ok,
+                       answer_e expected, output int slot, input logic error = 1'b0);
+    answer_e answer;
+    int      held;
+    held = 0;
+    do begin
+      present(s, seq, peer, slice, granted, entry_ok, error, answer, slot);
+      held++;
+    end while (answer == ANS_HOLD && held < 40);
+    if (answer != expected) begin
+      fail($sformatf("directed: source %0d stamp %0d answered %s, expected %s", s, seq,
+                     answer.name(), expected.name()));
+    end
+  endtask
+
+  task automatic complete(int slot, logic error);
+    comp_valid <= 1'b1;
+    comp_slot  <= SLOT_W'(slot);
+    comp_error <= error;
+    tick();
+  endtask
+
+  task automatic report_sent(int s);
+    sent_valid[0] <= 1'b1;
+    sent_src[0]   <= ORD_SRC_W'(s);
+    tick();
+  endtask
+
+  // the next order grant, due within a few cycles
+  task automatic expect_grant(int s, int seq, int peer, logic slice, logic entry);
+    grant_t grant;
+    for (int wait_cycles = 0; wait_cycles < 8 && seen_grants.size() == 0; wait_cycles++) begin
+      tick();
+    end
+    if (seen_grants.size() == 0) begin
+      fail($sformatf("directed: no order grant for source %0d stamp %0d", s, seq));
+      return;
+    end
+    grant = seen_grants.pop_front();
+    if (grant.src != s || grant.seq != seq || !grant.write || grant.peer != peer
+        || grant.slice != slice || grant.entry != entry) begin
+      fail($sformatf(
+           "directed: order grant source %0d stamp %0d peer %0d slice %0b entry %0b",
+           grant.src,
+           grant.seq,
+           grant.peer,
+           grant.slice,
+           grant.entry
+           ));
+    end
+  endtask
+
+  task automatic expect_no_grant(int cycles);
+    tick(cycles);
+    if (seen_grants.size() != 0) begin
+      fail($sformatf("directed: order grant for source %0d stamp %0d too early",
+                     seen_grants[0].src, seen_grants[0].seq));
+      seen_grants.delete();
+    end
+  endtask
+
+  task automatic expect_releases(int s, int first, int count, logic error_first);
+    tick(10);
+    for (int k = 0; k < count; k++) begin
+      if (seen_releases.size() == 0) begin
+        fail($sformatf("directed: source %0d stamp %0d not completed", s, first + k));
+        return;
+      end
+      if (seen_releases[0] != s * 256 + first + k || seen_errors[0] != (error_first && k == 0))
+      begin
+        fail($sformatf("directed: completion %0d error %0b, expected source %0d stamp %0d",
+                       seen_releases[0], seen_errors[0], s, first + k));
+      end
+      void'(seen_releases.pop_front());
+      void'(seen_errors.pop_front());
+    end
+  endtask
+
+  task automatic run_directed();
+    int slot_first;
+    int slot_second;
+    int slot_kept;
+    directed = 1'b1;
+    tick();
+    grant_room <= 1'b1;
+    rel_ready  <= 1'b1;
+    can_alloc  <= '1;
+    tick();
+
+    // predecessor that never enters the link
+    offer(40, 0, 0, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    offer(40, 1, 0, 1'b0, 1'b0, 1'b1, ANS_ORDER_RETRY, slot_second);
+    expect_no_grant(60);
+    complete(slot_first, 1'b1);
+    expect_grant(40, 1, 0, 1'b0, 1'b1);
+    offer(40, 1, 0, 1'b0, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    complete(slot_second, 1'b0);
+    expect_releases(40, 0, 2, 1'b1);
+
+    // records that never drain, then an entry retry and a credit grant
+    can_alloc <= '0;
+    offer(41, 1, 1, 1'b1, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(41, 0, 1, 1'b1, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    expect_no_grant(4);
+    report_sent(41);
+    expect_grant(41, 1, 1, 1'b1, 1'b0);
+    if (slot_only != ORD_SOURCES'(1) << 41) begin
+      fail("directed: order grant without an entry not kept as such");
+    end
+    offer(41, 1, 1, 1'b1, 1'b1, 1'b0, ANS_ENTRY_RETRY, slot_kept);
+    if (slot_only != '0 || !u_icb.reserved_q[41]) begin
+      fail("directed: entry retry did not keep the slot alone");
+    end
+    expect_no_grant(30);
+    offer(41, 1, 1, 1'b1, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    if (slot_second != slot_kept) begin
+      fail($sformatf("directed: accepted in slot %0d, the entry retry kept %0d", slot_second,
+                     slot_kept));
+    end
+    report_sent(41);
+    complete(slot_first, 1'b0);
+    complete(slot_second, 1'b0);
+    expect_releases(41, 0, 2, 1'b0);
+
+    // entry free again by the resend
+    offer(42, 1, 2, 1'b0, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(42, 0, 2, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    report_sent(42);
+    expect_grant(42, 1, 2, 1'b0, 1'b0);
+    offer(42, 1, 2, 1'b0, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    report_sent(42);
+    complete(slot_first, 1'b0);
+    complete(slot_second, 1'b0);
+    expect_releases(42, 0, 2, 1'b0);
+
+    // home fenced before the resend
+    offer(43, 1, 0, 1'b1, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(43, 0, 0, 1'b1, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    report_sent(43);
+    expect_grant(43, 1, 0, 1'b1, 1'b0);
+    offer(43, 1, 0, 1'b1, 1'b1, 1'b0, ANS_ACCEPT, slot_second, 1'b1);
+    complete(slot_first, 1'b0);
+    tick(10);
+    if (seen_releases.size() != 2 || seen_errors[0] || !seen_errors[1]) begin
+      fail("directed: completions of the write to a fenced home");
+    end
+    seen_releases.delete();
+    seen_errors.delete();
+
+    // grant with an entry
+    can_alloc <= '1;
+    offer(44, 1, 1, 1'b0, 1'b0, 1'b0, ANS_ORDER_RETRY, slot_second);
+    offer(44, 0, 1, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot_first);
+    report_sent(44);
+    expect_grant(44, 1, 1, 1'b0, 1'b1);
+    if (slot_only != '0) begin
+      fail("directed: order grant with an entry taken as slot only");
+    end
+    offer(44, 1, 1, 1'b0, 1'b1, 1'b1, ANS_ACCEPT, slot_second);
+    report_sent(44);
+    complete(slot_first, 1'b0);
+    complete(slot_second, 1'b0);
+    expect_releases(44, 0, 2, 1'b0);
+    tick(5);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
+    directed     = 1'b0;
     issue_on     = 1'b0;
     slow_release = 1'b0;
     cycle        = 0;
@@ -706,6 +1009,7 @@ module tb_icb;
       @(negedge clk);
     end
     repeat (50) @(negedge clk);
+    run_directed();
 
     $display("icb: %0d accepted, %0d order retries (%0d for another home), %0d entry retries",
              accepted_count, order_retries, home_waits, entry_retries);
@@ -713,11 +1017,17 @@ module tb_icb;
              grants, stale_count, release_count, slot_waits);
     $display("icb: %0d writes released to the HN in number order", home_count);
     $display("icb: %0d writes retried behind a predecessor that had not left", send_waits);
+    $display("icb: %0d writes accepted after a predecessor that never left had completed",
+             unsent_ends);
+    $display("icb: %0d order grants without an entry, then %0d accepted and %0d entry-retried",
+             bare_grants, bare_accepts, bare_retries);
     if (order_retries == 0 || entry_retries == 0 || grants == 0 || stale_count == 0
-        || home_waits == 0 || slot_waits == 0 || send_waits == 0) begin
+        || home_waits == 0 || slot_waits == 0 || send_waits == 0 || unsent_ends == 0
+        || bare_grants == 0 || bare_accepts == 0 || bare_retries == 0) begin
       fail("a case was never reached");
     end
-    if (u_icb.listed_q != '0 || u_icb.reserved_q != '0) begin
+    if (u_icb.listed_q != '0 || u_icb.reserved_q != '0 || slot_only != '0
+        || u_icb.slot_used != '0) begin
       fail("commit buffer not empty after the drain");
     end
     if (errors == 0) begin
