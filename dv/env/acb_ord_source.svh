@@ -14,6 +14,9 @@ class acb_ord_source;
   int grant_early[int];
   longint rand_fence_ops;
 
+  // stamps whose write data a test keeps back after WR_GO
+  bit data_held[int];
+
   function new(acb_die die, int src, int agent);
     this.die = die;
     sb = die.sb;
@@ -123,6 +126,8 @@ class acb_ord_source;
                           w.stamp, r.ordered, r.ord_src, r.ord_seq));
       end
       if (w.route_err) sb.fail($sformatf("s%0d source %0d: WR_GO for write %h with a routing error", socket, src, w.la));
+      // an early COMP ends the hold, so the COMPs keep their order in the reference model
+      while (data_held.exists(w.stamp) && die.epoch == start_epoch && slot.msgs.num() == 0) @(posedge die.vif.clk);
       for (int n = 0; n < 2; n++) begin
         b = new_beat(r.rtxn, agent, n, w.data[BEAT_W*n +: BEAT_W], 0);
         b.tag.byte_en = w.mask[32*n +: 32];
