@@ -85,6 +85,7 @@ package acb_test_pkg;
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
         "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5": fence_test();
+        "r6_1", "r6_2", "r6_5": order_fence_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -1164,6 +1165,7 @@ package acb_test_pkg;
     `include "acb_order_tests.svh"
     `include "acb_fence_tests.svh"
     `include "acb_limit_tests.svh"
+    `include "acb_order_fence_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
