@@ -396,26 +396,27 @@
       end
       granted_at = seen_at(to_die, a, a, OP_CREDIT_GRANT, base, , , agent, stamp, 1, , m);
       if (granted_at < 0) begin
-        env.sb.fail($sformatf("%s: no order grant for stamp %0d", step, stamp));
-        return;
-      end
-      if (!reserved && seen_at(to_die, a, a, OP_CREDIT_GRANT, retried_at, , , agent, , 0, , m) >= 0 &&
-          seen_at(to_die, a, a, OP_CREDIT_GRANT, retried_at, , , agent, , 0, , m) < granted_at) begin
-        env.sb.fail($sformatf("%s: Rd was granted before W's order grant", step));
-      end
-      env.wait_cycles(2 * RESEND_CYCLES);
-      resent_at = seen_at(from_die, a, a, OP_WR_DEVICE, granted_at, , , agent, stamp, 1, 1, m);
-      if (resent_at < 0 || resent_at - granted_at > RESEND_CYCLES) begin
-        env.sb.fail($sformatf("%s: W resent %0d cycles after its order grant, expected at most %0d", step,
-                              resent_at < 0 ? -1 : resent_at - granted_at, RESEND_CYCLES));
-      end
-      env.wait_cycles(300);
-      if (seen_at(to_die, a, a, OP_RETRY, resent_at, , , agent, stamp, 0, , m) >= 0) begin
-        $display("[test] %s: W's resend got an entry retry", step);
-      end else if (seen_at(to_die, a, a, OP_WR_GO, resent_at, , , agent, stamp, 1, , m) >= 0) begin
-        $display("[test] %s: W's resend was accepted", step);
+        env.sb.fail($sformatf("%s: no order grant for stamp %0d within 3000 cycles while the home's records wait", step,
+                              stamp));
       end else begin
-        env.sb.fail($sformatf("%s: W's resend had no answer after 300 cycles", step));
+        if (!reserved && seen_at(to_die, a, a, OP_CREDIT_GRANT, retried_at, , , agent, , 0, , m) >= 0 &&
+            seen_at(to_die, a, a, OP_CREDIT_GRANT, retried_at, , , agent, , 0, , m) < granted_at) begin
+          env.sb.fail($sformatf("%s: Rd was granted before W's order grant", step));
+        end
+        env.wait_cycles(2 * RESEND_CYCLES);
+        resent_at = seen_at(from_die, a, a, OP_WR_DEVICE, granted_at, , , agent, stamp, 1, 1, m);
+        if (resent_at < 0 || resent_at - granted_at > RESEND_CYCLES) begin
+          env.sb.fail($sformatf("%s: W resent %0d cycles after its order grant, expected at most %0d", step,
+                                resent_at < 0 ? -1 : resent_at - granted_at, RESEND_CYCLES));
+        end
+        env.wait_cycles(300);
+        if (seen_at(to_die, a, a, OP_RETRY, resent_at, , , agent, stamp, 0, , m) >= 0) begin
+          $display("[test] %s: W's resend got an entry retry", step);
+        end else if (seen_at(to_die, a, a, OP_WR_GO, resent_at, , , agent, stamp, 1, , m) >= 0) begin
+          $display("[test] %s: W's resend was accepted", step);
+        end else begin
+          env.sb.fail($sformatf("%s: W's resend had no answer after 300 cycles", step));
+        end
       end
 
       // everything drains in record order
