@@ -170,7 +170,8 @@ hn_issue            issue to the HN by weight when request credits are scarce
 The die model keeps the retry rule of the on-die protocol. An agent that holds
 a retried request for a home and slice sends no new request for that home and
 slice until its CREDIT_GRANT arrives, and such requests wait at the die port
-while others pass them. The scoreboard checks every request that leaves the die
+while others pass them. A resend that answers a CREDIT_GRANT, with ``ordered``
+0 or 1, leaves at once whatever retried requests its agent holds. The scoreboard checks every request that leaves the die
 against the RETRY and CREDIT_GRANT messages the die has taken, and checks that
 every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
 slice. Requests already on their way when a RETRY arrives can be retried as
@@ -221,7 +222,8 @@ them open. A source answers an order retry by waiting for the CREDIT_GRANT
 that names its ``ord_src`` and ``ord_seq``, and an entry retry by waiting for
 an ordinary CREDIT_GRANT. After any retry, its later requests stay at the die
 port until the retried one has been resent. The HN model ends a write of a
-marked line with an error COMP when a test asks for it.
+marked line with an error COMP when a test asks for it, and a source keeps
+back the data of a chosen stamp after its WR_GO.
 
 The reference model keeps every open stamp of each source and checks the
 following:
@@ -268,6 +270,19 @@ ordered_full    four sources of one socket send 32 writes each to one home
                 with each first write held, which passes the home's cap of 86
                 slots. Writes of a fifth source to another home must complete
                 during the hold, and order retries must be seen.
+r6_1            a peer's W(n+1) has its beats at home H while W(n) waits for
+                its data, and H then fences the peer. Neither write may reach
+                H's HN, and a third peer's reads of both lines must complete
+                without a fence of H.
+r6_2            a source's write gets its order grant while a read of its agent
+                to the same home and slice is retried or holds its
+                CREDIT_GRANT, behind and ahead of other agents' retried reads
+                under a cap of one entry. The write must be resent within 8
+                cycles of the grant, and both must complete without an error.
+r6_5            the home of a write is fenced after the write's order grant.
+                With an entry reserved, the resend gets WR_GO and ends with
+                ``RESP_ERR`` outside ``ROUTE_ERRS``. With the slot alone, it is
+                a routing error, logged with code 1.
 =============== =================================================================
 
 Parameters

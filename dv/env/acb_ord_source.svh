@@ -14,7 +14,7 @@ class acb_ord_source;
   int grant_early[int];
   longint rand_fence_ops;
 
-  // stamps whose write data a test keeps back after WR_GO
+  // stamps with write data held back
   bit data_held[int];
 
   function new(acb_die die, int src, int agent);

@@ -23,7 +23,7 @@
       acb_msg_t msg;
     } port_msg_t;
 
-    // messages at the die ports and on the links
+    // port and link events
     port_msg_t to_die[$];
     port_msg_t from_die[$];
     port_msg_t to_hn[$];
@@ -42,8 +42,12 @@
         for (int s = 0; s < n; s++) begin
           if (die_vif[s].rst_status !== 1'b0) continue;
           for (int l = 0; l < np; l++) begin
-            if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) to_die.push_back('{port_cycle(), s, s, die_vif[s].rx_msg[CH_RSP][l]});
-            if (die_vif[s].rx_valid[CH_REQ][l] === 1'b1) to_hn.push_back('{port_cycle(), s, s, die_vif[s].rx_msg[CH_REQ][l]});
+            if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) begin
+              to_die.push_back('{port_cycle(), s, s, die_vif[s].rx_msg[CH_RSP][l]});
+            end
+            if (die_vif[s].rx_valid[CH_REQ][l] === 1'b1) begin
+              to_hn.push_back('{port_cycle(), s, s, die_vif[s].rx_msg[CH_REQ][l]});
+            end
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
               from_die.push_back('{port_cycle(), s, s, die_vif[s].tx_msg[CH_REQ][l]});
             end
@@ -67,7 +71,7 @@
             end
           end
 
-          // beats as the receiving bridge takes them, the tag's txn kept in the message
+          // a beat's tag txn rides in an otherwise empty message
           if (link_vif[k].rx_valid === 1'b1) begin
             flit = link_vif[k].rx_flit;
             if (flit.hdr.kind == FLIT_DATA) begin
@@ -81,7 +85,7 @@
       end
     endtask
 
-    // the first message that matches, at or after a cycle; -1 matches any value
+    // first match from a cycle on, -1 matching any value
     function longint seen_at(ref port_msg_t events[$], input int from, int to, acb_opcode_e opcode, longint after,
                              longint la = -1, int txn = -1, int agent = -1, int ord_seq = -1, int ordered = -1,
                              int granted = -1, output acb_msg_t found);
@@ -101,7 +105,7 @@
       return -1;
     endfunction
 
-    // beats of a write that its home has taken from the link, or -1 before the home's WR_GO
+    // beats of a write at its home, -1 before the WR_GO
     function int beats_at_home(int requester, int home, longint la, longint after);
       acb_msg_t request;
       acb_msg_t go;
@@ -150,7 +154,7 @@
       if (!ok) env.sb.fail($sformatf("%s: no order retry", step));
     endtask
 
-    // a read that the bridge must retry for want of an entry
+    // reads under retry
     int reads_open;
 
     task automatic start_read(int socket, longint la, int agent);
@@ -165,12 +169,11 @@
 
     task automatic wait_retried(int socket, int agent, int home, int slice, string step, output bit ok);
       int key;
-      key = env.die[socket].cd.retry_key(agent, home, slice[0]);
-      for (int c = 0; c < 2000 && !(env.die[socket].cd.retry_held.exists(key) && env.die[socket].cd.retry_held[key] > 0);
-           c++) begin
-        env.wait_cycles(1);
-      end
-      ok = env.die[socket].cd.retry_held.exists(key) && env.die[socket].cd.retry_held[key] > 0;
+      acb_caching_domain cd;
+      cd = env.die[socket].cd;
+      key = cd.retry_key(agent, home, slice[0]);
+      for (int c = 0; c < 2000 && !(cd.retry_held.exists(key) && cd.retry_held[key] > 0); c++) env.wait_cycles(1);
+      ok = cd.retry_held.exists(key) && cd.retry_held[key] > 0;
       if (!ok) env.sb.fail($sformatf("%s: agent %0d was not retried", step, agent));
     endtask
 
@@ -179,7 +182,7 @@
       if (reads_open != 0) env.sb.fail($sformatf("%s: %0d reads still open after %0d cycles", step, reads_open, limit));
     endtask
 
-    // a write that its fenced home never releases to the HN ends with RESP_ERR at the requester
+    // write ended by its fenced home
     function void expect_fenced_end(int socket, int src, int stamp);
       int k;
       int hk;
@@ -223,7 +226,7 @@
       if (!done) env.sb.fail($sformatf("%s: s%0d's read of %h not complete after %0d cycles", step, socket, la, limit));
     endtask
 
-    // R6-1: W(n+1) has its beats at H, W(n) still waits for its data, and H fences the peer
+    // peer fenced while its writes wait at the home
     task automatic r6_1();
       int h;
       int r;
@@ -243,7 +246,7 @@
       for (int k = 0; k < 3; k++) write(r, 0, ord_line(h, r, 0, k));
       wait_source(r, 0, 3000, "writes ahead of the case");
 
-      // the requester's CD keeps back the data of W(n) after its WR_GO
+      // data of W(n) held at the CD
       x = ord_line(h, r, 0, 3);
       y = ord_line(h, r, 0, 4);
       first = next_stamp_of(r, 0);
@@ -264,20 +267,20 @@
       env.wait_cycles(100);
       if (hn_saw(h, x) || hn_saw(h, y)) env.sb.fail("an ordered write went to the HN ahead of its number");
 
-      // fence at the home only
+      // fence at the home
       env.sb.cut_pair(h, r);
       env.apb_write(h, REG_FENCE, 1 << index_of(h, r));
       env.wait_cycles(300);
       if (hn_saw(h, x)) env.sb.fail("W(n) went to the HN after its peer was fenced");
       if (hn_saw(h, y)) env.sb.fail("W(n+1) went to the HN after its peer was fenced");
 
-      // a third peer's requests for both lines go through without fencing the home
+      // third peer's reads
       read_device_within(q, y, 2000, "third peer after the fence");
       read_device_within(q, x, 2000, "third peer after the fence");
       expect_fence(q, 0, "third peer");
       expect_fence(h, 1 << index_of(h, r), "home");
 
-      // the requester fences the home too, and its writes end in stamp order
+      // requester fences the home
       expect_fenced_end(r, 0, first);
       expect_fenced_end(r, 0, first + 1);
       env.apb_write(r, REG_FENCE, 1 << index_of(r, h));
@@ -295,7 +298,7 @@
       if (hn_saw(h, x) || hn_saw(h, y)) env.sb.fail("a fenced peer's ordered write reached the HN");
     endtask
 
-    // R6-2 and R6-3: A's read Rd is retried for home h and slice s, and A's write W gets a slot-only order grant
+    // retried read and order grant of one agent
     task automatic r6_2();
       int a;
       int h;
@@ -319,7 +322,21 @@
 
     int phases;
 
-    // Rd either still waits for its CREDIT_GRANT when W's order grant comes, or holds the reservation
+    // the die model holds back new requests of the agent only, never a resend
+    function void check_agent_rule(int socket, int agent, int home, longint la, string step);
+      acb_msg_t m;
+      m = new_msg(OP_WR_DEVICE, 0, la, agent);
+      m.dst_socket = SOCKET_W'(home);
+      m.device = 1;
+      m.ordered = 1;
+      if (!env.die[socket].cd.request_held(m)) env.sb.fail($sformatf("%s: die model sends a new request of agent %0d",
+                                                                     step, agent));
+      m.granted = 1;
+      if (env.die[socket].cd.request_held(m)) env.sb.fail($sformatf("%s: die model holds back a resend of agent %0d",
+                                                                    step, agent));
+    endfunction
+
+    // Rd retried or reserved at W's order grant
     task automatic retried_read_and_write(int a, int h, int h2, int slice, bit reserved);
       acb_ord_source from;
       acb_hold busy;
@@ -350,13 +367,13 @@
       read_line = env.line_at(h, slice, index + 2);
       late_line = env.line_at(h, slice, index + 3);
 
-      // the only requester entry toward h is held at h's HN
+      // entry held at the HN
       busy = env.die[h].port.hold(CH_REQ, OP_RD_SHARED, held_line, 0, 1);
       start_read(a, held_line, 1);
       wait_caught(busy, 2000, {step, ": read holding the entry"}, ok);
       if (!ok) return;
 
-      // W(0) waits at the other home's HN, so W(1) gets an order retry
+      // order retry behind another home
       first = hold_at_hn(h2, ord_line(h2, a, 0, next_stamp_of(a, 0)));
       write(a, 0, ord_line(h2, a, 0, next_stamp_of(a, 0)));
       wait_caught(first, 2000, {step, ": write to the other home"}, ok);
@@ -367,7 +384,7 @@
       wait_order_retry(order_retries, step, ok);
       if (!ok) return;
 
-      // another agent's read is recorded first, then Rd, then a third agent's
+      // records around Rd
       start_read(a, other_line, 2);
       wait_retried(a, 2, h, slice, step, ok);
       if (!ok) return;
@@ -375,12 +392,13 @@
       start_read(a, read_line, agent);
       wait_retried(a, agent, h, slice, step, ok);
       if (!ok) return;
+      check_agent_rule(a, agent, h, ord_line_in_slice(h, a, 0, slice, 2 * stamp), step);
       read_resend = env.die[a].port.hold(CH_REQ, OP_RD_SHARED, read_line);
       start_read(a, late_line, 3);
       wait_retried(a, 3, h, slice, step, ok);
       if (!ok) return;
 
-      // with a reservation, Rd's resend is kept at A's port while W's grant comes
+      // Rd's resend held at the port
       if (reserved) begin
         env.die[h].port.release_hold(busy);
         wait_caught(read_resend, 4000, {step, ": Rd's resend"}, ok);
@@ -389,7 +407,7 @@
         env.die[a].port.release_hold(read_resend);
       end
 
-      // W's order grant, and its resend at once
+      // order grant and resend
       env.die[h2].port.release_hold(first);
       for (int c = 0; c < 3000 && seen_at(to_die, a, a, OP_CREDIT_GRANT, base, , , agent, stamp, 1, , m) < 0; c++) begin
         env.wait_cycles(1);
@@ -419,14 +437,14 @@
         end
       end
 
-      // everything drains in record order
+      // drain in record order
       if (reserved) env.die[a].port.release_hold(read_resend);
       else env.die[h].port.release_hold(busy);
       wait_reads(6000, step);
       wait_source(a, 0, 6000, step);
     endtask
 
-    // R6-5: the home of a write is fenced after the write's order grant
+    // home fenced after an order grant
     task automatic r6_5();
       int a;
       int h;
@@ -448,7 +466,7 @@
       h2 = 2;
       hb = 3;
 
-      // (a) entries free and no retried request of h, so the grant reserves slot and entry
+      // (a) entries are free and no retried request of h waits, so the grant reserves slot and entry.
       first = hold_at_hn(h2, ord_line(h2, a, 0, 0));
       write(a, 0, ord_line(h2, a, 0, 0));
       wait_caught(first, 2000, "write to the other home", ok);
@@ -479,9 +497,11 @@
       expect_counter(a, REG_ROUTE_ERRS, route_errs, "ROUTE_ERRS after a resend holding an entry");
       expect_reg(a, REG_ERROR_INFO, 0, "ERROR_INFO after a resend holding an entry");
       env.apb_read(a, REG_IRQ_STATUS, data);
-      if (data[0] != 1'b0) env.sb.fail($sformatf("IRQ_STATUS %h has the routing bit after a resend holding an entry", data));
+      if (data[0] != 1'b0) begin
+        env.sb.fail($sformatf("IRQ_STATUS %h has the routing bit after a resend holding an entry", data));
+      end
 
-      // (b) a retried read of hb waits, so the grant reserves the slot alone
+      // (b) a retried read of hb waits, so the grant reserves the slot alone.
       set_quota(a, hb, REG_RT_QUOTA, 1, 1);
       env.wait_cycles(20);
       busy = env.die[hb].port.hold(CH_REQ, OP_RD_SHARED, env.line_at(hb, 0, 800), 0, 1);
@@ -504,8 +524,16 @@
       resend = env.die[a].port.hold(CH_REQ, OP_WR_DEVICE, w);
       write(a, 0, ord_line(h2, a, 0, 2));
       env.die[h2].port.release_hold(first);
-      wait_caught(resend, 3000, "resend after the slot-only order grant", ok);
-      if (!ok) return;
+      for (int c = 0; c < 3000 && !resend.caught; c++) env.wait_cycles(1);
+      if (!resend.caught) begin
+        env.sb.fail($sformatf("no order grant for stamp %0d within 3000 cycles while a retried read of its home waits",
+                              stamp));
+        env.die[hb].port.release_hold(busy);
+        wait_caught(resend, 4000, "resend once the home's records drained", ok);
+        env.die[a].port.release_hold(resend);
+        wait_reads(4000, "reads after the records drained");
+        return;
+      end
       env.sb.cut_pair(a, hb);
       env.apb_write(a, REG_FENCE, 1 << index_of(a, hb));
       fenced_at = port_cycle();
@@ -521,11 +549,12 @@
       end
       expect_counter(a, REG_ROUTE_ERRS, route_errs + 1, "ROUTE_ERRS after a resend holding the slot alone");
       expect_log(a, 1, 0, "resend holding the slot alone");
-      expect_log_fields(a, w, {10'd0, 6'(resend.msg.agent), 4'd0, 12'(resend.msg.txn)}, "resend holding the slot alone");
+      expect_log_fields(a, w, {10'd0, 6'(resend.msg.agent), 4'd0, 12'(resend.msg.txn)},
+                        "resend holding the slot alone");
       env.apb_read(a, REG_IRQ_STATUS, data);
       if (data[0] != 1'b1) env.sb.fail($sformatf("IRQ_STATUS %h without the routing bit", data));
 
-      // hb lets go of the held read once it has fenced the requester as well
+      // hb fences the requester first, so that its wait for the held read's ACK ends at once.
       env.apb_write(hb, REG_FENCE, 1 << index_of(hb, a));
       env.die[hb].port.release_hold(busy);
       wait_reads(4000, "reads toward the fenced home");
