@@ -1,5 +1,5 @@
     task automatic order_fence_test();
-      cfg.watchdog = 40000;
+      cfg.watchdog = 10000;
       env.add_device_ranges(8);
       env.configure();
       fork
