@@ -1337,7 +1337,9 @@ new local request homed at p              It fails the routing check, as if its 
                                           ends as a requester entry not yet answered.
 requester entry for home p, not yet       A read or WB_CLEAN ends with COMP ``RESP_ERR``. A write first gets its WR_GO
 answered                                  and the CD's beats on die as usual and then ends with COMP ``RESP_ERR``, and
-                                          its data is dropped.
+                                          its data is dropped. This holds also for a write whose WR_GO was sent before
+                                          the fence: its COMP waits until both beats of the CD have been taken, so no
+                                          beat arrives for an entry that has ended.
 requester entry for home p, answered      It completes on die as usual. A read whose GRANT arrived without both beats
                                           gets the missing beats poisoned with zero data. The CD's ACK is taken and not
                                           passed on.
