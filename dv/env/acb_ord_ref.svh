@@ -13,6 +13,7 @@ class acb_ord_write;
   bit route_err;
   bit hn_err;
   bit expect_err;
+  int txn = -1;
   acb_line_t data;
   logic [63:0] mask;
   bit done;
@@ -33,6 +34,7 @@ class acb_ord_ref;
   acb_ord_write hn_expect[longint];
   int order_grants[longint];
   bit hn_fail[longint];
+  bit fenced[int];
   acb_ord_write early[$];
 
   // the model checks only tests that issue through the ordering sources
@@ -98,6 +100,43 @@ class acb_ord_ref;
       hn_queue[hk].push_back(w);
     end
     return w;
+  endfunction
+
+  function bit home_fenced(int socket, int home);
+    return home >= 0 && fenced.exists(socket * 4 + home);
+  endfunction
+
+  // Open writes of the socket to a newly fenced home end with an error, and so does the next
+  // FENCE of their source. Writes that have not crossed the link never will.
+  function void fence_home(int socket, int home);
+    fenced[socket * 4 + home] = 1;
+    foreach (issued[k]) begin
+      bit failed;
+      if (k / 64 != socket) continue;
+      failed = 0;
+      for (int i = 0; i < issued[k].size(); i++) begin
+        acb_ord_write w;
+        w = issued[k][i];
+        if (w.done) continue;
+        if (w.fence && failed) begin
+          w.expect_err = 1;
+          failed = 0;
+        end else if (!w.fence && !w.route_err && w.home == home) begin
+          w.expect_err = 1;
+          failed = 1;
+        end
+      end
+      if (failed) error_since_fence[k] = 1;
+    end
+    foreach (link_queue[hk]) begin
+      if (hk / 4 / 64 != socket || hk % 4 != home) continue;
+      for (int i = 0; i < link_queue[hk].size(); i++) begin
+        for (int j = hn_queue[hk].size() - 1; j >= 0; j--) begin
+          if (hn_queue[hk][j] == link_queue[hk][i]) hn_queue[hk].delete(j);
+        end
+      end
+      link_queue[hk].delete();
+    end
   endfunction
 
   function bit is_ordered_line(longint la);
