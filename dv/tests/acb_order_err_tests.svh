@@ -1,0 +1,259 @@
+    task automatic order_err_test();
+      env.add_device_ranges(8);
+      env.configure();
+      case (name)
+        "r5_5": r5_5();
+        "ordered_accept": ordered_accept();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      wait_sources(20000);
+    endtask
+
+    function acb_ord_write last_issued(int socket, int src);
+      int k;
+      k = env.sb.ord.key(socket, src);
+      return env.sb.ord.issued[k][env.sb.ord.issued[k].size() - 1];
+    endfunction
+
+    task automatic wait_caught(acb_hold h, int limit, string step);
+      for (int c = 0; c < limit && !h.caught; c++) env.wait_cycles(1);
+      if (!h.caught) env.sb.fail($sformatf("%s: write %h never reached the HN", step, h.la));
+    endtask
+
+    task automatic wait_answer(acb_slot slot, int limit, output acb_msg_t r, output bit got);
+      got = 0;
+      for (int c = 0; c < limit && !got; c++) begin
+        if (slot.msgs.try_get(r)) got = 1;
+        else env.wait_cycles(1);
+      end
+    endtask
+
+    // the source's id is known once its request has been built
+    task automatic wait_id(acb_ord_write w);
+      for (int c = 0; c < 100 && w.txn < 0; c++) env.wait_cycles(1);
+      if (w.txn < 0) env.sb.fail($sformatf("stamp %0d of source %0d was never sent", w.stamp, w.src));
+    endtask
+
+    // a routing error is counted at acceptance, so the count is polled while later COMPs are held
+    task automatic wait_route_errs(int s, int want, int limit, string step);
+      logic [31:0] data;
+      data = 0;
+      for (int c = 0; c < limit; c += 8) begin
+        env.apb_read(s, REG_ROUTE_ERRS, data);
+        if (data >= want) break;
+        env.wait_cycles(8);
+      end
+      if (data != want) env.sb.fail($sformatf("%s: s%0d ROUTE_ERRS %0d, expected %0d", step, s, data, want));
+    endtask
+
+    task automatic expect_route_log(int s, longint la, int txn, int agent, int count, string step);
+      expect_reg(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, {step, ": ERROR_INFO"});
+      expect_log_fields(s, la, (32'(agent) << 16) | 32'(txn), step);
+      expect_reg(s, REG_ERROR_COUNT, count, {step, ": ERROR_COUNT"});
+      expect_reg(s, REG_IRQ_STATUS, 32'h1, {step, ": IRQ_STATUS"});
+      if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("%s: s%0d irq_o low after a routing error", step, s));
+    endtask
+
+    task automatic expect_no_log(int s, string step);
+      expect_reg(s, REG_ERROR_INFO, 0, {step, ": ERROR_INFO"});
+      expect_reg(s, REG_ERROR_COUNT, 0, {step, ": ERROR_COUNT"});
+      expect_reg(s, REG_IRQ_STATUS, 0, {step, ": IRQ_STATUS"});
+      if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("%s: s%0d irq_o high with nothing logged", step, s));
+    endtask
+
+    task automatic clear_errors(int s);
+      env.apb_write(s, REG_ERROR_INFO, 32'h8000_0000);
+      env.apb_write(s, REG_IRQ_STATUS, 32'h7F);
+    endtask
+
+    function acb_msg_t ordered_msg(int socket, int agent, acb_opcode_e opcode, longint la, int id, int src, int seq);
+      acb_msg_t m;
+      int home;
+      home = opcode == OP_FENCE ? socket : env.route.home(la);
+      m = new_msg(opcode, id, opcode == OP_FENCE ? 0 : la, agent);
+      m.src_socket = SOCKET_W'(socket);
+      m.dst_socket = SOCKET_W'(home < 0 ? 0 : home);
+      m.device = opcode inside {OP_RD_DEVICE, OP_WR_DEVICE};
+      m.ordered = 1;
+      m.ord_src = ORD_SRC_W'(src);
+      m.ord_seq = ORD_SEQ_W'(seq);
+      return m;
+    endfunction
+
+    // a write or FENCE of the source at a distance from its expected stamp, answered at once
+    task automatic far_request(int socket, int src, acb_opcode_e opcode, longint la, int distance, output int id);
+      acb_ord_source from;
+      acb_slot slot;
+      acb_msg_t m;
+      acb_msg_t r;
+      bit got;
+      int seq;
+      from = source(socket, src);
+      seq = (env.sb.ord.next_stamp[env.sb.ord.key(socket, src)] + distance) % ORD_STAMPS;
+      slot = new(OWNER_CD, la);
+      id = env.die[socket].alloc_id(slot);
+      m = ordered_msg(socket, from.agent, opcode, la, id, src, seq);
+      env.die[socket].send(CH_REQ, m);
+      wait_answer(slot, 300, r, got);
+      if (!got) begin
+        env.sb.fail($sformatf("s%0d source %0d: %s at distance %0d not answered within 300 cycles", socket, src,
+                              opcode.name(), distance));
+        return;
+      end
+      if (r.opcode != OP_COMP || r.resp != RESP_ERR || !r.ordered || int'(r.ord_src) != src ||
+          int'(r.ord_seq) != seq || int'(r.agent) != from.agent) begin
+        env.sb.fail($sformatf("s%0d source %0d: %s at distance %0d answered %s %s ordered %0d ord_src %0d ord_seq %0d agent %0d",
+                              socket, src, opcode.name(), distance, r.opcode.name(), r.resp.name(), r.ordered,
+                              r.ord_src, r.ord_seq, r.agent));
+      end else begin
+        env.sb.error_resps++;
+      end
+
+      // a write taken by mistake still gets its data, so that the bridge can finish it
+      if (r.opcode == OP_WR_GO) begin
+        env.die[socket].send_line(int'(r.rtxn), from.agent, '0, 0);
+        wait_answer(slot, 3000, r, got);
+      end
+      env.die[socket].free_id(id);
+    endtask
+
+    // Routing errors, stamps too far ahead, an HN error and a fenced home, each with the
+    // routing-error count and the error log read back.
+    task automatic r5_5();
+      int s;
+      int src;
+      int h;
+      int h2;
+      int p;
+      int errs;
+      int id;
+      int first_id;
+      longint la;
+      acb_hold first;
+      acb_ord_source from;
+      acb_ord_write bad[$];
+      acb_ord_write failed;
+      acb_ord_write late;
+      s = 0;
+      src = 0;
+      h = peer(s, 0);
+      h2 = peer(s, n - 2);
+      from = source(s, src);
+      expect_no_log(s, "after configuration");
+      expect_reg(s, REG_ROUTE_ERRS, 0, "ROUTE_ERRS after configuration");
+      if (n < 4) begin
+        env.route.set_range(7, 64'h0400_0000, 64'h0400_000F, 3, 1);
+        env.configure();
+      end
+
+      // writes that fail the routing check, behind a write held at the HN
+      first = hold_at_hn(h, ord_line(h, s, src, 0));
+      write(s, src, ord_line(h, s, src, 0));
+      wait_caught(first, 1000, "routing errors");
+      write(s, src, line(h, 40));
+      bad.push_back(last_issued(s, src));
+      write(s, src, ord_line(s, s, src, 1));
+      bad.push_back(last_issued(s, src));
+      if (n < 4) begin
+        write(s, src, 64'h0400_0000 << 6);
+        bad.push_back(last_issued(s, src));
+      end
+      errs = bad.size();
+      foreach (bad[i]) begin
+        wait_id(bad[i]);
+        if (!bad[i].route_err) env.sb.fail($sformatf("write %h has no routing error in the route model", bad[i].la));
+      end
+      wait_route_errs(s, errs, 800, "routing errors behind a held write");
+      foreach (bad[i]) begin
+        if (bad[i].done) env.sb.fail($sformatf("write %h with a routing error completed ahead of the held write",
+                                               bad[i].la));
+      end
+      expect_route_log(s, bad[0].la, bad[0].txn, from.agent, errs, "routing errors behind a held write");
+      env.die[h].port.release_hold(first);
+      fence(s, src);
+      wait_source(s, src, 3000, "routing errors");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after the FENCE of failed writes");
+      expect_reg(s, REG_ERROR_COUNT, errs, "ERROR_COUNT after the FENCE of failed writes");
+      clear_errors(s);
+
+      // stamps 32 or more ahead, and a repeated stamp, while an earlier write is held
+      first = hold_at_hn(h, ord_line(h, s, src, 3));
+      write(s, src, ord_line(h, s, src, 3));
+      wait_caught(first, 1000, "stamps too far ahead");
+      far_request(s, src, OP_WR_DEVICE, ord_line(h, s, 7, 0), 40, first_id);
+      far_request(s, src, OP_FENCE, 0, 32, id);
+      far_request(s, src, OP_WR_DEVICE, ord_line(h, s, 7, 1), 255, id);
+      if (from.open != 1) env.sb.fail($sformatf("%0d requests of the source open beside the held write", from.open - 1));
+      expect_reg(s, REG_ROUTE_ERRS, errs + 3, "ROUTE_ERRS after stamps too far ahead");
+      expect_route_log(s, ord_line(h, s, 7, 0), first_id, from.agent, 3, "stamps too far ahead");
+      errs += 3;
+      env.die[h].port.release_hold(first);
+      write(s, src, ord_line(h, s, src, 4));
+      fence(s, src);
+      wait_source(s, src, 3000, "stamps too far ahead");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after writes that follow stamps too far ahead");
+      clear_errors(s);
+
+      // an HN error keeps its place and is neither counted nor logged
+      first = hold_at_hn(h, ord_line(h, s, src, 5));
+      write(s, src, ord_line(h, s, src, 5));
+      wait_caught(first, 1000, "HN error");
+      la = ord_line(h, s, src, 6);
+      write(s, src, la, 1);
+      failed = last_issued(s, src);
+      write(s, src, ord_line(h, s, src, 7));
+      fence(s, src);
+      write(s, src, ord_line(h, s, src, 8));
+      fence(s, src);
+      for (int c = 0; c < 2000 && env.sb.ord.hn_fail.exists(la); c++) env.wait_cycles(1);
+      if (env.sb.ord.hn_fail.exists(la)) env.sb.fail($sformatf("write %h never reached the HN", la));
+      env.wait_cycles(300);
+      if (failed.done) env.sb.fail("write ended by the HN completed ahead of the held write");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after an HN error");
+      expect_no_log(s, "HN error");
+      env.die[h].port.release_hold(first);
+      wait_source(s, src, 3000, "HN error");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after the FENCE of a write ended by the HN");
+      expect_no_log(s, "FENCE after an HN error");
+
+      // home fenced after the write was accepted: the fence is logged, the write is not
+      p = index_of(s, h2);
+      first = hold_at_hn(h2, ord_line(h2, s, src, 9));
+      write(s, src, ord_line(h2, s, src, 9));
+      wait_caught(first, 1000, "home fenced after acceptance");
+      fence(s, src);
+      env.sb.cut_pair(s, h2);
+      env.sb.ord.fence_home(s, h2);
+      env.apb_write(s, REG_FENCE, 1 << p);
+      wait_source(s, src, 3000, "home fenced after acceptance");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after a home fenced under a write");
+      expect_reg(s, REG_ERROR_INFO, 32'h8000_0000 | (p << 8) | ERROR_FENCE, "ERROR_INFO after a home fenced under a write");
+      expect_reg(s, REG_ERROR_COUNT, 1, "ERROR_COUNT after a home fenced under a write");
+      expect_reg(s, REG_IRQ_STATUS, 32'h1 << (ERROR_FENCE - 1), "IRQ_STATUS after a home fenced under a write");
+      expect_reg(s, REG_FENCES + 4 * p, 1, "FENCES of the fenced home");
+      env.die[h2].port.release_hold(first);
+      clear_errors(s);
+
+      // a write to the fenced home is a routing error, behind a held write to a healthy home
+      if (n > 2) begin
+        first = hold_at_hn(h, ord_line(h, s, src, 10));
+        write(s, src, ord_line(h, s, src, 10));
+        wait_caught(first, 1000, "write to a fenced home");
+      end
+      write(s, src, ord_line(h2, s, src, 11));
+      late = last_issued(s, src);
+      wait_id(late);
+      if (!late.route_err) env.sb.fail("write to a fenced home has no routing error in the reference");
+      wait_route_errs(s, errs + 1, 800, "write to a fenced home");
+      if (n > 2 && late.done) env.sb.fail("write to a fenced home completed ahead of the held write");
+      expect_route_log(s, late.la, late.txn, from.agent, 1, "write to a fenced home");
+      errs++;
+      if (n > 2) env.die[h].port.release_hold(first);
+      fence(s, src);
+      wait_source(s, src, 3000, "write to a fenced home");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS at the end");
+      expect_reg(s, REG_ERROR_COUNT, 1, "ERROR_COUNT at the end");
+    endtask
+
+    task automatic ordered_accept();
+    endtask
