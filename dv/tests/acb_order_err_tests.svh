@@ -255,5 +255,169 @@
       expect_reg(s, REG_ERROR_COUNT, 1, "ERROR_COUNT at the end");
     endtask
 
+    // rows of the acceptance table and of the routing check that r5_5 leaves out
     task automatic ordered_accept();
+      int s;
+      int h;
+      int errs;
+      int id;
+      acb_slot slot;
+      acb_msg_t m;
+      acb_msg_t r;
+      acb_ord_write w;
+      bit got;
+      longint la;
+      longint order_retries;
+      longint entry_retries;
+      s = 0;
+      h = peer(s, 0);
+      errs = 0;
+
+      // ordered 1 on a request that is neither a write nor a FENCE
+      la = ord_line(h, s, 5, 0);
+      plain_ordered(s, 5, OP_RD_DEVICE, la, id);
+      errs++;
+      wait_route_errs(s, errs, 200, "RD_DEVICE with ordered 1");
+      expect_route_log(s, la, id, source(s, 5).agent, 1, "RD_DEVICE with ordered 1");
+      la = line(h, 41);
+      plain_ordered(s, 5, OP_RD_SHARED, la, id);
+      errs++;
+      wait_route_errs(s, errs, 200, "RD_SHARED with ordered 1");
+      expect_reg(s, REG_ERROR_COUNT, 2, "ERROR_COUNT after RD_SHARED with ordered 1");
+      write(s, 5, ord_line(h, s, 5, 1));
+      fence(s, 5);
+      wait_source(s, 5, 3000, "source after requests that are not ordered writes");
+      clear_errors(s);
+
+      // distance 32 is answered at once, distance 31 is retried and granted in its turn
+      write(s, 6, ord_line(h, s, 6, 0));
+      wait_source(s, 6, 3000, "first write of the boundary source");
+      far_request(s, 6, OP_WR_DEVICE, ord_line(h, s, 7, 2), 32, id);
+      errs++;
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after a write at distance 32");
+      slot = new(OWNER_CD, 0);
+      id = env.die[s].alloc_id(slot);
+      m = ordered_msg(s, source(s, 6).agent, OP_FENCE, 0, id, 6, (env.sb.ord.next_stamp[env.sb.ord.key(s, 6)] + 31) %
+                      ORD_STAMPS);
+      env.die[s].send(CH_REQ, m);
+      wait_answer(slot, 300, r, got);
+      if (!got || r.opcode != OP_RETRY || !r.ordered || r.ord_src != m.ord_src || r.ord_seq != m.ord_seq ||
+          r.agent != m.agent) begin
+        env.sb.fail($sformatf("FENCE at distance 31 answered %s ordered %0d ord_src %0d ord_seq %0d, expected an order retry",
+                              got ? r.opcode.name() : "nothing", r.ordered, r.ord_src, r.ord_seq));
+      end
+      for (int k = 0; k < 31; k++) begin
+        if (k % 3 == 2) fence(s, 6);
+        else write(s, 6, ord_line(h, s, 6, 1 + k % 15));
+      end
+      w = env.sb.ord.issue(s, 6, 1, s, 0, '0, '0, 0, 0);
+      if (w.stamp % ORD_STAMPS != int'(m.ord_seq)) env.sb.fail("boundary FENCE out of step with the reference");
+      for (int c = 0; c < 5000 && !source(s, 6).grant_early.exists(int'(m.ord_seq)); c++) env.wait_cycles(1);
+      if (!source(s, 6).grant_early.exists(int'(m.ord_seq))) begin
+        env.sb.fail("FENCE at distance 31 never granted");
+      end else begin
+        source(s, 6).grant_early.delete(int'(m.ord_seq));
+        m.granted = 1;
+        env.die[s].send(CH_REQ, m);
+        wait_answer(slot, 1000, r, got);
+        if (!got) env.sb.fail("granted FENCE never completed");
+        else env.sb.ord.complete(w, r, env.die[s].port.cycle);
+      end
+      env.die[s].free_id(id);
+      wait_source(s, 6, 3000, "stamps below the boundary FENCE");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after an order retry");
+      expect_reg(s, REG_ERROR_COUNT, 1, "ERROR_COUNT after an order retry");
+      clear_errors(s);
+
+      // a write to another home waits with an order retry for the first home's COMPs
+      if (n > 2) begin
+        acb_hold first;
+        int other;
+        other = peer(s, 1);
+        first = hold_at_hn(h, ord_line(h, s, 7, 0));
+        write(s, 7, ord_line(h, s, 7, 0));
+        wait_caught(first, 1000, "write to another home");
+        order_retries = env.sb.ord.order_retries;
+        entry_retries = env.sb.ord.entry_retries;
+        write(s, 7, ord_line(other, s, 7, 1));
+        env.wait_cycles(400);
+        if (env.sb.ord.order_retries != order_retries + 1 || env.sb.ord.entry_retries != entry_retries) begin
+          env.sb.fail($sformatf("write to another home got %0d order retries and %0d entry retries, expected 1 and 0",
+                                env.sb.ord.order_retries - order_retries, env.sb.ord.entry_retries - entry_retries));
+        end
+        if (env.sb.ord.hn_queue[env.sb.ord.home_key(s, 7, other)].size() != 1) begin
+          env.sb.fail("write to another home reached its HN while the first home's write was open");
+        end
+        env.die[h].port.release_hold(first);
+        fence(s, 7);
+        wait_source(s, 7, 3000, "write to another home");
+        expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after a write to another home");
+      end
+
+      // no requester entry: an entry retry, then the write completes on a credit grant
+      entry_retry(s, h, errs);
+    endtask
+
+    // a request with ordered 1 that is not an ordered write, ended by the routing check
+    task automatic plain_ordered(int s, int src, acb_opcode_e opcode, longint la, output int id);
+      acb_slot slot;
+      acb_msg_t m;
+      acb_msg_t r;
+      bit got;
+      slot = new(OWNER_CD, la);
+      id = env.die[s].alloc_id(slot);
+      m = ordered_msg(s, source(s, src).agent, opcode, la, id, src, 0);
+      env.die[s].send(CH_REQ, m);
+      wait_answer(slot, 300, r, got);
+      if (!got || r.opcode != OP_COMP || r.resp != RESP_ERR || r.agent != m.agent) begin
+        env.sb.fail($sformatf("%s with ordered 1 answered %s %s agent %0d, expected COMP RESP_ERR", opcode.name(),
+                              got ? r.opcode.name() : "nothing", r.resp.name(), r.agent));
+      end else begin
+        env.sb.error_resps++;
+      end
+      env.die[s].free_id(id);
+    endtask
+
+    task automatic entry_retry(int s, int h, int errs);
+      acb_hold read_hold;
+      longint read_line;
+      longint la;
+      longint order_retries;
+      longint entry_retries;
+      bit read_done;
+      acb_ord_write w;
+      set_quota(s, h, 'h204, 0, 1);
+      read_line = ord_line(h, s, 3, 0);
+      la = 0;
+      for (int k = 0; k < 16 && la == 0; k++) begin
+        longint candidate;
+        candidate = ord_line(h, s, 4, k);
+        if (slice_of(candidate[LINE_ADDR_W-1:0]) == slice_of(read_line[LINE_ADDR_W-1:0])) la = candidate;
+      end
+      read_hold = env.die[h].port.hold(CH_REQ, OP_RD_DEVICE, read_line, 0, 1);
+      read_done = 0;
+      fork
+        begin
+          op(s, OP_DEV_READ, read_line, 3);
+          read_done = 1;
+        end
+      join_none
+      wait_caught(read_hold, 1000, "read that holds the slice's requester entry");
+      order_retries = env.sb.ord.order_retries;
+      entry_retries = env.sb.ord.entry_retries;
+      write(s, 4, la);
+      w = last_issued(s, 4);
+      env.wait_cycles(400);
+      if (env.sb.ord.entry_retries != entry_retries + 1 || env.sb.ord.order_retries != order_retries) begin
+        env.sb.fail($sformatf("write without a requester entry got %0d entry retries and %0d order retries, expected 1 and 0",
+                              env.sb.ord.entry_retries - entry_retries, env.sb.ord.order_retries - order_retries));
+      end
+      if (w.done) env.sb.fail("write without a requester entry completed while the entry was held");
+      env.die[h].port.release_hold(read_hold);
+      fence(s, 4);
+      wait_source(s, 4, 3000, "write after an entry retry");
+      for (int c = 0; c < 3000 && !read_done; c++) env.wait_cycles(1);
+      if (!read_done) env.sb.fail("read that held the requester entry never completed");
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after an entry retry");
+      expect_no_log(s, "entry retry");
     endtask
