@@ -126,6 +126,10 @@ ordered_full        more ordered writes to one home than its commit-buffer cap
 ordered_mixed       ordered writes and fences of two sources per socket joining
                     random_mixed traffic with backpressure, also with reordered
                     VCs
+r5_5                fifth review R5-5, ``ROUTE_ERRS`` and the error log after
+                    each error outcome of ordered writes and fences
+ordered_accept      ordered 1 on a read, stamps at distance 31 and 32, a write
+                    to a second home, and a write with no requester entry
 silent_peer         one peer stops answering in mid-traffic, with its link up or
                     down, and every transaction is held to its bound
 fence_modified      a peer fenced by a ``FENCE`` write while it holds a line
@@ -232,9 +236,10 @@ following:
   ``ordered`` 0, and the data and byte enables are the CD's.
 * WR_GO and COMP carry ``ordered`` 1, ``ord_src`` and the stamp. COMPs reach
   the source in stamp order. Two COMPs in one cycle may come in either order.
-* A write ends with ``RESP_ERR`` exactly when it has a routing error or its HN
-  answered with an error. A FENCE ends with ``RESP_ERR`` when a write of its
-  source since the previous FENCE did.
+* A write ends with ``RESP_ERR`` exactly when it has a routing error, its HN
+  answered with an error or its home was fenced while it was open. A write to
+  a home already fenced has a routing error. A FENCE ends with ``RESP_ERR``
+  when a write of its source since the previous FENCE did.
 * A resend with ``granted`` 1 follows a CREDIT_GRANT for it. An order grant of
   a write names the write's home and slice, and one of a FENCE or of a write
   with a routing error names the own socket with ``txn`` 0.
