@@ -183,7 +183,9 @@
       far_request(s, src, OP_WR_DEVICE, ord_line(h, s, 7, 0), 40, first_id);
       far_request(s, src, OP_FENCE, 0, 32, id);
       far_request(s, src, OP_WR_DEVICE, ord_line(h, s, 7, 1), 255, id);
-      if (from.open != 1) env.sb.fail($sformatf("%0d requests of the source open beside the held write", from.open - 1));
+      if (from.open != 1) begin
+        env.sb.fail($sformatf("%0d requests of the source open beside the held write", from.open - 1));
+      end
       expect_reg(s, REG_ROUTE_ERRS, errs + 3, "ROUTE_ERRS after stamps too far ahead");
       expect_route_log(s, ord_line(h, s, 7, 0), first_id, from.agent, 3, "stamps too far ahead");
       errs += 3;
@@ -227,7 +229,8 @@
       env.apb_write(s, REG_FENCE, 1 << p);
       wait_source(s, src, 3000, "home fenced after acceptance");
       expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after a home fenced under a write");
-      expect_reg(s, REG_ERROR_INFO, 32'h8000_0000 | (p << 8) | ERROR_FENCE, "ERROR_INFO after a home fenced under a write");
+      expect_reg(s, REG_ERROR_INFO, 32'h8000_0000 | (p << 8) | ERROR_FENCE,
+                 "ERROR_INFO after a home fenced under a write");
       expect_reg(s, REG_ERROR_COUNT, 1, "ERROR_COUNT after a home fenced under a write");
       expect_reg(s, REG_IRQ_STATUS, 32'h1 << (ERROR_FENCE - 1), "IRQ_STATUS after a home fenced under a write");
       expect_reg(s, REG_FENCES + 4 * p, 1, "FENCES of the fenced home");
@@ -320,8 +323,11 @@
         m.granted = 1;
         env.die[s].send(CH_REQ, m);
         wait_answer(slot, 1000, r, got);
-        if (!got) env.sb.fail("granted FENCE never completed");
-        else env.sb.ord.complete(w, r, env.die[s].port.cycle);
+        if (!got || r.opcode != OP_COMP) begin
+          env.sb.fail($sformatf("granted FENCE answered %s", got ? r.opcode.name() : "nothing"));
+        end else begin
+          env.sb.ord.complete(w, r, env.die[s].port.cycle);
+        end
       end
       env.die[s].free_id(id);
       wait_source(s, 6, 3000, "stamps below the boundary FENCE");
@@ -349,8 +355,12 @@
           env.sb.fail("write to another home reached its HN while the first home's write was open");
         end
         env.die[h].port.release_hold(first);
-        fence(s, 7);
         wait_source(s, 7, 3000, "write to another home");
+        if (env.sb.ord.order_retries != order_retries + 1 || env.sb.ord.entry_retries != entry_retries) begin
+          env.sb.fail("granted resend of the write to another home was retried again");
+        end
+        fence(s, 7);
+        wait_source(s, 7, 3000, "FENCE after a write to another home");
         expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after a write to another home");
       end
 
@@ -414,8 +424,12 @@
       end
       if (w.done) env.sb.fail("write without a requester entry completed while the entry was held");
       env.die[h].port.release_hold(read_hold);
-      fence(s, 4);
       wait_source(s, 4, 3000, "write after an entry retry");
+      if (env.sb.ord.entry_retries != entry_retries + 1 || env.sb.ord.order_retries != order_retries) begin
+        env.sb.fail("granted resend of the write without a requester entry was retried again");
+      end
+      fence(s, 4);
+      wait_source(s, 4, 3000, "FENCE after an entry retry");
       for (int c = 0; c < 3000 && !read_done; c++) env.wait_cycles(1);
       if (!read_done) env.sb.fail("read that held the requester entry never completed");
       expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after an entry retry");
