@@ -130,6 +130,9 @@ r5_5                fifth review R5-5, ``ROUTE_ERRS`` and the error log after
                     each error outcome of ordered writes and fences
 ordered_accept      ordered 1 on a read, stamps at distance 31 and 32, a write
                     to a second home, and a write with no requester entry
+ordered_pool        FENCEs behind held writes fill the commit buffer's shared
+                    pool, then a routing error and a FENCE wait while a write
+                    within its home's floor completes
 silent_peer         one peer stops answering in mid-traffic, with its link up or
                     down, and every transaction is held to its bound
 fence_modified      a peer fenced by a ``FENCE`` write while it holds a line

@@ -4,6 +4,7 @@
       case (name)
         "r5_5": r5_5();
         "ordered_accept": ordered_accept();
+        "ordered_pool": ordered_pool();
         default: $fatal(1, "unknown test %s", name);
       endcase
       wait_sources(20000);
@@ -434,4 +435,103 @@
       if (!read_done) env.sb.fail("read that held the requester entry never completed");
       expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after an entry retry");
       expect_no_log(s, "entry retry");
+    endtask
+
+    localparam int ICB_DEPTH = 128;
+
+    // wait until every retried request of the source has been resent
+    task automatic wait_resent(int s, int src, int limit, string step);
+      int quiet;
+      quiet = 0;
+      for (int c = 0; c < limit && quiet < 200; c++) begin
+        env.wait_cycles(1);
+        quiet = source(s, src).retried == 0 ? quiet + 1 : 0;
+      end
+      if (quiet < 200) env.sb.fail($sformatf("%s: source %0d still waits for a grant", step, src));
+    endtask
+
+    // held COMPs leave the commit buffer one per cycle
+    bit comp_watch;
+    int comp_most;
+
+    task automatic count_comps(int s);
+      comp_most = 0;
+      while (comp_watch) begin
+        int comps;
+        @(posedge die_vif[s].clk);
+        comps = 0;
+        for (int l = 0; l < n - 1; l++) begin
+          acb_msg_t m;
+          m = die_vif[s].rx_msg[CH_RSP][l];
+          if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1 && m.opcode == OP_COMP && m.ordered) comps++;
+        end
+        if (comps > comp_most) comp_most = comps;
+      end
+    endtask
+
+    // FENCEs behind held writes fill the shared pool of commit-buffer slots
+    task automatic ordered_pool();
+      int s;
+      int h;
+      int other;
+      int floor;
+      int shared;
+      int used;
+      acb_hold first[3];
+      acb_ord_write bad;
+      s = 0;
+      h = peer(s, 0);
+      other = peer(s, n - 2);
+      floor = ICB_DEPTH / (2 * (n - 1));
+      shared = ICB_DEPTH - (n - 1) * floor;
+      for (int src = 0; src < 2; src++) begin
+        first[src] = hold_at_hn(h, ord_line(h, s, src, 0));
+        write(s, src, ord_line(h, s, src, 0));
+        wait_caught(first[src], 1000, "shared pool");
+        for (int k = 0; k < ORD_WINDOW - 1; k++) begin
+          fence(s, src);
+          env.wait_cycles(2);
+        end
+        wait_resent(s, src, 3000, "FENCEs in the shared pool");
+      end
+      used = 2 * (ORD_WINDOW - 1);
+
+      // one FENCE at a time up to the first that finds the pool empty
+      first[2] = hold_at_hn(h, ord_line(h, s, 2, 0));
+      write(s, 2, ord_line(h, s, 2, 0));
+      wait_caught(first[2], 1000, "shared pool");
+      while (used < shared + 1 && source(s, 2).retried == 0) begin
+        fence(s, 2);
+        used++;
+        env.wait_cycles(150);
+      end
+      if (used != shared + 1 || source(s, 2).retried != 1) begin
+        env.sb.fail($sformatf("FENCE %0d of the shared pool got the first order retry, expected FENCE %0d", used,
+                              shared + 1));
+      end
+
+      // with the pool empty a routing error and a FENCE wait, a write within its home's floor does not
+      write(s, 3, ord_line(s, s, 3, 0));
+      bad = last_issued(s, 3);
+      fence(s, 5);
+      write(s, 4, ord_line(other, s, 4, 0));
+      wait_source(s, 4, 3000, "write within its home's floor while the shared pool is empty");
+      if (source(s, 3).retried != 1 || bad.done) begin
+        env.sb.fail("write with a routing error not retried while the shared pool is empty");
+      end
+      if (source(s, 5).retried != 1) env.sb.fail("FENCE not retried while the shared pool is empty");
+      expect_reg(s, REG_ROUTE_ERRS, 0, "ROUTE_ERRS before the write with a routing error is accepted");
+
+      comp_watch = 1;
+      fork
+        count_comps(s);
+      join_none
+      for (int src = 0; src < 3; src++) env.die[h].port.release_hold(first[src]);
+      wait_sources(20000);
+      comp_watch = 0;
+      env.wait_cycles(2);
+      $display("[test] shared pool of %0d slots full at FENCE %0d, at most %0d held COMPs per cycle", shared, used,
+               comp_most);
+      if (comp_most > 1) env.sb.fail($sformatf("%0d held COMPs returned in one cycle", comp_most));
+      expect_reg(s, REG_ROUTE_ERRS, 1, "ROUTE_ERRS after the write with a routing error is accepted");
     endtask

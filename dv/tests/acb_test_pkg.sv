@@ -83,7 +83,7 @@ package acb_test_pkg;
         "r3_8": r3_8();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
-        "r5_5", "ordered_accept": order_err_test();
+        "r5_5", "ordered_accept", "ordered_pool": order_err_test();
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
         "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5": fence_test();
         default: $fatal(1, "unknown test %s", name);
