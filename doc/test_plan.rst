@@ -129,7 +129,8 @@ ordered_mixed       ordered writes and fences of two sources per socket joining
 r5_5                fifth review R5-5, ``ROUTE_ERRS`` and the error log after
                     each error outcome of ordered writes and fences
 ordered_accept      ordered 1 on a read, stamps at distance 31 and 32, a write
-                    to a second home, and a write with no requester entry
+                    to a second home, and a write with no requester entry,
+                    also when its home is fenced before the credit grant
 ordered_pool        FENCEs behind held writes fill the commit buffer's shared
                     pool, then a routing error and a FENCE wait while a write
                     within its home's floor completes

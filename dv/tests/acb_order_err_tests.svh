@@ -367,6 +367,7 @@
 
       // no requester entry: an entry retry, then the write completes on a credit grant
       entry_retry(s, h, errs);
+      fenced_retry(s, h, errs);
     endtask
 
     // a request with ordered 1 that is not an ordered write, ended by the routing check
@@ -435,6 +436,54 @@
       if (!read_done) env.sb.fail("read that held the requester entry never completed");
       expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after an entry retry");
       expect_no_log(s, "entry retry");
+    endtask
+
+    // a write with an entry retry whose home is fenced before its credit grant
+    task automatic fenced_retry(int s, int h, int errs);
+      acb_hold read_hold;
+      longint read_line;
+      longint la;
+      longint entry_retries;
+      bit read_done;
+      int p;
+      read_line = ord_line(h, s, 3, 2);
+      la = 0;
+      for (int k = 8; k < 16 && la == 0; k++) begin
+        longint candidate;
+        candidate = ord_line(h, s, 4, k);
+        if (slice_of(candidate[LINE_ADDR_W-1:0]) == slice_of(read_line[LINE_ADDR_W-1:0])) la = candidate;
+      end
+      read_hold = env.die[h].port.hold(CH_REQ, OP_RD_DEVICE, read_line, 0, 1);
+      read_done = 0;
+      fork
+        begin
+          op(s, OP_DEV_READ, read_line, 3);
+          read_done = 1;
+        end
+      join_none
+      wait_caught(read_hold, 1000, "read ahead of a fenced home's retried write");
+      entry_retries = env.sb.ord.entry_retries;
+      write(s, 4, la);
+      fence(s, 4);
+      env.wait_cycles(300);
+      if (env.sb.ord.entry_retries != entry_retries + 1) env.sb.fail("write behind the held read got no entry retry");
+
+      // the read ends at the fence, and the granted resend of the write ends with an error
+      env.sb.cut_pair(s, h);
+      env.sb.ord.fence_home(s, h);
+      env.apb_write(s, REG_FENCE, 1 << index_of(s, h));
+      wait_source(s, 4, 3000, "retried write of a fenced home");
+      for (int c = 0; c < 1000 && !read_done; c++) env.wait_cycles(1);
+      if (!read_done) env.sb.fail("read of a fenced home never ended");
+      env.die[h].port.release_hold(read_hold);
+
+      // the resend holds a reservation, so it is accepted and fails as an unanswered entry, not by routing
+      p = index_of(s, h);
+      expect_reg(s, REG_ROUTE_ERRS, errs, "ROUTE_ERRS after the resend to a fenced home");
+      expect_reg(s, REG_ERROR_INFO, 32'h8000_0000 | (p << 8) | ERROR_FENCE,
+                 "ERROR_INFO after the resend to a fenced home");
+      expect_reg(s, REG_ERROR_COUNT, 1, "ERROR_COUNT after the resend to a fenced home");
+      expect_reg(s, REG_IRQ_STATUS, 32'h1 << (ERROR_FENCE - 1), "IRQ_STATUS after the resend to a fenced home");
     endtask
 
     localparam int ICB_DEPTH = 128;
