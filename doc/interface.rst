@@ -1580,8 +1580,8 @@ at distance 32 or more from the expected stamp (repeated and stale stamps
 included), taken when the buffer answers it; both are taken ahead of the
 requests of the other lanes. An ordered write or FENCE that ends with COMP
 ``RESP_ERR`` for any other reason (an error COMP from the HN, a home fenced
-after the write was accepted or after its grant reserved an entry, a FENCE
-after a failed write) is not a routing
+after the write was accepted or while the write held an entry reservation of
+an order grant or a CREDIT_GRANT, a FENCE after a failed write) is not a routing
 error: ``ROUTE_ERRS`` does not count it and the log does not take it.
 
 ==== ============= ========================================================================================================
