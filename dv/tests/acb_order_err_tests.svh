@@ -16,7 +16,7 @@
       return env.sb.ord.issued[k][env.sb.ord.issued[k].size() - 1];
     endfunction
 
-    task automatic wait_caught(acb_hold h, int limit, string step);
+    task automatic wait_held(acb_hold h, int limit, string step);
       for (int c = 0; c < limit && !h.caught; c++) env.wait_cycles(1);
       if (!h.caught) env.sb.fail($sformatf("%s: write %h never reached the HN", step, h.la));
     endtask
@@ -150,7 +150,7 @@
       // writes that fail the routing check, behind a write held at the HN
       first = hold_at_hn(h, ord_line(h, s, src, 0));
       write(s, src, ord_line(h, s, src, 0));
-      wait_caught(first, 1000, "routing errors");
+      wait_held(first, 1000, "routing errors");
       write(s, src, line(h, 40));
       bad.push_back(last_issued(s, src));
       write(s, src, ord_line(s, s, src, 1));
@@ -180,7 +180,7 @@
       // stamps 32 or more ahead, and a repeated stamp, while an earlier write is held
       first = hold_at_hn(h, ord_line(h, s, src, 3));
       write(s, src, ord_line(h, s, src, 3));
-      wait_caught(first, 1000, "stamps too far ahead");
+      wait_held(first, 1000, "stamps too far ahead");
       far_request(s, src, OP_WR_DEVICE, ord_line(h, s, 7, 0), 40, first_id);
       far_request(s, src, OP_FENCE, 0, 32, id);
       far_request(s, src, OP_WR_DEVICE, ord_line(h, s, 7, 1), 255, id);
@@ -200,7 +200,7 @@
       // an HN error keeps its place and is neither counted nor logged
       first = hold_at_hn(h, ord_line(h, s, src, 5));
       write(s, src, ord_line(h, s, src, 5));
-      wait_caught(first, 1000, "HN error");
+      wait_held(first, 1000, "HN error");
       la = ord_line(h, s, src, 6);
       write(s, src, la, 1);
       failed = last_issued(s, src);
@@ -223,7 +223,7 @@
       p = index_of(s, h2);
       first = hold_at_hn(h2, ord_line(h2, s, src, 9));
       write(s, src, ord_line(h2, s, src, 9));
-      wait_caught(first, 1000, "home fenced after acceptance");
+      wait_held(first, 1000, "home fenced after acceptance");
       fence(s, src);
       env.sb.cut_pair(s, h2);
       env.sb.ord.fence_home(s, h2);
@@ -242,7 +242,7 @@
       if (n > 2) begin
         first = hold_at_hn(h, ord_line(h, s, src, 10));
         write(s, src, ord_line(h, s, src, 10));
-        wait_caught(first, 1000, "write to a fenced home");
+        wait_held(first, 1000, "write to a fenced home");
       end
       write(s, src, ord_line(h2, s, src, 11));
       late = last_issued(s, src);
@@ -343,7 +343,7 @@
         other = peer(s, 1);
         first = hold_at_hn(h, ord_line(h, s, 7, 0));
         write(s, 7, ord_line(h, s, 7, 0));
-        wait_caught(first, 1000, "write to another home");
+        wait_held(first, 1000, "write to another home");
         order_retries = env.sb.ord.order_retries;
         entry_retries = env.sb.ord.entry_retries;
         write(s, 7, ord_line(other, s, 7, 1));
@@ -414,7 +414,7 @@
           read_done = 1;
         end
       join_none
-      wait_caught(read_hold, 1000, "read that holds the slice's requester entry");
+      wait_held(read_hold, 1000, "read that holds the slice's requester entry");
       order_retries = env.sb.ord.order_retries;
       entry_retries = env.sb.ord.entry_retries;
       write(s, 4, la);
@@ -461,7 +461,7 @@
           read_done = 1;
         end
       join_none
-      wait_caught(read_hold, 1000, "read ahead of a fenced home's retried write");
+      wait_held(read_hold, 1000, "read ahead of a fenced home's retried write");
       entry_retries = env.sb.ord.entry_retries;
       write(s, 4, la);
       fence(s, 4);
@@ -536,7 +536,7 @@
       for (int src = 0; src < 2; src++) begin
         first[src] = hold_at_hn(h, ord_line(h, s, src, 0));
         write(s, src, ord_line(h, s, src, 0));
-        wait_caught(first[src], 1000, "shared pool");
+        wait_held(first[src], 1000, "shared pool");
         for (int k = 0; k < ORD_WINDOW - 1; k++) begin
           fence(s, src);
           env.wait_cycles(2);
@@ -548,7 +548,7 @@
       // one FENCE at a time up to the first that finds the pool empty
       first[2] = hold_at_hn(h, ord_line(h, s, 2, 0));
       write(s, 2, ord_line(h, s, 2, 0));
-      wait_caught(first[2], 1000, "shared pool");
+      wait_held(first[2], 1000, "shared pool");
       while (used < shared + 1 && source(s, 2).retried == 0) begin
         fence(s, 2);
         used++;
