@@ -3,10 +3,10 @@
 SIM_RUN := python3 tools/run_tests.py
 
 test:
-	$(SIM_RUN) --jobs $(JOBS) --suites ci,known
+	$(SIM_RUN) --jobs $(JOBS) --suites ci,known --cache $(BUILD)/sim_cache
 
 test-ext:
-	$(SIM_RUN) --jobs $(JOBS) --suites ext
+	$(SIM_RUN) --jobs $(JOBS) --suites ext --cache $(BUILD)/sim_cache
 
 elab:
 	@mkdir -p $(BUILD)/elab

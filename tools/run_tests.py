@@ -73,21 +73,24 @@ def large(test):
     return "-GSF_ENTRIES=262144" in extra or ("-GHT_DEPTH=384" in extra and "-GRT_DEPTH=384" in extra)
 
 
-def run(test, build, timeout, threads):
+def run(test, build, timeout, threads, cache):
     if large(test):
         with LARGE:
-            return run_one(test, build, timeout, threads)
-    return run_one(test, build, timeout, threads)
+            return run_one(test, build, timeout, threads, cache)
+    return run_one(test, build, timeout, threads, cache)
 
 
-def run_one(test, build, timeout, threads):
+def run_one(test, build, timeout, threads, cache):
     name, suite, top, lists, seed, extra = test
     folder = build / name
     folder.mkdir(parents=True, exist_ok=True)
     command = SIM + ["-f", str(ROOT / "rtl/models.f"), "-f", str(ROOT / "rtl/acb_top.f")]
     for item in lists:
         command += ["-f", str(ROOT / item)]
-    command += ["--top", top, "--seed", seed, "--threads", str(threads)] + extra
+    command += ["--top", top, "--seed", seed, "--threads", str(threads)]
+    if cache:
+        command += ["--cache", str(cache)]
+    command += extra
     start = time.time()
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
@@ -114,6 +117,8 @@ def main():
     # one simulator thread per test, because the tests themselves run in parallel
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--print", action="store_true")
+    # runs of one parameter set share their compiled design through the simulator's cache
+    parser.add_argument("--cache", default="")
     args = parser.parse_args()
 
     tests = parse(ROOT / args.list, args.suites.split(","))
@@ -127,11 +132,14 @@ def main():
             print(test[0], test[1])
         return 0
     build = ROOT / args.build
+    cache = ROOT / args.cache if args.cache else None
+    if cache:
+        cache.mkdir(parents=True, exist_ok=True)
     # the long default-size runs start first, so they do not finish last
     tests.sort(key=lambda t: not large(t))
     failed, known_failed, passed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, suite, ok, seconds, output in pool.map(lambda t: run(t, build, args.timeout, args.threads), tests):
+        for name, suite, ok, seconds, output in pool.map(lambda t: run(t, build, args.timeout, args.threads, cache), tests):
             figures = [line for line in output.splitlines() if line.startswith("DATA_SLOT_FIGURE") or line.startswith("FIGURE")]
             for figure in figures:
                 print(f"  {name}: {figure}")
