@@ -38,6 +38,7 @@ class acb_cfg;
   // link
   int link_latency = 40;
   int link_stall_pct = 0;
+  int link_stall_run = 1;
   int link_reorder = 0;
   int link_credit_hold = 0;
 
@@ -53,6 +54,7 @@ class acb_cfg;
     void'($value$plusargs("LINK_LATENCY=%d", link_latency));
     void'($value$plusargs("HN_LATENCY=%d", hn_latency));
     void'($value$plusargs("LINK_STALL=%d", link_stall_pct));
+    void'($value$plusargs("LINK_STALL_RUN=%d", link_stall_run));
     void'($value$plusargs("LINK_REORDER=%d", link_reorder));
     void'($value$plusargs("LINK_CREDIT_HOLD=%d", link_credit_hold));
     void'($value$plusargs("DIE_TX_STALL=%d", die_tx_stall_pct));

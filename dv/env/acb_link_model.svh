@@ -52,6 +52,9 @@ class acb_link_model;
   longint passed_older;
   longint requests_passed_responses;
   longint credit_empty_cycles;
+  int stall_left;
+  int blocked_run;
+  int blocked_max;
   int credits[4];
   int credit_limit[4];
   bit up;
@@ -120,6 +123,9 @@ class acb_link_model;
         sb.fail($sformatf("link %0d->%0d: flit valid while the sender is in reset or sweep", src, dst));
       end
       if (up && vif.tx_ready && vif.tx_valid === 1'b1 && !silent) take(vif.tx_flit);
+      if (up && !vif.tx_ready && vif.tx_valid === 1'b1) blocked_run++;
+      else blocked_run = 0;
+      if (blocked_run > blocked_max) blocked_max = blocked_run;
       if (up && (credits[VC_REQ] == 0 || credits[VC_SNP] == 0 || credits[VC_RSP] == 0 || credits[VC_DAT] == 0)) begin
         credit_empty_cycles++;
       end
@@ -133,7 +139,15 @@ class acb_link_model;
         up = 1;
       end
       vif.up = up;
-      vif.tx_ready = up && !chance(cfg.link_stall_pct);
+      if (!up) begin
+        vif.tx_ready = 1'b0;
+      end else if (stall_left > 0) begin
+        stall_left--;
+        vif.tx_ready = 1'b0;
+      end else begin
+        vif.tx_ready = !chance(cfg.link_stall_pct);
+        if (!vif.tx_ready && cfg.link_stall_run > 1) stall_left = rand_range(1, cfg.link_stall_run) - 1;
+      end
       vif.rx_valid = 1'b0;
       if (up) send();
     end
@@ -230,6 +244,11 @@ class acb_link_model;
         credit_hold_until[vc] = cycle + rand_range(cfg.link_credit_hold / 2, cfg.link_credit_hold);
       end
     end
+  endfunction
+
+  // a directed test keeps a VC's returned credits until it lets them go
+  function void hold_credit_returns(int vc, bit on);
+    credit_hold_until[vc] = on ? 64'h3fff_ffff_ffff_ffff : cycle;
   endfunction
 
   function bit vc_ready(int vc);
