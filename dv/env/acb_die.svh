@@ -96,7 +96,7 @@ class acb_die;
           sb.ord.order_grant(socket, m);
           cd.receive_order_grant(m);
         end else if (opcode == OP_CREDIT_GRANT) begin
-          sb.die_credit_grant(socket, m);
+          sb.die_credit_grant(socket, m, port.cycle);
           cd.receive_credit_grant(m);
         end else if (opcode inside {OP_GRANT, OP_COMP, OP_WR_GO, OP_RETRY, OP_ACK, OP_SNP_RESP}) begin
           int owner;
@@ -105,7 +105,7 @@ class acb_die;
             sb.fail($sformatf("s%0d: %s for id %h, which is not open", socket, opcode.name(), m.txn));
           end else begin
             if (opcode == OP_RETRY && !m.ordered) begin
-              sb.die_retry(socket, m);
+              sb.die_retry(socket, m, port.cycle);
               cd.note_retry(m);
             end
             void'(slots[int'(m.txn)].msgs.try_put(m));

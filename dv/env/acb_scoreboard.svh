@@ -6,6 +6,14 @@ class acb_link_req;
   int rt_txn;
 endclass
 
+// an ordered write accepted on die after an order grant, kept for the check against waiting records
+class acb_ord_accept;
+  int src;
+  int stamp;
+  longint grant_cycle;
+  longint resend_cycle;
+endclass
+
 class acb_scoreboard;
   int num_sockets;
   acb_cfg cfg;
@@ -57,6 +65,13 @@ class acb_scoreboard;
   int die_wait_start[longint][$];
   int die_wait_left[longint][$];
   int die_wait_place[longint][$];
+  longint die_wait_cycle[longint][$];
+  longint die_grant_cycles_max[SOCKETS_MAX][SOCKETS_MAX];
+
+  // Responses reach the die in an order the lanes choose, so two of them are taken as ordered
+  // at the bridge only when they arrive at least this many cycles apart.
+  localparam int LANE_SKEW = 100;
+  acb_ord_accept ord_accepts[int][$];
 
   longint progress;
   int errors;
@@ -362,7 +377,7 @@ class acb_scoreboard;
     return ((longint'(socket) * 64 + agent) * 4 + home) * 2 + slice;
   endfunction
 
-  function void die_retry(int socket, acb_msg_t m);
+  function void die_retry(int socket, acb_msg_t m, longint cycle = 0);
     longint key;
     key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
     if (die_retries_open.exists(key)) die_retries_open[key]++;
@@ -372,6 +387,7 @@ class acb_scoreboard;
       die_wait_start[key].push_back(die_home_grants[socket][m.dst_socket]);
       die_wait_left[key].push_back(die_retries_open[key]);
       die_wait_place[key].push_back(die_retries_open[key]);
+      die_wait_cycle[key].push_back(cycle);
     end
     die_home_waiting[socket][m.dst_socket]++;
     if (die_home_waiting[socket][m.dst_socket] > die_home_waiting_max) begin
@@ -379,7 +395,7 @@ class acb_scoreboard;
     end
   endfunction
 
-  function void die_credit_grant(int socket, acb_msg_t m);
+  function void die_credit_grant(int socket, acb_msg_t m, longint cycle = 0);
     acb_txn_t txn;
     longint key;
     txn = acb_txn_t'(m.txn);
@@ -395,14 +411,57 @@ class acb_scoreboard;
       while (die_wait_left[key].size() != 0 && die_wait_left[key][0] <= 0) begin
         int waited;
         int place;
+        longint retried_at;
         waited = die_home_grants[socket][m.dst_socket] - die_wait_start[key].pop_front();
         place = die_wait_place[key].pop_front();
+        retried_at = die_wait_cycle[key].pop_front();
         void'(die_wait_left[key].pop_front());
         if (waited > die_grant_wait_max) die_grant_wait_max = waited;
+        if (cycle - retried_at > die_grant_cycles_max[socket][m.dst_socket]) begin
+          die_grant_cycles_max[socket][m.dst_socket] = cycle - retried_at;
+        end
+        check_ord_accepts(socket, int'(m.dst_socket), retried_at, cycle);
         if (waited > RETRY_RECORDS + RETRY_KEYS * place) begin
           fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its home, bound %0d",
                          socket, m.agent, m.dst_socket, txn.slice, waited, RETRY_RECORDS + RETRY_KEYS * place));
         end
+      end
+    end
+  endfunction
+
+  // age of the oldest retried request of a home still waiting for its grant
+  function longint die_oldest_wait(int socket, int home, longint cycle);
+    longint oldest;
+    oldest = 0;
+    foreach (die_wait_cycle[key]) begin
+      if (key / 512 != socket || (key / 2) % 4 != home || die_wait_cycle[key].size() == 0) continue;
+      if (cycle - die_wait_cycle[key][0] > oldest) oldest = cycle - die_wait_cycle[key][0];
+    end
+    return oldest;
+  endfunction
+
+  function void ord_accept(int socket, int home, int src, int stamp, longint grant_cycle, longint resend_cycle);
+    acb_ord_accept a;
+    a = new();
+    a.src = src;
+    a.stamp = stamp;
+    a.grant_cycle = grant_cycle;
+    a.resend_cycle = resend_cycle;
+    ord_accepts[socket * SOCKETS_MAX + home].push_back(a);
+  endfunction
+
+  // An order grant reserves no entry while a retried request of its home waits, and its resend
+  // is then taken like a new request. A write accepted from such a resend passed the record.
+  function void check_ord_accepts(int socket, int home, longint retried_at, longint granted_at);
+    int k;
+    k = socket * SOCKETS_MAX + home;
+    if (!ord_accepts.exists(k)) return;
+    for (int i = 0; i < ord_accepts[k].size(); i++) begin
+      acb_ord_accept a;
+      a = ord_accepts[k][i];
+      if (retried_at <= a.grant_cycle - LANE_SKEW && granted_at >= a.resend_cycle + LANE_SKEW) begin
+        fail($sformatf("s%0d source %0d: stamp %0d to home %0d accepted from an order grant (grant at cycle %0d, resend at %0d) while a request retried at %0d waited until %0d",
+                       socket, a.src, a.stamp, home, a.grant_cycle, a.resend_cycle, retried_at, granted_at));
       end
     end
   endfunction
@@ -445,6 +504,7 @@ class acb_scoreboard;
       die_wait_start.delete(keys[i]);
       die_wait_left.delete(keys[i]);
       die_wait_place.delete(keys[i]);
+      die_wait_cycle.delete(keys[i]);
     end
     for (int h = 0; h < SOCKETS_MAX; h++) die_home_waiting[socket][h] = 0;
   endfunction
