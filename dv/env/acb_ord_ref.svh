@@ -17,6 +17,19 @@ class acb_ord_write;
   logic [63:0] mask;
   bit done;
   longint done_cycle;
+
+  // the previous and next write of the source to the same home, and when each was seen
+  acb_ord_write prev_write;
+  acb_ord_write next_write;
+  bit crossed;
+  realtime link_time;
+  bit accepted;
+  realtime accept_time;
+  realtime sent_time;
+
+  // the home was fenced while the write was open
+  bit home_fenced;
+  bit either_resp;
 endclass
 
 // reference model of ordered writes and fences, per socket and ordering source
@@ -34,6 +47,7 @@ class acb_ord_ref;
   int order_grants[longint];
   bit hn_fail[longint];
   acb_ord_write early[$];
+  acb_ord_write last_write[int];
 
   // the model checks only tests that issue through the ordering sources
   bit active;
@@ -44,6 +58,8 @@ class acb_ord_ref;
   longint entry_retries;
   longint completed;
   longint hn_released;
+  longint held_behind_link;
+  longint slice_changes;
 
   function new(acb_scoreboard sb);
     this.sb = sb;
@@ -96,6 +112,11 @@ class acb_ord_ref;
       line_owner[la] = hk;
       link_queue[hk].push_back(w);
       hn_queue[hk].push_back(w);
+      if (last_write.exists(hk)) begin
+        w.prev_write = last_write[hk];
+        last_write[hk].next_write = w;
+      end
+      last_write[hk] = w;
     end
     return w;
   endfunction
@@ -130,6 +151,70 @@ class acb_ord_ref;
                         dst, m.ord_src, m.addr, m.ord_seq, w.la, link_number[hk] % ORD_STAMPS, w.stamp));
     end
     link_number[hk]++;
+    w.crossed = 1;
+    w.link_time = $realtime;
+    if (w.prev_write != null && slice_of(w.prev_write.la[LINE_ADDR_W-1:0]) != slice_of(w.la[LINE_ADDR_W-1:0])) begin
+      slice_changes++;
+    end
+    if (w.next_write != null && w.next_write.accepted && w.next_write.accept_time < w.link_time) begin
+      sb.fail($sformatf("s%0d source %0d: stamp %0d had its WR_GO at %0t, before stamp %0d, its predecessor to home %0d, entered the link at %0t",
+                        w.socket, w.src, w.next_write.stamp, w.next_write.accept_time, w.stamp, dst, w.link_time));
+    end
+  endfunction
+
+  // A WR_GO to the CD shows that the write was accepted. Its predecessor to the same home must
+  // have entered the link by then, which is checked when the predecessor's flit is seen.
+  function void accepted(acb_ord_write w, realtime sent_time);
+    w.accepted = 1;
+    w.accept_time = $realtime;
+    w.sent_time = sent_time;
+    if (w.prev_write != null && w.prev_write.crossed && w.sent_time < w.prev_write.link_time) held_behind_link++;
+  endfunction
+
+  // A local fence of a home ends the writes that had not yet entered its link with an error.
+  // A write already on the link may still complete, and so may a FENCE behind it.
+  function void home_fenced(int socket, int home);
+    foreach (issued[k]) begin
+      bit failed;
+      bit unsure;
+      if (k / 64 != socket) continue;
+      failed = 0;
+      unsure = 0;
+      for (int i = 0; i < issued[k].size(); i++) begin
+        acb_ord_write w;
+        w = issued[k][i];
+        if (w.done) continue;
+        if (w.fence) begin
+          if (failed) w.expect_err = 1;
+          if (unsure) w.either_resp = 1;
+          failed = 0;
+          unsure = 0;
+          continue;
+        end
+        if (w.route_err || w.home != home) continue;
+        w.home_fenced = 1;
+        if (w.crossed) begin
+          w.either_resp = 1;
+          unsure = 1;
+        end else begin
+          int hk;
+          hk = home_key(socket, w.src, home);
+          w.expect_err = 1;
+          failed = 1;
+          for (int j = 0; j < link_queue[hk].size(); j++) begin
+            if (link_queue[hk][j] != w) continue;
+            link_queue[hk].delete(j);
+            break;
+          end
+          for (int j = 0; j < hn_queue[hk].size(); j++) begin
+            if (hn_queue[hk][j] != w) continue;
+            hn_queue[hk].delete(j);
+            break;
+          end
+        end
+      end
+      if (failed) error_since_fence[k] = 1;
+    end
   endfunction
 
   // the HN sees the writes of a source in stamp order, checked as they reach its port
@@ -205,7 +290,7 @@ class acb_ord_ref;
   function void complete(acb_ord_write w, acb_msg_t m, longint cycle);
     int k;
     k = key(w.socket, w.src);
-    if (m.resp != (w.expect_err ? RESP_ERR : RESP_OK)) begin
+    if (m.resp != (w.expect_err ? RESP_ERR : RESP_OK) && !w.either_resp) begin
       sb.fail($sformatf("s%0d source %0d: %s stamp %0d ended %s, expected %s", w.socket, w.src,
                         w.fence ? "FENCE" : "write", w.stamp, m.resp.name(), w.expect_err ? "RESP_ERR" : "RESP_OK"));
     end
@@ -259,6 +344,8 @@ class acb_ord_ref;
     if (writes + fences != 0) begin
       $display("[sb] ordered writes %0d, fences %0d, completed %0d, order retries %0d, entry retries %0d", writes, fences,
                completed, order_retries, entry_retries);
+      $display("[sb] ordered writes sent on die before their predecessor entered the link %0d, slice changes on the link %0d",
+               held_behind_link, slice_changes);
     end
   endfunction
 endclass

@@ -13,6 +13,13 @@ class acb_ord_source;
   acb_slot grant_wait[int];
   int grant_early[int];
   longint rand_fence_ops;
+  realtime first_sent[int];
+  longint grant_cycle[int];
+
+  // completions, and the delay of order grants once every earlier stamp had completed
+  longint last_done_cycle;
+  longint grant_delay_max;
+  int grant_delay_stamp;
 
   function new(acb_die die, int src, int agent);
     this.die = die;
@@ -33,6 +40,7 @@ class acb_ord_source;
   endfunction
 
   function void request_sent(acb_msg_t m);
+    if (!first_sent.exists(int'(m.ord_seq))) first_sent[int'(m.ord_seq)] = $realtime;
     if (!m.granted) return;
     retried--;
     resent_cycle = die.port.cycle;
@@ -41,6 +49,7 @@ class acb_ord_source;
   function void receive_grant(acb_msg_t m);
     int seq;
     seq = int'(m.ord_seq);
+    grant_cycle[seq] = die.port.cycle;
     if (grant_wait.exists(seq)) begin
       void'(grant_wait[seq].msgs.try_put(m));
       grant_wait.delete(seq);
@@ -79,7 +88,10 @@ class acb_ord_source;
     acb_msg_t r;
     int id;
     int start_epoch;
+    bit order_granted;
+    longint order_grant_at;
     start_epoch = die.epoch;
+    order_granted = 0;
     slot = new(OWNER_CD, w.la);
     id = die.alloc_id(slot);
     m = new_msg(w.fence ? OP_FENCE : OP_WR_DEVICE, id, w.fence ? 0 : w.la, agent);
@@ -100,9 +112,15 @@ class acb_ord_source;
                           r.ord_src, r.ord_seq));
       end
       if (r.ordered) begin
+        longint retried_at;
+        retried_at = die.port.cycle;
         sb.ord.order_retries++;
         wait_order_grant(w, slot, r);
+        order_granted = 1;
+        order_grant_at = grant_cycle[w.stamp % ORD_STAMPS];
+        note_grant_delay(w, retried_at, order_grant_at);
       end else begin
+        order_granted = 0;
         sb.ord.entry_retries++;
         if (w.fence) sb.fail($sformatf("s%0d source %0d: FENCE stamp %0d got an entry retry", socket, src, w.stamp));
         wait_entry_grant(w, slot, r);
@@ -123,6 +141,8 @@ class acb_ord_source;
                           w.stamp, r.ordered, r.ord_src, r.ord_seq));
       end
       if (w.route_err) sb.fail($sformatf("s%0d source %0d: WR_GO for write %h with a routing error", socket, src, w.la));
+      sb.ord.accepted(w, first_sent[w.stamp % ORD_STAMPS]);
+      if (order_granted && m.granted) sb.ord_accept(socket, w.home, src, w.stamp, order_grant_at, resent_cycle);
       for (int n = 0; n < 2; n++) begin
         b = new_beat(r.rtxn, agent, n, w.data[BEAT_W*n +: BEAT_W], 0);
         b.tag.byte_en = w.mask[32*n +: 32];
@@ -140,7 +160,9 @@ class acb_ord_source;
       if (r.agent != agent) sb.fail($sformatf("s%0d source %0d: COMP with agent %0d", socket, src, r.agent));
       sb.ord.complete(w, r, die.port.cycle);
       if (r.resp == RESP_ERR) sb.error_resps++;
+      last_done_cycle = die.port.cycle;
     end
+    first_sent.delete(w.stamp % ORD_STAMPS);
     die.free_id(id);
     sb.kick();
     open--;
@@ -167,6 +189,8 @@ class acb_ord_source;
       return;
     end
     if (g.agent != agent) sb.fail($sformatf("s%0d source %0d: order grant with agent %0d", socket, src, g.agent));
+    // a write whose home was fenced after its order retry may be granted either way
+    if (w.home_fenced && int'(g.dst_socket) == socket && g.txn == '0) return;
     if (w.fence || w.route_err) begin
       if (int'(g.dst_socket) != socket || g.txn != '0) begin
         sb.fail($sformatf("s%0d source %0d: order grant of stamp %0d names home %0d txn %h, expected own socket, txn 0",
@@ -177,6 +201,21 @@ class acb_ord_source;
                         socket, src, w.stamp, g.dst_socket, g.txn, w.home, slice_of(w.la[LINE_ADDR_W-1:0])));
     end
   endtask
+
+  // With every earlier stamp complete, the grant waits only for a slot.
+  function void note_grant_delay(acb_ord_write w, longint retried_at, longint granted_at);
+    int k;
+    longint ready_at;
+    longint delay;
+    k = sb.ord.key(socket, src);
+    if (sb.ord.issued[k].size() == 0 || sb.ord.issued[k][0] != w) return;
+    ready_at = last_done_cycle > retried_at ? last_done_cycle : retried_at;
+    delay = granted_at - ready_at;
+    if (delay > grant_delay_max) begin
+      grant_delay_max = delay;
+      grant_delay_stamp = w.stamp;
+    end
+  endfunction
 
   task automatic wait_entry_grant(acb_ord_write w, acb_slot slot, acb_msg_t retry);
     acb_msg_t g;
