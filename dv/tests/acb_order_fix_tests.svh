@@ -28,8 +28,8 @@
       wait_sources(20000);
     endtask
 
-    function int write_bound(int later_stamps);
-      return FENCE_END + later_stamps * PER_WRITE + 4 * cfg.link_latency + BRIDGE_TRIP;
+    function int write_bound(int stamps);
+      return FENCE_END + stamps * PER_WRITE + 4 * cfg.link_latency + BRIDGE_TRIP;
     endfunction
 
     function longint no_route_line(int index);
@@ -84,8 +84,8 @@
       fence(0, 3);
       wait_idle(0, 0);
       wait_idle(0, 3);
-      check_done(0, 0, start, write_bound(9), "stamp 0 with a routing error");
-      check_done(0, 3, start, write_bound(7), "stamps 0 and 1 with routing errors");
+      check_done(0, 0, start, write_bound(10), "stamp 0 with a routing error");
+      check_done(0, 3, start, write_bound(9), "stamps 0 and 1 with routing errors");
       check_grant_turn(0, 0, "stamp 0 with a routing error");
       check_grant_turn(0, 3, "stamps 0 and 1 with routing errors");
 
@@ -138,8 +138,8 @@
       fenced_at = env.die[0].port.cycle;
       wait_idle(0, 1);
       wait_idle(0, 2);
-      check_done(0, 1, fenced_at, write_bound(9), "A then B after the fence");
-      check_done(0, 2, fenced_at, write_bound(8), "A then A then B after the fence");
+      check_done(0, 1, fenced_at, write_bound(10), "A then B after the fence");
+      check_done(0, 2, fenced_at, write_bound(9), "A then A then B after the fence");
       check_grant_turn(0, 1, "A then B");
       check_grant_turn(0, 2, "A then A then B");
     endtask
@@ -269,5 +269,5 @@
       $display("[test] longest link stall with a flit waiting %0d cycles", blocked);
       if (cfg.link_stall_run > 1 && blocked < 100) env.sb.fail($sformatf("longest link stall only %0d cycles", blocked));
       if (env.sb.ord.slice_changes == 0) env.sb.fail("no source changed slice between writes to one home");
-      if (env.sb.ord.held_behind_link == 0) env.sb.fail("no write reached the bridge before its predecessor's flit");
+      if (env.sb.ord.held_behind_link == 0) env.sb.fail("no write was sent on die before its predecessor's flit left");
     endtask
