@@ -201,6 +201,7 @@ Plusarg                  Effect
 ======================== ==========================================================
 ``+LINK_LATENCY=c``      link delay in cycles (40)
 ``+LINK_STALL=p``        the link refuses a flit in p percent of cycles
+``+LINK_STALL_RUN=c``    each refusal lasts 1 to c cycles (1)
 ``+LINK_REORDER=c``      flits split per VC, each VC lagging by 0 to c cycles
 ``+LINK_CREDIT_HOLD=c``  a VC's returned credits held for c/2 to c cycles, starting
                          at random about a quarter of the time
@@ -238,6 +239,13 @@ following:
 * A resend with ``granted`` 1 follows a CREDIT_GRANT for it. An order grant of
   a write names the write's home and slice, and one of a FENCE or of a write
   with a routing error names the own socket with ``txn`` 0.
+* A write's WR_GO on die, which shows that it was accepted, does not come
+  before the flit of its source's previous write to the same home is
+  transferred on the link.
+* A write accepted after an order grant must not pass a retried request of its
+  home that was retried at least 100 cycles before the grant reached the die
+  and granted at least 100 cycles after the resend. The margin covers the
+  order in which the response lanes deliver.
 
 The directed tests keep one ordered write at the HN's port to hold its
 source's later completions.
@@ -268,6 +276,26 @@ ordered_full    four sources of one socket send 32 writes each to one home
                 with each first write held, which passes the home's cap of 86
                 slots. Writes of a fifth source to another home must complete
                 during the hold, and order retries must be seen.
+r4_1            stamp 0 of a source, or stamps 0 and 1, fail the routing check
+                and later stamps go to a healthy home. Then a write to A waits
+                for a request credit that A's link never returns, followed by
+                writes to B, or by a second write to A and then B, until the
+                socket fences A. Every source must finish within 816 cycles
+                plus 64 per stamp of its start or of the fence. An order grant
+                given once every earlier stamp has completed must reach the die
+                within 128 cycles. A hang is left to the watchdog.
+r4_2            sources alternate ordered writes between A and B while agents
+                read lines of A under a requester-entry cap of one per slice,
+                first with four sources and 8 readers, then with two sources
+                and 16 readers. In the second phase retried requests of A must
+                wait in at least 90% of the cycles. The writes of each phase
+                must complete within 20000 cycles, no retried request may wait
+                more than 12000 cycles, order grants are held to 128 cycles as
+                in r4_1, and some writes must be entry-retried.
+r4_6            four sources per socket write over both slices of one or two
+                homes with link stalls of up to 300 cycles. Link numbers and
+                acceptance are checked as listed above, and a flit must have
+                waited 100 cycles at least once.
 =============== =================================================================
 
 Parameters
