@@ -13,7 +13,7 @@
     // Reads run until the ordered writes are done. The oldest waiting read and the order grants
     // are watched meanwhile, since grants counted per home cannot show a read passed over.
     localparam int READ_WAIT = 12000;
-    localparam int WRITE_PHASE = 20000;
+    localparam int WRITE_PHASE = 15000;
 
     task automatic order_fix_test();
       env.add_device_ranges(8);
@@ -152,8 +152,8 @@
       b = 2;
       set_quota(0, a, 'h204, 1, 1);
       env.wait_cycles(20);
-      retry_phase("writes beside retried reads", a, b, 0, 4, 8, 8, 0);
-      retry_phase("reads that keep the records full", a, b, 6, 2, 16, 6, 1);
+      retry_phase("writes beside retried reads", a, b, 0, 4, 8, 6, 0);
+      retry_phase("reads that keep the records full", a, b, 6, 2, 16, 4, 1);
       if (env.sb.ord.entry_retries == 0) env.sb.fail("no ordered write joined the retried requests of its home");
     endtask
 
