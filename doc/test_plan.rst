@@ -289,7 +289,7 @@ r4_2            sources alternate ordered writes between A and B while agents
                 first with four sources and 8 readers, then with two sources
                 and 16 readers. In the second phase retried requests of A must
                 wait in at least 90% of the cycles. The writes of each phase
-                must complete within 20000 cycles, no retried request may wait
+                must complete within 15000 cycles, no retried request may wait
                 more than 12000 cycles, order grants are held to 128 cycles as
                 in r4_1, and some writes must be entry-retried.
 r4_6            four sources per socket write over both slices of one or two
