@@ -66,7 +66,7 @@ class acb_scoreboard;
   int die_wait_left[longint][$];
   int die_wait_place[longint][$];
   longint die_wait_cycle[longint][$];
-  longint die_grant_cycles_max[SOCKETS_MAX][SOCKETS_MAX];
+  longint die_grant_cycles_max;
 
   // Responses reach the die in an order the lanes choose, so two of them are taken as ordered
   // at the bridge only when they arrive at least this many cycles apart.
@@ -417,9 +417,7 @@ class acb_scoreboard;
         retried_at = die_wait_cycle[key].pop_front();
         void'(die_wait_left[key].pop_front());
         if (waited > die_grant_wait_max) die_grant_wait_max = waited;
-        if (cycle - retried_at > die_grant_cycles_max[socket][m.dst_socket]) begin
-          die_grant_cycles_max[socket][m.dst_socket] = cycle - retried_at;
-        end
+        if (cycle - retried_at > die_grant_cycles_max) die_grant_cycles_max = cycle - retried_at;
         check_ord_accepts(socket, int'(m.dst_socket), retried_at, cycle);
         if (waited > RETRY_RECORDS + RETRY_KEYS * place) begin
           fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its home, bound %0d",
@@ -589,7 +587,7 @@ class acb_scoreboard;
              test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
     $display("[sb] %s: granted resends %0d, retried requests held per agent, home and slice at most %0d", test,
              die_granted_resends, die_retries_held_max);
-    $display("[sb] %s: retried requests waiting per home at most %0d, granted within %0d grants of the home", test,
-             die_home_waiting_max, die_grant_wait_max);
+    $display("[sb] %s: retried requests waiting per home at most %0d, granted within %0d grants of the home and %0d cycles",
+             test, die_home_waiting_max, die_grant_wait_max, die_grant_cycles_max);
   endfunction
 endclass
