@@ -973,7 +973,9 @@ A write that got an order retry is resent only after a CREDIT_GRANT with
 ``ordered`` 1, ``ord_src`` and ``ord_seq`` that names it. The grant carries the
 CD's agent, ``dst_socket`` the write's home and ``txn`` with ``slice`` the
 slice of the write's line and the other bits zero. For a FENCE or a write with
-a routing error, ``dst_socket`` is the own socket and ``txn`` is zero.
+a routing error, ``dst_socket`` is the own socket and ``txn`` is zero. The
+form follows the request as it was recorded, so a write recorded before its
+home was fenced is granted with that home and slice.
 The commit buffer sends it once the recorded request is at distance 0 and
 
 * a slot can be reserved for it, and
