@@ -7,11 +7,10 @@ const
   ICB_DEPTH: 3;
   ICB_FLOOR: 1;
   RT_ENTRIES: 1;
-  LINK_CREDITS: 1;
+  LINK_CREDITS: 2;
   PLAIN_HOME: 0;
   HN_ERRORS: true;
   CONTAINMENT: true;
-  FENCED_HOME: 0;
   PLAIN_AGENT: true;
 
   -- rules as first written; true brings back the hang and the starvation they had
@@ -52,6 +51,7 @@ type
     phase: Phase;
     number: Stamp;
     failed: boolean;
+    owed: boolean;
   end;
 
   Plain: record
@@ -62,7 +62,7 @@ type
     grant: boolean;
     early: boolean;
     queued: boolean;
-    phase: Phase;
+    accepted: boolean;
   end;
 
   SourceState: record
@@ -74,11 +74,11 @@ type
     number: array [Home] of Stamp;
     failed: boolean;
     next: Stamp;
-    cd_error: boolean;
+    owed: boolean;
   end;
 
   LinkItem: record
-    agent: Agent;
+    source: Source;
     stamp: Stamp;
   end;
 
@@ -140,11 +140,6 @@ end;
 function At(s: Source; k: Stamp; phase: Phase): boolean;
 begin
   return !Idle(s, k) & !isundefined(ordered[s][k].phase) & ordered[s][k].phase = phase;
-end;
-
-function PlainAt(phase: Phase): boolean;
-begin
-  return !isundefined(plain.cd) & !isundefined(plain.phase) & plain.phase = phase;
 end;
 
 function RouteError(s: Source; k: Stamp): boolean;
@@ -270,6 +265,24 @@ begin
   endalias;
 end;
 
+-- the first fence after a failed write owes RESP_ERR
+procedure Owe(s: Source; k: Stamp);
+var found: boolean;
+begin
+  found := false;
+  for j: Stamp do
+    if !found & j > k & !Idle(s, j) then
+      if ordered[s][j].kind = FENCE then
+        ordered[s][j].owed := true;
+        found := true;
+      endif;
+    endif;
+  end;
+  if !found then
+    source[s].owed := true;
+  endif;
+end;
+
 procedure OrderRetry(s: Source; k: Stamp);
 begin
   alias r: ordered[s][k] do
@@ -297,6 +310,7 @@ begin
     elsif route_error then
       r.phase := DONE;
       r.failed := true;
+      Owe(s, k);
       if PENDING_UNTIL_LINK then
         source[s].previous := true;
         source[s].previous_stamp := k;
@@ -333,6 +347,9 @@ begin
   alias r: ordered[s][k] do
     r.phase := DONE;
     r.failed := failed;
+    if failed then
+      Owe(s, k);
+    endif;
     FreeEntry(r.home);
     assert source[s].outstanding > 0 "write completed twice";
     source[s].outstanding := source[s].outstanding - 1;
@@ -363,7 +380,7 @@ begin
     end;
     source[s].failed := false;
     source[s].next := 0;
-    source[s].cd_error := false;
+    source[s].owed := false;
   end;
   for h: Home do
     undefine home[h];
@@ -399,6 +416,10 @@ ruleset s: Source do
         r.cd := SENT;
         r.sending := true;
         r.granted := NOT_GRANTED;
+        if kind = FENCE then
+          r.owed := source[s].owed;
+          source[s].owed := false;
+        endif;
         r.early := false;
         r.recorded := false;
         r.queued := false;
@@ -524,7 +545,7 @@ ruleset s: Source do
             | isundefined(ordered[s][j].phase) | ordered[s][j].phase != ACCEPTED
             | !Earlier(j, k)
           endforall "writes of a source enter the link out of number order";
-        home[h].link[home[h].count].agent := s;
+        home[h].link[home[h].count].source := s;
         home[h].link[home[h].count].stamp := k;
         home[h].count := home[h].count + 1;
         r.phase := LINKED;
@@ -597,13 +618,11 @@ ruleset s: Source do
       if r.kind = FENCE then
         failed := source[s].failed;
         source[s].failed := false;
-        assert failed = source[s].cd_error "fence response does not follow the writes before it";
-        source[s].cd_error := false;
+        assert failed = r.owed "fence response does not follow the writes before it";
       else
         failed := r.failed;
         if failed then
           source[s].failed := true;
-          source[s].cd_error := true;
         endif;
       endif;
       slots[r.slot] := slots[r.slot] - 1;
@@ -627,7 +646,7 @@ ruleset s: Source do
     for h: Home do
       for i := 0 to LINK_CREDITS-1 do
         if i < home[h].count then
-          if home[h].link[i].agent = s then
+          if home[h].link[i].source = s then
             assert home[h].link[i].stamp > 0 "comp of a write still on the link";
             home[h].link[i].stamp := home[h].link[i].stamp - 1;
           endif;
@@ -650,6 +669,7 @@ begin
   plain.grant := false;
   plain.early := false;
   plain.queued := false;
+  plain.accepted := false;
 end;
 
 rule "plain takes retry"
@@ -693,13 +713,13 @@ begin
         h.used := h.used - 1;
         undefine plain;
       else
-        plain.phase := ACCEPTED;
+        plain.accepted := true;
       endif;
     elsif h.fenced then
       undefine plain;
     elsif EntryFree(PLAIN_HOME) then
       TakeEntry(PLAIN_HOME);
-      plain.phase := ACCEPTED;
+      plain.accepted := true;
     else
       plain.queued := true;
       Enqueue(PLAIN_HOME, PLAIN);
@@ -710,7 +730,7 @@ end;
 
 -- its way over the link and back is one step
 rule "plain completes"
-  PlainAt(ACCEPTED)
+  !isundefined(plain.cd) & plain.accepted
 ==>
 begin
   FreeEntry(PLAIN_HOME);
@@ -733,7 +753,7 @@ ruleset h: Home do
     end;
     home[h].count := home[h].count - 1;
     undefine home[h].link[home[h].count];
-    ordered[item.agent][item.stamp].phase := AT_HOME;
+    ordered[item.source][item.stamp].phase := AT_HOME;
   end;
 
   -- oldest record first
@@ -766,7 +786,7 @@ ruleset h: Home do
   end;
 
   rule "containment fence"
-    CONTAINMENT & h = FENCED_HOME & !home[h].fenced
+    CONTAINMENT & !home[h].fenced
   ==>
   begin
     home[h].fenced := true;
@@ -786,7 +806,7 @@ ruleset h: Home do
         endif;
       end;
     end;
-    if h = PLAIN_HOME & !isundefined(plain.cd) & !isundefined(plain.phase) then
+    if h = PLAIN_HOME & !isundefined(plain.cd) & plain.accepted then
       FreeEntry(h);
       undefine plain;
     endif;
@@ -839,7 +859,7 @@ begin
     end;
   end;
   if h = PLAIN_HOME & !isundefined(plain.cd) then
-    if !isundefined(plain.phase) then
+    if plain.accepted then
       n := n + 1;
     endif;
   endif;
