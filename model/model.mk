@@ -4,11 +4,12 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_LIMIT ?= 300
-MODELS ?= acb_msg acb_pipe
+MODELS ?= acb_msg acb_pipe acb_ord
 
 # the pipeline model always has a clock rule to fire, so its deadlock check is the drain liveness
 RUMUR_FLAGS_acb_msg := --deadlock-detection stuck
 RUMUR_FLAGS_acb_pipe := --deadlock-detection off
+RUMUR_FLAGS_acb_ord := --deadlock-detection stuck
 
 .PHONY: model
 model:
@@ -19,6 +20,7 @@ model:
 	  case $$name in \
 	    acb_msg) flags="$(RUMUR_FLAGS_acb_msg)" ;; \
 	    acb_pipe) flags="$(RUMUR_FLAGS_acb_pipe)" ;; \
+	    acb_ord) flags="$(RUMUR_FLAGS_acb_ord)" ;; \
 	    *) flags="" ;; \
 	  esac; \
 	  log=$(MODEL_DIR)/$$name.log; \
