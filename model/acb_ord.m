@@ -10,7 +10,7 @@ const
   LINK_CREDITS: 2;
   PLAIN_HOME: 0;
   HN_ERRORS: true;
-  CONTAINMENT: true;
+  MAX_FENCES: 1;
   PLAIN_AGENT: true;
 
   -- rules as first written; true brings back the hang and the starvation they had
@@ -99,6 +99,7 @@ var
   source: array [Source] of SourceState;
   home: array [Home] of HomeState;
   slots: array [SlotClass] of 0..ICB_DEPTH;
+  fences: 0..MAX_FENCES;
 
 -- stamps
 function Distance(a: Stamp; b: Stamp): Stamp;
@@ -366,37 +367,41 @@ begin
        & forall h: Home do home[h].count = 0 & home[h].queued = 0 & home[h].used = 0 endforall;
 end;
 
-startstate
-begin
-  undefine ordered;
-  undefine plain;
-  for s: Source do
-    undefine source[s];
-    source[s].expected := 0;
-    source[s].outstanding := 0;
-    source[s].previous := false;
-    for h: Home do
-      source[s].number[h] := 0;
-    end;
-    source[s].failed := false;
-    source[s].next := 0;
-    source[s].owed := false;
-  end;
-  for h: Home do
-    undefine home[h];
-    home[h].fenced := false;
-    home[h].count := 0;
+-- a run either never fences a home or fences one, and a second fence would let any hang drain
+ruleset budget: 0..MAX_FENCES do
+  startstate
+  begin
+    fences := budget;
+    undefine ordered;
+    undefine plain;
     for s: Source do
-      home[h].expected[s] := 0;
+      undefine source[s];
+      source[s].expected := 0;
+      source[s].outstanding := 0;
+      source[s].previous := false;
+      for h: Home do
+        source[s].number[h] := 0;
+      end;
+      source[s].failed := false;
+      source[s].next := 0;
+      source[s].owed := false;
     end;
-    home[h].used := 0;
-    home[h].queued := 0;
-    for a: Agent do
-      home[h].reserved[a] := 0;
+    for h: Home do
+      undefine home[h];
+      home[h].fenced := false;
+      home[h].count := 0;
+      for s: Source do
+        home[h].expected[s] := 0;
+      end;
+      home[h].used := 0;
+      home[h].queued := 0;
+      for a: Agent do
+        home[h].reserved[a] := 0;
+      end;
     end;
-  end;
-  for c: SlotClass do
-    slots[c] := 0;
+    for c: SlotClass do
+      slots[c] := 0;
+    end;
   end;
 end;
 
@@ -786,9 +791,10 @@ ruleset h: Home do
   end;
 
   rule "containment fence"
-    CONTAINMENT & !home[h].fenced
+    fences > 0 & !home[h].fenced
   ==>
   begin
+    fences := fences - 1;
     home[h].fenced := true;
     undefine home[h].link;
     home[h].count := 0;
