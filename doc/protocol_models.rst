@@ -1,13 +1,14 @@
 Protocol models
 ===============
 
-The coherence protocol of the bridge is checked with two Murphi models under
+The coherence protocol of the bridge is checked with three Murphi models under
 rumur. The message model (``model/acb_msg.m``) runs the flows of the
 specification message by message at three sockets and two lines. The
 pipeline model (``model/acb_pipe.m``) runs the home side of one slice cycle by
-cycle. Both are run by ``make model``, which builds into ``build/model/`` and
-fails when rumur is missing, when a model reports an error, or when a model
-runs past five minutes.
+cycle. The ordered-write model (``model/acb_ord.m``) runs the ordered writes
+and fences of one requester toward two homes. All three are run by ``make
+model``, which builds into ``build/model/`` and fails when rumur is missing,
+when a model reports an error, or when a model runs past five minutes.
 
 Message model
 -------------
@@ -146,6 +147,167 @@ Peers issue reads only, keep their lines until snooped, and have one request
 outstanding each. Data is tracked as whether memory holds the latest value.
 Writebacks, device traffic, the requester side, the pseudo-LRU and the link
 are not in this model. Three requests bound a run.
+
+Ordered-write model
+-------------------
+
+Contents
+~~~~~~~~
+
+The ordered-write model follows "Ordered writes and fences" and "Retry and
+credit grant on die" on the requester side of one slice, with two homes and
+one ordering source. It has no lines and no data.
+
+The source issues ordered writes to either home and FENCEs, at most
+``ORD_WINDOW`` (2) outstanding. After a RETRY of any of them it sends no later
+one until the retried request has been resent, and it resends only on the
+matching CREDIT_GRANT. A RETRY and the grant that answers it may travel on
+different lanes, so the grant can arrive first. The CD then keeps the grant
+and resends when the RETRY arrives. An ordinary agent sends one request at a
+time to home 0. Its request holds a requester entry until it is answered, so
+its retry record and the order grants of the source compete for the entries
+of that home.
+
+The requester keeps the expected stamp, the commit buffer with its records of
+order retries, the previous write and whether it is pending, the outstanding
+writes and their home, the numbers of each home, one requester entry per home
+(``RT_ENTRIES``) and the retry records of each home in arrival order.
+Admission takes the rows of the acceptance table in order. A write held
+behind a pending previous write is accepted once the previous write enters
+the link or completes, or its hold expires and it gets an order retry. The
+commit buffer has three slots, a floor of one per home, a cap of two and a
+shared pool of one. Two FENCEs, or a FENCE and a write with a routing error,
+therefore compete for the pool.
+
+Each home has a request VC of two credits that keeps order. The home takes
+requests from its head after any delay, which stands for credits it
+withholds. It then takes the write data, releases the writes of the source to
+the HN in number order, and the HN completes each with ``RESP_OK`` or
+``RESP_ERR``. A COMP reaches the requester in one step, and the requester
+returns COMPs to the die from the oldest stamp of the source only.
+
+A run either fences no home or fences one of the two. The fence ends the
+home's link and its state, ends every write of that home that has no COMP
+with ``RESP_ERR``, and makes later writes to that home routing errors.
+Retried requesters of the fenced home are still granted, and their resends
+end with an error. A run with two fences is not explored, because the second
+fence would end any hang of the other home and hide it from the liveness
+check.
+
+Stamps and numbers are only compared by their difference, so the model keeps
+them relative. The oldest outstanding stamp is always 0, and the numbers of a
+home start again from 0 whenever no write of the source waits there for its
+release. The wrap from 255 to 0 is thus not run in this model.
+
+Checks
+~~~~~~
+
+=====================  ===================================================
+check                  how
+=====================  ===================================================
+number order           writes of the source enter the link of a home in
+                       stamp order, and a write is released to the HN only
+                       when no earlier write of the source to that home
+                       still waits to be released
+one home               the writes of the source are outstanding at one home
+                       at a time
+FENCE response         a FENCE returns ``RESP_ERR`` exactly when a write of
+                       its source between the previous FENCE and it ended
+                       with ``RESP_ERR``, as recorded when the write ended
+retry order            no requester entry of a home is taken, by an
+                       acceptance or an order grant, while a retried
+                       requester of that home waits, and every resend with
+                       ``granted`` 1 finds its reservation
+stale stamp            no request reaches admission at a distance of
+                       ``ORD_WINDOW`` or more
+leaks                  the slots of each home and of the pool, the entries
+                       and reservations of each home and its retry records
+                       each equal the requests that hold them, within the
+                       floors, the pool and the caps
+deadlock               a state with no enabled rule that is not quiescent
+liveness               from every state, a state is reachable in which no
+                       request is outstanding and no slot, entry,
+                       reservation or record is held
+=====================  ===================================================
+
+Completions leave in stamp order by construction, and a FENCE leaves after
+every earlier write of its source for the same reason. The liveness check
+shows that the oldest stamp never waits without end, which covers an order
+retry that is never granted and a retried request that is never resent.
+Murphi liveness cannot show starvation while other requests still make
+progress, so the retry-order check stands in for it.
+
+Size
+~~~~
+
+``make model`` runs one source, window 2, stamps modulo 4, three slots, one
+requester entry per home and two link credits, with the ordinary agent, HN
+errors and the fence. The deeper runs change one constant in a copy of the
+model. Two sources with the ordinary agent or the fence, and a window of 3,
+ran past five minutes.
+
+Left out
+~~~~~~~~
+
+The model leaves out the home side beyond the release (home entries, the
+sequencer and the HN's order against other traffic), lines, data and byte
+enables, and the link's response and data VCs. The on-die WR_GO and beats are
+taken at acceptance, and a credit returns as soon as the home takes a
+request. Partitions and weights, the limit of 64 retry records and the
+counted requesters, lanes and a second slice are not modeled. The 16-cycle
+hold is a free choice between waiting and an order retry. Timeouts, protocol
+errors and link-down appear only as the fence itself. The source never skips
+or repeats a stamp.
+
+Rules as first written
+~~~~~~~~~~~~~~~~~~~~~~
+
+Two switches bring back the rules of findings R4-1 and R4-2 of the design
+review. Both are false in the model as run.
+
+======================  ==================================  ========================================
+switch                  rule                                result with the switch
+======================  ==================================  ========================================
+``PENDING_UNTIL_LINK``  the previous write is pending       Liveness fails. A write to home 0 and a
+                        until it enters the link, and a     FENCE are accepted, home 0 is fenced
+                        write ended by the routing check    before the write enters the link, and
+                        is a previous write                 the next write, to home 1, is
+                                                            order-retried without end.
+``GRANT_TAKES_ENTRY``   an order grant reserves a free      Retry order fails. A write waits behind
+                        requester entry even while retried  its pending predecessor, the ordinary
+                        requesters of its home wait         agent is retried, and the order grant
+                                                            takes the entry freed by the
+                                                            predecessor.
+======================  ==================================  ========================================
+
+Decisions for the requester
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following points are not settled by the specification and were decided
+for the model. The requester RTL and the die model must follow them.
+
+* A CREDIT_GRANT can reach the agent before the RETRY it answers, because the
+  two may use different lanes. The CD keeps such a grant and resends when the
+  RETRY arrives. An ordinary grant matches the one write of the source that
+  had an entry retry, since later stamps get order retries.
+* A retried request of a home still waits, and holds back new requests for
+  that home, while its record is in the retry records. Once granted it holds
+  a reservation and no longer counts as waiting.
+* The home of a recorded write is routed again when its order grant is sent
+  and when it is resent. A write whose home was fenced after its order retry
+  is granted like a FENCE, from the shared pool and without the conditions on
+  other homes and the previous write, which the acceptance table never
+  applies to a routing error.
+* The requester entry of an ordered write frees when the home's COMP arrives.
+  The commit-buffer slot then holds the COMP until its turn.
+* A write that has no COMP from its home when the home is fenced ends with
+  ``RESP_ERR``, even when the home has released it to the HN. The next FENCE
+  of its source then returns ``RESP_ERR``.
+* The FENCE response is taken from the write COMPs as they leave in stamp
+  order. An error bit set when a write ends would also count a write with a
+  later stamp that ends before the FENCE leaves.
+* The fence is seen at both ends. The fenced home drops its entries for this
+  requester and its expected numbers.
 
 Results
 -------
