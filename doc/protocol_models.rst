@@ -170,8 +170,8 @@ of that home.
 
 The requester keeps the expected stamp, the commit buffer with its records of
 order retries, the previous write and whether it is pending, the outstanding
-writes and their home, the numbers of each home, one requester entry per home
-(``RT_ENTRIES``) and the retry records of each home in arrival order.
+writes and their home, the numbers of each home, two requester entries per
+home (``RT_ENTRIES``) and the retry records of each home in arrival order.
 Admission takes the rows of the acceptance table in order. A write held
 behind a pending previous write is accepted once the previous write enters
 the link or completes, or its hold expires and it gets an order retry. The
@@ -240,11 +240,12 @@ progress, so the retry-order check stands in for it.
 Size
 ~~~~
 
-``make model`` runs one source, window 2, stamps modulo 4, three slots, one
-requester entry per home and two link credits, with the ordinary agent, HN
-errors and the fence. The deeper runs change one constant in a copy of the
-model. Two sources with the ordinary agent or the fence, and a window of 3,
-ran past five minutes.
+``make model`` runs one source, window 2, stamps modulo 4, three slots, two
+requester entries per home and two link credits, with the ordinary agent, HN
+errors and the fence. Two entries are the fewest at which two writes of the
+source are outstanding at one home, so that the number order and the pending
+previous write matter. The deeper runs change constants in a copy of the
+model.
 
 Left out
 ~~~~~~~~
@@ -268,16 +269,17 @@ review. Both are false in the model as run.
 ======================  ==================================  ========================================
 switch                  rule                                result with the switch
 ======================  ==================================  ========================================
-``PENDING_UNTIL_LINK``  the previous write is pending       Liveness fails. A write to home 0 and a
-                        until it enters the link, and a     FENCE are accepted, home 0 is fenced
-                        write ended by the routing check    before the write enters the link, and
-                        is a previous write                 the next write, to home 1, is
-                                                            order-retried without end.
-``GRANT_TAKES_ENTRY``   an order grant reserves a free      Retry order fails. A write waits behind
-                        requester entry even while retried  its pending predecessor, the ordinary
-                        requesters of its home wait         agent is retried, and the order grant
-                                                            takes the entry freed by the
-                                                            predecessor.
+``PENDING_UNTIL_LINK``  the previous write is pending       Liveness fails. Two writes to home 0 are
+                        until it enters the link, and a     accepted, home 0 is fenced before the
+                        write ended by the routing check    second enters the link, and the next
+                        is a previous write                 write, to home 1, is order-retried
+                                                            without end.
+``GRANT_TAKES_ENTRY``   an order grant reserves a free      Retry order fails. Two writes to home 0
+                        requester entry even while retried  hold both entries and the ordinary agent
+                        requesters of its home wait         is retried. A third write is held behind
+                                                            its pending predecessor and gets an
+                                                            order retry, and its order grant takes
+                                                            the entry that the first write frees.
 ======================  ==================================  ========================================
 
 Decisions for the requester

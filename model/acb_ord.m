@@ -6,14 +6,14 @@ const
   ORD_WINDOW: 2;
   ICB_DEPTH: 3;
   ICB_FLOOR: 1;
-  RT_ENTRIES: 1;
+  RT_ENTRIES: 2;
   LINK_CREDITS: 2;
   PLAIN_HOME: 0;
   HN_ERRORS: true;
   MAX_FENCES: 1;
   PLAIN_AGENT: true;
 
-  -- rules as first written; true brings back the hang and the starvation they had
+  -- true brings back the rules as first written, with their hang and starvation
   PENDING_UNTIL_LINK: false;
   GRANT_TAKES_ENTRY: false;
 
@@ -367,7 +367,7 @@ begin
        & forall h: Home do home[h].count = 0 & home[h].queued = 0 & home[h].used = 0 endforall;
 end;
 
--- a run either never fences a home or fences one, and a second fence would let any hang drain
+-- at most one fence per run, because a second one would end any hang of the other home
 ruleset budget: 0..MAX_FENCES do
   startstate
   begin
@@ -436,7 +436,7 @@ ruleset s: Source do
 
   ruleset k: Stamp do
 
-    -- a grant can overtake its retry on another lane, the cd keeps it
+    -- the cd keeps a grant that overtakes its retry on another lane
     rule "cd takes retry"
       !Idle(s, k) & !isundefined(ordered[s][k].retry)
     ==>
@@ -562,7 +562,7 @@ ruleset s: Source do
       endalias;
     end;
 
-    -- home side: wr_go and the beats, then release in number order
+    -- home side
     rule "release to hn"
       At(s, k, AT_HOME)
       & ordered[s][k].number = home[ordered[s][k].home].expected[s]
@@ -828,7 +828,7 @@ begin
 end;
 
 -- every slot and entry has one holder
-function SlotsHeld(c: SlotClass): 0..ICB_DEPTH+1;
+function SlotsHeld(c: SlotClass): 0..NUM_SOURCES*STAMP_MOD;
 var n: 0..NUM_SOURCES*STAMP_MOD;
 begin
   n := 0;
@@ -844,7 +844,7 @@ begin
   return n;
 end;
 
-function EntriesHeld(h: Home): 0..RT_ENTRIES+1;
+function EntriesHeld(h: Home): 0..NUM_SOURCES*STAMP_MOD+QUEUE_LEN+1;
 var n: 0..NUM_SOURCES*STAMP_MOD+QUEUE_LEN+1;
 begin
   n := 0;
@@ -875,7 +875,7 @@ begin
   return n;
 end;
 
-function RecordsHeld(h: Home): 0..QUEUE_LEN+1;
+function RecordsHeld(h: Home): 0..QUEUE_LEN+NUM_SOURCES*STAMP_MOD;
 var n: 0..QUEUE_LEN+NUM_SOURCES*STAMP_MOD;
 begin
   n := 0;
@@ -904,9 +904,9 @@ begin
   n := 0;
   for h: Home do
     if exists k: Stamp do
-        !Idle(s, k) & ordered[s][k].kind = WRITE & !isundefined(ordered[s][k].phase)
-        & (ordered[s][k].kind = WRITE -> ordered[s][k].home = h)
-        & (!isundefined(ordered[s][k].phase) -> Toward(ordered[s][k].phase))
+        (At(s, k, ACCEPTED) | At(s, k, LINKED) | At(s, k, AT_HOME) | At(s, k, AT_HN)
+         | At(s, k, ENDING))
+        & ordered[s][k].home = h
       endexists then
       n := n + 1;
     endif;
