@@ -177,7 +177,8 @@ behind a pending previous write is accepted once the previous write enters
 the link or completes, or its hold expires and it gets an order retry. The
 commit buffer has three slots, a floor of one per home, a cap of two and a
 shared pool of one. Two FENCEs, or a FENCE and a write with a routing error,
-therefore compete for the pool.
+therefore compete for the pool. The floor is set directly, because the
+formula of the specification gives no floor below four slots.
 
 Each home has a request VC of two credits that keeps order. The home takes
 requests from its head after any delay, which stands for credits it
@@ -186,8 +187,8 @@ the HN in number order, and the HN completes each with ``RESP_OK`` or
 ``RESP_ERR``. A COMP reaches the requester in one step, and the requester
 returns COMPs to the die from the oldest stamp of the source only.
 
-A run either fences no home or fences one of the two. The fence ends the
-home's link and its state, ends every write of that home that has no COMP
+A run either fences one of the two homes (containment) or none. The fence
+ends the home's link and its state, ends every write of that home that has no COMP
 with ``RESP_ERR``, and makes later writes to that home routing errors.
 Retried requesters of the fenced home are still granted, and their resends
 end with an error. A run with two fences is not explored, because the second
@@ -325,7 +326,16 @@ message                1 line, 4 requests     632695     50 s      pass
 message                1 line, 5 requests     3482801    453 s     pass
 message                2 lines, 3 requests    over 1.2M  over 5 m  cut
 pipeline (make model)  2 lines, 3 requests    78900      44 s      pass
+ordered (make model)   1 source, window 2     106660     10 s      pass
+ordered                1 entry per home       70200      5 s       pass
+ordered, invariants    2 sources              2054196    292 s     pass
+ordered                window 3               1.2M       stopped   cut
 =====================  =====================  =========  ========  ======
+
+The run of two sources has neither the ordinary agent nor the fence and checks
+the invariants without the liveness check. The run with a window of 3
+explored its 1.2 million states in 86 s and found no invariant broken. Its
+liveness check proved a few hundred states per second and was stopped.
 
 Decisions
 ---------
