@@ -790,7 +790,10 @@ one turn of the others while a lane has a credit.
 An agent that holds a retried request for a home and slice sends no other
 new request for that home and slice until its CREDIT_GRANT arrives. The rule
 holds back new requests only: a resend that answers a CREDIT_GRANT, with
-``ordered`` 0 or 1, is sent whatever retried requests the agent holds. A second
+``ordered`` 0 or 1, is sent whatever retried requests the agent holds. A
+CREDIT_GRANT leaves the bridge in a later cycle than the RETRY it answers, but
+the two may travel on different lanes, so an agent that takes a grant before
+the RETRY it answers keeps the grant and resends when that RETRY arrives. A second
 request sent before the first RETRY arrived can still be retried, so an agent
 may hold more than one retried request for a home and slice. The bridge holds
 64 records per home and grants them in arrival order. A requester that finds

@@ -286,8 +286,9 @@ switch                  rule                                result with the swit
 Decisions for the requester
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The following points are not settled by the specification and were decided
-for the model. The requester RTL and the die model must follow them.
+The following points were decided for the model. The specification now
+states the first two in "Retry and credit grant on die", and the third
+differently, as noted there.
 
 * A CREDIT_GRANT can reach the agent before the RETRY it answers, because the
   two may use different lanes. The CD keeps such a grant and resends when the
@@ -300,7 +301,9 @@ for the model. The requester RTL and the die model must follow them.
   and when it is resent. A write whose home was fenced after its order retry
   is granted like a FENCE, from the shared pool and without the conditions on
   other homes and the previous write, which the acceptance table never
-  applies to a routing error.
+  applies to a routing error. The specification instead grants such a write
+  in the form it was recorded, with its home and slice, and its resend then
+  fails the routing check. The model does not check that form.
 * The requester entry of an ordered write frees when the home's COMP arrives.
   The commit-buffer slot then holds the COMP until its turn.
 * A write that has no COMP from its home when the home is fenced ends with
