@@ -212,7 +212,8 @@ class acb_ord_ref;
 
   // A local fence of a home ends the writes that had not yet entered its link with an error.
   // A write already on the link may still complete, and so may a FENCE behind it.
-  function void home_fenced(int socket, int home);
+  function void fence_home_open(int socket, int home);
+    fenced[socket * 4 + home] = 1;
     foreach (issued[k]) begin
       bit failed;
       bit unsure;
