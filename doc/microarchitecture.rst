@@ -527,10 +527,15 @@ its line and still expects its home's answer takes a made-up COMP with
 reader asks the line buffer for a poisoned beat of zero data in their place.
 A home entry waiting for a fenced peer's ACK goes on to write its record, and
 one waiting for the peer's write data replies with an error and is no longer
-offered to on-die snoops as a writeback. The gather clears a fenced peer from
-the snoops it still has to send and the answers it expects, as an answer of
-state I. If the fenced peer had announced data whose beats are missing, the
-slot completes without them and reports no dirty data.
+offered to on-die snoops as a writeback. An ordered write of the fenced peer
+that has its data but still waits for its number ends the same way, unless it
+goes to the HN in the cycle of the fence, because the earlier writes of its
+source may never arrive to advance the number. The home part of the commit
+buffer is not told, and the fenced peer's expected numbers stay as they are.
+The gather clears a fenced peer from the snoops it still has to send and the
+answers it expects, as an answer of state I. If the fenced peer had announced
+data whose beats are missing, the slot completes without them and reports no
+dirty data.
 
 Poison
 ~~~~~~

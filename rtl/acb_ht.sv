@@ -731,6 +731,7 @@ module acb_ht
     ht_state_e          state_d;
     logic               hn_wait;
     logic               hn_expire;
+    logic               peer_fenced;
 
     always_comb begin
       hn_event  = 1'b0;
@@ -774,8 +775,9 @@ module acb_ht
       end
     end
 
-    assign hn_wait   = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
-    assign hn_expire = timer_expire[entry] && hn_wait && !late_q[entry];
+    assign hn_wait     = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
+    assign hn_expire   = timer_expire[entry] && hn_wait && !late_q[entry];
+    assign peer_fenced = (fence_i & peer_bit(peer_q[entry])) != '0;
 
     // next step
     always_comb begin
@@ -804,13 +806,17 @@ module acb_ht
         HT_DATA_WAIT: begin
           if (written == 2'b11) begin
             state_d = (opcode_q[entry] == OP_WR_DEVICE) ? HT_HN_REQ : HT_SF_REQ;
-          end else if ((fence_i & peer_bit(peer_q[entry])) != '0) begin
+          end else if (peer_fenced) begin
             state_d = HT_REPLY;
           end
         end
+        // A fenced peer's ordered write that has not gone ends like a lost write, because the
+        // earlier writes of its source may never come to advance its number.
         HT_HN_REQ: begin
           if (hn_req_take[entry]) begin
             state_d = HT_HN_WAIT;
+          end else if (ordered_q[entry] && peer_fenced) begin
+            state_d = HT_REPLY;
           end
         end
         HT_HN_WAIT: begin
@@ -882,7 +888,7 @@ module acb_ht
           end
         end
         HT_ACK_WAIT: begin
-          if (ack_event || ((fence_i & peer_bit(peer_q[entry])) != '0)) begin
+          if (ack_event || peer_fenced) begin
             state_d = HT_REC_REQ;
           end
         end
@@ -1007,8 +1013,9 @@ module acb_ht
       if (hn_expire) begin
         error_q[entry] <= 1'b1;
       end
-      // write data lost to a fence
-      if ((state_q[entry] == HT_DATA_WAIT) && (state_d == HT_REPLY)) begin
+      // write ended by a fence
+      if (((state_q[entry] == HT_DATA_WAIT) || (state_q[entry] == HT_HN_REQ))
+          && (state_d == HT_REPLY)) begin
         error_q[entry] <= 1'b1;
         lost_q[entry]  <= 1'b1;
       end
@@ -1038,7 +1045,7 @@ module acb_ht
     logic peer_wait;
 
     assign peer_wait = ((state_q[entry] == HT_ACK_WAIT) || (state_q[entry] == HT_DATA_WAIT))
-                       && ((fence_i & peer_bit(peer_q[entry])) == '0);
+                       && !peer_fenced;
     // The HN may have ordered this request behind a held on-die snoop, so the HN wait is not
     // timed until that snoop goes on and is then timed afresh.
     assign timer_wait[entry] = peer_wait || (hn_wait && !late_q[entry] && !snoop_held_i[entry]);
@@ -1079,6 +1086,9 @@ module acb_ht
                 (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
     `ACB_ASSERT(held_by_present,
                 (state_q[entry] == HT_HOLD) |-> ((held_by_q[entry] & ~rec_q[entry].present[NP-1:0]) == '0))
+    `ACB_ASSERT(fenced_order_ends,
+                ((state_q[entry] == HT_HN_REQ) && ordered_q[entry] && peer_fenced)
+                |=> (state_q[entry] != HT_HN_REQ))
     `ACB_ASSERT(no_beat_for_idle_entry,
                 (written != beats_q[entry])
                 |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_DATA_WAIT)
