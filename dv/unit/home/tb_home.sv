@@ -56,6 +56,7 @@ module tb_home;
   logic       [ORD_SEQ_W-1:0] ord_check_seq;
   logic                     ord_check_turn;
   logic                     ord_issue;
+  logic       [NP-1:0]      fence;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
@@ -79,7 +80,7 @@ module tb_home;
       .ht_quota_i      (quota),
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
-      .fence_i         ('0),
+      .fence_i         (fence),
       .fence_hold_i    ('0),
       .step_i          ('0),
       .steps_i         ('1),
@@ -615,6 +616,9 @@ module tb_home;
   localparam logic [LINE_ADDR_W-1:0] LINE_F = 40'h0f0;
   localparam logic [LINE_ADDR_W-1:0] LINE_G = 40'h0d0;
   localparam logic [LINE_ADDR_W-1:0] LINE_H = 40'h0b0;
+  localparam logic [LINE_ADDR_W-1:0] LINE_X = 40'h0a2;
+  localparam logic [LINE_ADDR_W-1:0] LINE_Y = 40'h0a4;
+  localparam logic [ORD_SRC_W-1:0] ORDER_SOURCE = 6'd9;
   // lines 0x300 to 0x700 share one filter set (bank 0, set 0) of four ways
   localparam logic [LINE_ADDR_W-1:0] SET_BASE = 40'h300;
   localparam int unsigned WRR_READS = 4;
@@ -633,6 +637,7 @@ module tb_home;
     cycle             = 0;
     last_progress     = 0;
     recovery_done     = 1'b0;
+    fence             = '0;
     link_req_valid    = '0;
     link_req_msg      = '0;
     link_snp_in_valid = '0;
@@ -1081,6 +1086,88 @@ module tb_home;
       end
     end
     $display("tb_home: a read within its peer's floor passed the backlog above another floor");
+
+    // ordered writes of one source, the later one waiting for its number when its peer is fenced
+    begin
+      acb_msg_t    write;
+      acb_msg_t    late_go;
+      logic [ 1:0] ended;
+      int unsigned start;
+
+      if (slice_of(LINE_X) != 1'b0 || slice_of(LINE_Y) != 1'b0) fail("order lines not in slice 0");
+
+      // number 0 goes in turn
+      write         = make_msg(OP_WR_DEVICE, rt_txn(50), LINE_X);
+      write.ordered = 1'b1;
+      write.ord_src = ORDER_SOURCE;
+      write.ord_seq = 8'd0;
+      send_link_req(0, write);
+      wait_peer_rsp(0, wr_go);
+      expect_msg("ordered write go", wr_go, OP_WR_GO, LINE_X);
+      send_link_line(0, wr_go.rtxn, 50);
+      wait_hn_req(hn_request);
+      expect_msg("ordered write to the home node", hn_request, OP_WR_DEVICE, LINE_X);
+      if (hn_request.ordered) fail("ordered write reached the home node marked ordered");
+      msg      = make_msg(OP_WR_GO, hn_request.txn, LINE_X);
+      msg.rtxn = 12'h06c;
+      send_die_rsp(0, msg);
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != 12'h06c || beat.data != pattern(50, beat.tag.beat)) begin
+          fail("ordered write beat ids or data");
+        end
+      end
+      send_die_rsp(0, make_msg(OP_COMP, hn_request.txn, LINE_X));
+      wait_peer_rsp(0, msg);
+      expect_msg("ordered write completion", msg, OP_COMP, LINE_X);
+      if (msg.resp != RESP_OK) fail("ordered write completed with an error");
+
+      // number 1 gets no data, number 2 has its data and waits for its turn
+      write.txn     = rt_txn(51);
+      write.ord_seq = 8'd1;
+      send_link_req(0, write);
+      wait_peer_rsp(0, wr_go);
+      expect_msg("write go of number 1", wr_go, OP_WR_GO, LINE_X);
+      write.txn     = rt_txn(52);
+      write.addr    = LINE_Y;
+      write.ord_seq = 8'd2;
+      send_link_req(0, write);
+      wait_peer_rsp(0, late_go);
+      expect_msg("write go of number 2", late_go, OP_WR_GO, LINE_Y);
+      send_link_line(0, late_go.rtxn, 52);
+      repeat (100) @(posedge clk);
+      if (hn_req_q.size() != 0) fail("ordered write passed its predecessor");
+
+      // fence ends both with an error and nothing to the home node
+      @(negedge clk);
+      fence[0] = 1'b1;
+      ended    = '0;
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_peer_rsp(0, msg);
+        if (msg.opcode != OP_COMP || msg.resp != RESP_ERR) fail("fenced write not ended with an error");
+        if (msg.txn == rt_txn(51)) begin
+          ended[0] = 1'b1;
+        end else if (msg.txn == rt_txn(52)) begin
+          ended[1] = 1'b1;
+        end
+      end
+      if (ended != 2'b11) fail("fenced writes ended with the wrong txns");
+
+      // entries free
+      start = cycle;
+      while (!(&dut.u_ht.idle)) begin
+        @(posedge clk);
+        if (cycle - start > 200) fail("home entries of the fenced writes not freed");
+      end
+      if (hn_req_q.size() != 0) fail("fenced ordered write reached the home node");
+
+      // both lines are served for other peers
+      home_read(1, OP_RD_SHARED, 53, LINE_Y, ST_E, 53, hn_request);
+      finish_read(1, 53, LINE_Y, ST_E, 53);
+      home_read(2, OP_RD_SHARED, 54, LINE_X, ST_E, 54, hn_request);
+      finish_read(2, 54, LINE_X, ST_E, 54);
+    end
+    $display("tb_home: fence ended the ordered writes waiting for data or their number");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
