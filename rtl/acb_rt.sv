@@ -567,12 +567,15 @@ module acb_rt
   logic                   die_rsp_push;
   acb_msg_t               die_rsp_msg;
 
+  // A write's COMP waits until both beats of the CD are in, also after an error COMP or a fence,
+  // because the CD sends its beats after WR_GO and no beat may arrive for a write that has ended.
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
       case (kind_q[entry])
         KIND_READ, KIND_DEVICE_READ: die_rsp_want[entry] = answered_q[entry] && !cd_rsp_q[entry];
         KIND_WRITE: begin
-          die_rsp_want[entry] = !cd_wr_go_q[entry] || (comp_q[entry] && !cd_rsp_q[entry]);
+          die_rsp_want[entry] = !cd_wr_go_q[entry]
+                                || (comp_q[entry] && (&beat_in_q[entry]) && !cd_rsp_q[entry]);
         end
         KIND_CLEAN: die_rsp_want[entry] = comp_q[entry] && !cd_rsp_q[entry];
         default: die_rsp_want[entry] = owner_q[entry] && !cd_rsp_q[entry];
@@ -1083,6 +1086,9 @@ module acb_rt
     `ACB_ASSERT(fenced_owner_ends, fence_end[entry] |=> !busy_q[entry] || answered_q[entry]
                                    || comp_q[entry])
     `ACB_ASSERT(beat_sent_once, (beat_take[entry] & beat_sent_q[entry]) == '0)
+    `ACB_ASSERT(write_beat_for_open_entry,
+                (beat_arrive[entry] != '0) && (kind_q[entry] == KIND_WRITE)
+                |-> busy_q[entry] && !cd_rsp_q[entry])
   end
 
   for (genvar link = 0; link < NP; link++) begin : g_port_check
