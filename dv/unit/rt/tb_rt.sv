@@ -65,6 +65,7 @@ module tb_rt #(
   acb_beat_t                   die_dat_beat;
   logic                        die_dat_ready;
   logic      [    NP-1:0]      die_dat_written;
+  logic      [    NP-1:0]      fence;
   int unsigned                 die_beats_in;
   int unsigned                 die_beats_written;
 
@@ -84,7 +85,7 @@ module tb_rt #(
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .socket_id_i     (OWN),
-      .fence_i         ('0),
+      .fence_i         (fence),
       .step_i          ('0),
       .steps_i         ('1),
       .expire_valid_o  (),
@@ -325,7 +326,8 @@ module tb_rt #(
 
   // stimulus helpers
   task automatic send_request(acb_opcode_e opcode, logic [LINE_ADDR_W-1:0] addr, int unsigned peer,
-                              logic [AGENT_W-1:0] agent, logic [TXN_W-1:0] cd_txn);
+                              logic [AGENT_W-1:0] agent, logic [TXN_W-1:0] cd_txn,
+                              logic ordered = 1'b0, logic [ORD_SEQ_W-1:0] ord_seq = '0);
     acb_msg_t msg;
     msg            = '0;
     msg.opcode     = opcode;
@@ -336,6 +338,9 @@ module tb_rt #(
     msg.state      = ST_I;
     msg.dirty      = (opcode == OP_WB_DIRTY);
     msg.src_socket = OWN;
+    msg.ordered    = ordered;
+    msg.ord_src    = ORD_SRC_W'(agent);
+    msg.ord_seq    = ord_seq;
     request_queue.push_back(msg);
     request_peer_queue.push_back(PEER_W'(peer));
   endtask
@@ -647,7 +652,7 @@ module tb_rt #(
     wait_idle();
   endtask
 
-  // the home refuses a write: the entry still waits for the caching domain's beats
+  // the home refuses a write: the COMP still waits for the caching domain's beats
   task automatic test_write_error();
     acb_msg_t             msg;
     logic     [TXN_W-1:0] cd_txn;
@@ -660,14 +665,76 @@ module tb_rt #(
     rt_txn = msg.rtxn;
     get_msg(CH_LINK_REQ, 0, msg);
     send_home(0, OP_COMP, rt_txn, new_ht_txn(), ST_I, RESP_ERR, 1'b0);
+    expect_quiet(CH_DIE_RSP, 0, 50, "refused write: COMP before the beats");
+    check(free_entries == N - 1, "refused write: entry freed before its beats arrived");
+    send_beats(1'b0, 0, rt_txn, 6'd3, random_data(), random_data(), 1'b0, '1);
     get_msg(CH_DIE_RSP, 0, msg);
     check(msg.opcode == OP_COMP && msg.txn == cd_txn, "refused write: COMP");
     check(msg.resp == RESP_ERR, "refused write: COMP resp");
-    repeat (50) @(posedge clk);
-    check(free_entries == N - 1, "refused write: entry freed before its beats arrived");
-    send_beats(1'b0, 0, rt_txn, 6'd3, random_data(), random_data(), 1'b0, '1);
     wait_idle();
     check(link_dat_seen[0].size() == 0, "refused write: beats went to the home");
+  endtask
+
+  // The home is fenced after the write's WR_GO went to the caching domain, whose beats come late.
+  // The entry ends with an error COMP, sent only once both beats are in.
+  task automatic test_write_fenced(acb_opcode_e opcode, logic ordered, bit home_wr_go);
+    acb_msg_t                   msg;
+    logic      [     TXN_W-1:0] cd_txn;
+    logic      [     TXN_W-1:0] rt_txn;
+    logic      [   AGENT_W-1:0] agent;
+    logic      [ ORD_SEQ_W-1:0] ord_seq;
+    int unsigned                link;
+    int unsigned                written;
+    string                      what;
+
+    link    = $urandom_range(NP - 1);
+    cd_txn  = new_cd_txn();
+    agent   = AGENT_W'($urandom);
+    ord_seq = ORD_SEQ_W'($urandom);
+    what    = $sformatf("fenced %s%s link %0d%s", ordered ? "ordered " : "", opcode.name(), link,
+                        home_wr_go ? " after the home's WR_GO" : "");
+
+    send_request(opcode, slice_addr(1800 + link), link, agent, cd_txn, ordered, ord_seq);
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_WR_GO && msg.txn == cd_txn, {what, ": WR_GO"});
+    rt_txn = msg.rtxn;
+    get_msg(CH_LINK_REQ, link, msg);
+    check(msg.txn == rt_txn, {what, ": request txn"});
+    if (home_wr_go) begin
+      send_home(link, OP_WR_GO, rt_txn, new_ht_txn(), ST_I, RESP_OK, 1'b0);
+    end
+    repeat (10) @(posedge clk);
+
+    // fence with the beats still at the caching domain
+    @(posedge clk);
+    fence <= NP'(1) << link;
+    expect_quiet(CH_DIE_RSP, 0, 100, {what, ": COMP before the beats"});
+    check(free_entries == N - 1, {what, ": entry freed before its beats arrived"});
+
+    written = die_beats_written;
+    send_beats(1'b0, link, rt_txn, agent, random_data(), random_data(), coin(), '1);
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(die_beats_written - written == 2, {what, ": COMP before both beats were written"});
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn, {what, ": COMP"});
+    check(msg.resp == RESP_ERR, {what, ": COMP resp"});
+    check(msg.ordered == ordered, {what, ": COMP ordered"});
+    if (ordered) begin
+      check(msg.ord_src == ORD_SRC_W'(agent) && msg.ord_seq == ord_seq, {what, ": COMP stamp"});
+    end
+    wait_idle();
+    expect_quiet(CH_DIE_RSP, 0, 20, {what, ": second answer"});
+
+    // a fence holds until reset
+    rst_n = 1'b0;
+    fence <= '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
   endtask
 
   // a request the requester cannot serve is completed with an error at once
@@ -1535,6 +1602,7 @@ module tb_rt #(
 
   initial begin
     rst_n         = 1'b0;
+    fence         <= '0;
     cycle         = 0;
     last_progress = 0;
     errors        = 0;
@@ -1572,6 +1640,11 @@ module tb_rt #(
       $error("%0d die beats in, %0d written into the banks", die_beats_in, die_beats_written);
     end
     test_reset_in_traffic();
+    for (int home_wr_go = 0; home_wr_go < 2; home_wr_go++) begin
+      test_write_fenced(OP_WR_DEVICE, 1'b1, home_wr_go != 0);
+      test_write_fenced(OP_WR_DEVICE, 1'b0, home_wr_go != 0);
+      test_write_fenced(OP_WB_DIRTY, 1'b0, home_wr_go != 0);
+    end
 
     repeat (20) @(posedge clk);
     if (errors != 0) begin
