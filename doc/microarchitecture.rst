@@ -535,8 +535,11 @@ reservation still takes its entry, because the reservation must be used up.
 
 Each tracker reacts to the fence bits on its own. A requester entry that owns
 its line and still expects its home's answer takes a made-up COMP with
-``RESP_ERR``. A read whose beats are cut off marks the missing beats, and its
-reader asks the line buffer for a poisoned beat of zero data in their place.
+``RESP_ERR``. A write passes that COMP to the CD only once both of the CD's
+beats are in the line buffer, as it does with a COMP from the home, because
+the CD already has its WR_GO and will still send them. A read whose beats are
+cut off marks the missing beats, and its reader asks the line buffer for a
+poisoned beat of zero data in their place.
 A home entry waiting for a fenced peer's ACK goes on to write its record, and
 one waiting for the peer's write data replies with an error and is no longer
 offered to on-die snoops as a writeback. The gather clears a fenced peer from

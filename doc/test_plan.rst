@@ -41,7 +41,10 @@ odp         routing ranges and interleave table, routing errors, steering, retry
             bank writes of a bank model that is slow in alternate phases, with
             no staging FIFO past 32 beats
 rt          requester flows, acknowledgement order, writeback answers to snoops,
-            line serialization, snoop-entry backpressure, reset in mid-traffic
+            line serialization, snoop-entry backpressure, reset in mid-traffic,
+            writes refused by their home or fenced after WR_GO (ordered and
+            unordered WR_DEVICE, WB_DIRTY) with the CD's beats late, the COMP
+            sent only after both beats
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued
