@@ -1064,7 +1064,7 @@ Errors and poison
 An error ends a request with COMP ``RESP_ERR`` and no data. A read so ended is
 not acknowledged. A write ended before its WR_GO reached the die gets no WR_GO
 and its data is never sent. A write that has had its WR_GO on die gets its
-COMP only after the CD's beats have been taken, and they are dropped. A
+COMP only after the CD's beats have been taken. A
 writeback so ended loses its data. An error COMP from the HN ends the home
 entry the same way and is passed on to R, with no snoop and no record change.
 
