@@ -13,6 +13,10 @@ module tb_icb;
   localparam int unsigned WATCHDOG_CYCLES = 5000;
   localparam int unsigned HOME_SOURCES = 4;
   localparam int unsigned HOME_WRITES = 300;
+  localparam int unsigned HALF = DEPTH / 2;
+  localparam int unsigned WRITERS = 4;
+  localparam int unsigned FIRST_WRITER = 50;
+  localparam int unsigned FIRST_FENCE = FIRST_WRITER + WRITERS;
 
   typedef enum int {
     ST_ISSUED,
@@ -967,6 +971,107 @@ module tb_icb;
     tick(5);
   endtask
 
+  // a FENCE of a new source and a completion in the same cycle
+  task automatic fence_with_completion(int s, int completed, output int slot);
+    comp_valid   <= 1'b1;
+    comp_slot    <= SLOT_W'(completed);
+    comp_error   <= 1'b0;
+    req_valid    <= 1'b1;
+    req_fence    <= 1'b1;
+    req_error    <= 1'b0;
+    req_peer     <= '0;
+    req_slice    <= 1'b0;
+    req_agent    <= AGENT_W'(s + 10);
+    req_src      <= ORD_SRC_W'(s);
+    req_seq      <= '0;
+    req_txn      <= TXN_W'(s * 256);
+    req_granted  <= 1'b0;
+    req_entry_ok <= 1'b1;
+    #3;
+    slot = int'(req_slot);
+    if (!req_accept) begin
+      fail($sformatf("directed: FENCE of source %0d not accepted", s));
+    end
+    tick();
+  endtask
+
+  // A reset comes first because the case needs both halves ready before any release.
+  task automatic run_halves();
+    int slot;
+    int next_stamp[WRITERS];
+    rel_ready <= 1'b0;
+    rst_n = 1'b0;
+    tick(3);
+    rst_n = 1'b1;
+    tick();
+    seen_releases.delete();
+    seen_errors.delete();
+
+    // lower half held by writes
+    for (int stamp = 0; stamp < HALF / WRITERS; stamp++) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        offer(FIRST_WRITER + w, stamp, w % NP, 1'b0, 1'b0, 1'b1, ANS_ACCEPT, slot);
+        if (slot != stamp * WRITERS + w) begin
+          fail($sformatf("directed: write %0d of source %0d in slot %0d", stamp,
+                         FIRST_WRITER + w, slot));
+        end
+        report_sent(FIRST_WRITER + w);
+      end
+    end
+
+    // both halves ready in one cycle, then more heads while the die waits
+    for (int w = 0; w < WRITERS; w++) begin
+      fence_with_completion(FIRST_FENCE + w, w, slot);
+      if (slot != HALF + w) begin
+        fail($sformatf("directed: FENCE of source %0d in slot %0d", FIRST_FENCE + w, slot));
+      end
+    end
+    rel_ready <= 1'b1;
+    tick(20);
+
+    // upper half first, then in turn
+    if (seen_releases.size() != 2 * WRITERS) begin
+      fail($sformatf("directed: %0d completions of the two halves", seen_releases.size()));
+    end else if (seen_releases[0] != FIRST_FENCE * 256 || seen_releases[1] != FIRST_WRITER * 256)
+    begin
+      fail($sformatf("directed: first completions %0d and %0d, expected the FENCE's first",
+                     seen_releases[0], seen_releases[1]));
+    end
+    foreach (seen_releases[k]) begin
+      if ((seen_releases[k] / 256 >= FIRST_FENCE) != (k % 2 == 0)) begin
+        fail($sformatf("directed: completion %0d out of turn at position %0d", seen_releases[k],
+                       k));
+      end
+    end
+    seen_releases.delete();
+    seen_errors.delete();
+
+    // drain the writes
+    for (int slot_left = WRITERS; slot_left < HALF; slot_left++) begin
+      complete(slot_left, 1'b0);
+    end
+    tick(20);
+    for (int w = 0; w < WRITERS; w++) begin
+      next_stamp[w] = 1;
+    end
+    foreach (seen_releases[k]) begin
+      int w;
+      w = seen_releases[k] / 256 - FIRST_WRITER;
+      if (w < 0 || w >= WRITERS || seen_releases[k] % 256 != next_stamp[w]) begin
+        fail($sformatf("directed: completion %0d out of stamp order", seen_releases[k]));
+      end else begin
+        next_stamp[w]++;
+      end
+    end
+    if (seen_releases.size() != HALF - WRITERS) begin
+      fail($sformatf("directed: %0d writes completed, expected %0d", seen_releases.size(),
+                     HALF - WRITERS));
+    end
+    seen_releases.delete();
+    seen_errors.delete();
+    tick(5);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     directed     = 1'b0;
@@ -1010,6 +1115,7 @@ module tb_icb;
     end
     repeat (50) @(negedge clk);
     run_directed();
+    run_halves();
 
     $display("icb: %0d accepted, %0d order retries (%0d for another home), %0d entry retries",
              accepted_count, order_retries, home_waits, entry_retries);
