@@ -152,7 +152,9 @@ The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
 are accepted in stamp order, its slots form a list in stamp order, and only the
 head of each list can be released. A completion marks its slot, and one head
 whose completion is in is released per cycle, the two halves of the slots in
-turn. A FENCE and a write ended with a routing error are complete when
+turn. When heads of both halves are ready, the half that did not release last
+goes, and before the first release after reset the upper half (slots 64 to 127)
+goes first. A FENCE and a write ended with a routing error are complete when
 accepted. Slot quotas use the QoS block of the trackers without weights, with
 one class per home and one for fences and routing errors. A slot keeps the
 class it was taken for, so a write whose home is fenced between its order grant

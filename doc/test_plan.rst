@@ -55,6 +55,11 @@ seq         sequencer with most entries on one line for long enough that stamps
 qos         one entry pool: floors always granted, caps never passed, pool shares
             w_p / sum(w) within 1% with all classes asking, with one idle, and
             with one capped
+icb         requester part of the commit buffer under random traffic with a slow
+            die: order and entry retries, order grants with and without an
+            entry, stale stamps, COMPs in stamp order per source, the home
+            part's number order, and after a reset both halves ready in one
+            cycle, upper half first and then in turn
 cnt         fence causes and their logs, timeouts, poison, the hold after a
             fence, step boundaries, and a limit written in the middle of a step
 =========== ====================================================================
