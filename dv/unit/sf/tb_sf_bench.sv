@@ -39,6 +39,24 @@ module tb_sf_bench
     int unsigned        cycle;
   } expect_t;
 
+  typedef struct packed {
+    acb_sf_op_e op;
+    line_t      addr;
+    logic       present;
+    logic       buffered;
+    logic       retry;
+    logic       evicted;
+    line_t      victim;
+  } plru_event_t;
+
+  // a node holds the child it points to, which keeps the model free of bit polarity
+  typedef struct {
+    int unsigned first_way[SF_WAYS];
+    logic        leaf_valid[SF_WAYS];
+    line_t       leaf_line[SF_WAYS];
+    int          toward[SF_WAYS];
+  } plru_tree_t;
+
   logic                                    rst_n;
   logic                                    sweep_done;
   logic        [   PORTS-1:0]              req_valid;
@@ -119,6 +137,11 @@ module tb_sf_bench
   int unsigned                count_collision;
   int unsigned                count_cross_set;
   int unsigned                count_accept;
+
+  // victim order of one watched set
+  logic                       plru_watch;
+  int unsigned                plru_key;
+  plru_event_t                plru_events     [     $];
 
   assign errors_o = errors;
 
@@ -206,6 +229,7 @@ module tb_sf_bench
     acb_sf_rec_t empty;
     line_t       victim;
     int unsigned key;
+    plru_event_t event_seen;
 
     empty = '0;
     if (rsp_valid[port] !== 1'b1) begin
@@ -220,6 +244,18 @@ module tb_sf_bench
     key  = set_key(item.addr);
     if (!set_fill.exists(key)) begin
       set_fill[key] = 0;
+    end
+    event_seen = '{
+        op: item.op,
+        addr: item.addr,
+        present: model_rec.exists(item.addr),
+        buffered: model_vb.exists(item.addr) && model_vb[item.addr] >= 0,
+        retry: rsp_retry[port] === 1'b1,
+        evicted: port == TRACKER && evict_valid === 1'b1,
+        victim: evict_addr
+    };
+    if (plru_watch && key == plru_key) begin
+      plru_events.push_back(event_seen);
     end
     if (rsp_id[port] !== item.id) begin
       fail($sformatf("port %0d: response id %0d, expected %0d", port, rsp_id[port], item.id));
@@ -870,6 +906,225 @@ module tb_sf_bench
     drain();
   endtask
 
+  // textbook tree pseudo-LRU, nodes in heap order from 1 and the ways as leaves in index order
+  function automatic plru_tree_t tree_touch(plru_tree_t tree, int unsigned way);
+    int unsigned node;
+    node = SF_WAYS + way;
+    while (node > 1) begin
+      tree.toward[node/2] = (node % 2 == 0) ? 1 : 0;
+      node = node / 2;
+    end
+    return tree;
+  endfunction
+
+  function automatic int tree_victim(plru_tree_t tree);
+    int unsigned node;
+    node = 1;
+    while (node < SF_WAYS) begin
+      if (tree.toward[node] < 0) begin
+        return -1;
+      end
+      node = 2 * node + int'(tree.toward[node]);
+    end
+    return int'(node - SF_WAYS);
+  endfunction
+
+  function automatic int tree_find(plru_tree_t tree, line_t addr);
+    for (int way = 0; way < int'(SF_WAYS); way++) begin
+      if (tree.leaf_valid[way] && tree.leaf_line[way] == addr) begin
+        return way;
+      end
+    end
+    return -1;
+  endfunction
+
+  // every order in which the first lines may take the invalid ways
+  task automatic tree_candidates(output plru_tree_t trees[$]);
+    plru_tree_t                tree;
+    int unsigned               code;
+    logic        [SF_WAYS-1:0] used;
+    logic                      distinct;
+    trees.delete();
+    for (int unsigned index = 0; index < SF_WAYS ** SF_WAYS; index++) begin
+      code     = index;
+      used     = '0;
+      distinct = 1'b1;
+      for (int unsigned slot = 0; slot < SF_WAYS; slot++) begin
+        tree.first_way[slot]  = code % SF_WAYS;
+        distinct              = distinct && !used[code%SF_WAYS];
+        used[code%SF_WAYS]    = 1'b1;
+        code                  = code / SF_WAYS;
+        tree.leaf_valid[slot] = 1'b0;
+        tree.leaf_line[slot]  = '0;
+        tree.toward[slot]     = -1;
+      end
+      if (distinct) begin
+        trees.push_back(tree);
+      end
+    end
+  endtask
+
+  function automatic line_t pick_of(line_t lines[$], logic in_vb);
+    line_t candidates[$];
+    foreach (lines[index]) begin
+      if (model_rec.exists(lines[index]) && ((model_vb[lines[index]] >= 0) == in_vb)) begin
+        candidates.push_back(lines[index]);
+      end
+    end
+    if (candidates.size() == 0) begin
+      return lines[$urandom_range(lines.size()-1, 0)];
+    end
+    return candidates[$urandom_range(candidates.size()-1, 0)];
+  endfunction
+
+  // The fills of an empty set may take the invalid ways in any order, so the replay starts with
+  // every order and drops those that expected another victim. A failure needs every order wrong.
+  task automatic plru_order(input int unsigned bank, input int unsigned set,
+                            input int unsigned steps);
+    plru_tree_t  trees       [     $];
+    plru_tree_t  kept        [     $];
+    plru_tree_t  tree;
+    plru_event_t event_seen;
+    line_t       lines       [     $];
+    line_t       guess;
+    line_t       first_guess;
+    logic        agree;
+    int          way;
+    int unsigned fills;
+    int unsigned compared;
+    int unsigned decided;
+    int unsigned choice;
+    string       guesses;
+    logic        listed      [line_t];
+    string       seen;
+
+    free_victim_buffer();
+    plru_key = set_key(make_line(bank, set, '0));
+    if (set_fill.exists(plru_key) && set_fill[plru_key] != 0) begin
+      fail("victim order: the set is not empty");
+      return;
+    end
+    plru_events.delete();
+    plru_watch = 1'b1;
+
+    // fill the set and allocate one more at once
+    for (int unsigned slot = 0; slot < SF_WAYS + 1; slot++) begin
+      lines.push_back(make_line(bank, set, random_tag()));
+      issue(TRACKER, SF_OP_ALLOC, lines[$]);
+    end
+
+    // hits in ways and in the buffer, misses and new lines, back to back or with gaps
+    repeat (steps) begin
+      choice = $urandom_range(99, 0);
+      if (choice < 30) begin
+        lines.push_back(make_line(bank, set, random_tag()));
+        issue(TRACKER, SF_OP_ALLOC, lines[$]);
+      end else if (choice < 40) begin
+        issue(TRACKER, SF_OP_ALLOC, pick_of(lines, 1'b0));
+      end else if (choice < 45) begin
+        issue(TRACKER, SF_OP_ALLOC, pick_of(lines, 1'b1));
+      end else if (choice < 50) begin
+        issue($urandom_range(PORTS - 1, 0), SF_OP_LOOKUP, pick_of(lines, 1'b1));
+      end else if (choice < 95) begin
+        issue($urandom_range(PORTS - 1, 0), SF_OP_LOOKUP, pick_of(lines, 1'b0));
+      end else begin
+        issue($urandom_range(PORTS - 1, 0), SF_OP_LOOKUP, make_line(bank, set, random_tag()));
+      end
+      if ($urandom_range(1, 0) == 1) begin
+        idle($urandom_range(3, 1));
+      end
+    end
+    drain();
+    plru_watch = 1'b0;
+
+    // replay in bank order
+    tree_candidates(trees);
+    fills    = 0;
+    compared = 0;
+    decided  = 0;
+    foreach (plru_events[index]) begin
+      event_seen = plru_events[index];
+      if (event_seen.present && !event_seen.buffered &&
+          (event_seen.op == SF_OP_LOOKUP || event_seen.op == SF_OP_ALLOC)) begin
+        foreach (trees[candidate]) begin
+          way = tree_find(trees[candidate], event_seen.addr);
+          if (way < 0) begin
+            fail($sformatf("victim order: %h not in the model's ways", event_seen.addr));
+            return;
+          end
+          trees[candidate] = tree_touch(trees[candidate], way);
+        end
+      end else if (event_seen.op == SF_OP_ALLOC && !event_seen.present && !event_seen.retry) begin
+        if (fills < SF_WAYS) begin
+          foreach (trees[candidate]) begin
+            way = int'(trees[candidate].first_way[fills]);
+            trees[candidate].leaf_line[way] = event_seen.addr;
+            trees[candidate].leaf_valid[way] = 1'b1;
+            trees[candidate] = tree_touch(trees[candidate], way);
+          end
+          fills++;
+        end else begin
+          compared++;
+          kept.delete();
+          agree   = 1'b1;
+          guesses = "";
+          listed.delete();
+          foreach (trees[candidate]) begin
+            tree = trees[candidate];
+            way  = tree_victim(tree);
+            if (way < 0) begin
+              fail("victim order: a node of the model was never set");
+              return;
+            end
+            guess = tree.leaf_line[way];
+            if (candidate == 0) begin
+              first_guess = guess;
+            end
+            if (guess != first_guess) begin
+              agree = 1'b0;
+            end
+            if (!listed.exists(guess)) begin
+              listed[guess] = 1'b1;
+              guesses = {guesses, $sformatf(" %h", guess)};
+            end
+            if (event_seen.evicted && guess == event_seen.victim) begin
+              tree.leaf_line[way] = event_seen.addr;
+              kept.push_back(tree_touch(tree, way));
+            end
+          end
+          if (agree) begin
+            decided++;
+          end
+          if (kept.size() == 0) begin
+            seen = event_seen.evicted ? $sformatf("%h", event_seen.victim) : "nothing";
+            fail($sformatf(
+                 "victim order: alloc %h, operation %0d of the set, evicted %s, expected%s",
+                 event_seen.addr,
+                 index,
+                 seen,
+                 guesses
+                 ));
+            for (int past = 0; past <= index; past++) begin
+              seen = plru_events[past].evicted ?
+                  $sformatf(", evicted %h", plru_events[past].victim) : "";
+              $display("%s victim order: %s %h%s%s", NAME, plru_events[past].op.name(),
+                       plru_events[past].addr, plru_events[past].buffered ? " in the buffer" : "",
+                       seen);
+            end
+            return;
+          end
+          trees = kept;
+        end
+      end
+    end
+    $display("%s: victim order, %0d victims compared, %0d of them with one expected line", NAME,
+             compared, decided);
+    if (compared < steps / 5 || decided + 3 < compared) begin
+      fail("victim order: too few victims with one expected line");
+    end
+    free_victim_buffer();
+  endtask
+
   // Every port may update, port 0 allocates and the other ports free buffered records. A line
   // is removed only when no other update of it is queued.
   task automatic random_op(input int unsigned port);
@@ -969,6 +1224,8 @@ module tb_sf_bench
     free_percent = 50;
     recent_line = '0;
     recent_check = 1'b0;
+    plru_watch = 1'b0;
+    plru_key = 0;
     vb_used = '0;
     waiting = '0;
     max_wait = 0;
@@ -1019,6 +1276,9 @@ module tb_sf_bench
     end
     retry_full();
     bank_conflicts();
+    if (SF_WAYS <= 4) begin
+      plru_order(3, SETS - 3, 80);
+    end
 
     for (int unsigned port = 0; port < PORTS; port++) begin
       fork
