@@ -283,9 +283,10 @@ Snoop filter and victim buffer
 A slice holds four banks selected by ``la[2:1]``. A bank keeps one single-port
 RAM per way, each holding S sets of tag and record, so a lookup reads every
 way at once and an update writes one way without a mask. The tree pseudo-LRU
-bits of a set are in their own single-port RAM per bank. After reset the unit
-sweeps every set to invalid, one set per bank per cycle, and raises
-``sweep_done_o``.
+bits of a set are in their own single-port RAM per bank. The tree has the ways
+as its leaves in index order, so ways 2i and 2i+1 have the same parent node.
+After reset the unit sweeps every set to invalid, one set per bank per cycle,
+and raises ``sweep_done_o``.
 
 The unit has two request ports, port 0 for the home tracker and port 1 for the
 snoop engine (the port count is a parameter of the unit). Each port takes one

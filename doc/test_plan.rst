@@ -34,7 +34,8 @@ link        two packer and unpacker pairs back to back through a delay line:
             (also after the link held it) and never by a fenced packer
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
-            hazards, sweep after reset, fixed latency
+            hazards, sweep after reset, fixed latency, and at four ways every
+            victim of one set against a tree pseudo-LRU model
 odp         routing ranges and interleave table, routing errors, steering, retry
             then credit grant oldest first, credits in both directions, register
             reset values and refused writes, die data credits freed only at the
