@@ -15,7 +15,7 @@ RTL_F := rtl/acb_top.f
 SLANG_WAIVERS := -Wno-useless-cast
 MODELS_F := rtl/models.f
 
-.PHONY: all lint test elab model synth clean
+.PHONY: all lint test elab model synth equiv clean
 
 all: lint test elab
 
@@ -28,6 +28,10 @@ lint-%:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module acb_top $(PARAMS_$*) \
 	  -f $(MODELS_F) -f $(RTL_F) rtl/lint_waivers.vlt
 	slang --top acb_top $(PARAMS_$*) -f $(MODELS_F) -f $(RTL_F) -Wextra $(SLANG_WAIVERS) -Werror --quiet
+
+# proof of the equivalent mutant M56, run outside the tree
+equiv:
+	dv/mutants/equiv/m56.sh
 
 include tools/flow.mk
 include tools/synth.mk
