@@ -623,6 +623,28 @@ victim buffer full, allocation retried                 sf
 data flit carrying two header messages                 dr11, throughput
 ====================================================== ======================
 
+Equivalent mutants
+------------------
+
+Mutant M56 sets an entry's hit flag at allocation instead of clearing it in
+the home tracker. It was proved equivalent by k-induction at depth 2 on the
+tracker built with two sockets and 32 entries (``make equiv``). The proof is
+run on the original tracker with a shadow flag, which is set at allocation and
+cleared at the entry's first snoop-filter answer, because the mutant's hit
+flag equals the original one exclusive-ORed with that flag. The hit flag is
+read only by the reply, and only together with the entry's present bits.
+The following assertions are proved for every entry.
+
+* While the shadow flag is set, the present bits are zero, and the reply sees
+  the same value with either hit flag.
+* While the shadow flag is set, the entry is in none of the states that follow
+  a hit (HOLD, WB_HOLD, WB_READ, WB_READ_WAIT), and a dirty writeback is not
+  at the home node.
+* An allocation takes an idle entry, and the free-entry pick holds its choice
+  as a one-hot vector that matches its index.
+
+The tracker is reset in the first cycle and its inputs are otherwise free.
+
 Not yet built
 -------------
 
