@@ -30,6 +30,30 @@ source = (work / path).read_text().splitlines(keepends=True)
 if source[int(line) - 1].strip() != original.strip():
     sys.exit(f"{path}:{line} no longer holds the line M56 changes")
 
+# The proof covers the kept term only, so stop if hit_q gains another reader.
+def uses(name, source_path):
+    text = (root / source_path).read_text()
+    return sorted(" ".join(line.split()) for line in text.splitlines() if name in line)
+
+expected = {
+    ("hit_q", "rtl/acb_ht.sv"): [
+        ".hit_i (hit_q),",
+        "hit_q[entry] <= 1'b0;",
+        "hit_q[entry] <= sf_rsp_hit_i;",
+        "logic [ENTRIES-1:0] hit_q;",
+    ],
+    ("hit_i", "rtl/acb_ht_reply.sv"): [
+        "input logic [ENTRIES-1:0] hit_i,",
+        "kept: hit_i[entry] && ((rec_i[entry].present[NP-1:0] & peer_bit(peer_i[entry])) != '0),",
+    ],
+}
+for (name, source_path), lines in expected.items():
+    if uses(name, source_path) != sorted(lines):
+        sys.exit(f"{source_path}: {name} is used in a way the proof does not cover")
+connections = " ".join((root / "rtl/acb_ht.sv").read_text().split())
+if ".rec_i (rec_q), .peer_i (peer_q)," not in connections:
+    sys.exit("rtl/acb_ht.sv: the reply no longer reads rec_q and peer_q")
+
 # helpers go at the end of the per-entry block, ahead of its simulation checks
 anchor = next(i for i, text in enumerate(source) if "HT_WB_READ_WAIT) && !sf_rsp_retry_i" in text)
 place = next(i for i in range(anchor, len(source)) if source[i].startswith("`ifndef SYNTHESIS"))
