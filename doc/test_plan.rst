@@ -644,6 +644,8 @@ The following assertions are proved for every entry.
   as a one-hot vector that matches its index.
 
 The tracker is reset in the first cycle and its inputs are otherwise free.
+The job's ``pdr`` task proves the same assertions by property-directed
+reachability.
 
 Not yet built
 -------------
