@@ -127,39 +127,6 @@ class acb_ord_ref;
     return home >= 0 && fenced.exists(socket * 4 + home);
   endfunction
 
-  // Open writes of the socket to a newly fenced home end with an error, and so does the next
-  // FENCE of their source. Writes that have not crossed the link never will.
-  function void fence_home(int socket, int home);
-    fenced[socket * 4 + home] = 1;
-    foreach (issued[k]) begin
-      bit failed;
-      if (k / 64 != socket) continue;
-      failed = 0;
-      for (int i = 0; i < issued[k].size(); i++) begin
-        acb_ord_write w;
-        w = issued[k][i];
-        if (w.done) continue;
-        if (w.fence && failed) begin
-          w.expect_err = 1;
-          failed = 0;
-        end else if (!w.fence && !w.route_err && w.home == home) begin
-          w.expect_err = 1;
-          failed = 1;
-        end
-      end
-      if (failed) error_since_fence[k] = 1;
-    end
-    foreach (link_queue[hk]) begin
-      if (hk / 4 / 64 != socket || hk % 4 != home) continue;
-      for (int i = 0; i < link_queue[hk].size(); i++) begin
-        for (int j = hn_queue[hk].size() - 1; j >= 0; j--) begin
-          if (hn_queue[hk][j] == link_queue[hk][i]) hn_queue[hk].delete(j);
-        end
-      end
-      link_queue[hk].delete();
-    end
-  endfunction
-
   function bit is_ordered_line(longint la);
     return line_owner.exists(la);
   endfunction
@@ -210,9 +177,10 @@ class acb_ord_ref;
     if (w.prev_write != null && w.prev_write.crossed && w.sent_time < w.prev_write.link_time) held_behind_link++;
   endfunction
 
-  // A local fence of a home ends the writes that had not yet entered its link with an error.
-  // A write already on the link may still complete, and so may a FENCE behind it.
-  function void fence_home_open(int socket, int home);
+  // A fence of a home ends the socket's open writes to it with an error, and so does the next
+  // FENCE of their source. Writes that have not crossed the link never will. With crossed_open,
+  // a write already on the link may still complete, and so may a FENCE behind it.
+  function void fence_home(int socket, int home, bit crossed_open = 0);
     fenced[socket * 4 + home] = 1;
     foreach (issued[k]) begin
       bit failed;
@@ -232,15 +200,17 @@ class acb_ord_ref;
           continue;
         end
         if (w.route_err || w.home != home) continue;
-        w.home_fenced = 1;
-        if (w.crossed) begin
+        if (crossed_open) w.home_fenced = 1;
+        if (w.crossed && crossed_open) begin
           w.either_resp = 1;
           unsure = 1;
-        end else begin
+          continue;
+        end
+        w.expect_err = 1;
+        failed = 1;
+        if (!w.crossed) begin
           int hk;
           hk = home_key(socket, w.src, home);
-          w.expect_err = 1;
-          failed = 1;
           for (int j = 0; j < link_queue[hk].size(); j++) begin
             if (link_queue[hk][j] != w) continue;
             link_queue[hk].delete(j);

@@ -133,7 +133,7 @@
 
       // fence A at the socket
       env.sb.cut_pair(0, a);
-      env.sb.ord.fence_home_open(0, a);
+      env.sb.ord.fence_home(0, a, 1);
       env.apb_write(0, 'h038, 1 << peer_index(0, a));
       fenced_at = env.die[0].port.cycle;
       wait_idle(0, 1);
