@@ -4,7 +4,7 @@ module acb_cnt_timer
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned N = 192,
     parameter acb_unit_e UNIT = UNIT_HT,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     localparam int unsigned NP = NUM_SOCKETS - 1,
     localparam int unsigned CLASS_W = $clog2(WAIT_CLASSES)
 ) (

@@ -253,8 +253,8 @@ module acb_fup
   end
 
   // requests and snoops by address, the head waits for its slice
-  logic req_slice;
-  logic snp_slice;
+  logic [SLICE_W-1:0] req_slice;
+  logic [SLICE_W-1:0] snp_slice;
 
   assign req_slice = slice_of(queue_head[VC_REQ].addr);
   assign snp_slice = slice_of(queue_head[VC_SNP].addr);

@@ -3,7 +3,7 @@ module acb_ht
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     parameter int unsigned SEQ_ID_W = 8,
     parameter int unsigned LINE_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,

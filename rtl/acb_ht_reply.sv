@@ -3,7 +3,7 @@ module acb_ht_reply
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned ENTRIES = 192,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     parameter int unsigned LINE_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,
     localparam int unsigned INDEX_W = $clog2(ENTRIES)

@@ -19,7 +19,7 @@ module acb_icb
     input  logic                 req_fence_i,
     input  logic                 req_error_i,
     input  logic [   PEER_W-1:0] req_peer_i,
-    input  logic                 req_slice_i,
+    input  logic [SLICE_W-1:0]   req_slice_i,
     input  logic [  AGENT_W-1:0] req_agent_i,
     input  logic [ORD_SRC_W-1:0] req_src_i,
     input  logic [ORD_SEQ_W-1:0] req_seq_i,
@@ -43,7 +43,7 @@ module acb_icb
     output logic [ ORD_SRC_W-1:0]         grant_src_o,
     output logic [ ORD_SEQ_W-1:0]         grant_seq_o,
     output logic [    PEER_W-1:0]         grant_peer_o,
-    output logic                          grant_slice_o,
+    output logic [SLICE_W-1:0]            grant_slice_o,
     output logic                          grant_entry_o,
     output logic [   SOURCES-1:0]         slot_only_o,
 
@@ -78,6 +78,7 @@ module acb_icb
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned CLASSES = NP + 1;
   localparam int unsigned CLASS_W = $clog2(CLASSES);
+  localparam int unsigned KIND_W = 1 + SLICE_W;
   localparam int unsigned FLOOR = DEPTH / (2 * NP);
   localparam int unsigned CAP = DEPTH - (NP - 1) * FLOOR;
   localparam int unsigned POOL = DEPTH - NP * FLOOR;
@@ -107,7 +108,7 @@ module acb_icb
   // order retry records, by source and stamp
   logic       [  SOURCES-1:0][   WINDOW-1:0]                record_q;
   logic       [  SOURCES-1:0][   WINDOW-1:0][   PEER_W-1:0] record_peer_q;
-  logic       [  SOURCES-1:0][   WINDOW-1:0][          1:0] record_kind_q;
+  logic       [  SOURCES-1:0][   WINDOW-1:0][     KIND_W-1:0] record_kind_q;
 
   // slots
   logic       [    DEPTH-1:0][ORD_SRC_W-1:0]                slot_src_q;
@@ -154,7 +155,7 @@ module acb_icb
   logic       [  SOURCES-1:0]                               grant_entry;
   logic       [ORD_SRC_W-1:0]                               grant_src;
   logic       [ WINDOW_W-1:0]                               grant_index;
-  logic       [          1:0]                               grant_kind;
+  logic       [     KIND_W-1:0]                               grant_kind;
   logic       [  CLASS_W-1:0]                               grant_class;
 
   // release
@@ -170,9 +171,9 @@ module acb_icb
   logic                                                     rel_full;
   logic                                                     rel_empty;
 
-  // record kind: a write keeps its slice in the upper bit
-  localparam logic [1:0] KIND_FENCE = 2'b01;
-  localparam logic [1:0] KIND_ERROR = 2'b11;
+  // record kind: a write keeps its slice in the upper bits
+  localparam logic [KIND_W-1:0] KIND_FENCE = {SLICE_W'(0), 1'b1};
+  localparam logic [KIND_W-1:0] KIND_ERROR = {SLICE_W'(1), 1'b1};
 
   // slot quotas: a floor per home, fences and routing errors in the shared pool
   for (genvar c = 0; c < CLASSES; c++) begin : g_quota
@@ -305,14 +306,14 @@ module acb_icb
     for (int unsigned s = 0; s < SOURCES; s++) begin
       logic [WINDOW_W-1:0] index;
       logic [  PEER_W-1:0] peer;
-      logic [         1:0] kind;
-      logic                slice;
+      logic [  KIND_W-1:0] kind;
+      logic [ SLICE_W-1:0] slice;
       logic                allowed;
       logic                entry;
       index   = expect_q[s][WINDOW_W-1:0];
       peer    = record_peer_q[s][index];
       kind    = record_kind_q[s][index];
-      slice   = kind[1];
+      slice   = kind[KIND_W-1:1];
       allowed = 1'b0;
       entry   = 1'b0;
       if (kind[0]) begin
@@ -353,7 +354,7 @@ module acb_icb
   assign grant_src_o = grant_src;
   assign grant_seq_o = expect_q[grant_src];
   assign grant_peer_o = record_peer_q[grant_src][grant_index];
-  assign grant_slice_o = grant_write_o && grant_kind[1];
+  assign grant_slice_o = grant_write_o ? grant_kind[KIND_W-1:1] : '0;
   assign grant_entry_o = grant_write_o && grant_entry[grant_src];
   assign slot_only_o = slot_only_q;
 
@@ -578,7 +579,7 @@ module acb_icb
     release_msg.ord_seq = slot_seq_q[release_slot];
     // Only completions of the routing check carry rtxn 0, so the others carry their slot.
     if (!slot_route_q[release_slot]) begin
-      release_msg.rtxn = {UNIT_RT, 1'b0, TXN_INDEX_W'(release_slot)};
+      release_msg.rtxn = {UNIT_RT, SLICE_W'(0), TXN_INDEX_W'(release_slot)};
     end
     if (slot_fence_q[release_slot] ? failed_q[release_src] : slot_error_q[release_slot]) begin
       release_msg.resp = RESP_ERR;

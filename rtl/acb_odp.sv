@@ -127,7 +127,7 @@ module acb_odp
   logic      [         NP-1:0][   SOCKET_W-1:0]                check_home;
   logic      [         NP-1:0][     PEER_W-1:0]                check_peer;
   logic      [         NP-1:0][    CLASS_W-1:0]                check_class;
-  logic      [         NP-1:0]                                 check_slice;
+  logic      [         NP-1:0][    SLICE_W-1:0]                check_slice;
   logic      [         NP-1:0]                                 check_error;
   logic      [         NP-1:0]                                 route_error;
   logic      [         NP-1:0]                                 home_fenced;
@@ -161,7 +161,7 @@ module acb_odp
   acb_msg_t                                                    ord_msg;
   // verilator lint_on UNUSEDSIGNAL
   logic      [     PEER_W-1:0]                                 ord_peer;
-  logic                                                        ord_slice;
+  logic      [    SLICE_W-1:0]                                 ord_slice;
   logic                                                        ord_error;
   logic                                                        ord_fence;
   logic                                                        ord_write;
@@ -188,7 +188,7 @@ module acb_odp
   logic      [  ORD_SRC_W-1:0]                                 ord_grant_src;
   logic      [  ORD_SEQ_W-1:0]                                 ord_grant_seq;
   logic      [     PEER_W-1:0]                                 ord_grant_peer;
-  logic                                                        ord_grant_slice;
+  logic      [    SLICE_W-1:0]                                 ord_grant_slice;
   logic      [ NUM_SLICES-1:0]                                 ord_grant_alloc;
   logic                                                        ord_grant_entry;
   logic      [ORD_SOURCES-1:0]                                 ord_slot_only;
@@ -247,7 +247,7 @@ module acb_odp
   logic      [         NP-1:0]                                 record_empty;
   logic      [         NP-1:0]                                 head_valid;
   logic      [         NP-1:0][    AGENT_W-1:0]                head_agent;
-  logic      [         NP-1:0]                                 head_slice;
+  logic      [         NP-1:0][    SLICE_W-1:0]                head_slice;
 
   // credit grants, one per slice and one per home
   logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_candidate;
@@ -401,8 +401,8 @@ module acb_odp
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       for (int unsigned l = 0; l < NP; l++) begin
-        rsp_valid_o[s][l] = rsp_valid_q[l] && (txn_unpack(rsp_msg_q[l].txn).slice == s[0]);
-        dat_valid_o[s][l] = dat_valid_q[l] && (txn_unpack(dat_beat_q[l].tag.txn).slice == s[0]);
+        rsp_valid_o[s][l] = rsp_valid_q[l] && (txn_unpack(rsp_msg_q[l].txn).slice == SLICE_W'(s));
+        dat_valid_o[s][l] = dat_valid_q[l] && (txn_unpack(dat_beat_q[l].tag.txn).slice == SLICE_W'(s));
       end
     end
   end
@@ -416,7 +416,7 @@ module acb_odp
 
     always_comb begin
       for (int unsigned l = 0; l < NP; l++) begin
-        ready_heads[l] = !snp_empty[l] && (slice_of(snp_head[l].addr) == s[0]);
+        ready_heads[l] = !snp_empty[l] && (slice_of(snp_head[l].addr) == SLICE_W'(s));
       end
     end
 
@@ -613,7 +613,7 @@ module acb_odp
     always_comb begin
       for (int unsigned l = 0; l < NP; l++) begin
         forward_request[s][l] = (want_forward[l] || (ord_lane[l] && ord_write && !ord_error))
-                             && (check_slice[l] == s[0])
+                             && (check_slice[l] == SLICE_W'(s))
                              && (use_reservation[l] || (!grant_send[s] && !ord_grant_alloc[s]));
       end
     end
@@ -663,7 +663,7 @@ module acb_odp
 
     // quota, with order grants first and credit grants next
     assign ord_grant_alloc[s] = ord_grant_valid && ord_grant_write && ord_grant_entry
-                             && (ord_grant_slice == s[0]);
+                             && (ord_grant_slice == SLICE_W'(s));
 
     always_comb begin
       if (ord_grant_alloc[s]) begin
@@ -682,10 +682,10 @@ module acb_odp
     // is retried whatever the pool holds, so it must not count, or it could hold a round open.
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        asking[s][p] = !record_empty[p] && head_valid[p] && (head_slice[p] == s[0]);
+        asking[s][p] = !record_empty[p] && head_valid[p] && (head_slice[p] == SLICE_W'(s));
         for (int unsigned l = 0; l < NP; l++) begin
           if (record_empty[p] && check_valid[l] && !check_error[l] && !use_reservation[l]
-              && (32'(check_peer[l]) == p) && (check_slice[l] == s[0])) begin
+              && (32'(check_peer[l]) == p) && (check_slice[l] == SLICE_W'(s))) begin
             asking[s][p] = 1'b1;
           end
         end
@@ -732,7 +732,7 @@ module acb_odp
     // one credit grant per slice, homes in turn
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        grant_candidate[s][p] = head_valid[p] && (head_slice[p] == s[0]) && can_alloc[s][p]
+        grant_candidate[s][p] = head_valid[p] && (head_slice[p] == SLICE_W'(s)) && can_alloc[s][p]
                              && !grant_full[p] && !retry_held[p];
       end
     end
@@ -828,7 +828,7 @@ module acb_odp
       grant_msg[p].resp       = RESP_OK;
       grant_msg[p].state      = ST_I;
       grant_msg[p].agent      = head_agent[p];
-      grant_msg[p].txn        = TXN_W'({2'b00, head_slice[p], TXN_INDEX_W'(0)});
+      grant_msg[p].txn        = TXN_W'({UNIT_HT, head_slice[p], TXN_INDEX_W'(0)});
       grant_msg[p].src_socket = socket_id_i;
       grant_msg[p].dst_socket = socket_of(socket_id_i, PEER_W'(p), SOCKETS);
     end
@@ -874,7 +874,7 @@ module acb_odp
   always_comb begin
     ord_msg        = '0;
     ord_peer       = '0;
-    ord_slice      = 1'b0;
+    ord_slice      = '0;
     ord_error      = 1'b0;
     ord_entry_free = 1'b0;
     ord_entry_now  = 1'b0;
@@ -990,7 +990,7 @@ module acb_odp
     ord_grant_msg.dst_socket = socket_id_i;
     if (ord_grant_write) begin
       ord_grant_msg.dst_socket = socket_of(socket_id_i, ord_grant_peer, SOCKETS);
-      ord_grant_msg.txn        = TXN_W'({2'b00, ord_grant_slice, TXN_INDEX_W'(0)});
+      ord_grant_msg.txn        = TXN_W'({UNIT_HT, ord_grant_slice, TXN_INDEX_W'(0)});
     end
   end
 

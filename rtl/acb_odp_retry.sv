@@ -14,14 +14,14 @@ module acb_odp_retry
     // retried requesters of this home, earlier lanes first
     input  logic [LANES-1:0]              push_i,
     input  logic [LANES-1:0][AGENT_W-1:0] push_agent_i,
-    input  logic [LANES-1:0]              push_slice_i,
+    input  logic [LANES-1:0][SLICE_W-1:0] push_slice_i,
     output logic [LANES-1:0]              lane_full_o,
 
     // oldest requester, taken by a credit grant
     input  logic               pop_i,
     output logic               head_valid_o,
     output logic [AGENT_W-1:0] head_agent_o,
-    output logic               head_slice_o,
+    output logic [SLICE_W-1:0] head_slice_o,
     output logic               empty_o
 );
 
@@ -36,7 +36,7 @@ module acb_odp_retry
   localparam logic [COUNT_W-1:0] COUNT_LIMIT = COUNT_W'((1 << COUNT_W) - 2 * LANES);
 
   typedef struct packed {
-    logic               slice;
+    logic [SLICE_W-1:0] slice;
     logic [AGENT_W-1:0] agent;
   } record_t;
 
@@ -63,8 +63,8 @@ module acb_odp_retry
   logic    [NUM_SLICES-1:0]              masked_found;
   logic    [NUM_SLICES-1:0][AGENT_W-1:0] masked_index;
   logic    [NUM_SLICES-1:0][AGENT_W-1:0] plain_index;
-  logic                                  next_slice;
-  logic                                  last_slice_q;
+  logic    [   SLICE_W-1:0]              next_slice;
+  logic    [   SLICE_W-1:0]              last_slice_q;
   logic                                  spill_head_valid_q;
   record_t                               spill_head_q;
 
@@ -153,7 +153,7 @@ module acb_odp_retry
     end
   end
 
-  // spilled requesters in turn, one half per slice, the halves alternating
+  // spilled requesters in turn, one part per slice, the slices in turn
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_half
     logic [AGENTS-1:0] half_waiting;
 
@@ -184,20 +184,28 @@ module acb_odp_retry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         half_mask_q[s] <= '1;
-      end else if (spill_pop && (spill_head_q.slice == s[0])) begin
+      end else if (spill_pop && (spill_head_q.slice == SLICE_W'(s))) begin
         half_mask_q[s] <= ~AGENTS'((AGENTS'(2) << spill_head_q.agent) - 1'b1);
       end
     end
   end
 
-  assign next_slice = (half_found == 2'b11) ? !last_slice_q : half_found[1];
+  // the next slice after the last served one that has a waiting requester
+  always_comb begin
+    next_slice = last_slice_q;
+    for (int unsigned step = NUM_SLICES - 1; step >= 1; step--) begin
+      if (half_found[SLICE_W'(last_slice_q+SLICE_W'(step))]) begin
+        next_slice = SLICE_W'(last_slice_q + SLICE_W'(step));
+      end
+    end
+  end
 
   // The head is registered and dropped for the cycle after a pop, because its count
   // is updated only then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_head_valid_q <= 1'b0;
-      last_slice_q       <= 1'b0;
+      last_slice_q       <= '0;
     end else begin
       spill_head_valid_q <= spilled && !spill_pop;
       if (spill_pop) begin
@@ -236,7 +244,7 @@ module acb_odp_retry
   end
 
   // The records queued ahead, then at most one turn of every other key of the own slice and
-  // one of the other slice per own turn, so a counted key is served before DEPTH + KEYS pops.
+  // one of each other slice per own turn, so a counted key is served before DEPTH + KEYS pops.
   for (genvar k = 0; k < KEYS; k++) begin : g_key_checks
     `ACB_ASSERT(counted_served_in_bound, 32'(passed_q[k]) < DEPTH + KEYS)
   end

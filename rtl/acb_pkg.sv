@@ -11,7 +11,8 @@ package acb_pkg;
   localparam int unsigned SF_ENTRIES_MAX = 262144;
   localparam int unsigned SF_WAYS_MIN = 4;
   localparam int unsigned SF_WAYS_MAX = 16;
-  localparam int unsigned NUM_SLICES = 2;
+  localparam int unsigned NUM_SLICES = 4;
+  localparam int unsigned SLICE_W = $clog2(NUM_SLICES);
   localparam int unsigned SF_BANKS = 8;
   localparam int unsigned SF_BANKS_PER_SLICE = SF_BANKS / NUM_SLICES;
 
@@ -38,7 +39,7 @@ package acb_pkg;
 
   // transaction ids: {unit, slice, index}, always in the receiver's own space
   localparam int unsigned TXN_INDEX_W = 9;
-  localparam int unsigned TXN_W = 2 + 1 + TXN_INDEX_W;
+  localparam int unsigned TXN_W = 2 + SLICE_W + TXN_INDEX_W;
 
   typedef enum logic [1:0] {
     UNIT_HT  = 2'd0,
@@ -49,7 +50,7 @@ package acb_pkg;
 
   typedef struct packed {
     acb_unit_e              unit;
-    logic                   slice;
+    logic [SLICE_W-1:0]     slice;
     logic [TXN_INDEX_W-1:0] index;
   } acb_txn_t;
 
@@ -186,6 +187,10 @@ package acb_pkg;
   localparam int unsigned ODP_CREDITS_DAT = 32;
   localparam int unsigned ODP_CREDIT_W = 6;
 
+  // response lanes carry up to two messages a cycle, slot 0 first, and return up to two credits
+  localparam int unsigned DIE_RSP_SLOTS = 2;
+  localparam int unsigned DIE_RSP_CREDIT_W = 2;
+
   // routing
   localparam int unsigned ROUTE_RANGES = 8;
   localparam int unsigned ROUTE_INTLV = 16;
@@ -284,8 +289,9 @@ package acb_pkg;
     endcase
   endfunction
 
-  function automatic logic slice_of(logic [LINE_ADDR_W-1:0] line_addr);
-    return line_addr[0] ^ line_addr[11] ^ line_addr[22] ^ line_addr[33];
+  // Neighbouring lines go to different slices, and the higher groups spread strided streams.
+  function automatic logic [SLICE_W-1:0] slice_of(logic [LINE_ADDR_W-1:0] line_addr);
+    return line_addr[1:0] ^ line_addr[12:11] ^ line_addr[23:22] ^ line_addr[34:33];
   endfunction
 
   function automatic acb_txn_t txn_unpack(logic [TXN_W-1:0] txn);

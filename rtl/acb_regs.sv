@@ -382,7 +382,7 @@ module acb_regs
       REG_ERROR_ADDR_HI:  read_value[7:0] = log_addr[LINE_ADDR_W-1:32];
       REG_ERROR_TXN: begin
         read_value[21:16] = log_agent;
-        read_value[11:0]  = log_txn;
+        read_value[TXN_W-1:0] = log_txn;
       end
       REG_ERROR_COUNT:    read_value = error_count;
       REG_RANGE: begin

@@ -3,7 +3,7 @@ module acb_rt
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned RT_DEPTH = DEF_RT_DEPTH,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     localparam int unsigned NP = NUM_SOCKETS - 1
 ) (
     input logic                clk_i,

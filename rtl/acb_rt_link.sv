@@ -5,7 +5,7 @@ module acb_rt_link
     parameter int unsigned ENTRIES = 192,
     parameter int unsigned SLOT_W = 9,
     parameter int unsigned LINK = 0,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     localparam int unsigned INDEX_W = $clog2(ENTRIES)
 ) (
     input logic                clk_i,

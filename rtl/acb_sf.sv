@@ -44,18 +44,18 @@ module acb_sf
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
   localparam int unsigned SET_W = $clog2(SETS);
-  localparam int unsigned SET_LSB = 1 + BANK_W;
+  localparam int unsigned SET_LSB = SLICE_W + BANK_W;
   localparam int unsigned WAY_W = $clog2(SF_WAYS);
-  localparam int unsigned TAG_W = LINE_ADDR_W - SET_LSB - SET_W + 1;
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_LSB - SET_W + SLICE_W;
   localparam int unsigned PLRU_W = SF_WAYS - 1;
   localparam int unsigned REC_W = $bits(acb_sf_rec_t);
   localparam logic [PEERS_MAX-1:0] PEER_MASK = PEERS_MAX'((1 << (NUM_SOCKETS - 1)) - 1);
 
   typedef struct packed {
-    logic [TAG_W-2:0]  tag_high;
+    logic [TAG_W-SLICE_W-1:0] tag_high;
     logic [SET_W-1:0]  set;
     logic [BANK_W-1:0] bank;
-    logic              tag_low;
+    logic [SLICE_W-1:0] tag_low;
   } line_t;
 
   typedef struct packed {
@@ -627,10 +627,10 @@ module acb_sf
               s2_vb_entry = '{
                   valid: 1'b1,
                   addr: '{
-                      tag_high: s2_victim_tag[TAG_W-1:1],
+                      tag_high: s2_victim_tag[TAG_W-1:SLICE_W],
                       set: s2_set,
                       bank: s2_bank,
-                      tag_low: s2_victim_tag[0]
+                      tag_low: s2_victim_tag[SLICE_W-1:0]
                   },
                   rec: s2_victim_rec
               };

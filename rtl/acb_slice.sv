@@ -6,7 +6,7 @@ module acb_slice
     parameter int unsigned RT_DEPTH = DEF_RT_DEPTH,
     parameter int unsigned SF_ENTRIES = DEF_SF_ENTRIES,
     parameter int unsigned SF_WAYS = DEF_SF_WAYS,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     localparam int unsigned NP = NUM_SOCKETS - 1
 ) (
     input  logic                clk_i,

@@ -3,7 +3,7 @@ module acb_snp
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
-    parameter logic SLICE = 1'b0,
+    parameter logic [SLICE_W-1:0] SLICE = '0,
     parameter int unsigned DIE_ENTRIES = 4,
     parameter int unsigned VB_DEPTH = SF_VB_DEPTH,
     parameter int unsigned SEQ_ID_W = 8,

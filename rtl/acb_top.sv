@@ -546,7 +546,7 @@ module acb_top
       .RT_DEPTH   (RT_DEPTH),
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS),
-      .SLICE      (1'(s))
+      .SLICE      (SLICE_W'(s))
     ) u_slice (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
