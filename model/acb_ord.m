@@ -45,6 +45,7 @@ type
     grant: Grant;
     early: boolean;
     recorded: boolean;
+    record_error: boolean;
     queued: boolean;
     slot: SlotClass;
     entry: boolean;
@@ -166,9 +167,16 @@ begin
   return n;
 end;
 
+-- a recorded request keeps the form it had when it was recorded
+function RecordedError(s: Source; k: Stamp): boolean;
+begin
+  return ordered[s][k].recorded & ordered[s][k].record_error;
+end;
+
 function ClassOf(s: Source; k: Stamp): SlotClass;
 begin
-  if ordered[s][k].kind = FENCE | RouteError(s, k) then
+  if ordered[s][k].kind = FENCE | RecordedError(s, k)
+     | (!ordered[s][k].recorded & RouteError(s, k)) then
     return SHARED;
   else
     return ordered[s][k].home;
@@ -290,6 +298,7 @@ begin
     r.sending := false;
     undefine r.granted;
     r.recorded := true;
+    r.record_error := RouteError(s, k);
     r.retry := RETRY_ORDER;
   endalias;
 end;
@@ -517,7 +526,7 @@ ruleset s: Source do
       !Idle(s, k) & ordered[s][k].recorded & k = source[s].expected
       & isundefined(ordered[s][k].grant)
       & SlotFree(ClassOf(s, k))
-      & (ordered[s][k].kind = FENCE | RouteError(s, k)
+      & (ordered[s][k].kind = FENCE | RecordedError(s, k)
          | (!OtherHomeBusy(s, ordered[s][k].home) & !Pending(s)
             & (!GRANT_TAKES_ENTRY | home[ordered[s][k].home].used < RT_ENTRIES)))
     ==>
@@ -525,14 +534,15 @@ ruleset s: Source do
     begin
       alias r: ordered[s][k] do
         TakeSlot(s, k);
-        r.recorded := false;
-        if r.kind = WRITE & !RouteError(s, k) then
+        if r.kind = WRITE & !r.record_error then
           h := r.home;
           if GRANT_TAKES_ENTRY | EntryFree(h) then
             TakeEntry(h);
             r.entry := true;
           endif;
         endif;
+        r.recorded := false;
+        undefine r.record_error;
         r.grant := ORDER_GRANT;
       endalias;
     end;
