@@ -287,8 +287,8 @@ Decisions for the requester
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The following points were decided for the model. The specification now
-states the first two in "Retry and credit grant on die", and the third
-differently, as noted there.
+states the first two in "Retry and credit grant on die" and the third in
+"Acceptance on die".
 
 * A CREDIT_GRANT can reach the agent before the RETRY it answers, because the
   two may use different lanes. The CD keeps such a grant and resends when the
@@ -297,13 +297,17 @@ differently, as noted there.
 * A retried request of a home still waits, and holds back new requests for
   that home, while its record is in the retry records. Once granted it holds
   a reservation and no longer counts as waiting.
-* The home of a recorded write is routed again when its order grant is sent
-  and when it is resent. A write whose home was fenced after its order retry
-  is granted like a FENCE, from the shared pool and without the conditions on
-  other homes and the previous write, which the acceptance table never
-  applies to a routing error. The specification instead grants such a write
-  in the form it was recorded, with its home and slice, and its resend then
-  fails the routing check. The model does not check that form.
+* An order grant follows the request as it was recorded, and only the
+  resend is routed again. A write whose home was fenced after its order retry
+  is granted as a write to that home. It takes a slot of that home, waits
+  until no write of its source to the other home is outstanding and its
+  previous write is not pending, and reserves a requester entry when one is
+  free and no retried requester of the home waits. Its resend is then
+  accepted and ends as an unanswered entry, or fails the routing check when
+  it holds only a slot, which it keeps. A write recorded after its home was
+  fenced is granted like a FENCE, from the shared pool. The model has one
+  slice and carries no message fields, so the ``dst_socket`` and ``txn`` of
+  the grant are not checked.
 * The requester entry of an ordered write frees when the home's COMP arrives.
   The commit-buffer slot then holds the COMP until its turn.
 * A write that has no COMP from its home when the home is fenced ends with
@@ -329,8 +333,8 @@ message                1 line, 4 requests     632695     50 s      pass
 message                1 line, 5 requests     3482801    453 s     pass
 message                2 lines, 3 requests    over 1.2M  over 5 m  cut
 pipeline (make model)  2 lines, 3 requests    78900      44 s      pass
-ordered (make model)   1 source, window 2     106660     10 s      pass
-ordered                1 entry per home       70200      5 s       pass
+ordered (make model)   1 source, window 2     109252     10 s      pass
+ordered                1 entry per home       75520      6 s       pass
 ordered, invariants    2 sources              2054196    292 s     pass
 ordered                window 3               1.2M       stopped   cut
 =====================  =====================  =========  ========  ======
