@@ -7,7 +7,7 @@ module acb_ht
     parameter int unsigned SEQ_ID_W = 8,
     parameter int unsigned LINE_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,
-    localparam int unsigned ENTRIES = HT_DEPTH / 2,
+    localparam int unsigned ENTRIES = HT_DEPTH / NUM_SLICES,
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
     localparam int unsigned BANKS = 3
 ) (

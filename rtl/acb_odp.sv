@@ -99,7 +99,7 @@ module acb_odp
 
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned QOS_CLASS_W = $clog2(NP);
-  localparam int unsigned RT_ENTRIES = RT_DEPTH / 2;
+  localparam int unsigned RT_ENTRIES = RT_DEPTH / NUM_SLICES;
   localparam int unsigned RETRY_DEPTH = 1 << AGENT_W;
   localparam int unsigned RETRY_COUNT_W = 8;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;

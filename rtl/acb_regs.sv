@@ -100,8 +100,8 @@ module acb_regs
   localparam logic [COUNTERS-1:0] SATURATING = 10'b11_1000_0000;
 
   // quota defaults, per slice
-  localparam int unsigned HT_LIMIT = HT_DEPTH / 2;
-  localparam int unsigned RT_LIMIT = RT_DEPTH / 2;
+  localparam int unsigned HT_LIMIT = HT_DEPTH / NUM_SLICES;
+  localparam int unsigned RT_LIMIT = RT_DEPTH / NUM_SLICES;
   localparam int unsigned HT_FLOOR = HT_LIMIT / (2 * NP);
   localparam int unsigned RT_FLOOR = RT_LIMIT / (2 * NP);
   localparam int unsigned HT_CAP = HT_LIMIT - (NP - 1) * HT_FLOOR;

@@ -54,7 +54,7 @@ module acb_regs_events
 
   `include "acb_assert.svh"
 
-  localparam logic [TXN_INDEX_W-1:0] OWN_SNOOP_BASE = TXN_INDEX_W'(HT_DEPTH / 2);
+  localparam logic [TXN_INDEX_W-1:0] OWN_SNOOP_BASE = TXN_INDEX_W'(HT_DEPTH / NUM_SLICES);
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
 
   acb_stat_t [NP-1:0] stat_d;

@@ -103,7 +103,7 @@ module acb_slice
 
   `include "acb_assert.svh"
 
-  localparam int unsigned HT_ENTRIES = HT_DEPTH / 2;
+  localparam int unsigned HT_ENTRIES = HT_DEPTH / NUM_SLICES;
   localparam int unsigned HT_INDEX_W = $clog2(HT_ENTRIES);
   localparam int unsigned DIE_SNOOPS = 4;
   localparam int unsigned SNP_OWN = DIE_SNOOPS + SF_VB_DEPTH;

@@ -9,7 +9,7 @@ module acb_snp
     parameter int unsigned SEQ_ID_W = 8,
     parameter int unsigned LINE_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,
-    localparam int unsigned HT_ENTRIES = HT_DEPTH / 2,
+    localparam int unsigned HT_ENTRIES = HT_DEPTH / NUM_SLICES,
     localparam int unsigned HT_INDEX_W = $clog2(HT_ENTRIES),
     localparam int unsigned OWN = DIE_ENTRIES + VB_DEPTH,
     localparam int unsigned OWN_W = $clog2(OWN),

@@ -216,7 +216,7 @@ module acb_top
     .rst_no(rst_n)
   );
 
-  // credits and valids wait for the snoop-filter sweep of both slices
+  // credits and valids wait for the snoop-filter sweep of every slice
   assign ready = &sweep_done;
   assign rst_status_o = !ready;
 
@@ -623,7 +623,7 @@ module acb_top
     );
   end
 
-  // ordered writes of both slices released to the home node in number order
+  // ordered writes of every slice released to the home node in number order
   acb_icb_home #(
       .NUM_SOCKETS(NUM_SOCKETS),
       .PORTS      (NUM_SLICES)
