@@ -48,11 +48,11 @@ Parameters
 Parameter               Default    Range                          Notes
 ======================= ========== ============================== ==============================
 ``NUM_SOCKETS``         4          2 to 4                         NP = NUM_SOCKETS-1 links and lanes
-``HT_DEPTH``            384        64 to 384, multiple of 32      home entries, half per slice
-``RT_DEPTH``            384        64 to 384, multiple of 32      requester entries, half per slice
+``HT_DEPTH``            384        64 to 384, multiple of 32      home entries, a quarter per slice
+``RT_DEPTH``            384        64 to 384, multiple of 32      requester entries, a quarter per slice
 ``SF_ENTRIES``          262144     1024 to 262144, power of two   snoop-filter entries
 ``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
-``NUM_SLICES``          2          fixed                          address-interleaved slices
+``NUM_SLICES``          4          fixed                          address-interleaved slices
 ``SF_VB_DEPTH``         60         fixed                          victim-buffer records per slice
 ======================= ========== ============================== ==============================
 
@@ -143,21 +143,21 @@ Field            Bits      Meaning
 ``src_socket``   111:110   sending socket, on the link
 ``dst_socket``   109:108   receiving socket on the link, home socket in RETRY and CREDIT_GRANT
 ``agent``        107:102   die-side agent, see identifiers
-``txn``          101:90    transaction id, see identifiers
-``rtxn``         89:78     responder id for the reply, see identifiers
-``ord_src``      77:72     ordering source of an ordered write or FENCE, else 0
-``ord_seq``      71:64     stamp on die, sequence number on the link, else 0
-``addr``         63:24     line address ``la``
-``rsvd``         23:0      zero
+``txn``          101:89    transaction id, see identifiers
+``rtxn``         88:76     responder id for the reply, see identifiers
+``ord_src``      75:70     ordering source of an ordered write or FENCE, else 0
+``ord_seq``      69:62     stamp on die, sequence number on the link, else 0
+``addr``         61:22     line address ``la``
+``rsvd``         21:0      zero
 ================ ========= ===========================================================================
 
-A data beat is one ``acb_beat_t`` of 308 bits, a 52-bit tag over 256 data bits.
+A data beat is one ``acb_beat_t`` of 309 bits, a 53-bit tag over 256 data bits.
 
 ============ ========= =======================================================================
 Field        Bits      Meaning
 ============ ========= =======================================================================
-``agent``    307:302   die-side agent, as in the message the beat belongs to
-``txn``      301:290   receiver's id for the line
+``agent``    308:303   die-side agent, as in the message the beat belongs to
+``txn``      302:290   receiver's id for the line
 ``beat``     289       0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63
 ``poison``   288       the data is poisoned
 ``byte_en``  287:256   byte enables, all ones except in WR_DEVICE beats
@@ -172,15 +172,15 @@ it.
 Identifiers
 ~~~~~~~~~~~
 
-A bridge id is an ``acb_txn_t`` of 12 bits: ``unit`` (11:10), ``slice`` (9)
-and ``index`` (8:0).
+A bridge id is an ``acb_txn_t`` of 13 bits: ``unit`` (12:11), ``slice``
+(10:9) and ``index`` (8:0).
 
 ============ ========================================================================================
 Unit         Entries
 ============ ========================================================================================
-``UNIT_HT``  home entries, index below HT_DEPTH/2
-``UNIT_RT``  requester entries, index below RT_DEPTH/2
-``UNIT_SNP`` snoop engine. Index i below HT_DEPTH/2 is the gather slot of home entry i. Higher
+``UNIT_HT``  home entries, index below HT_DEPTH/4
+``UNIT_RT``  requester entries, index below RT_DEPTH/4
+``UNIT_SNP`` snoop engine. Index i below HT_DEPTH/4 is the gather slot of home entry i. Higher
              indexes are the engine's own entries for on-die snoops and evictions.
 ``UNIT_RTS`` requester snoop entries, which serve snoops arriving from the links
 ============ ========================================================================================
@@ -360,14 +360,14 @@ response behind it, so responses and beats do not wait for requests. The
 choice among VCs is never weighted.
 
 Within a VC the packer chooses among sources. Requests come from the requester
-side of each slice and snoops from the home side of each slice, and the two
+side of each slice and snoops from the home side of each slice, and the
 slices are served in round robin. Responses and beats come from both sides of
-both slices. On link p, the home side's responses and beats serve peer p's
+every slice. On link p, the home side's responses and beats serve peer p's
 requests (GRANT, COMP, WR_GO and the beats of p's lines). The requester side's
 serve this socket (ACK, SNP_RESP, and the beats of its writes and snoop
-answers). The packer serves these four sources by weighted round robin in the
-order slice 0 home side, slice 0 requester side, slice 1 home side, slice 1
-requester side. A home-side source may take up to ``WEIGHT_p`` messages (beats
+answers). The packer serves these eight sources by weighted round robin in the
+order slice 0 home side, slice 0 requester side, slice 1 home side, and so on
+up to slice 3 requester side. A home-side source may take up to ``WEIGHT_p`` messages (beats
 on the data VC) in a row, a requester-side source one. When every source of the
 response VC or the data VC keeps a message or beat ready, the home side
 therefore takes ``w/(w+1)`` of that VC's messages or beats on link p, where w is
@@ -405,9 +405,11 @@ writes and fences).
 Slices
 ------
 
-Each bridge has two slices, and slice ``slice_of(la) = la[0]^la[11]^la[22]^la[33]``
-owns the line. A slice holds its own home entries, requester entries,
-sequencer, snoop engine and snoop-filter half. Quotas are per slice.
+Each bridge has four slices, and slice
+``slice_of(la) = la[1:0]^la[12:11]^la[23:22]^la[34:33]`` owns the line, so
+neighbouring lines belong to different slices. A slice holds its own home
+entries, requester entries, sequencer, snoop engine and two of the eight
+snoop-filter banks. Quotas are per slice.
 
 Coherence states and snoops
 ---------------------------
@@ -670,22 +672,22 @@ longer holds is completed with COMP.
 Snoop filter and evictions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each slice holds SF_ENTRIES/2 records in four banks of SF_WAYS ways. With
+Each slice holds SF_ENTRIES/4 records in two banks of SF_WAYS ways. With
 ``S = SF_ENTRIES/(8*SF_WAYS)`` sets per bank:
 
 =========== ==============================================
 Item        Bits of ``la``
 =========== ==============================================
-slice       ``la[0]^la[11]^la[22]^la[33]``
-bank        ``la[2:1]``
+slice       ``la[1:0]^la[12:11]^la[23:22]^la[34:33]``
+bank        ``la[2]``
 set         ``la[3 +: log2(S)]``
-tag         ``{la[39 : 3+log2(S)], la[0]}``
+tag         ``{la[39 : 3+log2(S)], la[1:0]}``
 =========== ==============================================
 
 At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
 slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
 example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
-stay clear of bits 11, 22 and 33. An allocation takes an invalid way first,
+stay clear of bits 11, 12, 22, 23, 33 and 34. An allocation takes an invalid way first,
 else a way by tree pseudo-LRU. Which valid way is chosen is not part of the
 interface.
 
