@@ -238,8 +238,8 @@ class acb_caching_domain;
   endtask
 
   // retried requests are kept per agent, home and slice
-  function int retry_key(int agent, int home, bit slice);
-    return agent * 16 + home * 2 + int'(slice);
+  function int retry_key(int agent, int home, int slice);
+    return (agent * 4 + home) * NUM_SLICES + slice;
   endfunction
 
   function void note_retry(acb_msg_t m);

@@ -318,15 +318,15 @@ class acb_env;
     int low;
     low = home;
     while (route.intlv[low] != home) low++;
-    la = (longint'(index) << 12) | (longint'($urandom % 16) << 4) | longint'(low);
-    if (slice_of(la[LINE_ADDR_W-1:0]) != slice[0]) la ^= longint'(1) << 11;
+    la = (longint'(index) << 13) | (longint'($urandom % 16) << 4) | longint'(low);
+    la ^= longint'(slice_of(la[LINE_ADDR_W-1:0]) ^ SLICE_W'(slice)) << 11;
     return la;
   endfunction
 
   function void random_lines(int count);
     longint pool[$];
     for (int n = 0; n < count; n++) begin
-      pool.push_back(line_at(n % cfg.num_sockets, (n / cfg.num_sockets) % 2, rand_range(1, 4 * count)));
+      pool.push_back(line_at(n % cfg.num_sockets, (n / cfg.num_sockets) % NUM_SLICES, rand_range(1, 4 * count)));
     end
     foreach (die[s]) die[s].cd.lines = pool;
   endfunction

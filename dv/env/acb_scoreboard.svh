@@ -57,7 +57,7 @@ class acb_scoreboard;
   // grant bound of retried requests: the k-th grant of a key is at most the
   // (64 + 128k)-th grant of its home after the RETRY
   localparam int RETRY_RECORDS = 64;
-  localparam int RETRY_KEYS = 128;
+  localparam int RETRY_KEYS = 64 * NUM_SLICES;
   int die_home_grants[SOCKETS_MAX][SOCKETS_MAX];
   int die_home_waiting[SOCKETS_MAX][SOCKETS_MAX];
   int die_home_waiting_max;
@@ -373,8 +373,8 @@ class acb_scoreboard;
   endfunction
 
   // retry and credit grant on die, as the die consumes them and sends its requests
-  function longint die_key(int socket, int agent, int home, bit slice);
-    return ((longint'(socket) * 64 + agent) * 4 + home) * 2 + slice;
+  function longint die_key(int socket, int agent, int home, int slice);
+    return ((longint'(socket) * 64 + agent) * 4 + home) * NUM_SLICES + slice;
   endfunction
 
   function void die_retry(int socket, acb_msg_t m, longint cycle = 0);
@@ -432,7 +432,7 @@ class acb_scoreboard;
     longint oldest;
     oldest = 0;
     foreach (die_wait_cycle[key]) begin
-      if (key / 512 != socket || (key / 2) % 4 != home || die_wait_cycle[key].size() == 0) continue;
+      if (key / (256 * NUM_SLICES) != socket || (key / NUM_SLICES) % 4 != home || die_wait_cycle[key].size() == 0) continue;
       if (cycle - die_wait_cycle[key][0] > oldest) oldest = cycle - die_wait_cycle[key][0];
     end
     return oldest;

@@ -187,15 +187,15 @@
       end
     endfunction
 
-    // Bits 35:34 name the reader so that the home can tell whose line it serves, and the
+    // Bits 36:35 name the reader so that the home can tell whose line it serves, and the
     // set and bank bits change with the index.
     function longint limit_line(int home, int reader, int slice, int index);
       longint la;
       int lows;
       lows = (16 - home + n - 1) / n;
-      la = (longint'(1) << 38) | (longint'(reader) << 34) | (longint'(index / 128) << 12) |
+      la = (longint'(1) << 38) | (longint'(reader) << 35) | (longint'(index / 128) << 13) |
            (longint'(index % 128) << 4) | longint'(home + n * (index % lows));
-      if (slice_of(la[LINE_ADDR_W-1:0]) != slice[0]) la ^= longint'(1) << 11;
+      la ^= longint'(slice_of(la[LINE_ADDR_W-1:0]) ^ SLICE_W'(slice)) << 11;
       limit_owner[la] = reader;
       return la;
     endfunction
@@ -207,7 +207,7 @@
       found = 0;
       la = ((64'h0300_0000 + 64'h100 * home) << 6) + 128 * writer + 127;
       forever begin
-        if (slice_of(la[LINE_ADDR_W-1:0]) == slice[0]) begin
+        if (slice_of(la[LINE_ADDR_W-1:0]) == SLICE_W'(slice)) begin
           if (found == index) break;
           found++;
         end
@@ -427,11 +427,11 @@
       a = peer(home, 0);
       b = peer(home, 1);
       c = n > 3 ? peer(home, 2) : -1;
-      pool = cfg.ht_depth / 2 - 2 * (n - 2);
+      pool = cfg.ht_depth / NUM_SLICES - 2 * (n - 2);
       ht_quota(home, b, 2, 4);
       if (c >= 0) ht_quota(home, c, 2, 4);
       ht_quota(home, a, 0, pool);
-      rt_open(a, home, cfg.rt_depth / 2);
+      rt_open(a, home, cfg.rt_depth / NUM_SLICES);
 
       first = limit_line(home, b, 0, 0);
       op(b, OP_LOAD, first, 2);
@@ -502,11 +502,11 @@
       h1 = peer(r, 0);
       h2 = peer(r, 1);
       h3 = n > 3 ? peer(r, 2) : -1;
-      pool = cfg.rt_depth / 2 - 2 * (n - 2);
+      pool = cfg.rt_depth / NUM_SLICES - 2 * (n - 2);
       rt_quota(r, h2, 2, 4);
       if (h3 >= 0) rt_quota(r, h3, 2, 4);
       rt_quota(r, h1, 0, pool);
-      ht_open(h1, r, cfg.ht_depth / 2);
+      ht_open(h1, r, cfg.ht_depth / NUM_SLICES);
 
       first = limit_line(h2, r, 0, 0);
       op(r, OP_LOAD, first, 2);
@@ -760,7 +760,7 @@
         s = peer(home, p);
         classes.push_back(s);
         weight[s] = p + 1;
-        ht_quota(home, s, 0, cfg.ht_depth / 2);
+        ht_quota(home, s, 0, cfg.ht_depth / NUM_SLICES);
         env.apb_write(home, REG_WEIGHT + 4 * p, weight[s]);
         rt_open(s, home, open + 4);
       end
@@ -794,9 +794,9 @@
         h = peer(r, p);
         classes.push_back(h);
         weight[h] = p + 1;
-        rt_quota(r, h, 0, cfg.rt_depth / 2);
+        rt_quota(r, h, 0, cfg.rt_depth / NUM_SLICES);
         env.apb_write(r, REG_WEIGHT + 4 * p, weight[h]);
-        ht_open(h, r, cfg.ht_depth / 2);
+        ht_open(h, r, cfg.ht_depth / NUM_SLICES);
       end
       share_requester = r;
       readers_on = 1;
@@ -843,7 +843,7 @@
       int weight[SOCKETS_MAX];
       int classes[$];
       home = 0;
-      floor = cfg.ht_depth / 2 / (n - 1);
+      floor = cfg.ht_depth / NUM_SLICES / (n - 1);
       open = floor;
       for (int p = 0; p < n - 1; p++) begin
         int s;

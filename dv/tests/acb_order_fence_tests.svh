@@ -131,7 +131,7 @@
       longint la;
       for (int k = index; k < index + 16; k++) begin
         la = ord_line(home, socket, src, k);
-        if (slice_of(la[LINE_ADDR_W-1:0]) == slice[0]) return la;
+        if (slice_of(la[LINE_ADDR_W-1:0]) == SLICE_W'(slice)) return la;
       end
       return la;
     endfunction
@@ -171,7 +171,7 @@
       int key;
       acb_caching_domain cd;
       cd = env.die[socket].cd;
-      key = cd.retry_key(agent, home, slice[0]);
+      key = cd.retry_key(agent, home, slice);
       for (int c = 0; c < 2000 && !(cd.retry_held.exists(key) && cd.retry_held[key] > 0); c++) env.wait_cycles(1);
       ok = cd.retry_held.exists(key) && cd.retry_held[key] > 0;
       if (!ok) env.sb.fail($sformatf("%s: agent %0d was not retried", step, agent));

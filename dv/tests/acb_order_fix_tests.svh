@@ -184,7 +184,7 @@
             live++;
             while (reading) begin
               longint la;
-              la = env.line_at(a, next_line % 2, 300 + 1000 * first_src + next_line);
+              la = env.line_at(a, next_line % NUM_SLICES, 300 + 1000 * first_src + next_line);
               next_line++;
               op(0, OP_LOAD, la, reader);
               loads++;

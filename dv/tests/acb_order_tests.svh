@@ -197,7 +197,7 @@
           automatic int flood_agent = agent;
           while (flooding) begin
             longint la;
-            la = env.line_at(b, next_line % 2, 300 + next_line);
+            la = env.line_at(b, next_line % NUM_SLICES, 300 + next_line);
             next_line++;
             op(a, OP_LOAD, la, flood_agent);
           end

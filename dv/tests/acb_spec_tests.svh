@@ -85,7 +85,7 @@
       if (is_snoop(m.opcode)) begin
         snoops_out[src][p]++;
         if (m.opcode == OP_SNP_INV) evictions_out[src][p]++;
-        if (m.opcode == OP_SNP_UNIQUE && txn.unit == UNIT_SNP && int'(txn.index) >= cfg.ht_depth / 2) begin
+        if (m.opcode == OP_SNP_UNIQUE && txn.unit == UNIT_SNP && int'(txn.index) >= cfg.ht_depth / NUM_SLICES) begin
           back_invalidations_out[src][p]++;
         end
       end
@@ -222,11 +222,11 @@
     endfunction
 
     function int quota_floor(int depth);
-      return depth / 2 / (2 * (n - 1));
+      return depth / NUM_SLICES / (2 * (n - 1));
     endfunction
 
     function int quota_cap(int depth);
-      return depth / 2 - (n - 2) * quota_floor(depth);
+      return depth / NUM_SLICES - (n - 2) * quota_floor(depth);
     endfunction
 
     function longint link_flits(int s, int p, bit data_only);
@@ -504,8 +504,8 @@
         end
 
         // quotas
-        quota_checks(s, REG_HT_QUOTA, cfg.ht_depth / 2, "HT_QUOTA", refusals);
-        quota_checks(s, REG_RT_QUOTA, cfg.rt_depth / 2, "RT_QUOTA", refusals);
+        quota_checks(s, REG_HT_QUOTA, cfg.ht_depth / NUM_SLICES, "HT_QUOTA", refusals);
+        quota_checks(s, REG_RT_QUOTA, cfg.rt_depth / NUM_SLICES, "RT_QUOTA", refusals);
 
         // timeout limits
         limit_snoop = 16;
@@ -751,15 +751,15 @@
     int flood_served[SOCKETS_MAX];
     int flood_latency[SOCKETS_MAX][$];
 
-    // Each line is read once, and bit 11 picks the slice. The reader and the phase are kept in bits 35:34
-    // and 37:36 so that the home can tell whose read it serves.
+    // Each line is read once, and bits 12:11 pick the slice. The reader and the phase are kept in bits
+    // 36:35 and 38:37 so that the home can tell whose read it serves.
     function longint flood_line(int socket, int phase, int count);
       longint la;
       int lows;
       lows = (16 - flood_home + n - 1) / n;
-      la = (longint'(1) << 38) | (longint'(phase) << 36) | (longint'(socket) << 34) | (longint'(count / 128) << 12) |
+      la = (longint'(1) << 39) | (longint'(phase) << 37) | (longint'(socket) << 35) | (longint'(count / 128) << 13) |
            (longint'(count % 128) << 4) | longint'(flood_home + n * (count % lows));
-      if (slice_of(la[LINE_ADDR_W-1:0]) != count[0]) la ^= longint'(1) << 11;
+      la ^= longint'(slice_of(la[LINE_ADDR_W-1:0]) ^ SLICE_W'(count % NUM_SLICES)) << 11;
       return la;
     endfunction
 
@@ -767,7 +767,7 @@
       longint key;
       key = longint'(s) * 4096 + longint'(m.txn);
       if (s == flood_home) begin
-        if (outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && flood_window) flood_served[int'(m.addr >> 34) % 4]++;
+        if (outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && flood_window) flood_served[int'(m.addr >> 35) % 4]++;
         return;
       end
       if (!outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && !flood_started.exists(key)) begin

@@ -177,7 +177,7 @@ package acb_test_pkg;
     endfunction
 
     function longint line(int home, int index);
-      return env.line_at(home, index % 2, 16 + index);
+      return env.line_at(home, index % NUM_SLICES, 16 + index);
     endfunction
 
     task automatic settle();
@@ -374,7 +374,7 @@ package acb_test_pkg;
       pos = 3 + set_bits;
       tag = k + 1;
       while (tag != 0) begin
-        if (!(pos inside {11, 22, 33})) begin
+        if (!(pos inside {11, 12, 22, 23, 33, 34})) begin
           if (tag[0]) la |= longint'(1) << pos;
           tag = tag >> 1;
         end
@@ -473,13 +473,13 @@ package acb_test_pkg;
       env.apb_write(0, 'h204, {7'd0, 9'd2, 7'd0, 9'd0});
       live = 0;
       for (int agent = 3; agent < 64; agent++) begin
-        for (int slice = 0; slice < 2; slice++) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
           fork
             automatic int a = agent;
             automatic int sl = slice;
             begin
               live++;
-              for (int k = 0; k < 3; k++) op(0, OP_LOAD, env.line_at(home, sl, 64 + (a * 2 + sl) * 4 + k), a);
+              for (int k = 0; k < 3; k++) op(0, OP_LOAD, env.line_at(home, sl, 64 + (a * NUM_SLICES + sl) * 4 + k), a);
               live--;
             end
           join_none

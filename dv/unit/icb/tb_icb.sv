@@ -32,7 +32,7 @@ module tb_icb;
     logic        fence;
     logic        error;
     int unsigned peer;
-    logic        slice;
+    logic [SLICE_W-1:0] slice;
     int unsigned txn;
     item_state_e state;
     logic        granted;
@@ -49,7 +49,7 @@ module tb_icb;
   logic                                     req_fence;
   logic                                     req_error;
   logic     [    PEER_W-1:0]                req_peer;
-  logic                                     req_slice;
+  logic     [   SLICE_W-1:0]                req_slice;
   logic     [   AGENT_W-1:0]                req_agent;
   logic     [ ORD_SRC_W-1:0]                req_src;
   logic     [ ORD_SEQ_W-1:0]                req_seq;
@@ -71,7 +71,7 @@ module tb_icb;
   logic     [ ORD_SRC_W-1:0]                grant_src;
   logic     [ ORD_SEQ_W-1:0]                grant_seq;
   logic     [    PEER_W-1:0]                grant_peer;
-  logic                                     grant_slice;
+  logic     [   SLICE_W-1:0]                grant_slice;
   logic                                     grant_entry;
   logic     [   ORD_SOURCES-1:0]            slot_only;
   logic                                     comp_valid;
@@ -264,7 +264,7 @@ module tb_icb;
           item.fence          = (kind < 2);
           item.error          = (kind == 2);
           item.peer           = (kind < 12) ? s % NP : $urandom % NP;
-          item.slice          = 1'($urandom);
+          item.slice          = SLICE_W'($urandom);
           item.txn            = ++next_txn % (1 << TXN_W);
           item.state          = ST_ISSUED;
           item.granted        = 1'b0;
@@ -316,7 +316,7 @@ module tb_icb;
         req_fence    <= 1'b0;
         req_error    <= 1'b0;
         req_peer     <= '0;
-        req_slice    <= 1'b0;
+        req_slice    <= '0;
         req_agent    <= AGENT_W'(10);
         req_src      <= '0;
         req_seq      <= ORD_SEQ_W'(expected[0] - 1 - $urandom % 3);
@@ -746,7 +746,7 @@ module tb_icb;
     int unsigned seq;
     logic        write;
     int unsigned peer;
-    logic        slice;
+    logic [SLICE_W-1:0] slice;
     logic        entry;
   } grant_t;
 
@@ -779,7 +779,7 @@ module tb_icb;
   endtask
 
   // an ordered write presented at admission this cycle, answered before the next edge
-  task automatic present(int s, int seq, int peer, logic slice, logic granted, logic entry_ok,
+  task automatic present(int s, int seq, int peer, logic [SLICE_W-1:0] slice, logic granted, logic entry_ok,
                          logic error, output answer_e answer, output int slot);
     req_valid    <= 1'b1;
     req_fence    <= 1'b0;
@@ -805,7 +805,7 @@ module tb_icb;
   endtask
 
   // a lane keeps presenting a held write
-  task automatic offer(int s, int seq, int peer, logic slice, logic granted, logic entry_ok,
+  task automatic offer(int s, int seq, int peer, logic [SLICE_W-1:0] slice, logic granted, logic entry_ok,
                        answer_e expected, output int slot, input logic error = 1'b0);
     answer_e answer;
     int      held;
@@ -834,7 +834,7 @@ module tb_icb;
   endtask
 
   // the next order grant, due within a few cycles
-  task automatic expect_grant(int s, int seq, int peer, logic slice, logic entry);
+  task automatic expect_grant(int s, int seq, int peer, logic [SLICE_W-1:0] slice, logic entry);
     grant_t grant;
     for (int wait_cycles = 0; wait_cycles < 8 && seen_grants.size() == 0; wait_cycles++) begin
       tick();

@@ -9,7 +9,7 @@ module tb_rt #(
   localparam int unsigned NP = NUM_SOCKETS - 1;
   localparam int unsigned N = RT_DEPTH / NUM_SLICES;
   localparam int unsigned RTS_PER_LINK = 8;
-  localparam logic SLICE = 1'b1;
+  localparam logic [SLICE_W-1:0] SLICE = 2'd1;
   localparam logic [SOCKET_W-1:0] OWN = 2'd1;
   localparam int unsigned WATCHDOG_CYCLES = 4000;
   localparam int unsigned WAIT_CYCLES = 3000;
@@ -178,7 +178,7 @@ module tb_rt #(
     return data;
   endfunction
 
-  function automatic logic [TXN_W-1:0] make_txn(acb_unit_e unit, logic slice, int unsigned index);
+  function automatic logic [TXN_W-1:0] make_txn(acb_unit_e unit, logic [SLICE_W-1:0] slice, int unsigned index);
     acb_txn_t txn;
     txn.unit  = unit;
     txn.slice = slice;
@@ -188,18 +188,18 @@ module tb_rt #(
 
   function automatic logic [TXN_W-1:0] new_cd_txn();
     next_cd_txn++;
-    return make_txn(UNIT_HT, next_cd_txn[9], next_cd_txn % 512);
+    return make_txn(UNIT_HT, SLICE_W'(next_cd_txn / 512), next_cd_txn % 512);
   endfunction
 
   function automatic logic [TXN_W-1:0] new_ht_txn();
     next_ht_txn++;
-    return make_txn(UNIT_HT, next_ht_txn[9], next_ht_txn % 512);
+    return make_txn(UNIT_HT, SLICE_W'(next_ht_txn / 512), next_ht_txn % 512);
   endfunction
 
   function automatic logic [LINE_ADDR_W-1:0] slice_addr(int unsigned seed);
     logic [LINE_ADDR_W-1:0] addr;
-    addr    = LINE_ADDR_W'(seed) << 1;
-    addr[0] = SLICE ^ addr[11] ^ addr[22] ^ addr[33];
+    addr      = LINE_ADDR_W'(seed) << 2;
+    addr[1:0] = SLICE ^ addr[12:11] ^ addr[23:22] ^ addr[34:33];
     return addr;
   endfunction
 
