@@ -243,7 +243,7 @@ package acb_pkg;
   } acb_quota_t;
 
   // register events, error codes and timeout limits
-  localparam int unsigned STAT_INC_W = 2;
+  localparam int unsigned STAT_INC_W = $clog2(NUM_SLICES + 1);
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_TICK_W = 10;
   localparam int unsigned ERROR_CODES = 7;
