@@ -614,7 +614,7 @@ module tb_home;
   localparam logic [LINE_ADDR_W-1:0] LINE_F = 40'h0f0;
   localparam logic [LINE_ADDR_W-1:0] LINE_G = 40'h0d0;
   localparam logic [LINE_ADDR_W-1:0] LINE_H = 40'h0b0;
-  localparam logic [LINE_ADDR_W-1:0] LINE_X = 40'h0a2;
+  localparam logic [LINE_ADDR_W-1:0] LINE_X = 40'h0a8;
   localparam logic [LINE_ADDR_W-1:0] LINE_Y = 40'h0a4;
   localparam logic [ORD_SRC_W-1:0] ORDER_SOURCE = 6'd9;
   // lines 0x300 to 0x700 share one filter set (bank 0, set 0) of four ways

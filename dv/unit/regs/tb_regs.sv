@@ -566,7 +566,7 @@ module tb_regs;
           logic     take;
           msg        = '0;
           msg.opcode = acb_opcode_e'(6'h10 + 6'($urandom_range(2, 0)));
-          msg.txn    = {2'($urandom), 1'($urandom), 9'($urandom_range(HT_DEPTH, 0))};
+          msg.txn    = {2'($urandom), SLICE_W'($urandom), 9'($urandom_range(HT_DEPTH, 0))};
           valid      = 1'($urandom);
           take       = 1'($urandom);
           snp_valid[p][k] <= valid;
@@ -575,8 +575,8 @@ module tb_regs;
           if (valid && take) begin
             expected[p][SNOOPS]++;
             if (msg.opcode == OP_SNP_INV) expected[p][EVICTIONS]++;
-            if ((msg.opcode == OP_SNP_UNIQUE) && (msg.txn[11:10] == UNIT_SNP)
-                && (msg.txn[8:0] >= HT_DEPTH / 2)) begin
+            if ((msg.opcode == OP_SNP_UNIQUE) && (txn_unpack(msg.txn).unit == UNIT_SNP)
+                && (txn_unpack(msg.txn).index >= HT_DEPTH / NUM_SLICES)) begin
               expected[p][BACK_INVALIDATIONS]++;
             end
           end
@@ -588,7 +588,7 @@ module tb_regs;
         msg            = '0;
         msg.opcode     = ($urandom_range(1, 0) == 1) ? OP_RETRY : OP_GRANT;
         msg.dst_socket = 2'($urandom);
-        msg.rtxn       = 12'h400;
+        msg.rtxn       = TXN_W'({UNIT_RT, SLICE_W'(0), TXN_INDEX_W'(0)});
         rsp_valid[l] <= 1'($urandom);
         rsp_msg[l]   <= msg;
       end
