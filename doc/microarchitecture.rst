@@ -1,11 +1,11 @@
 Acrylic-CB microarchitecture
 ============================
 
-The bridge is split into shared units at its edges and two identical slices
+The bridge is split into shared units at its edges and four identical slices
 in the middle. The on-die port and one flit packer and unpacker per link face
 the outside. Each slice owns the lines whose ``slice_of(la)`` selects it and
-contains the trackers, sequencer, snoop engine and snoop-filter half for those
-lines. Nothing passes between the slices.
+contains the trackers, sequencer, snoop engine and two of the eight
+snoop-filter banks for those lines. Nothing passes between the slices.
 
 Units
 -----
@@ -27,7 +27,7 @@ tracker
 sequencer        ``acb_seq``       slice   line CAM over the slice's active entries, stamps, parking, wake
 snoop engine     ``acb_snp``       slice   snoop multicast, gather, dirty forwarding, on-die snoops,
                                            evictions
-snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victim choice, update, sweep,
+snoop filter     ``acb_sf``        slice   two banks, lookup, allocation, victim choice, update, sweep,
                                            victim buffer
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
@@ -129,7 +129,7 @@ Commit buffer
 -------------
 
 The commit buffer has a requester part (``acb_icb``) inside the on-die port
-and a home part (``acb_icb_home``) shared by the home trackers of both slices.
+and a home part (``acb_icb_home``) shared by the home trackers of every slice.
 
 The requester part keeps per source the expected stamp, a reserved slot and
 whether that reservation holds the slot alone, the count and home of its
@@ -445,12 +445,12 @@ state, and the result is registered. Requester beats are checked in the
 requester tracker. Home-side beats are checked in the slice against the
 waiting entries that the home tracker and the gather export. A rejected beat
 is not offered to its bank and stays at the head of the staging FIFO until the
-fence drains it. The registered results of both slices are ORed per link into
+fence drains it. The registered results of every slice are ORed per link into
 the unpacker's error output. A rejected response has already freed its
 credit, but the peer is fenced two cycles after the slice took it, and the
 packer cannot send that credit before then.
 
-The packer keeps per-VC queues fed from both slices, each queue in two
+The packer keeps per-VC queues fed from every slice, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
 fills a data flit's body with a beat and its two header slots with messages,
 responses first, then snoops, then requests, and sends message flits of up to
