@@ -293,28 +293,56 @@ is in reset.
 Flit format
 ~~~~~~~~~~~
 
-A flit (``acb_flit_t``, 581 bits) is a 325-bit header over a 256-bit body.
+A flit (``acb_flit_t``, 601 bits) is a 345-bit header over a 256-bit body.
 
 ================ ========= ========================================================================
 Field            Bits      Meaning
 ================ ========= ========================================================================
-``kind``         580       ``FLIT_MSG`` (0) or ``FLIT_DATA`` (1)
-``credit.req``   579:577   request credits returned, 0 to 7
-``credit.snp``   576:574   snoop credits returned, 0 to 7
-``credit.rsp``   573:571   response credits returned, 0 to 7
-``credit.dat``   570:568   data credits returned, 0 to 7
-``hdr_valid``    567:566   header slot i holds a message
-``hdr_msg[1]``   565:438   header message slot 1
-``hdr_msg[0]``   437:310   header message slot 0
-``body_valid``   309:308   body slot i holds a message, message flits only
-``tag``          307:256   tag of the beat, data flits only
+``kind``         600       ``FLIT_MSG`` (0) or ``FLIT_DATA`` (1)
+``credit.req``   599:597   request credits returned, 0 to 7
+``credit.snp``   596:594   snoop credits returned, 0 to 7
+``credit.rsp``   593:591   response credits returned, 0 to 7
+``credit.dat``   590:588   data credits returned, 0 to 7
+``hdr_valid``    587:586   header slot i holds a message
+``hdr_msg[1]``   585:458   header message slot 1
+``hdr_msg[0]``   457:330   header message slot 0
+``body_valid``   329:328   body slot i holds a message, message flits only
+``grant``        327:309   GRANT tag of a read's beat 0, data flits only (table below)
+``tag``          308:256   tag of the beat, data flits only
 ``body``         255:0     a beat (data flit), or body slot i in ``body[128*i +: 128]`` (message flit)
 ================ ========= ========================================================================
 
 A data flit carries one beat in its body, the beat's tag in ``tag`` and up to
 two messages in the header slots. Its ``body_valid`` is zero. A message flit
 carries up to four messages, two in the header and two in the body, and its
-``tag`` is zero. Any message of any VC may use any slot.
+``tag`` and ``grant`` are zero. Any message of any VC may use any slot.
+
+A read's GRANT that is followed by data never takes a message slot on the
+link. It rides in ``grant`` (``acb_grant_tag_t``) of the data flit that carries
+beat 0 of the read's line, and the flit of beat 1 has ``grant`` zero.
+
+============ ======== ===========================================================================
+Field        Bits     Meaning
+============ ======== ===========================================================================
+``valid``    18       the flit carries the GRANT of the read named by ``tag.txn``
+``state``    17:15    ``state`` of the GRANT
+``resp``     14:13    ``resp`` of the GRANT, always ``RESP_OK``
+``rtxn``     12:0     ``rtxn`` of the GRANT, the home entry HTid
+============ ======== ===========================================================================
+
+The tag stands for a GRANT message with ``data_follows`` 1, ``txn`` equal to
+``tag.txn``, ``agent`` equal to ``tag.agent``, ``dirty`` 0 and the sockets of
+the link. Its fields are zero when ``valid`` is 0. A GRANT without data (for
+example an upgrade) is still a message, with ``data_follows`` 0. A GRANT
+message with ``data_follows`` 1 is never sent on a link. The GRANT in a beat
+uses the data credit of its beat and no response credit.
+
+The requester takes the GRANT as its slice takes beat 0 from the data staging
+FIFO, with the same effect as a GRANT message arriving in that cycle. Beat 1
+may reach the requester before or after beat 0, and it is kept in the line
+buffer until the GRANT is in. The home sends beat 0 of a line before beat 1,
+and the data VC keeps the send order, so the GRANT is not delayed behind its
+own data.
 
 Slot order is send order: header slot 0, header slot 1, body slot 0, body
 slot 1. The bridge fills valid slots from the front. The receiver takes the
@@ -341,7 +369,7 @@ Constant             Value   Buffer at the receiver
 
 A flit header returns whatever credits are owed, up to the field limit. A
 receiver that owes credits and has no message or beat to send sends a message
-flit with no valid slot. A response frees its credit when the slice takes it.
+flit with no valid slot (see packing). A response frees its credit when the slice takes it.
 A beat frees its credit when it leaves the link's data staging FIFO and is
 written into the line buffer. A request frees its credit when it leaves the
 link's request FIFO for a home entry. A message or beat sent without a credit
@@ -350,28 +378,37 @@ is a protocol error.
 Packing and priority
 ~~~~~~~~~~~~~~~~~~~~
 
-A flit is sent when a beat or a message has both a credit and a place in the
-flit, or when credits are owed. A beat with a data credit always goes into a
-data flit, whose two header slots carry waiting messages. Only when no beat is
-ready does a message flit carry up to four messages. Among messages the packer
-takes responses first, then snoops, then requests, and fills the slots in that
-order. A request without a credit waits aside and does not block a snoop or
-response behind it, so responses and beats do not wait for requests. The
-choice among VCs is never weighted.
+A beat with a data credit always goes into a data flit, whose two header
+slots carry waiting messages. Header slots are filled before a flit is spent
+on messages alone. When no beat can go in a cycle, the packer sends a message
+flit only if the waiting messages do not fit in the header slots of the data
+flit about to go. A data flit is about to go when a beat enters the packer's
+data queue in that cycle and a data credit is held for it. If the waiting
+messages fit, no flit is sent in that cycle and they leave in the header of
+that data flit in the next cycle. Otherwise, or when no beat is about to go, a
+message flit carries up to four messages. Waiting messages are those that have
+a credit and are at the head of their VC queue, two per VC at most. When no
+beat or message can go and credits are owed, a message flit with no valid
+slot returns them, unless a data flit is about to go.
+
+Among messages the packer takes responses first, then snoops, then requests,
+and fills the slots in that order. A request without a credit waits aside and
+does not block a snoop or response behind it, so responses and beats do not
+wait for requests. The choice among VCs is never weighted.
 
 Within a VC the packer chooses among sources. Requests come from the requester
-side of each slice and snoops from the home side of each slice, and the two
+side of each slice and snoops from the home side of each slice, and the four
 slices are served in round robin. Responses and beats come from both sides of
-both slices. On link p, the home side's responses and beats serve peer p's
-requests (GRANT, COMP, WR_GO and the beats of p's lines). The requester side's
-serve this socket (ACK, SNP_RESP, and the beats of its writes and snoop
-answers). The packer serves these four sources by weighted round robin in the
-order slice 0 home side, slice 0 requester side, slice 1 home side, slice 1
-requester side. A home-side source may take up to ``WEIGHT_p`` messages (beats
-on the data VC) in a row, a requester-side source one. When every source of the
-response VC or the data VC keeps a message or beat ready, the home side
-therefore takes ``w/(w+1)`` of that VC's messages or beats on link p, where w is
-``WEIGHT_p`` with 0 counting as 1.
+every slice. On link p, the home side's responses and beats serve peer p's
+requests (COMP, WR_GO, the beats of p's reads with their GRANTs, and GRANT
+without data). The requester side's serve this socket (ACK, SNP_RESP, and the
+beats of its writes and snoop answers). The packer serves these eight sources
+by weighted round robin in the order slice 0 home side, slice 0 requester
+side, slice 1 home side, and so on to slice 3 requester side. A home-side
+source may take up to ``WEIGHT_p`` messages (beats on the data VC) in a row, a
+requester-side source one. When every source of the response VC or the data
+VC keeps a message or beat ready, the home side therefore takes ``w/(w+1)`` of that VC's messages or beats on link
+p, where w is ``WEIGHT_p`` with 0 counting as 1.
 
 Routing
 -------
@@ -440,7 +477,9 @@ receiver of the answer takes the dirty data over.
 Flows
 -----
 
-Each step below is one message. "Beats" means the two beats of the line. The
+Each step below is one message. "Beats" means the two beats of the line. On
+a link, a GRANT with beats travels in the ``grant`` field of beat 0's flit
+(see flit format), and the flows name it as a message all the same. The
 steps name the CD's id CDid, the requester entry RTid, the home entry HTid,
 the snoop-engine id SNPid, the requester snoop entry RTSid and the HN's entry
 HNid.
@@ -457,8 +496,9 @@ the first entry frees.
 
 1. CD to R: request, txn CDid, agent.
 2. R to H: the same opcode, txn RTid.
-3. H to R: GRANT (``state``, rtxn HTid) and beats tagged RTid, or COMP
-   (CLEAN_UNIQUE still held, or any error).
+3. H to R: GRANT (``state``, rtxn HTid) in the ``grant`` field of beat 0,
+   with beats tagged RTid, or COMP (CLEAN_UNIQUE still held, or any error).
+   R takes the GRANT with beat 0.
 4. R to CD: GRANT or COMP with the same state and resp, txn CDid, rtxn RTid,
    beats tagged CDid and the CD's agent.
 5. CD to R: ACK, txn RTid, once the CD has the GRANT and both beats, or the
@@ -530,9 +570,9 @@ frees it. For RD_SHARED, RD_UNIQUE and CLEAN_UNIQUE from R:
    valid and not R. RD_UNIQUE and CLEAN_UNIQUE send SNP_UNIQUE to every present
    peer other than R. Txn is H's gather slot SNPid.
 7. Each snooped peer to H: SNP_RESP, with beats if it gives data.
-8. H to R: GRANT with beats tagged RTid, or COMP, with the state below. The
-   data is a snooped peer's dirty data if any, else the HN's data. Poison is
-   kept.
+8. H to R: GRANT in the ``grant`` field of beat 0 with beats tagged RTid, or
+   COMP, with the state below. The data is a snooped peer's dirty data if any,
+   else the HN's data. Poison is kept.
 9. R to H: ACK, txn HTid.
 10. H writes the record and frees the line.
 
@@ -570,8 +610,8 @@ bridge holds X in E, and C sends RD_UNIQUE for X.
 5. A to B: SNP_UNIQUE, txn SNPid.
 6. B to A: SNP_RESP (state I, ``data_follows`` 1, ``dirty`` 1) with beats
    tagged SNPid.
-7. A to C: GRANT (state M) with B's data in beats tagged C's RTid. The HN's
-   data is discarded.
+7. A to C: B's data in beats tagged C's RTid, beat 0 carrying the GRANT
+   (state M, rtxn HTid). The HN's data is discarded.
 8. C to A: ACK, txn HTid.
 9. A writes the record with C alone present, C as owner and ``bridge_state`` M.
 
@@ -592,7 +632,8 @@ filter, and a writeback never allocates a record.
 1. R to H: RD_DEVICE, txn RTid.
 2. H to HN: RD_DEVICE, txn HTid.
 3. HN to H: GRANT (state I) with beats tagged HTid.
-4. H to R: GRANT (state I) with beats tagged RTid. No ACK follows.
+4. H to R: beats tagged RTid, beat 0 carrying the GRANT (state I). No ACK
+   follows.
 
 **WR_DEVICE** (unordered):
 
@@ -1288,7 +1329,11 @@ class       a valid slot holds RETRY, CREDIT_GRANT or FENCE, which never        
 class       a response names a unit that does not take it from a link.          unpacker
             GRANT, COMP and WR_GO must name ``UNIT_RT``, ACK ``UNIT_HT`` and
             SNP_RESP ``UNIT_SNP``
+class       a valid slot holds a GRANT with ``data_follows`` 1                   unpacker
 class       a beat names ``UNIT_RTS``, or a data flit has ``body_valid`` set     unpacker
+class       a data flit's ``grant.valid`` is 1 for a beat other than beat 0 of   unpacker
+            read data (``beat`` 0, ``tag.txn`` naming ``UNIT_RT``), or 0 for
+            such a beat
 credit      a flit carries more messages of one VC, or more beats, than the     unpacker
             peer holds credits for. A credit counts as the peer's from the
             cycle in which the packer puts it into a flit
@@ -1306,8 +1351,10 @@ Message               Waiting entry
 ===================== ============================================================================
 GRANT, COMP, WR_GO    A requester entry whose request went to home p and that has had no GRANT
                       or COMP (a read) or no COMP (a write or WB_CLEAN).
-read beat             A requester entry whose read went to home p and that has not yet had a
-                      beat with this ``beat`` number.
+read beat 0           A requester entry whose read went to home p and that has had no GRANT, no
+                      COMP and no beat 0. Beat 0 carries the read's GRANT.
+read beat 1           A requester entry whose read went to home p and that has had no beat 1
+                      and no COMP.
 ACK                   A home entry of peer p that waits for the ACK of its GRANT or COMP.
 write beat            A home entry of peer p that waits for the data of its WR_GO.
 SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
@@ -1315,6 +1362,10 @@ SNP_RESP              A gather slot or snoop-engine entry that snooped p and has
 snoop beat            A gather slot or snoop-engine entry that snooped p and either has no
                       answer from p yet or had an answer from p that announced data.
 ===================== ============================================================================
+
+A GRANT or COMP message and beat 0 with a GRANT that name the same entry in
+one cycle are both checked against the entry as it was before that cycle, and
+the beat is then reported as naming an idle entry.
 
 When a flit fails a check of the unpacker, its messages and its beat are
 dropped and return no credit, and the credits in its header are still counted.
