@@ -159,12 +159,21 @@ package acb_pkg;
     logic [CREDIT_RET_W-1:0] dat;
   } acb_credit_ret_t;
 
+  // a read's GRANT in the flit of its beat 0, standing for the message on the link
+  typedef struct packed {
+    logic             valid;
+    acb_state_e       state;
+    acb_resp_e        resp;
+    logic [TXN_W-1:0] rtxn;
+  } acb_grant_tag_t;
+
   typedef struct packed {
     acb_flit_kind_e              kind;
     acb_credit_ret_t             credit;
     logic [HDR_SLOTS-1:0]        hdr_valid;
     acb_msg_t [HDR_SLOTS-1:0]    hdr_msg;
     logic [BODY_SLOTS-1:0]       body_valid;
+    acb_grant_tag_t              grant;
     acb_beat_tag_t               tag;
   } acb_flit_hdr_t;
 
