@@ -41,9 +41,11 @@ module acb_fpk
     input  logic      [RSP_SRC-1:0] rsp_valid_i,
     input  acb_msg_t  [RSP_SRC-1:0] rsp_msg_i,
     output logic      [RSP_SRC-1:0] rsp_ready_o,
-    input  logic      [DAT_SRC-1:0] dat_valid_i,
-    input  acb_beat_t [DAT_SRC-1:0] dat_beat_i,
-    output logic      [DAT_SRC-1:0] dat_ready_o,
+    input  logic           [DAT_SRC-1:0] dat_valid_i,
+    input  acb_beat_t      [DAT_SRC-1:0] dat_beat_i,
+    // GRANT tags, valid on beat 0 of read data
+    input  acb_grant_tag_t [DAT_SRC-1:0] dat_grant_tag_i,
+    output logic           [DAT_SRC-1:0] dat_ready_o,
 
     // counters for the data-slot figure
     output logic stat_flit_o,
@@ -173,11 +175,19 @@ module acb_fpk
   );
 
   // data queue
-  logic      dat_full;
-  logic      dat_empty;
-  logic      dat_push;
-  logic      dat_pop;
-  acb_beat_t dat_head;
+  typedef struct packed {
+    acb_grant_tag_t grant;
+    acb_beat_t      beat;
+  } queued_beat_t;
+
+  logic         dat_full;
+  logic         dat_empty;
+  logic         dat_push;
+  logic         dat_pop;
+  queued_beat_t dat_in;
+  queued_beat_t dat_head;
+
+  assign dat_in = '{grant: dat_grant_tag_i[dat_grant_index], beat: dat_beat_i[dat_grant_index]};
 
   assign dat_push    = (|dat_valid) && !dat_full;
   assign dat_ready = dat_full ? '0 : dat_grant;
@@ -197,13 +207,13 @@ module acb_fpk
 
   // verilator lint_off PINCONNECTEMPTY
   acb_fifo #(
-      .T    (acb_beat_t),
+      .T    (queued_beat_t),
       .DEPTH(DAT_DEPTH)
   ) u_dat_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (dat_push),
-      .data_i (dat_beat_i[dat_grant_index]),
+      .data_i (dat_in),
       .full_o (dat_full),
       .pop_i  (dat_pop),
       .data_o (dat_head),
@@ -318,6 +328,9 @@ module acb_fpk
   // packing: responses, then snoops, then requests, each limited by queue and credits
   logic [MSG_VCS-1:0][TAKE_W-1:0] avail;
   logic                           data_go;
+  logic                           data_next;
+  logic [ SLOT_W-1:0]             waiting;
+  logic                           hold;
   logic [ SLOT_W-1:0]             slots;
   logic [ SLOT_W-1:0]             slots_left_rsp;
   logic [ SLOT_W-1:0]             slots_left_snp;
@@ -347,6 +360,14 @@ module acb_fpk
     slots_left_snp = slots_left_rsp - SLOT_W'(want[VC_SNP]);
     want[VC_REQ]   = fit(avail[VC_REQ], slots_left_snp);
     taken          = SLOT_W'(want[VC_RSP]) + SLOT_W'(want[VC_SNP]) + SLOT_W'(want[VC_REQ]);
+  end
+
+  // Messages that fit in the header of the beat entering the queue wait a cycle for it, so that
+  // no flit slot goes to messages that a data flit could carry.
+  always_comb begin
+    waiting   = SLOT_W'(avail[VC_RSP]) + SLOT_W'(avail[VC_SNP]) + SLOT_W'(avail[VC_REQ]);
+    data_next = dat_empty && dat_push && (credit_q[VC_DAT] != '0);
+    hold      = !data_go && data_next && (waiting <= SLOT_W'(HDR_SLOTS));
   end
 
   // ordered writes at the request heads
@@ -401,13 +422,14 @@ module acb_fpk
     next_flit.hdr.hdr_msg[0] = slot_msg[0];
     next_flit.hdr.hdr_msg[1] = slot_msg[1];
     if (data_go) begin
-      next_flit.hdr.tag = dat_head.tag;
-      next_flit.body    = dat_head.data;
+      next_flit.hdr.grant = dat_head.grant;
+      next_flit.hdr.tag   = dat_head.beat.tag;
+      next_flit.body      = dat_head.beat.data;
     end else begin
       next_flit.hdr.body_valid = slot_valid[FLIT_SLOTS-1:HDR_SLOTS];
       next_flit.body           = {slot_msg[3], slot_msg[2]};
     end
-    next_valid = link_open && (data_go || (taken != '0) || (owe_i != '0));
+    next_valid = link_open && !hold && (data_go || (taken != '0) || (owe_i != '0));
   end
 
   // output register: the flit holds until the link takes it
@@ -478,6 +500,10 @@ module acb_fpk
   `ACB_ASSERT(no_send_link_down, !link_up_i |-> !tx_valid_o)
   `ACB_ASSERT(no_send_fenced, fence_i |-> !tx_valid_o)
   `ACB_ASSERT(dat_credit_used, dat_pop |-> credit_q[VC_DAT] != '0)
+  `ACB_ASSERT(held_for_data, hold |=> data_go || fence_i)
+  `ACB_ASSERT(grant_on_read_beat0,
+              tx_valid_o && out_flit_q.hdr.grant.valid
+              |-> out_flit_q.hdr.kind == FLIT_DATA && !out_flit_q.hdr.tag.beat)
   `ACB_ASSERT(
       flit_not_empty,
       tx_valid_o |-> out_flit_q.hdr.kind == FLIT_DATA || out_flit_q.hdr.hdr_valid != '0 || out_flit_q.hdr.credit != '0)

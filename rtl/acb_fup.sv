@@ -30,9 +30,10 @@ module acb_fup
     input  logic      [NUM_SLICES-1:0] snp_ready_i,
     output logic      [NUM_SLICES-1:0] rsp_valid_o,
     output acb_msg_t                   rsp_msg_o,
-    output logic      [NUM_SLICES-1:0] dat_valid_o,
-    output acb_beat_t                  dat_beat_o,
-    input  logic      [NUM_SLICES-1:0] dat_ready_i,
+    output logic           [NUM_SLICES-1:0] dat_valid_o,
+    output acb_beat_t                       dat_beat_o,
+    output acb_grant_tag_t                  dat_grant_tag_o,
+    input  logic           [NUM_SLICES-1:0] dat_ready_i,
 
     // credits the peer returned beyond its buffers, from the packer of this link
     input logic credit_err_i,
@@ -62,12 +63,15 @@ module acb_fup
   };
 
   // opcodes a peer may send, and the unit a response must name
-  function automatic logic link_class_ok(input acb_opcode_e opcode, input acb_unit_e unit);
+  // A GRANT followed by data rides in the flit of its beat 0, never in a slot.
+  function automatic logic link_class_ok(input acb_opcode_e opcode, input acb_unit_e unit,
+                                         input logic data_follows);
     case (opcode)
       OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE, OP_WR_DEVICE, OP_WB_DIRTY,
       OP_WB_CLEAN, OP_SNP_SHARED, OP_SNP_UNIQUE, OP_SNP_INV:
       return 1'b1;
-      OP_GRANT, OP_COMP, OP_WR_GO: return unit == UNIT_RT;
+      OP_GRANT: return (unit == UNIT_RT) && !data_follows;
+      OP_COMP, OP_WR_GO: return unit == UNIT_RT;
       OP_ACK: return unit == UNIT_HT;
       OP_SNP_RESP: return unit == UNIT_SNP;
       default: return 1'b0;
@@ -107,12 +111,16 @@ module acb_fup
   logic                       rx_data;
   logic                       body_misuse;
   logic                       beat_bad;
+  logic                       grant_bad;
   acb_unit_e                  rx_beat_unit;
 
+  // beat 0 of read data, and only that beat, carries a GRANT
   assign rx_data      = rx_valid_q && (rx_flit_q.hdr.kind == FLIT_DATA);
   assign body_misuse  = rx_data && (rx_flit_q.hdr.body_valid != '0);
   assign rx_beat_unit = txn_unpack(rx_flit_q.hdr.tag.txn).unit;
   assign beat_bad     = rx_data && (rx_beat_unit == UNIT_RTS);
+  assign grant_bad    = rx_data && (rx_flit_q.hdr.grant.valid
+                                    != ((rx_beat_unit == UNIT_RT) && !rx_flit_q.hdr.tag.beat));
 
   always_comb begin
     for (int unsigned slot = 0; slot < HDR_SLOTS; slot++) begin
@@ -126,7 +134,8 @@ module acb_fup
     end
     for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
       slot_good[slot] = slot_valid[slot] &&
-          link_class_ok(slot_msg[slot].opcode, txn_unpack(slot_msg[slot].txn).unit) &&
+          link_class_ok(slot_msg[slot].opcode, txn_unpack(slot_msg[slot].txn).unit,
+                        slot_msg[slot].data_follows) &&
           (32'(slot_msg[slot].src_socket) < NUM_SOCKETS) &&
           (32'(slot_msg[slot].dst_socket) < NUM_SOCKETS);
       slot_bad[slot] = slot_valid[slot] && !slot_good[slot];
@@ -161,7 +170,8 @@ module acb_fup
   assign dat_overflow = rx_data && (peer_avail_q[VC_DAT] == '0);
 
   // a flit that fails a check is dropped whole
-  assign flit_bad = (slot_bad != '0) || body_misuse || beat_bad || (overflow != '0) || dat_overflow;
+  assign flit_bad = (slot_bad != '0) || body_misuse || beat_bad || grant_bad || (overflow != '0)
+                    || dat_overflow;
   assign dat_push = rx_data && !flit_bad;
 
   always_comb begin
@@ -287,7 +297,7 @@ module acb_fup
     rsp_valid_o[rsp_txn.slice] = !queue_empty[VC_RSP] && !fence_i;
   end
 
-  // data staging, beat and tag in RAM
+  // data staging, beat, tag and GRANT tag in RAM
   // The head leaves, and frees its credit, only when its line-buffer bank takes it. The credit
   // check reads only the peer's credit count, which keeps the bank grant off the RAM write enable.
   logic     dat_full;
@@ -299,16 +309,16 @@ module acb_fup
 
   // verilator lint_off PINCONNECTEMPTY
   acb_fifo_ram #(
-      .WIDTH($bits(acb_beat_t)),
+      .WIDTH($bits(acb_grant_tag_t) + $bits(acb_beat_t)),
       .DEPTH(LINK_CREDITS_DAT)
   ) u_dat_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (dat_push),
-      .data_i ({rx_flit_q.hdr.tag, rx_flit_q.body}),
+      .data_i ({rx_flit_q.hdr.grant, rx_flit_q.hdr.tag, rx_flit_q.body}),
       .full_o (dat_full),
       .pop_i  (dat_pop),
-      .data_o (dat_beat_o),
+      .data_o ({dat_grant_tag_o, dat_beat_o}),
       .empty_o(dat_empty),
       .count_o()
   );
@@ -408,7 +418,7 @@ module acb_fup
   `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> fence_i || ($stable(snp_valid_o)
                         && $stable(snp_msg_o)))
   `ACB_ASSERT(dat_held, (dat_valid_o & ~dat_ready_i) != '0 |=> fence_i || ($stable(dat_valid_o)
-                        && $stable(dat_beat_o)))
+                        && $stable(dat_beat_o) && $stable(dat_grant_tag_o)))
   `ACB_ASSERT(no_credit_before_start, !started_q |-> owe_o == '0)
   `ACB_ASSERT(dat_no_overflow, dat_push |-> !dat_full)
   `ACB_ASSERT(no_receive_link_down, !link_up_i |=> !rx_valid_q)

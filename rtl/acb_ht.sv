@@ -52,6 +52,8 @@ module acb_ht
     output logic [     NP:0][  TXN_W-1:0] lb_read_txn_o,
     output logic [     NP:0]              lb_read_poison_o,
     output logic [     NP:0]              lb_read_keep_mask_o,
+    // GRANT tags of the reads whose beats leave to the requesters
+    output acb_grant_tag_t [NP:0]         lb_read_grant_tag_o,
 
     // to the requesters
     output logic     [NP-1:0] link_rsp_valid_o,
@@ -386,6 +388,7 @@ module acb_ht
 
   assign lb_read_keep_mask_o[NP] = 1'b1;
   assign lb_read_poison_o[NP]    = 1'b0;
+  assign lb_read_grant_tag_o[NP] = '0;
 
   // snoop filter: allocation or lookup first, the record update after the requester is done
   logic                          sf_valid_q;
@@ -623,7 +626,8 @@ module acb_ht
       .lb_read_line_o  (lb_read_line_o[NP-1:0]),
       .lb_read_agent_o (lb_read_agent_o[NP-1:0]),
       .lb_read_txn_o   (lb_read_txn_o[NP-1:0]),
-      .lb_read_poison_o(lb_read_poison_o[NP-1:0])
+      .lb_read_poison_o(lb_read_poison_o[NP-1:0]),
+      .lb_read_grant_tag_o(lb_read_grant_tag_o[NP-1:0])
   );
 
   assign lb_read_keep_mask_o[NP-1:0] = '0;

@@ -32,11 +32,14 @@ module acb_ht_lb
     input  logic [READERS-1:0][  TXN_W-1:0] read_txn_i,
     input  logic [READERS-1:0]              read_poison_i,
     input  logic [READERS-1:0]              read_keep_mask_i,
+    // GRANT tag of a read, given to its beat 0
+    input  acb_grant_tag_t [READERS-1:0]    read_grant_tag_i,
 
     // beats out, per reader
-    output logic      [READERS-1:0] out_valid_o,
-    output acb_beat_t [READERS-1:0] out_beat_o,
-    input  logic      [READERS-1:0] out_ready_i
+    output logic           [READERS-1:0] out_valid_o,
+    output acb_beat_t      [READERS-1:0] out_beat_o,
+    output acb_grant_tag_t [READERS-1:0] out_grant_tag_o,
+    input  logic           [READERS-1:0] out_ready_i
 );
 
   `include "acb_assert.svh"
@@ -55,7 +58,13 @@ module acb_ht_lb
     logic [TXN_W-1:0]   txn;
     logic               poison;
     logic               keep_mask;
+    acb_grant_tag_t     grant;
   } read_desc_t;
+
+  typedef struct packed {
+    acb_grant_tag_t grant;
+    acb_beat_t      beat;
+  } out_beat_t;
 
   typedef struct packed {
     logic                  poison;
@@ -105,7 +114,8 @@ module acb_ht_lb
   logic       [READERS-1:0]                  pending_beat_q;
   read_desc_t [READERS-1:0]                  pending_desc_q;
   logic       [READERS-1:0]                  out_push;
-  acb_beat_t  [READERS-1:0]                  out_beat_in;
+  out_beat_t  [READERS-1:0]                  out_beat_in;
+  out_beat_t  [READERS-1:0]                  out_head;
   logic       [READERS-1:0]                  out_empty;
   logic       [READERS-1:0][OUT_COUNT_W-1:0] out_count;
   slot_t      [  BANKS-1:0]                  written_slot;
@@ -153,7 +163,8 @@ module acb_ht_lb
             agent: read_agent_i[reader],
             txn: read_txn_i[reader],
             poison: read_poison_i[reader],
-            keep_mask: read_keep_mask_i[reader]
+            keep_mask: read_keep_mask_i[reader],
+            grant: read_grant_tag_i[reader]
         };
 
     acb_fifo #(
@@ -180,7 +191,7 @@ module acb_ht_lb
     assign read_slot[reader] = {desc_head[reader].line, beat_q[reader]};
 
     acb_fifo #(
-        .T    (acb_beat_t),
+        .T    (out_beat_t),
         .DEPTH(OUT_DEPTH)
     ) u_out (
         .clk_i  (clk_i),
@@ -189,12 +200,14 @@ module acb_ht_lb
         .data_i (out_beat_in[reader]),
         .full_o (),
         .pop_i  (out_valid_o[reader] && out_ready_i[reader]),
-        .data_o (out_beat_o[reader]),
+        .data_o (out_head[reader]),
         .empty_o(out_empty[reader]),
         .count_o(out_count[reader])
     );
 
-    assign out_valid_o[reader] = !out_empty[reader];
+    assign out_valid_o[reader]     = !out_empty[reader];
+    assign out_beat_o[reader]      = out_head[reader].beat;
+    assign out_grant_tag_o[reader] = out_head[reader].grant;
   end
   // verilator lint_on PINCONNECTEMPTY
 
@@ -224,13 +237,15 @@ module acb_ht_lb
     for (int unsigned reader = 0; reader < READERS; reader++) begin
       word_t word;
       word                            = read_word[reader];
-      out_push[reader]                = pending_q[reader];
-      out_beat_in[reader].tag.agent   = pending_desc_q[reader].agent;
-      out_beat_in[reader].tag.txn     = pending_desc_q[reader].txn;
-      out_beat_in[reader].tag.beat    = pending_beat_q[reader];
-      out_beat_in[reader].tag.poison  = word.poison || pending_desc_q[reader].poison;
-      out_beat_in[reader].tag.byte_en = pending_desc_q[reader].keep_mask ? word.byte_en : '1;
-      out_beat_in[reader].data        = pending_desc_q[reader].poison ? '0 : word.data;
+      out_push[reader]                     = pending_q[reader];
+      out_beat_in[reader].beat.tag.agent   = pending_desc_q[reader].agent;
+      out_beat_in[reader].beat.tag.txn     = pending_desc_q[reader].txn;
+      out_beat_in[reader].beat.tag.beat    = pending_beat_q[reader];
+      out_beat_in[reader].beat.tag.poison  = word.poison || pending_desc_q[reader].poison;
+      out_beat_in[reader].beat.tag.byte_en = pending_desc_q[reader].keep_mask ? word.byte_en : '1;
+      out_beat_in[reader].beat.data        = pending_desc_q[reader].poison ? '0 : word.data;
+      out_beat_in[reader].grant            = pending_beat_q[reader] ? '0
+                                             : pending_desc_q[reader].grant;
     end
   end
 

@@ -36,15 +36,16 @@ module acb_ht_reply
     output acb_state_e  [     NP-1:0]                               state_o,
 
     // to the requesters, with the line when the reply carries data
-    output logic     [NP-1:0]              link_rsp_valid_o,
-    output acb_msg_t [NP-1:0]              link_rsp_msg_o,
-    input  logic     [NP-1:0]              link_rsp_ready_i,
-    output logic     [NP-1:0]              lb_read_valid_o,
-    input  logic     [NP-1:0]              lb_read_ready_i,
-    output logic     [NP-1:0][ LINE_W-1:0] lb_read_line_o,
-    output logic     [NP-1:0][AGENT_W-1:0] lb_read_agent_o,
-    output logic     [NP-1:0][  TXN_W-1:0] lb_read_txn_o,
-    output logic     [NP-1:0]              lb_read_poison_o
+    output logic           [NP-1:0]              link_rsp_valid_o,
+    output acb_msg_t       [NP-1:0]              link_rsp_msg_o,
+    input  logic           [NP-1:0]              link_rsp_ready_i,
+    output logic           [NP-1:0]              lb_read_valid_o,
+    input  logic           [NP-1:0]              lb_read_ready_i,
+    output logic           [NP-1:0][ LINE_W-1:0] lb_read_line_o,
+    output logic           [NP-1:0][AGENT_W-1:0] lb_read_agent_o,
+    output logic           [NP-1:0][  TXN_W-1:0] lb_read_txn_o,
+    output logic           [NP-1:0]              lb_read_poison_o,
+    output acb_grant_tag_t [NP-1:0]              lb_read_grant_tag_o
 );
 
   `include "acb_assert.svh"
@@ -179,13 +180,14 @@ module acb_ht_reply
       end
     end
 
-    assign take = pick_valid && (!valid_q || link_rsp_ready_i[link])
-                  && (!data || lb_read_ready_i[link]);
+    // A GRANT with data leaves with its beat 0 and takes no response slot.
+    assign take = pick_valid
+                  && (data ? lb_read_ready_i[link] : (!valid_q || link_rsp_ready_i[link]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= 1'b0;
-      end else if (take) begin
+      end else if (take && !data) begin
         valid_q <= 1'b1;
       end else if (link_rsp_ready_i[link]) begin
         valid_q <= 1'b0;
@@ -193,7 +195,7 @@ module acb_ht_reply
     end
 
     always_ff @(posedge clk_i) begin
-      if (take) begin
+      if (take && !data) begin
         msg_q <= msg;
       end
     end
@@ -207,6 +209,12 @@ module acb_ht_reply
     assign lb_read_agent_o[link]  = picked.req_agent;
     assign lb_read_txn_o[link]    = picked.req_txn;
     assign lb_read_poison_o[link] = picked.poison;
+    assign lb_read_grant_tag_o[link] = '{
+            valid: 1'b1,
+            state: msg.state,
+            resp: msg.resp,
+            rtxn: msg.rtxn
+        };
 
 `ifndef SYNTHESIS
     `ACB_ASSERT(reply_held,

@@ -40,6 +40,8 @@ module acb_rt
     input  acb_msg_t  [NP-1:0] link_rsp_msg_i,
     input  logic      [NP-1:0] link_dat_valid_i,
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
+    // a read's GRANT, with its beat 0
+    input  acb_grant_tag_t [NP-1:0] link_dat_grant_tag_i,
     output logic      [NP-1:0] link_dat_ready_o,
     // a link response or beat that names no entry waiting for it, a cycle later
     output logic      [NP-1:0] link_idle_o,
@@ -128,6 +130,10 @@ module acb_rt
     logic [BEAT_W-1:0]     data;
   } word_t;
 
+  // home answers come as link messages (sources 0 to NP-1) or as GRANTs with beat 0 (NP up)
+  localparam int unsigned SOURCES = 2 * NP;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
+
   // entry state
   kind_e    [N-1:0]                     kind_q;
   logic     [N-1:0]                     busy_q;
@@ -152,7 +158,7 @@ module acb_rt
   logic     [N-1:0]                     alloc;
   logic     [N-1:0]                     owner_set;
   logic     [N-1:0]                     home_arrive;
-  logic     [N-1:0][        PEER_W-1:0] home_link;
+  logic     [N-1:0][      SOURCE_W-1:0] home_source;
   acb_msg_t [N-1:0]                     home_msg;
   logic     [N-1:0]                     ack_arrive;
   logic     [N-1:0][BEATS_PER_LINE-1:0] beat_arrive;
@@ -271,6 +277,8 @@ module acb_rt
   acb_txn_t [NP-1:0] link_beat_txn;
   logic     [NP-1:0] answer_ok;
   logic     [NP-1:0] beat_ok;
+  logic     [NP-1:0] beat_grant;
+  logic     [NP-1:0] grant_clash;
   logic     [NP-1:0] link_idle_q;
 
   always_comb begin
@@ -297,9 +305,16 @@ module acb_rt
       beat_index          = INDEX_W'(link_beat_txn[link].index);
       answer_ok[link] = (32'(home_txn[link].index) < N) && answer_wait[answer_index]
                         && (request_q[answer_index].peer == PEER_W'(link));
+      // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok[link] = (32'(link_beat_txn[link].index) < N) && data_wait[beat_index]
                       && (request_q[beat_index].peer == PEER_W'(link))
-                      && !beat_in_q[beat_index][link_dat_beat_i[link].tag.beat];
+                      && !beat_in_q[beat_index][link_dat_beat_i[link].tag.beat]
+                      && (link_dat_grant_tag_i[link].valid ? answer_wait[beat_index]
+                          : (!answered_q[beat_index] || answer_q[beat_index].data_follows));
+      beat_grant[link] = link_dat_valid_i[link] && link_dat_ready_o[link] && beat_ok[link]
+                         && link_dat_grant_tag_i[link].valid;
+      grant_clash[link] = beat_grant[link] && link_rsp_valid_i[link] && answer_ok[link]
+                          && (home_txn[link].index == link_beat_txn[link].index);
     end
   end
 
@@ -307,22 +322,43 @@ module acb_rt
     if (!rst_ni) begin
       link_idle_q <= '0;
     end else begin
-      link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok);
+      link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok) | grant_clash;
     end
   end
 
   assign link_idle_o = link_idle_q;
 
   // home answers and caching-domain acks
+  acb_msg_t [SOURCES-1:0] answer_msg;
+
+  always_comb begin
+    for (int unsigned link = 0; link < NP; link++) begin
+      answer_msg[link]                 = link_rsp_msg_i[link];
+      answer_msg[NP+link]              = '0;
+      answer_msg[NP+link].opcode       = OP_GRANT;
+      answer_msg[NP+link].resp         = link_dat_grant_tag_i[link].resp;
+      answer_msg[NP+link].state        = link_dat_grant_tag_i[link].state;
+      answer_msg[NP+link].data_follows = 1'b1;
+      answer_msg[NP+link].agent        = link_dat_beat_i[link].tag.agent;
+      answer_msg[NP+link].txn          = link_dat_beat_i[link].tag.txn;
+      answer_msg[NP+link].rtxn         = link_dat_grant_tag_i[link].rtxn;
+    end
+  end
+
+  // a clash is reported as an idle beat, and the message is taken
   always_comb begin
     home_arrive = '0;
-    home_link   = '0;
+    home_source = '0;
     ack_arrive  = '0;
     for (int unsigned link = 0; link < NP; link++) begin
       ack_txn[link] = acb_txn_t'(die_rsp_msg_i[link].txn);
+      if (beat_grant[link]) begin
+        home_arrive[INDEX_W'(link_beat_txn[link].index)] = 1'b1;
+        home_source[INDEX_W'(link_beat_txn[link].index)] = SOURCE_W'(NP + link);
+      end
       if (link_rsp_valid_i[link] && answer_ok[link]) begin
         home_arrive[INDEX_W'(home_txn[link].index)] = 1'b1;
-        home_link[INDEX_W'(home_txn[link].index)]   = PEER_W'(link);
+        home_source[INDEX_W'(home_txn[link].index)] = SOURCE_W'(link);
       end
       if (die_rsp_valid_i[link] && (ack_txn[link].unit == UNIT_RT)) begin
         ack_arrive[INDEX_W'(ack_txn[link].index)] = 1'b1;
@@ -332,10 +368,10 @@ module acb_rt
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
-      home_msg[entry] = link_rsp_msg_i[0];
-      for (int unsigned link = 1; link < NP; link++) begin
-        if (home_link[entry] == PEER_W'(link)) begin
-          home_msg[entry] = link_rsp_msg_i[link];
+      home_msg[entry] = answer_msg[0];
+      for (int unsigned source = 1; source < SOURCES; source++) begin
+        if (home_source[entry] == SOURCE_W'(source)) begin
+          home_msg[entry] = answer_msg[source];
         end
       end
     end
@@ -1102,6 +1138,9 @@ module acb_rt
 
     `ACB_ASSERT(link_rsp_unit, link_rsp_valid_i[link] |-> home_txn[link].unit == UNIT_RT)
     `ACB_ASSERT(link_beat_unit, link_dat_valid_i[link] |-> link_beat_txn[link].unit == UNIT_RT)
+    `ACB_ASSERT(grant_with_beat0,
+                link_dat_valid_i[link] && link_dat_grant_tag_i[link].valid
+                |-> !link_dat_beat_i[link].tag.beat)
     `ACB_ASSERT(link_beat_for_busy,
                 write_valid[link] |-> busy_q[link_beat_index] && req_sent_q[link_beat_index])
     `ACB_ASSERT(die_beat_for_busy,

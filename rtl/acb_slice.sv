@@ -45,6 +45,7 @@ module acb_slice
     input  acb_msg_t  [NP-1:0] link_rsp_msg_i,
     input  logic      [NP-1:0] link_dat_valid_i,
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
+    input  acb_grant_tag_t [NP-1:0] link_dat_grant_tag_i,
     output logic      [NP-1:0] link_dat_ready_o,
     // a response or beat that names no entry waiting for it
     output logic      [NP-1:0] link_idle_o,
@@ -61,6 +62,7 @@ module acb_slice
     input  logic      [NP-1:0][1:0] link_rsp_ready_i,
     output logic      [NP-1:0][1:0] link_dat_valid_o,
     output acb_beat_t [NP-1:0][1:0] link_dat_beat_o,
+    output acb_grant_tag_t [NP-1:0][1:0] link_dat_grant_tag_o,
     input  logic      [NP-1:0][1:0] link_dat_ready_i,
 
     // from the on-die port
@@ -204,8 +206,13 @@ module acb_slice
   logic      [READERS-1:0][  TXN_W-1:0] lb_read_txn;
   logic      [READERS-1:0]              lb_read_poison;
   logic      [READERS-1:0]              lb_read_keep_mask;
+  acb_grant_tag_t [READERS-1:0]         lb_read_grant_tag;
   logic      [READERS-1:0]              lb_out_valid;
   acb_beat_t [READERS-1:0]              lb_out_beat;
+  // the die readers' beats carry no GRANT
+  // verilator lint_off UNUSEDSIGNAL
+  acb_grant_tag_t [READERS-1:0]         lb_out_grant_tag;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [READERS-1:0]              lb_out_ready;
 
   acb_ht_lb #(
@@ -231,8 +238,10 @@ module acb_slice
       .read_txn_i      (lb_read_txn),
       .read_poison_i   (lb_read_poison),
       .read_keep_mask_i(lb_read_keep_mask),
+      .read_grant_tag_i(lb_read_grant_tag),
       .out_valid_o     (lb_out_valid),
       .out_beat_o      (lb_out_beat),
+      .out_grant_tag_o (lb_out_grant_tag),
       .out_ready_i     (lb_out_ready)
   );
 
@@ -427,6 +436,7 @@ module acb_slice
       .lb_read_txn_o      (lb_read_txn[NP:0]),
       .lb_read_poison_o   (lb_read_poison[NP:0]),
       .lb_read_keep_mask_o(lb_read_keep_mask[NP:0]),
+      .lb_read_grant_tag_o(lb_read_grant_tag[NP:0]),
       .link_rsp_valid_o   (ht_link_rsp_valid_out),
       .link_rsp_msg_o     (ht_link_rsp_msg_out),
       .link_rsp_ready_i   (ht_link_rsp_ready_in),
@@ -594,6 +604,7 @@ module acb_slice
   );
 
   assign lb_read_keep_mask[NP+1] = 1'b0;
+  assign lb_read_grant_tag[NP+1] = '0;
 
   // requester side
   logic      [NP-1:0] rt_link_rsp_valid_out;
@@ -629,6 +640,7 @@ module acb_slice
       .link_rsp_msg_i  (link_rsp_msg_i),
       .link_dat_valid_i(rt_link_dat_valid),
       .link_dat_beat_i (link_dat_beat_i),
+      .link_dat_grant_tag_i(link_dat_grant_tag_i),
       .link_dat_ready_o(rt_link_dat_ready),
       .link_idle_o     (rt_link_idle),
       .die_rsp_valid_i (rt_die_rsp_valid),
@@ -675,6 +687,8 @@ module acb_slice
       rt_link_rsp_ready_in[link] = link_rsp_ready_i[link][1];
       link_dat_valid_o[link][0]  = lb_out_valid[link];
       link_dat_beat_o[link][0]   = lb_out_beat[link];
+      link_dat_grant_tag_o[link][0] = lb_out_grant_tag[link];
+      link_dat_grant_tag_o[link][1] = '0;
       lb_out_ready[link]         = link_dat_ready_i[link][0];
       link_dat_valid_o[link][1]  = rt_link_dat_valid_out[link];
       link_dat_beat_o[link][1]   = rt_link_dat_beat_out[link];

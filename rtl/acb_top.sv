@@ -141,6 +141,7 @@ module acb_top
   acb_msg_t [NP-1:0] fup_rsp_msg;
   logic [NP-1:0][NUM_SLICES-1:0] fup_dat_valid;
   acb_beat_t [NP-1:0] fup_dat_beat;
+  acb_grant_tag_t [NP-1:0] fup_dat_grant_tag;
   logic [NP-1:0][NUM_SLICES-1:0] fup_dat_ready;
   acb_credit_ret_t [NP-1:0] peer_credit;
   acb_credit_ret_t [NP-1:0] owe;
@@ -169,6 +170,7 @@ module acb_top
   logic [NP-1:0][LINK_RSP_SRC-1:0] fpk_rsp_ready;
   logic [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_valid;
   acb_beat_t [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_beat;
+  acb_grant_tag_t [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_grant_tag;
   logic [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_ready;
   logic [NP-1:0] stat_flit;
   logic [NP-1:0] stat_data_flit;
@@ -449,6 +451,7 @@ module acb_top
       .rsp_msg_o    (fup_rsp_msg[p]),
       .dat_valid_o  (fup_dat_valid[p]),
       .dat_beat_o   (fup_dat_beat[p]),
+      .dat_grant_tag_o(fup_dat_grant_tag[p]),
       .dat_ready_i  (fup_dat_ready[p]),
       .credit_err_i (credit_err[p]),
       .idle_err_i   (idle_err[p]),
@@ -487,6 +490,7 @@ module acb_top
       .rsp_ready_o     (fpk_rsp_ready[p]),
       .dat_valid_i     (fpk_dat_valid[p]),
       .dat_beat_i      (fpk_dat_beat[p]),
+      .dat_grant_tag_i (fpk_dat_grant_tag[p]),
       .dat_ready_o     (fpk_dat_ready[p]),
       .stat_flit_o     (stat_flit[p]),
       .stat_data_flit_o(stat_data_flit[p])
@@ -513,6 +517,7 @@ module acb_top
     logic [NP-1:0][1:0] link_rsp_ready_in;
     logic [NP-1:0][1:0] link_dat_valid_out;
     acb_beat_t [NP-1:0][1:0] link_dat_beat_out;
+    acb_grant_tag_t [NP-1:0][1:0] link_dat_grant_tag_out;
     logic [NP-1:0][1:0] link_dat_ready_in;
 
     for (genvar p = 0; p < NP; p++) begin : g_port
@@ -536,6 +541,7 @@ module acb_top
         assign link_rsp_ready_in[p][k] = fpk_rsp_ready[p][s*2+k];
         assign fpk_dat_valid[p][s*2+k] = link_dat_valid_out[p][k];
         assign fpk_dat_beat[p][s*2+k] = link_dat_beat_out[p][k];
+        assign fpk_dat_grant_tag[p][s*2+k] = link_dat_grant_tag_out[p][k];
         assign link_dat_ready_in[p][k] = fpk_dat_ready[p][s*2+k];
       end
     end
@@ -576,6 +582,7 @@ module acb_top
       .link_rsp_msg_i  (fup_rsp_msg),
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (fup_dat_beat),
+      .link_dat_grant_tag_i(fup_dat_grant_tag),
       .link_dat_ready_o(link_dat_ready_out),
       .link_idle_o     (slice_idle_err[s]),
       .link_req_valid_o(link_req_valid_out),
@@ -589,6 +596,7 @@ module acb_top
       .link_rsp_ready_i(link_rsp_ready_in),
       .link_dat_valid_o(link_dat_valid_out),
       .link_dat_beat_o (link_dat_beat_out),
+      .link_dat_grant_tag_o(link_dat_grant_tag_out),
       .link_dat_ready_i(link_dat_ready_in),
       .die_req_valid_i (odp_req_valid[s]),
       .die_req_msg_i   (odp_req_msg[s]),

@@ -9,6 +9,7 @@ class acb_link_item;
   longint seq;
   acb_msg_t msg;
   acb_beat_tag_t tag;
+  acb_grant_tag_t grant;
   logic [BEAT_W-1:0] data;
   longint due;
 endclass
@@ -278,6 +279,7 @@ class acb_link_model;
       acb_link_item beat;
       beat = vc_queue[VC_DAT].pop_front();
       flit.hdr.kind = FLIT_DATA;
+      flit.hdr.grant = beat.grant;
       flit.hdr.tag = beat.tag;
       flit.body = beat.data;
       limit = HDR_SLOTS;
@@ -372,6 +374,7 @@ class acb_link_model;
       acb_link_item beat;
       beat = new();
       beat.vc = VC_DAT;
+      beat.grant = flit.hdr.grant;
       beat.tag = flit.hdr.tag;
       beat.data = flit.body;
       queue_item(beat);
@@ -413,7 +416,9 @@ class acb_link_model;
       end
     end
     if (flit.hdr.kind == FLIT_MSG) begin
-      if (flit.hdr.tag != '0) sb.fail($sformatf("link %0d->%0d: message flit with a tag", src, dst));
+      if (flit.hdr.tag != '0 || flit.hdr.grant != '0) begin
+        sb.fail($sformatf("link %0d->%0d: message flit with a tag", src, dst));
+      end
       for (int i = 0; i < BODY_SLOTS; i++) begin
         if (flit.hdr.body_valid[i]) begin
           acb_msg_t m;
@@ -427,6 +432,8 @@ class acb_link_model;
     end else begin
       if (flit.hdr.body_valid != '0) sb.fail($sformatf("link %0d->%0d: data flit with body slots valid", src, dst));
       spend(VC_DAT, "beat");
+      // a read's GRANT rides with its beat 0 and is checked as the message it stands for
+      if (flit.hdr.grant.valid) observe(sb.beat_grant_msg(src, dst, flit.hdr.tag, flit.hdr.grant));
       total_data_flits++;
       total_data_flit_msgs += msgs;
       if (window) begin

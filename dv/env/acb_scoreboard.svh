@@ -39,6 +39,8 @@ class acb_scoreboard;
 
   // link protocol tracking, keyed by socket * 4096 + id
   acb_link_req link_reqs[longint];
+  // line of each link request id, kept after the request ends
+  longint link_req_line[longint];
   acb_link_req link_acks[longint];
   acb_link_req link_snoops[longint];
   int cd_acks[longint];
@@ -256,6 +258,25 @@ class acb_scoreboard;
                    data));
   endfunction
 
+  // the GRANT carried in the flit of a read's beat 0, as a message
+  function acb_msg_t beat_grant_msg(int src, int dst, acb_beat_tag_t tag, acb_grant_tag_t grant);
+    acb_msg_t m;
+    longint key;
+    m = '0;
+    m.opcode = OP_GRANT;
+    m.resp = grant.resp;
+    m.state = grant.state;
+    m.data_follows = 1'b1;
+    m.src_socket = SOCKET_W'(src);
+    m.dst_socket = SOCKET_W'(dst);
+    m.agent = tag.agent;
+    m.txn = tag.txn;
+    m.rtxn = grant.rtxn;
+    key = longint'(dst) * 4096 + tag.txn;
+    if (link_req_line.exists(key)) m.addr = LINE_ADDR_W'(link_req_line[key]);
+    return m;
+  endfunction
+
   // link messages, checked as the sending bridge puts them on the link
   function void link_msg(int src, int dst, acb_msg_t m);
     longint key;
@@ -283,6 +304,7 @@ class acb_scoreboard;
       r.home = dst;
       r.rt_txn = m.txn;
       link_reqs[key] = r;
+      link_req_line[key] = longint'(m.addr);
       return;
     end
     // one gather slot snoops every peer with the same id, so snoops are keyed by target too

@@ -844,6 +844,8 @@
           b = new_beat((int'(UNIT_RT) << (TXN_W - 2)) | 5, 1, 0, '0, 0);
           flit.hdr.kind = FLIT_DATA;
           flit.hdr.tag = b.tag;
+          flit.hdr.grant.valid = 1'b1;
+          flit.hdr.grant.state = ST_S;
           flit.body = b.data;
         end
         default: $fatal(1, "unknown protocol error kind %s", kind);

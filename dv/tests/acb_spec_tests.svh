@@ -69,6 +69,8 @@
         for (int i = 0; i < BODY_SLOTS; i++) begin
           if (flit.hdr.body_valid[i]) link_message(src, dst, flit.body[MSG_W*i +: MSG_W], arrived);
         end
+      end else if (flit.hdr.grant.valid) begin
+        link_message(src, dst, env.sb.beat_grant_msg(src, dst, flit.hdr.tag, flit.hdr.grant), arrived);
       end
     endfunction
 

@@ -31,6 +31,7 @@ module tb_home;
   acb_msg_t   [NP-1:0][1:0] link_rsp_out_msg;
   logic       [NP-1:0][1:0] link_dat_out_valid;
   acb_beat_t  [NP-1:0][1:0] link_dat_out_beat;
+  acb_grant_tag_t [NP-1:0][1:0] link_dat_out_grant_tag;
 
   // die side
   logic                     die_snp_in_valid;
@@ -101,6 +102,7 @@ module tb_home;
       .link_rsp_msg_i  (link_rsp_in_msg),
       .link_dat_valid_i(link_dat_in_valid),
       .link_dat_beat_i (link_dat_in_beat),
+      .link_dat_grant_tag_i('0),
       .link_dat_ready_o(link_dat_in_ready),
       .link_req_valid_o(link_req_out_valid),
       .link_req_msg_o  (link_req_out_msg),
@@ -113,6 +115,7 @@ module tb_home;
       .link_rsp_ready_i('1),
       .link_dat_valid_o(link_dat_out_valid),
       .link_dat_beat_o (link_dat_out_beat),
+      .link_dat_grant_tag_o(link_dat_out_grant_tag),
       .link_dat_ready_i('1),
       .die_req_valid_i (1'b0),
       .die_req_msg_i   ('0),
@@ -165,6 +168,25 @@ module tb_home;
     forever #5 clk = ~clk;
   end
 
+  // requests sent per link by txn, for the GRANTs that come back in beat tags
+  acb_msg_t link_req_sent[NP][logic [TXN_W-1:0]];
+
+  function automatic acb_msg_t beat_grant(int unsigned link, acb_beat_t beat, acb_grant_tag_t grant);
+    acb_msg_t msg;
+    msg              = '0;
+    msg.opcode       = OP_GRANT;
+    msg.resp         = grant.resp;
+    msg.state        = grant.state;
+    msg.data_follows = 1'b1;
+    msg.src_socket   = OWN_SOCKET;
+    msg.dst_socket   = peer_socket(link);
+    msg.agent        = beat.tag.agent;
+    msg.txn          = beat.tag.txn;
+    msg.rtxn         = grant.rtxn;
+    if (link_req_sent[link].exists(beat.tag.txn)) msg.addr = link_req_sent[link][beat.tag.txn].addr;
+    return msg;
+  endfunction
+
   // outbound collection, every sink is always ready
   acb_msg_t hn_req_q[$];
   acb_msg_t hn_rsp_q[$];
@@ -189,6 +211,10 @@ module tb_home;
       for (int unsigned link = 0; link < NP; link++) begin
         if (link_rsp_out_valid[link][0]) peer_rsp_q[link].push_back(link_rsp_out_msg[link][0]);
         if (link_dat_out_valid[link][0]) peer_dat_q[link].push_back(link_dat_out_beat[link][0]);
+        // a GRANT with data leaves in the tag of its beat 0, and is checked as a message
+        if (link_dat_out_valid[link][0] && link_dat_out_grant_tag[link][0].valid)
+          peer_rsp_q[link].push_back(beat_grant(link, link_dat_out_beat[link][0],
+                                                link_dat_out_grant_tag[link][0]));
         if (link_snp_out_valid[link]) peer_snp_q[link].push_back(link_snp_out_msg[link]);
       end
     end
@@ -231,6 +257,7 @@ module tb_home;
   task automatic send_link_req(int unsigned link, acb_msg_t msg);
     msg.src_socket = peer_socket(link);
     msg.dst_socket = OWN_SOCKET;
+    link_req_sent[link][msg.txn] = msg;
     @(negedge clk);
     link_req_valid[link] = 1'b1;
     link_req_msg[link]   = msg;

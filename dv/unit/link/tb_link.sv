@@ -28,6 +28,8 @@ module tb_link;
   localparam int unsigned MEASURE_END = MEASURE_START + 5000;
   localparam int unsigned MIX_START = MEASURE_END + 500;
   localparam int unsigned MIX_END = MIX_START + 5000;
+  localparam int unsigned SPARSE_START = MIX_END + 500;
+  localparam int unsigned SPARSE_END = SPARSE_START + 5000;
   localparam int unsigned MIX_FRACTION_MIN = 85;
   localparam int unsigned DATA_FRACTION_MIN = 95;
   localparam int unsigned SHARE_TOLERANCE = 2;
@@ -59,6 +61,7 @@ module tb_link;
   int unsigned proto_err_count[SIDES];
   logic        data_only;
   logic        read_mix;
+  logic        sparse;
   logic        [SIDES-1:0][QOS_WEIGHT_W-1:0] weight;
   int unsigned home_beats[SIDES];
   int unsigned own_beats[SIDES];
@@ -109,6 +112,7 @@ module tb_link;
   logic            [SIDES-1:0][   RSP_SRC-1:0] rsp_ready;
   logic            [SIDES-1:0][   DAT_SRC-1:0] dat_valid;
   acb_beat_t       [SIDES-1:0][   DAT_SRC-1:0] dat_beat;
+  acb_grant_tag_t  [SIDES-1:0][   DAT_SRC-1:0] dat_grant_tag;
   logic            [SIDES-1:0][   DAT_SRC-1:0] dat_ready;
 
   // handshakes seen on the last rising edge
@@ -128,6 +132,7 @@ module tb_link;
   acb_msg_t        [SIDES-1:0]                 out_rsp_msg;
   logic            [SIDES-1:0][NUM_SLICES-1:0] out_dat_valid;
   acb_beat_t       [SIDES-1:0]                 out_dat_beat;
+  acb_grant_tag_t  [SIDES-1:0]                 out_dat_grant_tag;
   logic            [SIDES-1:0][NUM_SLICES-1:0] out_dat_ready;
 
   for (genvar side = 0; side < SIDES; side++) begin : g_side
@@ -163,6 +168,7 @@ module tb_link;
         .rsp_ready_o     (rsp_ready[side]),
         .dat_valid_i     (dat_valid[side]),
         .dat_beat_i      (dat_beat[side]),
+        .dat_grant_tag_i (dat_grant_tag[side]),
         .dat_ready_o     (dat_ready[side]),
         .stat_flit_o     (stat_flit[side]),
         .stat_data_flit_o(stat_data_flit[side])
@@ -191,6 +197,7 @@ module tb_link;
         .rsp_msg_o    (out_rsp_msg[side]),
         .dat_valid_o  (out_dat_valid[side]),
         .dat_beat_o   (out_dat_beat[side]),
+        .dat_grant_tag_o(out_dat_grant_tag[side]),
         .dat_ready_i  (out_dat_ready[side]),
         .credit_err_i (credit_err[side]),
         .idle_err_i   (idle_err[side]),
@@ -198,9 +205,15 @@ module tb_link;
     );
   end
 
+  // a beat with the GRANT tag of its flit
+  typedef struct packed {
+    acb_grant_tag_t grant;
+    acb_beat_t      beat;
+  } link_beat_t;
+
   // scoreboard: what each side sent, per VC and source, in order
   acb_msg_t                      sent_msg        [  SIDES] [MSG_VCS] [MAX_SRC] [$];
-  acb_beat_t                     sent_beat       [  SIDES] [DAT_SRC] [      $];
+  link_beat_t                    sent_beat       [  SIDES] [DAT_SRC] [      $];
   int                            in_flight       [  SIDES] [NUM_VCS];
   int                            delivered;
   int                            delivered_total [NUM_VCS];
@@ -244,6 +257,14 @@ module tb_link;
   int unsigned measured_data_flits;
   int unsigned mix_flits;
   int unsigned mix_data_flits;
+
+  // header-first packing, seen at the link with every flit taken at once
+  logic        last_msg_flit    [SIDES];
+  int unsigned last_msg_count   [SIDES];
+  int unsigned small_msg_flits;
+  int unsigned data_flits_with_msgs;
+  int unsigned header_first_misses;
+  int unsigned grant_flits;
 
   function automatic acb_opcode_e random_opcode(input int vc);
     case (vc)
@@ -311,6 +332,30 @@ module tb_link;
     return msg;
   endfunction
 
+  // read data to a requester entry carries the GRANT on beat 0
+  function automatic acb_grant_tag_t grant_for(input acb_beat_t beat);
+    acb_grant_tag_t grant;
+    grant = '0;
+    if (txn_unpack(beat.tag.txn).unit == UNIT_RT && !beat.tag.beat) begin
+      grant.valid = 1'b1;
+      grant.state = acb_state_e'($urandom % 5);
+      grant.rtxn  = TXN_W'($urandom);
+    end
+    return grant;
+  endfunction
+
+  function automatic logic grant_tag_ok(input acb_flit_t flit);
+    if (flit.hdr.kind == FLIT_DATA && txn_unpack(flit.hdr.tag.txn).unit == UNIT_RT
+        && !flit.hdr.tag.beat) begin
+      return flit.hdr.grant.valid === 1'b1;
+    end
+    return flit.hdr.grant === '0;
+  endfunction
+
+  function automatic int header_msgs(input acb_flit_t flit);
+    return int'(flit.hdr.hdr_valid[0]) + int'(flit.hdr.hdr_valid[1]);
+  endfunction
+
   function automatic acb_beat_t random_beat(input int src);
     acb_beat_t beat;
     beat.tag.agent   = AGENT_W'(src);
@@ -367,6 +412,10 @@ module tb_link;
     if (read_mix) begin
       return (vc == int'(VC_DAT)) ? 100 : (vc == int'(VC_SNP)) ? 0 : 25;
     end
+    // gaps between beats, with a few messages that fit in the headers
+    if (sparse) begin
+      return (vc == int'(VC_DAT)) ? 15 : (vc == int'(VC_RSP)) ? 8 : 4;
+    end
     if (data_only) begin
       return (vc == int'(VC_DAT)) ? 100 : 2;
     end
@@ -411,16 +460,20 @@ module tb_link;
     delivered_total[vc]++;
   endtask
 
-  task automatic check_beat(input int side, input acb_beat_t beat, input int slice);
+  task automatic check_beat(input int side, input acb_beat_t beat, input acb_grant_tag_t grant,
+                            input int slice);
     int sender = 1 - side;
     int src = int'(beat.tag.agent);
-    acb_beat_t expected;
+    link_beat_t expected;
     if (src >= DAT_SRC || sent_beat[sender][src].size() == 0) begin
       fail($sformatf("side %0d: unexpected beat from source %0d", side, src));
       return;
     end
     expected = sent_beat[sender][src].pop_front();
-    if (beat !== expected) fail($sformatf("side %0d: beat from source %0d differs", side, src));
+    if (beat !== expected.beat)
+      fail($sformatf("side %0d: beat from source %0d differs", side, src));
+    if (grant !== expected.grant)
+      fail($sformatf("side %0d: GRANT tag of a beat from source %0d differs", side, src));
     if (int'(txn_unpack(beat.tag.txn).slice) != slice) fail("beat steered to the wrong slice");
     in_flight[sender][VC_DAT]--;
     delivered++;
@@ -464,15 +517,17 @@ module tb_link;
         end
         for (int src = 0; src < DAT_SRC; src++) begin
           if (!dat_valid[side][src] || dat_taken[side][src]) begin
-            dat_valid[side][src] <= sources_on && ($urandom % 100 < offer_rate(int'(VC_DAT)));
-            dat_beat[side][src]  <= random_beat(src);
+            automatic acb_beat_t beat = random_beat(src);
+            dat_valid[side][src]     <= sources_on && ($urandom % 100 < offer_rate(int'(VC_DAT)));
+            dat_beat[side][src]      <= beat;
+            dat_grant_tag[side][src] <= grant_for(beat);
           end
         end
 
         // link stalls, none while measuring, and side 1 held long enough to starve side 0 of credits
         if (tx_hold[side]) begin
           tx_ready[side] <= 1'b0;
-        end else if (data_only) begin
+        end else if (data_only || sparse) begin
           tx_ready[side] <= 1'b1;
         end else if (side == 1 && since_up >= TX_HOLD_START && since_up < TX_HOLD_END) begin
           tx_ready[side] <= 1'b0;
@@ -487,8 +542,9 @@ module tb_link;
           out_snp_ready[side][slice] <= !(side == 1 && since_up >= SNP_BLOCK_START
                                           && since_up < SNP_BLOCK_END) && ($urandom % 4 != 0);
           // line-buffer banks: side 0 takes no beat for a while, so its staging fills
-          out_dat_ready[side][slice] <= !hold_data && (data_only || read_mix || (!(side == 0
-                                          && since_up >= DAT_BLOCK_START && since_up < DAT_BLOCK_END)
+          out_dat_ready[side][slice] <= !hold_data && (data_only || read_mix || sparse
+                                          || (!(side == 0 && since_up >= DAT_BLOCK_START
+                                                && since_up < DAT_BLOCK_END)
                                           && ($urandom % 4 != 0)));
         end
 
@@ -533,7 +589,9 @@ module tb_link;
         end
         for (int src = 0; src < DAT_SRC; src++) begin
           dat_taken[side][src] = dat_valid[side][src] && dat_ready[side][src];
-          if (dat_taken[side][src]) sent_beat[side][src].push_back(dat_beat[side][src]);
+          if (dat_taken[side][src])
+            sent_beat[side][src].push_back('{grant: dat_grant_tag[side][src],
+                                             beat: dat_beat[side][src]});
         end
 
         // flits into the delay line
@@ -548,6 +606,38 @@ module tb_link;
           end
           if (tx_flit[side].hdr.kind == FLIT_DATA) in_flight[side][VC_DAT]++;
           if ($urandom % 64 == 0) latency[side] = $urandom % LATENCY_MAX;
+
+          // only beat 0 of read data carries a GRANT, and a message flit none
+          if (!grant_tag_ok(tx_flit[side]))
+            fail($sformatf("side %0d: GRANT tag %h on a flit of kind %0d, beat %0d", side,
+                           tx_flit[side].hdr.grant, tx_flit[side].hdr.kind,
+                           tx_flit[side].hdr.tag.beat));
+          if (tx_flit[side].hdr.grant.valid) grant_flits++;
+        end
+
+        // A message flit with at most two messages is spent only when no data flit with room for
+        // them follows in the next cycle.
+        if (sparse && cycle - up_cycle >= SPARSE_START && cycle - up_cycle < SPARSE_END) begin
+          if (!(tx_valid[side] && tx_ready[side])) begin
+            last_msg_flit[side] = 1'b0;
+          end else begin
+            automatic int count = 0;
+            for (int vc = 0; vc < MSG_VCS; vc++) count += slots_of_vc(tx_flit[side], vc);
+            if (tx_flit[side].hdr.kind == FLIT_DATA) begin
+              if (count != 0) data_flits_with_msgs++;
+              if (last_msg_flit[side] && last_msg_count[side] + header_msgs(tx_flit[side])
+                  <= HDR_SLOTS) begin
+                header_first_misses++;
+                fail($sformatf("side %0d: a message flit of %0d went before a data flit with room",
+                               side, last_msg_count[side]));
+              end
+              last_msg_flit[side] = 1'b0;
+            end else begin
+              last_msg_flit[side]  = (count != 0) && (count <= HDR_SLOTS);
+              last_msg_count[side] = count;
+              if (last_msg_flit[side]) small_msg_flits++;
+            end
+          end
         end
         if (tx_valid[side] && tx_fence[side])
           fail($sformatf("side %0d: flit sent while fenced", side));
@@ -584,7 +674,7 @@ module tb_link;
             check_msg(side, out_snp_msg[side], slice, int'(VC_SNP));
           if (out_rsp_valid[side][slice]) check_msg(side, out_rsp_msg[side], slice, int'(VC_RSP));
           if (out_dat_valid[side][slice] && out_dat_ready[side][slice])
-            check_beat(side, out_dat_beat[side], slice);
+            check_beat(side, out_dat_beat[side], out_dat_grant_tag[side], slice);
         end
 
         // the sender never has more outstanding than the receiver buffers
@@ -641,7 +731,9 @@ module tb_link;
   // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than
   // credits, case 3: more beats than credits, case 4: a request beside a CREDIT_GRANT, case 5: a
   // GRANT for a home entry, case 6: a beat for a requester snoop entry, case 7: credits returned
-  // beyond the buffers, case 8: a tracker reports a message for an idle entry
+  // beyond the buffers, case 8: a tracker reports a message for an idle entry, case 9: read data
+  // beat 0 without its GRANT, case 10: a GRANT with beat 1, case 11: a GRANT message announcing
+  // data
   // A dropped message or beat that reached a slice would fail the scoreboard, which holds nothing
   // from side 1 at this point.
   task automatic inject_error_flit(input int error_case);
@@ -683,6 +775,30 @@ module tb_link;
         idle_err[0] = 1'b1;
         @(negedge clk);
         idle_err[0] = 1'b0;
+      end
+      9: begin
+        flit.hdr.kind = FLIT_DATA;
+        flit.hdr.tag = random_beat(0).tag;
+        flit.hdr.tag.txn[TXN_W-1-:2] = UNIT_RT;
+        flit.hdr.tag.beat = 1'b0;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      10: begin
+        flit.hdr.kind = FLIT_DATA;
+        flit.hdr.tag = random_beat(0).tag;
+        flit.hdr.tag.txn[TXN_W-1-:2] = UNIT_RT;
+        flit.hdr.tag.beat = 1'b1;
+        flit.hdr.grant.valid = 1'b1;
+        flit.hdr.grant.state = ST_S;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      11: begin
+        flit.hdr.hdr_valid = 2'b10;
+        msg.opcode = OP_GRANT;
+        msg.data_follows = 1'b1;
+        msg.txn[TXN_W-1-:2] = UNIT_RT;
+        flit.hdr.hdr_msg[1] = msg;
+        line[1].push_back('{flit: flit, due: cycle});
       end
       0: begin
         flit.hdr.hdr_valid = 2'b01;
@@ -748,6 +864,13 @@ module tb_link;
     mix_flits           = 0;
     mix_data_flits      = 0;
     read_mix            = 1'b0;
+    sparse              = 1'b0;
+    last_msg_flit       = '{default: 1'b0};
+    last_msg_count      = '{default: 0};
+    small_msg_flits     = 0;
+    data_flits_with_msgs = 0;
+    header_first_misses = 0;
+    grant_flits         = 0;
     sequence_number     = 0;
     dat_full_cycles     = 0;
     latency             = '{default: 0};
@@ -795,9 +918,13 @@ module tb_link;
     read_mix = 1'b1;
     while (cycle - up_cycle < MIX_END) @(posedge clk);
     @(negedge clk);
+    read_mix = 1'b0;
+    sparse   = 1'b1;
+    while (cycle - up_cycle < SPARSE_END) @(posedge clk);
+    @(negedge clk);
     sources_on = 1'b0;
     data_only  = 1'b0;
-    read_mix   = 1'b0;
+    sparse     = 1'b0;
 
     // drain, then every credit must be back at its sender
     while (outstanding_total() != 0 || req_valid != '0 || snp_valid != '0 || rsp_valid != '0
@@ -879,9 +1006,17 @@ module tb_link;
              mix_data_flits * 100 / mix_flits, (mix_data_flits * 1000 / mix_flits) % 10);
     if (mix_data_flits * 100 < MIX_FRACTION_MIN * mix_flits)
       fail("data flit fraction with the read mix below the bound");
+    $display("sparse data: %0d message flits of at most %0d messages, %0d data flits with messages",
+             small_msg_flits, HDR_SLOTS, data_flits_with_msgs);
+    $display("sparse data: %0d message flits just before a data flit with room for them",
+             header_first_misses);
+    if (small_msg_flits == 0 || data_flits_with_msgs == 0)
+      fail("sparse data phase packed no small message flit or no data flit with messages");
+    $display("%0d flits with a GRANT tag", grant_flits);
+    if (grant_flits < 1000) fail("too few GRANT tags on the link");
     // malformed traffic into side 0 must raise a protocol error
     expect_errors = 1'b1;
-    for (int error_case = 4; error_case <= 8; error_case++) inject_error_flit(error_case);
+    for (int error_case = 4; error_case <= 11; error_case++) inject_error_flit(error_case);
     inject_error_flit(0);
     inject_error_flit(1);
     inject_error_flit(2);

@@ -103,6 +103,7 @@ module tb_rt #(
       .link_rsp_msg_i  (link_rsp_msg_in),
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (link_dat_beat_in),
+      .link_dat_grant_tag_i('0),
       .link_dat_ready_o(link_dat_ready_in),
       .die_rsp_valid_i (die_rsp_valid_in),
       .die_rsp_msg_i   (die_rsp_msg_in),
