@@ -421,14 +421,16 @@ snoop or response, when a beat is written into its line-buffer bank, and for a
 request when the request leaves the FIFO for a home entry. A peer that floods
 therefore fills only its own request FIFO.
 
-The data staging FIFO keeps each beat and its tag in one RAM word and feeds a
-two-entry flop head from registered state only. A bank grant then pops flops
-and never reaches the RAM address, at the cost of one cycle of latency.
+The data staging FIFO keeps each beat with its tag and GRANT tag in one RAM
+word (328 bits) and feeds a two-entry flop head from registered state only. A
+bank grant then pops flops and never reaches the RAM address, at the cost of
+one cycle of latency.
 
 The unpacker checks each flit in its input register. It decodes the opcode of
 every valid slot, checks that a response or beat names a unit that takes it
-from a link, and compares the messages of each VC with the credits the peer
-still holds. That count rises when the packer puts owed credits into a flit
+from a link and that a GRANT slot announces no data, checks that the GRANT
+tag is set exactly on beat 0 of read data, and compares the messages of each
+VC with the credits the peer still holds. That count rises when the packer puts owed credits into a flit
 and falls with every message or beat the unpacker accepts. An overflow is
 therefore seen in the flit that causes it, before any buffer fills, and the
 message FIFO banks and the staging FIFO never overflow (concurrent assertions
@@ -442,24 +444,41 @@ name. The requester tracker, the home tracker and the gather of the snoop
 engine each look up the entry of a response in the cycle the slice takes it.
 A response for an entry that does not wait for it from that link changes no
 state, and the result is registered. Requester beats are checked in the
-requester tracker. Home-side beats are checked in the slice against the
-waiting entries that the home tracker and the gather export. A rejected beat
+requester tracker. Beat 0 passes only while its entry still waits for its
+answer, and beat 1 only while the entry has had no COMP. The tracker takes the
+GRANT of beat 0 in the cycle the bank accepts the beat, as one more answer
+source per link beside the link's response, so an entry's answer is chosen from
+2(NUM_SOCKETS-1) sources. A GRANT message and a GRANT tag for the same entry in
+one cycle are a protocol error, and the message is taken. Home-side beats are
+checked in the slice against the waiting entries that the home tracker and the gather export. A rejected beat
 is not offered to its bank and stays at the head of the staging FIFO until the
 fence drains it. The registered results of both slices are ORed per link into
 the unpacker's error output. A rejected response has already freed its
 credit, but the peer is fenced two cycles after the slice took it, and the
 packer cannot send that credit before then.
 
-The packer keeps per-VC queues fed from both slices, each queue in two
+The packer keeps per-VC queues fed from the four slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
 fills a data flit's body with a beat and its two header slots with messages,
-responses first, then snoops, then requests, and sends message flits of up to
-four messages when no beat is ready. A request without a credit is set aside.
+responses first, then snoops, then requests. A request without a credit is
+set aside. When no beat is at the head of the data queue, the packer spends a
+message flit only if the waiting messages would not fit in the header of the
+beat entering the queue in that cycle. Otherwise it sends nothing for a cycle,
+and the messages leave with the beat in the next, because the beat then is at
+the head and its credit is held. A message flit carries up to four messages.
+
+The home tracker's reply to a read with data sends no message. Its GRANT
+fields go with the line-buffer read of the line, and the reader puts them
+beside beat 0 in its output queue, from which they travel as the beat's GRANT
+tag through the packer's data queue into the flit.
 
 Under uniform reads a link direction carries, per read it serves, two data
-flits and a grant, and per read its socket issues, a request and an
-acknowledgement. Three messages ride in the four header slots of two data
-flits, so the link approaches one data flit per cycle.
+flits with the GRANT in the first, and per read its socket issues, a request
+and an acknowledgement. With a full filter every read also causes an
+eviction, which adds a back-invalidation and its answer per read on each
+direction. That is 1.72 messages per cycle at 0.43 reads per cycle, against
+2.28 slots: two header slots in each of 0.86 data flits and four in each of
+0.14 message flits.
 
 QoS and partitioning
 --------------------
@@ -744,10 +763,21 @@ line buffer (slice side)         beat writes                        1.3         
 line buffer (slice side)         beat reads                         1.3          2.56 home, 3.14 requester,        yes
                                                                                  modelled
 entry pools (slice)              allocations                        0.65         1                                 yes
-packer (link direction)          data flits                         0.86         1                                 yes
-packer (link direction)          messages                           1.29         2 per data flit, 4 per message    yes
-                                                                                 flit
-unpacker (link)                  beats into and out of staging      0.86         1                                 yes
+link (direction), four slices    messages with a full filter:       1.72         2.28, two header slots in 0.86    1.33
+                                 request, ACK, back-invalidation                 data flits and four in 0.14
+                                 and its answer per read                         message flits, header slots
+                                                                                 filled first
+packer (link direction)          data flits                         0.86         1, one flit per cycle             1.16
+packer (link direction)          messages taken from the sources,   0.86 rsp,    1 per VC, one source arbiter per  1.16
+                                 per VC                             0.43 snp,    VC
+                                                                    0.43 req
+unpacker (link)                  beats into and out of staging      0.86         1, one pop per cycle              1.16
+unpacker (link)                  responses to the slices (ACKs and  0.86         1, one pop per cycle              1.16
+                                 snoop answers, full filter)
+unpacker (link)                  requests, snoops to the slices     0.43 each    1 each                            2.33
+requester tracker (per link)     GRANTs taken with beat 0           0.43         0.5, one beat per cycle from the  1.16
+                                                                                 link's staging, one GRANT per
+                                                                                 line
 ================================ ================================== ============ ================================= ==========
 
 The rows marked "no" are the known limits of this design. The requester
