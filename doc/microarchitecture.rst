@@ -450,9 +450,9 @@ GRANT of beat 0 in the cycle the bank accepts the beat, as one more answer
 source per link beside the link's response, so an entry's answer is chosen from
 2(NUM_SOCKETS-1) sources. A GRANT message and a GRANT tag for the same entry in
 one cycle are a protocol error, and the message is taken. Home-side beats are
-checked in the slice against the waiting entries that the home tracker and the gather export. A rejected beat
-is not offered to its bank and stays at the head of the staging FIFO until the
-fence drains it. The registered results of both slices are ORed per link into
+checked in the slice against the waiting entries that the home tracker and the
+gather export. A rejected beat is not offered to its bank and stays at the head
+of the staging FIFO until the fence drains it. The registered results of both slices are ORed per link into
 the unpacker's error output. A rejected response has already freed its
 credit, but the peer is fenced two cycles after the slice took it, and the
 packer cannot send that credit before then.
