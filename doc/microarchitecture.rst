@@ -452,10 +452,10 @@ source per link beside the link's response, so an entry's answer is chosen from
 one cycle are a protocol error, and the message is taken. Home-side beats are
 checked in the slice against the waiting entries that the home tracker and the
 gather export. A rejected beat is not offered to its bank and stays at the head
-of the staging FIFO until the fence drains it. The registered results of both slices are ORed per link into
-the unpacker's error output. A rejected response has already freed its
-credit, but the peer is fenced two cycles after the slice took it, and the
-packer cannot send that credit before then.
+of the staging FIFO until the fence drains it. The registered results of the
+slices are ORed per link into the unpacker's error output. A rejected response
+has already freed its credit, but the peer is fenced two cycles after the
+slice took it, and the packer cannot send that credit before then.
 
 The packer keeps per-VC queues fed from the four slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
