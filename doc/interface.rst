@@ -1357,7 +1357,7 @@ GRANT, COMP, WR_GO    A requester entry whose request went to home p and that ha
 read beat 0           A requester entry whose read went to home p and that has had no GRANT, no
                       COMP and no beat 0. Beat 0 carries the read's GRANT.
 read beat 1           A requester entry whose read went to home p and that has had no beat 1
-                      and no COMP.
+                      and no answer without data (COMP, or GRANT with ``data_follows`` 0).
 ACK                   A home entry of peer p that waits for the ACK of its GRANT or COMP.
 write beat            A home entry of peer p that waits for the data of its WR_GO.
 SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
