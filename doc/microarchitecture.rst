@@ -445,7 +445,7 @@ engine each look up the entry of a response in the cycle the slice takes it.
 A response for an entry that does not wait for it from that link changes no
 state, and the result is registered. Requester beats are checked in the
 requester tracker. Beat 0 passes only while its entry still waits for its
-answer, and beat 1 only while the entry has had no COMP. The tracker takes the
+answer, and beat 1 only while the entry has had no answer without data. The tracker takes the
 GRANT of beat 0 in the cycle the bank accepts the beat, as one more answer
 source per link beside the link's response, so an entry's answer is chosen from
 2(NUM_SOCKETS-1) sources. A GRANT message and a GRANT tag for the same entry in
