@@ -580,8 +580,8 @@
       int floor;
       int cap;
       int first;
-      floor = quota_floor(2 * entries);
-      cap = quota_cap(2 * entries);
+      floor = quota_floor(NUM_SLICES * entries);
+      cap = quota_cap(NUM_SLICES * entries);
       first = entries - (n - 2) * floor;
 
       // cap against floor and E
