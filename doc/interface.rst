@@ -1571,25 +1571,43 @@ Error log and interrupts
 The log keeps the first error after a reset or a clear. When an error occurs
 while ERROR_INFO.valid is 0, the log takes its code, peer, address and
 transaction and sets valid. Later errors only count in ERROR_COUNT and set
-their IRQ_STATUS bit. Writing 1 to ERROR_INFO.valid clears all log fields and
-ERROR_COUNT. An error in the same cycle as the clear is logged and counted.
-Among errors of one cycle the lowest code is logged, and among equal codes the
-lowest peer.
+their IRQ_STATUS bit. Every error counts in ERROR_COUNT in the cycle it occurs,
+and all errors of one cycle count. Writing 1 to ERROR_INFO.valid clears all log
+fields and ERROR_COUNT. An error in the same cycle as the clear is logged and
+counted. Among errors of one cycle the lowest code is logged, and among equal
+codes the lowest peer.
 
-Routing errors are taken one per cycle in the order their requests arrive at
-the admission check (see "Retry and credit grant on die"). Of requests that arrive in
-the same cycle, the one on the lowest lane is taken first, so of two routing
-errors that arrive together the one on the lower lane is logged. Of ordered
-writes and fences, only two kinds are routing errors: a write that fails the
-routing check (a write to a fenced home included, unless it holds an entry
-reserved by its grant), taken when the commit buffer accepts it, and a request
-at distance 32 or more from the expected stamp (repeated and stale stamps
-included), taken when the buffer answers it; both are taken ahead of the
-requests of the other lanes. An ordered write or FENCE that ends with COMP
-``RESP_ERR`` for any other reason (an error COMP from the HN, a home fenced
-after the write was accepted or while the write held an entry reservation of
-an order grant or a CREDIT_GRANT, a FENCE after a failed write) is not a routing
-error: ``ROUTE_ERRS`` does not count it and the log does not take it.
+A routing error of a CD request occurs in the cycle the request arrives at the
+admission check of its lane (see "Retry and credit grant on die"), so every
+lane can have one in the same cycle, and each of them counts in that cycle. Of
+routing errors that occur together, the one on the lowest lane is logged. Of
+ordered writes and fences, only two kinds are routing errors: a write that
+fails the routing check (a write to a fenced home included, unless it holds an
+entry reserved by its grant), which occurs when the commit buffer accepts it,
+and a request at distance 32 or more from the expected stamp (repeated and
+stale stamps included), which occurs when the buffer answers it. Either is
+logged ahead of the routing errors of the lanes in the same cycle.
+
+The COMP ``RESP_ERR`` of a routing error can leave later than the error is
+counted. A CD request with a routing error stays at the admission check of its
+lane, and the lane stalls behind it, until its COMP enters the lane's response
+queue. The backlog is therefore at most one routing error per lane. The COMPs
+of routing errors enter the response queues one per cycle, oldest error first
+and lane 0 first among errors of one cycle. None enters in a cycle in which an
+ordered write or fence has a routing error, and the COMP of a lane whose
+response queue is full waits. ``ROUTE_ERRS`` counts a routing error when its
+COMP enters the queue, and an ordered request's routing error when it occurs.
+A request counted as a routing error ends with this COMP even if its home is
+unfenced while it waits. A clear of ERROR_INFO leaves the backlog alone: its
+errors were counted and offered to the log when they occurred, and they are
+neither counted nor logged again. After a clear, the log takes the first error
+that occurs in or after the cycle of the clear.
+
+An ordered write or FENCE that ends with COMP ``RESP_ERR`` for any other
+reason (an error COMP from the HN, a home fenced after the write was accepted
+or while the write held an entry reservation of an order grant or a
+CREDIT_GRANT, a FENCE after a failed write) is not a routing error:
+``ROUTE_ERRS`` does not count it and the log does not take it.
 
 ==== ============= ========================================================================================================
 Code Name          Event and logged fields

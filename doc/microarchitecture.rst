@@ -87,12 +87,14 @@ with a routing error. A slice takes one request per cycle, so lanes that
 forward to the same slice in one cycle are served in round robin and the
 others hold for a cycle. A resend that holds a reservation needs no quota. Other
 requests allocate from the slice's quota only when no credit grant takes it in
-the same cycle, because the quota pool takes one allocation per cycle. Routing
-errors are taken one per cycle, because the error count takes one pulse. An age
-matrix of the lanes keeps them in arrival order, lowest lane first within a
-cycle, and an older error whose lane FIFO is full holds back the younger ones.
-Each error is passed to the register log with the address, txn and agent of
-its request.
+the same cycle, because the quota pool takes one allocation per cycle. A
+routing error is passed to the register log in its arrival cycle, as a count
+of the errors arriving in that cycle together with the address, txn and agent
+of the first of them. A flag per lane marks the error at the check as counted,
+so it is neither counted again nor forwarded while it waits. Its COMP is taken
+one per cycle for ``ROUTE_ERRS``. An age matrix of the lanes keeps the COMPs in
+arrival order, lowest lane first within a cycle, and an older error whose lane
+FIFO is full holds back the younger ones.
 
 Retried requesters are kept per home in a queue of 64 records, which takes one
 push per lane per cycle in lane order. Past that, they are counted per agent

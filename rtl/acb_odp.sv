@@ -88,8 +88,9 @@ module acb_odp
     input logic [NP-1:0][FLIT_SLOTS-1:0]                ord_sent_valid_i,
     input logic [NP-1:0][FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src_i,
 
-    // routing errors, one per cycle, with the failed request
+    // routing-error COMPs taken, one per cycle, and routing errors arriving, with the first of them
     output logic                   route_err_o,
+    output logic [ROUTE_ERR_W-1:0] route_err_new_o,
     output logic [LINE_ADDR_W-1:0] route_err_addr_o,
     output logic [      TXN_W-1:0] route_err_txn_o,
     output logic [    AGENT_W-1:0] route_err_agent_o
@@ -148,6 +149,8 @@ module acb_odp
   // only the logged fields are read
   // verilator lint_off UNUSEDSIGNAL
   acb_msg_t                                                    reject_msg;
+  logic      [         NP-1:0]                                 reject_new;
+  logic      [ ROUTE_ERR_W-1:0]                                 reject_new_count;
   // verilator lint_on UNUSEDSIGNAL
   logic      [         NP-1:0]                                 record_full;
 
@@ -518,7 +521,9 @@ module acb_odp
       end
     end
 
-    assign check_error[l] = route_error[l] || (home_fenced[l] && !use_reservation[l]);
+    // A request counted as a routing error stays one while it waits for its COMP, even if its home
+    // is unfenced meanwhile, so the error count and the COMPs agree.
+    assign check_error[l] = route_error[l] || (home_fenced[l] && !use_reservation[l]) || reject_held_q[l];
 
     assign check_ordered[l] = check_valid[l] && ((check_msg[l].opcode == OP_FENCE)
                            || ((check_msg[l].opcode == OP_WR_DEVICE) && check_msg[l].ordered));
@@ -1073,9 +1078,9 @@ module acb_odp
     end
   end
 
-  // Routing errors are taken one per cycle for the error count, oldest first and lowest lane first
+  // Routing-error COMPs are taken one per cycle for ROUTE_ERRS, oldest first and lowest lane first
   // among those that reached the check together. An older error whose lane FIFO is full holds back
-  // the younger ones to keep that order for the log.
+  // the younger ones to keep that order.
   always_comb begin
     for (int unsigned i = 0; i < NP; i++) begin
       for (int unsigned j = 0; j < NP; j++) begin
@@ -1109,17 +1114,31 @@ module acb_odp
     end
   end
 
+  // routing errors for the error log and count, in their arrival cycle
+  assign reject_new = reject_pending & ~reject_held_q;
+
+  always_comb begin
+    reject_new_count = ROUTE_ERR_W'(ord_err_now);
+    for (int unsigned l = 0; l < NP; l++) begin
+      reject_new_count = reject_new_count + ROUTE_ERR_W'(reject_new[l]);
+    end
+  end
+
+  // the ordered error first, then the lowest lane
   always_comb begin
     reject_msg = ord_msg;
     if (!ord_err_now) begin
       reject_msg = '0;
-      for (int unsigned l = 0; l < NP; l++) begin
-        reject_msg = reject_msg | ({MSG_W{reject[l]}} & check_msg[l]);
+      for (int unsigned l = NP; l > 0; l--) begin
+        if (reject_new[l-1]) begin
+          reject_msg = check_msg[l-1];
+        end
       end
     end
   end
 
   assign route_err_o       = (|reject) || ord_err_now;
+  assign route_err_new_o   = reject_new_count;
   assign route_err_addr_o  = reject_msg.addr;
   assign route_err_txn_o   = reject_msg.txn;
   assign route_err_agent_o = reject_msg.agent;
@@ -1293,6 +1312,7 @@ module acb_odp
     `ACB_ASSERT(one_outcome, $onehot0({forward[l], retry[l], reject[l]}))
     `ACB_ASSERT(reserved_forward_bound, 32'(reserved_wait_q[l]) < NP)
     `ACB_ASSERT(local_push_room, local_push[l] |-> !local_full[l])
+    `ACB_ASSERT(counted_reject_waits, reject_held_q[l] |-> reject_pending[l])
   end
 
   for (genvar p = 0; p < NP; p++) begin : g_home_checks

@@ -242,6 +242,7 @@ package acb_pkg;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_TICK_W = 10;
   localparam int unsigned ERROR_CODES = 7;
+  localparam int unsigned ROUTE_ERR_W = $clog2(PEERS_MAX + 2);
 
   // containment timers, indexes of the wait classes
   localparam int unsigned WAIT_CLASSES = 3;

@@ -35,6 +35,7 @@ module acb_regs_events
 
     // routing errors with their requests
     input logic                   route_err_i,
+    input logic [ROUTE_ERR_W-1:0] route_err_new_i,
     input logic [LINE_ADDR_W-1:0] route_err_addr_i,
     input logic [      TXN_W-1:0] route_err_txn_i,
     input logic [    AGENT_W-1:0] route_err_agent_i,
@@ -47,6 +48,7 @@ module acb_regs_events
     output acb_stat_t [         NP-1:0] stat_o,
     output logic      [         NP-1:0] proto_err_o,
     output logic                        route_err_o,
+    output logic      [ROUTE_ERR_W-1:0] route_err_new_o,
     output logic      [LINE_ADDR_W-1:0] route_err_addr_o,
     output logic      [      TXN_W-1:0] route_err_txn_o,
     output logic      [    AGENT_W-1:0] route_err_agent_o
@@ -106,13 +108,15 @@ module acb_regs_events
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stat_o      <= '0;
-      proto_err_o <= '0;
-      route_err_o <= 1'b0;
+      stat_o          <= '0;
+      proto_err_o     <= '0;
+      route_err_o     <= 1'b0;
+      route_err_new_o <= '0;
     end else begin
-      stat_o      <= stat_d;
-      proto_err_o <= proto_err_i;
-      route_err_o <= route_err_i;
+      stat_o          <= stat_d;
+      proto_err_o     <= proto_err_i;
+      route_err_o     <= route_err_i;
+      route_err_new_o <= route_err_new_i;
     end
   end
 

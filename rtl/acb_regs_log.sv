@@ -12,7 +12,7 @@ module acb_regs_log
 
     // errors, registered
     input logic [         NP-1:0] proto_err_i,
-    input logic                   route_err_i,
+    input logic [ROUTE_ERR_W-1:0] route_err_new_i,
     input logic [LINE_ADDR_W-1:0] route_err_addr_i,
     input logic [      TXN_W-1:0] route_err_txn_i,
     input logic [    AGENT_W-1:0] route_err_agent_i,
@@ -45,7 +45,7 @@ module acb_regs_log
   `include "acb_assert.svh"
 
   localparam int unsigned DATA_W = APB_DATA_W;
-  localparam int unsigned ERROR_INC_W = 4;
+  localparam int unsigned ERROR_INC_W = 5;
 
   logic                         log_capture;
   acb_error_e                   new_code;
@@ -59,14 +59,18 @@ module acb_regs_log
   logic       [LINE_ADDR_W-1:0] log_addr_q;
   logic       [      TXN_W-1:0] log_txn_q;
   logic       [    AGENT_W-1:0] log_agent_q;
+  logic                         route_err;
   logic       [ERROR_INC_W-1:0] error_events;
   logic       [       DATA_W:0] error_sum;
   logic       [     DATA_W-1:0] error_count_q;
   logic       [ERROR_CODES-1:0] irq_set;
   logic       [ERROR_CODES-1:0] irq_status_q;
 
+  // several routing errors can arrive in one cycle, and every one of them counts
+  assign route_err = (route_err_new_i != '0);
+
   always_comb begin
-    error_events = ERROR_INC_W'(route_err_i) + ERROR_INC_W'(refused_i) + ERROR_INC_W'(timeout_i)
+    error_events = ERROR_INC_W'(route_err_new_i) + ERROR_INC_W'(refused_i) + ERROR_INC_W'(timeout_i)
                    + ERROR_INC_W'(poison_i);
     for (int unsigned p = 0; p < NP; p++) begin
       error_events = error_events + ERROR_INC_W'(proto_err_i[p]) + ERROR_INC_W'(link_down_i[p])
@@ -91,7 +95,7 @@ module acb_regs_log
     new_addr  = '0;
     new_txn   = '0;
     new_agent = '0;
-    if (route_err_i) begin
+    if (route_err) begin
       new_code  = ERR_ROUTE;
       new_addr  = route_err_addr_i;
       new_txn   = route_err_txn_i;
@@ -159,7 +163,7 @@ module acb_regs_log
   // interrupt status
   always_comb begin
     irq_set                 = '0;
-    irq_set[ERR_ROUTE-1]    = route_err_i;
+    irq_set[ERR_ROUTE-1]    = route_err;
     irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
     irq_set[ERR_REFUSED-1]  = refused_i;
     irq_set[ERR_TIMEOUT-1]  = timeout_i;

@@ -87,6 +87,7 @@ module acb_top
   logic [NP-1:0][QOS_WEIGHT_W-1:0] weight;
   logic recovery_done;
   logic route_err;
+  logic [ROUTE_ERR_W-1:0] route_err_new;
   logic [LINE_ADDR_W-1:0] route_err_addr;
   logic [TXN_W-1:0] route_err_txn;
   logic [AGENT_W-1:0] route_err_agent;
@@ -126,6 +127,7 @@ module acb_top
   acb_stat_t [NP-1:0] stat;
   logic [NP-1:0] stat_proto_err;
   logic stat_route_err;
+  logic [ROUTE_ERR_W-1:0] stat_route_err_new;
   logic [LINE_ADDR_W-1:0] stat_route_err_addr;
   logic [TXN_W-1:0] stat_route_err_txn;
   logic [AGENT_W-1:0] stat_route_err_agent;
@@ -259,6 +261,7 @@ module acb_top
     .stat_i           (stat),
     .proto_err_i      (stat_proto_err),
     .route_err_i      (stat_route_err),
+    .route_err_new_i  (stat_route_err_new),
     .route_err_addr_i (stat_route_err_addr),
     .route_err_txn_i  (stat_route_err_txn),
     .route_err_agent_i(stat_route_err_agent),
@@ -293,6 +296,7 @@ module acb_top
     .die_rsp_valid_i  (die_rsp_valid_o),
     .die_rsp_msg_i    (die_rsp_msg_o),
     .route_err_i      (route_err),
+    .route_err_new_i  (route_err_new),
     .route_err_addr_i (route_err_addr),
     .route_err_txn_i  (route_err_txn),
     .route_err_agent_i(route_err_agent),
@@ -302,6 +306,7 @@ module acb_top
     .stat_o           (stat),
     .proto_err_o      (stat_proto_err),
     .route_err_o      (stat_route_err),
+    .route_err_new_o  (stat_route_err_new),
     .route_err_addr_o (stat_route_err_addr),
     .route_err_txn_o  (stat_route_err_txn),
     .route_err_agent_o(stat_route_err_agent)
@@ -418,6 +423,7 @@ module acb_top
     .out_dat_beat_i   (out_dat_beat),
     .out_dat_ready_o  (out_dat_ready),
     .route_err_o      (route_err),
+    .route_err_new_o  (route_err_new),
     .route_err_addr_o (route_err_addr),
     .route_err_txn_o  (route_err_txn),
     .route_err_agent_o(route_err_agent),

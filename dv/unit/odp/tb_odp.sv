@@ -66,6 +66,7 @@ module tb_odp;
   logic             [          NP-1:0]                        stat_flit;
   logic             [          NP-1:0]                        stat_data_flit;
   logic                                                       route_err;
+  logic             [ ROUTE_ERR_W-1:0]                        route_err_new;
   logic             [ LINE_ADDR_W-1:0]                        route_err_addr;
   logic             [       TXN_W-1:0]                        route_err_txn;
   logic             [     AGENT_W-1:0]                        route_err_agent;
@@ -163,6 +164,7 @@ module tb_odp;
       .stat_i           (stat),
       .proto_err_i      ('0),
       .route_err_i      (route_err),
+      .route_err_new_i  (route_err_new),
       .route_err_addr_i (route_err_addr),
       .route_err_txn_i  (route_err_txn),
       .route_err_agent_i(route_err_agent),
@@ -254,6 +256,7 @@ module tb_odp;
       .out_dat_beat_i   (out_dat_beat),
       .out_dat_ready_o  (out_dat_ready),
       .route_err_o      (route_err),
+      .route_err_new_o  (route_err_new),
       .route_err_addr_o (route_err_addr),
       .route_err_txn_o  (route_err_txn),
       .route_err_agent_o(route_err_agent),
@@ -390,6 +393,7 @@ module tb_odp;
   int unsigned                  retries;
   int unsigned                  grants;
   int unsigned                  route_errors;
+  int unsigned                  route_arrivals;
   int unsigned                  granted_forwarded;
   int unsigned                  lane_request_count[        NP];
 
@@ -726,9 +730,12 @@ module tb_odp;
     end
   end
 
-  // each routing error names a request that failed the check
+  // each routing error counts once and names the first request that failed the check in its cycle
   always @(negedge clk) begin
-    if (rst_n && route_err) begin
+    if (rst_n) begin
+      route_arrivals += int'(route_err_new);
+    end
+    if (rst_n && route_err_new != '0) begin
       int txn;
       txn = int'(route_err_txn);
       if (!pending_req.exists(txn) || !pending_error[txn]) begin
@@ -1497,6 +1504,9 @@ module tb_odp;
     run_ordered();
 
     apb_check(12'h330, 32'(route_errors));
+    if (route_arrivals != route_errors) begin
+      fail($sformatf("%0d routing errors counted on arrival, %0d ended with COMP", route_arrivals, route_errors));
+    end
     if (irq != (route_errors != 0)) begin
       fail("irq does not follow the route error count");
     end

@@ -69,6 +69,7 @@ module tb_regs;
   logic            [          NP-1:0]                 rsp_valid;
   acb_msg_t        [          NP-1:0]                 rsp_msg;
   logic                                               route_err;
+  logic            [ ROUTE_ERR_W-1:0]                 route_err_new;
   logic            [ LINE_ADDR_W-1:0]                 route_err_addr;
   logic            [       TXN_W-1:0]                 route_err_txn;
   logic            [     AGENT_W-1:0]                 route_err_agent;
@@ -77,6 +78,7 @@ module tb_regs;
   acb_stat_t       [          NP-1:0]                 stat;
   logic            [          NP-1:0]                 stat_proto_err;
   logic                                               stat_route_err;
+  logic            [ ROUTE_ERR_W-1:0]                 stat_route_err_new;
   logic            [ LINE_ADDR_W-1:0]                 stat_route_err_addr;
   logic            [       TXN_W-1:0]                 stat_route_err_txn;
   logic            [     AGENT_W-1:0]                 stat_route_err_agent;
@@ -108,6 +110,7 @@ module tb_regs;
       .die_rsp_valid_i  (rsp_valid),
       .die_rsp_msg_i    (rsp_msg),
       .route_err_i      (route_err),
+      .route_err_new_i  (route_err_new),
       .route_err_addr_i (route_err_addr),
       .route_err_txn_i  (route_err_txn),
       .route_err_agent_i(route_err_agent),
@@ -117,6 +120,7 @@ module tb_regs;
       .stat_o           (stat),
       .proto_err_o      (stat_proto_err),
       .route_err_o      (stat_route_err),
+      .route_err_new_o  (stat_route_err_new),
       .route_err_addr_o (stat_route_err_addr),
       .route_err_txn_o  (stat_route_err_txn),
       .route_err_agent_o(stat_route_err_agent)
@@ -161,6 +165,7 @@ module tb_regs;
       .stat_i           (stat),
       .proto_err_i      (stat_proto_err),
       .route_err_i      (stat_route_err),
+      .route_err_new_i  (stat_route_err_new),
       .route_err_addr_i (stat_route_err_addr),
       .route_err_txn_i  (stat_route_err_txn),
       .route_err_agent_i(stat_route_err_agent),
@@ -423,11 +428,13 @@ module tb_regs;
                                    input logic [AGENT_W-1:0] agent);
     @(negedge clk);
     route_err       <= 1'b1;
+    route_err_new   <= ROUTE_ERR_W'(1);
     route_err_addr  <= addr;
     route_err_txn   <= txn;
     route_err_agent <= agent;
     @(negedge clk);
     route_err       <= 1'b0;
+    route_err_new   <= '0;
     route_err_addr  <= '0;
     route_err_txn   <= '0;
     route_err_agent <= '0;
@@ -512,16 +519,20 @@ module tb_regs;
     @(negedge clk);
     proto_err       <= 3'b001;
     route_err       <= 1'b1;
+    route_err_new   <= ROUTE_ERR_W'(1);
     route_err_addr  <= 40'h00_0000_0042;
     route_err_txn   <= 12'h042;
     route_err_agent <= 6'h04;
     @(negedge clk);
-    proto_err <= 3'b000;
-    route_err <= 1'b0;
+    proto_err     <= 3'b000;
+    route_err     <= 1'b0;
+    route_err_new <= '0;
     repeat (3) @(negedge clk);
     check(ERROR_INFO, VALID | 32'(ERR_ROUTE));
     check(ERROR_ADDR_LO, 32'h42);
     check(ERROR_COUNT, 32'd2);
+
+    check_route_backlog();
 
     // refused and unlogged writes
     write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
@@ -534,6 +545,67 @@ module tb_regs;
     write_expect(IRQ_STATUS, 32'hFF, 4'hF, 1'b0);
     write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
     check(IRQ_STATUS, 32'h0);
+  endtask
+
+  // Routing errors of every lane arrive in one cycle and count at once, while their COMPs are taken
+  // one per cycle. A clear between the COMPs leaves the log empty and the count at zero.
+  task automatic check_route_backlog();
+    logic [31:0] route_before;
+    access (1'b0, ROUTE_ERRS, '0, 4'h0);
+    route_before = read_data;
+    write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
+    @(negedge clk);
+    route_err       <= 1'b1;
+    route_err_new   <= ROUTE_ERR_W'(NP);
+    route_err_addr  <= 40'h00_0000_0050;
+    route_err_txn   <= 12'h050;
+    route_err_agent <= 6'h05;
+    @(negedge clk);
+    route_err_new   <= '0;
+    route_err_addr  <= '0;
+    route_err_txn   <= '0;
+    route_err_agent <= '0;
+    repeat (NP - 1) @(negedge clk);
+    route_err <= 1'b0;
+    repeat (3) @(negedge clk);
+    check(ERROR_INFO, VALID | 32'(ERR_ROUTE));
+    check(ERROR_ADDR_LO, 32'h50);
+    check(ERROR_TXN, {10'd0, 6'h05, 4'd0, 12'h050});
+    check(ERROR_COUNT, 32'(NP));
+    check(ROUTE_ERRS, route_before + 32'(NP));
+
+    // COMPs of errors counted before the clear
+    write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
+    @(negedge clk);
+    route_err <= 1'b1;
+    repeat (NP) @(negedge clk);
+    route_err <= 1'b0;
+    repeat (3) @(negedge clk);
+    check(ERROR_INFO, 32'h0);
+    check(ERROR_COUNT, 32'h0);
+    check(ROUTE_ERRS, route_before + 32'(2 * NP));
+
+    // the next arrival is logged, and its COMPs add nothing to the count
+    @(negedge clk);
+    route_err       <= 1'b1;
+    route_err_new   <= ROUTE_ERR_W'(2);
+    route_err_addr  <= 40'h00_0000_0061;
+    route_err_txn   <= 12'h061;
+    route_err_agent <= 6'h06;
+    @(negedge clk);
+    route_err_new   <= '0;
+    route_err_addr  <= '0;
+    route_err_txn   <= '0;
+    route_err_agent <= '0;
+    @(negedge clk);
+    route_err <= 1'b0;
+    repeat (3) @(negedge clk);
+    check(ERROR_INFO, VALID | 32'(ERR_ROUTE));
+    check(ERROR_ADDR_LO, 32'h61);
+    check(ERROR_TXN, {10'd0, 6'h06, 4'd0, 12'h061});
+    check(ERROR_COUNT, 32'd2);
+    check(ROUTE_ERRS, route_before + 32'(2 * NP + 2));
+    write_expect(IRQ_STATUS, 32'h1, 4'hF, 1'b0);
   endtask
 
   // random events against the counter definitions
@@ -649,6 +721,7 @@ module tb_regs;
     rsp_valid       = '0;
     rsp_msg         = '0;
     route_err       = 1'b0;
+    route_err_new   = '0;
     route_err_addr  = '0;
     route_err_txn   = '0;
     route_err_agent = '0;
