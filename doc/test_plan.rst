@@ -137,6 +137,12 @@ ordered_full        more ordered writes to one home than its commit-buffer cap
 ordered_mixed       ordered writes and fences of two sources per socket joining
                     random_mixed traffic with backpressure, also with reordered
                     VCs
+r5_4                fifth review R5-4, bursts of routing errors on every lane
+                    at once while the die holds its response credits, until
+                    each lane holds one at its check, then an ERROR_INFO clear
+                    and a burst behind the backlog. ERROR_COUNT counts every
+                    burst in full and after the clear only the later burst,
+                    which the log then holds
 r5_5                fifth review R5-5, ``ROUTE_ERRS`` and the error log after
                     each error outcome of ordered writes and fences
 ordered_accept      ordered 1 on a read, stamps at distance 31 and 32, a write

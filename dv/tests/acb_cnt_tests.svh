@@ -230,3 +230,172 @@
       $display("[test] second error COMP left first or with the first in %0d of %0d rounds one cycle apart", reversed,
                rounds / 2);
     endtask
+
+    // bursts of routing errors on every lane at once while the die holds its response credits, until
+    // each lane holds one error at its check, then an ERROR_INFO clear and one more burst behind them
+    task automatic r5_4();
+      int s;
+      int lanes;
+      int fillers;
+      int next;
+      int rounds;
+      bit backed_up;
+      bit monitor_on;
+      longint cycle;
+      longint first_burst[$];
+      longint after_clear[$];
+      int sent_lane[longint];
+      longint sent_cycle[longint];
+      int sent_txn[longint];
+      int agent_of[longint];
+      logic [31:0] data;
+      logic [31:0] route_before;
+      logic [31:0] route_last;
+      s = 0;
+      lanes = n - 1;
+      fillers = cfg.die_credits * lanes;
+
+      monitor_on = 1;
+      cycle = 0;
+      fork
+        while (monitor_on) begin
+          @(posedge die_vif[s].clk);
+          cycle++;
+          for (int l = 0; l < lanes; l++) begin
+            if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
+              longint la;
+              la = longint'(die_vif[s].tx_msg[CH_REQ][l].addr);
+              sent_lane[la] = l;
+              sent_cycle[la] = cycle;
+              sent_txn[la] = int'(die_vif[s].tx_msg[CH_REQ][l].txn);
+            end
+          end
+        end
+        begin
+          // the die takes no more responses, so every later error COMP stays in the bridge
+          env.die[s].port.hold_rx[CH_RSP] = 1;
+          for (int k = 0; k < fillers; k++) begin
+            fork
+              automatic int index = k;
+              env.die[s].cd.error_request(10 + index % 8, OP_RD_SHARED, line(s, 400 + index));
+            join_none
+          end
+          #1;
+          for (int c = 0; c < 300 && env.die[s].cd.active_ops != 0; c++) env.wait_cycles(1);
+          if (env.die[s].cd.active_ops != 0) env.sb.fail("error COMPs of the fillers did not arrive");
+          env.apb_write(s, 'h040, 32'h8000_0000);
+          env.apb_read(s, 'h050, data);
+          if (data != 0) env.sb.fail($sformatf("ERROR_COUNT %0d after the clear", data));
+          env.apb_read(s, 'h330, route_before);
+          route_last = route_before;
+
+          // one request per lane and burst, each burst counted in full
+          next = 0;
+          backed_up = 0;
+          for (rounds = 1; rounds <= 16 && !backed_up; rounds++) begin
+            longint burst[$];
+            env.wait_cycles(1);
+            for (int l = 0; l < lanes; l++) begin
+              burst.push_back(line(s, 500 + next));
+              agent_of[burst[l]] = 20 + next % 16;
+              fork
+                automatic longint la = burst[l];
+                automatic int agent = 20 + next % 16;
+                env.die[s].cd.error_request(agent, OP_RD_SHARED, la);
+              join_none
+              next++;
+            end
+            #1;
+            env.wait_cycles(40);
+            foreach (burst[i]) begin
+              if (!sent_cycle.exists(burst[i]) || sent_cycle[burst[i]] != sent_cycle[burst[0]]) begin
+                env.sb.fail($sformatf("burst %0d did not leave the die in one cycle", rounds));
+              end
+            end
+            if (rounds == 1) first_burst = burst;
+
+            env.apb_read(s, 'h050, data);
+            if (data != 32'(lanes * rounds)) begin
+              env.sb.fail($sformatf("burst %0d: ERROR_COUNT %0d, expected %0d", rounds, data, lanes * rounds));
+            end
+            env.apb_read(s, 'h330, data);
+            if (data == route_last) backed_up = 1;
+            route_last = data;
+          end
+          if (!backed_up) env.sb.fail("routing-error COMPs did not back up at the checks");
+
+          // the log keeps the first burst's error on the lowest lane
+          check_route_log(s, "before the clear", first_burst, sent_lane, sent_txn, agent_of, 1);
+
+          // cleared while every lane holds an error, which is not counted or logged again
+          env.apb_write(s, 'h040, 32'h8000_0000);
+          env.apb_read(s, 'h040, data);
+          if (data != 0) env.sb.fail($sformatf("ERROR_INFO %h after a clear during the backlog", data));
+          env.apb_read(s, 'h050, data);
+          if (data != 0) env.sb.fail($sformatf("ERROR_COUNT %0d after a clear during the backlog", data));
+
+          // a burst after the clear waits behind the backlog, then counts alone
+          env.wait_cycles(1);
+          for (int l = 0; l < lanes; l++) begin
+            after_clear.push_back(line(s, 500 + next));
+            agent_of[after_clear[l]] = 20 + next % 16;
+            fork
+              automatic longint la = after_clear[l];
+              automatic int agent = 20 + next % 16;
+              env.die[s].cd.error_request(agent, OP_RD_SHARED, la);
+            join_none
+            next++;
+          end
+          #1;
+          env.wait_cycles(40);
+          env.apb_read(s, 'h050, data);
+          if (data != 0) env.sb.fail($sformatf("ERROR_COUNT %0d with the burst behind the backlog", data));
+
+          env.die[s].port.hold_rx[CH_RSP] = 0;
+          for (int c = 0; c < 2000 && env.die[s].cd.active_ops != 0; c++) env.wait_cycles(1);
+          if (env.die[s].cd.active_ops != 0) env.sb.fail("routing errors still open after the credits returned");
+          env.apb_read(s, 'h050, data);
+          if (data != 32'(lanes)) env.sb.fail($sformatf("ERROR_COUNT %0d after the backlog, expected %0d", data, lanes));
+          check_route_log(s, "after the clear", after_clear, sent_lane, sent_txn, agent_of, 0);
+          env.apb_read(s, 'h330, data);
+          if (data != route_before + 32'(next)) begin
+            env.sb.fail($sformatf("ROUTE_ERRS %0d, expected %0d", data, route_before + 32'(next)));
+          end
+          monitor_on = 0;
+          env.apb_write(s, 'h030, 32'h1);
+          settle();
+        end
+      join
+    endtask
+
+    // the log holds a routing error of one of the lines, the one on the lowest lane if asked
+    task automatic check_route_log(int s, string when, longint lines[$], int sent_lane[longint], int sent_txn[longint],
+                                   int agent_of[longint], bit lowest_lane);
+      logic [31:0] info;
+      logic [31:0] addr_lo;
+      logic [31:0] addr_hi;
+      logic [31:0] txn_field;
+      int logged;
+      env.apb_read(s, 'h040, info);
+      env.apb_read(s, 'h044, addr_lo);
+      env.apb_read(s, 'h048, addr_hi);
+      env.apb_read(s, 'h04C, txn_field);
+      logged = -1;
+      foreach (lines[i]) begin
+        if (addr_lo == lines[i][31:0] && addr_hi == 32'(lines[i][39:32])
+            && txn_field == ((32'(agent_of[lines[i]]) << 16) | 32'(sent_txn[lines[i]]))) begin
+          logged = i;
+        end
+      end
+      if (info != 32'h8000_0001 || logged < 0) begin
+        env.sb.fail($sformatf("%s: ERROR_INFO %h address %h_%h txn %h, none of the expected errors", when, info,
+                              addr_hi, addr_lo, txn_field));
+      end else if (lowest_lane) begin
+        foreach (lines[i]) begin
+          if (sent_lane[lines[i]] < sent_lane[lines[logged]]) begin
+            env.sb.fail($sformatf("%s: log holds lane %0d, lane %0d had an error in the same cycle", when,
+                                  sent_lane[lines[logged]], sent_lane[lines[i]]));
+          end
+        end
+      end
+    endtask

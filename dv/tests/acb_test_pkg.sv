@@ -81,6 +81,7 @@ package acb_test_pkg;
         "fence_sw": fence_sw();
         "fence_silent": fence_silent();
         "r3_8": r3_8();
+        "r5_4": r5_4();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
         "r5_5", "ordered_accept", "ordered_pool": order_err_test();
