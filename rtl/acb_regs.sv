@@ -70,7 +70,6 @@ module acb_regs
   localparam int unsigned DATA_W = APB_DATA_W;
   localparam int unsigned STRB_W = APB_DATA_W / 8;
   localparam int unsigned INDEX_W = 3;
-  localparam int unsigned BOUND_W = TIMEOUT_W + 4;
 
   // pages of 64 bytes
   localparam logic [5:0] PAGE_CONTROL = 6'h00;
@@ -78,27 +77,8 @@ module acb_regs
   localparam logic [5:0] PAGE_RANGE = 6'h04;
   localparam logic [5:0] PAGE_QUOTA = 6'h08;
   localparam logic [5:0] PAGE_WEIGHT = 6'h09;
-  localparam logic [5:0] PAGE_FLITS = 6'h0C;
-  localparam logic [5:0] PAGE_COUNTERS = 6'h10;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROUTE_ERRS = 12'h330;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h0ACB_0001;
-  localparam int unsigned MAX_SHIFT = 36;
-
-  // counters per peer, in register order from REQUESTS_p
-  localparam int unsigned COUNTERS = 10;
-  localparam int unsigned COUNTER_W = 4;
-  localparam logic [COUNTER_W-1:0] CNT_FLITS = 4'd0;
-  localparam logic [COUNTER_W-1:0] CNT_DATA_FLITS = 4'd1;
-  localparam logic [COUNTER_W-1:0] CNT_REQUESTS = 4'd2;
-  localparam logic [COUNTER_W-1:0] CNT_RETRIES = 4'd3;
-  localparam logic [COUNTER_W-1:0] CNT_SNOOPS = 4'd4;
-  localparam logic [COUNTER_W-1:0] CNT_EVICTIONS = 4'd5;
-  localparam logic [COUNTER_W-1:0] CNT_BACK_INVALIDATIONS = 4'd6;
-  localparam logic [COUNTER_W-1:0] CNT_TIMEOUTS = 4'd7;
-  localparam logic [COUNTER_W-1:0] CNT_FENCES = 4'd8;
-  localparam logic [COUNTER_W-1:0] CNT_POISONED = 4'd9;
-  localparam logic [COUNTERS-1:0] SATURATING = 10'b11_1000_0000;
 
   // quota defaults, per slice
   localparam int unsigned HT_LIMIT = HT_DEPTH / 2;
@@ -107,7 +87,6 @@ module acb_regs
   localparam int unsigned RT_FLOOR = RT_LIMIT / (2 * NP);
   localparam int unsigned HT_CAP = HT_LIMIT - (NP - 1) * HT_FLOOR;
   localparam int unsigned RT_CAP = RT_LIMIT - (NP - 1) * RT_FLOOR;
-  localparam int unsigned FLOOR_SUM_W = QOS_CNT_W + 2;
 
   // timeout defaults, in ticks
   localparam logic [TIMEOUT_W-1:0] SNOOP_LIMIT = 16'd16;
@@ -152,16 +131,13 @@ module acb_regs
     REG_RANGE,
     REG_HT_QUOTA,
     REG_RT_QUOTA,
-    REG_WEIGHT,
-    REG_COUNTER,
-    REG_ROUTE_ERRS
+    REG_WEIGHT
   } reg_e;
 
   typedef struct packed {
-    reg_e                 target;
-    logic [INDEX_W-1:0]   index;
-    logic [1:0]           word;
-    logic [COUNTER_W-1:0] counter;
+    reg_e               target;
+    logic [INDEX_W-1:0] index;
+    logic [1:0]         word;
   } decode_t;
 
   typedef struct packed {
@@ -172,80 +148,66 @@ module acb_regs
     logic [SOCKET_W-1:0] home;
   } range_reg_t;
 
-  typedef enum logic [1:0] {
-    CHECK_SNOOP,
-    CHECK_HN,
-    CHECK_HOME,
-    CHECK_MARGIN
-  } timeout_check_e;
-
-  function automatic logic timeout_legal(logic [TIMEOUT_W-1:0] snoop, logic [TIMEOUT_W-1:0] hn,
-                                         logic [TIMEOUT_W-1:0] home, logic [TIMEOUT_W-1:0] fifo,
-                                         logic [TIMEOUT_W-1:0] trip);
-    logic [BOUND_W-1:0] bound;
-    bound = BOUND_W'(fifo) + BOUND_W'(trip) + (BOUND_W'(snoop) << 2) + (BOUND_W'(hn) << 3);
-    return (snoop != '0) && (snoop < hn) && (hn < home) && (BOUND_W'(home) > bound);
-  endfunction
-
   // apb handshake
-  logic                                                            access;
-  logic                                                            respond;
-  logic                                                            write;
-  logic                                                            pready_q;
-  logic       [      DATA_W-1:0]                                   prdata_q;
-  logic                                                            pslverr_q;
+  logic                                            access;
+  logic                                            respond;
+  logic                                            write;
+  logic                                            pready_q;
+  logic       [      DATA_W-1:0]                   prdata_q;
+  logic                                            pslverr_q;
 
   // decode, registered from the setup phase
-  decode_t                                                         decode_d;
-  decode_t                                                         decode_q;
-  logic                                                            mapped;
-  logic                                                            writable;
-  logic                                                            value_bad;
-  logic                                                            accept;
-  logic                                                            refused;
-  logic       [      DATA_W-1:0]                                   read_value;
-  logic       [      DATA_W-1:0]                                   byte_mask;
-  logic       [      DATA_W-1:0]                                   write_value;
-  logic                                                            quota_bad;
-  logic                                                            intlv_bad;
-  logic                                                            shift_bad;
-  logic       [             3:0]                                   timeout_ok_d;
-  logic       [             3:0]                                   timeout_ok_q;
+  decode_t                                         decode_d;
+  decode_t                                         decode_q;
+  logic                                            mapped;
+  logic                                            writable;
+  logic                                            value_bad;
+  logic                                            accept;
+  logic                                            refused;
+  logic       [      DATA_W-1:0]                   read_value;
+  logic       [      DATA_W-1:0]                   byte_mask;
+  logic       [      DATA_W-1:0]                   write_value;
+  logic                                            quota_bad;
+  logic                                            intlv_bad;
+  logic                                            shift_bad;
+  logic                                            snoop_ok;
+  logic                                            hn_ok;
+  logic                                            home_ok;
+  logic                                            margin_ok;
 
   // configuration
-  range_reg_t [ROUTE_RANGES-1:0]                                   range_q;
-  logic       [ ROUTE_INTLV-1:0][    SOCKET_W-1:0]                 intlv_q;
-  logic       [             5:0]                                   shift_q;
-  acb_quota_t [          NP-1:0]                                   ht_quota_q;
-  acb_quota_t [          NP-1:0]                                   rt_quota_q;
-  logic       [          NP-1:0][QOS_WEIGHT_W-1:0]                 weight_q;
-  logic                                                            recovery_done_q;
-  logic       [   TIMEOUT_W-1:0]                                   snoop_limit_q;
-  logic       [   TIMEOUT_W-1:0]                                   hn_limit_q;
-  logic       [   TIMEOUT_W-1:0]                                   home_limit_q;
-  logic       [   TIMEOUT_W-1:0]                                   fifo_wait_q;
-  logic       [   TIMEOUT_W-1:0]                                   round_trip_q;
+  range_reg_t [ROUTE_RANGES-1:0]                   range_q;
+  logic       [ ROUTE_INTLV-1:0][    SOCKET_W-1:0] intlv_q;
+  logic       [             5:0]                   shift_q;
+  acb_quota_t [          NP-1:0]                   ht_quota_q;
+  acb_quota_t [          NP-1:0]                   rt_quota_q;
+  logic       [          NP-1:0][QOS_WEIGHT_W-1:0] weight_q;
+  logic                                            recovery_done_q;
+  logic       [   TIMEOUT_W-1:0]                   snoop_limit_q;
+  logic       [   TIMEOUT_W-1:0]                   hn_limit_q;
+  logic       [   TIMEOUT_W-1:0]                   home_limit_q;
+  logic       [   TIMEOUT_W-1:0]                   fifo_wait_q;
+  logic       [   TIMEOUT_W-1:0]                   round_trip_q;
 
   // counters
-  logic       [          NP-1:0][    COUNTERS-1:0][STAT_INC_W-1:0] increment;
-  logic       [          NP-1:0][    COUNTERS-1:0][    DATA_W-1:0] counter_q;
-  logic       [      DATA_W-1:0]                                   route_errs_q;
+  logic                                            counter_hit;
+  logic       [      DATA_W-1:0]                   counter_value;
 
   // error log and interrupts
-  logic                                                            refused_q;
-  logic       [  APB_ADDR_W-1:0]                                   refused_addr_q;
-  logic       [          NP-1:0]                                   sw_fence_q;
-  logic                                                            log_clear;
-  logic       [ ERROR_CODES-1:0]                                   irq_clear;
-  logic                                                            log_valid;
-  acb_error_e                                                      log_code;
-  logic       [      PEER_W-1:0]                                   log_peer;
-  logic       [ LINE_ADDR_W-1:0]                                   log_addr;
-  logic       [       TXN_W-1:0]                                   log_txn;
-  logic       [     AGENT_W-1:0]                                   log_agent;
-  logic       [      DATA_W-1:0]                                   error_count;
-  logic       [ ERROR_CODES-1:0]                                   irq_status;
-  logic       [ ERROR_CODES-1:0]                                   irq_enable_q;
+  logic                                            refused_q;
+  logic       [  APB_ADDR_W-1:0]                   refused_addr_q;
+  logic       [          NP-1:0]                   sw_fence_q;
+  logic                                            log_clear;
+  logic       [ ERROR_CODES-1:0]                   irq_clear;
+  logic                                            log_valid;
+  acb_error_e                                      log_code;
+  logic       [      PEER_W-1:0]                   log_peer;
+  logic       [ LINE_ADDR_W-1:0]                   log_addr;
+  logic       [       TXN_W-1:0]                   log_txn;
+  logic       [     AGENT_W-1:0]                   log_agent;
+  logic       [      DATA_W-1:0]                   error_count;
+  logic       [ ERROR_CODES-1:0]                   irq_status;
+  logic       [ ERROR_CODES-1:0]                   irq_enable_q;
 
   assign access  = psel_i && penable_i;
   assign respond = access && ready_i && !pready_q;
@@ -310,22 +272,6 @@ module acb_regs
             decode_d.index  = {1'b0, paddr_i[3:2]};
           end
         end
-        PAGE_FLITS: begin
-          if (32'(paddr_i[5:3]) < NP) begin
-            decode_d.target  = REG_COUNTER;
-            decode_d.index   = paddr_i[5:3];
-            decode_d.counter = paddr_i[2] ? CNT_DATA_FLITS : CNT_FLITS;
-          end else if (paddr_i == ADDR_ROUTE_ERRS) begin
-            decode_d.target = REG_ROUTE_ERRS;
-          end
-        end
-        PAGE_COUNTERS, PAGE_COUNTERS + 6'h01: begin
-          if (32'(paddr_i[3:2]) < NP) begin
-            decode_d.target  = REG_COUNTER;
-            decode_d.index   = {1'b0, paddr_i[3:2]};
-            decode_d.counter = CNT_REQUESTS + COUNTER_W'(paddr_i[6:4]);
-          end
-        end
         default: begin
         end
       endcase
@@ -342,7 +288,7 @@ module acb_regs
     end
   end
 
-  assign mapped = (decode_q.target != REG_NONE);
+  assign mapped = (decode_q.target != REG_NONE) || counter_hit;
 
   always_comb begin
     case (decode_q.target)
@@ -425,119 +371,53 @@ module acb_regs
           end
         end
       end
-      REG_COUNTER: begin
-        for (int unsigned p = 0; p < NP; p++) begin
-          for (int unsigned k = 0; k < COUNTERS; k++) begin
-            if ((decode_q.index == INDEX_W'(p)) && (decode_q.counter == COUNTER_W'(k))) begin
-              read_value = counter_q[p][k];
-            end
-          end
-        end
-      end
-      REG_ROUTE_ERRS:     read_value = route_errs_q;
-      default: begin
-      end
+      default:            read_value = counter_value;
     endcase
   end
 
   assign write_value = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
 
-  // The checks merge with the register itself rather than with the read mux, which would put
-  // the whole read side in front of every write enable.
-  always_comb begin
-    logic [     DATA_W-1:0] merged_intlv;
-    logic [  QOS_CNT_W-1:0] old_floor;
-    logic [  QOS_CNT_W-1:0] old_cap;
-    logic [  QOS_CNT_W-1:0] new_floor;
-    logic [  QOS_CNT_W-1:0] new_cap;
-    logic [FLOOR_SUM_W-1:0] floor_sum;
-    logic [  QOS_CNT_W-1:0] limit;
-    logic                   is_rt;
-
-    is_rt     = (decode_q.target == REG_RT_QUOTA);
-    old_floor = '0;
-    old_cap   = '0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (decode_q.index == INDEX_W'(p)) begin
-        old_floor = is_rt ? rt_quota_q[p].floor : ht_quota_q[p].floor;
-        old_cap   = is_rt ? rt_quota_q[p].cap : ht_quota_q[p].cap;
-      end
-    end
-    new_floor = (old_floor & ~byte_mask[8:0]) | (pwdata_i[8:0] & byte_mask[8:0]);
-    new_cap   = (old_cap & ~byte_mask[24:16]) | (pwdata_i[24:16] & byte_mask[24:16]);
-    limit     = is_rt ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
-    floor_sum = '0;
-    for (int unsigned p = 0; p < NP; p++) begin
-      if (decode_q.index == INDEX_W'(p)) begin
-        floor_sum = floor_sum + FLOOR_SUM_W'(new_floor);
-      end else if (is_rt) begin
-        floor_sum = floor_sum + FLOOR_SUM_W'(rt_quota_q[p].floor);
-      end else begin
-        floor_sum = floor_sum + FLOOR_SUM_W'(ht_quota_q[p].floor);
-      end
-    end
-    quota_bad = (new_cap == '0) || (new_cap < new_floor) || (new_cap > limit) || (floor_sum > FLOOR_SUM_W'(limit));
-
-    merged_intlv = (DATA_W'(intlv_q) & ~byte_mask) | (pwdata_i & byte_mask);
-    intlv_bad    = 1'b0;
-    for (int unsigned i = 0; i < ROUTE_INTLV; i++) begin
-      if (32'(merged_intlv[2*i+:2]) >= NUM_SOCKETS) begin
-        intlv_bad = 1'b1;
-      end
-    end
-
-    shift_bad = (32'(pstrb_i[0] ? pwdata_i[5:0] : shift_q) > MAX_SHIFT);
-  end
-
-  // Each timeout register is checked as if the current write data went to it. The four results
-  // are registered in the setup phase, because the adder chain does not fit behind the decode.
-  always_comb begin
-    logic [TIMEOUT_W-1:0] mask;
-    logic [TIMEOUT_W-1:0] data;
-    logic [TIMEOUT_W-1:0] merged_snoop;
-    logic [TIMEOUT_W-1:0] merged_hn;
-    logic [TIMEOUT_W-1:0] merged_home;
-    logic [   DATA_W-1:0] merged_margin;
-
-    mask = byte_mask[TIMEOUT_W-1:0];
-    data = pwdata_i[TIMEOUT_W-1:0];
-    merged_snoop = (snoop_limit_q & ~mask) | (data & mask);
-    merged_hn = (hn_limit_q & ~mask) | (data & mask);
-    merged_home = (home_limit_q & ~mask) | (data & mask);
-    merged_margin = ({round_trip_q, fifo_wait_q} & ~byte_mask) | (pwdata_i & byte_mask);
-
-    timeout_ok_d[CHECK_SNOOP] =
-        timeout_legal(merged_snoop, hn_limit_q, home_limit_q, fifo_wait_q, round_trip_q);
-    timeout_ok_d[CHECK_HN] =
-        timeout_legal(snoop_limit_q, merged_hn, home_limit_q, fifo_wait_q, round_trip_q);
-    timeout_ok_d[CHECK_HOME] =
-        timeout_legal(snoop_limit_q, hn_limit_q, merged_home, fifo_wait_q, round_trip_q);
-    timeout_ok_d[CHECK_MARGIN] = timeout_legal(
-      snoop_limit_q,
-      hn_limit_q,
-      home_limit_q,
-      merged_margin[TIMEOUT_W-1:0],
-      merged_margin[DATA_W-1:TIMEOUT_W]
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timeout_ok_q <= '0;
-    end else begin
-      timeout_ok_q <= timeout_ok_d;
-    end
-  end
+  // value checks of refused writes
+  acb_regs_checks #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_LIMIT   (HT_LIMIT),
+      .RT_LIMIT   (RT_LIMIT)
+  ) u_checks (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .respond_i    (respond),
+      .index_i      (decode_q.index),
+      .rt_target_i  (decode_q.target == REG_RT_QUOTA),
+      .byte_mask_i  (byte_mask),
+      .pwdata_i     (pwdata_i),
+      .low_strobe_i (pstrb_i[0]),
+      .ht_quota_i   (ht_quota_q),
+      .rt_quota_i   (rt_quota_q),
+      .intlv_i      (intlv_q),
+      .shift_i      (shift_q),
+      .snoop_limit_i(snoop_limit_q),
+      .hn_limit_i   (hn_limit_q),
+      .home_limit_i (home_limit_q),
+      .fifo_wait_i  (fifo_wait_q),
+      .round_trip_i (round_trip_q),
+      .quota_bad_o  (quota_bad),
+      .intlv_bad_o  (intlv_bad),
+      .shift_bad_o  (shift_bad),
+      .snoop_ok_o   (snoop_ok),
+      .hn_ok_o      (hn_ok),
+      .home_ok_o    (home_ok),
+      .margin_ok_o  (margin_ok)
+  );
 
   always_comb begin
     case (decode_q.target)
       REG_ROUTE_SHIFT: value_bad = shift_bad;
       REG_ROUTE_INTLV: value_bad = intlv_bad;
       REG_HT_QUOTA, REG_RT_QUOTA: value_bad = quota_bad;
-      REG_TIMEOUT_SNOOP: value_bad = !timeout_ok_q[CHECK_SNOOP];
-      REG_TIMEOUT_HN: value_bad = !timeout_ok_q[CHECK_HN];
-      REG_TIMEOUT_HOME: value_bad = !timeout_ok_q[CHECK_HOME];
-      REG_TIMEOUT_MARGIN: value_bad = !timeout_ok_q[CHECK_MARGIN];
+      REG_TIMEOUT_SNOOP: value_bad = !snoop_ok;
+      REG_TIMEOUT_HN: value_bad = !hn_ok;
+      REG_TIMEOUT_HOME: value_bad = !home_ok;
+      REG_TIMEOUT_MARGIN: value_bad = !margin_ok;
       default: value_bad = 1'b0;
     endcase
   end
@@ -644,42 +524,17 @@ module acb_regs
   end
 
   // event counters
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      increment[p][CNT_FLITS]              = STAT_INC_W'(stat_i[p].flit);
-      increment[p][CNT_DATA_FLITS]         = STAT_INC_W'(stat_i[p].data_flit);
-      increment[p][CNT_REQUESTS]           = stat_i[p].request;
-      increment[p][CNT_RETRIES]            = stat_i[p].retry;
-      increment[p][CNT_SNOOPS]             = stat_i[p].snoop;
-      increment[p][CNT_EVICTIONS]          = stat_i[p].eviction;
-      increment[p][CNT_BACK_INVALIDATIONS] = stat_i[p].back_invalidation;
-      increment[p][CNT_TIMEOUTS]           = STAT_INC_W'(stat_i[p].timeout);
-      increment[p][CNT_FENCES]             = STAT_INC_W'(stat_i[p].fence);
-      increment[p][CNT_POISONED]           = STAT_INC_W'(stat_i[p].poisoned);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_q    <= '0;
-      route_errs_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        for (int unsigned k = 0; k < COUNTERS; k++) begin
-          logic [DATA_W:0] sum;
-          sum = {1'b0, counter_q[p][k]} + (DATA_W + 1)'(increment[p][k]);
-          if (SATURATING[k] && sum[DATA_W]) begin
-            counter_q[p][k] <= '1;
-          end else begin
-            counter_q[p][k] <= sum[DATA_W-1:0];
-          end
-        end
-      end
-      if (route_err_i && (route_errs_q != '1)) begin
-        route_errs_q <= route_errs_q + 1'b1;
-      end
-    end
-  end
+  acb_regs_counters #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_counters (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .paddr_i     (paddr_i),
+      .stat_i      (stat_i),
+      .route_err_i (route_err_i),
+      .hit_o       (counter_hit),
+      .read_value_o(counter_value)
+  );
 
   // refused writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -790,13 +645,8 @@ module acb_regs
   `ACB_ASSERT(one_wait_state, $rose(penable_i) && ready_i |-> !pready_o ##1 pready_o)
   `ACB_ASSERT(error_with_ready, pslverr_o |-> pready_o)
 
-  // registered decode and checks match the access
+  // registered decode matches the access
   `ACB_ASSERT(decode_current, respond |-> decode_q == decode_d)
-  `ACB_ASSERT(timeout_check_current, respond |-> timeout_ok_q == timeout_ok_d)
-
-  `ACB_ASSERT(shift_in_range, 32'(shift_q) <= MAX_SHIFT)
-  `ACB_ASSERT(timeouts_legal, timeout_legal(snoop_limit_q, hn_limit_q, home_limit_q, fifo_wait_q,
-                                            round_trip_q))
 
   for (genvar p = 0; p < NP; p++) begin : g_quota_checks
     `ACB_ASSERT(ht_quota_legal,

@@ -17,6 +17,8 @@ rtl/common/acb_ram_1r1w.sv
 rtl/acb_qos.sv
 rtl/acb_regs_events.sv
 rtl/acb_regs_log.sv
+rtl/acb_regs_counters.sv
+rtl/acb_regs_checks.sv
 rtl/acb_regs.sv
 rtl/acb_cnt.sv
 rtl/acb_cnt_timer.sv
