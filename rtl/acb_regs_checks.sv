@@ -2,8 +2,8 @@ module acb_regs_checks
   import acb_pkg::*;
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
-    parameter int unsigned HT_LIMIT = DEF_HT_DEPTH / 2,
-    parameter int unsigned RT_LIMIT = DEF_RT_DEPTH / 2,
+    parameter int unsigned HT_LIMIT = DEF_HT_DEPTH / NUM_SLICES,
+    parameter int unsigned RT_LIMIT = DEF_RT_DEPTH / NUM_SLICES,
     localparam int unsigned NP = NUM_SOCKETS - 1,
     localparam int unsigned INDEX_W = 3
 ) (
