@@ -442,9 +442,14 @@ poison of an incomplete owner's answer were reviewed from the documents alone.
        cycle, and the specification does not say when ERROR_COUNT counts or
        which error is logged after a clear during the backlog.
      - minor
-     - Open. Every routing error counts in its arrival cycle, and the backlog
-       depth and stall are stated.
-     - not yet covered
+     - Every routing error counts in ``ERROR_COUNT`` and is logged in its
+       arrival cycle, an ordered request's error ahead of the lanes and then
+       the lowest lane. A request with a routing error stalls its lane at the
+       admission check until its COMP is queued, so the backlog is at most one
+       error per lane. A clear during the backlog neither counts nor logs those
+       errors again, and the log then takes the first error in or after the
+       clear cycle.
+     - ``r5_4``, unit benches ``regs`` and ``odp``
    * - R5-5
      - An ordered write or FENCE that ends with COMP ``RESP_ERR`` for another
        reason than the routing check is taken as a routing error by the text
