@@ -59,6 +59,10 @@ class acb_die_port;
   bit hold_rx[4];
   acb_hold holds[$];
 
+  // beats of one agent kept back by a directed test until it queues them itself
+  int keep_agent = -1;
+  acb_beat_t kept_beats[$];
+
   function new(virtual acb_die_if vif, acb_cfg cfg, acb_scoreboard sb, int socket);
     this.vif = vif;
     this.cfg = cfg;
@@ -84,6 +88,7 @@ class acb_die_port;
       end
     end
     tx_beats.delete();
+    kept_beats.delete();
     holds.delete();
   endfunction
 
@@ -111,6 +116,10 @@ class acb_die_port;
   endfunction
 
   function void send_beat(acb_beat_t b);
+    if (int'(b.tag.agent) == keep_agent) begin
+      kept_beats.push_back(b);
+      return;
+    end
     foreach (holds[i]) begin
       if (holds[i].caught && !holds[i].inbound && int'(b.tag.txn) == holds[i].txn) begin
         holds[i].beats.push_back(b);
@@ -161,7 +170,7 @@ class acb_die_port;
       if (ch < 3 && tx_queue[ch].size() != 0) return 0;
     end
     foreach (holds[i]) if (holds[i].caught) return 0;
-    return tx_beats.size() == 0;
+    return tx_beats.size() == 0 && kept_beats.size() == 0;
   endfunction
 
   task run();
