@@ -27,6 +27,11 @@
         "r4_3": r4_3();
         "r4_4": r4_4();
         "r4_5": r4_5();
+        "hold_other_lines": hold_other_lines();
+        "hold_parked_read": hold_parked_read();
+        "hold_evict_hn_wait": hold_evict_hn_wait();
+        "hold_evict_poison_once": hold_evict_poison_once();
+        "written_beats": written_beats();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -778,6 +783,7 @@
       string kind;
       acb_flit_t flit;
       acb_msg_t m;
+      acb_link_hold request_hold;
       int victim;
       int offender;
       int p;
@@ -846,6 +852,53 @@
           flit.hdr.tag = b.tag;
           flit.body = b.data;
         end
+        // a response or beat that names a waiting requester entry of another kind or beat
+        "grant_write": begin
+          open_entry(victim, offender, OP_STORE, OP_WB_DIRTY, line(offender, 91), request_hold);
+          m.opcode = OP_GRANT;
+          m.state = ST_S;
+          m.data_follows = 1'b1;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "wr_go_read": begin
+          open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, line(offender, 92), request_hold);
+          m.opcode = OP_WR_GO;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+        end
+        "beat_repeat": begin
+          acb_beat_t b;
+          acb_flit_t first;
+          open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, line(offender, 93), request_hold);
+          m.opcode = OP_GRANT;
+          m.state = ST_S;
+          m.data_follows = 1'b1;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          b = new_beat(int'(m.txn), 6, 0, line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 0), 0);
+          first = '0;
+          first.hdr.kind = FLIT_DATA;
+          first.hdr.hdr_valid[0] = 1'b1;
+          first.hdr.hdr_msg[0] = m;
+          first.hdr.tag = b.tag;
+          first.body = b.data;
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.body = b.data;
+
+          // the grant and its first beat are legal, so the offender's credits for them are spent
+          env.links[env.link_index(offender, victim)].credits[VC_RSP] -= 1;
+          env.links[env.link_index(offender, victim)].credits[VC_DAT] -= 2;
+          env.links[env.link_index(offender, victim)].inject.push_back(first);
+        end
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
@@ -860,6 +913,11 @@
       expect_counter(victim, REG_ERROR_COUNT, 1, "ERROR_COUNT after one bad flit");
       expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the offender");
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets");
+
+      if (request_hold != null) begin
+        env.links[env.link_index(victim, offender)].release_hold(request_hold);
+        wait_ops(TICK * 8, "request of the fenced entry");
+      end
 
       // traffic of the others
       traffic_except(offender, cfg.ops_per_agent);

@@ -1,0 +1,423 @@
+    // a line of one home in a chosen slice, apart from the lines of other indexes
+    function longint slice_line(int home, int slice, int index);
+      longint la;
+      int low;
+      low = 0;
+      while (env.route.intlv[low] != home) low++;
+      la = (longint'(index) << 13) | (longint'($urandom % 16) << 4) | longint'(low);
+      la ^= longint'(slice_of(la[LINE_ADDR_W-1:0]) ^ SLICE_W'(slice)) << 11;
+      return la;
+    endfunction
+
+    // lines of one snoop-filter set: the tag bits skip every slice-hash bit
+    function longint set_member(int home, int set_index, int k);
+      int set_bits;
+      int low;
+      int pos;
+      int tag;
+      longint la;
+      set_bits = $clog2(cfg.sf_entries / (8 * cfg.sf_ways));
+      low = 0;
+      while (env.route.intlv[low] != home) low++;
+      la = longint'(low) | (longint'(set_index % (1 << (set_bits - 1))) << 4);
+      pos = 3 + set_bits;
+      tag = k + 1;
+      while (tag != 0) begin
+        if (!(pos inside {11, 12, 22, 23, 33, 34})) begin
+          if (tag[0]) la |= longint'(1) << pos;
+          tag = tag >> 1;
+        end
+        pos++;
+      end
+      return la;
+    endfunction
+
+    // directed operations forked and counted
+    int ops_open;
+    int op_worst;
+
+    task automatic fork_op(int socket, int kind, longint la, int agent);
+      ops_open++;
+      fork
+        begin
+          op(socket, kind, la, agent);
+          ops_open--;
+        end
+      join_none
+    endtask
+
+    task automatic wait_ops(int limit, string step);
+      for (int c = 0; c < limit && ops_open != 0; c += 16) env.wait_cycles(16);
+      if (ops_open != 0) env.sb.fail($sformatf("%s: %0d operations still open", step, ops_open));
+    endtask
+
+    task automatic timed_op(int socket, int kind, longint la, int agent);
+      longint start;
+      int took;
+      start = fence_now;
+      op(socket, kind, la, agent);
+      took = int'(fence_now - start);
+      if (took > op_worst) op_worst = took;
+    endtask
+
+    // a request of the victim for the offender's line, kept on the link once the bridge has sent it
+    task automatic open_entry(int victim, int offender, int kind, acb_opcode_e opcode, longint la,
+                              output acb_link_hold request_hold);
+      if (kind == OP_STORE) begin
+        op(victim, OP_STORE, la);
+        kind = OP_EVICT;
+      end
+      request_hold = env.links[env.link_index(victim, offender)].hold(opcode, la);
+      fork_op(victim, kind, la, 6);
+      for (int t = 0; t < 2000 && request_hold.item == null; t++) env.wait_cycles(1);
+      if (request_hold.item == null) $fatal(1, "%s of %h never reached the link", opcode.name(), la);
+    endtask
+
+    // peer reads and HN snoops of fresh lines of one slice, each timed
+    task automatic slice_traffic(int home, int slice, int base, output int worst);
+      longint snooped[4];
+      longint fresh[8];
+      for (int k = 0; k < 4; k++) begin
+        snooped[k] = slice_line(home, slice, base + k);
+        fresh[k] = slice_line(home, slice, base + 8 + k);
+        fresh[4 + k] = slice_line(home, slice, base + 16 + k);
+        op(peer(home, 1), OP_LOAD, snooped[k], 2);
+      end
+      op_worst = 0;
+      for (int k = 0; k < 4; k++) begin
+        fork
+          timed_op(home, OP_STORE, snooped[k], 3);
+          timed_op(peer(home, 2), OP_LOAD, fresh[k], 4);
+          timed_op(peer(home, 1), OP_LOAD, fresh[4 + k], 5);
+        join
+      end
+      worst = op_worst;
+    endtask
+
+    // Held lines of one slice and unrelated traffic of the same slice, which must not wait for the
+    // hold. Sixteen on-die snoops and four peer reads of B's lines are held, and reads of sets where
+    // one record does not list B displace that record.
+    task automatic hold_other_lines();
+      longint held[$];
+      longint mixed[$];
+      longint fenced_at;
+      longint spent;
+      int a;
+      int b;
+      int c;
+      int d;
+      int s;
+      int unfenced;
+      int fenced;
+      int limit;
+      program_all_limits();
+      cfg.hn_exclusive_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      s = int'(slice_of(set_member(a, 50, 0)));
+      for (int k = 0; k < 20; k++) begin
+        held.push_back(slice_line(a, s, 500 + k));
+        op(b, OP_LOAD, held[k]);
+      end
+      for (int set_index = 50; set_index < 54; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) op(k < cfg.sf_ways - 1 ? b : d, OP_LOAD, set_member(a, set_index, k));
+        mixed.push_back(set_member(a, set_index, cfg.sf_ways - 1));
+      end
+      slice_traffic(a, s, 600, unfenced);
+      $display("[test] worst unrelated operation of slice %0d without a fence: %0d cycles", s, unfenced);
+
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+      for (int k = 0; k < 16; k++) fork_op(a, OP_STORE, held[k], 8 + k);
+      for (int k = 16; k < 20; k++) fork_op(c, OP_LOAD, held[k], 8 + k);
+      env.wait_cycles(TICK);
+      slice_traffic(a, s, 700, fenced);
+
+      // a new line in each mixed set evicts D's record, whose eviction is not held
+      for (int set_index = 50; set_index < 54; set_index++) begin
+        op_worst = fenced;
+        timed_op(c, OP_LOAD, set_member(a, set_index, cfg.sf_ways), 2);
+        fenced = op_worst;
+      end
+      env.wait_cycles(1000);
+      spent = fence_now - fenced_at;
+      $display("[test] worst unrelated operation during the hold: %0d cycles, done %0d cycles after the fence", fenced,
+               spent);
+      limit = 2 * unfenced + 256;
+      if (spent >= TICK * (hold_ticks() - 1)) env.sb.fail("unrelated traffic outlasted the hold, so it was not measured in it");
+      if (fenced > limit) begin
+        env.sb.fail($sformatf("unrelated operation of the held slice took %0d cycles during the hold, %0d without, limit %0d",
+                              fenced, unfenced, limit));
+      end
+      foreach (mixed[i]) expect_state(d, mixed[i], ST_I, "D's line in a set full of held records, during the hold");
+      wait_ops(TICK * (hold_ticks() + 4), "held operations");
+      if (fence_now - fenced_at <= (hold_ticks() - 1) * TICK) env.sb.fail("held operations ended before the hold did");
+      expect_fence(c, 0, "C");
+      expect_fence(d, 0, "D");
+    endtask
+
+    // a read parked behind a held read is held again for a second fence, and its requester must not
+    // time out on the healthy home
+    task automatic hold_parked_read();
+      longint x;
+      longint fenced_at;
+      longint issued_at;
+      longint took;
+      int a;
+      int b;
+      int c;
+      int d;
+      limit_s = 2;
+      limit_h = 3;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 100;
+      program_all_limits();
+      cfg.watchdog = 400000;
+      cfg.hn_exclusive_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      x = line(a, 96);
+      op(b, OP_LOAD, x);
+      expect_state(b, x, ST_S, "B reads");
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+
+      // C's read is held for B, D's read parks behind it, and C is fenced late in the hold
+      fork
+        op(c, OP_LOAD, x, 2);
+        begin
+          env.wait_cycles(200);
+          issued_at = fence_now;
+          op(d, OP_LOAD, x, 3);
+          took = fence_now - issued_at;
+        end
+        begin
+          env.wait_cycles((hold_ticks() - 5) * TICK);
+          env.sb.broken[c] = 1;
+          env.mark_held(c, a, 1);
+          env.sb.cut_pair(a, c);
+          env.apb_write(a, REG_FENCE, 1 << index_of(a, c));
+        end
+      join
+      $display("[test] parked read ended %0d cycles after its issue, remote-home wait expires after %0d", took,
+               earliest_expiry(limit_r, 1));
+      expect_fence(d, 0, "D");
+      expect_counter(d, REG_TIMEOUTS + 4 * index_of(d, a), 0, "TIMEOUTS of the home at D");
+      expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, c)), "home");
+    endtask
+
+    // the HN waits of an eviction stand still while an on-die snoop of its line is held
+    task automatic hold_evict_hn_wait();
+      acb_link_hold invs[$];
+      acb_hold snoop;
+      longint v;
+      longint fenced_at;
+      bit seen;
+      int a;
+      int b;
+      int c;
+      int d;
+      program_all_limits();
+      cfg.hn_exclusive_pct = 0;
+      cfg.hn_snp_inv_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      for (int k = 0; k < cfg.sf_ways; k++) begin
+        op(b, OP_LOAD, set_member(a, 40, k));
+        op(c, OP_LOAD, set_member(a, 40, k));
+      end
+
+      // B never answers the eviction's SNP_INV
+      for (int k = 0; k < cfg.sf_ways; k++) invs.push_back(env.links[env.link_index(a, b)].hold(OP_SNP_INV, set_member(a, 40, k)));
+      fork_op(d, OP_LOAD, set_member(a, 40, cfg.sf_ways), 4);
+      v = -1;
+      for (int t = 0; t < 4000 && v < 0; t++) begin
+        env.wait_cycles(1);
+        foreach (invs[i]) if (invs[i].item != null) v = invs[i].la;
+      end
+      if (v < 0) begin
+        env.sb.fail("no eviction snooped B");
+        return;
+      end
+
+      // the HN snoops the line, and its snoop waits at the die until the eviction's writeback is at the HN
+      snoop = env.die[a].port.hold(CH_SNP, OP_SNP_UNIQUE, v, 1);
+      fork_op(a, OP_STORE, v, 5);
+      while (!snoop.caught) env.wait_cycles(1);
+      env.sb.broken[b] = 1;
+      env.mark_held(b, a, 1);
+      env.sb.cut_pair(a, b);
+      env.apb_write(a, REG_FENCE, 1 << index_of(a, b));
+      fenced_at = fence_now;
+      clear_log(a);
+      seen = 0;
+      for (int t = 0; t < 4000 && !seen; t++) begin
+        @(posedge die_vif[a].clk);
+        for (int l = 0; l < n - 1; l++) begin
+          if (die_vif[a].rx_valid[CH_REQ][l] === 1'b1 && longint'(die_vif[a].rx_msg[CH_REQ][l].addr) == v &&
+              die_vif[a].rx_msg[CH_REQ][l].opcode inside {OP_WB_CLEAN, OP_WB_DIRTY}) seen = 1;
+        end
+      end
+      if (!seen) env.sb.fail("the eviction sent no writeback to the HN after the fence");
+      env.wait_cycles(100);
+      env.die[a].port.release_hold(snoop);
+      wait_ops(TICK * (hold_ticks() + 8), "eviction and snoop");
+
+      // the snoop arrived after the fence and read a record that lists B
+      check_hold(fence_now - fenced_at, "store behind the eviction of a line B held");
+      expect_counter(a, REG_ERROR_COUNT, 0, "ERROR_COUNT of the home after the held snoop");
+      expect_reg(a, REG_ERROR_INFO, 0, "ERROR_INFO of the home after the held snoop");
+      foreach (invs[i]) env.links[env.link_index(a, b)].release_hold(invs[i]);
+      op(c, OP_LOAD, v);
+    endtask
+
+    // On-die snoops meet the eviction of a line whose fenced owner is lost: after the eviction has
+    // read its record, ahead of its creation, and while the eviction is parked behind a peer read
+    // that waits for the HN. Each line is poisoned once.
+    task automatic hold_evict_poison_once();
+      acb_hold reads[$];
+      longint fenced_at;
+      int sets[3];
+      int a;
+      int b;
+      int c;
+      int d;
+      int p;
+      program_all_limits();
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      p = index_of(a, b);
+      sets = '{44, 46, 48};
+      foreach (sets[i]) begin
+        for (int k = 0; k < cfg.sf_ways; k++) begin
+          op(b, OP_STORE, set_member(a, sets[i], k));
+          expect_state(b, set_member(a, sets[i], k), ST_M, "B stores");
+        end
+      end
+
+      // the home alone fences the owner
+      env.sb.broken[b] = 1;
+      env.mark_held(b, a, 1);
+      env.sb.cut_pair(a, b);
+      env.apb_write(a, REG_FENCE, 1 << p);
+      fenced_at = fence_now;
+      clear_log(a);
+
+      // the poison of code 7 would be cleared by the fence interrupt, so its interrupt stays off
+      env.apb_write(a, REG_IRQ_ENABLE, 32'h3F);
+
+      // D's read evicts one of B's lines of each set, and the home's stores snoop every one of them
+      fork_op(d, OP_LOAD, set_member(a, sets[0], cfg.sf_ways), 4);
+      env.wait_cycles(300);
+      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_member(a, sets[0], k), 5 + k);
+      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_member(a, sets[1], k), 12 + k);
+      env.wait_cycles(300);
+      fork_op(d, OP_LOAD, set_member(a, sets[1], cfg.sf_ways), 20);
+
+      // C's reads own the third set's lines and wait at the HN, the eviction parks behind one of them,
+      // and the stores' snoops are answered from the records as they stand
+      for (int k = 0; k < cfg.sf_ways; k++) begin
+        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_member(a, sets[2], k), 1, 1));
+        fork_op(c, OP_LOAD, set_member(a, sets[2], k), 24 + k);
+      end
+      foreach (reads[i]) while (!reads[i].caught) env.wait_cycles(1);
+      fork_op(d, OP_LOAD, set_member(a, sets[2], cfg.sf_ways), 21);
+      env.wait_cycles(300);
+      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_member(a, sets[2], k), 28 + k);
+      while (fence_now - fenced_at < TICK * hold_ticks() + HOLD_SERVICE) env.wait_cycles(16);
+      foreach (reads[i]) env.die[a].port.release_hold(reads[i]);
+      wait_ops(TICK * 8, "stores of the fenced owner's lines");
+      expect_counter(a, REG_POISONED + 4 * p, 3 * cfg.sf_ways, "POISONED after the stores");
+      expect_counter(a, REG_ERROR_COUNT, 3 * cfg.sf_ways, "ERROR_COUNT after the stores");
+      env.apb_write(a, REG_IRQ_ENABLE, 32'h7F);
+      foreach (sets[i]) for (int k = 0; k <= cfg.sf_ways; k++) op(c, OP_LOAD, set_member(a, sets[i], k));
+      expect_counter(a, REG_POISONED + 4 * p, 3 * cfg.sf_ways, "POISONED after later reads");
+    endtask
+
+    // A snoop from the home and a local read of the line reach the requester at every offset around
+    // the writes of a writeback's beats into its line buffer. The writeback entry answers the snoop
+    // with its data, and the read parks behind the entry.
+    task automatic written_beats();
+      int h;
+      int r;
+      int round;
+      int writer;
+      int answered;
+      h = 0;
+      r = 1;
+      writer = 7;
+      cfg.snoop_delay_max = 0;
+      cfg.hn_snp_inv_pct = 0;
+      round = 0;
+      for (int k = 0; k < 2; k++) begin
+        for (int offset = -16; offset <= 12; offset++) begin
+          acb_link_hold snoop;
+          acb_beat_t beats[2];
+          longint x;
+          int at[2];
+          x = line(h, 800 + round);
+          round++;
+          op(r, OP_STORE, x);
+          snoop = env.links[env.link_index(h, r)].hold(OP_SNP_UNIQUE, x);
+          fork_op(h, OP_STORE, x, 2);
+          for (int t = 0; t < 2000 && snoop.item == null; t++) env.wait_cycles(1);
+          if (snoop.item == null) begin
+            env.sb.fail($sformatf("round %0d: the home sent no snoop of %h", round, x));
+            return;
+          end
+
+          env.die[r].port.keep_agent = writer;
+          fork_op(r, OP_EVICT, x, writer);
+          for (int t = 0; t < 2000 && env.die[r].port.kept_beats.size() < 2; t++) env.wait_cycles(1);
+          if (env.die[r].port.kept_beats.size() < 2) begin
+            env.sb.fail($sformatf("round %0d: the writeback of %h got no WR_GO", round, x));
+            return;
+          end
+          env.die[r].port.keep_agent = -1;
+          foreach (env.die[r].port.kept_beats[i]) beats[env.die[r].port.kept_beats[i].tag.beat] = env.die[r].port.kept_beats[i];
+          env.die[r].port.kept_beats.delete();
+
+          // the home's answer to its HN carries the writeback's data
+          answered = 0;
+          fork
+            begin
+              for (int t = 0; t < 20000 && answered == 0; t++) begin
+                @(posedge die_vif[h].clk);
+                for (int l = 0; l < n - 1; l++) begin
+                  if (die_vif[h].rx_valid[CH_RSP][l] === 1'b1 && die_vif[h].rx_msg[CH_RSP][l].opcode == OP_SNP_RESP &&
+                      longint'(die_vif[h].rx_msg[CH_RSP][l].addr) == x) answered = die_vif[h].rx_msg[CH_RSP][l].data_follows ? 1 : 2;
+                end
+              end
+            end
+          join_none
+
+          // beat k at cycle 0, the other beat 40 cycles away, snoop and read at the offset
+          at[k] = 0;
+          at[1-k] = k == 0 ? 40 : -40;
+          for (int t = -40; t <= 40; t++) begin
+            foreach (beats[i]) if (at[i] == t) env.die[r].port.tx_beats.push_back(beats[i]);
+            if (t == offset) begin
+              env.links[env.link_index(h, r)].release_hold(snoop);
+              fork_op(r, OP_LOAD, x, 9);
+            end
+            env.wait_cycles(1);
+          end
+          wait_ops(20000, $sformatf("beat %0d offset %0d", k, offset));
+          if (answered != 1) env.sb.fail($sformatf("beat %0d offset %0d: the home answered its HN %s", k, offset,
+                                                   answered == 0 ? "not at all" : "without the writeback's data"));
+          expect_fence(h, 0, "home");
+          expect_fence(r, 0, "requester");
+        end
+      end
+    endtask
