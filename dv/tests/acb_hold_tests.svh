@@ -213,8 +213,11 @@
       expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, c)), "home");
     endtask
 
-    // the HN waits of an eviction stand still while an on-die snoop of its line is held
+    // The eviction of a line parks behind D's read and arrives before B's fence, so it is not held and
+    // snoops C and D only. The HN's snoop of the line arrives after the fence, reads a record that
+    // still lists B and is held, while the eviction's writeback waits at the HN behind that snoop.
     task automatic hold_evict_hn_wait();
+      acb_hold reads[$];
       acb_link_hold invs[$];
       acb_hold snoop;
       longint v;
@@ -236,29 +239,39 @@
         op(c, OP_LOAD, set_member(a, 40, k));
       end
 
-      // B never answers the eviction's SNP_INV
-      for (int k = 0; k < cfg.sf_ways; k++) invs.push_back(env.links[env.link_index(a, b)].hold(OP_SNP_INV, set_member(a, 40, k)));
-      fork_op(d, OP_LOAD, set_member(a, 40, cfg.sf_ways), 4);
-      v = -1;
-      for (int t = 0; t < 4000 && v < 0; t++) begin
-        env.wait_cycles(1);
-        foreach (invs[i]) if (invs[i].item != null) v = invs[i].la;
+      // D's reads own the set's lines and wait at the HN, and its read of a fifth line evicts one of them
+      for (int k = 0; k < cfg.sf_ways; k++) begin
+        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_member(a, 40, k), 1, 1));
+        invs.push_back(env.links[env.link_index(a, c)].hold(OP_SNP_INV, set_member(a, 40, k)));
+        fork_op(d, OP_LOAD, set_member(a, 40, k), 4 + k);
       end
-      if (v < 0) begin
-        env.sb.fail("no eviction snooped B");
-        return;
-      end
+      foreach (reads[i]) while (!reads[i].caught) env.wait_cycles(1);
+      op(d, OP_LOAD, set_member(a, 40, cfg.sf_ways), 9);
+      env.wait_cycles(200);
 
-      // the HN snoops the line, and its snoop waits at the die until the eviction's writeback is at the HN
-      snoop = env.die[a].port.hold(CH_SNP, OP_SNP_UNIQUE, v, 1);
-      fork_op(a, OP_STORE, v, 5);
-      while (!snoop.caught) env.wait_cycles(1);
+      // the home alone fences B, then D's reads go on and the eviction snoops C and D
       env.sb.broken[b] = 1;
       env.mark_held(b, a, 1);
       env.sb.cut_pair(a, b);
       env.apb_write(a, REG_FENCE, 1 << index_of(a, b));
       fenced_at = fence_now;
       clear_log(a);
+      foreach (reads[i]) env.die[a].port.release_hold(reads[i]);
+      v = -1;
+      for (int t = 0; t < 4000 && v < 0; t++) begin
+        env.wait_cycles(1);
+        foreach (invs[i]) if (invs[i].item != null) v = invs[i].la;
+      end
+      if (v < 0) begin
+        env.sb.fail("no eviction snooped C");
+        return;
+      end
+
+      // the HN's snoop waits at the die until the eviction's writeback is at the HN
+      snoop = env.die[a].port.hold(CH_SNP, OP_SNP_UNIQUE, v, 1);
+      fork_op(a, OP_STORE, v, 5);
+      while (!snoop.caught) env.wait_cycles(1);
+      foreach (invs[i]) env.links[env.link_index(a, c)].release_hold(invs[i]);
       seen = 0;
       for (int t = 0; t < 4000 && !seen; t++) begin
         @(posedge die_vif[a].clk);
@@ -267,16 +280,13 @@
               die_vif[a].rx_msg[CH_REQ][l].opcode inside {OP_WB_CLEAN, OP_WB_DIRTY}) seen = 1;
         end
       end
-      if (!seen) env.sb.fail("the eviction sent no writeback to the HN after the fence");
+      if (!seen) env.sb.fail("the eviction sent no writeback to the HN");
       env.wait_cycles(100);
       env.die[a].port.release_hold(snoop);
       wait_ops(TICK * (hold_ticks() + 8), "eviction and snoop");
-
-      // the snoop arrived after the fence and read a record that lists B
-      check_hold(fence_now - fenced_at, "store behind the eviction of a line B held");
+      check_hold(fence_now - fenced_at, "store behind the eviction");
       expect_counter(a, REG_ERROR_COUNT, 0, "ERROR_COUNT of the home after the held snoop");
       expect_reg(a, REG_ERROR_INFO, 0, "ERROR_INFO of the home after the held snoop");
-      foreach (invs[i]) env.links[env.link_index(a, b)].release_hold(invs[i]);
       op(c, OP_LOAD, v);
     endtask
 
