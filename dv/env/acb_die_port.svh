@@ -58,6 +58,7 @@ class acb_die_port;
   longint received[4];
   bit hold_rx[4];
   acb_hold holds[$];
+  int held_comps;
 
   // beats of one agent kept back by a directed test until it queues them itself
   int keep_agent = -1;
@@ -226,6 +227,7 @@ class acb_die_port;
     end
 
     // arrivals from the bridge
+    held_comps = 0;
     for (int l = 0; l < lanes; l++) begin
       for (int ch = 0; ch < 4; ch++) begin
         logic valid;
@@ -249,10 +251,16 @@ class acb_die_port;
         item.lane = l;
         if (ch == CH_DAT) item.beat = vif.rx_dat_beat[l];
         else item.msg = vif.rx_msg[ch][l];
+
+        // a stale stamp's error COMP leaves at once, so only completions with RESP_OK are surely held
+        if (ch == CH_RSP && item.msg.opcode == OP_COMP && item.msg.ordered && item.msg.resp == RESP_OK) held_comps++;
         rx_queue[ch].push_back(item);
         received[ch]++;
       end
     end
+
+    if (held_comps > 1) sb.fail($sformatf("s%0d: %0d held COMPs of ordered writes or fences in one cycle", socket,
+                                          held_comps));
 
     // hand arrivals to the die, freeing their credits
     for (int ch = 0; ch < 4; ch++) begin
