@@ -1,37 +1,3 @@
-    // a line of one home in a chosen slice, apart from the lines of other indexes
-    function longint slice_line(int home, int slice, int index);
-      longint la;
-      int low;
-      low = 0;
-      while (env.route.intlv[low] != home) low++;
-      la = (longint'(index) << 13) | (longint'($urandom % 16) << 4) | longint'(low);
-      la ^= longint'(slice_of(la[LINE_ADDR_W-1:0]) ^ SLICE_W'(slice)) << 11;
-      return la;
-    endfunction
-
-    // lines of one snoop-filter set: the tag bits skip every slice-hash bit
-    function longint set_member(int home, int set_index, int k);
-      int set_bits;
-      int low;
-      int pos;
-      int tag;
-      longint la;
-      set_bits = $clog2(cfg.sf_entries / (8 * cfg.sf_ways));
-      low = 0;
-      while (env.route.intlv[low] != home) low++;
-      la = longint'(low) | (longint'(set_index % (1 << (set_bits - 1))) << 4);
-      pos = 3 + set_bits;
-      tag = k + 1;
-      while (tag != 0) begin
-        if (!(pos inside {11, 12, 22, 23, 33, 34})) begin
-          if (tag[0]) la |= longint'(1) << pos;
-          tag = tag >> 1;
-        end
-        pos++;
-      end
-      return la;
-    endfunction
-
     // directed operations forked and counted
     int ops_open;
     int op_worst;
@@ -78,9 +44,9 @@
       longint snooped[4];
       longint fresh[8];
       for (int k = 0; k < 4; k++) begin
-        snooped[k] = slice_line(home, slice, base + k);
-        fresh[k] = slice_line(home, slice, base + 8 + k);
-        fresh[4 + k] = slice_line(home, slice, base + 16 + k);
+        snooped[k] = env.line_at(home, slice, base + k);
+        fresh[k] = env.line_at(home, slice, base + 8 + k);
+        fresh[4 + k] = env.line_at(home, slice, base + 16 + k);
         op(peer(home, 1), OP_LOAD, snooped[k], 2);
       end
       op_worst = 0;
@@ -116,14 +82,14 @@
       b = 1;
       c = 2;
       d = 3;
-      s = int'(slice_of(set_member(a, 50, 0)));
+      s = int'(slice_of(set_line(a, 50, 0)));
       for (int k = 0; k < 20; k++) begin
-        held.push_back(slice_line(a, s, 500 + k));
+        held.push_back(env.line_at(a, s, 500 + k));
         op(b, OP_LOAD, held[k]);
       end
       for (int set_index = 50; set_index < 54; set_index++) begin
-        for (int k = 0; k < cfg.sf_ways; k++) op(k < cfg.sf_ways - 1 ? b : d, OP_LOAD, set_member(a, set_index, k));
-        mixed.push_back(set_member(a, set_index, cfg.sf_ways - 1));
+        for (int k = 0; k < cfg.sf_ways; k++) op(k < cfg.sf_ways - 1 ? b : d, OP_LOAD, set_line(a, set_index, k));
+        mixed.push_back(set_line(a, set_index, cfg.sf_ways - 1));
       end
       slice_traffic(a, s, 600, unfenced);
       $display("[test] worst unrelated operation of slice %0d without a fence: %0d cycles", s, unfenced);
@@ -139,7 +105,7 @@
       // a new line in each mixed set evicts D's record, whose eviction is not held
       for (int set_index = 50; set_index < 54; set_index++) begin
         op_worst = fenced;
-        timed_op(c, OP_LOAD, set_member(a, set_index, cfg.sf_ways), 2);
+        timed_op(c, OP_LOAD, set_line(a, set_index, cfg.sf_ways), 2);
         fenced = op_worst;
       end
       env.wait_cycles(1000);
@@ -235,18 +201,18 @@
       c = 2;
       d = 3;
       for (int k = 0; k < cfg.sf_ways; k++) begin
-        op(b, OP_LOAD, set_member(a, 40, k));
-        op(c, OP_LOAD, set_member(a, 40, k));
+        op(b, OP_LOAD, set_line(a, 40, k));
+        op(c, OP_LOAD, set_line(a, 40, k));
       end
 
       // D's reads own the set's lines and wait at the HN, and its read of a fifth line evicts one of them
       for (int k = 0; k < cfg.sf_ways; k++) begin
-        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_member(a, 40, k), 1, 1));
-        invs.push_back(env.links[env.link_index(a, c)].hold(OP_SNP_INV, set_member(a, 40, k)));
-        fork_op(d, OP_LOAD, set_member(a, 40, k), 4 + k);
+        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_line(a, 40, k), 1, 1));
+        invs.push_back(env.links[env.link_index(a, c)].hold(OP_SNP_INV, set_line(a, 40, k)));
+        fork_op(d, OP_LOAD, set_line(a, 40, k), 4 + k);
       end
       foreach (reads[i]) while (!reads[i].caught) env.wait_cycles(1);
-      op(d, OP_LOAD, set_member(a, 40, cfg.sf_ways), 9);
+      op(d, OP_LOAD, set_line(a, 40, cfg.sf_ways), 9);
       env.wait_cycles(200);
 
       // the home alone fences B, then D's reads go on and the eviction snoops C and D
@@ -263,7 +229,9 @@
         foreach (invs[i]) if (invs[i].item != null) v = invs[i].la;
       end
       if (v < 0) begin
-        env.sb.fail("no eviction snooped C");
+        env.sb.fail("the eviction, created before the fence, did not snoop C within 4000 cycles of the fence");
+        foreach (invs[i]) env.links[env.link_index(a, c)].release_hold(invs[i]);
+        wait_ops(TICK * (hold_ticks() + 8), "eviction");
         return;
       end
 
@@ -296,6 +264,7 @@
     task automatic hold_evict_poison_once();
       acb_hold reads[$];
       longint fenced_at;
+      int stores_open;
       int sets[3];
       int a;
       int b;
@@ -311,8 +280,8 @@
       sets = '{44, 46, 48};
       foreach (sets[i]) begin
         for (int k = 0; k < cfg.sf_ways; k++) begin
-          op(b, OP_STORE, set_member(a, sets[i], k));
-          expect_state(b, set_member(a, sets[i], k), ST_M, "B stores");
+          op(b, OP_STORE, set_line(a, sets[i], k));
+          expect_state(b, set_line(a, sets[i], k), ST_M, "B stores");
         end
       end
 
@@ -328,30 +297,41 @@
       env.apb_write(a, REG_IRQ_ENABLE, 32'h3F);
 
       // D's read evicts one of B's lines of each set, and the home's stores snoop every one of them
-      fork_op(d, OP_LOAD, set_member(a, sets[0], cfg.sf_ways), 4);
+      fork_op(d, OP_LOAD, set_line(a, sets[0], cfg.sf_ways), 4);
       env.wait_cycles(300);
-      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_member(a, sets[0], k), 5 + k);
-      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_member(a, sets[1], k), 12 + k);
+      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_line(a, sets[0], k), 5 + k);
+      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_line(a, sets[1], k), 12 + k);
       env.wait_cycles(300);
-      fork_op(d, OP_LOAD, set_member(a, sets[1], cfg.sf_ways), 20);
+      fork_op(d, OP_LOAD, set_line(a, sets[1], cfg.sf_ways), 20);
 
       // C's reads own the third set's lines and wait at the HN, the eviction parks behind one of them,
       // and the stores' snoops are answered from the records as they stand
       for (int k = 0; k < cfg.sf_ways; k++) begin
-        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_member(a, sets[2], k), 1, 1));
-        fork_op(c, OP_LOAD, set_member(a, sets[2], k), 24 + k);
+        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_line(a, sets[2], k), 1, 1));
+        fork_op(c, OP_LOAD, set_line(a, sets[2], k), 24 + k);
       end
       foreach (reads[i]) while (!reads[i].caught) env.wait_cycles(1);
-      fork_op(d, OP_LOAD, set_member(a, sets[2], cfg.sf_ways), 21);
+      fork_op(d, OP_LOAD, set_line(a, sets[2], cfg.sf_ways), 21);
       env.wait_cycles(300);
-      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_member(a, sets[2], k), 28 + k);
-      while (fence_now - fenced_at < TICK * hold_ticks() + HOLD_SERVICE) env.wait_cycles(16);
+      stores_open = cfg.sf_ways;
+      for (int k = 0; k < cfg.sf_ways; k++) begin
+        fork
+          automatic int index = k;
+          begin
+            op(a, OP_STORE, set_line(a, sets[2], index), 28 + index);
+            stores_open--;
+          end
+        join_none
+      end
+
+      // the reads' HN waits stood still while the snoops were held and start afresh now
+      while (stores_open != 0 && fence_now - fenced_at < TICK * (hold_ticks() + 4)) env.wait_cycles(1);
       foreach (reads[i]) env.die[a].port.release_hold(reads[i]);
       wait_ops(TICK * 8, "stores of the fenced owner's lines");
       expect_counter(a, REG_POISONED + 4 * p, 3 * cfg.sf_ways, "POISONED after the stores");
       expect_counter(a, REG_ERROR_COUNT, 3 * cfg.sf_ways, "ERROR_COUNT after the stores");
       env.apb_write(a, REG_IRQ_ENABLE, 32'h7F);
-      foreach (sets[i]) for (int k = 0; k <= cfg.sf_ways; k++) op(c, OP_LOAD, set_member(a, sets[i], k));
+      foreach (sets[i]) for (int k = 0; k <= cfg.sf_ways; k++) op(c, OP_LOAD, set_line(a, sets[i], k));
       expect_counter(a, REG_POISONED + 4 * p, 3 * cfg.sf_ways, "POISONED after later reads");
     endtask
 

@@ -5,6 +5,7 @@
         "r5_5": r5_5();
         "ordered_accept": ordered_accept();
         "ordered_pool": ordered_pool();
+        "ordered_route_first": ordered_route_first();
         default: $fatal(1, "unknown test %s", name);
       endcase
       wait_sources(20000);
@@ -116,6 +117,86 @@
         wait_answer(slot, 3000, r, got);
       end
       env.die[socket].free_id(id);
+    endtask
+
+    // A stamp 40 or more ahead and a read homed at the own socket reach the admission checks of two
+    // lanes in one cycle. The ordered routing error is taken ahead of the other lane, so the log
+    // keeps it whichever lane it used.
+    task automatic ordered_route_first();
+      acb_ord_source from;
+      int s;
+      int src;
+      int same;
+      s = 0;
+      src = 5;
+      from = source(s, src);
+      same = 0;
+      for (int round = 0; round < 16; round++) begin
+        acb_slot slots[2];
+        acb_msg_t m[2];
+        acb_msg_t r;
+        longint la[2];
+        longint sent_at[2];
+        longint cycle;
+        int id[2];
+        int lane[2];
+        int seq;
+        bit got;
+        clear_errors(s);
+        seq = (40 + round) % ORD_STAMPS;
+        if (env.sb.ord.next_stamp.exists(env.sb.ord.key(s, src))) seq = (env.sb.ord.next_stamp[env.sb.ord.key(s, src)] + seq) % ORD_STAMPS;
+        la[0] = ord_line(peer(s, 0), s, src, round);
+        la[1] = line(s, 300 + round);
+        foreach (slots[k]) begin
+          slots[k] = new(OWNER_CD, la[k]);
+          id[k] = env.die[s].alloc_id(slots[k]);
+        end
+        m[0] = ordered_msg(s, from.agent, OP_WR_DEVICE, la[0], id[0], src, seq);
+        m[1] = new_msg(OP_RD_SHARED, id[1], la[1], 3);
+        m[1].src_socket = SOCKET_W'(s);
+        m[1].dst_socket = SOCKET_W'(s);
+
+        // queued together in either order, so the lanes they take vary
+        env.wait_cycles(1);
+        env.die[s].send(CH_REQ, m[round % 2]);
+        env.die[s].send(CH_REQ, m[1 - round % 2]);
+        sent_at = '{0, 0};
+        cycle = 0;
+        while ((sent_at[0] == 0 || sent_at[1] == 0) && cycle < 200) begin
+          @(posedge die_vif[s].clk);
+          cycle++;
+          for (int l = 0; l < n - 1; l++) begin
+            if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
+              for (int k = 0; k < 2; k++) begin
+                if (int'(die_vif[s].tx_msg[CH_REQ][l].txn) == id[k] && longint'(die_vif[s].tx_msg[CH_REQ][l].addr) == la[k]) begin
+                  sent_at[k] = cycle;
+                  lane[k] = l;
+                end
+              end
+            end
+          end
+        end
+        foreach (slots[k]) begin
+          wait_answer(slots[k], 300, r, got);
+          if (!got || r.opcode != OP_COMP || r.resp != RESP_ERR) begin
+            env.sb.fail($sformatf("round %0d: request %0d for %h not ended with an error COMP", round, k, la[k]));
+          end else begin
+            env.sb.error_resps++;
+          end
+          env.die[s].free_id(id[k]);
+        end
+        if (sent_at[0] == 0 || sent_at[0] != sent_at[1]) begin
+          $display("[test] round %0d: requests left in cycles %0d and %0d, not compared", round, sent_at[0], sent_at[1]);
+          continue;
+        end
+        same++;
+        expect_reg(s, REG_ERROR_INFO, 32'h8000_0000 | ERROR_ROUTE, $sformatf("round %0d: ERROR_INFO", round));
+        expect_log_fields(s, la[0], (32'(from.agent) << 16) | 32'(id[0]),
+                          $sformatf("round %0d, stamp on lane %0d, read on lane %0d", round, lane[0], lane[1]));
+        expect_reg(s, REG_ERROR_COUNT, 2, $sformatf("round %0d: ERROR_COUNT", round));
+      end
+      if (same < 8) env.sb.fail($sformatf("only %0d of 16 rounds sent both requests in one cycle", same));
+      clear_errors(s);
     endtask
 
     // Routing errors, stamps too far ahead, an HN error and a fenced home, each with the
