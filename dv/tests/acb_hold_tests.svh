@@ -179,16 +179,14 @@
       expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, c)), "home");
     endtask
 
-    // The eviction of a line parks behind D's read and arrives before B's fence, so it is not held and
-    // snoops C and D only. The HN's snoop of the line arrives after the fence, reads a record that
-    // still lists B and is held, while the eviction's writeback waits at the HN behind that snoop.
+    // B is fenced, D's read evicts a record listing B and C, and the eviction is held for B. C is
+    // fenced late in that hold and the home's stores follow, so their on-die snoops are held for C.
+    // B's hold ends first: the eviction sends its writeback to the HN, which orders it behind the
+    // snoop of its line, and its HN wait stands still until C's hold ends.
     task automatic hold_evict_hn_wait();
-      acb_hold reads[$];
-      acb_link_hold invs[$];
-      acb_hold snoop;
-      longint v;
       longint fenced_at;
-      bit seen;
+      longint second_at;
+      longint written_at;
       int a;
       int b;
       int c;
@@ -205,57 +203,45 @@
         op(c, OP_LOAD, set_line(a, 40, k));
       end
 
-      // D's reads own the set's lines and wait at the HN, and its read of a fifth line evicts one of them
-      for (int k = 0; k < cfg.sf_ways; k++) begin
-        reads.push_back(env.die[a].port.hold(CH_REQ, OP_RD_SHARED, set_line(a, 40, k), 1, 1));
-        invs.push_back(env.links[env.link_index(a, c)].hold(OP_SNP_INV, set_line(a, 40, k)));
-        fork_op(d, OP_LOAD, set_line(a, 40, k), 4 + k);
-      end
-      foreach (reads[i]) while (!reads[i].caught) env.wait_cycles(1);
-      op(d, OP_LOAD, set_line(a, 40, cfg.sf_ways), 9);
-      env.wait_cycles(200);
-
-      // the home alone fences B, then D's reads go on and the eviction snoops C and D
+      // the home alone fences B, then C
       env.sb.broken[b] = 1;
       env.mark_held(b, a, 1);
       env.sb.cut_pair(a, b);
       env.apb_write(a, REG_FENCE, 1 << index_of(a, b));
       fenced_at = fence_now;
+      fork_op(d, OP_LOAD, set_line(a, 40, cfg.sf_ways), 4);
+      while (fence_now - fenced_at < TICK * (hold_ticks() - 5)) env.wait_cycles(16);
+      env.sb.broken[c] = 1;
+      env.mark_held(c, a, 1);
+      env.sb.cut_pair(a, c);
+      env.apb_write(a, REG_FENCE, 1 << index_of(a, c));
+      second_at = fence_now;
       clear_log(a);
-      foreach (reads[i]) env.die[a].port.release_hold(reads[i]);
-      v = -1;
-      for (int t = 0; t < 4000 && v < 0; t++) begin
-        env.wait_cycles(1);
-        foreach (invs[i]) if (invs[i].item != null) v = invs[i].la;
-      end
-      if (v < 0) begin
-        env.sb.fail("the eviction, created before the fence, did not snoop C within 4000 cycles of the fence");
-        foreach (invs[i]) env.links[env.link_index(a, c)].release_hold(invs[i]);
-        wait_ops(TICK * (hold_ticks() + 8), "eviction");
-        return;
-      end
+      env.wait_cycles(300);
+      for (int k = 0; k < cfg.sf_ways; k++) fork_op(a, OP_STORE, set_line(a, 40, k), 5 + k);
 
-      // the HN's snoop waits at the die until the eviction's writeback is at the HN
-      snoop = env.die[a].port.hold(CH_SNP, OP_SNP_UNIQUE, v, 1);
-      fork_op(a, OP_STORE, v, 5);
-      while (!snoop.caught) env.wait_cycles(1);
-      foreach (invs[i]) env.links[env.link_index(a, c)].release_hold(invs[i]);
-      seen = 0;
-      for (int t = 0; t < 4000 && !seen; t++) begin
-        @(posedge die_vif[a].clk);
-        for (int l = 0; l < n - 1; l++) begin
-          if (die_vif[a].rx_valid[CH_REQ][l] === 1'b1 && longint'(die_vif[a].rx_msg[CH_REQ][l].addr) == v &&
-              die_vif[a].rx_msg[CH_REQ][l].opcode inside {OP_WB_CLEAN, OP_WB_DIRTY}) seen = 1;
+      // the eviction's writeback reaches the HN
+      written_at = 0;
+      fork
+        while (written_at == 0) begin
+          @(posedge die_vif[a].clk);
+          for (int l = 0; l < n - 1; l++) begin
+            if (die_vif[a].rx_valid[CH_REQ][l] === 1'b1 && die_vif[a].rx_msg[CH_REQ][l].opcode inside {OP_WB_CLEAN, OP_WB_DIRTY}) begin
+              written_at = fence_now;
+            end
+          end
         end
+      join_none
+      wait_ops(TICK * (2 * hold_ticks() + 8), "eviction and stores");
+      check_hold(fence_now - second_at, "stores of lines B and C held, one behind the eviction");
+      $display("[test] eviction's writeback at the HN %0d cycles after the first fence, stores done %0d cycles later",
+               written_at - fenced_at, fence_now - written_at);
+      if (written_at == 0 || fence_now - written_at < TICK * limit_h) begin
+        env.sb.fail("the eviction's writeback did not wait at the HN behind a held snoop for the HN limit");
       end
-      if (!seen) env.sb.fail("the eviction sent no writeback to the HN");
-      env.wait_cycles(100);
-      env.die[a].port.release_hold(snoop);
-      wait_ops(TICK * (hold_ticks() + 8), "eviction and snoop");
-      check_hold(fence_now - fenced_at, "store behind the eviction");
-      expect_counter(a, REG_ERROR_COUNT, 0, "ERROR_COUNT of the home after the held snoop");
-      expect_reg(a, REG_ERROR_INFO, 0, "ERROR_INFO of the home after the held snoop");
-      op(c, OP_LOAD, v);
+      expect_counter(a, REG_ERROR_COUNT, 0, "ERROR_COUNT of the home after the held snoops");
+      expect_reg(a, REG_ERROR_INFO, 0, "ERROR_INFO of the home after the held snoops");
+      for (int k = 0; k <= cfg.sf_ways; k++) op(d, OP_LOAD, set_line(a, 40, k));
     endtask
 
     // On-die snoops meet the eviction of a line whose fenced owner is lost: after the eviction has
