@@ -24,6 +24,7 @@
       op(socket, kind, la, agent);
       took = int'(fence_now - start);
       if (took > op_worst) op_worst = took;
+      if (took > 1000) $display("[test] s%0d %s of %h took %0d cycles", socket, kind == OP_STORE ? "store" : "load", la, took);
     endtask
 
     // a request of the victim for the offender's line, kept on the link once the bridge has sent it
