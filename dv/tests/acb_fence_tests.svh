@@ -863,6 +863,7 @@
           m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
           flit.hdr.hdr_valid[0] = 1'b1;
           flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 0);
         end
         "wr_go_read": begin
           open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, line(offender, 92), request_hold);
@@ -872,6 +873,7 @@
           m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
           flit.hdr.hdr_valid[0] = 1'b1;
           flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 0);
         end
         "beat_repeat": begin
           acb_beat_t b;
@@ -894,9 +896,7 @@
           flit.hdr.tag = b.tag;
           flit.body = b.data;
 
-          // the grant and its first beat are legal, so the offender's credits for them are spent
-          env.links[env.link_index(offender, victim)].credits[VC_RSP] -= 1;
-          env.links[env.link_index(offender, victim)].credits[VC_DAT] -= 2;
+          spend_injected(victim, offender, 1, 2);
           env.links[env.link_index(offender, victim)].inject.push_back(first);
         end
         default: $fatal(1, "unknown protocol error kind %s", kind);

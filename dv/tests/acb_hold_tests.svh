@@ -40,6 +40,13 @@
       if (request_hold.item == null) $fatal(1, "%s of %h never reached the link", opcode.name(), la);
     endtask
 
+    // Injected responses and beats pass the unpacker's credit check, and a bridge that takes one
+    // returns its credit, so the offender's count is spent for them.
+    function void spend_injected(int victim, int offender, int responses, int beats);
+      env.links[env.link_index(offender, victim)].credits[VC_RSP] -= responses;
+      env.links[env.link_index(offender, victim)].credits[VC_DAT] -= beats;
+    endfunction
+
     // peer reads and HN snoops of fresh lines of one slice, each timed
     task automatic slice_traffic(int home, int slice, int base, output int worst);
       longint snooped[4];
