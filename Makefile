@@ -15,7 +15,7 @@ RTL_F := rtl/acb_top.f
 SLANG_WAIVERS := -Wno-useless-cast
 MODELS_F := rtl/models.f
 
-.PHONY: all lint test elab model synth equiv clean
+.PHONY: all lint test elab model synth equiv formal clean
 
 all: lint test elab
 
@@ -32,6 +32,12 @@ lint-%:
 # proof of the equivalent mutant M56, run outside the tree
 equiv:
 	dv/mutants/equiv/m56.sh
+
+# SymbiYosys proofs at small sizes, three at a time
+formal:
+	$(MAKE) --no-print-directory -j3 -k $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
+
+include formal/formal.mk
 
 include tools/flow.mk
 include tools/synth.mk

@@ -59,6 +59,30 @@ module acb_rr_arb #(
   `ACB_ASSERT(grant_onehot, $onehot0(grant_o))
   `ACB_ASSERT(grant_requested, (grant_o & ~req_i) == '0)
   `ACB_ASSERT(grant_when_request, (req_i != '0) |-> (grant_o != '0))
+
+  // a requester that keeps asking sees at most N - 1 grants to others
+  localparam int unsigned WAIT_BOUND = N - 1;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
+
+  logic [N-1:0][WAIT_W-1:0] waits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waits_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < N; entry++) begin
+        if (!req_i[entry] || (advance_i && grant_o[entry])) begin
+          waits_q[entry] <= '0;
+        end else if (advance_i && (waits_q[entry] <= WAIT_W'(WAIT_BOUND))) begin
+          waits_q[entry] <= waits_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_wait_check
+    `ACB_ASSERT(wait_bounded, waits_q[entry] <= WAIT_W'(WAIT_BOUND))
+  end
 `endif
 
 endmodule

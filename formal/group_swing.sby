@@ -1,0 +1,18 @@
+[options]
+mode prove
+timeout 240
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I common group_pick.sv acb_group_pick.sv acb_rr_pick.sv acb_rr_arb.sv acb_find_first.sv --top fv_group_pick -G N=2 -G PASS_LIMIT=1 -G STABLE=0
+prep -top fv_group_pick
+
+[files]
+group_pick.sv
+../rtl/common/acb_group_pick.sv
+../rtl/common/acb_rr_pick.sv
+../rtl/common/acb_rr_arb.sv
+../rtl/common/acb_find_first.sv
+common/acb_assert.svh ../rtl/common/acb_assert.svh
