@@ -1,4 +1,4 @@
-FORMAL_PROOFS := rr_arb wrr_arb rr_pick group_pick
+FORMAL_PROOFS := rr_arb wrr_arb rr_pick group_pick credit
 # proofs that fail on a known issue, reported without failing the target
 FORMAL_KNOWN := group_swing
 
