@@ -66,6 +66,38 @@ module acb_icb_home
                     && (check_src_i[k] == check_src_i[j])))
     end
   end
+
+  // issues counted per home and source, apart from the expected numbers
+  logic [NP-1:0][SOURCES-1:0][ORD_SEQ_W-1:0] issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < PORTS; k++) begin
+        for (int unsigned p = 0; p < NP; p++) begin
+          if (issue_i[k] && (32'(check_peer_i[k]) == p)) begin
+            issued_q[p][check_src_i[k]] <= issued_q[p][check_src_i[k]] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < PORTS; k++) begin : g_order_checks
+    logic [ORD_SEQ_W-1:0] issued;
+
+    always_comb begin
+      issued = '0;
+      for (int unsigned p = 0; p < NP; p++) begin
+        if (32'(check_peer_i[k]) == p) begin
+          issued = issued_q[p][check_src_i[k]];
+        end
+      end
+    end
+
+    `ACB_ASSERT(turn_in_number_order, check_turn_o[k] |-> (check_seq_i[k] == issued))
+  end
 `endif
 
 endmodule
