@@ -1,4 +1,4 @@
-FORMAL_PROOFS := rr_arb wrr_arb rr_pick group_pick credit seq icb_home
+FORMAL_PROOFS := rr_arb wrr_arb rr_pick group_pick credit seq icb_home icb
 # proofs that fail on a known issue, reported without failing the target
 FORMAL_KNOWN := group_swing
 
