@@ -6,10 +6,10 @@ FORMAL_OUT = $(abspath $(BUILD))/formal
 
 # sby takes the paths of its file lists from the folder it runs in
 formal-%:
-	@rm -rf $(FORMAL_OUT)/$*_* $(FORMAL_OUT)/$*.log
-	@mkdir -p $(FORMAL_OUT)
+	@rm -rf $(FORMAL_OUT)/$* $(FORMAL_OUT)/$*.log
+	@mkdir -p $(FORMAL_OUT)/$*
 	@start=$$(date +%s); \
-	cd formal && sby -j 1 -f $*.sby --prefix $(FORMAL_OUT)/$* > $(FORMAL_OUT)/$*.log 2>&1; \
+	cd formal && sby -j 1 -f $*.sby --prefix $(FORMAL_OUT)/$*/$* > $(FORMAL_OUT)/$*.log 2>&1; \
 	code=$$?; \
 	grep -h -E "summary: engine.*returned|DONE|failed assertion" $(FORMAL_OUT)/$*.log | sed 's/.*formal\///; s/\]//'; \
 	echo "$*: exit $$code in $$(( $$(date +%s) - start )) s"; \
