@@ -629,6 +629,67 @@ victim buffer full, allocation retried                 sf
 data flit carrying two header messages                 dr11, throughput
 ====================================================== ======================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys proofs of the properties that random
+simulation reaches least often. Each harness in ``formal/`` resets the block in
+the first cycle, drives its inputs freely within the block's own input rules,
+and checks the property with immediate assertions. A full proof covers every
+reachable state, either by property-directed reachability (PDR) or by
+k-induction at the depth given. A proof that fails, ends undecided or runs past
+its time limit of 240 s fails the target, and ``make formal-NAME`` runs one
+proof. Each property is also a concurrent assertion in its block, so the unit
+and top-level tests check it at the shipped sizes.
+
+================== ======================================== ============ ============================ =====================
+Module             Property                                 Kind         Sizes                        Target
+================== ======================================== ============ ============================ =====================
+``acb_rr_arb``     a requester that keeps asking sees at    full, PDR    N = 2, 3, 4                  ``formal-rr_arb``
+                   most N - 1 grants to others
+``acb_wrr_arb``    a requester that keeps asking sees at    full, PDR    (N, W) = (2, 2), (3, 2),     ``formal-wrr_arb``
+                   most (N - 1) x (2^W - 1) grants to                    (4, 1), (2, 4)
+                   others
+``acb_rr_pick``    an entry that keeps wanting sees at most full, PDR    (N, group) = (3, 4), (4, 2), ``formal-rr_pick``
+                   (G + 1) x S takes of others                           (5, 2), (6, 2)
+``acb_group_pick`` an entry that keeps wanting and stays in full, PDR    (N, P) = (2, 1), (3, 2),     ``formal-group_pick``
+                   its group sees at most ((G + 1) x S + 1)              (4, 2)
+                   x (P + 1) takes of others
+``acb_credit_*``   credits at the sender, messages and      full, PDR    (INIT, RET_W, FREE_W, delay) ``formal-credit``
+                   returns in flight, messages in the                    = (4, 1, 1, 1),
+                   receiver's buffer and credits owed add                (4, 1, 1, 3), (5, 2, 2, 3),
+                   up to INIT                                            (6, 3, 2, 2)
+``acb_seq``        one owner per line, a wake goes to the   k-induction, (entries, ports, limit) =    ``formal-seq``
+                   oldest parked entry, no line is left     depth 3      (3, 1, none), (4, 1, none),
+                   with parked entries and no owner, at                  (4, 2, 2), (5, 2, 3)
+                   most ``limit`` rounds
+``acb_icb_home``   a home and source issue their writes in  k-induction, 2 and 3 sockets              ``formal-icb_home``
+                   number order                             depth 2
+``acb_icb``        a source's writes and fences are         bounded,     2 sockets, 4 slots, sources  ``formal-icb``
+                   completed in stamp order                 depth 9      0 and 1
+================== ======================================== ============ ============================ =====================
+
+G is the number of groups and S the group size of a picker, P the pass limit
+and W the weight width. In the credit harness both channels deliver after one
+cycle up to the given delay, and a return never carries more than RET_W bits
+allow. The sequencer harness keeps every transaction's arrival order and
+checks the sequencer's results and wakes against it. Its round check limits
+the transactions of one line that are present at once to ``limit``, which is
+NUM_SOCKETS at the home (one request per peer and one eviction, as the
+interface specification gives under "Line order and rounds"), so the bound is
+two rounds at two sockets and three at three. The k-induction proofs carry
+helper assertions that tie the reference state to the block's registers.
+
+The grouped picker's bound fails when an entry changes group while it waits.
+With two entries of one peer whose floor state changes every second cycle, one
+entry is taken every second cycle and the other never (``group_swing``, run by
+``make formal`` as a known issue).
+
+The commit buffer keeps 64 sources with a window of 32 records each, which is
+too large for a full proof in the time limit. Its bounded proof drives two
+sources and reaches the second completion of a source within five cycles.
+The snoop filter's single place per record is checked in simulation only.
+
 Equivalent mutants
 ------------------
 
