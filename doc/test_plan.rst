@@ -687,7 +687,8 @@ entry is taken every second cycle and the other never (``group_swing``, run by
 
 The commit buffer keeps 64 sources with a window of 32 records each, which is
 too large for a full proof in the time limit. Its bounded proof drives two
-sources and reaches the second completion of a source within five cycles.
+sources, and a cover task of the same run shows that the depth reaches the
+second completion of a source (at the fifth cycle).
 The snoop filter's single place per record is checked in simulation only.
 
 Equivalent mutants

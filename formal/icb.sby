@@ -1,10 +1,16 @@
+[tasks]
+order
+reach
+
 [options]
-mode bmc
+order: mode bmc
+reach: mode cover
 depth 9
 timeout 240
 
 [engines]
-abc bmc3
+order: abc bmc3
+reach: smtbmc bitwuzla
 
 [script]
 read_slang -I common acb_pkg.sv icb.sv acb_icb.sv acb_qos.sv acb_fifo.sv acb_rr_arb.sv acb_find_first.sv --top fv_icb -G NUM_SOCKETS=2 -G DEPTH=4

@@ -140,6 +140,9 @@ module fv_icb
 
       // completions of a source leave in stamp order
       assert (!(rel_valid && (rel_msg.ord_src == watch_src_i)) || (rel_msg.ord_seq == released_q));
+
+      // the depth reaches a source's second completion
+      cover (rel_valid && (rel_msg.ord_src == watch_src_i) && (released_q == ORD_SEQ_W'(1)));
     end
   end
 
