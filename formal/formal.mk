@@ -1,6 +1,6 @@
-FORMAL_PROOFS := rr_arb wrr_arb rr_pick group_pick credit seq icb_home icb
+FORMAL_PROOFS := icb sf icb_home seq credit group_pick rr_pick wrr_arb rr_arb
 # proofs that fail on a known issue, reported without failing the target
-FORMAL_KNOWN := group_swing
+FORMAL_KNOWN := group_swing sf_sweep
 
 FORMAL_OUT = $(abspath $(BUILD))/formal
 

@@ -7,6 +7,7 @@ order: mode bmc
 reach: mode cover
 depth 9
 timeout 240
+reach: vcd off
 
 [engines]
 order: abc bmc3

@@ -1,0 +1,193 @@
+module fv_sf
+  import acb_pkg::*;
+#(
+    parameter int unsigned SF_ENTRIES = 64,
+    parameter int unsigned SF_WAYS = 4,
+    parameter int unsigned VB_DEPTH = 2,
+    // lines used, all in one bank and set
+    parameter int unsigned LINES = 6,
+    // 1: requests may come during the sweep after reset
+    parameter bit EARLY = 0,
+    localparam int unsigned PORTS = 2,
+    localparam int unsigned LINE_W = $clog2(LINES)
+) (
+    input logic                                clk_i,
+    input logic        [PORTS-1:0]             req_valid_i,
+    input acb_sf_op_e  [PORTS-1:0]             req_op_i,
+    input logic        [PORTS-1:0][LINE_W-1:0] req_line_i,
+    input acb_sf_rec_t [PORTS-1:0]             req_rec_i
+);
+
+  localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
+  localparam int unsigned LOW_W = 1 + $clog2(SF_BANKS_PER_SLICE) + $clog2(SETS);
+
+  logic reset_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) reset_q <= 1'b0;
+  assign rst_ni = !reset_q;
+
+  // line i: tag bit 0 from i[0], upper tag bits from the rest, bank and set 0
+  function automatic logic [LINE_ADDR_W-1:0] line_addr(input logic [LINE_W-1:0] line);
+    return (LINE_ADDR_W'(line >> 1) << LOW_W) | LINE_ADDR_W'(line[0]);
+  endfunction
+
+  logic        [PORTS-1:0]                  ready;
+  logic        [PORTS-1:0][LINE_ADDR_W-1:0] req_addr;
+  logic        [PORTS-1:0][    SF_ID_W-1:0] req_id;
+  logic        [PORTS-1:0]                  rsp_valid;
+  logic        [PORTS-1:0][    SF_ID_W-1:0] rsp_id;
+  logic        [PORTS-1:0]                  rsp_hit;
+  logic        [PORTS-1:0]                  rsp_retry;
+  logic                                     evict_valid;
+  logic        [LINE_ADDR_W-1:0]            evict_addr;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      req_addr[port] = line_addr(req_line_i[port]);
+      req_id[port]   = SF_ID_W'(req_line_i[port]);
+    end
+  end
+
+  acb_sf #(
+      .NUM_SOCKETS(2),
+      .SF_ENTRIES (SF_ENTRIES),
+      .SF_WAYS    (SF_WAYS),
+      .VB_DEPTH   (VB_DEPTH),
+      .PORTS      (PORTS)
+  ) u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sweep_done_o    (),
+      .req_valid_i     (req_valid_i),
+      .req_ready_o     (ready),
+      .req_op_i        (req_op_i),
+      .req_addr_i      (req_addr),
+      .req_rec_i       (req_rec_i),
+      .req_id_i        (req_id),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_id_o        (rsp_id),
+      .rsp_hit_o       (rsp_hit),
+      .rsp_retry_o     (rsp_retry),
+      .rsp_rec_o       (),
+      .evict_valid_o   (evict_valid),
+      .evict_addr_o    (evict_addr),
+      .evict_rec_o     (),
+      .evict_vb_index_o(),
+      .vb_busy_o       ()
+  );
+
+  // reference: a line has a record from its allocation to its victim-buffer free
+  logic       [LINES-1:0]             recorded_q;
+  logic       [LINES-1:0]             buffered_q;
+  logic       [LINES-1:0]             busy_q;
+  logic       [LINES-1:0]             emptying_q;
+  acb_sf_op_e [LINES-1:0]             op_q;
+  logic       [PORTS-1:0]             accept;
+  logic       [PORTS-1:0]             waiting_q;
+  acb_sf_op_e [PORTS-1:0]             waiting_op_q;
+  logic       [PORTS-1:0][LINE_W-1:0] waiting_line_q;
+
+  assign accept = req_valid_i & ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      recorded_q <= '0;
+      buffered_q <= '0;
+      busy_q     <= '0;
+      waiting_q  <= '0;
+    end else begin
+      waiting_q      <= req_valid_i & ~ready;
+      waiting_op_q   <= req_op_i;
+      waiting_line_q <= req_line_i;
+      if (evict_valid) begin
+        for (int unsigned line = 0; line < LINES; line++) begin
+          if (evict_addr == line_addr(LINE_W'(line))) begin
+            buffered_q[line] <= 1'b1;
+          end
+        end
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (rsp_valid[port] && (32'(rsp_id[port]) < LINES)) begin
+          busy_q[rsp_id[port]] <= 1'b0;
+          if ((op_q[rsp_id[port]] == SF_OP_ALLOC) && !rsp_retry[port]) begin
+            recorded_q[rsp_id[port]] <= 1'b1;
+          end
+          // an update to an empty record drops it from its way, but a buffered one stays
+          if ((op_q[rsp_id[port]] == SF_OP_UPDATE) && emptying_q[rsp_id[port]]
+              && !buffered_q[rsp_id[port]]) begin
+            recorded_q[rsp_id[port]] <= 1'b0;
+          end
+          if (op_q[rsp_id[port]] == SF_OP_VB_FREE) begin
+            recorded_q[rsp_id[port]] <= 1'b0;
+            buffered_q[rsp_id[port]] <= 1'b0;
+          end
+        end
+      end
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (accept[port]) begin
+          busy_q[req_line_i[port]]     <= 1'b1;
+          op_q[req_line_i[port]]       <= req_op_i[port];
+          emptying_q[req_line_i[port]] <= (req_rec_i[port].present == '0)
+                                        && (req_rec_i[port].bridge_state == ST_I);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (req_valid_i[port]) begin
+          assume (32'(req_line_i[port]) < LINES);
+          assume (!busy_q[req_line_i[port]]);
+          assume ((req_op_i[port] != SF_OP_ALLOC)
+                  || ((port == 0) && !recorded_q[req_line_i[port]]));
+          assume ((req_op_i[port] != SF_OP_UPDATE) || recorded_q[req_line_i[port]]);
+          assume ((req_op_i[port] != SF_OP_VB_FREE) || buffered_q[req_line_i[port]]);
+        end
+        if (waiting_q[port]) begin
+          assume (req_valid_i[port] && (req_op_i[port] == waiting_op_q[port])
+                  && (req_line_i[port] == waiting_line_q[port]));
+        end
+      end
+      assume (!(req_valid_i[0] && req_valid_i[1] && (req_line_i[0] == req_line_i[1])));
+      assume (EARLY || u_dut.sweep_done_q || (req_valid_i == '0));
+
+      // a record sits in exactly one place: a lookup finds it once, and only while it exists
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (rsp_valid[port] && (op_q[rsp_id[port]] == SF_OP_LOOKUP)) begin
+          assert (rsp_hit[port] == recorded_q[rsp_id[port]]);
+        end
+      end
+      if (u_dut.s2_valid_q[0]) begin
+        assert (u_dut.gen_port[0].s2_way_hit == '0 || u_dut.gen_port[0].s2_vb_hit == '0);
+        assert ((u_dut.gen_port[0].s2_way_hit & (u_dut.gen_port[0].s2_way_hit - 1'b1)) == '0);
+        assert ((u_dut.gen_port[0].s2_vb_hit & (u_dut.gen_port[0].s2_vb_hit - 1'b1)) == '0);
+      end
+      if (u_dut.s2_valid_q[1]) begin
+        assert (u_dut.gen_port[1].s2_way_hit == '0 || u_dut.gen_port[1].s2_vb_hit == '0);
+        assert ((u_dut.gen_port[1].s2_way_hit & (u_dut.gen_port[1].s2_way_hit - 1'b1)) == '0);
+        assert ((u_dut.gen_port[1].s2_vb_hit & (u_dut.gen_port[1].s2_vb_hit - 1'b1)) == '0);
+      end
+    end
+  end
+
+  // the depth reaches a lookup that finds an evicted record
+  logic evicted_found_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evicted_found_q <= 1'b0;
+    end else if (rsp_valid[1] && rsp_hit[1] && buffered_q[rsp_id[1]]) begin
+      evicted_found_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (evicted_found_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 14
+timeout 240
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I common acb_pkg.sv sf.sv acb_sf.sv acb_sf_bank.sv acb_ram_sp.sv acb_find_first.sv --top fv_sf -G EARLY=1
+prep -top fv_sf
+
+[files]
+sf.sv
+../rtl/acb_pkg.sv
+../rtl/acb_sf.sv
+../rtl/acb_sf_bank.sv
+../rtl/common/acb_ram_sp.sv
+../rtl/common/acb_find_first.sv
+common/acb_assert.svh ../rtl/common/acb_assert.svh
