@@ -667,6 +667,9 @@ Module             Property                                 Kind         Sizes  
                    number order                             depth 2
 ``acb_icb``        a source's writes and fences are         bounded,     2 sockets, 4 slots, sources  ``formal-icb``
                    completed in stamp order                 depth 9      0 and 1
+``acb_sf``         a line's record is found in exactly one  bounded,     2 sockets, 64 entries, 4     ``formal-sf``
+                   place, a way or the victim buffer, from  depth 14     ways, 2 buffer records, 6
+                   its allocation to its buffer free                     lines in one set
 ================== ======================================== ============ ============================ =====================
 
 G is the number of groups and S the group size of a picker, P the pass limit
@@ -688,8 +691,14 @@ entry is taken every second cycle and the other never (``group_swing``, run by
 The commit buffer keeps 64 sources with a window of 32 records each, which is
 too large for a full proof in the time limit. Its bounded proof drives two
 sources, and a cover task of the same run shows that the depth reaches the
-second completion of a source (at the fifth cycle).
-The snoop filter's single place per record is checked in simulation only.
+second completion of a source (at the fifth cycle). The snoop filter's harness
+keeps one operation per line in flight, sends allocations on port 0 only, and
+frees only buffered records. Its cover task reaches a lookup that finds an
+evicted record in the victim buffer at the fourteenth cycle. The proof holds
+requests back until the sweep after reset is done. Requests presented during
+the sweep fail it (``sf_sweep``, a known issue): when both ports wait from the
+first cycle, neither is marked older, both are accepted to one bank in the
+cycle the sweep ends, and the allocation's write to the bank is lost.
 
 Equivalent mutants
 ------------------
