@@ -639,8 +639,11 @@ and checks the property with immediate assertions. A full proof covers every
 reachable state, either by property-directed reachability (PDR) or by
 k-induction at the depth given. A proof that fails, ends undecided or runs past
 its time limit of 240 s fails the target, and ``make formal-NAME`` runs one
-proof. Each property is also a concurrent assertion in its block, so the unit
-and top-level tests check it at the shipped sizes.
+proof. A property of one block is also a concurrent assertion in that block,
+so the unit and top-level tests check it at the shipped sizes. Credit
+conservation, which spans a sender and a receiver, and the snoop filter's
+record of each line are checked in simulation by the models of the common and
+snoop-filter benches.
 
 ================== ======================================== ============ ============================ =====================
 Module             Property                                 Kind         Sizes                        Target
