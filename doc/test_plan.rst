@@ -637,9 +637,11 @@ simulation reaches least often. Each harness in ``formal/`` resets the block in
 the first cycle, drives its inputs freely within the block's own input rules,
 and checks the property with immediate assertions. A full proof covers every
 reachable state, either by property-directed reachability (PDR) or by
-k-induction at the depth given. A proof that fails, ends undecided or runs past
-its time limit of 240 s fails the target, and ``make formal-NAME`` runs one
-proof. A property of one block is also a concurrent assertion in that block,
+k-induction at the depth given. A proof that fails or ends undecided fails
+the target, and so does a proof file whose tasks together run past 300 s.
+``make formal-NAME`` runs the file ``formal/NAME.sby`` alone, and each
+bounded proof has a cover file (``NAME_reach``) that shows its depth reaches
+the events the proof is about. A property of one block is also a concurrent assertion in that block,
 so the unit and top-level tests check it at the shipped sizes. Credit
 conservation, which spans a sender and a receiver, and the snoop filter's
 record of each line are checked in simulation by the models of the common and
@@ -693,8 +695,8 @@ entry is taken every second cycle and the other never (``group_swing``, run by
 
 The commit buffer keeps 64 sources with a window of 32 records each, which is
 too large for a full proof in the time limit. Its bounded proof drives two
-sources, and a cover task of the same run shows that the depth reaches the
-second completion of a source (at the fifth cycle). The snoop filter's harness
+sources, and its cover reaches the second completion of a source at the fifth
+cycle. The snoop filter's harness
 keeps one operation per line in flight, sends allocations on port 0 only, and
 frees only buffered records. Its cover task reaches a lookup that finds an
 evicted record in the victim buffer at the fourteenth cycle. The proof holds

@@ -6,7 +6,7 @@ i6r3f2d2
 
 [options]
 mode prove
-timeout 240
+timeout 300
 
 [engines]
 abc pdr

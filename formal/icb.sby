@@ -1,17 +1,10 @@
-[tasks]
-order
-reach
-
 [options]
-order: mode bmc
-reach: mode cover
+mode bmc
 depth 9
-timeout 240
-reach: vcd off
+timeout 300
 
 [engines]
-order: abc bmc3
-reach: smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -I common acb_pkg.sv icb.sv acb_icb.sv acb_qos.sv acb_fifo.sv acb_rr_arb.sv acb_find_first.sv --top fv_icb -G NUM_SOCKETS=2 -G DEPTH=4

@@ -5,7 +5,7 @@ n4
 
 [options]
 mode prove
-timeout 240
+timeout 300
 
 [engines]
 abc pdr

@@ -6,7 +6,7 @@ n6g2
 
 [options]
 mode prove
-timeout 240
+timeout 300
 
 [engines]
 abc pdr

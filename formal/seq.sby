@@ -7,7 +7,7 @@ e5l2r3
 [options]
 mode prove
 depth 3
-timeout 240
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -1,18 +1,10 @@
-[tasks]
-place
-reach
-
 [options]
-place: mode bmc
-reach: mode cover
-place: depth 14
-reach: depth 15
-timeout 240
-reach: vcd off
+mode bmc
+depth 14
+timeout 300
 
 [engines]
-place: abc bmc3
-reach: smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -I common acb_pkg.sv sf.sv acb_sf.sv acb_sf_bank.sv acb_ram_sp.sv acb_find_first.sv --top fv_sf

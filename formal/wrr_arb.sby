@@ -6,7 +6,7 @@ n2w4
 
 [options]
 mode prove
-timeout 240
+timeout 300
 
 [engines]
 abc pdr

@@ -1,0 +1,21 @@
+[options]
+mode cover
+depth 15
+timeout 300
+vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I common acb_pkg.sv sf.sv acb_sf.sv acb_sf_bank.sv acb_ram_sp.sv acb_find_first.sv --top fv_sf
+prep -top fv_sf
+
+[files]
+sf.sv
+../rtl/acb_pkg.sv
+../rtl/acb_sf.sv
+../rtl/acb_sf_bank.sv
+../rtl/common/acb_ram_sp.sv
+../rtl/common/acb_find_first.sv
+common/acb_assert.svh ../rtl/common/acb_assert.svh
