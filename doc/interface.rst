@@ -914,7 +914,8 @@ take turns by weighted round robin, in which peer p may issue up to w_p
 requests in a row while the others of its group wait. A request of a peer above
 its floor is passed by at most 8 requests of the first group in a row. The
 home entries of a slice take turns at the snoop filter in the same two groups
-with the same limit. A flooding peer therefore fills the shared pool with its
+with the same limit, and an entry stays in the group it had when it began to
+wait for the filter. A flooding peer therefore fills the shared pool with its
 own requests, but the reads of a peer that stays within its floor do not wait
 behind them. The link
 buffers need no partition, because each link carries one peer's traffic and a

@@ -704,8 +704,10 @@ An entry that keeps wanting is taken before its scheduler has taken
 single-stage arbiter of N entries. The weighted arbiter of N requesters with
 W-bit weights grants others at most (N - 1) x (2^W - 1) times while a requester
 keeps asking. The two-group picker with a pass limit P takes at most
-(B + 1) x (P + 1) others, where B is the bound of one group, provided the entry
-stays in its group while it waits. An assertion checks these bounds for every
+(B + 1) x (P + 1) others, where B is the bound of one group. An entry keeps
+the group it had when it began to wait, because each group's picker keeps its
+own pointer and an entry that moved between them could be passed in both. An
+assertion checks these bounds for every
 entry of every scheduler.
 
 Requests to the HN are picked round robin within each peer and then by

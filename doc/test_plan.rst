@@ -694,10 +694,10 @@ interface specification gives under "Line order and rounds"), so the bound is
 two rounds at two sockets and three at three. The k-induction proofs carry
 helper assertions that tie the reference state to the block's registers.
 
-The grouped picker's bound fails when an entry changes group while it waits.
-With two entries of one peer whose floor state changes every second cycle, one
-entry is taken every second cycle and the other never (``group_swing``, run by
-``make formal`` as a known issue).
+The grouped picker's bound is also proved with a floor state that changes
+every second cycle (``group_swing``). Before an entry kept its group while it
+waited, one of two such entries was taken every second cycle and the other
+never.
 
 The commit buffer keeps 64 sources with a window of 32 records each, which is
 too large for a full proof in the time limit. Its bounded proof drives two

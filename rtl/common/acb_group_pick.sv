@@ -21,6 +21,9 @@ module acb_group_pick #(
 
   localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
 
+  logic [      N-1:0] waiting_q;
+  logic [      N-1:0] group_q;
+  logic [      N-1:0] first;
   logic               first_valid;
   logic [INDEX_W-1:0] first_index;
   logic [      N-1:0] first_onehot;
@@ -30,12 +33,26 @@ module acb_group_pick #(
   logic               second_turn;
   logic [ PASS_W-1:0] passed_q;
 
+  // An entry keeps the group it had when it began to wait. Each group's picker keeps its own
+  // pointer, so an entry whose group moved while it waited could be passed in both pickers.
+  assign first = (waiting_q & group_q) | (~waiting_q & first_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      group_q   <= '0;
+    end else begin
+      waiting_q <= want_i & ~(take_i ? onehot_o : '0);
+      group_q   <= first;
+    end
+  end
+
   acb_rr_pick #(
       .N(N)
   ) u_first (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .want_i  (want_i & first_i),
+      .want_i  (want_i & first),
       .take_i  (take_i && !second_turn),
       .valid_o (first_valid),
       .index_o (first_index),
@@ -47,7 +64,7 @@ module acb_group_pick #(
   ) u_second (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .want_i  (want_i & ~first_i),
+      .want_i  (want_i & ~first),
       .take_i  (take_i && second_turn),
       .valid_o (second_valid),
       .index_o (second_index),
