@@ -63,10 +63,18 @@ There is one clock (``clk_i``, 533 MHz) and one active-low asynchronous reset.
 Inputs are sampled and outputs change at the rising edge of
 ``clk_i``. Lane and link arrays are indexed by peer index p.
 
-On-die channels carry one transfer per cycle when valid is high. They have no
-ready. A sender may assert valid only while it holds a credit for that lane and
-channel, and each transfer uses one credit. The receiver returns one credit
-per cycle at most, as a one-cycle pulse on the credit wire.
+On-die channels have no ready. A request, snoop or data channel carries one
+transfer per cycle on each lane, when its valid is high. A response channel has
+``DIE_RSP_SLOTS`` (2) slots on each lane, each with its own valid and message
+(``die_rsp_valid_i[p][i]`` is slot i of lane p), so it carries up to two
+messages per lane and cycle. Any combination of the two
+slots may be valid, and the message in slot 0 is ordered before the one in
+slot 1 of the same cycle. Every message or beat uses one credit of its lane and
+channel, and a sender never sends more in a cycle than the credits it holds.
+The receiver of a request, snoop or data channel returns at most one credit per
+cycle, as a one-cycle pulse. The receiver of a response channel returns 0 to 2
+credits per cycle as a count on the lane's ``DIE_RSP_CREDIT_W`` (2) bit credit
+port, and never the value 3.
 
 =========================== ============================= ====== ============================================= ==================================================
 Port                        Width                         Dir    Meaning                                       Timing
@@ -80,9 +88,9 @@ Port                        Width                         Dir    Meaning        
 ``die_snp_valid_i``         NP                            in     snoop from an HN                              as request
 ``die_snp_msg_i``           NP x ``acb_msg_t``            in     the snoop                                     with valid
 ``die_snp_credit_o``        NP                            out    snoop credit returned                         pulse, one credit
-``die_rsp_valid_i``         NP                            in     response from the die                         as request
-``die_rsp_msg_i``           NP x ``acb_msg_t``            in     the response                                  with valid
-``die_rsp_credit_o``        NP                            out    response credit returned                      pulse, one credit
+``die_rsp_valid_i``         NP x 2                        in     response from the die in slot i of lane p     each slot on its own, needs a credit
+``die_rsp_msg_i``           NP x 2 x ``acb_msg_t``        in     the response of each slot                     with its valid
+``die_rsp_credit_o``        NP x 2 bits                   out    response credits returned to the die          count of 0 to 2 credits
 ``die_dat_valid_i``         NP                            in     data beat from the die                        as request
 ``die_dat_beat_i``          NP x ``acb_beat_t``           in     the beat with its tag                         with valid
 ``die_dat_credit_o``        NP                            out    data credit returned                          pulse, one credit
@@ -92,9 +100,9 @@ Port                        Width                         Dir    Meaning        
 ``die_snp_valid_o``         NP                            out    snoop to the CD                               as request
 ``die_snp_msg_o``           NP x ``acb_msg_t``            out    the snoop                                     with valid
 ``die_snp_credit_i``        NP                            in     snoop credit from the die                     pulse, one credit
-``die_rsp_valid_o``         NP                            out    response to the die                           as request
-``die_rsp_msg_o``           NP x ``acb_msg_t``            out    the response                                  with valid
-``die_rsp_credit_i``        NP                            in     response credit from the die                  pulse, one credit
+``die_rsp_valid_o``         NP x 2                        out    response to the die in slot i of lane p       each slot on its own, uses a credit
+``die_rsp_msg_o``           NP x 2 x ``acb_msg_t``        out    the response of each slot                     with its valid
+``die_rsp_credit_i``        NP x 2 bits                   in     response credits from the die                 count of 0 to 2 credits
 ``die_dat_valid_o``         NP                            out    data beat to the die                          as request
 ``die_dat_beat_o``          NP x ``acb_beat_t``           out    the beat with its tag                         with valid
 ``die_dat_credit_i``        NP                            in     data credit from the die                      pulse, one credit
@@ -252,15 +260,18 @@ On-die protocol
 ---------------
 
 Each of the NP lanes has four channels in each direction: request, snoop,
-response and data. A channel is a valid with a message (or beat) and a
-one-bit credit return from the receiver. One credit is one message or one
-beat.
+response and data. A request, snoop or data channel is a valid with a message
+(or beat) and a one-bit credit return from the receiver. A response channel is
+two slots, each a valid with a message, and a two-bit credit count from the
+receiver. One credit is one message or one beat, also on a response channel,
+where the two slots of a lane share its credits.
 
 A sender's credit count starts at 0 after reset. The receiver advertises
-its initial credits by returning them, one pulse per cycle, and then returns
-one credit for each message or beat it frees. The bridge starts its returns
-only after reset and the snoop-filter sweep (``rst_status_o`` low). The
-bridge advertises the following per lane and channel.
+its initial credits by returning them, at most one per cycle (two on a
+response channel), and then returns one credit for each message or beat it
+frees. The bridge starts its returns only after reset and the snoop-filter
+sweep (``rst_status_o`` low). The bridge advertises the following per lane and
+channel.
 
 =================== ======= ===================================
 Constant            Value   Channel, die to bridge
@@ -273,7 +284,13 @@ Constant            Value   Channel, die to bridge
 
 The die model advertises its own credits toward the bridge in the same way. It
 may advertise from 1 to 63 per lane and channel (``ODP_CREDIT_W`` is 6). A
-credit pulse received in cycle t can be used for a transfer in cycle t+1.
+credit received in cycle t can be used for a transfer in cycle t+1.
+
+The bridge takes every response that arrives, in any slot, and returns its
+credit once a slice has taken it. Toward the die the bridge fills the two
+slots of each lane from all its response sources (the slices' responses,
+RETRY, CREDIT_GRANT, order grants and the COMPs it makes itself). It uses
+slot 1 of a lane only in a cycle in which it also uses slot 0 of that lane.
 
 Requests the CD sends to the bridge are for lines homed in other sockets. The
 die sends requests for own-homed lines to its HN, never to the bridge.
