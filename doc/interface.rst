@@ -780,29 +780,32 @@ Retry and credit grant on die
 
 A CD request is accepted only if the slice of its line has a requester entry
 free toward its home, within the per-home floor, shared pool and cap of
-``RT_QUOTA_p``, and no retried request for that home is still waiting.
-Otherwise the bridge answers RETRY (txn CDid, agent, addr, ``dst_socket`` the
-home) and records (agent, slice) in arrival order for that home.
+``RT_QUOTA_p``, and no retried request for that home and slice is still
+waiting. Otherwise the bridge answers RETRY (txn CDid, agent, addr,
+``dst_socket`` the home) and records the agent in arrival order for that home
+and slice. A home and slice form a class, the same as the requester entry
+pools. A slice that is full toward a home therefore never holds back requests
+for the other slices of that home.
 
-When the oldest record of home h can take an entry in its slice s, the entry is
-reserved for it and the bridge sends CREDIT_GRANT: agent, ``dst_socket`` h,
-and ``txn`` with ``slice`` s and the other bits zero. The CD then resends its
-retried request for home h and slice s with ``granted`` 1, and the bridge
-accepts it. The CD must resend, because a reservation is held until it is
-used. Records of one home are granted strictly in arrival order, and a new
-request for that home is retried while any record for it waits. A request with
-``granted`` 1 and no reservation for its agent, home and slice is a protocol
-error.
+Whenever the oldest record of home h and slice s waits and the class has an
+entry free that is not reserved, the entry is reserved for it and the bridge
+sends CREDIT_GRANT: agent, ``dst_socket`` h, and ``txn`` with ``slice`` s and
+the other bits zero. This does not wait for an entry to free, so an entry made
+available by a raised cap or by the weighted rounds is granted as well. The CD
+then resends its retried request for home h and slice s with ``granted`` 1,
+and the bridge accepts it. The CD must resend, because a reservation is held
+until it is used. Records of one class are granted strictly in arrival order.
+A request with ``granted`` 1 and no reservation for its agent, home and slice
+is a protocol error.
 
-Each lane has a request pipeline of its own, so arrival is the cycle in which a
-request reaches the admission check of its lane. Requests of one lane are
-recorded in the order the lane carried them, and requests that arrive in the
-same cycle are recorded lane 0 first. The order between requests sent on
-different lanes is otherwise free. Per cycle the bridge answers up to one RETRY
-or routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, at
-most one of them per home. These share the response lanes with every other
-response to the die, and no source of the response channel waits longer than
-one turn of the others while a lane has a credit.
+Each lane has a request pipeline of its own, so arrival is the cycle in which
+the admission check of its lane answers a request. Requests of one lane are
+recorded in the order the lane carried them, and requests answered in the same
+cycle are recorded lane 0 first. The order between requests sent on different
+lanes is otherwise free. Per cycle the bridge answers up to one RETRY or
+routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, so up
+to four CREDIT_GRANTs leave the bridge in one cycle, for one home or several.
+These share the response lanes with every other response to the die.
 
 An agent that holds a retried request for a home and slice sends no other
 new request for that home and slice until its CREDIT_GRANT arrives. The rule
@@ -810,24 +813,23 @@ holds back new requests only: a resend that answers a CREDIT_GRANT, with
 ``ordered`` 0 or 1, is sent whatever retried requests the agent holds. A
 CREDIT_GRANT leaves the bridge in a later cycle than the RETRY it answers, but
 the two may travel on different lanes, so an agent that takes a grant before
-the RETRY it answers keeps the grant and resends when that RETRY arrives. A second
-request sent before the first RETRY arrived can still be retried, so an agent
-may hold more than one retried request for a home and slice. The bridge holds
-64 records per home and grants them in arrival order. A requester that finds
-them full is counted per agent and slice instead, and so is every later
-retried requester of that home until no counted one is left, so a record is
-never queued behind a counted requester. Counted requesters are granted after
-the records, one grant per turn of an agent and slice, in turn within each
-slice and alternating between the slices. A retry never stalls the request
-pipeline.
+the RETRY it answers keeps the grant and resends when that RETRY arrives. A
+second request sent before the first RETRY arrived can still be retried, so an
+agent may hold more than one retried request for a home and slice. The bridge
+holds 64 records per class and grants them in arrival order. A requester that
+finds them full is counted per agent instead, and so is every later retried
+requester of that class until no counted one is left, so a record is never
+queued behind a counted requester. Counted requesters are granted after the
+records, one grant per turn of an agent, the agents in turn. A retry never
+stalls the request pipeline.
 
 Every retried request is granted within a bound counted in CREDIT_GRANTs of
-its home with ``ordered`` 0, the only grants that this paragraph counts. Let k be the number of retried requests that its agent holds for its
-home and slice just after its RETRY, this one included. Then the k-th
-CREDIT_GRANT to that agent, home and slice after the RETRY is at the latest the
-(64 + 128k)-th CREDIT_GRANT of the home after the RETRY. The bound counts
-grants rather than cycles, because each grant waits for a requester entry to
-free.
+its class with ``ordered`` 0, the only grants that this paragraph counts. Let k
+be the number of retried requests that its agent holds for its home and slice
+just after its RETRY, this one included. Then the k-th CREDIT_GRANT to that
+agent, home and slice after the RETRY is at the latest the (64 + 64k)-th
+CREDIT_GRANT of the class after the RETRY. The bound counts grants rather than
+cycles, because each grant waits for an entry of the class.
 
 On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Requester and home entries are
@@ -846,10 +848,9 @@ slices.
 
 A class is asking for a pool while it has a request waiting for an entry of
 that pool. For home entries this is a request at the front of link p's request
-FIFO whose line belongs to the slice. For requester entries it is the oldest
-retried requester of home p when it waits for that slice, or, while no retried
-requester of home p waits, a local request for home p being admitted to the
-slice.
+FIFO whose line belongs to the slice. For requester entries it is a retried
+requester of home p and that slice, or, while none waits, a local request for
+home p being admitted to the slice.
 
 Above its floor a class takes pool entries in weighted rounds. In each round
 class p takes at most w_p entries from the shared pool, where w_p is

@@ -94,30 +94,32 @@ cycle, and an older error whose lane FIFO is full holds back the younger ones.
 Each error is passed to the register log with the address, txn and agent of
 its request.
 
-Retried requesters are kept per home in a queue of 64 records, which takes one
-push per lane per cycle in lane order. Past that, they are counted per agent
-and slice, and the counted requesters are served in round robin, one half of
-the keys per slice with the halves alternating. Once a requester is counted,
-every later one of its home is counted too until all counts are zero, so the
-queue cannot refill ahead of a counted requester. A counted key is therefore
-served before 192 pops of its home (64 records, 63 keys of its half and 64
-turns of the other half), which an assertion checks per key. A spilled grant takes two
-cycles, because the head is registered. Each slice sends at most one credit
-grant per cycle, chosen in round robin among the homes whose oldest record is
-for that slice and can take an entry. The port therefore sends up to two
-grants per cycle and at most one per home.
+Retried requesters are kept per class, a home and slice, in a queue of 64
+agents, which takes one push per lane per cycle in lane order. Past that, they
+are counted per agent and the counted agents are served in round robin. Once a
+requester is counted, every later one of its class is counted too until all
+counts are zero, so the queue cannot refill ahead of a counted requester. A
+counted agent is therefore served before 128 pops of its class (64 records and
+64 turns of agents), which an assertion checks per agent. A spilled grant takes
+two cycles, because the head is registered. Each slice sends at most one credit
+grant per cycle, chosen in round robin among the homes whose class in that
+slice has a record and may allocate. The choice is made every cycle from the
+quota's registered allocation flag, so a class is granted as soon as it may
+allocate, whether an entry freed or the cap or round changed. The port
+therefore sends up to four grants per cycle, one per slice.
 
 Retries and routing errors wait in a four-deep FIFO per lane and grants in a
-two-deep FIFO per home. Both are sources of the outbound response channel,
+two-deep FIFO per slice. Both are sources of the outbound response channel,
 next to the slices' own responses. Each outbound channel gives its free lanes
 to sources from one rotating pointer, so a waiting source is passed by every
 other source at most once.
 
-A home's grants wait while any RETRY for that home is still in a lane FIFO.
+A class's grants wait while any RETRY of that class is still in a lane FIFO.
 Without this, an entry freed just after a retry would let the grant leave
 ahead of the RETRY it answers, and the CD would see a grant for a request it
-does not yet know was retried. A count per home of queued RETRYs (not order
-retries) is enough, because records of one home are granted oldest first.
+does not yet know was retried. A count per class of queued RETRYs (not order
+retries) is enough, because records of one class are granted oldest first.
+The slice of a queued RETRY is taken from its address as it leaves the FIFO.
 
 The port keeps pace with 1.3 reads per cycle when every read is retried once,
 but the die's response lanes do not. Each read then adds a RETRY and a

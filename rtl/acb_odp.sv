@@ -99,15 +99,16 @@ module acb_odp
 
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned QOS_CLASS_W = $clog2(NP);
-  localparam int unsigned RT_ENTRIES = RT_DEPTH / 2;
+  localparam int unsigned RT_ENTRIES = RT_DEPTH / NUM_SLICES;
   localparam int unsigned RETRY_DEPTH = 1 << AGENT_W;
   localparam int unsigned RETRY_COUNT_W = 8;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
   localparam int unsigned RETRY_HELD_W = $clog2(NP * LOCAL_RSP_DEPTH + 1);
-  localparam int unsigned RSP_SOURCES = RSP_SRC + 2 * NP + 2;
-  localparam int unsigned ORD_GRANT_SOURCE = RSP_SRC + 2 * NP;
-  localparam int unsigned RELEASE_SOURCE = RSP_SRC + 2 * NP + 1;
+  localparam int unsigned GRANT_SOURCE = RSP_SRC + NP;
+  localparam int unsigned ORD_GRANT_SOURCE = GRANT_SOURCE + NUM_SLICES;
+  localparam int unsigned RELEASE_SOURCE = ORD_GRANT_SOURCE + 1;
+  localparam int unsigned RSP_SOURCES = RELEASE_SOURCE + 1;
   localparam int unsigned ICB_DEPTH = 128;
   localparam int unsigned SLOT_W = $clog2(ICB_DEPTH);
   localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
@@ -239,26 +240,24 @@ module acb_odp
   logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] reserved_q;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                reserved_any;
 
-  // retried requesters per home
-  logic      [         NP-1:0][         NP-1:0]                record_push;
-  logic      [         NP-1:0][         NP-1:0]                record_lane_full;
-  logic      [         NP-1:0][         NP-1:0][  AGENT_W-1:0] lane_agent;
-  logic      [         NP-1:0]                                 record_pop;
-  logic      [         NP-1:0]                                 record_empty;
-  logic      [         NP-1:0]                                 head_valid;
-  logic      [         NP-1:0][    AGENT_W-1:0]                head_agent;
-  logic      [         NP-1:0][    SLICE_W-1:0]                head_slice;
+  // retried requesters per home and slice
+  logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_push;
+  logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_lane_full;
+  logic      [         NP-1:0][    AGENT_W-1:0]                lane_agent;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                record_pop;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                record_empty;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                head_valid;
+  logic      [         NP-1:0][ NUM_SLICES-1:0][AGENT_W-1:0]   head_agent;
 
-  // credit grants, one per slice and one per home
+  // credit grants, one per slice
   logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_candidate;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_onehot;
   logic      [ NUM_SLICES-1:0][    CLASS_W-1:0]                grant_peer;
   logic      [ NUM_SLICES-1:0]                                 grant_send;
-  logic      [         NP-1:0]                                 grant_push;
-  acb_msg_t  [         NP-1:0]                                 grant_msg;
-  logic      [         NP-1:0]                                 grant_full;
-  logic      [         NP-1:0]                                 grant_empty;
-  acb_msg_t  [         NP-1:0]                                 grant_head;
+  acb_msg_t  [ NUM_SLICES-1:0]                                 grant_msg;
+  logic      [ NUM_SLICES-1:0]                                 grant_full;
+  logic      [ NUM_SLICES-1:0]                                 grant_empty;
+  acb_msg_t  [ NUM_SLICES-1:0]                                 grant_head;
 
   // retries and routing errors, one fifo per lane
   logic      [         NP-1:0]                                 local_push;
@@ -266,8 +265,9 @@ module acb_odp
   logic      [         NP-1:0]                                 local_full;
   logic      [         NP-1:0]                                 local_empty;
   acb_msg_t  [         NP-1:0]                                 local_head;
-  logic      [         NP-1:0][RETRY_HELD_W-1:0]               retry_held_q;
-  logic      [         NP-1:0]                                 retry_held;
+  logic      [         NP-1:0][ NUM_SLICES-1:0][RETRY_HELD_W-1:0] retry_held_q;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                retry_held;
+  logic      [         NP-1:0][    SLICE_W-1:0]                local_slice;
 
   // inbound snoops
   logic      [         NP-1:0]                                 snp_pop;
@@ -502,7 +502,7 @@ module acb_odp
       for (int unsigned p = 0; p < NP; p++) begin
         if (check_class[l] == CLASS_W'(p)) begin
           use_reservation[l] = entry_granted[l] && reserved_any[check_slice[l]][p];
-          may_alloc[l]       = can_alloc[check_slice[l]][p] && record_empty[p];
+          may_alloc[l]       = can_alloc[check_slice[l]][p] && record_empty[p][check_slice[l]];
         end
       end
     end
@@ -542,7 +542,8 @@ module acb_odp
     always_comb begin
       record_full[l] = 1'b0;
       for (int unsigned p = 0; p < NP; p++) begin
-        record_full[l] = record_full[l] || (record_lane_full[p][l] && (check_class[l] == CLASS_W'(p)));
+        record_full[l] = record_full[l]
+                      || (record_lane_full[p][check_slice[l]][l] && (check_class[l] == CLASS_W'(p)));
       end
     end
 
@@ -678,13 +679,13 @@ module acb_odp
       end
     end
 
-    // Homes asking for this slice's pool. A new request behind retried requesters of its home
+    // Homes asking for this slice's pool. A new request behind retried requesters of its class
     // is retried whatever the pool holds, so it must not count, or it could hold a round open.
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        asking[s][p] = !record_empty[p] && head_valid[p] && (head_slice[p] == SLICE_W'(s));
+        asking[s][p] = !record_empty[p][s];
         for (int unsigned l = 0; l < NP; l++) begin
-          if (record_empty[p] && check_valid[l] && !check_error[l] && !use_reservation[l]
+          if (record_empty[p][s] && check_valid[l] && !check_error[l] && !use_reservation[l]
               && (32'(check_peer[l]) == p) && (check_slice[l] == SLICE_W'(s))) begin
             asking[s][p] = 1'b1;
           end
@@ -732,8 +733,8 @@ module acb_odp
     // one credit grant per slice, homes in turn
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        grant_candidate[s][p] = head_valid[p] && (head_slice[p] == SLICE_W'(s)) && can_alloc[s][p]
-                             && !grant_full[p] && !retry_held[p];
+        grant_candidate[s][p] = head_valid[p][s] && can_alloc[s][p] && !grant_full[s]
+                             && !retry_held[p][s];
       end
     end
 
@@ -754,83 +755,19 @@ module acb_odp
     assign grant_onehot[s] = grant_won & {NP{grant_send[s]}};
 
     for (genvar p = 0; p < NP; p++) begin : g_icb_can
-      assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p];
+      assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p][s];
+      assign record_pop[p][s]    = grant_onehot[s][p];
     end
-  end
-
-  // A grant waits while a RETRY for its home is still queued toward the die, because an entry
-  // freed right after a retry would otherwise let the grant overtake the RETRY it answers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_held_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        logic [RETRY_HELD_W-1:0] count;
-        count = retry_held_q[p];
-        for (int unsigned l = 0; l < NP; l++) begin
-          count = count + RETRY_HELD_W'((retry[l] || ord_entry_retry_lane[l])
-                                        && (check_class[l] == CLASS_W'(p)));
-          count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
-                                        && !local_head[l].ordered
-                                        && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
-                                            == PEER_W'(p)));
-        end
-        retry_held_q[p] <= count;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      retry_held[p] = (retry_held_q[p] != '0);
-    end
-  end
-
-  // retried requesters, in arrival order per home
-  for (genvar p = 0; p < NP; p++) begin : g_home
-    always_comb begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        record_push[p][l] = (retry[l] || ord_entry_retry_lane[l]) && (check_class[l] == CLASS_W'(p));
-        lane_agent[p][l]  = check_msg[l].agent;
-      end
-    end
-
-    acb_odp_retry #(
-        .LANES  (NP),
-        .DEPTH  (RETRY_DEPTH),
-        .COUNT_W(RETRY_COUNT_W)
-    ) u_retry (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (record_push[p]),
-        .push_agent_i(lane_agent[p]),
-        .push_slice_i(check_slice),
-        .lane_full_o (record_lane_full[p]),
-        .pop_i       (record_pop[p]),
-        .head_valid_o(head_valid[p]),
-        .head_agent_o(head_agent[p]),
-        .head_slice_o(head_slice[p]),
-        .empty_o     (record_empty[p])
-    );
 
     always_comb begin
-      record_pop[p] = 1'b0;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        record_pop[p] = record_pop[p] || grant_onehot[s][p];
-      end
-    end
-
-    assign grant_push[p] = record_pop[p];
-
-    always_comb begin
-      grant_msg[p]            = '0;
-      grant_msg[p].opcode     = OP_CREDIT_GRANT;
-      grant_msg[p].resp       = RESP_OK;
-      grant_msg[p].state      = ST_I;
-      grant_msg[p].agent      = head_agent[p];
-      grant_msg[p].txn        = TXN_W'({UNIT_HT, head_slice[p], TXN_INDEX_W'(0)});
-      grant_msg[p].src_socket = socket_id_i;
-      grant_msg[p].dst_socket = socket_of(socket_id_i, PEER_W'(p), SOCKETS);
+      grant_msg[s]            = '0;
+      grant_msg[s].opcode     = OP_CREDIT_GRANT;
+      grant_msg[s].resp       = RESP_OK;
+      grant_msg[s].state      = ST_I;
+      grant_msg[s].agent      = head_agent[grant_peer[s]][s];
+      grant_msg[s].txn        = TXN_W'({UNIT_HT, SLICE_W'(s), TXN_INDEX_W'(0)});
+      grant_msg[s].src_socket = socket_id_i;
+      grant_msg[s].dst_socket = socket_of(socket_id_i, PEER_W'(grant_peer[s]), SOCKETS);
     end
 
     // verilator lint_off PINCONNECTEMPTY
@@ -840,15 +777,87 @@ module acb_odp
     ) u_grant_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (grant_push[p]),
-        .data_i (grant_msg[p]),
-        .full_o (grant_full[p]),
-        .pop_i  (out_rsp_ready[RSP_SRC+NP+p]),
-        .data_o (grant_head[p]),
-        .empty_o(grant_empty[p]),
+        .push_i (grant_send[s]),
+        .data_i (grant_msg[s]),
+        .full_o (grant_full[s]),
+        .pop_i  (out_rsp_ready[GRANT_SOURCE+s]),
+        .data_o (grant_head[s]),
+        .empty_o(grant_empty[s]),
         .count_o()
     );
     // verilator lint_on PINCONNECTEMPTY
+  end
+
+  // A grant waits while a RETRY of its class is still queued toward the die, because an entry
+  // freed right after a retry would otherwise let the grant overtake the RETRY it answers.
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      local_slice[l] = slice_of(local_head[l].addr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_held_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          logic [RETRY_HELD_W-1:0] count;
+          count = retry_held_q[p][s];
+          for (int unsigned l = 0; l < NP; l++) begin
+            count = count + RETRY_HELD_W'(record_push[p][s][l]);
+            count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
+                                          && !local_head[l].ordered
+                                          && (local_slice[l] == SLICE_W'(s))
+                                          && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
+                                              == PEER_W'(p)));
+          end
+          retry_held_q[p][s] <= count;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        retry_held[p][s] = (retry_held_q[p][s] != '0);
+      end
+    end
+  end
+
+  // retried requesters, in arrival order per home and slice
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      lane_agent[l] = check_msg[l].agent;
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_home
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_class
+      always_comb begin
+        for (int unsigned l = 0; l < NP; l++) begin
+          record_push[p][s][l] = (retry[l] || ord_entry_retry_lane[l]) && (check_class[l] == CLASS_W'(p))
+                              && (check_slice[l] == SLICE_W'(s));
+        end
+      end
+
+      acb_odp_retry #(
+          .LANES  (NP),
+          .DEPTH  (RETRY_DEPTH),
+          .COUNT_W(RETRY_COUNT_W)
+      ) u_retry (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .push_i      (record_push[p][s]),
+          .push_agent_i(lane_agent),
+          .lane_full_o (record_lane_full[p][s]),
+          .pop_i       (record_pop[p][s]),
+          .head_valid_o(head_valid[p][s]),
+          .head_agent_o(head_agent[p][s]),
+          .empty_o     (record_empty[p][s])
+      );
+    end
   end
 
   // ordered requests, one lane per cycle in turn
@@ -1295,10 +1304,13 @@ module acb_odp
     `ACB_ASSERT(local_push_room, local_push[l] |-> !local_full[l])
   end
 
-  for (genvar p = 0; p < NP; p++) begin : g_home_checks
-    `ACB_ASSERT(grant_push_room, grant_push[p] |-> !grant_full[p])
-    `ACB_ASSERT(one_grant_per_home, !(grant_onehot[0][p] && grant_onehot[1][p]))
-    `ACB_ASSERT(retry_held_bound, 32'(retry_held_q[p]) <= NP * LOCAL_RSP_DEPTH)
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_grant_checks
+    `ACB_ASSERT(grant_push_room, grant_send[s] |-> !grant_full[s])
+    `ACB_ASSERT(one_grant_per_slice, $onehot0(grant_onehot[s]))
+
+    for (genvar p = 0; p < NP; p++) begin : g_class_checks
+      `ACB_ASSERT(retry_held_bound, 32'(retry_held_q[p][s]) <= NP * LOCAL_RSP_DEPTH)
+    end
   end
 `endif
 

@@ -381,7 +381,7 @@ module tb_odp;
   logic        [  SOCKET_W-1:0] pending_home      [int];
   logic                         pending_error     [int];
   int unsigned                  pending_lane      [int];
-  acb_msg_t                     retried           [        NP] [NP] [$];
+  acb_msg_t                     retried           [        NP] [NUM_SLICES] [NP] [$];
   acb_msg_t                     resend            [         $];
   acb_msg_t                     lane_queue        [        NP] [ $];
   int unsigned                  next_txn;
@@ -412,8 +412,24 @@ module tb_odp;
   int unsigned                  rate_last_grant;
 
   // retries past the record queue
-  logic                         spill_seen        [NP];
+  logic                         spill_seen        [NP] [NUM_SLICES];
   int unsigned                  spilled_grants;
+
+  // Records are kept in the order the admission checks answered them, lane 0 first in a cycle.
+  int unsigned                  retry_order       [int];
+  int unsigned                  retry_count;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < NP; l++) begin
+      if (rst_n && (u_odp.retry[l] || u_odp.ord_entry_retry_lane[l])) begin
+        retry_order[int'(u_odp.check_msg[l].txn)] = retry_count++;
+      end
+    end
+  end
+
+  // retries and grants per home and slice
+  int unsigned                  retried_class     [NP] [NUM_SLICES];
+  int unsigned                  granted_class     [NP] [NUM_SLICES];
 
   // ordered writes of one source, run by hand
   acb_msg_t                     ord_waiting       [int];
@@ -489,7 +505,7 @@ module tb_odp;
   endfunction
 
   // a read homed at socket 3, 0 or 2 (peer 1, 2 or 0)
-  function automatic acb_msg_t make_read(int p);
+  function automatic acb_msg_t make_read(int p, int slice = -1);
     acb_msg_t              msg;
     logic     [PAGE_W-1:0] page;
     msg = '0;
@@ -501,23 +517,35 @@ module tb_odp;
     endcase
     msg.addr  = {page, 6'($urandom)};
     msg.agent = AGENT_W'($urandom);
+    if (slice >= 0) begin
+      msg.addr[SLICE_W-1:0] = msg.addr[SLICE_W-1:0] ^ slice_of(msg.addr) ^ SLICE_W'(slice);
+    end
     return msg;
   endfunction
 
-  task automatic queue_reads(int per_lane, int home = -1);
+  task automatic queue_reads(int per_lane, int home = -1, int slice = -1);
     for (int k = 0; k < per_lane; k++) begin
       for (int l = 0; l < NP; l++) begin
-        lane_queue[l].push_back(make_read((home < 0) ? (k + l) % NP : home));
+        lane_queue[l].push_back(make_read((home < 0) ? (k + l) % NP : home, slice));
         requests_sent++;
       end
     end
   endtask
 
-  function automatic int unsigned waiting_records(int p);
+  function automatic int unsigned class_records(int p, int s);
     int unsigned count;
     count = 0;
     for (int l = 0; l < NP; l++) begin
-      count += retried[p][l].size();
+      count += retried[p][s][l].size();
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned waiting_records(int p);
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      count += class_records(p, s);
     end
     return count;
   endfunction
@@ -529,7 +557,9 @@ module tb_odp;
     for (int l = 0; l < NP; l++) begin
       count += lane_queue[l].size();
       for (int p = 0; p < NP; p++) begin
-        count += retried[p][l].size();
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          count += retried[p][s][l].size();
+        end
       end
     end
     return count;
@@ -612,7 +642,7 @@ module tb_odp;
             if (pending_error[txn]) begin
               fail($sformatf("rt %0d: txn %0d should have ended with an error", s, txn));
             end
-            if (slice_of(msg.addr) != s[0]) begin
+            if (slice_of(msg.addr) != SLICE_W'(s)) begin
               fail($sformatf("rt %0d: txn %0d belongs to slice %0d", s, txn, slice_of(msg.addr)));
             end
             if (msg.dst_socket != pending_home[txn] || msg.src_socket != OWN
@@ -795,9 +825,16 @@ module tb_odp;
                 if (pending_req[txn].ordered) begin
                   ord_entry_retries++;
                 end
-                retried[peer_index(pending_home[txn])][pending_lane[txn]].push_back(pending_req[txn]);
-                if (waiting_records(peer_index(pending_home[txn])) > RETRY_RECORDS) begin
-                  spill_seen[peer_index(pending_home[txn])] = 1'b1;
+                begin
+                  int p;
+                  int s;
+                  p = peer_index(pending_home[txn]);
+                  s = int'(slice_of(pending_req[txn].addr));
+                  retried[p][s][pending_lane[txn]].push_back(pending_req[txn]);
+                  retried_class[p][s]++;
+                  if (class_records(p, s) > RETRY_RECORDS) begin
+                    spill_seen[p][s] = 1'b1;
+                  end
                 end
                 pending_req.delete(txn);
                 pending_home.delete(txn);
@@ -814,28 +851,34 @@ module tb_odp;
             end
             OP_CREDIT_GRANT: begin
               int p;
+              int s;
               int taken;
               int position;
+              int oldest;
               if (ord_on && msg.ordered) begin
                 ord_grants.push_back(msg);
               end else begin
                 p = peer_index(msg.dst_socket);
-                // records of one lane keep their order, lanes of one cycle are merged
-                taken = -1;
+                s = int'(txn_unpack(msg.txn).slice);
+                // the oldest record of the class: lanes keep their order, lanes of one cycle merge
+                taken  = -1;
+                oldest = -1;
                 for (int r = 0; r < NP; r++) begin
-                  if (retried[p][r].size() != 0 && retried[p][r][0].agent == msg.agent
-                      && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
-                      && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
-                    taken = r;
+                  if (retried[p][s][r].size() != 0
+                      && (oldest < 0 || retry_order[int'(retried[p][s][r][0].txn)]
+                                        < retry_order[int'(retried[p][s][oldest][0].txn)])) begin
+                    oldest = r;
                   end
                 end
-                // past the record queue, requesters are served in turn by agent and slice
+                if (oldest >= 0 && retried[p][s][oldest][0].agent == msg.agent) begin
+                  taken = oldest;
+                end
+                // past the record queue, requesters are served in turn by agent
                 position = 0;
-                if (taken < 0 && spill_seen[p]) begin
+                if (taken < 0 && spill_seen[p][s]) begin
                   for (int r = 0; r < NP; r++) begin
-                    for (int i = 0; i < retried[p][r].size(); i++) begin
-                      if (taken < 0 && retried[p][r][i].agent == msg.agent
-                          && slice_of(retried[p][r][i].addr) == txn_unpack(msg.txn).slice) begin
+                    for (int i = 0; i < retried[p][s][r].size(); i++) begin
+                      if (taken < 0 && retried[p][s][r][i].agent == msg.agent) begin
                         taken    = r;
                         position = i;
                       end
@@ -854,8 +897,9 @@ module tb_odp;
                        ));
                 end else begin
                   acb_msg_t again;
-                  again = retried[p][taken][position];
-                  retried[p][taken].delete(position);
+                  again = retried[p][s][taken][position];
+                  retried[p][s][taken].delete(position);
+                  granted_class[p][s]++;
                   again.granted = 1'b1;
                   resend.push_back(again);
                   grants++;
@@ -995,7 +1039,14 @@ module tb_odp;
           if (dat_valid[s][l]) begin
             automatic int side = $urandom % 2;
             staged[s][l][side]++;
-            if (staged[s][l][side] > staged_max) staged_max = staged[s][l][side];
+            begin
+              int lane_staged;
+              lane_staged = 0;
+              for (int t = 0; t < NUM_SLICES; t++) begin
+                lane_staged += staged[t][l][0] + staged[t][l][1];
+              end
+              if (lane_staged > staged_max) staged_max = lane_staged;
+            end
             if (staged[s][l][side] > ODP_CREDITS_DAT) begin
               fail($sformatf("slice %0d lane %0d side %0d: staging FIFO overflow", s, l, side));
             end
@@ -1022,7 +1073,7 @@ module tb_odp;
           txn = int'(snp_msg[s].txn);
           if (!snp_expected.exists(txn)) begin
             fail($sformatf("snoop %0d unexpected at slice %0d", txn, s));
-          end else if (slice_of(snp_msg[s].addr) != s[0]) begin
+          end else if (slice_of(snp_msg[s].addr) != SLICE_W'(s)) begin
             fail($sformatf("snoop %0d at the wrong slice", txn));
           end else begin
             snp_expected.delete(txn);
@@ -1315,6 +1366,57 @@ module tb_odp;
              NP * RATE_FILL / 2, ord_entry_retries);
   endtask
 
+  // A full slice holds back only its own class, and a class is granted as soon as it may
+  // allocate, not only when an entry frees.
+  task automatic run_slice_classes();
+    int unsigned retried_before;
+    int unsigned forwarded_before;
+    int unsigned granted_before;
+    rt_hold_all = 1'b1;
+    apb_write(12'h20C, {7'b0, 9'd2, 7'b0, 9'd2}, 1'b0);
+    queue_reads(4, 0, 0);
+    while (class_records(1, 0) < 4 * NP - 2 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (class_records(1, 0) != 4 * NP - 2 || rt_held[0][1] != 2) begin
+      fail($sformatf("classes: %0d records and %0d entries of home 1 in slice 0, expected %0d and 2",
+                     class_records(1, 0), rt_held[0][1], 4 * NP - 2));
+    end
+
+    // requests of the same home for another slice are not held back
+    retried_before   = retried_class[1][2];
+    forwarded_before = forwarded;
+    lane_queue[0].push_back(make_read(0, 2));
+    lane_queue[1].push_back(make_read(0, 2));
+    requests_sent += 2;
+    repeat (40) @(negedge clk);
+    if (retried_class[1][2] != retried_before || forwarded != forwarded_before + 2) begin
+      fail($sformatf("classes: %0d of 2 requests retried and %0d forwarded for a slice with free entries",
+                     retried_class[1][2] - retried_before, forwarded - forwarded_before));
+    end
+
+    // a raised cap frees entries without a release, and the oldest records are granted
+    granted_before = granted_class[1][0];
+    retried_before = granted_class[1][2];
+    apb_write(12'h20C, {7'b0, 9'd4, 7'b0, 9'd2}, 1'b0);
+    repeat (60) @(negedge clk);
+    if (granted_class[1][0] != granted_before + 2 || rt_held[0][1] != 4) begin
+      fail($sformatf("classes: %0d grants and %0d entries after the cap was raised, expected 2 and 4",
+                     granted_class[1][0] - granted_before, rt_held[0][1]));
+    end
+    if (granted_class[1][2] != retried_before) begin
+      fail("classes: a grant for a class without records");
+    end
+
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    apb_write(12'h20C, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    wait_drained();
+    rt_release = 1'b0;
+    $display("odp: classes of one home kept apart, %0d grants on a raised cap", 2);
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1350,7 +1452,11 @@ module tb_odp;
     ord_on         = 1'b0;
     ord_entry_retries = 0;
     for (int p = 0; p < NP; p++) begin
-      spill_seen[p] = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        spill_seen[p][s]    = 1'b0;
+        retried_class[p][s] = 0;
+        granted_class[p][s] = 0;
+      end
     end
     stat_flit      = '0;
     stat_data_flit = '0;
@@ -1433,7 +1539,14 @@ module tb_odp;
     end
     fast_credit = 1'b1;
     rt_hold_all = 1'b1;
-    queue_reads(RATE_FILL);
+    for (int k = 0; k < RATE_FILL / 4; k++) begin
+      for (int l = 0; l < NP; l++) begin
+        for (int c = 0; c < NUM_SLICES; c++) begin
+          lane_queue[l].push_back(make_read(l, c));
+          requests_sent++;
+        end
+      end
+    end
     while (pending_req.size() != 0 || resend.size() != 0
            || lane_queue[0].size() + lane_queue[1].size() + lane_queue[2].size() != 0) begin
       @(negedge clk);
@@ -1477,13 +1590,15 @@ module tb_odp;
     rate_on    = 1'b0;
     wait_drained();
 
-    // more retried requesters of one home than the record queue holds
+    run_slice_classes();
+
+    // more retried requesters of one home and slice than the record queue holds
     apb_write(12'(32'h204), {7'b0, 9'd1, 7'b0, 9'd0}, 1'b0);
-    queue_reads(SPILL_PER_LANE, 2);
+    queue_reads(SPILL_PER_LANE, 2, 1);
     while (retries - grants < NP * SPILL_PER_LANE && idle_cycles < 200) begin
       @(negedge clk);
     end
-    if (!spill_seen[0]) begin
+    if (!spill_seen[0][1]) begin
       fail("the record queue never overflowed");
     end
     apb_write(12'(32'h204), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
@@ -1523,20 +1638,17 @@ module tb_odp;
       fail($sformatf("snoops: %0d seen, %0d missing", snp_seen, snp_expected.size()));
     end
     for (int p = 0; p < NP; p++) begin
-      if (u_odp.g_req_slice[0].u_qos.used_o[p] != 0 || u_odp.g_req_slice[1].u_qos.used_o[p] != 0) begin
-        fail($sformatf(
-             "peer %0d: quota counts %0d and %0d after drain",
-             p,
-             u_odp.g_req_slice[0].u_qos.used_o[p],
-             u_odp.g_req_slice[1].u_qos.used_o[p]
-             ));
+      if (u_odp.g_req_slice[0].u_qos.used_o[p] != 0 || u_odp.g_req_slice[1].u_qos.used_o[p] != 0
+          || u_odp.g_req_slice[2].u_qos.used_o[p] != 0 || u_odp.g_req_slice[3].u_qos.used_o[p] != 0)
+      begin
+        fail($sformatf("peer %0d: quota counts left after drain", p));
       end
     end
 
     $display("odp: %0d requests, %0d forwarded, %0d retried, %0d granted, %0d route errors",
              next_txn, forwarded, retries, grants, route_errors);
     $display("odp: %0d outbound messages, %0d snoops in %0d cycles", out_seen, snp_seen, cycle);
-    $display("odp: at most %0d die beats in one staging FIFO", staged_max);
+    $display("odp: at most %0d die beats of one lane staged", staged_max);
     if (staged_max < ODP_CREDITS_DAT / 2) fail("the staging FIFOs never filled under slow banks");
     if (errors == 0) begin
       $display("PASS odp");
