@@ -291,6 +291,11 @@ credit once a slice has taken it. Toward the die the bridge fills the two
 slots of each lane from all its response sources (the slices' responses,
 RETRY, CREDIT_GRANT, order grants and the COMPs it makes itself). It uses
 slot 1 of a lane only in a cycle in which it also uses slot 0 of that lane.
+There are 18 + NP such sources: three per slice, one RETRY queue per lane, one
+CREDIT_GRANT queue per slice, the order grants and the commit buffer's
+releases. They take the open slots in turn, so a message at the front of its
+source leaves within 17 + NP cycles in which some lane holds a response
+credit.
 
 Requests the CD sends to the bridge are for lines homed in other sockets. The
 die sends requests for own-homed lines to its HN, never to the bridge.

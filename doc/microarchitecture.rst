@@ -72,10 +72,13 @@ Lanes
 The on-die port has one lane per link. A lane's data channel moves one beat,
 half a line, per cycle in each direction, which is what one link moves. Under
 uniform reads with every link loaded, the die side carries about 2.6 beats per
-cycle each way against three lanes. Lanes carry no meaning, so the port sends
-each outbound message or beat on any lane with a credit, and takes inbound
-traffic from all lanes in the same cycle. Inbound requests and snoops go to the slice given by
-their address, and responses and beats to the slice in their ``txn``.
+cycle each way against three lanes. A lane's response channel has two message
+slots in each direction, because a read costs up to four response messages
+toward the die and four toward the bridge (see the rate table). Lanes carry no
+meaning, so the port sends each outbound message or beat on any lane with a
+credit, and takes inbound traffic from all lanes in the same cycle. Inbound
+requests and snoops go to the slice given by their address, and responses and
+beats to the slice in their ``txn``.
 
 On-die port
 -----------
@@ -110,9 +113,23 @@ therefore sends up to four grants per cycle, one per slice.
 
 Retries and routing errors wait in a four-deep FIFO per lane and grants in a
 two-deep FIFO per slice. Both are sources of the outbound response channel,
-next to the slices' own responses. Each outbound channel gives its free lanes
-to sources from one rotating pointer, so a waiting source is passed by every
-other source at most once.
+next to the slices' own responses. Each outbound channel ranks its valid
+sources from one rotating pointer and gives the open slots to them in rank
+order, the lanes visited from a rotating start and a lane's slot 0 before its
+slot 1. A lane opens as many slots as it holds credits, up to two on the
+response channel and one on the others. The pointer then moves past the last
+source served, so a waiting source is passed by every other source at most
+once. The rank is a prefix count of the valid sources, so filling six slots
+costs one count and one compare per slot rather than six chained searches.
+
+Inbound responses enter a FIFO per lane that takes both slots in one cycle and
+holds the lane's 32 credits. Each cycle the first message of every lane goes to
+its slice on port l, the port of its lane, which no other first message uses.
+The second message of a lane then takes a free port of its slice, lanes in
+order, or waits one cycle, when it is first of its lane. The head of a lane
+therefore leaves every cycle, and a message waits at most one cycle per
+message queued ahead of it on its lane. The messages are registered toward the
+slices, and the lane's credits (0 to 2) return as they leave the FIFO.
 
 A class's grants wait while any RETRY of that class is still in a lane FIFO.
 Without this, an entry freed just after a retry would let the grant leave
@@ -121,11 +138,10 @@ does not yet know was retried. A count per class of queued RETRYs (not order
 retries) is enough, because records of one class are granted oldest first.
 The slice of a queued RETRY is taken from its address as it leaves the FIFO.
 
-The port keeps pace with 1.3 reads per cycle when every read is retried once,
-but the die's response lanes do not. Each read then adds a RETRY and a
-CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
-need 5.2 messages per cycle against three lanes. With every read retried, the
-lanes hold a bridge to about 0.75 reads per cycle.
+When the die offers more reads than the links carry, almost every read is
+retried once, and each read then costs four response messages toward the die
+(GRANT to the CD, ACK to the HN, RETRY and CREDIT_GRANT), 5.2 per cycle at the
+target against six slots.
 
 Commit buffer
 -------------

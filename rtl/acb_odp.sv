@@ -24,9 +24,9 @@ module acb_odp
     input  logic      [NP-1:0] die_snp_valid_i,
     input  acb_msg_t  [NP-1:0] die_snp_msg_i,
     output logic      [NP-1:0] die_snp_credit_o,
-    input  logic      [NP-1:0] die_rsp_valid_i,
-    input  acb_msg_t  [NP-1:0] die_rsp_msg_i,
-    output logic      [NP-1:0] die_rsp_credit_o,
+    input  logic      [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_i,
+    input  acb_msg_t  [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_i,
+    output logic      [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_o,
     input  logic      [NP-1:0] die_dat_valid_i,
     input  acb_beat_t [NP-1:0] die_dat_beat_i,
     output logic      [NP-1:0] die_dat_credit_o,
@@ -36,9 +36,9 @@ module acb_odp
     output logic      [NP-1:0] die_snp_valid_o,
     output acb_msg_t  [NP-1:0] die_snp_msg_o,
     input  logic      [NP-1:0] die_snp_credit_i,
-    output logic      [NP-1:0] die_rsp_valid_o,
-    output acb_msg_t  [NP-1:0] die_rsp_msg_o,
-    input  logic      [NP-1:0] die_rsp_credit_i,
+    output logic      [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_o,
+    output acb_msg_t  [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_o,
+    input  logic      [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_i,
     output logic      [NP-1:0] die_dat_valid_o,
     output acb_beat_t [NP-1:0] die_dat_beat_o,
     input  logic      [NP-1:0] die_dat_credit_i,
@@ -62,9 +62,9 @@ module acb_odp
     output acb_msg_t [NUM_SLICES-1:0] snp_msg_o,
     input  logic     [NUM_SLICES-1:0] snp_ready_i,
 
-    // responses and beats per lane, steered by txn slice
+    // responses, one port per lane at each slice, and beats per lane, steered by txn slice
     output logic      [NUM_SLICES-1:0][NP-1:0] rsp_valid_o,
-    output acb_msg_t  [        NP-1:0]         rsp_msg_o,
+    output acb_msg_t  [NUM_SLICES-1:0][NP-1:0] rsp_msg_o,
     output logic      [NUM_SLICES-1:0][NP-1:0] dat_valid_o,
     output acb_beat_t [        NP-1:0]         dat_beat_o,
     // beats written into the line buffers, per slice, lane and side
@@ -279,8 +279,6 @@ module acb_odp
   logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_locked_grant_q;
 
   // inbound responses and beats
-  logic      [         NP-1:0]                                 rsp_valid_q;
-  acb_msg_t  [         NP-1:0]                                 rsp_msg_q;
   logic      [         NP-1:0]                                 dat_valid_q;
   logic      [         NP-1:0][ DAT_FREE_W-1:0]                dat_written_count;
   acb_beat_t [         NP-1:0]                                 dat_beat_q;
@@ -344,19 +342,6 @@ module acb_odp
         .pending_o()
     );
 
-    // Responses and beats are always taken by the slices, so one register per lane stands in
-    // for the fifo that the advertised credits would otherwise need.
-    acb_credit_return #(
-        .INIT(ODP_CREDITS_RSP)
-    ) u_rsp_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (start_i),
-        .free_i   (rsp_valid_q[l]),
-        .return_o (die_rsp_credit_o[l]),
-        .pending_o()
-    );
-
     // A beat frees its credit only when it is written into its bank, because the slice
     // staging FIFOs are sized to the lane credits and bank contention can hold them.
     always_comb begin
@@ -382,32 +367,42 @@ module acb_odp
   end
   // verilator lint_on PINCONNECTEMPTY
 
-  // responses and beats by txn slice
+  // responses, two slots per lane
+  acb_odp_rsp_in #(
+      .LANES(NP),
+      .DEPTH(ODP_CREDITS_RSP)
+  ) u_rsp_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .die_valid_i (die_rsp_valid_i),
+      .die_msg_i   (die_rsp_msg_i),
+      .die_credit_o(die_rsp_credit_o),
+      .rsp_valid_o (rsp_valid_o),
+      .rsp_msg_o   (rsp_msg_o)
+  );
+
+  // beats by txn slice
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= '0;
       dat_valid_q <= '0;
     end else begin
-      rsp_valid_q <= die_rsp_valid_i;
       dat_valid_q <= die_dat_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rsp_msg_q  <= die_rsp_msg_i;
     dat_beat_q <= die_dat_beat_i;
   end
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       for (int unsigned l = 0; l < NP; l++) begin
-        rsp_valid_o[s][l] = rsp_valid_q[l] && (txn_unpack(rsp_msg_q[l].txn).slice == SLICE_W'(s));
         dat_valid_o[s][l] = dat_valid_q[l] && (txn_unpack(dat_beat_q[l].tag.txn).slice == SLICE_W'(s));
       end
     end
   end
 
-  assign rsp_msg_o  = rsp_msg_q;
   assign dat_beat_o = dat_beat_q;
 
   // snoops by address slice
@@ -1174,6 +1169,8 @@ module acb_odp
       .T         (acb_msg_t),
       .SOURCES   (RSP_SOURCES),
       .LANES     (NP),
+      .SLOTS     (DIE_RSP_SLOTS),
+      .RET_W     (DIE_RSP_CREDIT_W),
       .CREDIT_MAX(DIE_CREDIT_MAX)
   ) u_out_rsp (
       .clk_i        (clk_i),
@@ -1206,7 +1203,6 @@ module acb_odp
   // credits the die holds per lane and channel
   logic [NP-1:0][ODP_CREDIT_W:0] die_req_held_q;
   logic [NP-1:0][ODP_CREDIT_W:0] die_snp_held_q;
-  logic [NP-1:0][ODP_CREDIT_W:0] die_rsp_held_q;
   logic [NP-1:0][ODP_CREDIT_W:0] die_dat_held_q;
 
   // beats of each lane between the port and their banks
@@ -1227,13 +1223,11 @@ module acb_odp
     if (!rst_ni) begin
       die_req_held_q <= '0;
       die_snp_held_q <= '0;
-      die_rsp_held_q <= '0;
       die_dat_held_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NP; l++) begin
         die_req_held_q[l] <= die_req_held_q[l] + die_req_credit_o[l] - die_req_valid_i[l];
         die_snp_held_q[l] <= die_snp_held_q[l] + die_snp_credit_o[l] - die_snp_valid_i[l];
-        die_rsp_held_q[l] <= die_rsp_held_q[l] + die_rsp_credit_o[l] - die_rsp_valid_i[l];
         die_dat_held_q[l] <= die_dat_held_q[l] + die_dat_credit_o[l] - die_dat_valid_i[l];
       end
     end
@@ -1242,11 +1236,9 @@ module acb_odp
   for (genvar l = 0; l < NP; l++) begin : g_lane_checks
     `ACB_ASSERT(die_req_within_credit, die_req_valid_i[l] |-> die_req_held_q[l] != '0)
     `ACB_ASSERT(die_snp_within_credit, die_snp_valid_i[l] |-> die_snp_held_q[l] != '0)
-    `ACB_ASSERT(die_rsp_within_credit, die_rsp_valid_i[l] |-> die_rsp_held_q[l] != '0)
     `ACB_ASSERT(die_dat_within_credit, die_dat_valid_i[l] |-> die_dat_held_q[l] != '0)
     `ACB_ASSERT(die_req_credit_bound, 32'(die_req_held_q[l]) <= ODP_CREDITS_REQ)
     `ACB_ASSERT(die_snp_credit_bound, 32'(die_snp_held_q[l]) <= ODP_CREDITS_SNP)
-    `ACB_ASSERT(die_rsp_credit_bound, 32'(die_rsp_held_q[l]) <= ODP_CREDITS_RSP)
     `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
     `ACB_ASSERT(die_dat_staged_within_credits, 32'(dat_staged_q[l]) <= ODP_CREDITS_DAT)
     `ACB_ASSERT(die_dat_written_after_passed,

@@ -27,10 +27,10 @@ module acb_regs_events
     input logic     [NP-1:0]                 proto_err_i,
 
     // responses leaving on die
-    input logic     [NP-1:0] die_rsp_valid_i,
+    input logic     [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // only the opcode and destination of a response are looked at
-    input acb_msg_t [NP-1:0] die_rsp_msg_i,
+    input acb_msg_t [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_msg_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // routing errors with their requests
@@ -95,10 +95,12 @@ module acb_regs_events
 
       stat_d[p].retry             = '0;
       for (int unsigned l = 0; l < NP; l++) begin
-        if (die_rsp_valid_i[l] && (die_rsp_msg_i[l].opcode == OP_RETRY) && (peer_of(
-                socket_id_i, die_rsp_msg_i[l].dst_socket, SOCKETS
-            ) == PEER_W'(p))) begin
-          stat_d[p].retry = stat_d[p].retry + 1'b1;
+        for (int unsigned k = 0; k < DIE_RSP_SLOTS; k++) begin
+          if (die_rsp_valid_i[l][k] && (die_rsp_msg_i[l][k].opcode == OP_RETRY) && (peer_of(
+                  socket_id_i, die_rsp_msg_i[l][k].dst_socket, SOCKETS
+              ) == PEER_W'(p))) begin
+            stat_d[p].retry = stat_d[p].retry + 1'b1;
+          end
         end
       end
     end

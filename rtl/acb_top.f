@@ -22,6 +22,7 @@ rtl/acb_cnt.sv
 rtl/acb_cnt_timer.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
+rtl/acb_odp_rsp_in.sv
 rtl/acb_odp_retry.sv
 rtl/acb_icb.sv
 rtl/acb_icb_home.sv

@@ -19,9 +19,9 @@ module acb_top
   input  logic [NP-1:0]             die_snp_valid_i,
   input  acb_msg_t [NP-1:0]         die_snp_msg_i,
   output logic [NP-1:0]             die_snp_credit_o,
-  input  logic [NP-1:0]             die_rsp_valid_i,
-  input  acb_msg_t [NP-1:0]         die_rsp_msg_i,
-  output logic [NP-1:0]             die_rsp_credit_o,
+  input  logic [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_valid_i,
+  input  acb_msg_t [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_msg_i,
+  output logic [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_o,
   input  logic [NP-1:0]             die_dat_valid_i,
   input  acb_beat_t [NP-1:0]        die_dat_beat_i,
   output logic [NP-1:0]             die_dat_credit_o,
@@ -33,9 +33,9 @@ module acb_top
   output logic [NP-1:0]             die_snp_valid_o,
   output acb_msg_t [NP-1:0]         die_snp_msg_o,
   input  logic [NP-1:0]             die_snp_credit_i,
-  output logic [NP-1:0]             die_rsp_valid_o,
-  output acb_msg_t [NP-1:0]         die_rsp_msg_o,
-  input  logic [NP-1:0]             die_rsp_credit_i,
+  output logic [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_valid_o,
+  output acb_msg_t [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_msg_o,
+  input  logic [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_i,
   output logic [NP-1:0]             die_dat_valid_o,
   output acb_beat_t [NP-1:0]        die_dat_beat_o,
   input  logic [NP-1:0]             die_dat_credit_i,
@@ -182,7 +182,7 @@ module acb_top
   acb_msg_t [NUM_SLICES-1:0] odp_snp_msg;
   logic [NUM_SLICES-1:0] odp_snp_ready;
   logic [NUM_SLICES-1:0][NP-1:0] odp_rsp_valid;
-  acb_msg_t [NP-1:0] odp_rsp_msg;
+  acb_msg_t [NUM_SLICES-1:0][NP-1:0] odp_rsp_msg;
   logic [NUM_SLICES-1:0][NP-1:0] odp_dat_valid;
   acb_beat_t [NP-1:0] odp_dat_beat;
   logic [NUM_SLICES-1:0][NP-1:0][1:0] odp_dat_written;
@@ -598,7 +598,7 @@ module acb_top
       .die_snp_msg_i   (odp_snp_msg[s]),
       .die_snp_ready_o (odp_snp_ready[s]),
       .die_rsp_valid_i (odp_rsp_valid[s]),
-      .die_rsp_msg_i   (odp_rsp_msg),
+      .die_rsp_msg_i   (odp_rsp_msg[s]),
       .die_dat_valid_i (odp_dat_valid[s]),
       .die_dat_beat_i  (odp_dat_beat),
       .die_dat_written_o(odp_dat_written[s]),

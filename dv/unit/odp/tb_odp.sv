@@ -29,9 +29,12 @@ module tb_odp;
   localparam int unsigned RATE_BURST = 40;
   localparam int unsigned RATE_SLACK = 8;
   localparam int unsigned RATE_GRANTS = 48;
-  localparam real GRANT_RATE = 1.3;
+  localparam real GRANT_RATE = 3.0;
   localparam int unsigned RETRY_RECORDS = 64;
   localparam int unsigned SPILL_PER_LANE = 34;
+  // the response lanes carry 5.2 messages per cycle at the target, with a margin of 1.1
+  localparam real RSP_RATE = 5.72;
+  localparam int unsigned RSP_WINDOW = 400;
 
   typedef enum int {
     CH_REQ = 0,
@@ -79,9 +82,9 @@ module tb_odp;
   logic             [          NP-1:0]                        die_snp_valid_in;
   acb_msg_t         [          NP-1:0]                        die_snp_msg_in;
   logic             [          NP-1:0]                        die_snp_credit_out;
-  logic             [          NP-1:0]                        die_rsp_valid_in;
-  acb_msg_t         [          NP-1:0]                        die_rsp_msg_in;
-  logic             [          NP-1:0]                        die_rsp_credit_out;
+  logic             [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_in;
+  acb_msg_t         [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_in;
+  logic             [          NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_out;
   logic             [          NP-1:0]                        die_dat_valid_in;
   acb_beat_t        [          NP-1:0]                        die_dat_beat_in;
   logic             [          NP-1:0]                        die_dat_credit_out;
@@ -91,9 +94,9 @@ module tb_odp;
   logic             [          NP-1:0]                        die_snp_valid_out;
   acb_msg_t         [          NP-1:0]                        die_snp_msg_out;
   logic             [          NP-1:0]                        die_snp_credit_in;
-  logic             [          NP-1:0]                        die_rsp_valid_out;
-  acb_msg_t         [          NP-1:0]                        die_rsp_msg_out;
-  logic             [          NP-1:0]                        die_rsp_credit_in;
+  logic             [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_out;
+  acb_msg_t         [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_out;
+  logic             [          NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_in;
   logic             [          NP-1:0]                        die_dat_valid_out;
   acb_beat_t        [          NP-1:0]                        die_dat_beat_out;
   logic             [          NP-1:0]                        die_dat_credit_in;
@@ -107,7 +110,7 @@ module tb_odp;
   acb_msg_t         [  NUM_SLICES-1:0]                        snp_msg;
   logic             [  NUM_SLICES-1:0]                        snp_ready;
   logic             [  NUM_SLICES-1:0][          NP-1:0]      rsp_valid;
-  acb_msg_t         [          NP-1:0]                        rsp_msg;
+  acb_msg_t         [  NUM_SLICES-1:0][          NP-1:0]      rsp_msg;
   logic             [  NUM_SLICES-1:0][          NP-1:0]      dat_valid;
   acb_beat_t        [          NP-1:0]                        dat_beat;
 
@@ -447,6 +450,14 @@ module tb_odp;
   int unsigned                  lane_out_count    [         4] [NP];
 
   // snoops, responses and beats into the odp
+  int unsigned                  rsp_in_lane       [int];
+  logic                         rsp_in_done       [int];
+  int                           rsp_in_open       [NP] [$];
+  int unsigned                  rsp_in_sent;
+  int unsigned                  rsp_in_seen;
+  logic                         rsp_in_burst;
+  int unsigned                  rsp_out_total;
+  logic                         rsp_out_burst;
   acb_msg_t                     snp_expected      [int];
   int unsigned                  snp_sent;
   logic        [NUM_SLICES-1:0] snp_ready_next;
@@ -723,36 +734,54 @@ module tb_odp;
         end
       end
     end else begin
-      logic [3:0][NP-1:0] valid_out;
-      logic [3:0][NP-1:0] credit;
-      valid_out = {die_dat_valid_out, die_rsp_valid_out, die_snp_valid_out, die_req_valid_out};
-      for (int c = 0; c < 4; c++) begin
-        for (int l = 0; l < NP; l++) begin
-          credit[c][l] = 1'b0;
-          if (valid_out[c][l]) begin
-            if (odp_credit[c][l] == 0) begin
-              fail($sformatf("channel %0d lane %0d: sent without a credit", c, l));
-            end
-            odp_credit[c][l]--;
-            lane_out_count[c][l]++;
-            odp_return_wait[c][l].push_back(cycle + (fast_credit ? 0 : $urandom % 6));
-          end
-          if (ready && advertise_left[c][l] != 0) begin
-            advertise_left[c][l]--;
-            credit[c][l] = 1'b1;
-          end else if (odp_return_wait[c][l].size() != 0 && odp_return_wait[c][l][0] <= cycle) begin
-            void'(odp_return_wait[c][l].pop_front());
-            credit[c][l] = 1'b1;
-          end
-          if (credit[c][l]) begin
-            odp_credit[c][l]++;
-          end
+      int unsigned sent [4][NP];
+      int unsigned credit [4][NP];
+      logic [NP-1:0][DIE_RSP_CREDIT_W-1:0] rsp_credit;
+      for (int l = 0; l < NP; l++) begin
+        sent[CH_REQ][l] = die_req_valid_out[l];
+        sent[CH_SNP][l] = die_snp_valid_out[l];
+        sent[CH_RSP][l] = die_rsp_valid_out[l][0] + die_rsp_valid_out[l][1];
+        sent[CH_DAT][l] = die_dat_valid_out[l];
+        rsp_out_total += sent[CH_RSP][l];
+        if (die_rsp_valid_out[l][1] && !die_rsp_valid_out[l][0]) begin
+          fail($sformatf("lane %0d: response slot 1 used without slot 0", l));
         end
       end
-      die_req_credit_in <= credit[CH_REQ];
-      die_snp_credit_in <= credit[CH_SNP];
-      die_rsp_credit_in <= credit[CH_RSP];
-      die_dat_credit_in <= credit[CH_DAT];
+      for (int c = 0; c < 4; c++) begin
+        // a response lane carries and returns up to two credits per cycle
+        int unsigned most;
+        most = (c == CH_RSP) ? DIE_RSP_SLOTS : 1;
+        for (int l = 0; l < NP; l++) begin
+          credit[c][l] = 0;
+          if (sent[c][l] > odp_credit[c][l]) begin
+            fail($sformatf("channel %0d lane %0d: %0d sent with %0d credits", c, l, sent[c][l],
+                           odp_credit[c][l]));
+          end
+          odp_credit[c][l] -= sent[c][l];
+          lane_out_count[c][l] += sent[c][l];
+          for (int k = 0; k < sent[c][l]; k++) begin
+            odp_return_wait[c][l].push_back(cycle + (fast_credit ? 0 : $urandom % 6));
+          end
+          while (credit[c][l] < most) begin
+            if (ready && advertise_left[c][l] != 0) begin
+              advertise_left[c][l]--;
+            end else if (odp_return_wait[c][l].size() != 0 && odp_return_wait[c][l][0] <= cycle) begin
+              void'(odp_return_wait[c][l].pop_front());
+            end else begin
+              break;
+            end
+            credit[c][l]++;
+          end
+          odp_credit[c][l] += credit[c][l];
+        end
+      end
+      for (int l = 0; l < NP; l++) begin
+        die_req_credit_in[l] <= credit[CH_REQ][l][0];
+        die_snp_credit_in[l] <= credit[CH_SNP][l][0];
+        die_dat_credit_in[l] <= credit[CH_DAT][l][0];
+        rsp_credit[l]        = DIE_RSP_CREDIT_W'(credit[CH_RSP][l]);
+      end
+      die_rsp_credit_in <= rsp_credit;
     end
   end
 
@@ -783,9 +812,10 @@ module tb_odp;
         if (die_dat_valid_out[l]) begin
           check_out(CH_DAT, int'(die_dat_beat_out[l].data[31:0]));
         end
-        if (die_rsp_valid_out[l]) begin
+        for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+        if (die_rsp_valid_out[l][k]) begin
           acb_msg_t msg;
-          msg = die_rsp_msg_out[l];
+          msg = die_rsp_msg_out[l][k];
           if (msg.opcode != OP_ACK) begin
             idle_cycles = 0;
           end
@@ -916,6 +946,7 @@ module tb_odp;
             default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
           endcase
         end
+        end
       end
     end
   end
@@ -987,7 +1018,7 @@ module tb_odp;
         out_rsp_msg[0] <= ord_comp_out.pop_front();
       end
       for (int i = 0; i < RSP_SRC; i++) begin
-        if (side_on && !rsp_valid_next[i] && $urandom % 2 == 0) begin
+        if (!rsp_valid_next[i] && (rsp_out_burst || (side_on && $urandom % 2 == 0))) begin
           acb_msg_t msg;
           msg = '0;
           msg.opcode = OP_ACK;
@@ -1083,21 +1114,46 @@ module tb_odp;
       end
       snp_ready <= snp_ready_next;
 
+      // every response reaches the slice of its txn once, and a lane's responses keep their order
+      begin
+        int unsigned arrived[NP];
+        for (int l = 0; l < NP; l++) begin
+          arrived[l] = 0;
+        end
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int port = 0; port < NP; port++) begin
+            if (rsp_valid[s][port]) begin
+              int id;
+              id = int'(rsp_msg[s][port].rsvd);
+              if (!rsp_in_lane.exists(id)) begin
+                fail($sformatf("slice %0d port %0d: response %0d out of nowhere or repeated", s, port, id));
+              end else begin
+                if (txn_unpack(rsp_msg[s][port].txn).slice != SLICE_W'(s)) begin
+                  fail($sformatf("response %0d reached slice %0d, not the slice of its txn", id, s));
+                end
+                rsp_in_done[id] = 1'b1;
+                arrived[rsp_in_lane[id]]++;
+                rsp_in_lane.delete(id);
+                rsp_in_seen++;
+              end
+            end
+          end
+        end
+        for (int l = 0; l < NP; l++) begin
+          for (int k = 0; k < arrived[l]; k++) begin
+            if (rsp_in_open[l].size() == 0 || !rsp_in_done.exists(rsp_in_open[l][0])) begin
+              fail($sformatf("lane %0d: a response overtook an older one of its lane", l));
+              break;
+            end
+            rsp_in_done.delete(rsp_in_open[l].pop_front());
+          end
+        end
+      end
+
       for (int l = 0; l < NP; l++) begin
-        logic [NUM_SLICES-1:0] rsp_at;
         logic [NUM_SLICES-1:0] dat_at;
         for (int s = 0; s < NUM_SLICES; s++) begin
-          rsp_at[s] = rsp_valid[s][l];
           dat_at[s] = dat_valid[s][l];
-        end
-        if (die_rsp_valid_in[l]) begin
-          if (rsp_at != (NUM_SLICES'(1) << txn_unpack(
-                  die_rsp_msg_in[l].txn
-              ).slice) || rsp_msg[l] != die_rsp_msg_in[l]) begin
-            fail($sformatf("lane %0d: response not steered by its txn", l));
-          end
-        end else if (rsp_at != '0) begin
-          fail($sformatf("lane %0d: response out of nowhere", l));
         end
         if (die_dat_valid_in[l]) begin
           if (dat_at != (NUM_SLICES'(1) << txn_unpack(
@@ -1126,14 +1182,21 @@ module tb_odp;
           die_snp_msg_in[l]   <= msg;
           side_sent++;
         end
-        if (side_on && die_credit[CH_RSP][l] > 0 && $urandom % 4 != 0) begin
-          acb_msg_t msg;
-          msg = '0;
-          msg.opcode = OP_ACK;
-          msg.txn    = TXN_W'($urandom);
-          die_credit[CH_RSP][l]--;
-          die_rsp_valid_in[l] <= 1'b1;
-          die_rsp_msg_in[l]   <= msg;
+        // the slots are used in any combination
+        for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+          if ((side_on || rsp_in_burst) && die_credit[CH_RSP][l] > 0
+              && (rsp_in_burst || $urandom % 4 != 0)) begin
+            acb_msg_t msg;
+            msg = '0;
+            msg.opcode = OP_ACK;
+            msg.txn    = TXN_W'($urandom);
+            msg.rsvd   = MSG_RSVD_W'(++rsp_in_sent);
+            rsp_in_lane[int'(msg.rsvd)] = l;
+            rsp_in_open[l].push_back(int'(msg.rsvd));
+            die_credit[CH_RSP][l]--;
+            die_rsp_valid_in[l][k] <= 1'b1;
+            die_rsp_msg_in[l][k]   <= msg;
+          end
         end
         if (side_on && die_credit[CH_DAT][l] > 0 && $urandom % 4 != 0) begin
           acb_beat_t beat;
@@ -1148,7 +1211,10 @@ module tb_odp;
 
       for (int l = 0; l < NP; l++) begin
         if (die_snp_credit_out[l]) die_credit[CH_SNP][l]++;
-        if (die_rsp_credit_out[l]) die_credit[CH_RSP][l]++;
+        if (die_rsp_credit_out[l] > DIE_RSP_SLOTS) begin
+          fail($sformatf("lane %0d: %0d response credits returned in one cycle", l, die_rsp_credit_out[l]));
+        end
+        die_credit[CH_RSP][l] += int'(die_rsp_credit_out[l]);
         if (die_dat_credit_out[l]) die_credit[CH_DAT][l]++;
       end
     end
@@ -1417,6 +1483,40 @@ module tb_odp;
     $display("odp: classes of one home kept apart, %0d grants on a raised cap", 2);
   endtask
 
+  // both directions of the response lanes with every slot offered a message
+  task automatic run_response_rates();
+    int unsigned start;
+    real rate_in;
+    real rate_out;
+    fast_credit = 1'b1;
+    repeat (50) @(negedge clk);
+
+    start        = rsp_in_seen;
+    rsp_in_burst = 1'b1;
+    repeat (RSP_WINDOW) @(negedge clk);
+    rate_in      = real'(rsp_in_seen - start) / real'(RSP_WINDOW);
+    rsp_in_burst = 1'b0;
+    while (rsp_in_lane.size() != 0 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+
+    start         = rsp_out_total;
+    rsp_out_burst = 1'b1;
+    repeat (RSP_WINDOW) @(negedge clk);
+    rate_out      = real'(rsp_out_total - start) / real'(RSP_WINDOW);
+    rsp_out_burst = 1'b0;
+    while (out_expected[CH_RSP].size() != 0 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    fast_credit = 1'b0;
+
+    $display("odp: response lanes carry %0.2f messages per cycle in, %0.2f out", rate_in, rate_out);
+    if (rate_in < RSP_RATE || rate_out < RSP_RATE) begin
+      fail($sformatf("response lanes: %0.2f in and %0.2f out per cycle, expected at least %0.2f",
+                     rate_in, rate_out, RSP_RATE));
+    end
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1446,6 +1546,11 @@ module tb_odp;
     rt_release     = 1'b0;
     fast_credit    = 1'b0;
     rate_on        = 1'b0;
+    rsp_in_burst   = 1'b0;
+    rsp_out_burst  = 1'b0;
+    rsp_in_sent    = 0;
+    rsp_in_seen    = 0;
+    rsp_out_total  = 0;
     rate_retries   = 0;
     rate_grants    = 0;
     spilled_grants = 0;
@@ -1532,6 +1637,7 @@ module tb_odp;
     wait_drained();
     side_on = 1'b0;
     repeat (300) @(negedge clk);
+    run_response_rates();
 
     // every entry held, then a burst that is retried on all lanes
     for (int p = 0; p < NP; p++) begin
@@ -1633,6 +1739,9 @@ module tb_odp;
           fail($sformatf("channel %0d: lane %0d never used", c, l));
         end
       end
+    end
+    if (rsp_in_lane.size() != 0 || rsp_in_seen == 0) begin
+      fail($sformatf("responses: %0d reached the slices, %0d missing", rsp_in_seen, rsp_in_lane.size()));
     end
     if (snp_expected.size() != 0 || snp_seen == 0) begin
       fail($sformatf("snoops: %0d seen, %0d missing", snp_seen, snp_expected.size()));

@@ -68,6 +68,18 @@ module tb_regs;
   logic            [          NP-1:0]                 proto_err;
   logic            [          NP-1:0]                 rsp_valid;
   acb_msg_t        [          NP-1:0]                 rsp_msg;
+  // the bench drives slot 0 of each response lane
+  logic            [          NP-1:0][DIE_RSP_SLOTS-1:0] rsp_slot_valid;
+  acb_msg_t        [          NP-1:0][DIE_RSP_SLOTS-1:0] rsp_slot_msg;
+
+  always_comb begin
+    for (int l = 0; l < NP; l++) begin
+      rsp_slot_valid[l][0] = rsp_valid[l];
+      rsp_slot_msg[l][0]   = rsp_msg[l];
+      rsp_slot_valid[l][1] = 1'b0;
+      rsp_slot_msg[l][1]   = '0;
+    end
+  end
   logic                                               route_err;
   logic            [ LINE_ADDR_W-1:0]                 route_err_addr;
   logic            [       TXN_W-1:0]                 route_err_txn;
@@ -105,8 +117,8 @@ module tb_regs;
       .link_snp_msg_i   (snp_msg),
       .link_snp_ready_i (snp_ready),
       .proto_err_i      (proto_err),
-      .die_rsp_valid_i  (rsp_valid),
-      .die_rsp_msg_i    (rsp_msg),
+      .die_rsp_valid_i  (rsp_slot_valid),
+      .die_rsp_msg_i    (rsp_slot_msg),
       .route_err_i      (route_err),
       .route_err_addr_i (route_err_addr),
       .route_err_txn_i  (route_err_txn),
