@@ -383,26 +383,25 @@ which offers it to the slice and side that its ``txn`` names. The beat leaves
 the FIFO in the cycle its bank grants the write, and only then frees its link
 credit. Because the FIFO holds ``LINK_CREDITS_DAT`` beats and a beat is
 nowhere else between the link and its bank, no beat can be lost. Die beats
-have no ready, so the front end stages them per lane in a FIFO of
-``ODP_CREDITS_DAT`` beats. The front end reports every die beat in the cycle
-its bank takes it, and the on-die port frees the lane credit only then, as on
-the link side. The beats of one lane between the port and the banks therefore
-never exceed its credits, whichever slice and side they go to, and no staging
-FIFO can overflow however long its banks are busy. An assertion in the port
-checks that count per lane. A lane can have up to four beats written in one
-cycle (two slices, two sides), and the port returns them from a count, one
-credit per cycle. The credit loop takes about ten cycles without contention,
-well inside the 32 credits, so a lane still moves a beat per cycle.
+are staged the same way, in one FIFO of ``ODP_CREDITS_DAT`` (32) beats per
+lane in the on-die port, whose head is offered to the slice and side that its
+``txn`` names. The head leaves in the cycle its bank grants the write, and the
+port frees the lane credit only then. The FIFO therefore holds every beat of
+its lane between the die and the banks and cannot overflow however long a bank
+is busy. Staging per lane, slice and side is not kept, because it would take
+24 FIFOs of 32 beats that are mostly empty. The credit loop takes about five
+cycles without contention (two to reach the head, one for the grant, two for
+the return), well inside the 32 credits, so a lane moves a beat per cycle.
 
 A bank write waits on nothing but that bank's write arbitration. A link head
 whose bank is busy holds back the beats behind it, but it is written within
-one round of the bank's write ports, so the blocking cannot deadlock. A
-concurrent assertion checks that every waiting port is written within that
-round, which is six cycles with four sockets.
+one round of the bank's write ports, so the blocking cannot deadlock. The same
+holds for a die lane's head. A concurrent assertion checks that every waiting
+port is written within that round, which is six cycles with four sockets.
 
 At full load a slice side needs about 1.3 beat writes and 1.3 beat reads per
-cycle. Three or four banks leave room for bank collisions. Each link moves at
-most one beat per cycle into its staging FIFO and out of it.
+cycle. Three or four banks leave room for bank collisions. Each link and each
+die lane moves at most one beat per cycle into its staging FIFO and out of it.
 
 RAMs and macros
 ---------------
@@ -418,13 +417,13 @@ pseudo-LRU               8 banks x 2048 x 15                 ``fakeram7_2048x39`
 home line buffer         2 slices x 3 banks x 171 x 289      ``fakeregfile_128x64`` 60
 requester line buffer    2 slices x 4 banks x 108 x 289      ``fakeregfile_128x64`` 40
 link data staging        3 links x 128 x 308                 ``fakeregfile_128x64`` 15
-die data staging         2 slices x 2 sides x 3 lanes x      ``fakeregfile_128x64`` 60
-                         32 x 298
+die data staging         3 lanes x 32 x 309                  ``fakeregfile_128x64`` 15
 ======================== =================================== ====================== ======
 
 A line-buffer word holds the beat, its byte enables and the poison bit. A
-staging word adds the beat's tag (link) or slot (die), so no tag is kept in
-flops.
+staging word holds the whole beat with its tag (link and die), so no tag is
+kept in flops. A die staging FIFO of 32 words takes one macro row of five
+macros.
 
 At the default size a snoop-filter word holds a 27-bit tag and the 9-bit
 record, within the 39 bits of the macro.

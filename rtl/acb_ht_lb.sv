@@ -116,7 +116,6 @@ module acb_ht_lb
       .WORD_W    (WORD_W),
       .LINK_PORTS(NP),
       .DIE_PORTS (NP),
-      .DIE_DEPTH (ODP_CREDITS_DAT),
       .READERS   (READERS)
   ) u_front (
       .clk_i          (clk_i),

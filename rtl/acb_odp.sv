@@ -67,7 +67,7 @@ module acb_odp
     output acb_msg_t  [NUM_SLICES-1:0][NP-1:0] rsp_msg_o,
     output logic      [NUM_SLICES-1:0][NP-1:0] dat_valid_o,
     output acb_beat_t [        NP-1:0]         dat_beat_o,
-    // beats written into the line buffers, per slice, lane and side
+    // lane heads written into the line buffers, per slice, lane and side
     input  logic      [NUM_SLICES-1:0][NP-1:0][1:0] dat_written_i,
 
     // outbound sources, spread over the lanes
@@ -114,7 +114,6 @@ module acb_odp
   localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
-  localparam int unsigned DAT_FREE_W = $clog2(2 * NUM_SLICES + 1);
 
   // inbound request fifos
   logic      [         NP-1:0]                                 req_pop;
@@ -278,10 +277,10 @@ module acb_odp
   logic      [ NUM_SLICES-1:0]                                 snp_locked_q;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_locked_grant_q;
 
-  // inbound responses and beats
-  logic      [         NP-1:0]                                 dat_valid_q;
-  logic      [         NP-1:0][ DAT_FREE_W-1:0]                dat_written_count;
-  acb_beat_t [         NP-1:0]                                 dat_beat_q;
+  // die data staging, one FIFO per lane
+  logic      [         NP-1:0]                                 dat_empty;
+  logic      [         NP-1:0]                                 dat_taken;
+  acb_beat_t [         NP-1:0]                                 dat_head;
 
   // outbound responses, grants and local ones after the slices' own
   logic      [RSP_SOURCES-1:0]                                 out_rsp_valid;
@@ -342,25 +341,37 @@ module acb_odp
         .pending_o()
     );
 
-    // A beat frees its credit only when it is written into its bank, because the slice
-    // staging FIFOs are sized to the lane credits and bank contention can hold them.
+    // The head beat waits for the bank of its slice and side, and frees its credit when the
+    // bank takes it.
+    acb_fifo_ram #(
+        .WIDTH($bits(acb_beat_t)),
+        .DEPTH(ODP_CREDITS_DAT)
+    ) u_dat_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (die_dat_valid_i[l]),
+        .data_i (die_dat_beat_i[l]),
+        .full_o (),
+        .pop_i  (dat_taken[l]),
+        .data_o (dat_head[l]),
+        .empty_o(dat_empty[l]),
+        .count_o()
+    );
+
     always_comb begin
-      dat_written_count[l] = '0;
+      dat_taken[l] = 1'b0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        for (int unsigned side = 0; side < 2; side++) begin
-          dat_written_count[l] = dat_written_count[l] + DAT_FREE_W'(dat_written_i[s][l][side]);
-        end
+        dat_taken[l] = dat_taken[l] || (dat_written_i[s][l] != '0);
       end
     end
 
     acb_credit_return #(
-        .INIT  (ODP_CREDITS_DAT),
-        .FREE_W(DAT_FREE_W)
+        .INIT(ODP_CREDITS_DAT)
     ) u_dat_credit (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .start_i  (start_i),
-        .free_i   (dat_written_count[l]),
+        .free_i   (dat_taken[l]),
         .return_o (die_dat_credit_o[l]),
         .pending_o()
     );
@@ -382,28 +393,16 @@ module acb_odp
       .rsp_msg_o   (rsp_msg_o)
   );
 
-  // beats by txn slice
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dat_valid_q <= '0;
-    end else begin
-      dat_valid_q <= die_dat_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    dat_beat_q <= die_dat_beat_i;
-  end
-
+  // lane heads by txn slice
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       for (int unsigned l = 0; l < NP; l++) begin
-        dat_valid_o[s][l] = dat_valid_q[l] && (txn_unpack(dat_beat_q[l].tag.txn).slice == SLICE_W'(s));
+        dat_valid_o[s][l] = !dat_empty[l] && (txn_unpack(dat_head[l].tag.txn).slice == SLICE_W'(s));
       end
     end
   end
 
-  assign dat_beat_o = dat_beat_q;
+  assign dat_beat_o = dat_head;
 
   // snoops by address slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_snp_slice
@@ -1205,20 +1204,6 @@ module acb_odp
   logic [NP-1:0][ODP_CREDIT_W:0] die_snp_held_q;
   logic [NP-1:0][ODP_CREDIT_W:0] die_dat_held_q;
 
-  // beats of each lane between the port and their banks
-  logic [NP-1:0][ODP_CREDIT_W:0] dat_staged_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dat_staged_q <= '0;
-    end else begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        dat_staged_q[l] <= dat_staged_q[l] + (ODP_CREDIT_W + 1)'(dat_valid_q[l])
-                         - (ODP_CREDIT_W + 1)'(dat_written_count[l]);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       die_req_held_q <= '0;
@@ -1233,6 +1218,17 @@ module acb_odp
     end
   end
 
+  // the banks that took each lane's head
+  logic [NP-1:0][NUM_SLICES-1:0][1:0] dat_written_lane;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        dat_written_lane[l][s] = dat_written_i[s][l];
+      end
+    end
+  end
+
   for (genvar l = 0; l < NP; l++) begin : g_lane_checks
     `ACB_ASSERT(die_req_within_credit, die_req_valid_i[l] |-> die_req_held_q[l] != '0)
     `ACB_ASSERT(die_snp_within_credit, die_snp_valid_i[l] |-> die_snp_held_q[l] != '0)
@@ -1240,9 +1236,8 @@ module acb_odp
     `ACB_ASSERT(die_req_credit_bound, 32'(die_req_held_q[l]) <= ODP_CREDITS_REQ)
     `ACB_ASSERT(die_snp_credit_bound, 32'(die_snp_held_q[l]) <= ODP_CREDITS_SNP)
     `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
-    `ACB_ASSERT(die_dat_staged_within_credits, 32'(dat_staged_q[l]) <= ODP_CREDITS_DAT)
-    `ACB_ASSERT(die_dat_written_after_passed,
-                32'(dat_written_count[l]) <= 32'(dat_staged_q[l]))
+    `ACB_ASSERT(die_dat_written_once, $countones(dat_written_lane[l]) <= 1)
+    `ACB_ASSERT(die_dat_written_head, dat_taken[l] |-> !dat_empty[l])
   end
 
   // a write released with a routing error was counted when the commit buffer took it

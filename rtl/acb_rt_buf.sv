@@ -58,7 +58,6 @@ module acb_rt_buf
       .WORD_W    (WORD_W),
       .LINK_PORTS(LINK_PORTS),
       .DIE_PORTS (DIE_PORTS),
-      .DIE_DEPTH (ODP_CREDITS_DAT),
       .READERS   (READERS)
   ) u_front (
       .clk_i          (clk_i),

@@ -4,7 +4,6 @@ module acb_lb_front #(
     parameter int unsigned WORD_W = 289,
     parameter int unsigned LINK_PORTS = 3,
     parameter int unsigned DIE_PORTS = 3,
-    parameter int unsigned DIE_DEPTH = 32,
     parameter int unsigned READERS = 5,
     localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
@@ -20,7 +19,7 @@ module acb_lb_front #(
     input  logic [LINK_PORTS-1:0][WORD_W-1:0] link_word_i,
     output logic [LINK_PORTS-1:0]             link_ready_o,
 
-    // die beats, never held
+    // die beats, held by the on-die port's lane FIFOs until their bank takes them
     input  logic [DIE_PORTS-1:0]             die_valid_i,
     input  logic [DIE_PORTS-1:0][SLOT_W-1:0] die_slot_i,
     input  logic [DIE_PORTS-1:0][WORD_W-1:0] die_word_i,
@@ -46,7 +45,6 @@ module acb_lb_front #(
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned ROWS = (SLOTS + BANKS - 1) / BANKS;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int unsigned STAGE_W = SLOT_W + WORD_W;
   localparam bit BANKS_POW2 = (BANKS & (BANKS - 1)) == 0;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -79,33 +77,7 @@ module acb_lb_front #(
     return BANKS_POW2 ? row_t'(slot >> BANK_W) : ROW_OF[slot];
   endfunction
 
-  // die staging, slot and word in one RAM word
-  logic [DIE_PORTS-1:0]              stage_full;
-  logic [DIE_PORTS-1:0]              stage_empty;
-  logic [DIE_PORTS-1:0]              stage_pop;
-  logic [DIE_PORTS-1:0][STAGE_W-1:0] stage_head;
-
-  // fill levels are not needed here
-  // verilator lint_off PINCONNECTEMPTY
-  for (genvar port = 0; port < DIE_PORTS; port++) begin : g_stage
-    acb_fifo_ram #(
-        .WIDTH(STAGE_W),
-        .DEPTH(DIE_DEPTH)
-    ) u_stage (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (die_valid_i[port]),
-        .data_i ({die_slot_i[port], die_word_i[port]}),
-        .full_o (stage_full[port]),
-        .pop_i  (stage_pop[port]),
-        .data_o (stage_head[port]),
-        .empty_o(stage_empty[port]),
-        .count_o()
-    );
-  end
-  // verilator lint_on PINCONNECTEMPTY
-
-  // write ports: links first, then die staging
+  // write ports: links first, then die lanes
   logic  [PORTS-1:0] port_valid;
   slot_t [PORTS-1:0] port_slot;
   word_t [PORTS-1:0] port_word;
@@ -118,8 +90,9 @@ module acb_lb_front #(
       port_word[port]  = link_word_i[port];
     end
     for (int unsigned port = 0; port < DIE_PORTS; port++) begin
-      port_valid[LINK_PORTS+port] = !stage_empty[port];
-      {port_slot[LINK_PORTS+port], port_word[LINK_PORTS+port]} = stage_head[port];
+      port_valid[LINK_PORTS+port] = die_valid_i[port];
+      port_slot[LINK_PORTS+port]  = die_slot_i[port];
+      port_word[LINK_PORTS+port]  = die_word_i[port];
     end
   end
 
@@ -193,8 +166,7 @@ module acb_lb_front #(
   end
 
   assign link_ready_o  = port_taken[LINK_PORTS-1:0];
-  assign stage_pop     = port_taken[PORTS-1:LINK_PORTS];
-  assign die_written_o = stage_pop;
+  assign die_written_o = port_taken[PORTS-1:LINK_PORTS];
 
   // read data
   always_ff @(posedge clk_i) begin
@@ -225,7 +197,12 @@ module acb_lb_front #(
                 ))
   end
   for (genvar port = 0; port < DIE_PORTS; port++) begin : g_check_die
-    `ACB_ASSERT(stage_no_overflow, die_valid_i[port] |-> !stage_full[port] || stage_pop[port])
+    `ACB_ASSERT(die_beat_held,
+                die_valid_i[port] && !die_written_o[port] |=> die_valid_i[port] && $stable(
+                    die_slot_i[port]
+                ) && $stable(
+                    die_word_i[port]
+                ))
   end
   for (genvar reader = 0; reader < READERS; reader++) begin : g_check_reader
     `ACB_ASSERT(read_slot_in_range, read_valid_i[reader] |-> 32'(read_slot_i[reader]) < SLOTS)

@@ -558,7 +558,6 @@ module tb_common;
   localparam int unsigned FRONT_DIES = 2;
   localparam int unsigned FRONT_PORTS = FRONT_LINKS + FRONT_DIES;
   localparam int unsigned FRONT_SPAN = FRONT_SLOTS / FRONT_PORTS;
-  localparam int unsigned FRONT_DIE_DEPTH = 8;
   localparam int unsigned FRONT_READERS = 2;
   localparam int unsigned FRONT_HOT_START = 4000;
   localparam int unsigned FRONT_HOT_END = 8000;
@@ -574,7 +573,6 @@ module tb_common;
   int unsigned front_writes     [FRONT_VARIANTS];
   int unsigned front_reads      [FRONT_VARIANTS];
   int unsigned front_collisions [FRONT_VARIANTS];
-  int unsigned front_full_cycles[FRONT_VARIANTS];
   logic        front_hot;
 
   assign front_hot = (cycle >= FRONT_HOT_START) && (cycle < FRONT_HOT_END);
@@ -588,7 +586,7 @@ module tb_common;
     logic        [  FRONT_LINKS-1:0] link_ready;
     logic        [   FRONT_DIES-1:0] die_valid;
     logic        [   FRONT_DIES-1:0] die_written;
-    logic        [   FRONT_DIES-1:0] die_expect_written;
+    logic        [   FRONT_DIES-1:0] die_taken;
     front_slot_t [   FRONT_DIES-1:0] die_slot;
     front_word_t [   FRONT_DIES-1:0] die_word;
     logic        [        BANKS-1:0] written_valid;
@@ -606,8 +604,7 @@ module tb_common;
     front_word_t                     expect_word   [FRONT_READERS];
     logic        [  FRONT_LINKS-1:0] link_taken;
     logic        [FRONT_READERS-1:0] read_taken;
-    int                              die_credit    [   FRONT_DIES];
-    int unsigned                     link_wait     [  FRONT_LINKS];
+    int unsigned                     link_wait     [  FRONT_PORTS];
 
     acb_lb_front #(
         .SLOTS     (FRONT_SLOTS),
@@ -615,7 +612,6 @@ module tb_common;
         .WORD_W    ($bits(front_word_t)),
         .LINK_PORTS(FRONT_LINKS),
         .DIE_PORTS (FRONT_DIES),
-        .DIE_DEPTH (FRONT_DIE_DEPTH),
         .READERS   (FRONT_READERS)
     ) u_front (
         .clk_i          (clk),
@@ -659,9 +655,11 @@ module tb_common;
           end
         end
         for (int unsigned port = 0; port < FRONT_DIES; port++) begin
-          die_valid[port] <= ($urandom % 10 < 7) && (die_credit[port] > 0);
-          die_slot[port]  <= pick_slot(FRONT_LINKS + port);
-          die_word[port]  <= front_word_t'($urandom);
+          if (!die_valid[port] || die_taken[port]) begin
+            die_valid[port] <= $urandom % 10 < 7;
+            die_slot[port]  <= pick_slot(FRONT_LINKS + port);
+            die_word[port]  <= front_word_t'($urandom);
+          end
         end
         for (int unsigned reader = 0; reader < FRONT_READERS; reader++) begin
           if (!read_valid[reader] || read_taken[reader]) begin
@@ -679,13 +677,12 @@ module tb_common;
         for (int unsigned slot = 0; slot < FRONT_SLOTS; slot++) known[slot] = 1'b0;
         expect_read                = '0;
         link_taken                 = '0;
+        die_taken                  = '0;
         read_taken                 = '0;
-        die_credit                 = '{default: FRONT_DIE_DEPTH};
         link_wait                  = '{default: 0};
         front_writes[variant]      = 0;
         front_reads[variant]       = 0;
         front_collisions[variant]  = 0;
-        front_full_cycles[variant] = 0;
       end else begin
         // a read returns the word as it was in its grant cycle
         for (int unsigned reader = 0; reader < FRONT_READERS; reader++) begin
@@ -702,7 +699,7 @@ module tb_common;
           read_taken[reader]   = read_valid[reader] && read_grant[reader];
         end
 
-        // link beats leave the unpacker, and return their credit, only when written
+        // link and die beats leave their FIFOs, and return their credit, only when written
         for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
           link_taken[port] = link_valid[port] && link_ready[port];
           if (link_ready[port] && !link_valid[port])
@@ -714,15 +711,28 @@ module tb_common;
             fail($sformatf("front %0d: link %0d waited %0d cycles", variant, port, link_wait[port]
                  ));
         end
+        for (int unsigned port = 0; port < FRONT_DIES; port++) begin
+          die_taken[port] = die_valid[port] && die_written[port];
+          if (die_written[port] && !die_valid[port])
+            fail($sformatf("front %0d: die %0d written without a beat", variant, port));
+          if (die_taken[port])
+            sent[FRONT_LINKS+port].push_back('{slot: die_slot[port], word: die_word[port]});
+          link_wait[FRONT_LINKS+port] = (die_valid[port] && !die_written[port])
+                                      ? link_wait[FRONT_LINKS+port] + 1 : 0;
+          if (link_wait[FRONT_LINKS+port] >= FRONT_PORTS)
+            fail($sformatf("front %0d: die %0d waited %0d cycles", variant, port,
+                           link_wait[FRONT_LINKS+port]));
+        end
 
         // bank writes, in order per port
-        die_expect_written = '0;
         for (int unsigned bank = 0; bank < BANKS; bank++) begin
           automatic int unsigned requests = 0;
           for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
             requests += int'(link_valid[port] && (link_slot[port] % BANKS == bank));
           end
-          requests += $countones(u_front.write_request[bank][FRONT_PORTS-1:FRONT_LINKS]);
+          for (int unsigned port = 0; port < FRONT_DIES; port++) begin
+            requests += int'(die_valid[port] && (die_slot[port] % BANKS == bank));
+          end
           if (requests > 1) front_collisions[variant]++;
           if (written_valid[bank]) begin
             automatic int unsigned slot = written_slot[bank];
@@ -737,10 +747,8 @@ module tb_common;
                 fail($sformatf("front %0d: port %0d out of order", variant, port));
               if (port < FRONT_LINKS && !link_taken[port])
                 fail($sformatf("front %0d: link %0d written without ready", variant, port));
-              if (port >= FRONT_LINKS) begin
-                die_credit[port-FRONT_LINKS]++;
-                die_expect_written[port-FRONT_LINKS] = 1'b1;
-              end
+              if (port >= FRONT_LINKS && !die_taken[port-FRONT_LINKS])
+                fail($sformatf("front %0d: die %0d written unreported", variant, port - FRONT_LINKS));
               memory[slot] = beat.word;
               known[slot]  = 1'b1;
               front_writes[variant]++;
@@ -748,24 +756,14 @@ module tb_common;
             end
           end
         end
-        if (die_written !== die_expect_written)
-          fail($sformatf("front %0d: die writes %b shown as %b", variant, die_expect_written, die_written));
         for (int unsigned port = 0; port < FRONT_LINKS; port++) begin
           if (link_taken[port] && sent[port].size() != 0)
             fail($sformatf("front %0d: link %0d ready but not written", variant, port));
         end
-
-        // die beats are staged against their credits
         for (int unsigned port = 0; port < FRONT_DIES; port++) begin
-          if (die_valid[port]) begin
-            sent[FRONT_LINKS+port].push_back('{slot: die_slot[port], word: die_word[port]});
-            die_credit[port]--;
-            if (die_credit[port] < 0) fail($sformatf("front %0d: die %0d overrun", variant, port));
-          end
-          if (sent[FRONT_LINKS+port].size() > FRONT_DIE_DEPTH)
-            fail($sformatf("front %0d: die %0d holds more than its credits", variant, port));
+          if (die_taken[port] && sent[FRONT_LINKS+port].size() != 0)
+            fail($sformatf("front %0d: die %0d reported but not written", variant, port));
         end
-        if (u_front.stage_full != '0) front_full_cycles[variant]++;
       end
     end
     // verilator lint_on BLKSEQ
@@ -871,13 +869,11 @@ module tb_common;
     if (ram_fills == 0) fail("ram fifo never filled");
     if (sp_reads < 1000) fail("too few single port ram reads checked");
     for (int variant = 0; variant < FRONT_VARIANTS; variant++) begin
-      $display("front %0d: %0d writes, %0d reads checked, %0d collisions, full %0d cycles",
-               variant, front_writes[variant], front_reads[variant], front_collisions[variant],
-               front_full_cycles[variant]);
+      $display("front %0d: %0d writes, %0d reads checked, %0d collisions",
+               variant, front_writes[variant], front_reads[variant], front_collisions[variant]);
       if (front_writes[variant] < 10000) fail("too few line-buffer writes");
       if (front_reads[variant] < 5000) fail("too few line-buffer reads checked");
       if (front_collisions[variant] < 1000) fail("too few bank collisions");
-      if (front_full_cycles[variant] == 0) fail("die staging never full");
     end
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);

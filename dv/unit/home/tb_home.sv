@@ -40,6 +40,8 @@ module tb_home;
   acb_msg_t   [NP-1:0]      die_rsp_in_msg;
   logic       [NP-1:0]      die_dat_in_valid;
   acb_beat_t  [NP-1:0]      die_dat_in_beat;
+  logic       [NP-1:0][1:0] die_dat_in_written;
+  logic       [NP-1:0]      die_dat_in_taken;
   logic       [   1:0]      die_req_out_valid;
   logic       [   1:0]      die_req_ready;
   acb_msg_t   [   1:0]      die_req_out_msg;
@@ -125,7 +127,7 @@ module tb_home;
       .die_rsp_msg_i   (die_rsp_in_msg),
       .die_dat_valid_i (die_dat_in_valid),
       .die_dat_beat_i  (die_dat_in_beat),
-      .die_dat_written_o(),
+      .die_dat_written_o(die_dat_in_written),
       .die_req_valid_o (die_req_out_valid),
       .die_req_msg_o   (die_req_out_msg),
       .die_req_ready_i (die_req_ready),
@@ -273,9 +275,16 @@ module tb_home;
     die_rsp_in_valid[lane] = 1'b0;
   endtask
 
+  // a die beat is held until its bank takes it
+  always @(posedge clk) begin
+    for (int lane = 0; lane < NP; lane++) begin
+      die_dat_in_taken[lane] <= die_dat_in_valid[lane] && (die_dat_in_written[lane] != '0);
+    end
+  end
+
   task automatic send_die_line(int unsigned lane, logic [TXN_W-1:0] txn, int unsigned seed);
+    @(negedge clk);
     for (int unsigned beat = 0; beat < 2; beat++) begin
-      @(negedge clk);
       die_dat_in_valid[lane]            = 1'b1;
       die_dat_in_beat[lane]             = '0;
       die_dat_in_beat[lane].tag.agent   = HN_AGENT;
@@ -283,8 +292,10 @@ module tb_home;
       die_dat_in_beat[lane].tag.beat    = beat[0];
       die_dat_in_beat[lane].tag.byte_en = '1;
       die_dat_in_beat[lane].data        = pattern(seed, beat);
+      do begin
+        @(negedge clk);
+      end while (!die_dat_in_taken[lane]);
     end
-    @(negedge clk);
     die_dat_in_valid[lane] = 1'b0;
   endtask
 

@@ -1045,45 +1045,56 @@ module tb_odp;
     end
   end
 
-  // Line-buffer banks of the slices, slow in alternate phases as under bank contention. A beat
-  // is written from the cycle after it reaches its staging FIFO.
-  logic [NUM_SLICES-1:0][NP-1:0][1:0] dat_written;
-  int                                 staged           [NUM_SLICES][NP][2];
-  int                                 staged_max;
-  int unsigned                        bank_phase;
+  // Line-buffer banks of the slices, slow in alternate phases as under bank contention. A lane's
+  // head beat is offered to the slice and side its txn names and is written when that bank is free.
+  logic      [NUM_SLICES-1:0][NP-1:0][1:0] dat_written;
+  acb_beat_t                               dat_sent         [NP][$];
+  int                                      staged_max;
+  int unsigned                             bank_phase;
+  int unsigned                             dat_seen;
+
+  function automatic int side_of(logic [TXN_W-1:0] txn);
+    acb_unit_e unit;
+    unit = txn_unpack(txn).unit;
+    return ((unit == UNIT_HT) || (unit == UNIT_SNP)) ? 0 : 1;
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
       dat_written <= '0;
-      staged      = '{default: 0};
       staged_max  = 0;
       bank_phase  = 0;
+      dat_seen    = 0;
     end else begin
+      logic [NUM_SLICES-1:0][NP-1:0][1:0] written;
       bank_phase++;
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int l = 0; l < NP; l++) begin
-          for (int side = 0; side < 2; side++) begin
-            staged[s][l][side] -= int'(dat_written[s][l][side]);
-            dat_written[s][l][side] <= (staged[s][l][side] > 0)
-                && ((bank_phase / 300) % 2 == 0 ? $urandom % 3 == 0 : $urandom % 40 == 0);
-          end
-          if (dat_valid[s][l]) begin
-            automatic int side = $urandom % 2;
-            staged[s][l][side]++;
-            begin
-              int lane_staged;
-              lane_staged = 0;
-              for (int t = 0; t < NUM_SLICES; t++) begin
-                lane_staged += staged[t][l][0] + staged[t][l][1];
-              end
-              if (lane_staged > staged_max) staged_max = lane_staged;
-            end
-            if (staged[s][l][side] > ODP_CREDITS_DAT) begin
-              fail($sformatf("slice %0d lane %0d side %0d: staging FIFO overflow", s, l, side));
-            end
-          end
+      written = '0;
+      for (int l = 0; l < NP; l++) begin
+        logic [NUM_SLICES-1:0] dat_at;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          dat_at[s] = dat_valid[s][l];
+        end
+        if (dat_sent[l].size() > staged_max) begin
+          staged_max = dat_sent[l].size();
+        end
+        if (dat_sent[l].size() > ODP_CREDITS_DAT) begin
+          fail($sformatf("lane %0d: %0d beats staged", l, dat_sent[l].size()));
+        end
+        if (dat_at == '0) begin
+          continue;
+        end
+        if (dat_sent[l].size() == 0) begin
+          fail($sformatf("lane %0d: beat out of nowhere", l));
+        end else if (dat_at != (NUM_SLICES'(1) << txn_unpack(dat_sent[l][0].tag.txn).slice)
+                     || dat_beat[l] != dat_sent[l][0]) begin
+          fail($sformatf("lane %0d: head beat not offered to the slice of its txn", l));
+        end else if (((bank_phase / 300) % 2 == 0) ? ($urandom % 3 == 0) : ($urandom % 40 == 0)) begin
+          written[txn_unpack(dat_sent[l][0].tag.txn).slice][l][side_of(dat_sent[l][0].tag.txn)] = 1'b1;
+          void'(dat_sent[l].pop_front());
+          dat_seen++;
         end
       end
+      dat_written <= written;
     end
   end
 
@@ -1150,22 +1161,6 @@ module tb_odp;
         end
       end
 
-      for (int l = 0; l < NP; l++) begin
-        logic [NUM_SLICES-1:0] dat_at;
-        for (int s = 0; s < NUM_SLICES; s++) begin
-          dat_at[s] = dat_valid[s][l];
-        end
-        if (die_dat_valid_in[l]) begin
-          if (dat_at != (NUM_SLICES'(1) << txn_unpack(
-                  die_dat_beat_in[l].tag.txn
-              ).slice) || dat_beat[l] != die_dat_beat_in[l]) begin
-            fail($sformatf("lane %0d: beat not steered by its txn", l));
-          end
-        end else if (dat_at != '0) begin
-          fail($sformatf("lane %0d: beat out of nowhere", l));
-        end
-      end
-
       die_snp_valid_in <= '0;
       die_rsp_valid_in <= '0;
       die_dat_valid_in <= '0;
@@ -1206,6 +1201,7 @@ module tb_odp;
           die_credit[CH_DAT][l]--;
           die_dat_valid_in[l] <= 1'b1;
           die_dat_beat_in[l]  <= beat;
+          dat_sent[l].push_back(beat);
         end
       end
 
@@ -1757,7 +1753,12 @@ module tb_odp;
     $display("odp: %0d requests, %0d forwarded, %0d retried, %0d granted, %0d route errors",
              next_txn, forwarded, retries, grants, route_errors);
     $display("odp: %0d outbound messages, %0d snoops in %0d cycles", out_seen, snp_seen, cycle);
-    $display("odp: at most %0d die beats of one lane staged", staged_max);
+    for (int l = 0; l < NP; l++) begin
+      if (dat_sent[l].size() != 0) begin
+        fail($sformatf("lane %0d: %0d beats never written", l, dat_sent[l].size()));
+      end
+    end
+    $display("odp: %0d die beats written, at most %0d of one lane staged", dat_seen, staged_max);
     if (staged_max < ODP_CREDITS_DAT / 2) fail("the staging FIFOs never filled under slow banks");
     if (errors == 0) begin
       $display("PASS odp");

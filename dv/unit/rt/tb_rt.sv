@@ -69,11 +69,14 @@ module tb_rt #(
   int unsigned                 die_beats_in;
   int unsigned                 die_beats_written;
 
-  // die beats in and shown as written
+  // die beats in and shown as written, a beat held until its bank takes it
   always @(posedge clk) begin
     if (rst_n) begin
-      die_beats_in      += $countones(die_dat_valid_in);
+      die_beats_in      += $countones(die_dat_valid_in & die_dat_written);
       die_beats_written += $countones(die_dat_written);
+      if ((die_dat_written & ~die_dat_valid_in) != '0) begin
+        $error("die beat written without a beat offered");
+      end
     end
   end
 
@@ -243,7 +246,6 @@ module tb_rt #(
       for (int port = 0; port < NP; port++) begin
         link_rsp_valid_in[port] <= 1'b0;
         die_rsp_valid_in[port]  <= 1'b0;
-        die_dat_valid_in[port]  <= 1'b0;
         if (home_rsp_queue[port].size() > 0) begin
           link_rsp_valid_in[port] <= 1'b1;
           link_rsp_msg_in[port]   <= home_rsp_queue[port].pop_front();
@@ -260,9 +262,12 @@ module tb_rt #(
           die_rsp_valid_in[port] <= 1'b1;
           die_rsp_msg_in[port]   <= cd_rsp_queue[port].pop_front();
         end
-        if (cd_dat_queue[port].size() > 0) begin
-          die_dat_valid_in[port] <= 1'b1;
-          die_dat_beat_in[port]  <= cd_dat_queue[port].pop_front();
+        if (!die_dat_valid_in[port] || die_dat_written[port]) begin
+          die_dat_valid_in[port] <= 1'b0;
+          if (cd_dat_queue[port].size() > 0) begin
+            die_dat_valid_in[port] <= 1'b1;
+            die_dat_beat_in[port]  <= cd_dat_queue[port].pop_front();
+          end
         end
 
         // snoops wait for their link's ready
