@@ -733,15 +733,7 @@ come from cycle models of the arbitration with uniformly spread addresses.
 ================================ ================================== ============ ================================= ==========
 Unit                             Operation                          Needed       Sustained                         Margin
 ================================ ================================== ============ ================================= ==========
-on-die port (bridge)             requests through admission,        2.6          3, one pipeline per lane          yes
-                                 first sends and resends
-on-die port (bridge)             RETRY                              1.3          3, one per lane                   yes
-on-die port (bridge)             CREDIT_GRANT                       1.3          2, one per slice                  yes
-on-die port (bridge)             responses to the die without       2.6          3, one per lane                   yes
-                                 retries
-on-die port (bridge)             responses to the die with every    5.2          3, one per lane                   no
-                                 read retried once
-on-die port (bridge)             beats in and out, requests to HN   2.6, 1.3     3                                 yes
+on-die port (bridge)             see the next table                 -            -                                 yes
 requester tracker (slice)        allocation, link request, die      0.65         1                                 yes
                                  response, release
 requester tracker (slice)        read beats to the die              1.3          1, one line-buffer reader         no
@@ -767,10 +759,33 @@ packer (link direction)          messages                           1.29        
 unpacker (link)                  beats into and out of staging      0.86         1                                 yes
 ================================ ================================== ============ ================================= ==========
 
+The on-die port's rows assume four slices and a die that saturates the
+bridge: every agent keeps its outstanding limit, so almost every read is
+retried once and resent, and the filter is full. Each row gives the margin as
+sustained over needed. Figures marked "bench" were measured by the on-die
+port's unit bench with every source offering a message each cycle and credits
+returned at once, uniformly spread over the slices.
+
+============================ ====================================== ====== ========================= ====== ==========================
+Unit                         Operation                              Needed Sustained                 Margin Obtained from
+============================ ====================================== ====== ========================= ====== ==========================
+response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99 bench       1.15   construction, bench
+                             CREDIT_GRANT, four per read
+response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80 bench       1.12   bench, limited by a
+bridge                       answers to back-invalidations, COMPs                                           slice's three ports
+                             of eviction notices, four per read
+admission                    first sends and resends                2.6    3, one pipeline per lane  1.15   construction, bench
+                                                                                                            (3.0 retried per cycle)
+RETRY                        one per read                           1.3    3, one per lane           2.3    construction, bench
+CREDIT_GRANT                 one per read                           1.3    4, one per slice, 4.0     3.1    construction, bench
+                                                                           bench
+entry allocation (slice)     forwards and grants of one slice       0.33   1                         3.0    construction
+die data staging (lane)      beats in and out                       0.86   1                         1.16   construction
+requests to the HN           one per home-side read                 1.3    3, one per lane           2.3    construction
+============================ ====================================== ====== ========================= ====== ==========================
+
 The rows marked "no" are the known limits of this design. The requester
 tracker's single die data reader and the home tracker's single snoop-filter
 port each cap a slice near 0.5 reads per cycle before any conflict. With a full
 filter, the victim buffer, the sequencer's release port and the single-port
-filter RAMs fall short as well. The die's three response lanes cannot carry a
-RETRY and a CREDIT_GRANT for every read beside the read's own responses, so the
-target assumes that reads are rarely retried.
+filter RAMs fall short as well.
