@@ -63,10 +63,18 @@ There is one clock (``clk_i``, 533 MHz) and one active-low asynchronous reset.
 Inputs are sampled and outputs change at the rising edge of
 ``clk_i``. Lane and link arrays are indexed by peer index p.
 
-On-die channels carry one transfer per cycle when valid is high. They have no
-ready. A sender may assert valid only while it holds a credit for that lane and
-channel, and each transfer uses one credit. The receiver returns one credit
-per cycle at most, as a one-cycle pulse on the credit wire.
+On-die channels have no ready. A request, snoop or data channel carries one
+transfer per cycle on each lane, when its valid is high. A response channel has
+``DIE_RSP_SLOTS`` (2) slots on each lane, each with its own valid and message
+(``die_rsp_valid_i[p][i]`` is slot i of lane p), so it carries up to two
+messages per lane and cycle. Any combination of the two
+slots may be valid, and the message in slot 0 is ordered before the one in
+slot 1 of the same cycle. Every message or beat uses one credit of its lane and
+channel, and a sender never sends more in a cycle than the credits it holds.
+The receiver of a request, snoop or data channel returns at most one credit per
+cycle, as a one-cycle pulse. The receiver of a response channel returns 0 to 2
+credits per cycle as a count on the lane's ``DIE_RSP_CREDIT_W`` (2) bit credit
+port, and never the value 3.
 
 =========================== ============================= ====== ============================================= ==================================================
 Port                        Width                         Dir    Meaning                                       Timing
@@ -80,9 +88,9 @@ Port                        Width                         Dir    Meaning        
 ``die_snp_valid_i``         NP                            in     snoop from an HN                              as request
 ``die_snp_msg_i``           NP x ``acb_msg_t``            in     the snoop                                     with valid
 ``die_snp_credit_o``        NP                            out    snoop credit returned                         pulse, one credit
-``die_rsp_valid_i``         NP                            in     response from the die                         as request
-``die_rsp_msg_i``           NP x ``acb_msg_t``            in     the response                                  with valid
-``die_rsp_credit_o``        NP                            out    response credit returned                      pulse, one credit
+``die_rsp_valid_i``         NP x 2                        in     response from the die in slot i of lane p     each slot on its own, needs a credit
+``die_rsp_msg_i``           NP x 2 x ``acb_msg_t``        in     the response of each slot                     with its valid
+``die_rsp_credit_o``        NP x 2 bits                   out    response credits returned to the die          count of 0 to 2 credits
 ``die_dat_valid_i``         NP                            in     data beat from the die                        as request
 ``die_dat_beat_i``          NP x ``acb_beat_t``           in     the beat with its tag                         with valid
 ``die_dat_credit_o``        NP                            out    data credit returned                          pulse, one credit
@@ -92,9 +100,9 @@ Port                        Width                         Dir    Meaning        
 ``die_snp_valid_o``         NP                            out    snoop to the CD                               as request
 ``die_snp_msg_o``           NP x ``acb_msg_t``            out    the snoop                                     with valid
 ``die_snp_credit_i``        NP                            in     snoop credit from the die                     pulse, one credit
-``die_rsp_valid_o``         NP                            out    response to the die                           as request
-``die_rsp_msg_o``           NP x ``acb_msg_t``            out    the response                                  with valid
-``die_rsp_credit_i``        NP                            in     response credit from the die                  pulse, one credit
+``die_rsp_valid_o``         NP x 2                        out    response to the die in slot i of lane p       each slot on its own, uses a credit
+``die_rsp_msg_o``           NP x 2 x ``acb_msg_t``        out    the response of each slot                     with its valid
+``die_rsp_credit_i``        NP x 2 bits                   in     response credits from the die                 count of 0 to 2 credits
 ``die_dat_valid_o``         NP                            out    data beat to the die                          as request
 ``die_dat_beat_o``          NP x ``acb_beat_t``           out    the beat with its tag                         with valid
 ``die_dat_credit_i``        NP                            in     data credit from the die                      pulse, one credit
@@ -252,15 +260,18 @@ On-die protocol
 ---------------
 
 Each of the NP lanes has four channels in each direction: request, snoop,
-response and data. A channel is a valid with a message (or beat) and a
-one-bit credit return from the receiver. One credit is one message or one
-beat.
+response and data. A request, snoop or data channel is a valid with a message
+(or beat) and a one-bit credit return from the receiver. A response channel is
+two slots, each a valid with a message, and a two-bit credit count from the
+receiver. One credit is one message or one beat, also on a response channel,
+where the two slots of a lane share its credits.
 
 A sender's credit count starts at 0 after reset. The receiver advertises
-its initial credits by returning them, one pulse per cycle, and then returns
-one credit for each message or beat it frees. The bridge starts its returns
-only after reset and the snoop-filter sweep (``rst_status_o`` low). The
-bridge advertises the following per lane and channel.
+its initial credits by returning them, at most one per cycle (two on a
+response channel), and then returns one credit for each message or beat it
+frees. The bridge starts its returns only after reset and the snoop-filter
+sweep (``rst_status_o`` low). The bridge advertises the following per lane and
+channel.
 
 =================== ======= ===================================
 Constant            Value   Channel, die to bridge
@@ -273,7 +284,18 @@ Constant            Value   Channel, die to bridge
 
 The die model advertises its own credits toward the bridge in the same way. It
 may advertise from 1 to 63 per lane and channel (``ODP_CREDIT_W`` is 6). A
-credit pulse received in cycle t can be used for a transfer in cycle t+1.
+credit received in cycle t can be used for a transfer in cycle t+1.
+
+The bridge takes every response that arrives, in any slot, and returns its
+credit once a slice has taken it. Toward the die the bridge fills the two
+slots of each lane from all its response sources (the slices' responses,
+RETRY, CREDIT_GRANT, order grants and the COMPs it makes itself). It uses
+slot 1 of a lane only in a cycle in which it also uses slot 0 of that lane.
+There are 18 + NP such sources: three per slice, one RETRY queue per lane, one
+CREDIT_GRANT queue per slice, the order grants and the commit buffer's
+releases. They take the open slots in turn, so a message at the front of its
+source leaves within 17 + NP cycles in which some lane holds a response
+credit.
 
 Requests the CD sends to the bridge are for lines homed in other sockets. The
 die sends requests for own-homed lines to its HN, never to the bridge.
@@ -807,29 +829,32 @@ Retry and credit grant on die
 
 A CD request is accepted only if the slice of its line has a requester entry
 free toward its home, within the per-home floor, shared pool and cap of
-``RT_QUOTA_p``, and no retried request for that home is still waiting.
-Otherwise the bridge answers RETRY (txn CDid, agent, addr, ``dst_socket`` the
-home) and records (agent, slice) in arrival order for that home.
+``RT_QUOTA_p``, and no retried request for that home and slice is still
+waiting. Otherwise the bridge answers RETRY (txn CDid, agent, addr,
+``dst_socket`` the home) and records the agent in arrival order for that home
+and slice. A home and slice form a class, the same as the requester entry
+pools. A slice that is full toward a home therefore never holds back requests
+for the other slices of that home.
 
-When the oldest record of home h can take an entry in its slice s, the entry is
-reserved for it and the bridge sends CREDIT_GRANT: agent, ``dst_socket`` h,
-and ``txn`` with ``slice`` s and the other bits zero. The CD then resends its
-retried request for home h and slice s with ``granted`` 1, and the bridge
-accepts it. The CD must resend, because a reservation is held until it is
-used. Records of one home are granted strictly in arrival order, and a new
-request for that home is retried while any record for it waits. A request with
-``granted`` 1 and no reservation for its agent, home and slice is a protocol
-error.
+Whenever the oldest record of home h and slice s waits and the class has an
+entry free that is not reserved, the entry is reserved for it and the bridge
+sends CREDIT_GRANT: agent, ``dst_socket`` h, and ``txn`` with ``slice`` s and
+the other bits zero. This does not wait for an entry to free, so an entry made
+available by a raised cap or by the weighted rounds is granted as well. The CD
+then resends its retried request for home h and slice s with ``granted`` 1,
+and the bridge accepts it. The CD must resend, because a reservation is held
+until it is used. Records of one class are granted strictly in arrival order.
+A request with ``granted`` 1 and no reservation for its agent, home and slice
+is a protocol error.
 
-Each lane has a request pipeline of its own, so arrival is the cycle in which a
-request reaches the admission check of its lane. Requests of one lane are
-recorded in the order the lane carried them, and requests that arrive in the
-same cycle are recorded lane 0 first. The order between requests sent on
-different lanes is otherwise free. Per cycle the bridge answers up to one RETRY
-or routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, at
-most one of them per home. These share the response lanes with every other
-response to the die, and no source of the response channel waits longer than
-one turn of the others while a lane has a credit.
+Each lane has a request pipeline of its own, so arrival is the cycle in which
+the admission check of its lane answers a request. Requests of one lane are
+recorded in the order the lane carried them, and requests answered in the same
+cycle are recorded lane 0 first. The order between requests sent on different
+lanes is otherwise free. Per cycle the bridge answers up to one RETRY or
+routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, so up
+to four CREDIT_GRANTs leave the bridge in one cycle, for one home or several.
+These share the response lanes with every other response to the die.
 
 An agent that holds a retried request for a home and slice sends no other
 new request for that home and slice until its CREDIT_GRANT arrives. The rule
@@ -837,24 +862,23 @@ holds back new requests only: a resend that answers a CREDIT_GRANT, with
 ``ordered`` 0 or 1, is sent whatever retried requests the agent holds. A
 CREDIT_GRANT leaves the bridge in a later cycle than the RETRY it answers, but
 the two may travel on different lanes, so an agent that takes a grant before
-the RETRY it answers keeps the grant and resends when that RETRY arrives. A second
-request sent before the first RETRY arrived can still be retried, so an agent
-may hold more than one retried request for a home and slice. The bridge holds
-64 records per home and grants them in arrival order. A requester that finds
-them full is counted per agent and slice instead, and so is every later
-retried requester of that home until no counted one is left, so a record is
-never queued behind a counted requester. Counted requesters are granted after
-the records, one grant per turn of an agent and slice, in turn within each
-slice and alternating between the slices. A retry never stalls the request
-pipeline.
+the RETRY it answers keeps the grant and resends when that RETRY arrives. A
+second request sent before the first RETRY arrived can still be retried, so an
+agent may hold more than one retried request for a home and slice. The bridge
+holds 64 records per class and grants them in arrival order. A requester that
+finds them full is counted per agent instead, and so is every later retried
+requester of that class until no counted one is left, so a record is never
+queued behind a counted requester. Counted requesters are granted after the
+records, one grant per turn of an agent, the agents in turn. A retry never
+stalls the request pipeline.
 
 Every retried request is granted within a bound counted in CREDIT_GRANTs of
-its home with ``ordered`` 0, the only grants that this paragraph counts. Let k be the number of retried requests that its agent holds for its
-home and slice just after its RETRY, this one included. Then the k-th
-CREDIT_GRANT to that agent, home and slice after the RETRY is at the latest the
-(64 + 128k)-th CREDIT_GRANT of the home after the RETRY. The bound counts
-grants rather than cycles, because each grant waits for a requester entry to
-free.
+its class with ``ordered`` 0, the only grants that this paragraph counts. Let k
+be the number of retried requests that its agent holds for its home and slice
+just after its RETRY, this one included. Then the k-th CREDIT_GRANT to that
+agent, home and slice after the RETRY is at the latest the (64 + 64k)-th
+CREDIT_GRANT of the class after the RETRY. The bound counts grants rather than
+cycles, because each grant waits for an entry of the class.
 
 On the link, a peer's request that finds no home entry for that peer waits in
 the link's request FIFO and is not retried. Requester and home entries are
@@ -873,10 +897,9 @@ slices.
 
 A class is asking for a pool while it has a request waiting for an entry of
 that pool. For home entries this is a request at the front of link p's request
-FIFO whose line belongs to the slice. For requester entries it is the oldest
-retried requester of home p when it waits for that slice, or, while no retried
-requester of home p waits, a local request for home p being admitted to the
-slice.
+FIFO whose line belongs to the slice. For requester entries it is a retried
+requester of home p and that slice, or, while none waits, a local request for
+home p being admitted to the slice.
 
 Above its floor a class takes pool entries in weighted rounds. In each round
 class p takes at most w_p entries from the shared pool, where w_p is

@@ -72,10 +72,13 @@ Lanes
 The on-die port has one lane per link. A lane's data channel moves one beat,
 half a line, per cycle in each direction, which is what one link moves. Under
 uniform reads with every link loaded, the die side carries about 2.6 beats per
-cycle each way against three lanes. Lanes carry no meaning, so the port sends
-each outbound message or beat on any lane with a credit, and takes inbound
-traffic from all lanes in the same cycle. Inbound requests and snoops go to the slice given by
-their address, and responses and beats to the slice in their ``txn``.
+cycle each way against three lanes. A lane's response channel has two message
+slots in each direction, because a read costs up to four response messages
+toward the die and four toward the bridge (see the rate table). Lanes carry no
+meaning, so the port sends each outbound message or beat on any lane with a
+credit, and takes inbound traffic from all lanes in the same cycle. Inbound
+requests and snoops go to the slice given by their address, and responses and
+beats to the slice in their ``txn``.
 
 On-die port
 -----------
@@ -96,36 +99,51 @@ one per cycle for ``ROUTE_ERRS``. An age matrix of the lanes keeps the COMPs in
 arrival order, lowest lane first within a cycle, and an older error whose lane
 FIFO is full holds back the younger ones.
 
-Retried requesters are kept per home in a queue of 64 records, which takes one
-push per lane per cycle in lane order. Past that, they are counted per agent
-and slice, and the counted requesters are served in round robin, one half of
-the keys per slice with the halves alternating. Once a requester is counted,
-every later one of its home is counted too until all counts are zero, so the
-queue cannot refill ahead of a counted requester. A counted key is therefore
-served before 192 pops of its home (64 records, 63 keys of its half and 64
-turns of the other half), which an assertion checks per key. A spilled grant takes two
-cycles, because the head is registered. Each slice sends at most one credit
-grant per cycle, chosen in round robin among the homes whose oldest record is
-for that slice and can take an entry. The port therefore sends up to two
-grants per cycle and at most one per home.
+Retried requesters are kept per class, a home and slice, in a queue of 64
+agents, which takes one push per lane per cycle in lane order. Past that, they
+are counted per agent and the counted agents are served in round robin. Once a
+requester is counted, every later one of its class is counted too until all
+counts are zero, so the queue cannot refill ahead of a counted requester. A
+counted agent is therefore served before 128 pops of its class (64 records and
+64 turns of agents), which an assertion checks per agent. A spilled grant takes
+two cycles, because the head is registered. Each slice sends at most one credit
+grant per cycle, chosen in round robin among the homes whose class in that
+slice has a record and may allocate. The choice is made every cycle from the
+quota's registered allocation flag, so a class is granted as soon as it may
+allocate, whether an entry freed or the cap or round changed. The port
+therefore sends up to four grants per cycle, one per slice.
 
 Retries and routing errors wait in a four-deep FIFO per lane and grants in a
-two-deep FIFO per home. Both are sources of the outbound response channel,
-next to the slices' own responses. Each outbound channel gives its free lanes
-to sources from one rotating pointer, so a waiting source is passed by every
-other source at most once.
+two-deep FIFO per slice. Both are sources of the outbound response channel,
+next to the slices' own responses. Each outbound channel ranks its valid
+sources from one rotating pointer and gives the open slots to them in rank
+order, the lanes visited from a rotating start and a lane's slot 0 before its
+slot 1. A lane opens as many slots as it holds credits, up to two on the
+response channel and one on the others. The pointer then moves past the last
+source served, so a waiting source is passed by every other source at most
+once. The rank is a prefix count of the valid sources, so filling six slots
+costs one count and one compare per slot rather than six chained searches.
 
-A home's grants wait while any RETRY for that home is still in a lane FIFO.
+Inbound responses enter a FIFO per lane that takes both slots in one cycle and
+holds the lane's 32 credits. Each cycle the first message of every lane goes to
+its slice on port l, the port of its lane, which no other first message uses.
+The second message of a lane then takes a free port of its slice, lanes in
+order, or waits one cycle, when it is first of its lane. The head of a lane
+therefore leaves every cycle, and a message waits at most one cycle per
+message queued ahead of it on its lane. The messages are registered toward the
+slices, and the lane's credits (0 to 2) return as they leave the FIFO.
+
+A class's grants wait while any RETRY of that class is still in a lane FIFO.
 Without this, an entry freed just after a retry would let the grant leave
 ahead of the RETRY it answers, and the CD would see a grant for a request it
-does not yet know was retried. A count per home of queued RETRYs (not order
-retries) is enough, because records of one home are granted oldest first.
+does not yet know was retried. A count per class of queued RETRYs (not order
+retries) is enough, because records of one class are granted oldest first.
+The slice of a queued RETRY is taken from its address as it leaves the FIFO.
 
-The port keeps pace with 1.3 reads per cycle when every read is retried once,
-but the die's response lanes do not. Each read then adds a RETRY and a
-CREDIT_GRANT to the GRANT and the home's ACK, so the response channel would
-need 5.2 messages per cycle against three lanes. With every read retried, the
-lanes hold a bridge to about 0.75 reads per cycle.
+When the die offers more reads than the links carry, almost every read is
+retried once, and each read then costs four response messages toward the die
+(GRANT to the CD, ACK to the HN, RETRY and CREDIT_GRANT), 5.2 per cycle at the
+target against six slots.
 
 Commit buffer
 -------------
@@ -367,26 +385,25 @@ which offers it to the slice and side that its ``txn`` names. The beat leaves
 the FIFO in the cycle its bank grants the write, and only then frees its link
 credit. Because the FIFO holds ``LINK_CREDITS_DAT`` beats and a beat is
 nowhere else between the link and its bank, no beat can be lost. Die beats
-have no ready, so the front end stages them per lane in a FIFO of
-``ODP_CREDITS_DAT`` beats. The front end reports every die beat in the cycle
-its bank takes it, and the on-die port frees the lane credit only then, as on
-the link side. The beats of one lane between the port and the banks therefore
-never exceed its credits, whichever slice and side they go to, and no staging
-FIFO can overflow however long its banks are busy. An assertion in the port
-checks that count per lane. A lane can have up to four beats written in one
-cycle (two slices, two sides), and the port returns them from a count, one
-credit per cycle. The credit loop takes about ten cycles without contention,
-well inside the 32 credits, so a lane still moves a beat per cycle.
+are staged the same way, in one FIFO of ``ODP_CREDITS_DAT`` (32) beats per
+lane in the on-die port, whose head is offered to the slice and side that its
+``txn`` names. The head leaves in the cycle its bank grants the write, and the
+port frees the lane credit only then. The FIFO therefore holds every beat of
+its lane between the die and the banks and cannot overflow however long a bank
+is busy. Staging per lane, slice and side is not kept, because it would take
+24 FIFOs of 32 beats that are mostly empty. The credit loop takes about five
+cycles without contention (two to reach the head, one for the grant, two for
+the return), well inside the 32 credits, so a lane moves a beat per cycle.
 
 A bank write waits on nothing but that bank's write arbitration. A link head
 whose bank is busy holds back the beats behind it, but it is written within
-one round of the bank's write ports, so the blocking cannot deadlock. A
-concurrent assertion checks that every waiting port is written within that
-round, which is six cycles with four sockets.
+one round of the bank's write ports, so the blocking cannot deadlock. The same
+holds for a die lane's head. A concurrent assertion checks that every waiting
+port is written within that round, which is six cycles with four sockets.
 
 At full load a slice side needs about 1.3 beat writes and 1.3 beat reads per
-cycle. Three or four banks leave room for bank collisions. Each link moves at
-most one beat per cycle into its staging FIFO and out of it.
+cycle. Three or four banks leave room for bank collisions. Each link and each
+die lane moves at most one beat per cycle into its staging FIFO and out of it.
 
 RAMs and macros
 ---------------
@@ -402,13 +419,13 @@ pseudo-LRU               8 banks x 2048 x 15                 ``fakeram7_2048x39`
 home line buffer         2 slices x 3 banks x 171 x 289      ``fakeregfile_128x64`` 60
 requester line buffer    2 slices x 4 banks x 108 x 289      ``fakeregfile_128x64`` 40
 link data staging        3 links x 128 x 308                 ``fakeregfile_128x64`` 15
-die data staging         2 slices x 2 sides x 3 lanes x      ``fakeregfile_128x64`` 60
-                         32 x 298
+die data staging         3 lanes x 32 x 309                  ``fakeregfile_128x64`` 15
 ======================== =================================== ====================== ======
 
 A line-buffer word holds the beat, its byte enables and the poison bit. A
-staging word adds the beat's tag (link) or slot (die), so no tag is kept in
-flops.
+staging word holds the whole beat with its tag (link and die), so no tag is
+kept in flops. A die staging FIFO of 32 words takes one macro row of five
+macros.
 
 At the default size a snoop-filter word holds a 27-bit tag and the 9-bit
 record, within the 39 bits of the macro.
@@ -737,15 +754,7 @@ come from cycle models of the arbitration with uniformly spread addresses.
 ================================ ================================== ============ ================================= ==========
 Unit                             Operation                          Needed       Sustained                         Margin
 ================================ ================================== ============ ================================= ==========
-on-die port (bridge)             requests through admission,        2.6          3, one pipeline per lane          yes
-                                 first sends and resends
-on-die port (bridge)             RETRY                              1.3          3, one per lane                   yes
-on-die port (bridge)             CREDIT_GRANT                       1.3          2, one per slice                  yes
-on-die port (bridge)             responses to the die without       2.6          3, one per lane                   yes
-                                 retries
-on-die port (bridge)             responses to the die with every    5.2          3, one per lane                   no
-                                 read retried once
-on-die port (bridge)             beats in and out, requests to HN   2.6, 1.3     3                                 yes
+on-die port (bridge)             see the next table                 -            -                                 yes
 requester tracker (slice)        allocation, link request, die      0.65         1                                 yes
                                  response, release
 requester tracker (slice)        read beats to the die              1.3          1, one line-buffer reader         no
@@ -782,10 +791,33 @@ requester tracker (per link)     GRANTs taken with beat 0           0.43        
                                                                                  line
 ================================ ================================== ============ ================================= ==========
 
+The on-die port's rows assume four slices and a die that saturates the
+bridge: every agent keeps its outstanding limit, so almost every read is
+retried once and resent, and the filter is full. Each row gives the margin as
+sustained over needed. Figures marked "bench" were measured by the on-die
+port's unit bench with every source offering a message each cycle and credits
+returned at once, uniformly spread over the slices.
+
+============================ ====================================== ====== ========================= ====== ==========================
+Unit                         Operation                              Needed Sustained                 Margin Obtained from
+============================ ====================================== ====== ========================= ====== ==========================
+response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99 bench       1.15   construction, bench
+                             CREDIT_GRANT, four per read
+response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80 bench       1.12   bench, limited by a
+bridge                       answers to back-invalidations, COMPs                                           slice's three ports
+                             of eviction notices, four per read
+admission                    first sends and resends                2.6    3, one pipeline per lane  1.15   construction, bench
+                                                                                                            (3.0 retried per cycle)
+RETRY                        one per read                           1.3    3, one per lane           2.3    construction, bench
+CREDIT_GRANT                 one per read                           1.3    4, one per slice, 4.0     3.1    construction, bench
+                                                                           bench
+entry allocation (slice)     forwards and grants of one slice       0.33   1                         3.0    construction
+die data staging (lane)      beats in and out                       0.86   1                         1.16   construction
+requests to the HN           one per home-side read                 1.3    3, one per lane           2.3    construction
+============================ ====================================== ====== ========================= ====== ==========================
+
 The rows marked "no" are the known limits of this design. The requester
 tracker's single die data reader and the home tracker's single snoop-filter
 port each cap a slice near 0.5 reads per cycle before any conflict. With a full
 filter, the victim buffer, the sequencer's release port and the single-port
-filter RAMs fall short as well. The die's three response lanes cannot carry a
-RETRY and a CREDIT_GRANT for every read beside the read's own responses, so the
-target assumes that reads are rarely retried.
+filter RAMs fall short as well.

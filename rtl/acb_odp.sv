@@ -24,9 +24,9 @@ module acb_odp
     input  logic      [NP-1:0] die_snp_valid_i,
     input  acb_msg_t  [NP-1:0] die_snp_msg_i,
     output logic      [NP-1:0] die_snp_credit_o,
-    input  logic      [NP-1:0] die_rsp_valid_i,
-    input  acb_msg_t  [NP-1:0] die_rsp_msg_i,
-    output logic      [NP-1:0] die_rsp_credit_o,
+    input  logic      [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_i,
+    input  acb_msg_t  [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_i,
+    output logic      [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_o,
     input  logic      [NP-1:0] die_dat_valid_i,
     input  acb_beat_t [NP-1:0] die_dat_beat_i,
     output logic      [NP-1:0] die_dat_credit_o,
@@ -36,9 +36,9 @@ module acb_odp
     output logic      [NP-1:0] die_snp_valid_o,
     output acb_msg_t  [NP-1:0] die_snp_msg_o,
     input  logic      [NP-1:0] die_snp_credit_i,
-    output logic      [NP-1:0] die_rsp_valid_o,
-    output acb_msg_t  [NP-1:0] die_rsp_msg_o,
-    input  logic      [NP-1:0] die_rsp_credit_i,
+    output logic      [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_o,
+    output acb_msg_t  [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_o,
+    input  logic      [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_i,
     output logic      [NP-1:0] die_dat_valid_o,
     output acb_beat_t [NP-1:0] die_dat_beat_o,
     input  logic      [NP-1:0] die_dat_credit_i,
@@ -62,12 +62,12 @@ module acb_odp
     output acb_msg_t [NUM_SLICES-1:0] snp_msg_o,
     input  logic     [NUM_SLICES-1:0] snp_ready_i,
 
-    // responses and beats per lane, steered by txn slice
+    // responses, one port per lane at each slice, and beats per lane, steered by txn slice
     output logic      [NUM_SLICES-1:0][NP-1:0] rsp_valid_o,
-    output acb_msg_t  [        NP-1:0]         rsp_msg_o,
+    output acb_msg_t  [NUM_SLICES-1:0][NP-1:0] rsp_msg_o,
     output logic      [NUM_SLICES-1:0][NP-1:0] dat_valid_o,
     output acb_beat_t [        NP-1:0]         dat_beat_o,
-    // beats written into the line buffers, per slice, lane and side
+    // lane heads written into the line buffers, per slice, lane and side
     input  logic      [NUM_SLICES-1:0][NP-1:0][1:0] dat_written_i,
 
     // outbound sources, spread over the lanes
@@ -106,15 +106,15 @@ module acb_odp
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
   localparam int unsigned RETRY_HELD_W = $clog2(NP * LOCAL_RSP_DEPTH + 1);
-  localparam int unsigned RSP_SOURCES = RSP_SRC + 2 * NP + 2;
-  localparam int unsigned ORD_GRANT_SOURCE = RSP_SRC + 2 * NP;
-  localparam int unsigned RELEASE_SOURCE = RSP_SRC + 2 * NP + 1;
+  localparam int unsigned GRANT_SOURCE = RSP_SRC + NP;
+  localparam int unsigned ORD_GRANT_SOURCE = GRANT_SOURCE + NUM_SLICES;
+  localparam int unsigned RELEASE_SOURCE = ORD_GRANT_SOURCE + 1;
+  localparam int unsigned RSP_SOURCES = RELEASE_SOURCE + 1;
   localparam int unsigned ICB_DEPTH = 128;
   localparam int unsigned SLOT_W = $clog2(ICB_DEPTH);
   localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
   localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
-  localparam int unsigned DAT_FREE_W = $clog2(2 * NUM_SLICES + 1);
 
   // inbound request fifos
   logic      [         NP-1:0]                                 req_pop;
@@ -242,26 +242,24 @@ module acb_odp
   logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] reserved_q;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                reserved_any;
 
-  // retried requesters per home
-  logic      [         NP-1:0][         NP-1:0]                record_push;
-  logic      [         NP-1:0][         NP-1:0]                record_lane_full;
-  logic      [         NP-1:0][         NP-1:0][  AGENT_W-1:0] lane_agent;
-  logic      [         NP-1:0]                                 record_pop;
-  logic      [         NP-1:0]                                 record_empty;
-  logic      [         NP-1:0]                                 head_valid;
-  logic      [         NP-1:0][    AGENT_W-1:0]                head_agent;
-  logic      [         NP-1:0][    SLICE_W-1:0]                head_slice;
+  // retried requesters per home and slice
+  logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_push;
+  logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_lane_full;
+  logic      [         NP-1:0][    AGENT_W-1:0]                lane_agent;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                record_pop;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                record_empty;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                head_valid;
+  logic      [         NP-1:0][ NUM_SLICES-1:0][AGENT_W-1:0]   head_agent;
 
-  // credit grants, one per slice and one per home
+  // credit grants, one per slice
   logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_candidate;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_onehot;
   logic      [ NUM_SLICES-1:0][    CLASS_W-1:0]                grant_peer;
   logic      [ NUM_SLICES-1:0]                                 grant_send;
-  logic      [         NP-1:0]                                 grant_push;
-  acb_msg_t  [         NP-1:0]                                 grant_msg;
-  logic      [         NP-1:0]                                 grant_full;
-  logic      [         NP-1:0]                                 grant_empty;
-  acb_msg_t  [         NP-1:0]                                 grant_head;
+  acb_msg_t  [ NUM_SLICES-1:0]                                 grant_msg;
+  logic      [ NUM_SLICES-1:0]                                 grant_full;
+  logic      [ NUM_SLICES-1:0]                                 grant_empty;
+  acb_msg_t  [ NUM_SLICES-1:0]                                 grant_head;
 
   // retries and routing errors, one fifo per lane
   logic      [         NP-1:0]                                 local_push;
@@ -269,8 +267,9 @@ module acb_odp
   logic      [         NP-1:0]                                 local_full;
   logic      [         NP-1:0]                                 local_empty;
   acb_msg_t  [         NP-1:0]                                 local_head;
-  logic      [         NP-1:0][RETRY_HELD_W-1:0]               retry_held_q;
-  logic      [         NP-1:0]                                 retry_held;
+  logic      [         NP-1:0][ NUM_SLICES-1:0][RETRY_HELD_W-1:0] retry_held_q;
+  logic      [         NP-1:0][ NUM_SLICES-1:0]                retry_held;
+  logic      [         NP-1:0][    SLICE_W-1:0]                local_slice;
 
   // inbound snoops
   logic      [         NP-1:0]                                 snp_pop;
@@ -281,12 +280,10 @@ module acb_odp
   logic      [ NUM_SLICES-1:0]                                 snp_locked_q;
   logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_locked_grant_q;
 
-  // inbound responses and beats
-  logic      [         NP-1:0]                                 rsp_valid_q;
-  acb_msg_t  [         NP-1:0]                                 rsp_msg_q;
-  logic      [         NP-1:0]                                 dat_valid_q;
-  logic      [         NP-1:0][ DAT_FREE_W-1:0]                dat_written_count;
-  acb_beat_t [         NP-1:0]                                 dat_beat_q;
+  // die data staging, one FIFO per lane
+  logic      [         NP-1:0]                                 dat_empty;
+  logic      [         NP-1:0]                                 dat_taken;
+  acb_beat_t [         NP-1:0]                                 dat_head;
 
   // outbound responses, grants and local ones after the slices' own
   logic      [RSP_SOURCES-1:0]                                 out_rsp_valid;
@@ -347,71 +344,68 @@ module acb_odp
         .pending_o()
     );
 
-    // Responses and beats are always taken by the slices, so one register per lane stands in
-    // for the fifo that the advertised credits would otherwise need.
-    acb_credit_return #(
-        .INIT(ODP_CREDITS_RSP)
-    ) u_rsp_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (start_i),
-        .free_i   (rsp_valid_q[l]),
-        .return_o (die_rsp_credit_o[l]),
-        .pending_o()
+    // The head beat waits for the bank of its slice and side, and frees its credit when the
+    // bank takes it.
+    acb_fifo_ram #(
+        .WIDTH($bits(acb_beat_t)),
+        .DEPTH(ODP_CREDITS_DAT)
+    ) u_dat_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (die_dat_valid_i[l]),
+        .data_i (die_dat_beat_i[l]),
+        .full_o (),
+        .pop_i  (dat_taken[l]),
+        .data_o (dat_head[l]),
+        .empty_o(dat_empty[l]),
+        .count_o()
     );
 
-    // A beat frees its credit only when it is written into its bank, because the slice
-    // staging FIFOs are sized to the lane credits and bank contention can hold them.
     always_comb begin
-      dat_written_count[l] = '0;
+      dat_taken[l] = 1'b0;
       for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        for (int unsigned side = 0; side < 2; side++) begin
-          dat_written_count[l] = dat_written_count[l] + DAT_FREE_W'(dat_written_i[s][l][side]);
-        end
+        dat_taken[l] = dat_taken[l] || (dat_written_i[s][l] != '0);
       end
     end
 
     acb_credit_return #(
-        .INIT  (ODP_CREDITS_DAT),
-        .FREE_W(DAT_FREE_W)
+        .INIT(ODP_CREDITS_DAT)
     ) u_dat_credit (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .start_i  (start_i),
-        .free_i   (dat_written_count[l]),
+        .free_i   (dat_taken[l]),
         .return_o (die_dat_credit_o[l]),
         .pending_o()
     );
   end
   // verilator lint_on PINCONNECTEMPTY
 
-  // responses and beats by txn slice
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= '0;
-      dat_valid_q <= '0;
-    end else begin
-      rsp_valid_q <= die_rsp_valid_i;
-      dat_valid_q <= die_dat_valid_i;
-    end
-  end
+  // responses, two slots per lane
+  acb_odp_rsp_in #(
+      .LANES(NP),
+      .DEPTH(ODP_CREDITS_RSP)
+  ) u_rsp_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .die_valid_i (die_rsp_valid_i),
+      .die_msg_i   (die_rsp_msg_i),
+      .die_credit_o(die_rsp_credit_o),
+      .rsp_valid_o (rsp_valid_o),
+      .rsp_msg_o   (rsp_msg_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    rsp_msg_q  <= die_rsp_msg_i;
-    dat_beat_q <= die_dat_beat_i;
-  end
-
+  // lane heads by txn slice
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       for (int unsigned l = 0; l < NP; l++) begin
-        rsp_valid_o[s][l] = rsp_valid_q[l] && (txn_unpack(rsp_msg_q[l].txn).slice == SLICE_W'(s));
-        dat_valid_o[s][l] = dat_valid_q[l] && (txn_unpack(dat_beat_q[l].tag.txn).slice == SLICE_W'(s));
+        dat_valid_o[s][l] = !dat_empty[l] && (txn_unpack(dat_head[l].tag.txn).slice == SLICE_W'(s));
       end
     end
   end
 
-  assign rsp_msg_o  = rsp_msg_q;
-  assign dat_beat_o = dat_beat_q;
+  assign dat_beat_o = dat_head;
 
   // snoops by address slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_snp_slice
@@ -505,7 +499,7 @@ module acb_odp
       for (int unsigned p = 0; p < NP; p++) begin
         if (check_class[l] == CLASS_W'(p)) begin
           use_reservation[l] = entry_granted[l] && reserved_any[check_slice[l]][p];
-          may_alloc[l]       = can_alloc[check_slice[l]][p] && record_empty[p];
+          may_alloc[l]       = can_alloc[check_slice[l]][p] && record_empty[p][check_slice[l]];
         end
       end
     end
@@ -547,7 +541,8 @@ module acb_odp
     always_comb begin
       record_full[l] = 1'b0;
       for (int unsigned p = 0; p < NP; p++) begin
-        record_full[l] = record_full[l] || (record_lane_full[p][l] && (check_class[l] == CLASS_W'(p)));
+        record_full[l] = record_full[l]
+                      || (record_lane_full[p][check_slice[l]][l] && (check_class[l] == CLASS_W'(p)));
       end
     end
 
@@ -683,13 +678,13 @@ module acb_odp
       end
     end
 
-    // Homes asking for this slice's pool. A new request behind retried requesters of its home
+    // Homes asking for this slice's pool. A new request behind retried requesters of its class
     // is retried whatever the pool holds, so it must not count, or it could hold a round open.
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        asking[s][p] = !record_empty[p] && head_valid[p] && (head_slice[p] == SLICE_W'(s));
+        asking[s][p] = !record_empty[p][s];
         for (int unsigned l = 0; l < NP; l++) begin
-          if (record_empty[p] && check_valid[l] && !check_error[l] && !use_reservation[l]
+          if (record_empty[p][s] && check_valid[l] && !check_error[l] && !use_reservation[l]
               && (32'(check_peer[l]) == p) && (check_slice[l] == SLICE_W'(s))) begin
             asking[s][p] = 1'b1;
           end
@@ -737,8 +732,8 @@ module acb_odp
     // one credit grant per slice, homes in turn
     always_comb begin
       for (int unsigned p = 0; p < NP; p++) begin
-        grant_candidate[s][p] = head_valid[p] && (head_slice[p] == SLICE_W'(s)) && can_alloc[s][p]
-                             && !grant_full[p] && !retry_held[p];
+        grant_candidate[s][p] = head_valid[p][s] && can_alloc[s][p] && !grant_full[s]
+                             && !retry_held[p][s];
       end
     end
 
@@ -759,83 +754,19 @@ module acb_odp
     assign grant_onehot[s] = grant_won & {NP{grant_send[s]}};
 
     for (genvar p = 0; p < NP; p++) begin : g_icb_can
-      assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p];
+      assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p][s];
+      assign record_pop[p][s]    = grant_onehot[s][p];
     end
-  end
-
-  // A grant waits while a RETRY for its home is still queued toward the die, because an entry
-  // freed right after a retry would otherwise let the grant overtake the RETRY it answers.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_held_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        logic [RETRY_HELD_W-1:0] count;
-        count = retry_held_q[p];
-        for (int unsigned l = 0; l < NP; l++) begin
-          count = count + RETRY_HELD_W'((retry[l] || ord_entry_retry_lane[l])
-                                        && (check_class[l] == CLASS_W'(p)));
-          count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
-                                        && !local_head[l].ordered
-                                        && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
-                                            == PEER_W'(p)));
-        end
-        retry_held_q[p] <= count;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      retry_held[p] = (retry_held_q[p] != '0);
-    end
-  end
-
-  // retried requesters, in arrival order per home
-  for (genvar p = 0; p < NP; p++) begin : g_home
-    always_comb begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        record_push[p][l] = (retry[l] || ord_entry_retry_lane[l]) && (check_class[l] == CLASS_W'(p));
-        lane_agent[p][l]  = check_msg[l].agent;
-      end
-    end
-
-    acb_odp_retry #(
-        .LANES  (NP),
-        .DEPTH  (RETRY_DEPTH),
-        .COUNT_W(RETRY_COUNT_W)
-    ) u_retry (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (record_push[p]),
-        .push_agent_i(lane_agent[p]),
-        .push_slice_i(check_slice),
-        .lane_full_o (record_lane_full[p]),
-        .pop_i       (record_pop[p]),
-        .head_valid_o(head_valid[p]),
-        .head_agent_o(head_agent[p]),
-        .head_slice_o(head_slice[p]),
-        .empty_o     (record_empty[p])
-    );
 
     always_comb begin
-      record_pop[p] = 1'b0;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        record_pop[p] = record_pop[p] || grant_onehot[s][p];
-      end
-    end
-
-    assign grant_push[p] = record_pop[p];
-
-    always_comb begin
-      grant_msg[p]            = '0;
-      grant_msg[p].opcode     = OP_CREDIT_GRANT;
-      grant_msg[p].resp       = RESP_OK;
-      grant_msg[p].state      = ST_I;
-      grant_msg[p].agent      = head_agent[p];
-      grant_msg[p].txn        = TXN_W'({UNIT_HT, head_slice[p], TXN_INDEX_W'(0)});
-      grant_msg[p].src_socket = socket_id_i;
-      grant_msg[p].dst_socket = socket_of(socket_id_i, PEER_W'(p), SOCKETS);
+      grant_msg[s]            = '0;
+      grant_msg[s].opcode     = OP_CREDIT_GRANT;
+      grant_msg[s].resp       = RESP_OK;
+      grant_msg[s].state      = ST_I;
+      grant_msg[s].agent      = head_agent[grant_peer[s]][s];
+      grant_msg[s].txn        = TXN_W'({UNIT_HT, SLICE_W'(s), TXN_INDEX_W'(0)});
+      grant_msg[s].src_socket = socket_id_i;
+      grant_msg[s].dst_socket = socket_of(socket_id_i, PEER_W'(grant_peer[s]), SOCKETS);
     end
 
     // verilator lint_off PINCONNECTEMPTY
@@ -845,15 +776,87 @@ module acb_odp
     ) u_grant_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (grant_push[p]),
-        .data_i (grant_msg[p]),
-        .full_o (grant_full[p]),
-        .pop_i  (out_rsp_ready[RSP_SRC+NP+p]),
-        .data_o (grant_head[p]),
-        .empty_o(grant_empty[p]),
+        .push_i (grant_send[s]),
+        .data_i (grant_msg[s]),
+        .full_o (grant_full[s]),
+        .pop_i  (out_rsp_ready[GRANT_SOURCE+s]),
+        .data_o (grant_head[s]),
+        .empty_o(grant_empty[s]),
         .count_o()
     );
     // verilator lint_on PINCONNECTEMPTY
+  end
+
+  // A grant waits while a RETRY of its class is still queued toward the die, because an entry
+  // freed right after a retry would otherwise let the grant overtake the RETRY it answers.
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      local_slice[l] = slice_of(local_head[l].addr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_held_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+          logic [RETRY_HELD_W-1:0] count;
+          count = retry_held_q[p][s];
+          for (int unsigned l = 0; l < NP; l++) begin
+            count = count + RETRY_HELD_W'(record_push[p][s][l]);
+            count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
+                                          && !local_head[l].ordered
+                                          && (local_slice[l] == SLICE_W'(s))
+                                          && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
+                                              == PEER_W'(p)));
+          end
+          retry_held_q[p][s] <= count;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        retry_held[p][s] = (retry_held_q[p][s] != '0);
+      end
+    end
+  end
+
+  // retried requesters, in arrival order per home and slice
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      lane_agent[l] = check_msg[l].agent;
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_home
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_class
+      always_comb begin
+        for (int unsigned l = 0; l < NP; l++) begin
+          record_push[p][s][l] = (retry[l] || ord_entry_retry_lane[l]) && (check_class[l] == CLASS_W'(p))
+                              && (check_slice[l] == SLICE_W'(s));
+        end
+      end
+
+      acb_odp_retry #(
+          .LANES  (NP),
+          .DEPTH  (RETRY_DEPTH),
+          .COUNT_W(RETRY_COUNT_W)
+      ) u_retry (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .push_i      (record_push[p][s]),
+          .push_agent_i(lane_agent),
+          .lane_full_o (record_lane_full[p][s]),
+          .pop_i       (record_pop[p][s]),
+          .head_valid_o(head_valid[p][s]),
+          .head_agent_o(head_agent[p][s]),
+          .empty_o     (record_empty[p][s])
+      );
+    end
   end
 
   // ordered requests, one lane per cycle in turn
@@ -1184,6 +1187,8 @@ module acb_odp
       .T         (acb_msg_t),
       .SOURCES   (RSP_SOURCES),
       .LANES     (NP),
+      .SLOTS     (DIE_RSP_SLOTS),
+      .RET_W     (DIE_RSP_CREDIT_W),
       .CREDIT_MAX(DIE_CREDIT_MAX)
   ) u_out_rsp (
       .clk_i        (clk_i),
@@ -1216,35 +1221,29 @@ module acb_odp
   // credits the die holds per lane and channel
   logic [NP-1:0][ODP_CREDIT_W:0] die_req_held_q;
   logic [NP-1:0][ODP_CREDIT_W:0] die_snp_held_q;
-  logic [NP-1:0][ODP_CREDIT_W:0] die_rsp_held_q;
   logic [NP-1:0][ODP_CREDIT_W:0] die_dat_held_q;
-
-  // beats of each lane between the port and their banks
-  logic [NP-1:0][ODP_CREDIT_W:0] dat_staged_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dat_staged_q <= '0;
-    end else begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        dat_staged_q[l] <= dat_staged_q[l] + (ODP_CREDIT_W + 1)'(dat_valid_q[l])
-                         - (ODP_CREDIT_W + 1)'(dat_written_count[l]);
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       die_req_held_q <= '0;
       die_snp_held_q <= '0;
-      die_rsp_held_q <= '0;
       die_dat_held_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NP; l++) begin
         die_req_held_q[l] <= die_req_held_q[l] + die_req_credit_o[l] - die_req_valid_i[l];
         die_snp_held_q[l] <= die_snp_held_q[l] + die_snp_credit_o[l] - die_snp_valid_i[l];
-        die_rsp_held_q[l] <= die_rsp_held_q[l] + die_rsp_credit_o[l] - die_rsp_valid_i[l];
         die_dat_held_q[l] <= die_dat_held_q[l] + die_dat_credit_o[l] - die_dat_valid_i[l];
+      end
+    end
+  end
+
+  // the banks that took each lane's head
+  logic [NP-1:0][NUM_SLICES-1:0][1:0] dat_written_lane;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        dat_written_lane[l][s] = dat_written_i[s][l];
       end
     end
   end
@@ -1252,15 +1251,12 @@ module acb_odp
   for (genvar l = 0; l < NP; l++) begin : g_lane_checks
     `ACB_ASSERT(die_req_within_credit, die_req_valid_i[l] |-> die_req_held_q[l] != '0)
     `ACB_ASSERT(die_snp_within_credit, die_snp_valid_i[l] |-> die_snp_held_q[l] != '0)
-    `ACB_ASSERT(die_rsp_within_credit, die_rsp_valid_i[l] |-> die_rsp_held_q[l] != '0)
     `ACB_ASSERT(die_dat_within_credit, die_dat_valid_i[l] |-> die_dat_held_q[l] != '0)
     `ACB_ASSERT(die_req_credit_bound, 32'(die_req_held_q[l]) <= ODP_CREDITS_REQ)
     `ACB_ASSERT(die_snp_credit_bound, 32'(die_snp_held_q[l]) <= ODP_CREDITS_SNP)
-    `ACB_ASSERT(die_rsp_credit_bound, 32'(die_rsp_held_q[l]) <= ODP_CREDITS_RSP)
     `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
-    `ACB_ASSERT(die_dat_staged_within_credits, 32'(dat_staged_q[l]) <= ODP_CREDITS_DAT)
-    `ACB_ASSERT(die_dat_written_after_passed,
-                32'(dat_written_count[l]) <= 32'(dat_staged_q[l]))
+    `ACB_ASSERT(die_dat_written_once, $countones(dat_written_lane[l]) <= 1)
+    `ACB_ASSERT(die_dat_written_head, dat_taken[l] |-> !dat_empty[l])
   end
 
   // a write released with a routing error was counted when the commit buffer took it
@@ -1315,10 +1311,13 @@ module acb_odp
     `ACB_ASSERT(counted_reject_waits, reject_held_q[l] |-> reject_pending[l])
   end
 
-  for (genvar p = 0; p < NP; p++) begin : g_home_checks
-    `ACB_ASSERT(grant_push_room, grant_push[p] |-> !grant_full[p])
-    `ACB_ASSERT(one_grant_per_home, !(grant_onehot[0][p] && grant_onehot[1][p]))
-    `ACB_ASSERT(retry_held_bound, 32'(retry_held_q[p]) <= NP * LOCAL_RSP_DEPTH)
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_grant_checks
+    `ACB_ASSERT(grant_push_room, grant_send[s] |-> !grant_full[s])
+    `ACB_ASSERT(one_grant_per_slice, $onehot0(grant_onehot[s]))
+
+    for (genvar p = 0; p < NP; p++) begin : g_class_checks
+      `ACB_ASSERT(retry_held_bound, 32'(retry_held_q[p][s]) <= NP * LOCAL_RSP_DEPTH)
+    end
   end
 `endif
 

@@ -29,9 +29,12 @@ module tb_odp;
   localparam int unsigned RATE_BURST = 40;
   localparam int unsigned RATE_SLACK = 8;
   localparam int unsigned RATE_GRANTS = 48;
-  localparam real GRANT_RATE = 1.3;
+  localparam real GRANT_RATE = 3.0;
   localparam int unsigned RETRY_RECORDS = 64;
   localparam int unsigned SPILL_PER_LANE = 34;
+  // the response lanes carry 5.2 messages per cycle at the target, with a margin of 1.1
+  localparam real RSP_RATE = 5.72;
+  localparam int unsigned RSP_WINDOW = 400;
 
   typedef enum int {
     CH_REQ = 0,
@@ -80,9 +83,9 @@ module tb_odp;
   logic             [          NP-1:0]                        die_snp_valid_in;
   acb_msg_t         [          NP-1:0]                        die_snp_msg_in;
   logic             [          NP-1:0]                        die_snp_credit_out;
-  logic             [          NP-1:0]                        die_rsp_valid_in;
-  acb_msg_t         [          NP-1:0]                        die_rsp_msg_in;
-  logic             [          NP-1:0]                        die_rsp_credit_out;
+  logic             [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_in;
+  acb_msg_t         [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_in;
+  logic             [          NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_out;
   logic             [          NP-1:0]                        die_dat_valid_in;
   acb_beat_t        [          NP-1:0]                        die_dat_beat_in;
   logic             [          NP-1:0]                        die_dat_credit_out;
@@ -92,9 +95,9 @@ module tb_odp;
   logic             [          NP-1:0]                        die_snp_valid_out;
   acb_msg_t         [          NP-1:0]                        die_snp_msg_out;
   logic             [          NP-1:0]                        die_snp_credit_in;
-  logic             [          NP-1:0]                        die_rsp_valid_out;
-  acb_msg_t         [          NP-1:0]                        die_rsp_msg_out;
-  logic             [          NP-1:0]                        die_rsp_credit_in;
+  logic             [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_out;
+  acb_msg_t         [          NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_out;
+  logic             [          NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_in;
   logic             [          NP-1:0]                        die_dat_valid_out;
   acb_beat_t        [          NP-1:0]                        die_dat_beat_out;
   logic             [          NP-1:0]                        die_dat_credit_in;
@@ -108,7 +111,7 @@ module tb_odp;
   acb_msg_t         [  NUM_SLICES-1:0]                        snp_msg;
   logic             [  NUM_SLICES-1:0]                        snp_ready;
   logic             [  NUM_SLICES-1:0][          NP-1:0]      rsp_valid;
-  acb_msg_t         [          NP-1:0]                        rsp_msg;
+  acb_msg_t         [  NUM_SLICES-1:0][          NP-1:0]      rsp_msg;
   logic             [  NUM_SLICES-1:0][          NP-1:0]      dat_valid;
   acb_beat_t        [          NP-1:0]                        dat_beat;
 
@@ -384,7 +387,7 @@ module tb_odp;
   logic        [  SOCKET_W-1:0] pending_home      [int];
   logic                         pending_error     [int];
   int unsigned                  pending_lane      [int];
-  acb_msg_t                     retried           [        NP] [NP] [$];
+  acb_msg_t                     retried           [        NP] [NUM_SLICES] [NP] [$];
   acb_msg_t                     resend            [         $];
   acb_msg_t                     lane_queue        [        NP] [ $];
   int unsigned                  next_txn;
@@ -416,8 +419,24 @@ module tb_odp;
   int unsigned                  rate_last_grant;
 
   // retries past the record queue
-  logic                         spill_seen        [NP];
+  logic                         spill_seen        [NP] [NUM_SLICES];
   int unsigned                  spilled_grants;
+
+  // Records are kept in the order the admission checks answered them, lane 0 first in a cycle.
+  int unsigned                  retry_order       [int];
+  int unsigned                  retry_count;
+
+  always @(posedge clk) begin
+    for (int l = 0; l < NP; l++) begin
+      if (rst_n && (u_odp.retry[l] || u_odp.ord_entry_retry_lane[l])) begin
+        retry_order[int'(u_odp.check_msg[l].txn)] = retry_count++;
+      end
+    end
+  end
+
+  // retries and grants per home and slice
+  int unsigned                  retried_class     [NP] [NUM_SLICES];
+  int unsigned                  granted_class     [NP] [NUM_SLICES];
 
   // ordered writes of one source, run by hand
   acb_msg_t                     ord_waiting       [int];
@@ -435,6 +454,14 @@ module tb_odp;
   int unsigned                  lane_out_count    [         4] [NP];
 
   // snoops, responses and beats into the odp
+  int unsigned                  rsp_in_lane       [int];
+  logic                         rsp_in_done       [int];
+  int                           rsp_in_open       [NP] [$];
+  int unsigned                  rsp_in_sent;
+  int unsigned                  rsp_in_seen;
+  logic                         rsp_in_burst;
+  int unsigned                  rsp_out_total;
+  logic                         rsp_out_burst;
   acb_msg_t                     snp_expected      [int];
   int unsigned                  snp_sent;
   logic        [NUM_SLICES-1:0] snp_ready_next;
@@ -493,7 +520,7 @@ module tb_odp;
   endfunction
 
   // a read homed at socket 3, 0 or 2 (peer 1, 2 or 0)
-  function automatic acb_msg_t make_read(int p);
+  function automatic acb_msg_t make_read(int p, int slice = -1);
     acb_msg_t              msg;
     logic     [PAGE_W-1:0] page;
     msg = '0;
@@ -505,23 +532,35 @@ module tb_odp;
     endcase
     msg.addr  = {page, 6'($urandom)};
     msg.agent = AGENT_W'($urandom);
+    if (slice >= 0) begin
+      msg.addr[SLICE_W-1:0] = msg.addr[SLICE_W-1:0] ^ slice_of(msg.addr) ^ SLICE_W'(slice);
+    end
     return msg;
   endfunction
 
-  task automatic queue_reads(int per_lane, int home = -1);
+  task automatic queue_reads(int per_lane, int home = -1, int slice = -1);
     for (int k = 0; k < per_lane; k++) begin
       for (int l = 0; l < NP; l++) begin
-        lane_queue[l].push_back(make_read((home < 0) ? (k + l) % NP : home));
+        lane_queue[l].push_back(make_read((home < 0) ? (k + l) % NP : home, slice));
         requests_sent++;
       end
     end
   endtask
 
-  function automatic int unsigned waiting_records(int p);
+  function automatic int unsigned class_records(int p, int s);
     int unsigned count;
     count = 0;
     for (int l = 0; l < NP; l++) begin
-      count += retried[p][l].size();
+      count += retried[p][s][l].size();
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned waiting_records(int p);
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      count += class_records(p, s);
     end
     return count;
   endfunction
@@ -533,7 +572,9 @@ module tb_odp;
     for (int l = 0; l < NP; l++) begin
       count += lane_queue[l].size();
       for (int p = 0; p < NP; p++) begin
-        count += retried[p][l].size();
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          count += retried[p][s][l].size();
+        end
       end
     end
     return count;
@@ -616,7 +657,7 @@ module tb_odp;
             if (pending_error[txn]) begin
               fail($sformatf("rt %0d: txn %0d should have ended with an error", s, txn));
             end
-            if (slice_of(msg.addr) != s[0]) begin
+            if (slice_of(msg.addr) != SLICE_W'(s)) begin
               fail($sformatf("rt %0d: txn %0d belongs to slice %0d", s, txn, slice_of(msg.addr)));
             end
             if (msg.dst_socket != pending_home[txn] || msg.src_socket != OWN
@@ -697,36 +738,54 @@ module tb_odp;
         end
       end
     end else begin
-      logic [3:0][NP-1:0] valid_out;
-      logic [3:0][NP-1:0] credit;
-      valid_out = {die_dat_valid_out, die_rsp_valid_out, die_snp_valid_out, die_req_valid_out};
-      for (int c = 0; c < 4; c++) begin
-        for (int l = 0; l < NP; l++) begin
-          credit[c][l] = 1'b0;
-          if (valid_out[c][l]) begin
-            if (odp_credit[c][l] == 0) begin
-              fail($sformatf("channel %0d lane %0d: sent without a credit", c, l));
-            end
-            odp_credit[c][l]--;
-            lane_out_count[c][l]++;
-            odp_return_wait[c][l].push_back(cycle + (fast_credit ? 0 : $urandom % 6));
-          end
-          if (ready && advertise_left[c][l] != 0) begin
-            advertise_left[c][l]--;
-            credit[c][l] = 1'b1;
-          end else if (odp_return_wait[c][l].size() != 0 && odp_return_wait[c][l][0] <= cycle) begin
-            void'(odp_return_wait[c][l].pop_front());
-            credit[c][l] = 1'b1;
-          end
-          if (credit[c][l]) begin
-            odp_credit[c][l]++;
-          end
+      int unsigned sent [4][NP];
+      int unsigned credit [4][NP];
+      logic [NP-1:0][DIE_RSP_CREDIT_W-1:0] rsp_credit;
+      for (int l = 0; l < NP; l++) begin
+        sent[CH_REQ][l] = die_req_valid_out[l];
+        sent[CH_SNP][l] = die_snp_valid_out[l];
+        sent[CH_RSP][l] = die_rsp_valid_out[l][0] + die_rsp_valid_out[l][1];
+        sent[CH_DAT][l] = die_dat_valid_out[l];
+        rsp_out_total += sent[CH_RSP][l];
+        if (die_rsp_valid_out[l][1] && !die_rsp_valid_out[l][0]) begin
+          fail($sformatf("lane %0d: response slot 1 used without slot 0", l));
         end
       end
-      die_req_credit_in <= credit[CH_REQ];
-      die_snp_credit_in <= credit[CH_SNP];
-      die_rsp_credit_in <= credit[CH_RSP];
-      die_dat_credit_in <= credit[CH_DAT];
+      for (int c = 0; c < 4; c++) begin
+        // a response lane carries and returns up to two credits per cycle
+        int unsigned most;
+        most = (c == CH_RSP) ? DIE_RSP_SLOTS : 1;
+        for (int l = 0; l < NP; l++) begin
+          credit[c][l] = 0;
+          if (sent[c][l] > odp_credit[c][l]) begin
+            fail($sformatf("channel %0d lane %0d: %0d sent with %0d credits", c, l, sent[c][l],
+                           odp_credit[c][l]));
+          end
+          odp_credit[c][l] -= sent[c][l];
+          lane_out_count[c][l] += sent[c][l];
+          for (int k = 0; k < sent[c][l]; k++) begin
+            odp_return_wait[c][l].push_back(cycle + (fast_credit ? 0 : $urandom % 6));
+          end
+          while (credit[c][l] < most) begin
+            if (ready && advertise_left[c][l] != 0) begin
+              advertise_left[c][l]--;
+            end else if (odp_return_wait[c][l].size() != 0 && odp_return_wait[c][l][0] <= cycle) begin
+              void'(odp_return_wait[c][l].pop_front());
+            end else begin
+              break;
+            end
+            credit[c][l]++;
+          end
+          odp_credit[c][l] += credit[c][l];
+        end
+      end
+      for (int l = 0; l < NP; l++) begin
+        die_req_credit_in[l] <= credit[CH_REQ][l][0];
+        die_snp_credit_in[l] <= credit[CH_SNP][l][0];
+        die_dat_credit_in[l] <= credit[CH_DAT][l][0];
+        rsp_credit[l]        = DIE_RSP_CREDIT_W'(credit[CH_RSP][l]);
+      end
+      die_rsp_credit_in <= rsp_credit;
     end
   end
 
@@ -760,9 +819,10 @@ module tb_odp;
         if (die_dat_valid_out[l]) begin
           check_out(CH_DAT, int'(die_dat_beat_out[l].data[31:0]));
         end
-        if (die_rsp_valid_out[l]) begin
+        for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+        if (die_rsp_valid_out[l][k]) begin
           acb_msg_t msg;
-          msg = die_rsp_msg_out[l];
+          msg = die_rsp_msg_out[l][k];
           if (msg.opcode != OP_ACK) begin
             idle_cycles = 0;
           end
@@ -802,9 +862,16 @@ module tb_odp;
                 if (pending_req[txn].ordered) begin
                   ord_entry_retries++;
                 end
-                retried[peer_index(pending_home[txn])][pending_lane[txn]].push_back(pending_req[txn]);
-                if (waiting_records(peer_index(pending_home[txn])) > RETRY_RECORDS) begin
-                  spill_seen[peer_index(pending_home[txn])] = 1'b1;
+                begin
+                  int p;
+                  int s;
+                  p = peer_index(pending_home[txn]);
+                  s = int'(slice_of(pending_req[txn].addr));
+                  retried[p][s][pending_lane[txn]].push_back(pending_req[txn]);
+                  retried_class[p][s]++;
+                  if (class_records(p, s) > RETRY_RECORDS) begin
+                    spill_seen[p][s] = 1'b1;
+                  end
                 end
                 pending_req.delete(txn);
                 pending_home.delete(txn);
@@ -821,28 +888,34 @@ module tb_odp;
             end
             OP_CREDIT_GRANT: begin
               int p;
+              int s;
               int taken;
               int position;
+              int oldest;
               if (ord_on && msg.ordered) begin
                 ord_grants.push_back(msg);
               end else begin
                 p = peer_index(msg.dst_socket);
-                // records of one lane keep their order, lanes of one cycle are merged
-                taken = -1;
+                s = int'(txn_unpack(msg.txn).slice);
+                // the oldest record of the class: lanes keep their order, lanes of one cycle merge
+                taken  = -1;
+                oldest = -1;
                 for (int r = 0; r < NP; r++) begin
-                  if (retried[p][r].size() != 0 && retried[p][r][0].agent == msg.agent
-                      && slice_of(retried[p][r][0].addr) == txn_unpack(msg.txn).slice
-                      && (taken < 0 || retried[p][r][0].txn < retried[p][taken][0].txn)) begin
-                    taken = r;
+                  if (retried[p][s][r].size() != 0
+                      && (oldest < 0 || retry_order[int'(retried[p][s][r][0].txn)]
+                                        < retry_order[int'(retried[p][s][oldest][0].txn)])) begin
+                    oldest = r;
                   end
                 end
-                // past the record queue, requesters are served in turn by agent and slice
+                if (oldest >= 0 && retried[p][s][oldest][0].agent == msg.agent) begin
+                  taken = oldest;
+                end
+                // past the record queue, requesters are served in turn by agent
                 position = 0;
-                if (taken < 0 && spill_seen[p]) begin
+                if (taken < 0 && spill_seen[p][s]) begin
                   for (int r = 0; r < NP; r++) begin
-                    for (int i = 0; i < retried[p][r].size(); i++) begin
-                      if (taken < 0 && retried[p][r][i].agent == msg.agent
-                          && slice_of(retried[p][r][i].addr) == txn_unpack(msg.txn).slice) begin
+                    for (int i = 0; i < retried[p][s][r].size(); i++) begin
+                      if (taken < 0 && retried[p][s][r][i].agent == msg.agent) begin
                         taken    = r;
                         position = i;
                       end
@@ -861,8 +934,9 @@ module tb_odp;
                        ));
                 end else begin
                   acb_msg_t again;
-                  again = retried[p][taken][position];
-                  retried[p][taken].delete(position);
+                  again = retried[p][s][taken][position];
+                  retried[p][s][taken].delete(position);
+                  granted_class[p][s]++;
                   again.granted = 1'b1;
                   resend.push_back(again);
                   grants++;
@@ -878,6 +952,7 @@ module tb_odp;
             end
             default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
           endcase
+        end
         end
       end
     end
@@ -950,7 +1025,7 @@ module tb_odp;
         out_rsp_msg[0] <= ord_comp_out.pop_front();
       end
       for (int i = 0; i < RSP_SRC; i++) begin
-        if (side_on && !rsp_valid_next[i] && $urandom % 2 == 0) begin
+        if (!rsp_valid_next[i] && (rsp_out_burst || (side_on && $urandom % 2 == 0))) begin
           acb_msg_t msg;
           msg = '0;
           msg.opcode = OP_ACK;
@@ -977,38 +1052,56 @@ module tb_odp;
     end
   end
 
-  // Line-buffer banks of the slices, slow in alternate phases as under bank contention. A beat
-  // is written from the cycle after it reaches its staging FIFO.
-  logic [NUM_SLICES-1:0][NP-1:0][1:0] dat_written;
-  int                                 staged           [NUM_SLICES][NP][2];
-  int                                 staged_max;
-  int unsigned                        bank_phase;
+  // Line-buffer banks of the slices, slow in alternate phases as under bank contention. A lane's
+  // head beat is offered to the slice and side its txn names and is written when that bank is free.
+  logic      [NUM_SLICES-1:0][NP-1:0][1:0] dat_written;
+  acb_beat_t                               dat_sent         [NP][$];
+  int                                      staged_max;
+  int unsigned                             bank_phase;
+  int unsigned                             dat_seen;
+
+  function automatic int side_of(logic [TXN_W-1:0] txn);
+    acb_unit_e unit;
+    unit = txn_unpack(txn).unit;
+    return ((unit == UNIT_HT) || (unit == UNIT_SNP)) ? 0 : 1;
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
       dat_written <= '0;
-      staged      = '{default: 0};
       staged_max  = 0;
       bank_phase  = 0;
+      dat_seen    = 0;
     end else begin
+      logic [NUM_SLICES-1:0][NP-1:0][1:0] written;
       bank_phase++;
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int l = 0; l < NP; l++) begin
-          for (int side = 0; side < 2; side++) begin
-            staged[s][l][side] -= int'(dat_written[s][l][side]);
-            dat_written[s][l][side] <= (staged[s][l][side] > 0)
-                && ((bank_phase / 300) % 2 == 0 ? $urandom % 3 == 0 : $urandom % 40 == 0);
-          end
-          if (dat_valid[s][l]) begin
-            automatic int side = $urandom % 2;
-            staged[s][l][side]++;
-            if (staged[s][l][side] > staged_max) staged_max = staged[s][l][side];
-            if (staged[s][l][side] > ODP_CREDITS_DAT) begin
-              fail($sformatf("slice %0d lane %0d side %0d: staging FIFO overflow", s, l, side));
-            end
-          end
+      written = '0;
+      for (int l = 0; l < NP; l++) begin
+        logic [NUM_SLICES-1:0] dat_at;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          dat_at[s] = dat_valid[s][l];
+        end
+        if (dat_sent[l].size() > staged_max) begin
+          staged_max = dat_sent[l].size();
+        end
+        if (dat_sent[l].size() > ODP_CREDITS_DAT) begin
+          fail($sformatf("lane %0d: %0d beats staged", l, dat_sent[l].size()));
+        end
+        if (dat_at == '0) begin
+          continue;
+        end
+        if (dat_sent[l].size() == 0) begin
+          fail($sformatf("lane %0d: beat out of nowhere", l));
+        end else if (dat_at != (NUM_SLICES'(1) << txn_unpack(dat_sent[l][0].tag.txn).slice)
+                     || dat_beat[l] != dat_sent[l][0]) begin
+          fail($sformatf("lane %0d: head beat not offered to the slice of its txn", l));
+        end else if (((bank_phase / 300) % 2 == 0) ? ($urandom % 3 == 0) : ($urandom % 40 == 0)) begin
+          written[txn_unpack(dat_sent[l][0].tag.txn).slice][l][side_of(dat_sent[l][0].tag.txn)] = 1'b1;
+          void'(dat_sent[l].pop_front());
+          dat_seen++;
         end
       end
+      dat_written <= written;
     end
   end
 
@@ -1029,7 +1122,7 @@ module tb_odp;
           txn = int'(snp_msg[s].txn);
           if (!snp_expected.exists(txn)) begin
             fail($sformatf("snoop %0d unexpected at slice %0d", txn, s));
-          end else if (slice_of(snp_msg[s].addr) != s[0]) begin
+          end else if (slice_of(snp_msg[s].addr) != SLICE_W'(s)) begin
             fail($sformatf("snoop %0d at the wrong slice", txn));
           end else begin
             snp_expected.delete(txn);
@@ -1039,30 +1132,39 @@ module tb_odp;
       end
       snp_ready <= snp_ready_next;
 
-      for (int l = 0; l < NP; l++) begin
-        logic [NUM_SLICES-1:0] rsp_at;
-        logic [NUM_SLICES-1:0] dat_at;
+      // every response reaches the slice of its txn once, and a lane's responses keep their order
+      begin
+        int unsigned arrived[NP];
+        for (int l = 0; l < NP; l++) begin
+          arrived[l] = 0;
+        end
         for (int s = 0; s < NUM_SLICES; s++) begin
-          rsp_at[s] = rsp_valid[s][l];
-          dat_at[s] = dat_valid[s][l];
-        end
-        if (die_rsp_valid_in[l]) begin
-          if (rsp_at != (NUM_SLICES'(1) << txn_unpack(
-                  die_rsp_msg_in[l].txn
-              ).slice) || rsp_msg[l] != die_rsp_msg_in[l]) begin
-            fail($sformatf("lane %0d: response not steered by its txn", l));
+          for (int port = 0; port < NP; port++) begin
+            if (rsp_valid[s][port]) begin
+              int id;
+              id = int'(rsp_msg[s][port].rsvd);
+              if (!rsp_in_lane.exists(id)) begin
+                fail($sformatf("slice %0d port %0d: response %0d out of nowhere or repeated", s, port, id));
+              end else begin
+                if (txn_unpack(rsp_msg[s][port].txn).slice != SLICE_W'(s)) begin
+                  fail($sformatf("response %0d reached slice %0d, not the slice of its txn", id, s));
+                end
+                rsp_in_done[id] = 1'b1;
+                arrived[rsp_in_lane[id]]++;
+                rsp_in_lane.delete(id);
+                rsp_in_seen++;
+              end
+            end
           end
-        end else if (rsp_at != '0) begin
-          fail($sformatf("lane %0d: response out of nowhere", l));
         end
-        if (die_dat_valid_in[l]) begin
-          if (dat_at != (NUM_SLICES'(1) << txn_unpack(
-                  die_dat_beat_in[l].tag.txn
-              ).slice) || dat_beat[l] != die_dat_beat_in[l]) begin
-            fail($sformatf("lane %0d: beat not steered by its txn", l));
+        for (int l = 0; l < NP; l++) begin
+          for (int k = 0; k < arrived[l]; k++) begin
+            if (rsp_in_open[l].size() == 0 || !rsp_in_done.exists(rsp_in_open[l][0])) begin
+              fail($sformatf("lane %0d: a response overtook an older one of its lane", l));
+              break;
+            end
+            rsp_in_done.delete(rsp_in_open[l].pop_front());
           end
-        end else if (dat_at != '0) begin
-          fail($sformatf("lane %0d: beat out of nowhere", l));
         end
       end
 
@@ -1082,14 +1184,21 @@ module tb_odp;
           die_snp_msg_in[l]   <= msg;
           side_sent++;
         end
-        if (side_on && die_credit[CH_RSP][l] > 0 && $urandom % 4 != 0) begin
-          acb_msg_t msg;
-          msg = '0;
-          msg.opcode = OP_ACK;
-          msg.txn    = TXN_W'($urandom);
-          die_credit[CH_RSP][l]--;
-          die_rsp_valid_in[l] <= 1'b1;
-          die_rsp_msg_in[l]   <= msg;
+        // the slots are used in any combination
+        for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+          if ((side_on || rsp_in_burst) && die_credit[CH_RSP][l] > 0
+              && (rsp_in_burst || $urandom % 4 != 0)) begin
+            acb_msg_t msg;
+            msg = '0;
+            msg.opcode = OP_ACK;
+            msg.txn    = TXN_W'($urandom);
+            msg.rsvd   = MSG_RSVD_W'(++rsp_in_sent);
+            rsp_in_lane[int'(msg.rsvd)] = l;
+            rsp_in_open[l].push_back(int'(msg.rsvd));
+            die_credit[CH_RSP][l]--;
+            die_rsp_valid_in[l][k] <= 1'b1;
+            die_rsp_msg_in[l][k]   <= msg;
+          end
         end
         if (side_on && die_credit[CH_DAT][l] > 0 && $urandom % 4 != 0) begin
           acb_beat_t beat;
@@ -1099,12 +1208,16 @@ module tb_odp;
           die_credit[CH_DAT][l]--;
           die_dat_valid_in[l] <= 1'b1;
           die_dat_beat_in[l]  <= beat;
+          dat_sent[l].push_back(beat);
         end
       end
 
       for (int l = 0; l < NP; l++) begin
         if (die_snp_credit_out[l]) die_credit[CH_SNP][l]++;
-        if (die_rsp_credit_out[l]) die_credit[CH_RSP][l]++;
+        if (die_rsp_credit_out[l] > DIE_RSP_SLOTS) begin
+          fail($sformatf("lane %0d: %0d response credits returned in one cycle", l, die_rsp_credit_out[l]));
+        end
+        die_credit[CH_RSP][l] += int'(die_rsp_credit_out[l]);
         if (die_dat_credit_out[l]) die_credit[CH_DAT][l]++;
       end
     end
@@ -1322,6 +1435,91 @@ module tb_odp;
              NP * RATE_FILL / 2, ord_entry_retries);
   endtask
 
+  // A full slice holds back only its own class, and a class is granted as soon as it may
+  // allocate, not only when an entry frees.
+  task automatic run_slice_classes();
+    int unsigned retried_before;
+    int unsigned forwarded_before;
+    int unsigned granted_before;
+    rt_hold_all = 1'b1;
+    apb_write(12'h20C, {7'b0, 9'd2, 7'b0, 9'd2}, 1'b0);
+    queue_reads(4, 0, 0);
+    while (class_records(1, 0) < 4 * NP - 2 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (class_records(1, 0) != 4 * NP - 2 || rt_held[0][1] != 2) begin
+      fail($sformatf("classes: %0d records and %0d entries of home 1 in slice 0, expected %0d and 2",
+                     class_records(1, 0), rt_held[0][1], 4 * NP - 2));
+    end
+
+    // requests of the same home for another slice are not held back
+    retried_before   = retried_class[1][2];
+    forwarded_before = forwarded;
+    lane_queue[0].push_back(make_read(0, 2));
+    lane_queue[1].push_back(make_read(0, 2));
+    requests_sent += 2;
+    repeat (40) @(negedge clk);
+    if (retried_class[1][2] != retried_before || forwarded != forwarded_before + 2) begin
+      fail($sformatf("classes: %0d of 2 requests retried and %0d forwarded for a slice with free entries",
+                     retried_class[1][2] - retried_before, forwarded - forwarded_before));
+    end
+
+    // a raised cap frees entries without a release, and the oldest records are granted
+    granted_before = granted_class[1][0];
+    retried_before = granted_class[1][2];
+    apb_write(12'h20C, {7'b0, 9'd4, 7'b0, 9'd2}, 1'b0);
+    repeat (60) @(negedge clk);
+    if (granted_class[1][0] != granted_before + 2 || rt_held[0][1] != 4) begin
+      fail($sformatf("classes: %0d grants and %0d entries after the cap was raised, expected 2 and 4",
+                     granted_class[1][0] - granted_before, rt_held[0][1]));
+    end
+    if (granted_class[1][2] != retried_before) begin
+      fail("classes: a grant for a class without records");
+    end
+
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    apb_write(12'h20C, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    wait_drained();
+    rt_release = 1'b0;
+    $display("odp: classes of one home kept apart, %0d grants on a raised cap", 2);
+  endtask
+
+  // both directions of the response lanes with every slot offered a message
+  task automatic run_response_rates();
+    int unsigned start;
+    real rate_in;
+    real rate_out;
+    fast_credit = 1'b1;
+    repeat (50) @(negedge clk);
+
+    start        = rsp_in_seen;
+    rsp_in_burst = 1'b1;
+    repeat (RSP_WINDOW) @(negedge clk);
+    rate_in      = real'(rsp_in_seen - start) / real'(RSP_WINDOW);
+    rsp_in_burst = 1'b0;
+    while (rsp_in_lane.size() != 0 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+
+    start         = rsp_out_total;
+    rsp_out_burst = 1'b1;
+    repeat (RSP_WINDOW) @(negedge clk);
+    rate_out      = real'(rsp_out_total - start) / real'(RSP_WINDOW);
+    rsp_out_burst = 1'b0;
+    while (out_expected[CH_RSP].size() != 0 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    fast_credit = 1'b0;
+
+    $display("odp: response lanes carry %0.2f messages per cycle in, %0.2f out", rate_in, rate_out);
+    if (rate_in < RSP_RATE || rate_out < RSP_RATE) begin
+      fail($sformatf("response lanes: %0.2f in and %0.2f out per cycle, expected at least %0.2f",
+                     rate_in, rate_out, RSP_RATE));
+    end
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1351,13 +1549,22 @@ module tb_odp;
     rt_release     = 1'b0;
     fast_credit    = 1'b0;
     rate_on        = 1'b0;
+    rsp_in_burst   = 1'b0;
+    rsp_out_burst  = 1'b0;
+    rsp_in_sent    = 0;
+    rsp_in_seen    = 0;
+    rsp_out_total  = 0;
     rate_retries   = 0;
     rate_grants    = 0;
     spilled_grants = 0;
     ord_on         = 1'b0;
     ord_entry_retries = 0;
     for (int p = 0; p < NP; p++) begin
-      spill_seen[p] = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        spill_seen[p][s]    = 1'b0;
+        retried_class[p][s] = 0;
+        granted_class[p][s] = 0;
+      end
     end
     stat_flit      = '0;
     stat_data_flit = '0;
@@ -1433,6 +1640,7 @@ module tb_odp;
     wait_drained();
     side_on = 1'b0;
     repeat (300) @(negedge clk);
+    run_response_rates();
 
     // every entry held, then a burst that is retried on all lanes
     for (int p = 0; p < NP; p++) begin
@@ -1440,7 +1648,14 @@ module tb_odp;
     end
     fast_credit = 1'b1;
     rt_hold_all = 1'b1;
-    queue_reads(RATE_FILL);
+    for (int k = 0; k < RATE_FILL / 4; k++) begin
+      for (int l = 0; l < NP; l++) begin
+        for (int c = 0; c < NUM_SLICES; c++) begin
+          lane_queue[l].push_back(make_read(l, c));
+          requests_sent++;
+        end
+      end
+    end
     while (pending_req.size() != 0 || resend.size() != 0
            || lane_queue[0].size() + lane_queue[1].size() + lane_queue[2].size() != 0) begin
       @(negedge clk);
@@ -1484,13 +1699,15 @@ module tb_odp;
     rate_on    = 1'b0;
     wait_drained();
 
-    // more retried requesters of one home than the record queue holds
+    run_slice_classes();
+
+    // more retried requesters of one home and slice than the record queue holds
     apb_write(12'(32'h204), {7'b0, 9'd1, 7'b0, 9'd0}, 1'b0);
-    queue_reads(SPILL_PER_LANE, 2);
+    queue_reads(SPILL_PER_LANE, 2, 1);
     while (retries - grants < NP * SPILL_PER_LANE && idle_cycles < 200) begin
       @(negedge clk);
     end
-    if (!spill_seen[0]) begin
+    if (!spill_seen[0][1]) begin
       fail("the record queue never overflowed");
     end
     apb_write(12'(32'h204), {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
@@ -1529,24 +1746,29 @@ module tb_odp;
         end
       end
     end
+    if (rsp_in_lane.size() != 0 || rsp_in_seen == 0) begin
+      fail($sformatf("responses: %0d reached the slices, %0d missing", rsp_in_seen, rsp_in_lane.size()));
+    end
     if (snp_expected.size() != 0 || snp_seen == 0) begin
       fail($sformatf("snoops: %0d seen, %0d missing", snp_seen, snp_expected.size()));
     end
     for (int p = 0; p < NP; p++) begin
-      if (u_odp.g_req_slice[0].u_qos.used_o[p] != 0 || u_odp.g_req_slice[1].u_qos.used_o[p] != 0) begin
-        fail($sformatf(
-             "peer %0d: quota counts %0d and %0d after drain",
-             p,
-             u_odp.g_req_slice[0].u_qos.used_o[p],
-             u_odp.g_req_slice[1].u_qos.used_o[p]
-             ));
+      if (u_odp.g_req_slice[0].u_qos.used_o[p] != 0 || u_odp.g_req_slice[1].u_qos.used_o[p] != 0
+          || u_odp.g_req_slice[2].u_qos.used_o[p] != 0 || u_odp.g_req_slice[3].u_qos.used_o[p] != 0)
+      begin
+        fail($sformatf("peer %0d: quota counts left after drain", p));
       end
     end
 
     $display("odp: %0d requests, %0d forwarded, %0d retried, %0d granted, %0d route errors",
              next_txn, forwarded, retries, grants, route_errors);
     $display("odp: %0d outbound messages, %0d snoops in %0d cycles", out_seen, snp_seen, cycle);
-    $display("odp: at most %0d die beats in one staging FIFO", staged_max);
+    for (int l = 0; l < NP; l++) begin
+      if (dat_sent[l].size() != 0) begin
+        fail($sformatf("lane %0d: %0d beats never written", l, dat_sent[l].size()));
+      end
+    end
+    $display("odp: %0d die beats written, at most %0d of one lane staged", dat_seen, staged_max);
     if (staged_max < ODP_CREDITS_DAT / 2) fail("the staging FIFOs never filled under slow banks");
     if (errors == 0) begin
       $display("PASS odp");
