@@ -186,6 +186,17 @@ line_buffers        line data held with the entries at a cap, on both sides
 hn_issue            issue to the HN by weight when request credits are scarce
 =================== ============================================================
 
+The die model sends up to two responses per lane and cycle. In half of the
+cycles it gives each lane one response before any lane gets a second, and in
+the others it fills both slots of a lane before the next, so single and paired
+slots occur at any load. A lone response goes in either slot. It takes up to
+two responses per lane and cycle from the bridge, slot 0 first, and returns up
+to two response credits per lane and cycle. Every credit count from the bridge
+is checked against the credits the die has outstanding on that lane and
+channel, and every message from the bridge against the credits the die gave,
+so a count above what is outstanding, a count of three, or a message without a
+credit fails the test.
+
 The die model keeps the retry rule of the on-die protocol. An agent that holds
 a retried request for a home and slice sends no new request for that home and
 slice until its CREDIT_GRANT arrives, and such requests wait at the die port

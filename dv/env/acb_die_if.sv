@@ -6,21 +6,27 @@ interface acb_die_if (
   logic rst_n = 1'b1;
   logic rst_status;
 
-  // die to bridge, message channels indexed request, snoop, response
-  logic     [2:0][PEERS_MAX-1:0] tx_valid;
-  acb_msg_t [2:0][PEERS_MAX-1:0] tx_msg;
-  logic     [2:0][PEERS_MAX-1:0] tx_credit;
-  logic          [PEERS_MAX-1:0] tx_dat_valid;
-  acb_beat_t     [PEERS_MAX-1:0] tx_dat_beat;
-  logic          [PEERS_MAX-1:0] tx_dat_credit;
+  // die to bridge, request and snoop channels indexed by CH_REQ and CH_SNP
+  logic     [1:0][PEERS_MAX-1:0]                       tx_valid;
+  acb_msg_t [1:0][PEERS_MAX-1:0]                       tx_msg;
+  logic     [1:0][PEERS_MAX-1:0]                       tx_credit;
+  logic     [PEERS_MAX-1:0][DIE_RSP_SLOTS-1:0]         tx_rsp_valid;
+  acb_msg_t [PEERS_MAX-1:0][DIE_RSP_SLOTS-1:0]         tx_rsp_msg;
+  logic     [PEERS_MAX-1:0][DIE_RSP_CREDIT_W-1:0]      tx_rsp_credit;
+  logic          [PEERS_MAX-1:0]                       tx_dat_valid;
+  acb_beat_t     [PEERS_MAX-1:0]                       tx_dat_beat;
+  logic          [PEERS_MAX-1:0]                       tx_dat_credit;
 
   // bridge to die
-  logic     [2:0][PEERS_MAX-1:0] rx_valid;
-  acb_msg_t [2:0][PEERS_MAX-1:0] rx_msg;
-  logic     [2:0][PEERS_MAX-1:0] rx_credit;
-  logic          [PEERS_MAX-1:0] rx_dat_valid;
-  acb_beat_t     [PEERS_MAX-1:0] rx_dat_beat;
-  logic          [PEERS_MAX-1:0] rx_dat_credit;
+  logic     [1:0][PEERS_MAX-1:0]                       rx_valid;
+  acb_msg_t [1:0][PEERS_MAX-1:0]                       rx_msg;
+  logic     [1:0][PEERS_MAX-1:0]                       rx_credit;
+  logic     [PEERS_MAX-1:0][DIE_RSP_SLOTS-1:0]         rx_rsp_valid;
+  acb_msg_t [PEERS_MAX-1:0][DIE_RSP_SLOTS-1:0]         rx_rsp_msg;
+  logic     [PEERS_MAX-1:0][DIE_RSP_CREDIT_W-1:0]      rx_rsp_credit;
+  logic          [PEERS_MAX-1:0]                       rx_dat_valid;
+  acb_beat_t     [PEERS_MAX-1:0]                       rx_dat_beat;
+  logic          [PEERS_MAX-1:0]                       rx_dat_credit;
 
   // apb
   logic                    psel;

@@ -58,6 +58,9 @@ class acb_die_port;
   longint received[4];
   bit hold_rx[4];
   acb_hold holds[$];
+  longint rsp_pairs_sent;
+  longint rsp_pairs_received;
+  longint rsp_credit_pairs;
 
   function new(virtual acb_die_if vif, acb_cfg cfg, acb_scoreboard sb, int socket);
     this.vif = vif;
@@ -166,8 +169,10 @@ class acb_die_port;
 
   task run();
     vif.tx_valid = '0;
+    vif.tx_rsp_valid = '0;
     vif.tx_dat_valid = '0;
     vif.rx_credit = '0;
+    vif.rx_rsp_credit = '0;
     vif.rx_dat_credit = '0;
     forever begin
       @(posedge vif.clk);
@@ -177,6 +182,55 @@ class acb_die_port;
       drive();
     end
   endtask
+
+  // one credit return from the bridge, a count for the response channel and a pulse for the others
+  function void take_credits(int ch, int l, logic [DIE_RSP_CREDIT_W-1:0] count, bit status);
+    if ($isunknown(count)) begin
+      if (!status) sb.fail($sformatf("s%0d lane %0d: credit return unknown on channel %0d", socket, l, ch));
+      return;
+    end
+    if (count == 0) return;
+
+    // the first edge samples flops that the level reset holds clear in silicon but that a
+    // random-start simulation only clears at that edge, so checking starts one edge later
+    if (status) begin
+      if (cycle > 1) sb.fail($sformatf("s%0d lane %0d: credit returned on channel %0d during reset or sweep", socket, l,
+                                       ch));
+    end else if (count > (ch == CH_RSP ? DIE_RSP_SLOTS : 1)) begin
+      sb.fail($sformatf("s%0d lane %0d: %0d credits returned in one cycle on channel %0d", socket, l, count, ch));
+    end else if (tx_credit[ch][l] + int'(count) > tx_limit[ch]) begin
+      sb.fail($sformatf("s%0d lane %0d: bridge returned %0d credits on channel %0d with %0d outstanding", socket, l,
+                        count, ch, tx_limit[ch] - tx_credit[ch][l]));
+    end else begin
+      tx_credit[ch][l] += int'(count);
+      if (count == DIE_RSP_SLOTS) rsp_credit_pairs++;
+    end
+  endfunction
+
+  // one transfer from the bridge, taken only against a credit the die gave
+  function void take_arrival(int ch, int l, int slot, logic valid, acb_msg_t msg, acb_beat_t beat, bit status);
+    acb_rx_item item;
+    if (valid === 1'b0) return;
+    if (valid !== 1'b1) begin
+      if (!status) sb.fail($sformatf("s%0d lane %0d: valid unknown on channel %0d slot %0d", socket, l, ch, slot));
+      return;
+    end
+    if (status) begin
+      if (cycle > 1) sb.fail($sformatf("s%0d lane %0d: valid on channel %0d during reset or sweep", socket, l, ch));
+      return;
+    end
+    if (rx_room[ch][l] == 0) begin
+      sb.fail($sformatf("s%0d lane %0d: bridge sent on channel %0d slot %0d without a credit", socket, l, ch, slot));
+      return;
+    end
+    rx_room[ch][l]--;
+    item = new();
+    item.lane = l;
+    item.msg = msg;
+    item.beat = beat;
+    rx_queue[ch].push_back(item);
+    received[ch]++;
+  endfunction
 
   function void sample();
     bit status;
@@ -198,56 +252,31 @@ class acb_die_port;
 
     // credits from the bridge
     for (int l = 0; l < lanes; l++) begin
-      for (int ch = 0; ch < 4; ch++) begin
-        logic pulse;
-        pulse = ch == CH_DAT ? vif.tx_dat_credit[l] : vif.tx_credit[ch][l];
-        if (pulse === 1'b1) begin
-          // the first edge samples flops that the level reset holds clear in silicon but that a
-          // random-start simulation only clears at that edge, so checking starts one edge later
-          if (status) begin
-            if (cycle > 1) sb.fail($sformatf("s%0d lane %0d: credit returned on channel %0d during reset or sweep",
-                                             socket, l, ch));
-          end else if (tx_credit[ch][l] >= tx_limit[ch]) sb.fail($sformatf("s%0d lane %0d: bridge returned more than %0d credits on channel %0d",
-                                                                       socket, l, tx_limit[ch], ch));
-          else tx_credit[ch][l]++;
-        end else if (pulse !== 1'b0 && !status) begin
-          sb.fail($sformatf("s%0d lane %0d: credit return unknown on channel %0d", socket, l, ch));
-        end
-      end
+      take_credits(CH_REQ, l, DIE_RSP_CREDIT_W'(vif.tx_credit[CH_REQ][l]), status);
+      take_credits(CH_SNP, l, DIE_RSP_CREDIT_W'(vif.tx_credit[CH_SNP][l]), status);
+      take_credits(CH_RSP, l, vif.tx_rsp_credit[l], status);
+      take_credits(CH_DAT, l, DIE_RSP_CREDIT_W'(vif.tx_dat_credit[l]), status);
     end
 
-    // arrivals from the bridge
+    // arrivals from the bridge, slot 0 of a lane ahead of slot 1
     for (int l = 0; l < lanes; l++) begin
-      for (int ch = 0; ch < 4; ch++) begin
-        logic valid;
-        acb_rx_item item;
-        valid = ch == CH_DAT ? vif.rx_dat_valid[l] : vif.rx_valid[ch][l];
-        if (valid === 1'b0) continue;
-        if (valid !== 1'b1) begin
-          if (!status) sb.fail($sformatf("s%0d lane %0d: valid unknown on channel %0d", socket, l, ch));
-          continue;
-        end
-        if (status) begin
-          if (cycle > 1) sb.fail($sformatf("s%0d lane %0d: valid on channel %0d during reset or sweep", socket, l, ch));
-          continue;
-        end
-        if (rx_room[ch][l] == 0) begin
-          sb.fail($sformatf("s%0d lane %0d: bridge sent on channel %0d without a credit", socket, l, ch));
-          continue;
-        end
-        rx_room[ch][l]--;
-        item = new();
-        item.lane = l;
-        if (ch == CH_DAT) item.beat = vif.rx_dat_beat[l];
-        else item.msg = vif.rx_msg[ch][l];
-        rx_queue[ch].push_back(item);
-        received[ch]++;
+      int both;
+      both = 0;
+      take_arrival(CH_REQ, l, 0, vif.rx_valid[CH_REQ][l], vif.rx_msg[CH_REQ][l], '0, status);
+      take_arrival(CH_SNP, l, 0, vif.rx_valid[CH_SNP][l], vif.rx_msg[CH_SNP][l], '0, status);
+      for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+        take_arrival(CH_RSP, l, k, vif.rx_rsp_valid[l][k], vif.rx_rsp_msg[l][k], '0, status);
+        if (vif.rx_rsp_valid[l][k] === 1'b1) both++;
       end
+      if (!status && both == DIE_RSP_SLOTS) rsp_pairs_received++;
+      take_arrival(CH_DAT, l, 0, vif.rx_dat_valid[l], '0, vif.rx_dat_beat[l], status);
     end
 
     // hand arrivals to the die, freeing their credits
     for (int ch = 0; ch < 4; ch++) begin
-      for (int n = 0; n < lanes && rx_queue[ch].size() != 0; n++) begin
+      int most;
+      most = ch == CH_RSP ? lanes * DIE_RSP_SLOTS : lanes;
+      for (int n = 0; n < most && rx_queue[ch].size() != 0; n++) begin
         acb_rx_item item;
         if (chance(cfg.die_rx_stall_pct)) break;
         item = rx_queue[ch].pop_front();
@@ -267,23 +296,70 @@ class acb_die_port;
     return -1;
   endfunction
 
+  function void note_sent(int ch, acb_msg_t m);
+    if (ch == CH_REQ) begin
+      sb.die_request(socket, m);
+      die.cd.request_sent(m);
+    end
+
+    // the ack counts when it leaves the die, so a held ack is not yet given
+    if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));
+    sent[ch]++;
+  endfunction
+
+  // responses for this cycle, either one per lane before any second slot or both slots of a lane
+  // before the next lane, so that single and paired slots both occur at any load
+  function void drive_responses(int start);
+    acb_msg_t picked[PEERS_MAX][$];
+    bit pack;
+    pack = chance(cfg.die_rsp_pack_pct);
+    for (int pass = 0; pass < DIE_RSP_SLOTS; pass++) begin
+      for (int n = 0; n < lanes; n++) begin
+        int l;
+        l = (start + n) % lanes;
+        for (int k = 0; k < (pack ? DIE_RSP_SLOTS : 1); k++) begin
+          if (picked[l].size() >= DIE_RSP_SLOTS || tx_queue[CH_RSP].size() == 0 || tx_credit[CH_RSP][l] == 0) break;
+          if (chance(cfg.die_tx_stall_pct)) break;
+          picked[l].push_back(tx_queue[CH_RSP].pop_front());
+          tx_credit[CH_RSP][l]--;
+        end
+      end
+      if (pack) break;
+    end
+
+    // a lone message takes either slot
+    for (int l = 0; l < lanes; l++) begin
+      int first;
+      first = picked[l].size() == 1 ? $urandom % DIE_RSP_SLOTS : 0;
+      for (int i = 0; i < picked[l].size(); i++) begin
+        vif.tx_rsp_valid[l][first + i] = 1'b1;
+        vif.tx_rsp_msg[l][first + i] = picked[l][i];
+        note_sent(CH_RSP, picked[l][i]);
+      end
+      if (picked[l].size() == DIE_RSP_SLOTS) rsp_pairs_sent++;
+    end
+  endfunction
+
   function void drive();
     acb_msg_t m;
     int start;
-    logic [2:0][PEERS_MAX-1:0] valid;
+    logic [1:0][PEERS_MAX-1:0] valid;
     logic [PEERS_MAX-1:0] dat_valid;
-    logic [2:0][PEERS_MAX-1:0] credit;
+    logic [1:0][PEERS_MAX-1:0] credit;
+    logic [PEERS_MAX-1:0][DIE_RSP_CREDIT_W-1:0] rsp_credit;
     logic [PEERS_MAX-1:0] dat_credit;
     valid = '0;
     dat_valid = '0;
     credit = '0;
+    rsp_credit = '0;
     dat_credit = '0;
+    vif.tx_rsp_valid = '0;
     if (ready) begin
       start = $urandom % lanes;
       for (int n = 0; n < lanes; n++) begin
         int l;
         l = (start + n) % lanes;
-        for (int ch = 0; ch < 3; ch++) begin
+        for (int ch = 0; ch < 2; ch++) begin
           int pick;
           pick = next_to_send(ch);
           if (pick >= 0 && tx_credit[ch][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
@@ -291,15 +367,8 @@ class acb_die_port;
             m = tx_queue[ch][pick];
             tx_queue[ch].delete(pick);
             vif.tx_msg[ch][l] = m;
-            if (ch == CH_REQ) begin
-              sb.die_request(socket, m);
-              die.cd.request_sent(m);
-            end
-
-            // the ack counts when it leaves the die, so a held ack is not yet given
-            if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));
             tx_credit[ch][l]--;
-            sent[ch]++;
+            note_sent(ch, m);
           end
         end
         if (tx_beats.size() != 0 && tx_credit[CH_DAT][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
@@ -308,19 +377,29 @@ class acb_die_port;
           tx_credit[CH_DAT][l]--;
           sent[CH_DAT]++;
         end
+
+        // credit returns, up to two a cycle on the response channel
         for (int ch = 0; ch < 4; ch++) begin
-          if (rx_owed[ch][l] > 0 && !hold_rx[ch] && !(ch == CH_REQ && cfg.hold_rx_req)) begin
+          int most;
+          most = ch == CH_RSP ? DIE_RSP_SLOTS : 1;
+          for (int k = 0; k < most; k++) begin
+            if (rx_owed[ch][l] == 0 || hold_rx[ch] || (ch == CH_REQ && cfg.hold_rx_req)) break;
             rx_owed[ch][l]--;
             rx_room[ch][l]++;
-            if (ch == CH_DAT) dat_credit[l] = 1'b1;
-            else credit[ch][l] = 1'b1;
+            case (ch)
+              CH_RSP: rsp_credit[l]++;
+              CH_DAT: dat_credit[l] = 1'b1;
+              default: credit[ch][l] = 1'b1;
+            endcase
           end
         end
       end
+      drive_responses(start);
     end
     vif.tx_valid = valid;
     vif.tx_dat_valid = dat_valid;
     vif.rx_credit = credit;
+    vif.rx_rsp_credit = rsp_credit;
     vif.rx_dat_credit = dat_credit;
   endfunction
 endclass

@@ -33,6 +33,7 @@ class acb_cfg;
   int die_credits = 8;
   int die_tx_stall_pct = 0;
   int die_rx_stall_pct = 0;
+  int die_rsp_pack_pct = 50;
   bit hold_rx_req = 0;
 
   // link

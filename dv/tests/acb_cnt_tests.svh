@@ -188,9 +188,12 @@
                     end
                   end
                 end
-                if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1 && die_vif[s].rx_msg[CH_RSP][l].opcode == OP_COMP) begin
+                for (int slot = 0; slot < DIE_RSP_SLOTS; slot++) begin
+                  acb_msg_t m;
+                  m = die_vif[s].rx_rsp_msg[l][slot];
+                  if (die_vif[s].rx_rsp_valid[l][slot] !== 1'b1 || m.opcode != OP_COMP) continue;
                   for (int k = 0; k < 2; k++) begin
-                    if (sent_at[k] != 0 && die_vif[s].rx_msg[CH_RSP][l].txn == txn[k]) done_at[k] = cycle;
+                    if (sent_at[k] != 0 && m.txn == txn[k]) done_at[k] = cycle;
                   end
                 end
               end

@@ -177,9 +177,10 @@
             for (int ch = 0; ch < 3; ch++) for (int l = 0; l < PEERS_MAX; l++) first_transfer[s][ch][l] = 0;
           end
           for (int l = 0; l < n - 1; l++) begin
-            for (int ch = 0; ch < 3; ch++) begin
+            for (int ch = 0; ch < 2; ch++) begin
               if (die_vif[s].tx_valid[ch][l] === 1'b1 && first_transfer[s][ch][l] == 0) first_transfer[s][ch][l] = fence_now;
             end
+            if (die_vif[s].tx_rsp_valid[l] != '0 && first_transfer[s][CH_RSP][l] == 0) first_transfer[s][CH_RSP][l] = fence_now;
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
               acb_msg_t m;
               longint key;
@@ -192,10 +193,11 @@
                 txn_home[key] = env.route.home(m.addr);
               end
             end
-            if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) begin
+            for (int slot = 0; slot < DIE_RSP_SLOTS; slot++) begin
               acb_msg_t m;
               longint key;
-              m = die_vif[s].rx_msg[CH_RSP][l];
+              if (die_vif[s].rx_rsp_valid[l][slot] !== 1'b1) continue;
+              m = die_vif[s].rx_rsp_msg[l][slot];
               key = txn_key(s, int'(m.txn));
               if (txn_issue.exists(key) && !txn_end.exists(key) && m.opcode inside {OP_GRANT, OP_COMP}) begin
                 txn_end[key] = fence_now;

@@ -74,11 +74,15 @@
           if (die_vif[s].rst_status !== 1'b0) continue;
           for (int l = 0; l < n - 1; l++) begin
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) limit_die_in(s, CH_REQ, die_vif[s].tx_msg[CH_REQ][l]);
-            if (die_vif[s].tx_valid[CH_RSP][l] === 1'b1) limit_die_in(s, CH_RSP, die_vif[s].tx_msg[CH_RSP][l]);
+            for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+              if (die_vif[s].tx_rsp_valid[l][k] === 1'b1) limit_die_in(s, CH_RSP, die_vif[s].tx_rsp_msg[l][k]);
+            end
           end
           for (int l = 0; l < n - 1; l++) begin
             if (die_vif[s].rx_valid[CH_REQ][l] === 1'b1) limit_die_out(s, CH_REQ, die_vif[s].rx_msg[CH_REQ][l]);
-            if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) limit_die_out(s, CH_RSP, die_vif[s].rx_msg[CH_RSP][l]);
+            for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+              if (die_vif[s].rx_rsp_valid[l][k] === 1'b1) limit_die_out(s, CH_RSP, die_vif[s].rx_rsp_msg[l][k]);
+            end
           end
         end
         if (share_window) begin

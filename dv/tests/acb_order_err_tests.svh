@@ -510,9 +510,11 @@
         @(posedge die_vif[s].clk);
         comps = 0;
         for (int l = 0; l < n - 1; l++) begin
-          acb_msg_t m;
-          m = die_vif[s].rx_msg[CH_RSP][l];
-          if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1 && m.opcode == OP_COMP && m.ordered) comps++;
+          for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+            acb_msg_t m;
+            m = die_vif[s].rx_rsp_msg[l][k];
+            if (die_vif[s].rx_rsp_valid[l][k] === 1'b1 && m.opcode == OP_COMP && m.ordered) comps++;
+          end
         end
         if (comps > comp_most) comp_most = comps;
       end

@@ -42,8 +42,8 @@
         for (int s = 0; s < n; s++) begin
           if (die_vif[s].rst_status !== 1'b0) continue;
           for (int l = 0; l < np; l++) begin
-            if (die_vif[s].rx_valid[CH_RSP][l] === 1'b1) begin
-              to_die.push_back('{port_cycle(), s, s, die_vif[s].rx_msg[CH_RSP][l]});
+            for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+              if (die_vif[s].rx_rsp_valid[l][k] === 1'b1) to_die.push_back('{port_cycle(), s, s, die_vif[s].rx_rsp_msg[l][k]});
             end
             if (die_vif[s].rx_valid[CH_REQ][l] === 1'b1) begin
               to_hn.push_back('{port_cycle(), s, s, die_vif[s].rx_msg[CH_REQ][l]});

@@ -52,9 +52,13 @@
         for (int s = 0; s < n; s++) begin
           if (die_vif[s].rst_status !== 1'b0) continue;
           for (int l = 0; l < n - 1; l++) begin
-            for (int ch = 0; ch < 3; ch++) begin
+            for (int ch = 0; ch < 2; ch++) begin
               if (die_vif[s].tx_valid[ch][l] === 1'b1) die_message(s, 0, ch, die_vif[s].tx_msg[ch][l]);
               if (die_vif[s].rx_valid[ch][l] === 1'b1) die_message(s, 1, ch, die_vif[s].rx_msg[ch][l]);
+            end
+            for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+              if (die_vif[s].tx_rsp_valid[l][k] === 1'b1) die_message(s, 0, CH_RSP, die_vif[s].tx_rsp_msg[l][k]);
+              if (die_vif[s].rx_rsp_valid[l][k] === 1'b1) die_message(s, 1, CH_RSP, die_vif[s].rx_rsp_msg[l][k]);
             end
           end
         end
