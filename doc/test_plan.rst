@@ -107,9 +107,10 @@ reset_all           every socket reset together in mid-traffic, then an access i
                     the first cycle after reset
 round_trip          one read from every socket to every peer on idle links,
                     unloaded round trip near 200 cycles
-throughput          uniform reads with no conflicts on every link, data-slot
-                    figure per link direction (target at least 0.85), at the
-                    default sizes and with a full snoop filter
+throughput          uniform reads with no conflicts on every link from a die
+                    that fills the requester entries, data-slot figure and
+                    retried share of reads per link direction (target at least
+                    0.85), at the default sizes and with a full snoop filter
 flood               shares at the home and 99th-percentile read latency of the
                     other peers with and without a peer reading at four times
                     their rate (see flooding)
@@ -376,18 +377,20 @@ Setting                         Value
 link latency, each direction    54 cycles
 HN latency, request to GRANT    48 cycles
 unloaded read round trip        200 cycles, measured by ``round_trip``
-agents per socket               48
-reads open per agent            7
+agents per socket               60
+reads open per agent            8
 warm-up                         2000 cycles
 measurement window              3000 cycles
 =============================== =====================================
 
-Each socket keeps 336 reads open, 112 toward each peer. That is more than the
-86 that 0.43 reads per cycle need at a 200-cycle round trip, and less than the
-384 requester entries. Every read is a RD_SHARED of a line that no other agent
-or socket reads. The line addresses come from a scrambled counter, so homes,
-slices and snoop-filter sets are evenly used. Clean lines are dropped silently,
-so the caches write nothing back.
+Each socket keeps 480 reads open, 160 toward each peer. That is far more than
+the 86 that 0.43 reads per cycle need at a 200-cycle round trip, and more than
+the 384 requester entries, so the requester entries of every slice fill as the
+data-slot target requires. Every agent keeps the retry rule of the die model.
+Every read is a RD_SHARED of a line that no other agent or socket reads. The
+line addresses come from a scrambled counter, so homes, slices and snoop-filter
+sets are evenly used. Clean lines are dropped silently, so the caches write
+nothing back.
 
 The data-slot figure of a link direction is its data flits divided by the
 cycles of the window, and every link direction must reach 0.85. The run also
@@ -396,12 +399,27 @@ direction are fewer than 0.9 x 0.85 x window / 2, or fewer than 0.45 per data
 flit, so only checked reads can make up the figure. Each figure is printed on a
 line that starts with ``FIGURE``, together with the share of retried requests.
 
+Most reads of the throughput run are retried once, and the share follows from
+the retry rule. When the entries of a slice are all taken toward a home, a new
+read for that home and slice is retried and recorded. While a record of that
+home and slice waits, every new read for it is retried as well, and an entry
+that frees goes to the oldest record by CREDIT_GRANT rather than to a new
+read. With 480 reads open against 384 entries, about 96 retried reads wait in
+each socket, or 8 for each home and slice, so a record queue rarely empties
+and a new read almost never finds its class without a waiting record. No read
+is retried twice, because the resend carries ``granted`` 1 and takes the entry
+reserved for it, and the die model fails a retried resend. The retried share
+of the reads that a socket sends toward each home in the window is printed as
+``FIGURE retried_reads`` after the data-slot figure of the link direction that
+carries their data. The run fails when the share is below 0.5, because the
+target is then not measured under the load it is defined for.
+
 The second throughput run uses a snoop filter of 1024 entries and 16 ways,
 which the warm-up fills. It fails unless every home sends at least 0.8
-back-invalidations per read it serves in the window, which shows that
-evictions run at their steady rate. The extended test ``dr14`` runs the same
-traffic at the default sizes with 30% stores, so lines are also written back,
-and holds the same bound of 0.85. It keeps 5 reads open per agent, because its
+back-invalidations per read it serves in the window, which shows that evictions
+run at their steady rate. The extended test ``dr14`` runs the same traffic at
+the default sizes with 30% stores, so lines are also written back, and holds
+the same bound of 0.85. It keeps 48 agents with 5 reads open each, because its
 writebacks take requester entries too, and each writeback comes from the agent
 that needs the room.
 

@@ -44,6 +44,8 @@ class acb_caching_domain;
   longint round_trips;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
+  longint reads_sent[SOCKETS_MAX];
+  longint reads_retried[SOCKETS_MAX];
   bit dropped_home[SOCKETS_MAX];
   int wb_open[longint];
   longint snooped_at[longint];
@@ -306,6 +308,7 @@ class acb_caching_domain;
     status = 0;
     rpoison = 0;
     rdata = '0;
+    if (home >= 0 && opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) reads_sent[home]++;
     forever begin
       longint sent_cycle;
       m.granted = granted;
@@ -323,6 +326,7 @@ class acb_caching_domain;
       end
       if (r.opcode != OP_RETRY) break;
       sb.retries++;
+      if (!granted && home >= 0 && opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) reads_retried[home]++;
       if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
       if (r.agent != agent || int'(r.dst_socket) != int'(m.dst_socket)) begin
         sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d", socket, la, r.agent, r.dst_socket));

@@ -65,7 +65,7 @@ package acb_test_pkg;
         "retry": retry();
         "errors": errors();
         "reset_all": reset_all();
-        "throughput": throughput(0.85);
+        "throughput": throughput(0.85, 1);
         "dr1": dr1();
         "dr2": dr2();
         "dr3": dr3();
@@ -129,8 +129,8 @@ package acb_test_pkg;
           cfg.link_latency = 54;
           cfg.hn_latency = 48;
           cfg.hn_delay_max = 0;
-          cfg.num_agents = 48;
-          cfg.agent_outstanding = name == "dr14" ? 5 : 7;
+          cfg.num_agents = name == "throughput" ? 60 : 48;
+          cfg.agent_outstanding = name == "throughput" ? 8 : name == "dr14" ? 5 : 7;
           cfg.cache_lines = 1024;
           cfg.silent_drop_pct = 100;
           cfg.issue_gap_max = 0;
@@ -656,8 +656,17 @@ package acb_test_pkg;
       end
     endfunction
 
+    // reads that reader r sent toward home h, and those of them retried
+    function void count_retries(output longint sent[SOCKETS_MAX][SOCKETS_MAX],
+                                output longint retried[SOCKETS_MAX][SOCKETS_MAX]);
+      foreach (sent[h, r]) begin
+        sent[h][r] = r < n ? env.die[r].cd.reads_sent[h] : 0;
+        retried[h][r] = r < n ? env.die[r].cd.reads_retried[h] : 0;
+      end
+    endfunction
+
     // uniform reads of fresh lines homed at the other sockets
-    task automatic throughput(real target);
+    task automatic throughput(real target, bit saturate = 0);
       int warmup;
       int window;
       bit sf_full;
@@ -665,6 +674,10 @@ package acb_test_pkg;
       longint writes_before[SOCKETS_MAX][SOCKETS_MAX];
       longint reads[SOCKETS_MAX][SOCKETS_MAX];
       longint writes[SOCKETS_MAX][SOCKETS_MAX];
+      longint sent_before[SOCKETS_MAX][SOCKETS_MAX];
+      longint retried_before[SOCKETS_MAX][SOCKETS_MAX];
+      longint sent[SOCKETS_MAX][SOCKETS_MAX];
+      longint retried[SOCKETS_MAX][SOCKETS_MAX];
       longint retries;
       longint issued;
       longint round_trip_sum[SOCKETS_MAX];
@@ -688,6 +701,7 @@ package acb_test_pkg;
         env.links[k].window = 1;
       end
       count_lines(reads_before, writes_before);
+      count_retries(sent_before, retried_before);
       retries = env.sb.retries;
       issued = env.sb.issued;
       foreach (env.die[s]) begin
@@ -705,9 +719,12 @@ package acb_test_pkg;
       end
       foreach (env.links[k]) env.links[k].window = 0;
       count_lines(reads, writes);
+      count_retries(sent, retried);
       foreach (reads[h, r]) begin
         reads[h][r] -= reads_before[h][r];
         writes[h][r] -= writes_before[h][r];
+        sent[h][r] -= sent_before[h][r];
+        retried[h][r] -= retried_before[h][r];
       end
       retries = env.sb.retries - retries;
       issued = env.sb.issued - issued;
@@ -717,9 +734,14 @@ package acb_test_pkg;
       foreach (env.links[k]) begin
         acb_link_model link;
         longint moved;
+        real retried_share;
         link = env.links[k];
         moved = reads[link.src][link.dst] + writes[link.dst][link.src];
+        retried_share = sent[link.src][link.dst] == 0 ? 0.0 :
+            real'(retried[link.src][link.dst]) / real'(sent[link.src][link.dst]);
         $display("FIGURE data_slots link %0d->%0d %0.3f", link.src, link.dst, link.data_slot_figure());
+        $display("FIGURE retried_reads link %0d->%0d %0.3f of %0d", link.src, link.dst, retried_share,
+                 sent[link.src][link.dst]);
         $display("[test] link %0d->%0d: %0d data flits, %0d message flits, %0d messages in data flit headers, %0d lines checked, no data credit in %0d cycles",
                  link.src, link.dst, link.data_flits, link.msg_flits, link.data_flit_msgs, moved, link.data_credit_empty);
         failed = "";
@@ -730,6 +752,12 @@ package acb_test_pkg;
         if (target > 0.0 && (real'(moved) < 0.9 * target * window / 2.0 || real'(moved) < 0.45 * real'(link.data_flits))) begin
           failed = {failed, failed == "" ? "" : ", ", $sformatf("%0d lines checked for %0d data flits", moved,
                                                                 link.data_flits)};
+        end
+
+        // the target holds only for a die that fills the requester entries
+        if (saturate && retried_share < 0.5) begin
+          failed = {failed, failed == "" ? "" : ", ", $sformatf("%0.3f of reads retried, so the die did not fill the requester entries",
+                                                                retried_share)};
         end
         if (failed != "") env.sb.fail($sformatf("link %0d->%0d: %s", link.src, link.dst, failed));
       end
