@@ -111,6 +111,28 @@ throughput          uniform reads with no conflicts on every link from a die
                     that fills the requester entries, data-slot figure and
                     retried share of reads per link direction (target at least
                     0.85), at the default sizes and with a full snoop filter
+page_slices         the 64 lines of one page, homed at one socket by a route
+                    shift of 6 and spread over the four slices, read, shared,
+                    written and read back by the home. Every read to the HN
+                    comes from a home entry of its line's slice, and every
+                    GRANT names a requester entry of that slice.
+slice_full          slice 0 full toward a home under a cap of two with a
+                    retried read waiting. Reads of the other three slices of
+                    that home and of another home are accepted, a new read of
+                    slice 0 is retried, and slice 0's records are granted in
+                    arrival order.
+grant_slices        one retried read in each slice of a home under a cap of
+                    one. Raising the cap to two grants all four in one cycle.
+rsp_slots           both slots of a response lane in one cycle in each
+                    direction, with the die holding two response credits per
+                    lane and stalling, and every credit count back at its
+                    advertised value after the drain
+fence_records       a fence of a home with four retried requesters waiting in
+                    each slice. Each is granted once and its resend, like every
+                    held read, ends with COMP ``RESP_ERR``.
+ordered_slices      ordered writes of one source over all four slices of each
+                    home, the first one's data kept back at the requester, then
+                    every source of every socket at once with fences
 flood               shares at the home and 99th-percentile read latency of the
                     other peers with and without a peer reading at four times
                     their rate (see flooding)

@@ -88,6 +88,7 @@ package acb_test_pkg;
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
         "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5": fence_test();
         "r6_1", "r6_2", "r6_5": order_fence_test();
+        "page_slices", "slice_full", "grant_slices", "rsp_slots", "fence_records", "ordered_slices": slice_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -125,6 +126,11 @@ package acb_test_pkg;
           cfg.hn_exclusive_pct = 50;
         end
         "dr5": cfg.hn_exclusive_pct = 0;
+        "rsp_slots": begin
+          cfg.die_credits = 2;
+          cfg.die_rx_stall_pct = 30;
+          cfg.die_rsp_pack_pct = 100;
+        end
         "throughput", "dr14", "round_trip": begin
           cfg.link_latency = 54;
           cfg.hn_latency = 48;
@@ -1198,6 +1204,7 @@ package acb_test_pkg;
     `include "acb_limit_tests.svh"
     `include "acb_order_fence_tests.svh"
     `include "acb_order_err_tests.svh"
+    `include "acb_slice_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
