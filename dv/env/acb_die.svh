@@ -92,6 +92,7 @@ class acb_die;
         else if (!port.hold_inbound(ch, m)) cd.receive_snoop(m);
       end
       default: begin
+        if (port.hold_inbound(ch, m)) return;
         if (opcode == OP_CREDIT_GRANT && m.ordered) begin
           sb.ord.order_grant(socket, m);
           cd.receive_order_grant(m);

@@ -118,6 +118,14 @@
       return slice_retry_at.exists(la);
     endfunction
 
+    // a failed wait is reported and the test goes on, so that its holds are released
+    task automatic slice_wait(int count, int limit, string step);
+      for (int c = 0; c < limit && limit_done < count; c++) env.wait_cycles(1);
+      if (limit_done < count) begin
+        env.sb.fail($sformatf("%s: %0d of %0d operations done after %0d cycles", step, limit_done, count, limit));
+      end
+    endtask
+
     // one operation on every line at once, from agents that take turns
     task automatic page_ops(int s, longint lines[$], int kind, string step);
       limit_done = 0;
@@ -221,7 +229,7 @@
         others.push_back(slice_line(peer(r, 1), r, 0, 8));
         start_op(r, OP_LOAD, others[$], 8);
       end
-      wait_done(others.size(), 3000, "reads of the other slices while slice 0 is full");
+      slice_wait(others.size(), 3000, "reads of the other slices while slice 0 is full");
       foreach (others[k]) begin
         if (retried(others[k])) begin
           env.sb.fail($sformatf("read of %h in slice %0d of home %0d retried while only slice 0 of home %0d was full",
@@ -288,7 +296,7 @@
       end
 
       rt_quota(r, h, 1, 2);
-      wait_done(NUM_SLICES, 3000, "retried reads after the cap was raised");
+      slice_wait(NUM_SLICES, 3000, "retried reads after the cap was raised");
       grants_of(r, h, first, msgs, cycles);
       foreach (slice_granted[sl]) slice_granted[sl] = 0;
       foreach (msgs[k]) begin
@@ -327,7 +335,8 @@
       end
       wait_done(48 * n, 20000, "reads and stores of every socket");
 
-      // the lines change hands, so snoops and their answers fill the response lanes as well
+      // the lines change hands, so snoops and their answers fill the response lanes as well, and
+      // lines of the storing socket's own home go through its HN
       limit_done = 0;
       pending = 0;
       for (int s = 0; s < n; s++) begin
@@ -336,7 +345,6 @@
         for (int i = 0; i < 48; i++) begin
           int h;
           h = peer(other, i % (n - 1));
-          if (h == s) continue;
           start_op(s, OP_STORE, slice_line(h, other, i % NUM_SLICES, 16 + i), 2 + i % 24);
           pending++;
         end
