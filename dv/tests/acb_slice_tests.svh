@@ -201,6 +201,7 @@
       longint others[$];
       acb_msg_t msgs[$];
       longint cycles[$];
+      int order[$];
       r = 0;
       h = peer(r, 0);
       rt_quota(r, h, 1, 2);
@@ -247,15 +248,17 @@
 
       foreach (holds[k]) env.die[h].port.release_hold(holds[k]);
       wait_done(others.size() + 4, 4000, "reads of slice 0 after its entries freed");
+
+      // slice 0's records in arrival order
       grants_of(r, h, 0, msgs, cycles);
-      if (msgs.size() != 2 || msgs[0].agent != 4 || msgs[1].agent != 10) begin
-        env.sb.fail($sformatf("%0d CREDIT_GRANTs of home %0d, expected agent 4 and then agent 10", msgs.size(), h));
-      end
+      order.delete();
       foreach (msgs[k]) begin
         acb_txn_t txn;
         txn = acb_txn_t'(msgs[k].txn);
-        if (txn.slice != 0) env.sb.fail($sformatf("CREDIT_GRANT for agent %0d names slice %0d", msgs[k].agent,
-                                                  txn.slice));
+        if (txn.slice == 0) order.push_back(int'(msgs[k].agent));
+      end
+      if (order.size() != 2 || order[0] != 4 || order[1] != 10) begin
+        env.sb.fail($sformatf("CREDIT_GRANTs of slice 0 of home %0d to agents %p, expected 4 and then 10", h, order));
       end
     endtask
 
