@@ -425,13 +425,14 @@ Most reads of the throughput run are retried once, and the share follows from
 the retry rule. When the entries of a slice are all taken toward a home, a new
 read for that home and slice is retried and recorded. While a record of that
 home and slice waits, every new read for it is retried as well, and an entry
-that frees goes to the oldest record by CREDIT_GRANT rather than to a new
-read. With 480 reads open against 384 entries, about 96 retried reads wait in
-each socket, or 8 for each home and slice, so a record queue rarely empties
-and a new read almost never finds its class without a waiting record. No read
-is retried twice, because the resend carries ``granted`` 1 and takes the entry
-reserved for it, and the die model fails a retried resend. The retried share
-of the reads that a socket sends toward each home in the window is printed as
+that frees goes to the oldest record by CREDIT_GRANT rather than to a new read.
+With 480 reads open against 384 entries, about 96 retried reads wait in each
+socket, or 8 for each home and slice, so a record queue rarely empties and a
+new read almost never finds its class without a waiting record. No read is
+retried twice, because the resend carries ``granted`` 1 and takes the entry
+reserved for it, and the die model fails a retried resend. The retried share is
+taken over the reads of a socket toward each home whose first answer, GRANT or
+RETRY, reaches the die in the window, and is printed as
 ``FIGURE retried_reads`` after the data-slot figure of the link direction that
 carries their data. The run fails when the share is below 0.5, because the
 target is then not measured under the load it is defined for.

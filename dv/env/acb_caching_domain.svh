@@ -44,7 +44,7 @@ class acb_caching_domain;
   longint round_trips;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
-  longint reads_sent[SOCKETS_MAX];
+  longint reads_answered[SOCKETS_MAX];
   longint reads_retried[SOCKETS_MAX];
   bit dropped_home[SOCKETS_MAX];
   int wb_open[longint];
@@ -308,7 +308,6 @@ class acb_caching_domain;
     status = 0;
     rpoison = 0;
     rdata = '0;
-    if (home >= 0 && opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) reads_sent[home]++;
     forever begin
       longint sent_cycle;
       m.granted = granted;
@@ -324,9 +323,14 @@ class acb_caching_domain;
         status = 2;
         return;
       end
+
+      // first answers of reads, taken at one event so that a window holds whole pairs
+      if (!granted && home >= 0 && opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) begin
+        reads_answered[home]++;
+        if (r.opcode == OP_RETRY) reads_retried[home]++;
+      end
       if (r.opcode != OP_RETRY) break;
       sb.retries++;
-      if (!granted && home >= 0 && opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) reads_retried[home]++;
       if (granted) sb.fail($sformatf("s%0d CD: granted resend of %h retried", socket, la));
       if (r.agent != agent || int'(r.dst_socket) != int'(m.dst_socket)) begin
         sb.fail($sformatf("s%0d CD: RETRY of %h with agent %0d home %0d", socket, la, r.agent, r.dst_socket));

@@ -662,11 +662,11 @@ package acb_test_pkg;
       end
     endfunction
 
-    // reads that reader r sent toward home h, and those of them retried
+    // reads of reader r toward home h whose first answer came, and those answered RETRY
     function void count_retries(output longint sent[SOCKETS_MAX][SOCKETS_MAX],
                                 output longint retried[SOCKETS_MAX][SOCKETS_MAX]);
       foreach (sent[h, r]) begin
-        sent[h][r] = r < n ? env.die[r].cd.reads_sent[h] : 0;
+        sent[h][r] = r < n ? env.die[r].cd.reads_answered[h] : 0;
         retried[h][r] = r < n ? env.die[r].cd.reads_retried[h] : 0;
       end
     endfunction
