@@ -400,12 +400,12 @@ link latency, each direction    54 cycles
 HN latency, request to GRANT    48 cycles
 unloaded read round trip        200 cycles, measured by ``round_trip``
 agents per socket               60
-reads open per agent            8
+reads open per agent            10
 warm-up                         2000 cycles
 measurement window              3000 cycles
 =============================== =====================================
 
-Each socket keeps 480 reads open, 160 toward each peer. That is far more than
+Each socket keeps 600 reads open, 200 toward each peer. That is far more than
 the 86 that 0.43 reads per cycle need at a 200-cycle round trip, and more than
 the 384 requester entries, so the requester entries of every slice fill as the
 data-slot target requires. Every agent keeps the retry rule of the die model.
@@ -422,14 +422,16 @@ flit, so only checked reads can make up the figure. Each figure is printed on a
 line that starts with ``FIGURE``, together with the share of retried requests.
 
 Most reads of the throughput run are retried once, and the share follows from
-the retry rule. When the entries of a slice are all taken toward a home, a new
-read for that home and slice is retried and recorded. While a record of that
-home and slice waits, every new read for it is retried as well, and an entry
-that frees goes to the oldest record by CREDIT_GRANT rather than to a new read.
-With 480 reads open against 384 entries, about 96 retried reads wait in each
-socket, or 8 for each home and slice, so a record queue rarely empties and a
-new read almost never finds its class without a waiting record. No read is
-retried twice, because the resend carries ``granted`` 1 and takes the entry
+the retry rule. A new read is accepted only when the slice of its line has an
+entry free toward its home and no record of that home and slice waits.
+Otherwise it is retried and recorded, and an entry that frees goes to the
+oldest record by CREDIT_GRANT rather than to a new read. With 600 reads open
+against 384 entries, about 216 reads of each socket wait beyond the entries, or
+18 for each home and slice, so a class rarely has a free entry without a
+waiting record. A read passes unretried only in the short spells after the
+records of its class have all been granted, and reads that an agent holds back
+under the retry rule shorten the record queues but do not empty them. No read
+is retried twice, because the resend carries ``granted`` 1 and takes the entry
 reserved for it, and the die model fails a retried resend. The retried share is
 taken over the reads of a socket toward each home whose first answer, GRANT or
 RETRY, reaches the die in the window, and is printed as

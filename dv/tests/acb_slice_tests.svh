@@ -325,10 +325,21 @@
       wait_done(2 * NUM_SLICES, 4000, "held reads after release");
     endtask
 
+    // The die keeps its response credits for a while, so responses pile up in the bridge and
+    // the two credits a lane then gets back in a cycle can carry a pair.
+    task automatic hold_rsp_credits(int cycles);
+      foreach (env.die[s]) env.die[s].port.hold_rx[CH_RSP] = 1;
+      env.wait_cycles(cycles);
+      foreach (env.die[s]) env.die[s].port.hold_rx[CH_RSP] = 0;
+    endtask
+
     // responses toward the bridge packed two to a lane, and a bridge kept short of response credits
     task automatic rsp_slots();
       int pending;
       limit_done = 0;
+      fork
+        hold_rsp_credits(300);
+      join_none
       for (int s = 0; s < n; s++) begin
         for (int i = 0; i < 48; i++) begin
           int h;
@@ -337,6 +348,9 @@
         end
       end
       wait_done(48 * n, 20000, "reads and stores of every socket");
+      fork
+        hold_rsp_credits(300);
+      join_none
 
       // the lines change hands, so snoops and their answers fill the response lanes as well, and
       // lines of the storing socket's own home go through its HN

@@ -136,7 +136,7 @@ package acb_test_pkg;
           cfg.hn_latency = 48;
           cfg.hn_delay_max = 0;
           cfg.num_agents = name == "throughput" ? 60 : 48;
-          cfg.agent_outstanding = name == "throughput" ? 8 : name == "dr14" ? 5 : 7;
+          cfg.agent_outstanding = name == "throughput" ? 10 : name == "dr14" ? 5 : 7;
           cfg.cache_lines = 1024;
           cfg.silent_drop_pct = 100;
           cfg.issue_gap_max = 0;
