@@ -107,9 +107,32 @@ reset_all           every socket reset together in mid-traffic, then an access i
                     the first cycle after reset
 round_trip          one read from every socket to every peer on idle links,
                     unloaded round trip near 200 cycles
-throughput          uniform reads with no conflicts on every link, data-slot
-                    figure per link direction (target at least 0.85), at the
-                    default sizes and with a full snoop filter
+throughput          uniform reads with no conflicts on every link from a die
+                    that fills the requester entries, data-slot figure and
+                    retried share of reads per link direction (target at least
+                    0.85), at the default sizes and with a full snoop filter
+page_slices         the 64 lines of one page, homed at one socket by a route
+                    shift of 6 and spread over the four slices, read, shared,
+                    written and read back by the home. Every read to the HN
+                    comes from a home entry of its line's slice, and every
+                    GRANT names a requester entry of that slice.
+slice_full          slice 0 full toward a home under a cap of two with a
+                    retried read waiting. Reads of the other three slices of
+                    that home and of another home are accepted, a new read of
+                    slice 0 is retried, and slice 0's records are granted in
+                    arrival order.
+grant_slices        one retried read in each slice of a home under a cap of
+                    one. Raising the cap to two grants all four in one cycle.
+rsp_slots           both slots of a response lane in one cycle in each
+                    direction, with the die holding two response credits per
+                    lane and stalling, and every credit count back at its
+                    advertised value after the drain
+fence_records       a fence of a home with four retried requesters waiting in
+                    each slice. Each is granted once and its resend, like every
+                    held read, ends with COMP ``RESP_ERR``.
+ordered_slices      ordered writes of one source over all four slices of each
+                    home, the first one's data kept back at the requester, then
+                    every source of every socket at once with fences
 flood               shares at the home and 99th-percentile read latency of the
                     other peers with and without a peer reading at four times
                     their rate (see flooding)
@@ -191,6 +214,17 @@ rt_shares           requester-entry pool shared among homes by weight
 line_buffers        line data held with the entries at a cap, on both sides
 hn_issue            issue to the HN by weight when request credits are scarce
 =================== ============================================================
+
+The die model sends up to two responses per lane and cycle. In half of the
+cycles it gives each lane one response before any lane gets a second, and in
+the others it fills both slots of a lane before the next, so single and paired
+slots occur at any load. A lone response goes in either slot. It takes up to
+two responses per lane and cycle from the bridge, slot 0 first, and returns up
+to two response credits per lane and cycle. Every credit count from the bridge
+is checked against the credits the die has outstanding on that lane and
+channel, and every message from the bridge against the credits the die gave,
+so a count above what is outstanding, a count of three, or a message without a
+credit fails the test.
 
 The die model keeps the retry rule of the on-die protocol. An agent that holds
 a retried request for a home and slice sends no new request for that home and
@@ -371,18 +405,20 @@ Setting                         Value
 link latency, each direction    54 cycles
 HN latency, request to GRANT    48 cycles
 unloaded read round trip        200 cycles, measured by ``round_trip``
-agents per socket               48
-reads open per agent            7
+agents per socket               60
+reads open per agent            10
 warm-up                         2000 cycles
 measurement window              3000 cycles
 =============================== =====================================
 
-Each socket keeps 336 reads open, 112 toward each peer. That is more than the
-86 that 0.43 reads per cycle need at a 200-cycle round trip, and less than the
-384 requester entries. Every read is a RD_SHARED of a line that no other agent
-or socket reads. The line addresses come from a scrambled counter, so homes,
-slices and snoop-filter sets are evenly used. Clean lines are dropped silently,
-so the caches write nothing back.
+Each socket keeps 600 reads open, 200 toward each peer. That is far more than
+the 86 that 0.43 reads per cycle need at a 200-cycle round trip, and more than
+the 384 requester entries, so the requester entries of every slice fill as the
+data-slot target requires. Every agent keeps the retry rule of the die model.
+Every read is a RD_SHARED of a line that no other agent or socket reads. The
+line addresses come from a scrambled counter, so homes, slices and snoop-filter
+sets are evenly used. Clean lines are dropped silently, so the caches write
+nothing back.
 
 The data-slot figure of a link direction is its data flits divided by the
 cycles of the window, and every link direction must reach 0.85. The run also
@@ -391,12 +427,30 @@ direction are fewer than 0.9 x 0.85 x window / 2, or fewer than 0.45 per data
 flit, so only checked reads can make up the figure. Each figure is printed on a
 line that starts with ``FIGURE``, together with the share of retried requests.
 
+Most reads of the throughput run are retried once, and the share follows from
+the retry rule. A new read is accepted only when the slice of its line has an
+entry free toward its home and no record of that home and slice waits.
+Otherwise it is retried and recorded, and an entry that frees goes to the
+oldest record by CREDIT_GRANT rather than to a new read. With 600 reads open
+against 384 entries, about 216 reads of each socket wait beyond the entries, or
+18 for each home and slice, so a class rarely has a free entry without a
+waiting record. A read passes unretried only in the short spells after the
+records of its class have all been granted, and reads that an agent holds back
+under the retry rule shorten the record queues but do not empty them. No read
+is retried twice, because the resend carries ``granted`` 1 and takes the entry
+reserved for it, and the die model fails a retried resend. The retried share is
+taken over the reads of a socket toward each home whose first answer, GRANT or
+RETRY, reaches the die in the window, and is printed as
+``FIGURE retried_reads`` after the data-slot figure of the link direction that
+carries their data. The run fails when the share is below 0.5, because the
+target is then not measured under the load it is defined for.
+
 The second throughput run uses a snoop filter of 1024 entries and 16 ways,
 which the warm-up fills. It fails unless every home sends at least 0.8
-back-invalidations per read it serves in the window, which shows that
-evictions run at their steady rate. The extended test ``dr14`` runs the same
-traffic at the default sizes with 30% stores, so lines are also written back,
-and holds the same bound of 0.85. It keeps 5 reads open per agent, because its
+back-invalidations per read it serves in the window, which shows that evictions
+run at their steady rate. The extended test ``dr14`` runs the same traffic at
+the default sizes with 30% stores, so lines are also written back, and holds
+the same bound of 0.85. It keeps 48 agents with 5 reads open each, because its
 writebacks take requester entries too, and each writeback comes from the agent
 that needs the room.
 

@@ -44,6 +44,8 @@ class acb_caching_domain;
   longint round_trips;
   longint fills[SOCKETS_MAX];
   longint written[SOCKETS_MAX];
+  longint reads_answered[SOCKETS_MAX];
+  longint reads_retried[SOCKETS_MAX];
   bit dropped_home[SOCKETS_MAX];
   int wb_open[longint];
   longint snooped_at[longint];
@@ -320,6 +322,12 @@ class acb_caching_domain;
       if (slot.aborted) begin
         status = 2;
         return;
+      end
+
+      // first answers of reads, taken at one event so that a window holds whole pairs
+      if (!granted && home >= 0 && opcode inside {OP_RD_SHARED, OP_RD_UNIQUE}) begin
+        reads_answered[home]++;
+        if (r.opcode == OP_RETRY) reads_retried[home]++;
       end
       if (r.opcode != OP_RETRY) break;
       sb.retries++;

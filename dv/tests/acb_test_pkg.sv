@@ -65,7 +65,7 @@ package acb_test_pkg;
         "retry": retry();
         "errors": errors();
         "reset_all": reset_all();
-        "throughput": throughput(0.85);
+        "throughput": throughput(0.85, 1);
         "dr1": dr1();
         "dr2": dr2();
         "dr3": dr3();
@@ -89,6 +89,7 @@ package acb_test_pkg;
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
         "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5": fence_test();
         "r6_1", "r6_2", "r6_5": order_fence_test();
+        "page_slices", "slice_full", "grant_slices", "rsp_slots", "fence_records", "ordered_slices": slice_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
@@ -126,12 +127,17 @@ package acb_test_pkg;
           cfg.hn_exclusive_pct = 50;
         end
         "dr5": cfg.hn_exclusive_pct = 0;
+        "rsp_slots": begin
+          cfg.die_credits = 2;
+          cfg.die_rx_stall_pct = 30;
+          cfg.die_rsp_pack_pct = 100;
+        end
         "throughput", "dr14", "round_trip": begin
           cfg.link_latency = 54;
           cfg.hn_latency = 48;
           cfg.hn_delay_max = 0;
-          cfg.num_agents = 48;
-          cfg.agent_outstanding = name == "dr14" ? 5 : 7;
+          cfg.num_agents = name == "throughput" ? 60 : 48;
+          cfg.agent_outstanding = name == "throughput" ? 10 : name == "dr14" ? 5 : 7;
           cfg.cache_lines = 1024;
           cfg.silent_drop_pct = 100;
           cfg.issue_gap_max = 0;
@@ -657,8 +663,17 @@ package acb_test_pkg;
       end
     endfunction
 
+    // reads of reader r toward home h whose first answer came, and those answered RETRY
+    function void count_retries(output longint sent[SOCKETS_MAX][SOCKETS_MAX],
+                                output longint retried[SOCKETS_MAX][SOCKETS_MAX]);
+      foreach (sent[h, r]) begin
+        sent[h][r] = r < n ? env.die[r].cd.reads_answered[h] : 0;
+        retried[h][r] = r < n ? env.die[r].cd.reads_retried[h] : 0;
+      end
+    endfunction
+
     // uniform reads of fresh lines homed at the other sockets
-    task automatic throughput(real target);
+    task automatic throughput(real target, bit saturate = 0);
       int warmup;
       int window;
       bit sf_full;
@@ -666,6 +681,10 @@ package acb_test_pkg;
       longint writes_before[SOCKETS_MAX][SOCKETS_MAX];
       longint reads[SOCKETS_MAX][SOCKETS_MAX];
       longint writes[SOCKETS_MAX][SOCKETS_MAX];
+      longint sent_before[SOCKETS_MAX][SOCKETS_MAX];
+      longint retried_before[SOCKETS_MAX][SOCKETS_MAX];
+      longint sent[SOCKETS_MAX][SOCKETS_MAX];
+      longint retried[SOCKETS_MAX][SOCKETS_MAX];
       longint retries;
       longint issued;
       longint round_trip_sum[SOCKETS_MAX];
@@ -689,6 +708,7 @@ package acb_test_pkg;
         env.links[k].window = 1;
       end
       count_lines(reads_before, writes_before);
+      count_retries(sent_before, retried_before);
       retries = env.sb.retries;
       issued = env.sb.issued;
       foreach (env.die[s]) begin
@@ -706,9 +726,12 @@ package acb_test_pkg;
       end
       foreach (env.links[k]) env.links[k].window = 0;
       count_lines(reads, writes);
+      count_retries(sent, retried);
       foreach (reads[h, r]) begin
         reads[h][r] -= reads_before[h][r];
         writes[h][r] -= writes_before[h][r];
+        sent[h][r] -= sent_before[h][r];
+        retried[h][r] -= retried_before[h][r];
       end
       retries = env.sb.retries - retries;
       issued = env.sb.issued - issued;
@@ -718,9 +741,14 @@ package acb_test_pkg;
       foreach (env.links[k]) begin
         acb_link_model link;
         longint moved;
+        real retried_share;
         link = env.links[k];
         moved = reads[link.src][link.dst] + writes[link.dst][link.src];
+        retried_share = sent[link.src][link.dst] == 0 ? 0.0 :
+            real'(retried[link.src][link.dst]) / real'(sent[link.src][link.dst]);
         $display("FIGURE data_slots link %0d->%0d %0.3f", link.src, link.dst, link.data_slot_figure());
+        $display("FIGURE retried_reads link %0d->%0d %0.3f of %0d", link.src, link.dst, retried_share,
+                 sent[link.src][link.dst]);
         $display("[test] link %0d->%0d: %0d data flits, %0d message flits, %0d messages in data flit headers, %0d lines checked, no data credit in %0d cycles",
                  link.src, link.dst, link.data_flits, link.msg_flits, link.data_flit_msgs, moved, link.data_credit_empty);
         failed = "";
@@ -731,6 +759,12 @@ package acb_test_pkg;
         if (target > 0.0 && (real'(moved) < 0.9 * target * window / 2.0 || real'(moved) < 0.45 * real'(link.data_flits))) begin
           failed = {failed, failed == "" ? "" : ", ", $sformatf("%0d lines checked for %0d data flits", moved,
                                                                 link.data_flits)};
+        end
+
+        // the target holds only for a die that fills the requester entries
+        if (saturate && retried_share < 0.5) begin
+          failed = {failed, failed == "" ? "" : ", ", $sformatf("%0.3f of reads retried, so the die did not fill the requester entries",
+                                                                retried_share)};
         end
         if (failed != "") env.sb.fail($sformatf("link %0d->%0d: %s", link.src, link.dst, failed));
       end
@@ -1171,6 +1205,7 @@ package acb_test_pkg;
     `include "acb_limit_tests.svh"
     `include "acb_order_fence_tests.svh"
     `include "acb_order_err_tests.svh"
+    `include "acb_slice_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
