@@ -61,6 +61,11 @@ class acb_die_port;
   longint rsp_pairs_sent;
   longint rsp_pairs_received;
   longint rsp_credit_pairs;
+  int held_comps;
+
+  // beats of one agent kept back by a directed test until it queues them itself
+  int keep_agent = -1;
+  acb_beat_t kept_beats[$];
 
   function new(virtual acb_die_if vif, acb_cfg cfg, acb_scoreboard sb, int socket);
     this.vif = vif;
@@ -87,6 +92,7 @@ class acb_die_port;
       end
     end
     tx_beats.delete();
+    kept_beats.delete();
     holds.delete();
   endfunction
 
@@ -114,6 +120,10 @@ class acb_die_port;
   endfunction
 
   function void send_beat(acb_beat_t b);
+    if (int'(b.tag.agent) == keep_agent) begin
+      kept_beats.push_back(b);
+      return;
+    end
     foreach (holds[i]) begin
       if (holds[i].caught && !holds[i].inbound && int'(b.tag.txn) == holds[i].txn) begin
         holds[i].beats.push_back(b);
@@ -164,7 +174,7 @@ class acb_die_port;
       if (ch < 3 && tx_queue[ch].size() != 0) return 0;
     end
     foreach (holds[i]) if (holds[i].caught) return 0;
-    return tx_beats.size() == 0;
+    return tx_beats.size() == 0 && kept_beats.size() == 0;
   endfunction
 
   task run();
@@ -228,6 +238,9 @@ class acb_die_port;
     item.lane = l;
     item.msg = msg;
     item.beat = beat;
+
+    // a stale stamp's error COMP leaves at once, so only completions with RESP_OK are surely held
+    if (ch == CH_RSP && msg.opcode == OP_COMP && msg.ordered && msg.resp == RESP_OK) held_comps++;
     rx_queue[ch].push_back(item);
     received[ch]++;
   endfunction
@@ -259,6 +272,7 @@ class acb_die_port;
     end
 
     // arrivals from the bridge, slot 0 of a lane ahead of slot 1
+    held_comps = 0;
     for (int l = 0; l < lanes; l++) begin
       int both;
       both = 0;
@@ -271,6 +285,9 @@ class acb_die_port;
       if (!status && both == DIE_RSP_SLOTS) rsp_pairs_received++;
       take_arrival(CH_DAT, l, 0, vif.rx_dat_valid[l], '0, vif.rx_dat_beat[l], status);
     end
+
+    if (held_comps > 1) sb.fail($sformatf("s%0d: %0d held COMPs of ordered writes or fences in one cycle", socket,
+                                          held_comps));
 
     // hand arrivals to the die, freeing their credits
     for (int ch = 0; ch < 4; ch++) begin
