@@ -1397,18 +1397,37 @@ message that names an address range. Software of each socket invalidates, on
 the fence interrupt, every local copy of lines homed at a fenced peer.
 
 To give that software time, the home holds back lines that a fenced peer p may
-hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(S + 2*H)) - 1``
-taken from the registers at the fence, a peer request, an eviction or an
-on-die snoop whose record lists p as present waits after its snoop-filter
-lookup and before its first snoop or answer. The hold ends at the Q-th tick
-after the fence (Q is 379 at the reset values). Only the peers held at the
-lookup hold a transaction, and a peer fenced while it waits does not prolong
-its hold. A transaction is therefore held for at most Q ticks after its
-lookup. Q fits in the remote-home limit, so no requester times out on a held
-line. A fence seen at both ends at once, as on link-down, thus gives the
-fenced socket's software Q ticks. A fence seen at one end only (a timeout or a
-protocol error) reaches the other socket later, through its own timers or
-link-down, and lines it reads in between may be stale.
+hold. The hold of p starts at the fence and ends at the Q-th tick after it,
+with ``Q = R - (F + T + 4*(S + 2*H)) - 1`` taken from the registers at the
+fence (Q is 379 at the reset values).
+
+A transaction arrives at the home when it takes its entry there: a peer
+request when it takes a home entry, an eviction when it is created, and an
+on-die snoop when the bridge takes it from its lane. The peers held at that
+moment are the transaction's hold set. An on-die snoop leaves out of its hold
+set every peer that is missing from the hold set of a home entry for the same
+line that is allocated when the snoop arrives. After its snoop-filter lookup
+and before its first snoop or answer, a transaction waits while the record it
+read lists as present a peer of its hold set that is still held. It then goes
+on with that record.
+
+A peer fenced after a transaction has arrived therefore never holds it, also
+when the transaction is already held for another peer, and every wait for a
+hold ends within Q ticks of the arrival of the transaction that it delays. A
+peer request at the home thus waits at most ``F + T + 4*(S + 2*H)`` ticks for
+the work of the home (see "Timeout limits") and at most Q ticks for holds,
+also when it is parked behind held transactions or waits for a held on-die
+snoop, and the sum is below R. No requester times out on a held line.
+
+A fence seen at both ends at once, as on link-down, gives the fenced socket's
+software Q ticks for every line whose transactions arrive at the home after
+the fence. A transaction that had already arrived at the fence goes on
+without waiting for that fence, whether or not it is held for an earlier one,
+so a second peer fenced during another peer's hold gets less than Q ticks for
+the lines of transactions that were already at the home. A fence seen at one
+end only (a timeout or a protocol error) reaches the other socket later,
+through its own timers or link-down, and lines it reads in between may be
+stale.
 
 The HN orders a request behind a snoop it has sent for the same line, and a
 hold outlasts the HN limit. A home entry for a line whose on-die snoop is held
@@ -1531,7 +1550,9 @@ exact integer arithmetic:
   and on peers twice (a read), and the first is the longer
 
 A refused write is logged like every refused write. The reset values meet the
-rule (``F + T + 4*(S + 2*H)`` is 644). Because each write is checked on its
+rule (``F + T + 4*(S + 2*H)`` is 644). The rest of R, less one tick, is the
+hold Q of "Lines held by a fenced socket", so a request's worst case at the
+home, its work and one hold, is ``R - 1`` ticks. Because each write is checked on its
 own, limits are raised with R first and lowered with S first.
 
 The timers of "Containment" count these limits.
