@@ -1434,7 +1434,10 @@ hold outlasts the HN limit. A home entry for a line whose on-die snoop is held
 (or is still at its snoop-filter lookup) therefore keeps its request to the HN
 back until that snoop goes on. This wait is not timed. An entry whose request
 is already at the HN is not timed on the HN while the snoop is held, and its
-HN wait is timed afresh once the snoop goes on.
+HN wait is timed afresh once the snoop goes on. An eviction whose writeback is
+at the HN (waiting for WR_GO or for COMP) is likewise not timed on the HN while
+an on-die snoop of its line is held or at its lookup, and its HN wait is timed
+afresh once the snoop goes on.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
