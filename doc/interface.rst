@@ -1387,6 +1387,12 @@ follows the usual tables, so the poison reaches the requester or memory. Each
 such line counts once in POISONED_p and is logged with code 7. The record is
 then written without p, so the line is poisoned once.
 
+An on-die snoop that meets an eviction of its line that has not yet read its
+record leaves the record to that eviction. When such a snoop has taken p's
+answer as poison, the eviction and any later on-die snoop of the line before
+it take p as having answered state I without data. The line is then counted
+and logged once, and the eviction's writeback carries no poison for p.
+
 Lines held by a fenced socket
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
