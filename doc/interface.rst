@@ -686,7 +686,9 @@ At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
 slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
 example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
 stay clear of bits 11, 22 and 33. An allocation takes an invalid way first,
-else a way by tree pseudo-LRU. Which valid way is chosen is not part of the
+else a way by tree pseudo-LRU, except that while a peer is held a way whose
+record lists a held peer is taken only when every way does (see "Lines held
+by a fenced socket"). Which valid way is chosen is not part of the
 interface.
 
 A record is allocated only for a cacheable read from a peer, after its HN
@@ -1414,8 +1416,7 @@ moment are the transaction's hold set. An on-die snoop leaves out of its hold
 set every peer that is missing from the hold set of a home entry for the same
 line that is allocated when the snoop arrives. After its snoop-filter lookup
 and before its first snoop or answer, a transaction waits while the record it
-read lists as present a peer of its hold set that is still held. It then goes
-on with that record.
+read lists as present a peer of its hold set that is still held.
 
 A peer fenced after a transaction has arrived therefore never holds it, also
 when the transaction is already held for another peer, and every wait for a
@@ -1444,6 +1445,17 @@ HN wait is timed afresh once the snoop goes on. An eviction whose writeback is
 at the HN (waiting for WR_GO or for COMP) is likewise not timed on the HN while
 an on-die snoop of its line is held or at its lookup, and its HN wait is timed
 afresh once the snoop goes on.
+
+Held work takes no resource that other traffic needs. A held peer request
+waits in its home entry, which counts against its own peer's quota. An on-die
+snoop that waits for a hold, its own or that of a transaction of its line that
+it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
+so the slice goes on taking HN snoops of other lines. When the hold ends, the
+snoop takes an engine entry again ahead of new HN snoops and reads the record
+afresh. Only when the queue of its slice is full does such a snoop wait in its
+engine entry. While a peer is held, an allocation in a full set displaces a
+record that lists a held peer only if every record of the set lists one, so
+held evictions do not fill the victim buffer.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
