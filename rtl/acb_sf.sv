@@ -15,6 +15,9 @@ module acb_sf
     // verilator lint_on SYNCASYNCNET
     output logic sweep_done_o,
 
+    // peers whose lines are held after a fence, displaced last
+    input logic [NUM_SOCKETS-2:0] hold_i,
+
     // one operation per port per cycle, allocations on port 0 only
     input  logic        [PORTS-1:0]                  req_valid_i,
     output logic        [PORTS-1:0]                  req_ready_o,
@@ -557,6 +560,11 @@ module acb_sf
     logic        [  WAY_W-1:0] s2_free_way;
     logic        [SF_WAYS-1:0] s2_free_onehot;
     logic        [  WAY_W-1:0] s2_plru_way;
+    logic        [SF_WAYS-1:0] s2_way_held;
+    logic                      s2_way_open;
+    logic        [  WAY_W-1:0] s2_open_way;
+    logic        [SF_WAYS-1:0] s2_open_onehot;
+    logic        [  WAY_W-1:0] s2_full_way;
     logic        [  WAY_W-1:0] s2_alloc_way;
     logic        [SF_WAYS-1:0] s2_alloc_onehot;
     logic        [  TAG_W-1:0] s2_victim_tag;
@@ -573,14 +581,33 @@ module acb_sf
         .onehot_o(s2_free_onehot)
     );
 
+    always_comb begin
+      for (int unsigned way = 0; way < SF_WAYS; way++) begin
+        s2_way_held[way] = (s2_way_rec[way].present[NUM_SOCKETS-2:0] & hold_i) != '0;
+      end
+    end
+
+    acb_find_first #(
+        .N(SF_WAYS)
+    ) u_open_way (
+        .req_i   (~s2_way_held),
+        .found_o (s2_way_open),
+        .index_o (s2_open_way),
+        .onehot_o(s2_open_onehot)
+    );
+
     // hits are one-hot, so records and tags are picked with and-or trees
     always_comb begin
       s2_found_way    = |s2_way_hit;
       s2_found_vb     = |s2_vb_hit;
       s2_hit_way      = way_index(s2_way_hit);
       s2_plru_way     = plru_victim(s2_plru);
-      s2_alloc_way    = s2_way_free ? s2_free_way : s2_plru_way;
-      s2_alloc_onehot = s2_way_free ? s2_free_onehot : (SF_WAYS'(1) << s2_plru_way);
+      // a record of a held peer is displaced only when every way holds one
+      s2_full_way     = (s2_way_held[s2_plru_way] && s2_way_open) ? s2_open_way : s2_plru_way;
+      s2_alloc_way    = s2_way_free ? s2_free_way : s2_full_way;
+      s2_alloc_onehot = s2_way_free ? s2_free_onehot
+                      : (s2_way_held[s2_plru_way] && s2_way_open) ? s2_open_onehot
+                      : (SF_WAYS'(1) << s2_plru_way);
       s2_hit_rec      = s2_found_way ? '0 : s2_vb_rec;
       s2_victim_tag   = '0;
       s2_victim_rec   = '0;

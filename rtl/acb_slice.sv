@@ -339,6 +339,7 @@ module acb_slice
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .sweep_done_o    (sweep_done_o),
+      .hold_i          (fence_hold_i),
       .req_valid_i     (sf_req_valid),
       .req_ready_o     (sf_req_ready),
       .req_op_i        (sf_req_op),

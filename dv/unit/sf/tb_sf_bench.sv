@@ -84,6 +84,7 @@ module tb_sf_bench
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .sweep_done_o    (sweep_done),
+      .hold_i          ('0),
       .req_valid_i     (req_valid),
       .req_ready_o     (req_ready),
       .req_op_i        (req_op),
