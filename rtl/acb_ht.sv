@@ -116,6 +116,8 @@ module acb_ht
     // entry status for home-node snoops
     output logic [    ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr_o,
     output logic [    ENTRIES-1:0]                  entry_hold_o,
+    output logic [    ENTRIES-1:0]                  entry_held_o,
+    output logic [    ENTRIES-1:0][         NP-1:0] entry_hold_set_o,
     output logic [    ENTRIES-1:0]                  entry_wb_o,
     output logic [    ENTRIES-1:0]                  entry_wb_data_o,
     output logic [    ENTRIES-1:0][     PEER_W-1:0] entry_peer_o,
@@ -208,7 +210,7 @@ module acb_ht
   logic        [ENTRIES-1:0][            1:0] beats_q;
   logic        [ENTRIES-1:0]                  hit_q;
   acb_sf_rec_t [ENTRIES-1:0]                  rec_q;
-  logic        [ENTRIES-1:0][         NP-1:0] held_by_q;
+  logic        [ENTRIES-1:0][         NP-1:0] hold_set_q;
   logic        [ENTRIES-1:0][         NP-1:0] snoop_peers_q;
   logic        [ENTRIES-1:0]                  wb_send_q;
   logic        [ENTRIES-1:0]                  dirty_q;
@@ -849,7 +851,8 @@ module acb_ht
           if (sf_event && sf_rsp_retry_i) begin
             state_d = HT_SF_REQ;
           end else if (sf_event && sf_rsp_hit_i && (opcode_q[entry] != OP_WB_DIRTY)
-                       && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0)) begin
+                       && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & hold_set_q[entry]) != '0))
+              begin
             state_d = HT_HOLD;
           end else if (sf_event && is_cacheable_read(opcode_q[entry])) begin
             state_d = (snoop_peers != '0) ? HT_SNOOP : HT_REPLY;
@@ -860,10 +863,10 @@ module acb_ht
             state_d = sf_rsp_hit_i ? HT_WB_HOLD : HT_REPLY;
           end
         end
-        // Only the peers held at the lookup keep the entry here. A peer fenced during the hold
-        // would otherwise prolong it past the requester's remote-home limit.
+        // Only peers already held at the allocation keep the entry here, so every hold that
+        // delays a request ends within the slack of its requester's remote-home limit.
         HT_HOLD: begin
-          if ((held_by_q[entry] & fence_hold_i) == '0) begin
+          if ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_hold_i) == '0) begin
             if (is_cacheable_read(opcode_q[entry])) begin
               state_d = (snoop_peers_q[entry] != '0) ? HT_SNOOP : HT_REPLY;
             end else begin
@@ -979,6 +982,7 @@ module acb_ht
     always_ff @(posedge clk_i) begin
       if (alloc_me) begin
         opcode_q[entry]      <= alloc_msg.opcode;
+        hold_set_q[entry]    <= fence_hold_i;
         addr_q[entry]        <= alloc_msg.addr;
         peer_q[entry]        <= alloc_link;
         req_socket_q[entry]  <= alloc_msg.src_socket;
@@ -1022,7 +1026,6 @@ module acb_ht
       if (sf_event && (state_q[entry] == HT_SF_WAIT) && !sf_rsp_retry_i) begin
         hit_q[entry]         <= sf_rsp_hit_i;
         rec_q[entry]         <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
-        held_by_q[entry]     <= sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) : '0;
         snoop_peers_q[entry] <= snoop_peers;
         wb_send_q[entry]     <= (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
                                 && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry]);
@@ -1061,6 +1064,8 @@ module acb_ht
         opcode_q[entry]
     ) && granted_q[entry]) || ((opcode_q[entry] == OP_WB_CLEAN) && (state_q[entry] != HT_LOOKUP) &&
                                (state_q[entry] != HT_PARKED)));
+    assign entry_held_o[entry] = (state_q[entry] == HT_HOLD);
+    assign entry_hold_set_o[entry] = (state_q[entry] == HT_IDLE) ? '1 : hold_set_q[entry];
     assign entry_writeback_o[entry] = (state_q[entry] != HT_IDLE)
         && ((opcode_q[entry] == OP_WB_DIRTY) || (opcode_q[entry] == OP_WB_CLEAN));
     assign entry_rmw_o[entry] = entry_writeback_o[entry]
@@ -1084,8 +1089,9 @@ module acb_ht
     `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
     `ACB_ASSERT(hold_for_fenced,
                 (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
-    `ACB_ASSERT(held_by_present,
-                (state_q[entry] == HT_HOLD) |-> ((held_by_q[entry] & ~rec_q[entry].present[NP-1:0]) == '0))
+    `ACB_ASSERT(held_by_own_set,
+                (state_q[entry] == HT_HOLD)
+                |-> ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_i) != '0))
     `ACB_ASSERT(fenced_order_ends,
                 ((state_q[entry] == HT_HN_REQ) && ordered_q[entry] && peer_fenced)
                 |=> (state_q[entry] != HT_HN_REQ))

@@ -376,6 +376,8 @@ module acb_slice
   logic        [ HT_ENTRIES-1:0][         NP-1:0] gather_gone;
   logic        [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr;
   logic        [ HT_ENTRIES-1:0]                  entry_hold;
+  logic        [ HT_ENTRIES-1:0]                  entry_held;
+  logic        [ HT_ENTRIES-1:0][         NP-1:0] entry_hold_set;
   logic        [ HT_ENTRIES-1:0]                  entry_wb;
   logic        [ HT_ENTRIES-1:0]                  entry_wb_data;
   logic        [ HT_ENTRIES-1:0][     PEER_W-1:0] entry_peer;
@@ -472,6 +474,8 @@ module acb_slice
       .gather_poison_i    (gather_poison),
       .entry_addr_o       (entry_addr),
       .entry_hold_o       (entry_hold),
+      .entry_held_o       (entry_held),
+      .entry_hold_set_o   (entry_hold_set),
       .entry_wb_o         (entry_wb),
       .entry_wb_data_o    (entry_wb_data),
       .entry_peer_o       (entry_peer),
@@ -529,6 +533,8 @@ module acb_slice
       .gather_poison_o    (gather_poison),
       .ht_addr_i          (entry_addr),
       .ht_hold_i          (entry_hold),
+      .ht_held_i          (entry_held),
+      .ht_hold_set_i      (entry_hold_set),
       .ht_wb_i            (entry_wb),
       .ht_wb_data_i       (entry_wb_data),
       .ht_peer_i          (entry_peer),

@@ -5,6 +5,7 @@ module acb_snp
     parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
     parameter logic [SLICE_W-1:0] SLICE = '0,
     parameter int unsigned DIE_ENTRIES = 4,
+    parameter int unsigned HOLD_SNOOPS = 16,
     parameter int unsigned VB_DEPTH = SF_VB_DEPTH,
     parameter int unsigned SEQ_ID_W = 8,
     parameter int unsigned LINE_W = 8,
@@ -48,6 +49,8 @@ module acb_snp
     // home tracker entries, as seen by home-node snoops
     input  logic [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] ht_addr_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_hold_i,
+    input  logic [ HT_ENTRIES-1:0]                  ht_held_i,
+    input  logic [ HT_ENTRIES-1:0][         NP-1:0] ht_hold_set_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
     input  logic [ HT_ENTRIES-1:0][     PEER_W-1:0] ht_peer_i,
@@ -192,7 +195,11 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
-  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_held_by_q;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_hold_set_q;
+  logic        [DIE_ENTRIES-1:0]                  die_owner_done_q;
+  logic        [DIE_ENTRIES-1:0]                  die_want_push;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_wait_peers;
+  logic        [DIE_ENTRIES-1:0][   VB_DEPTH-1:0] die_evict_match;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
   logic        [DIE_ENTRIES-1:0]                  die_poison;
   logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
@@ -202,12 +209,30 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_dirty_q;
   logic        [   VB_DEPTH-1:0]                  evict_poison_q;
   acb_sf_rec_t [   VB_DEPTH-1:0]                  evict_rec_q;
-  logic        [   VB_DEPTH-1:0][         NP-1:0] evict_held_by_q;
+  logic        [   VB_DEPTH-1:0][         NP-1:0] evict_hold_set_q;
+  logic        [   VB_DEPTH-1:0]                  evict_owner_done_q;
+  logic        [   VB_DEPTH-1:0]                  evict_held;
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_q;
   logic        [   VB_DEPTH-1:0]                  late_q;
   logic        [   VB_DEPTH-1:0]                  late_data_q;
+
+  // snoops set aside while they wait for a hold
+  logic                                           store_room;
+  logic                                           store_push;
+  logic        [DIE_ENTRIES-1:0]                  push_grant_onehot;
+  logic        [DIE_ENTRIES-1:0]                  push_grant;
+  logic        [      DIE_W-1:0]                  push_die;
+  logic                                           store_pop_valid;
+  logic                                           store_pop_ready;
+  acb_opcode_e                                    store_pop_opcode;
+  logic        [      TXN_W-1:0]                  store_pop_txn;
+  logic        [    AGENT_W-1:0]                  store_pop_agent;
+  logic        [LINE_ADDR_W-1:0]                  store_pop_addr;
+  logic        [         NP-1:0]                  store_pop_hold_set;
+  logic        [ HT_ENTRIES-1:0]                  store_ht_line_held;
+  logic        [   VB_DEPTH-1:0]                  store_evict_line_held;
 
   for (genvar slot = 0; slot < ENTRIES; slot++) begin : g_slot_addr
     if (slot < HT_ENTRIES) begin : g_ht
@@ -278,7 +303,7 @@ module acb_snp
   // limit, so tracker entries of that line keep their HN request back until the hold ends.
   // The lookup is included because it may end in a hold.
   always_comb begin
-    ht_snoop_held_o = '0;
+    ht_snoop_held_o = store_ht_line_held;
     for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
       if ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
           || (own_state_q[die] == DIE_HOLD)) begin
@@ -583,6 +608,11 @@ module acb_snp
   logic [ HT_ENTRIES-1:0] intake_match;
   logic [ HT_ENTRIES-1:0] free_mask;
   logic [ HT_ENTRIES-1:0] alloc_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the fields an own entry keeps are read
+  acb_msg_t               intake_msg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [         NP-1:0] intake_hold_set;
 
   for (genvar die = 0; die < DIE_ENTRIES; die++) begin : g_die_idle
     assign die_idle[die] = (own_state_q[die] == OWN_IDLE);
@@ -600,18 +630,89 @@ module acb_snp
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign die_snp_ready_o = die_free_found;
-  assign die_accept      = die_snp_valid_i && die_free_found;
+  // snoops whose hold has ended come back ahead of new ones
+  assign store_pop_ready = die_free_found;
+  assign die_snp_ready_o = die_free_found && !store_pop_valid;
+  assign die_accept      = (store_pop_valid || die_snp_valid_i) && die_free_found;
+
+  always_comb begin
+    intake_msg      = die_snp_msg_i;
+    intake_hold_set = fence_hold_i;
+    if (store_pop_valid) begin
+      intake_msg        = '0;
+      intake_msg.opcode = store_pop_opcode;
+      intake_msg.txn    = store_pop_txn;
+      intake_msg.agent  = store_pop_agent;
+      intake_msg.addr   = store_pop_addr;
+      intake_hold_set   = store_pop_hold_set;
+    end
+  end
 
   always_comb begin
     for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
       free_mask[entry] = ht_free_valid_i && (ht_free_index_i == HT_INDEX_W'(entry));
       alloc_mask[entry] = ht_alloc_valid_i && (ht_alloc_index_i == HT_INDEX_W'(entry));
       // an entry allocated in this cycle still shows its old line
-      intake_match[entry] = alloc_mask[entry] ? (ht_alloc_addr_i == die_snp_msg_i.addr)
-                                              : (ht_addr_i[entry] == die_snp_msg_i.addr);
+      intake_match[entry] = alloc_mask[entry] ? (ht_alloc_addr_i == intake_msg.addr)
+                                              : (ht_addr_i[entry] == intake_msg.addr);
     end
   end
+
+  // One snoop per cycle is set aside, and only while the store has room. A snoop that finds it
+  // full stays in its entry and waits there.
+  logic push_found;
+
+  acb_find_first #(
+      .N(DIE_ENTRIES)
+  ) u_push_pick (
+      .req_i   (die_want_push),
+      .found_o (push_found),
+      .index_o (push_die),
+      .onehot_o(push_grant_onehot)
+  );
+
+  assign store_push = push_found && store_room;
+  assign push_grant = push_grant_onehot & {DIE_ENTRIES{store_room}};
+
+  acb_snp_hold #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_ENTRIES (HT_ENTRIES),
+      .VB_DEPTH   (VB_DEPTH),
+      .DEPTH      (HOLD_SNOOPS)
+  ) u_hold (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fence_hold_i      (fence_hold_i),
+      .push_valid_i      (store_push),
+      .room_o            (store_room),
+      .push_opcode_i     (die_msg_q[push_die].opcode),
+      .push_txn_i        (die_msg_q[push_die].txn),
+      .push_agent_i      (die_msg_q[push_die].agent),
+      .push_addr_i       (own_addr_q[push_die]),
+      .push_hold_set_i   (die_hold_set_q[push_die]),
+      .push_wait_peers_i (die_wait_peers[push_die]),
+      .push_ht_match_i   (die_match_q[push_die]),
+      .push_evict_match_i(die_evict_match[push_die]),
+      .pop_valid_o       (store_pop_valid),
+      .pop_ready_i       (store_pop_ready),
+      .pop_opcode_o      (store_pop_opcode),
+      .pop_txn_o         (store_pop_txn),
+      .pop_agent_o       (store_pop_agent),
+      .pop_addr_o        (store_pop_addr),
+      .pop_hold_set_o    (store_pop_hold_set),
+      .ht_alloc_valid_i  (ht_alloc_valid_i),
+      .ht_alloc_index_i  (ht_alloc_index_i),
+      .ht_alloc_addr_i   (ht_alloc_addr_i),
+      .ht_free_valid_i   (ht_free_valid_i),
+      .ht_free_index_i   (ht_free_index_i),
+      .ht_held_i         (ht_held_i),
+      .evict_created_i   (sf_evict_valid_i),
+      .evict_index_i     (sf_evict_vb_index_i),
+      .evict_addr_i      (sf_evict_addr_i),
+      .evict_held_i      (evict_held),
+      .ht_line_held_o    (store_ht_line_held),
+      .evict_line_held_o (store_evict_line_held)
+  );
 
   // evictions are created by the snoop filter and stamped in the sequencer at once
   logic            evict_lookup_valid_q;
@@ -659,6 +760,13 @@ module acb_snp
       logic                  evict_answer;
       logic [      VB_W-1:0] evict_index;
       logic                  hold_any;
+      logic                  held_any;
+      logic                  evict_held_any;
+      logic                  owner_done;
+      logic                  proceed;
+      logic                  held_now;
+      logic                  hold_over;
+      logic [        NP-1:0] ht_common;
       logic                  wb_any;
       logic                  wb_ready;
       logic                  wb_owner;
@@ -670,6 +778,16 @@ module acb_snp
       // live view of the tracker entries and evictions on the same line
       always_comb begin
         hold_any = |(die_match_q[own] & ht_hold_i);
+        held_any = |(die_match_q[own] & ht_held_i);
+        // a peer that some tracker entry of the line arrived without is not held for here
+        for (int unsigned p = 0; p < NP; p++) begin
+          ht_common[p] = 1'b1;
+          for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
+            if (die_match_q[own][entry] && !ht_hold_set_i[entry][p]) begin
+              ht_common[p] = 1'b0;
+            end
+          end
+        end
         wb_any   = |(die_match_q[own] & ht_wb_i);
         wb_ready = |(die_match_q[own] & ht_wb_data_i);
         wb_index = '0;
@@ -680,13 +798,25 @@ module acb_snp
             wb_peer  = wb_peer | ht_peer_i[entry];
           end
         end
-        evict_running = 1'b0;
-        evict_answer  = 1'b0;
-        evict_index   = '0;
+        evict_running  = 1'b0;
+        evict_answer   = 1'b0;
+        evict_held_any = 1'b0;
+        owner_done     = 1'b0;
+        evict_index    = '0;
+        die_evict_match[own] = '0;
         for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
           if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
+            die_evict_match[own][evict] = (own_state_q[DIE_ENTRIES+evict] != OWN_IDLE);
             case (own_state_q[DIE_ENTRIES+evict])
-              EVICT_READY, EVICT_SF_REQ, EVICT_SF_WAIT, EVICT_HOLD, OWN_GATHER:
+              EVICT_LOOKUP, EVICT_PARKED: owner_done = owner_done || evict_owner_done_q[evict];
+              default: ;
+            endcase
+            case (own_state_q[DIE_ENTRIES+evict])
+              EVICT_HOLD: begin
+                evict_running  = 1'b1;
+                evict_held_any = 1'b1;
+              end
+              EVICT_READY, EVICT_SF_REQ, EVICT_SF_WAIT, OWN_GATHER:
               evict_running = 1'b1;
               EVICT_HN_REQ, EVICT_HN_WAIT, EVICT_HN_DATA, EVICT_HN_COMP, OWN_REC_REQ,
               OWN_REC_WAIT: begin
@@ -708,6 +838,18 @@ module acb_snp
         end
       end
 
+      assign proceed = !hold_any && !evict_running && (!wb_any || wb_ready)
+                       && ((die_match_q[own] & ht_rmw_i) == '0);
+      assign held_now = (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & die_hold_set_q[own]) != '0;
+      assign hold_over = (die_rec_q[own].present[NP-1:0] & die_hold_set_q[own] & fence_hold_i) == '0;
+
+      // a snoop that waits for a hold, its own or a transaction's of its line, is set aside
+      assign die_want_push[own] = ((own_state_q[own] == DIE_HOLD) && !hold_over)
+                                  || ((own_state_q[own] == DIE_WAIT) && !evict_answer && !proceed
+                                      && (held_any || evict_held_any));
+      assign die_wait_peers[own] = (own_state_q[own] == DIE_HOLD)
+                                   ? (die_rec_q[own].present[NP-1:0] & die_hold_set_q[own]) : '0;
+
       always_comb begin
         state_d = own_state_q[own];
         case (own_state_q[own])
@@ -722,9 +864,10 @@ module acb_snp
           DIE_WAIT: begin
             if (evict_answer) begin
               state_d = DIE_RESP;
-            end else if (!hold_any && !evict_running && (!wb_any || wb_ready)
-                         && ((die_match_q[own] & ht_rmw_i) == '0)) begin
+            end else if (proceed) begin
               state_d = DIE_SF_REQ;
+            end else if (push_grant[own]) begin
+              state_d = OWN_IDLE;
             end
           end
           DIE_SF_REQ: begin
@@ -735,8 +878,7 @@ module acb_snp
           DIE_SF_WAIT: begin
             if (sf_event && sf_rsp_retry_i) begin
               state_d = DIE_SF_REQ;
-            end else if (sf_event && sf_rsp_hit_i
-                         && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0)) begin
+            end else if (sf_event && sf_rsp_hit_i && held_now) begin
               state_d = DIE_HOLD;
             end else if (sf_event && sf_rsp_hit_i) begin
               state_d = (peers != '0) ? OWN_GATHER : OWN_REC_REQ;
@@ -744,10 +886,12 @@ module acb_snp
               state_d = DIE_RESP;
             end
           end
-          // a peer fenced during the hold does not prolong it
+          // set aside while the hold runs, and looked up again afterwards
           DIE_HOLD: begin
-            if ((die_held_by_q[own] & fence_hold_i) == '0) begin
+            if (hold_over) begin
               state_d = (die_peers_q[own] != '0) ? OWN_GATHER : OWN_REC_REQ;
+            end else if (push_grant[own]) begin
+              state_d = OWN_IDLE;
             end
           end
           OWN_GATHER: begin
@@ -780,8 +924,9 @@ module acb_snp
 
       always_ff @(posedge clk_i) begin
         if (die_accept && (die_free == DIE_W'(own))) begin
-          die_msg_q[own]      <= die_snp_msg_i;
-          own_addr_q[own]     <= die_snp_msg_i.addr;
+          die_msg_q[own]      <= intake_msg;
+          own_addr_q[own]     <= intake_msg.addr;
+          die_hold_set_q[own] <= intake_hold_set;
           die_match_q[own]    <= intake_match;
           die_source_q[own]   <= SOURCE_OWN;
           die_line_q[own]     <= LINE_W'(SLOT);
@@ -794,6 +939,12 @@ module acb_snp
           // a tracker entry allocated later is matched afresh, since its old line is gone
           die_match_q[own] <= (die_match_q[own] & ~free_mask & ~alloc_mask)
               | (alloc_mask & {HT_ENTRIES{ht_alloc_addr_i == own_addr_q[own]}});
+        end
+        if (own_state_q[own] == DIE_MATCH) begin
+          die_hold_set_q[own] <= die_hold_set_q[own] & ht_common;
+        end
+        if (own_state_q[own] == DIE_SF_REQ) begin
+          die_owner_done_q[own] <= owner_done;
         end
         if ((own_state_q[own] == DIE_WAIT) && (state_d == DIE_RESP)) begin
           die_source_q[own] <= SOURCE_EVICT;
@@ -810,7 +961,6 @@ module acb_snp
         if ((own_state_q[own] == DIE_SF_WAIT) && sf_event && !sf_rsp_retry_i) begin
           die_hit_q[own]   <= sf_rsp_hit_i;
           die_rec_q[own]     <= sf_rsp_rec_i;
-          die_held_by_q[own] <= sf_rsp_rec_i.present[NP-1:0] & fence_hold_i;
           die_peers_q[own]   <= peers;
           if (!sf_rsp_hit_i) begin
             die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
@@ -838,8 +988,10 @@ module acb_snp
       assign start[SLOT] = ((own_state_q[own] == DIE_SF_WAIT) || (own_state_q[own] == DIE_HOLD))
                            && (state_d == OWN_GATHER);
       assign start_peers[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_peers_q[own] : peers;
-      assign start_owner_valid[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner_valid
-                                                                      : sf_rsp_rec_i.owner_valid;
+      // an owner whose answer an earlier snoop already took as poison is not taken again
+      assign start_owner_valid[SLOT] = !die_owner_done_q[own]
+                                       && ((own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner_valid
+                                                                          : sf_rsp_rec_i.owner_valid);
       assign start_owner[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner
                                                                 : sf_rsp_rec_i.owner;
       assign start_opcode[SLOT] = (die_msg_q[own].opcode == OP_SNP_SHARED) ? OP_SNP_SHARED
@@ -865,6 +1017,10 @@ module acb_snp
       logic     created;
       logic     go;
       logic     snoop_active;
+      logic     snoop_held;
+      logic     owner_taken;
+      logic     held_now;
+      logic     hold_over;
       logic     sf_event;
       logic     hn_event;
       logic     gather_go;
@@ -901,6 +1057,8 @@ module acb_snp
       // second would miss the dirty data.
       always_comb begin
         snoop_active = 1'b0;
+        snoop_held   = store_evict_line_held[EVICT];
+        owner_taken  = 1'b0;
         for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
           if ((own_addr_q[die] == own_addr_q[own])
               && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
@@ -909,8 +1067,23 @@ module acb_snp
                   || (own_state_q[die] == OWN_REC_WAIT))) begin
             snoop_active = 1'b1;
           end
+          if ((own_addr_q[die] == own_addr_q[own])
+              && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
+                  || (own_state_q[die] == DIE_HOLD))) begin
+            snoop_held = 1'b1;
+          end
+          // a snoop that leaves the record to this eviction and took the owner's answer as poison
+          if ((own_addr_q[die] == own_addr_q[own]) && (own_state_q[die] == OWN_REC_REQ)
+              && die_keep_rec_q[die] && die_poison[die]) begin
+            owner_taken = 1'b1;
+          end
         end
       end
+
+      assign held_now = (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & evict_hold_set_q[EVICT]) != '0;
+      assign hold_over = (evict_rec_q[EVICT].present[NP-1:0] & evict_hold_set_q[EVICT] & fence_hold_i)
+                         == '0;
+      assign evict_held[EVICT] = (own_state_q[own] == EVICT_HOLD);
 
       always_comb begin
         state_d = own_state_q[own];
@@ -948,15 +1121,14 @@ module acb_snp
           EVICT_SF_WAIT: begin
             if (sf_rsp_valid_i && (sf_rsp_index_i == ME) && sf_rsp_retry_i) begin
               state_d = EVICT_SF_REQ;
-            end else if (sf_event && sf_rsp_hit_i
-                         && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) != '0)) begin
+            end else if (sf_event && sf_rsp_hit_i && held_now) begin
               state_d = EVICT_HOLD;
             end else if (sf_event) begin
               state_d = (peers != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
           EVICT_HOLD: begin
-            if ((evict_held_by_q[EVICT] & fence_hold_i) == '0) begin
+            if (hold_over) begin
               state_d = (evict_rec_q[EVICT].present[NP-1:0] != '0) ? OWN_GATHER : EVICT_HN_REQ;
             end
           end
@@ -1010,10 +1182,10 @@ module acb_snp
           own_addr_q[own]       <= sf_evict_addr_i;
           evict_dirty_q[EVICT]  <= 1'b0;
           evict_poison_q[EVICT] <= 1'b0;
+          evict_hold_set_q[EVICT] <= fence_hold_i;
         end
         if ((own_state_q[own] == EVICT_SF_WAIT) && sf_event) begin
           evict_rec_q[EVICT]     <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
-          evict_held_by_q[EVICT] <= sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i) : '0;
         end
         if ((own_state_q[own] == OWN_GATHER) && done[SLOT]) begin
           evict_dirty_q[EVICT]  <= dirty[SLOT];
@@ -1029,16 +1201,16 @@ module acb_snp
       // The start is decoded apart from the next state, which also follows the HN timer, and the
       // timer in turn follows the start. Taking it from the next state closes a loop.
       assign gather_go = ((own_state_q[own] == EVICT_SF_WAIT) && sf_event
-                          && ((peers & fence_hold_i) == '0) && (peers != '0))
-                         || ((own_state_q[own] == EVICT_HOLD)
-                             && ((evict_held_by_q[EVICT] & fence_hold_i) == '0)
+                          && !held_now && (peers != '0))
+                         || ((own_state_q[own] == EVICT_HOLD) && hold_over
                              && (evict_rec_q[EVICT].present[NP-1:0] != '0));
       assign start[SLOT] = gather_go;
       assign start_peers[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].present[NP-1:0]
                                                                   : peers;
-      assign start_owner_valid[SLOT] = (own_state_q[own] == EVICT_HOLD)
-                                       ? evict_rec_q[EVICT].owner_valid
-                                       : (sf_rsp_hit_i && sf_rsp_rec_i.owner_valid);
+      assign start_owner_valid[SLOT] = !evict_owner_done_q[EVICT]
+                                       && ((own_state_q[own] == EVICT_HOLD)
+                                           ? evict_rec_q[EVICT].owner_valid
+                                           : (sf_rsp_hit_i && sf_rsp_rec_i.owner_valid));
       assign start_owner[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].owner
                                                                   : sf_rsp_rec_i.owner;
       assign start_opcode[SLOT] = OP_SNP_INV;
@@ -1046,10 +1218,26 @@ module acb_snp
       assign want_resp[own] = 1'b0;
       assign want_hn_req[own] = (own_state_q[own] == EVICT_HN_REQ);
       assign want_hn_data[own] = (own_state_q[own] == EVICT_HN_DATA) || late_data_q[EVICT];
+      // The HN may order the writeback behind a held snoop of the line, so the wait is not timed
+      // until that snoop goes on and is then timed afresh.
       assign hn_wait[SLOT] = ((own_state_q[own] == EVICT_HN_WAIT)
-                              || (own_state_q[own] == EVICT_HN_COMP)) && !hn_event;
+                              || (own_state_q[own] == EVICT_HN_COMP)) && !hn_event && !snoop_held;
 
       // after a timed-out wait, a late WR_GO still gets its beats and the COMP is dropped
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          evict_owner_done_q[EVICT] <= 1'b0;
+        end else if (created) begin
+          evict_owner_done_q[EVICT] <= 1'b0;
+        end else if (owner_taken && ((own_state_q[own] == EVICT_LOOKUP)
+                                     || (own_state_q[own] == EVICT_PARKED)
+                                     || (own_state_q[own] == EVICT_READY)
+                                     || (own_state_q[own] == EVICT_SF_REQ)
+                                     || (own_state_q[own] == EVICT_SF_WAIT))) begin
+          evict_owner_done_q[EVICT] <= 1'b1;
+        end
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           late_q[EVICT]      <= 1'b0;

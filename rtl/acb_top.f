@@ -37,6 +37,7 @@ rtl/acb_ht_hn.sv
 rtl/acb_ht_reply.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
+rtl/acb_snp_hold.sv
 rtl/acb_snp.sv
 rtl/acb_rt_alloc.sv
 rtl/acb_rt_buf.sv
