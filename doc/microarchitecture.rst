@@ -576,6 +576,14 @@ slots reports one line per slice and cycle to the containment unit, which
 counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
 
+An on-die snoop that meets an eviction of its line before the eviction has
+read its record leaves the record alone, and the owner would then be taken
+again. When such a snoop reports poison, it marks every eviction of its line
+that has not yet read its record, and the mark clears the owner when the
+eviction starts its gather slot. An on-die snoop that later finds a marked
+eviction still waiting for its line does the same, so the line is reported
+once.
+
 Record writes drop fenced peers from the presence bits once their hold has
 ended. While the hold runs, a record write keeps the fenced peer's presence
 bit, because the record write of a read that was granted just before the
@@ -591,28 +599,49 @@ Hold of fenced lines
 
 The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
-the home side's worst case. A home entry, an on-die snoop or an eviction whose
-snoop-filter lookup finds a held peer present moves to a hold state
-(``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the record it read and the
-set of peers held at the lookup, and it resumes where it would have gone once
-none of those peers is held. A peer fenced later does not prolong the hold, so
-it ends within Q ticks of the lookup. A writeback whose WR_GO has already gone
-is not held. The hold state sends nothing, is not timed and asks no
-scheduler, so entries of other lines pass a held one.
+the home side's worst case. Every home entry, eviction and on-die snoop keeps
+a hold set, the hold bits copied when it is allocated, created or taken from
+the lane. An on-die snoop clears from its set, in the cycle after its intake,
+every peer that a tracker entry of its line lacks, using the match vector it
+already keeps for that entry. A home entry, an on-die snoop or an eviction
+whose snoop-filter lookup finds a peer of its set present and still held
+moves to a hold state (``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the
+record it read, and it resumes where it would have gone once none of those
+peers is held. A peer fenced later is not in the set, so a hold ends within Q
+ticks of the arrival of whatever it delays. A writeback whose WR_GO has
+already gone is not held. The hold state sends nothing, is not timed and asks
+no scheduler, so entries of other lines pass a held one.
 
 While an on-die snoop of a line is held (or still in its lookup), the snoop
 engine tells the home tracker, and a home entry of that line keeps its HN
 request back, untimed. An entry whose request is already at the HN is not
 timed on the HN while the snoop is held, and its HN wait is timed afresh
 afterwards, because the HN may have ordered the request behind the held
-snoop.
+snoop. The HN wait of an eviction of that line stands still in the same way.
 Transactions on the same line wait behind the held one in the sequencer, and
 an on-die snoop of the line waits as it does for any read after its HN grant.
 
-A held on-die snoop keeps its snoop-engine entry, and a held eviction keeps
-its victim-buffer record. With four on-die snoop entries per slice, four held
-on-die snoops stop the intake of HN snoops until the hold ends, and held
-evictions that fill the victim buffer make allocations retry.
+Held on-die snoops do not keep their engine entries. A snoop in ``DIE_HOLD``,
+or one in ``DIE_WAIT`` whose line has a tracker entry in ``HT_HOLD`` or an
+eviction in ``EVICT_HOLD``, is moved to the hold store (``acb_snp_hold``), one
+per cycle, and its entry frees. The store keeps 16 snoops per slice in flops,
+each with its message fields, hold set, the peers it waits for and match
+vectors over the tracker entries and the evictions of its line, which follow
+allocations and frees as the engine entries' vectors do. Its vectors also
+drive the tracker's HN stand-still and the evictions' one. A snoop whose
+peers are no longer held and whose matched transactions are not held is
+released into an output register, and the intake takes it ahead of the lanes
+into a free entry, where it starts again from ``DIE_MATCH`` with its hold set
+kept. It reads the record afresh, because an eviction or a writeback of the
+line may have run meanwhile. When the store is full, a held snoop stays in
+its entry as before.
+
+The snoop filter takes the hold bits as well. In a full set, an allocation
+whose pseudo-LRU victim lists a held peer takes the first way that lists
+none instead, and it takes the pseudo-LRU way only when every way lists a
+held peer. An eviction is held only for peers held at its creation, so only
+the evictions of such sets can be held, and held evictions do not fill the
+victim buffer.
 
 Timers
 ~~~~~~
