@@ -2,7 +2,7 @@ module acb_snp_hold
   import acb_pkg::*;
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
-    parameter int unsigned HT_ENTRIES = DEF_HT_DEPTH / 2,
+    parameter int unsigned HT_ENTRIES = DEF_HT_DEPTH / NUM_SLICES,
     parameter int unsigned VB_DEPTH = SF_VB_DEPTH,
     parameter int unsigned DEPTH = 16,
     localparam int unsigned NP = NUM_SOCKETS - 1,
