@@ -1391,11 +1391,12 @@ follows the usual tables, so the poison reaches the requester or memory. Each
 such line counts once in POISONED_p and is logged with code 7. The record is
 then written without p, so the line is poisoned once.
 
-An on-die snoop that meets an eviction of its line that has not yet read its
-record leaves the record to that eviction. When such a snoop has taken p's
-answer as poison, the eviction and any later on-die snoop of the line before
-it take p as having answered state I without data. The line is then counted
-and logged once, and the eviction's writeback carries no poison for p.
+This holds also for an on-die snoop that meets an eviction of its line that
+has not yet read its record, which otherwise leaves the record to that
+eviction. When it has taken p's answer as poison, it writes the record
+without p as owner all the same, so a peer read, a later on-die snoop or the
+eviction does not take p's answer again, and the eviction's writeback carries
+no poison for p.
 
 Lines held by a fenced socket
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1416,7 +1417,9 @@ request when it takes a home entry, an eviction when it is created, and an
 on-die snoop when the bridge takes it from its lane. The peers held at that
 moment are the transaction's hold set. An on-die snoop leaves out of its hold
 set every peer that is missing from the hold set of a home entry for the same
-line that is allocated when the snoop arrives. After its snoop-filter lookup
+line that is allocated when the snoop arrives, except an entry that the snoop
+waits for (a read past its HN grant or a WB_CLEAN past its lookup). After its
+snoop-filter lookup
 and before its first snoop or answer, a transaction waits while the record it
 read lists as present a peer of its hold set that is still held.
 
