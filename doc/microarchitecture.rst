@@ -577,12 +577,11 @@ counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
 
 An on-die snoop that meets an eviction of its line before the eviction has
-read its record leaves the record alone, and the owner would then be taken
-again. When such a snoop reports poison, it marks every eviction of its line
-that has not yet read its record, and the mark clears the owner when the
-eviction starts its gather slot. An on-die snoop that later finds a marked
-eviction still waiting for its line does the same, so the line is reported
-once.
+read its record leaves the record alone, but not when it has reported
+poison: the owner would then be taken again by a read ahead of the eviction,
+a later snoop or the eviction itself. Its record write lands in the victim
+buffer, which keeps the record for the eviction, and the eviction reads it
+once it owns the line.
 
 Record writes drop fenced peers from the presence bits once their hold has
 ended. While the hold runs, a record write keeps the fenced peer's presence
@@ -603,7 +602,8 @@ the home side's worst case. Every home entry, eviction and on-die snoop keeps
 a hold set, the hold bits copied when it is allocated, created or taken from
 the lane. An on-die snoop clears from its set, in the cycle after its intake,
 every peer that a tracker entry of its line lacks, using the match vector it
-already keeps for that entry. A home entry, an on-die snoop or an eviction
+already keeps for that entry. Entries that the snoop waits for (those that
+drive ``entry_hold_o``) are left out, because they never wait for the snoop. A home entry, an on-die snoop or an eviction
 whose snoop-filter lookup finds a peer of its set present and still held
 moves to a hold state (``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the
 record it read, and it resumes where it would have gone once none of those

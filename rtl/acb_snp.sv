@@ -196,7 +196,6 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_hold_set_q;
-  logic        [DIE_ENTRIES-1:0]                  die_owner_done_q;
   logic        [DIE_ENTRIES-1:0]                  die_want_push;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_wait_peers;
   logic        [DIE_ENTRIES-1:0][   VB_DEPTH-1:0] die_evict_match;
@@ -210,7 +209,6 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_poison_q;
   acb_sf_rec_t [   VB_DEPTH-1:0]                  evict_rec_q;
   logic        [   VB_DEPTH-1:0][         NP-1:0] evict_hold_set_q;
-  logic        [   VB_DEPTH-1:0]                  evict_owner_done_q;
   logic        [   VB_DEPTH-1:0]                  evict_held;
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_q;
@@ -762,7 +760,6 @@ module acb_snp
       logic                  hold_any;
       logic                  held_any;
       logic                  evict_held_any;
-      logic                  owner_done;
       logic                  proceed;
       logic                  held_now;
       logic                  hold_over;
@@ -779,11 +776,12 @@ module acb_snp
       always_comb begin
         hold_any = |(die_match_q[own] & ht_hold_i);
         held_any = |(die_match_q[own] & ht_held_i);
-        // a peer that some tracker entry of the line arrived without is not held for here
+        // A peer that a tracker entry of the line arrived without is not held for here, unless
+        // this snoop waits for that entry rather than the entry for the snoop.
         for (int unsigned p = 0; p < NP; p++) begin
           ht_common[p] = 1'b1;
           for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
-            if (die_match_q[own][entry] && !ht_hold_set_i[entry][p]) begin
+            if (die_match_q[own][entry] && !ht_hold_i[entry] && !ht_hold_set_i[entry][p]) begin
               ht_common[p] = 1'b0;
             end
           end
@@ -801,16 +799,11 @@ module acb_snp
         evict_running  = 1'b0;
         evict_answer   = 1'b0;
         evict_held_any = 1'b0;
-        owner_done     = 1'b0;
         evict_index    = '0;
         die_evict_match[own] = '0;
         for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
           if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
             die_evict_match[own][evict] = (own_state_q[DIE_ENTRIES+evict] != OWN_IDLE);
-            case (own_state_q[DIE_ENTRIES+evict])
-              EVICT_LOOKUP, EVICT_PARKED: owner_done = owner_done || evict_owner_done_q[evict];
-              default: ;
-            endcase
             case (own_state_q[DIE_ENTRIES+evict])
               EVICT_HOLD: begin
                 evict_running  = 1'b1;
@@ -900,7 +893,7 @@ module acb_snp
             end
           end
           OWN_REC_REQ: begin
-            if (die_keep_rec_q[own]) begin
+            if (die_keep_rec_q[own] && !die_poison[own]) begin
               state_d = DIE_RESP;
             end else if (take_sf && (pick_sf == ME)) begin
               state_d = OWN_REC_WAIT;
@@ -943,9 +936,6 @@ module acb_snp
         if (own_state_q[own] == DIE_MATCH) begin
           die_hold_set_q[own] <= die_hold_set_q[own] & ht_common;
         end
-        if (own_state_q[own] == DIE_SF_REQ) begin
-          die_owner_done_q[own] <= owner_done;
-        end
         if ((own_state_q[own] == DIE_WAIT) && (state_d == DIE_RESP)) begin
           die_source_q[own] <= SOURCE_EVICT;
           die_line_q[own]   <= LINE_W'(EVICT_BASE) + LINE_W'(evict_index);
@@ -977,7 +967,8 @@ module acb_snp
           die_line_q[own]   <= LINE_W'(SLOT);
         end
         // An eviction of the line may appear while the snoop runs. Its victim-buffer entry must
-        // stay until the eviction frees it, so the record is then left as it is.
+        // stay until the eviction frees it, so the record is then left as it is. A snoop that
+        // took a fenced owner's answer as poison still writes it, so the owner is taken once.
         if ((own_state_q[own] != OWN_IDLE) && (evict_running || evict_answer || evict_pending(
                 own_addr_q[own]
             ))) begin
@@ -988,17 +979,15 @@ module acb_snp
       assign start[SLOT] = ((own_state_q[own] == DIE_SF_WAIT) || (own_state_q[own] == DIE_HOLD))
                            && (state_d == OWN_GATHER);
       assign start_peers[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_peers_q[own] : peers;
-      // an owner whose answer an earlier snoop already took as poison is not taken again
-      assign start_owner_valid[SLOT] = !die_owner_done_q[own]
-                                       && ((own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner_valid
-                                                                          : sf_rsp_rec_i.owner_valid);
+      assign start_owner_valid[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner_valid
+                                                                      : sf_rsp_rec_i.owner_valid;
       assign start_owner[SLOT] = (own_state_q[own] == DIE_HOLD) ? die_rec_q[own].owner
                                                                 : sf_rsp_rec_i.owner;
       assign start_opcode[SLOT] = (die_msg_q[own].opcode == OP_SNP_SHARED) ? OP_SNP_SHARED
                                                                              : OP_SNP_UNIQUE;
       assign want_sf[own]       = (own_state_q[own] == DIE_SF_REQ)
-                                  || ((own_state_q[own] == OWN_REC_REQ) && !die_keep_rec_q[own]
-                                      && die_hit_q[own]);
+                                  || ((own_state_q[own] == OWN_REC_REQ)
+                                      && (!die_keep_rec_q[own] || die_poison[own]) && die_hit_q[own]);
       assign want_resp[own] = (own_state_q[own] == DIE_RESP);
       assign want_hn_req[own] = 1'b0;
       assign want_hn_data[own] = 1'b0;
@@ -1018,7 +1007,6 @@ module acb_snp
       logic     go;
       logic     snoop_active;
       logic     snoop_held;
-      logic     owner_taken;
       logic     held_now;
       logic     hold_over;
       logic     sf_event;
@@ -1058,7 +1046,6 @@ module acb_snp
       always_comb begin
         snoop_active = 1'b0;
         snoop_held   = store_evict_line_held[EVICT];
-        owner_taken  = 1'b0;
         for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
           if ((own_addr_q[die] == own_addr_q[own])
               && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
@@ -1071,11 +1058,6 @@ module acb_snp
               && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
                   || (own_state_q[die] == DIE_HOLD))) begin
             snoop_held = 1'b1;
-          end
-          // a snoop that leaves the record to this eviction and took the owner's answer as poison
-          if ((own_addr_q[die] == own_addr_q[own]) && (own_state_q[die] == OWN_REC_REQ)
-              && die_keep_rec_q[die] && die_poison[die]) begin
-            owner_taken = 1'b1;
           end
         end
       end
@@ -1207,10 +1189,9 @@ module acb_snp
       assign start[SLOT] = gather_go;
       assign start_peers[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].present[NP-1:0]
                                                                   : peers;
-      assign start_owner_valid[SLOT] = !evict_owner_done_q[EVICT]
-                                       && ((own_state_q[own] == EVICT_HOLD)
-                                           ? evict_rec_q[EVICT].owner_valid
-                                           : (sf_rsp_hit_i && sf_rsp_rec_i.owner_valid));
+      assign start_owner_valid[SLOT] = (own_state_q[own] == EVICT_HOLD)
+                                       ? evict_rec_q[EVICT].owner_valid
+                                       : (sf_rsp_hit_i && sf_rsp_rec_i.owner_valid);
       assign start_owner[SLOT] = (own_state_q[own] == EVICT_HOLD) ? evict_rec_q[EVICT].owner
                                                                   : sf_rsp_rec_i.owner;
       assign start_opcode[SLOT] = OP_SNP_INV;
@@ -1224,20 +1205,6 @@ module acb_snp
                               || (own_state_q[own] == EVICT_HN_COMP)) && !hn_event && !snoop_held;
 
       // after a timed-out wait, a late WR_GO still gets its beats and the COMP is dropped
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          evict_owner_done_q[EVICT] <= 1'b0;
-        end else if (created) begin
-          evict_owner_done_q[EVICT] <= 1'b0;
-        end else if (owner_taken && ((own_state_q[own] == EVICT_LOOKUP)
-                                     || (own_state_q[own] == EVICT_PARKED)
-                                     || (own_state_q[own] == EVICT_READY)
-                                     || (own_state_q[own] == EVICT_SF_REQ)
-                                     || (own_state_q[own] == EVICT_SF_WAIT))) begin
-          evict_owner_done_q[EVICT] <= 1'b1;
-        end
-      end
-
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           late_q[EVICT]      <= 1'b0;
