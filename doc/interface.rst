@@ -1418,10 +1418,13 @@ on-die snoop when the bridge takes it from its lane. The peers held at that
 moment are the transaction's hold set. An on-die snoop leaves out of its hold
 set every peer that is missing from the hold set of a home entry for the same
 line that is allocated when the snoop arrives, except an entry that the snoop
-waits for (a read past its HN grant or a WB_CLEAN past its lookup). After its
-snoop-filter lookup
-and before its first snoop or answer, a transaction waits while the record it
-read lists as present a peer of its hold set that is still held.
+waits for (a read past its HN grant or a WB_CLEAN past its lookup).
+
+After its snoop-filter lookup and before its first snoop or answer, a
+transaction waits while the record it read lists as present a peer of its
+hold set that is still held. An on-die snoop that is answered from the buffer
+of an eviction of its line, without a lookup, waits in the same way while the
+record that the eviction read lists such a peer.
 
 A peer fenced after a transaction has arrived therefore never holds it, also
 when the transaction is already held for another peer, and every wait for a
