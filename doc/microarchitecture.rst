@@ -608,8 +608,11 @@ whose snoop-filter lookup finds a peer of its set present and still held
 moves to a hold state (``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the
 record it read, and it resumes where it would have gone once none of those
 peers is held. A peer fenced later is not in the set, so a hold ends within Q
-ticks of the arrival of whatever it delays. A writeback whose WR_GO has
-already gone is not held. The hold state sends nothing, is not timed and asks
+ticks of the arrival of whatever it delays. An on-die snoop that meets an
+eviction past its snoops is answered from the eviction's buffer without a
+lookup, so it waits in ``DIE_WAIT`` instead while the record the eviction read
+lists a peer of its set that is held. A writeback whose WR_GO has already gone
+is not held. The hold state sends nothing, is not timed and asks
 no scheduler, so entries of other lines pass a held one.
 
 While an on-die snoop of a line is held (or still in its lookup), the snoop
@@ -622,8 +625,9 @@ Transactions on the same line wait behind the held one in the sequencer, and
 an on-die snoop of the line waits as it does for any read after its HN grant.
 
 Held on-die snoops do not keep their engine entries. A snoop in ``DIE_HOLD``,
-or one in ``DIE_WAIT`` whose line has a tracker entry in ``HT_HOLD`` or an
-eviction in ``EVICT_HOLD``, is moved to the hold store (``acb_snp_hold``), one
+or one in ``DIE_WAIT`` that waits for its hold on an eviction's record or
+whose line has a tracker entry in ``HT_HOLD`` or an eviction in
+``EVICT_HOLD``, is moved to the hold store (``acb_snp_hold``), one
 per cycle, and its entry frees. The store keeps 16 snoops per slice in flops,
 each with its message fields, hold set, the peers it waits for and match
 vectors over the tracker entries and the evictions of its line, which follow

@@ -197,6 +197,7 @@ module acb_snp
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_hold_set_q;
   logic        [DIE_ENTRIES-1:0]                  die_want_push;
+  logic        [DIE_ENTRIES-1:0]                  die_answer_held;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_wait_peers;
   logic        [DIE_ENTRIES-1:0][   VB_DEPTH-1:0] die_evict_match;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
@@ -304,7 +305,7 @@ module acb_snp
     ht_snoop_held_o = store_ht_line_held;
     for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
       if ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
-          || (own_state_q[die] == DIE_HOLD)) begin
+          || (own_state_q[die] == DIE_HOLD) || die_answer_held[die]) begin
         ht_snoop_held_o = ht_snoop_held_o | die_match_q[die];
       end
     end
@@ -760,6 +761,8 @@ module acb_snp
       logic                  hold_any;
       logic                  held_any;
       logic                  evict_held_any;
+      logic [        NP-1:0] answer_peers;
+      logic                  answer_held;
       logic                  proceed;
       logic                  held_now;
       logic                  hold_over;
@@ -799,6 +802,7 @@ module acb_snp
         evict_running  = 1'b0;
         evict_answer   = 1'b0;
         evict_held_any = 1'b0;
+        answer_peers   = '0;
         evict_index    = '0;
         die_evict_match[own] = '0;
         for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
@@ -815,6 +819,7 @@ module acb_snp
               OWN_REC_WAIT: begin
                 evict_answer = 1'b1;
                 evict_index  = VB_W'(evict);
+                answer_peers = evict_rec_q[evict].present[NP-1:0];
               end
               default: ;
             endcase
@@ -834,14 +839,19 @@ module acb_snp
       assign proceed = !hold_any && !evict_running && (!wb_any || wb_ready)
                        && ((die_match_q[own] & ht_rmw_i) == '0);
       assign held_now = (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & die_hold_set_q[own]) != '0;
+      // an answer from an eviction's buffer waits on the record that eviction read
+      assign answer_held = (answer_peers & fence_hold_i & die_hold_set_q[own]) != '0;
+      assign die_answer_held[own] = (own_state_q[own] == DIE_WAIT) && evict_answer && answer_held;
       assign hold_over = (die_rec_q[own].present[NP-1:0] & die_hold_set_q[own] & fence_hold_i) == '0;
 
       // a snoop that waits for a hold, its own or a transaction's of its line, is set aside
       assign die_want_push[own] = ((own_state_q[own] == DIE_HOLD) && !hold_over)
+                                  || ((own_state_q[own] == DIE_WAIT) && evict_answer && answer_held)
                                   || ((own_state_q[own] == DIE_WAIT) && !evict_answer && !proceed
                                       && (held_any || evict_held_any));
       assign die_wait_peers[own] = (own_state_q[own] == DIE_HOLD)
-                                   ? (die_rec_q[own].present[NP-1:0] & die_hold_set_q[own]) : '0;
+                                   ? (die_rec_q[own].present[NP-1:0] & die_hold_set_q[own])
+                                   : (answer_peers & die_hold_set_q[own]);
 
       always_comb begin
         state_d = own_state_q[own];
@@ -855,8 +865,12 @@ module acb_snp
             state_d = DIE_WAIT;
           end
           DIE_WAIT: begin
-            if (evict_answer) begin
+            if (evict_answer && !answer_held) begin
               state_d = DIE_RESP;
+            end else if (evict_answer) begin
+              if (push_grant[own]) begin
+                state_d = OWN_IDLE;
+              end
             end else if (proceed) begin
               state_d = DIE_SF_REQ;
             end else if (push_grant[own]) begin
@@ -1056,7 +1070,7 @@ module acb_snp
           end
           if ((own_addr_q[die] == own_addr_q[own])
               && ((own_state_q[die] == DIE_SF_REQ) || (own_state_q[die] == DIE_SF_WAIT)
-                  || (own_state_q[die] == DIE_HOLD))) begin
+                  || (own_state_q[die] == DIE_HOLD) || die_answer_held[die])) begin
             snoop_held = 1'b1;
           end
         end
