@@ -751,8 +751,10 @@ tag         ``{la[39 : 3+log2(S)], la[1:0]}``
 At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
 slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
 example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
-stay clear of bits 11, 12, 22, 23, 33 and 34. An allocation takes an invalid way first,
-else a way by tree pseudo-LRU. Which valid way is chosen is not part of the
+stay clear of bits 11, 12, 22, 23, 33 and 34. An allocation takes an invalid
+way first, else a way by tree pseudo-LRU, except that while a peer is held a
+way whose record lists a held peer is taken only when every way does (see
+"Lines held by a fenced socket"). Which valid way is chosen is not part of the
 interface.
 
 A record is allocated only for a cacheable read from a peer, after its HN
@@ -1465,6 +1467,13 @@ follows the usual tables, so the poison reaches the requester or memory. Each
 such line counts once in POISONED_p and is logged with code 7. The record is
 then written without p, so the line is poisoned once.
 
+This holds also for an on-die snoop that meets an eviction of its line that
+has not yet read its record, which otherwise leaves the record to that
+eviction. When it has taken p's answer as poison, it writes the record
+without p as owner all the same, so a peer read, a later on-die snoop or the
+eviction does not take p's answer again, and the eviction's writeback carries
+no poison for p.
+
 Lines held by a fenced socket
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1475,25 +1484,62 @@ message that names an address range. Software of each socket invalidates, on
 the fence interrupt, every local copy of lines homed at a fenced peer.
 
 To give that software time, the home holds back lines that a fenced peer p may
-hold. For Q ticks after the fence, with ``Q = R - (F + T + 4*(S + 2*H)) - 1``
-taken from the registers at the fence, a peer request, an eviction or an
-on-die snoop whose record lists p as present waits after its snoop-filter
-lookup and before its first snoop or answer. The hold ends at the Q-th tick
-after the fence (Q is 379 at the reset values). Only the peers held at the
-lookup hold a transaction, and a peer fenced while it waits does not prolong
-its hold. A transaction is therefore held for at most Q ticks after its
-lookup. Q fits in the remote-home limit, so no requester times out on a held
-line. A fence seen at both ends at once, as on link-down, thus gives the
-fenced socket's software Q ticks. A fence seen at one end only (a timeout or a
-protocol error) reaches the other socket later, through its own timers or
-link-down, and lines it reads in between may be stale.
+hold. The hold of p starts at the fence and ends at the Q-th tick after it,
+with ``Q = R - (F + T + 4*(S + 2*H)) - 1`` taken from the registers at the
+fence (Q is 379 at the reset values).
+
+A transaction arrives at the home when it takes its entry there: a peer
+request when it takes a home entry, an eviction when it is created, and an
+on-die snoop when the bridge takes it from its lane. The peers held at that
+moment are the transaction's hold set. An on-die snoop leaves out of its hold
+set every peer that is missing from the hold set of a home entry for the same
+line that is allocated when the snoop arrives, except an entry that the snoop
+waits for (a read past its HN grant or a WB_CLEAN past its lookup).
+
+After its snoop-filter lookup and before its first snoop or answer, a
+transaction waits while the record it read lists as present a peer of its
+hold set that is still held. An on-die snoop that is answered from the buffer
+of an eviction of its line, without a lookup, waits in the same way while the
+record that the eviction read lists such a peer.
+
+A peer fenced after a transaction has arrived therefore never holds it, also
+when the transaction is already held for another peer, and every wait for a
+hold ends within Q ticks of the arrival of the transaction that it delays. A
+peer request at the home thus waits at most ``F + T + 4*(S + 2*H)`` ticks for
+the work of the home (see "Timeout limits") and at most Q ticks for holds,
+also when it is parked behind held transactions or waits for a held on-die
+snoop, and the sum is below R. No requester times out on a held line.
+
+A fence seen at both ends at once, as on link-down, gives the fenced socket's
+software Q ticks for every line whose transactions arrive at the home after
+the fence. A transaction that had already arrived at the fence goes on
+without waiting for that fence, whether or not it is held for an earlier one,
+so a second peer fenced during another peer's hold gets less than Q ticks for
+the lines of transactions that were already at the home. A fence seen at one
+end only (a timeout or a protocol error) reaches the other socket later,
+through its own timers or link-down, and lines it reads in between may be
+stale.
 
 The HN orders a request behind a snoop it has sent for the same line, and a
 hold outlasts the HN limit. A home entry for a line whose on-die snoop is held
 (or is still at its snoop-filter lookup) therefore keeps its request to the HN
 back until that snoop goes on. This wait is not timed. An entry whose request
 is already at the HN is not timed on the HN while the snoop is held, and its
-HN wait is timed afresh once the snoop goes on.
+HN wait is timed afresh once the snoop goes on. An eviction whose writeback is
+at the HN (waiting for WR_GO or for COMP) is likewise not timed on the HN while
+an on-die snoop of its line is held or at its lookup, and its HN wait is timed
+afresh once the snoop goes on.
+
+Held work takes no resource that other traffic needs. A held peer request
+waits in its home entry, which counts against its own peer's quota. An on-die
+snoop that waits for a hold, its own or that of a transaction of its line that
+it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
+so the slice goes on taking HN snoops of other lines. When the hold ends, the
+snoop takes an engine entry again ahead of new HN snoops and reads the record
+afresh. Only when the queue of its slice is full does such a snoop wait in its
+engine entry. While a peer is held, an allocation in a full set displaces a
+record that lists a held peer only if every record of the set lists one, so
+held evictions do not fill the victim buffer.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
@@ -1609,7 +1655,9 @@ exact integer arithmetic:
   and on peers twice (a read), and the first is the longer
 
 A refused write is logged like every refused write. The reset values meet the
-rule (``F + T + 4*(S + 2*H)`` is 644). Because each write is checked on its
+rule (``F + T + 4*(S + 2*H)`` is 644). The rest of R, less one tick, is the
+hold Q of "Lines held by a fenced socket", so a request's worst case at the
+home, its work and one hold, is ``R - 1`` ticks. Because each write is checked on its
 own, limits are raised with R first and lowered with S first.
 
 The timers of "Containment" count these limits.
