@@ -100,8 +100,6 @@ module acb_odp
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned QOS_CLASS_W = $clog2(NP);
   localparam int unsigned RT_ENTRIES = RT_DEPTH / NUM_SLICES;
-  localparam int unsigned RETRY_DEPTH = 1 << AGENT_W;
-  localparam int unsigned RETRY_COUNT_W = 8;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
   localparam int unsigned RETRY_HELD_W = $clog2(NP * LOCAL_RSP_DEPTH + 1);
@@ -243,18 +241,11 @@ module acb_odp
   logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_push;
   logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_lane_full;
   logic      [         NP-1:0][    AGENT_W-1:0]                lane_agent;
-  logic      [         NP-1:0][ NUM_SLICES-1:0]                record_pop;
   logic      [         NP-1:0][ NUM_SLICES-1:0]                record_empty;
-  logic      [         NP-1:0][ NUM_SLICES-1:0]                head_valid;
-  logic      [         NP-1:0][ NUM_SLICES-1:0][AGENT_W-1:0]   head_agent;
 
   // credit grants, one per slice
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_candidate;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                grant_onehot;
   logic      [ NUM_SLICES-1:0][    CLASS_W-1:0]                grant_peer;
   logic      [ NUM_SLICES-1:0]                                 grant_send;
-  acb_msg_t  [ NUM_SLICES-1:0]                                 grant_msg;
-  logic      [ NUM_SLICES-1:0]                                 grant_full;
   logic      [ NUM_SLICES-1:0]                                 grant_empty;
   acb_msg_t  [ NUM_SLICES-1:0]                                 grant_head;
 
@@ -264,200 +255,46 @@ module acb_odp
   logic      [         NP-1:0]                                 local_full;
   logic      [         NP-1:0]                                 local_empty;
   acb_msg_t  [         NP-1:0]                                 local_head;
-  logic      [         NP-1:0][ NUM_SLICES-1:0][RETRY_HELD_W-1:0] retry_held_q;
-  logic      [         NP-1:0][ NUM_SLICES-1:0]                retry_held;
-  logic      [         NP-1:0][    SLICE_W-1:0]                local_slice;
 
-  // inbound snoops
-  logic      [         NP-1:0]                                 snp_pop;
-  logic      [         NP-1:0]                                 snp_empty;
-  acb_msg_t  [         NP-1:0]                                 snp_head;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_request;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_grant;
-  logic      [ NUM_SLICES-1:0]                                 snp_locked_q;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                snp_locked_grant_q;
 
-  // die data staging, one FIFO per lane
-  logic      [         NP-1:0]                                 dat_empty;
-  logic      [         NP-1:0]                                 dat_taken;
-  acb_beat_t [         NP-1:0]                                 dat_head;
 
   // outbound responses, grants and local ones after the slices' own
   logic      [RSP_SOURCES-1:0]                                 out_rsp_valid;
   acb_msg_t  [RSP_SOURCES-1:0]                                 out_rsp_msg;
   logic      [RSP_SOURCES-1:0]                                 out_rsp_ready;
-  // fill levels and pending counts are not needed here
-  // verilator lint_off PINCONNECTEMPTY
-  for (genvar l = 0; l < NP; l++) begin : g_lane_in
-    acb_fifo #(
-        .T    (acb_msg_t),
-        .DEPTH(ODP_CREDITS_REQ)
-    ) u_req_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (die_req_valid_i[l]),
-        .data_i (die_req_msg_i[l]),
-        .full_o (),
-        .pop_i  (req_pop[l]),
-        .data_o (req_head[l]),
-        .empty_o(req_empty[l]),
-        .count_o()
-    );
 
-    acb_credit_return #(
-        .INIT(ODP_CREDITS_REQ)
-    ) u_req_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (start_i),
-        .free_i   (req_pop[l]),
-        .return_o (die_req_credit_o[l]),
-        .pending_o()
-    );
-
-    acb_fifo #(
-        .T    (acb_msg_t),
-        .DEPTH(ODP_CREDITS_SNP)
-    ) u_snp_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (die_snp_valid_i[l]),
-        .data_i (die_snp_msg_i[l]),
-        .full_o (),
-        .pop_i  (snp_pop[l]),
-        .data_o (snp_head[l]),
-        .empty_o(snp_empty[l]),
-        .count_o()
-    );
-
-    acb_credit_return #(
-        .INIT(ODP_CREDITS_SNP)
-    ) u_snp_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (start_i),
-        .free_i   (snp_pop[l]),
-        .return_o (die_snp_credit_o[l]),
-        .pending_o()
-    );
-
-    // The head beat waits for the bank of its slice and side, and frees its credit when the
-    // bank takes it.
-    acb_fifo_ram #(
-        .WIDTH($bits(acb_beat_t)),
-        .DEPTH(ODP_CREDITS_DAT)
-    ) u_dat_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (die_dat_valid_i[l]),
-        .data_i (die_dat_beat_i[l]),
-        .full_o (),
-        .pop_i  (dat_taken[l]),
-        .data_o (dat_head[l]),
-        .empty_o(dat_empty[l]),
-        .count_o()
-    );
-
-    always_comb begin
-      dat_taken[l] = 1'b0;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        dat_taken[l] = dat_taken[l] || (dat_written_i[s][l] != '0);
-      end
-    end
-
-    acb_credit_return #(
-        .INIT(ODP_CREDITS_DAT)
-    ) u_dat_credit (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (start_i),
-        .free_i   (dat_taken[l]),
-        .return_o (die_dat_credit_o[l]),
-        .pending_o()
-    );
-  end
-  // verilator lint_on PINCONNECTEMPTY
-
-  // responses, two slots per lane
-  acb_odp_rsp_in #(
-      .LANES(NP),
-      .DEPTH(ODP_CREDITS_RSP)
-  ) u_rsp_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .die_valid_i (die_rsp_valid_i),
-      .die_msg_i   (die_rsp_msg_i),
-      .die_credit_o(die_rsp_credit_o),
-      .rsp_valid_o (rsp_valid_o),
-      .rsp_msg_o   (rsp_msg_o)
+  // inbound lanes
+  acb_odp_in #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_in (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .die_req_valid_i (die_req_valid_i),
+      .die_req_msg_i   (die_req_msg_i),
+      .die_req_credit_o(die_req_credit_o),
+      .die_snp_valid_i (die_snp_valid_i),
+      .die_snp_msg_i   (die_snp_msg_i),
+      .die_snp_credit_o(die_snp_credit_o),
+      .die_rsp_valid_i (die_rsp_valid_i),
+      .die_rsp_msg_i   (die_rsp_msg_i),
+      .die_rsp_credit_o(die_rsp_credit_o),
+      .die_dat_valid_i (die_dat_valid_i),
+      .die_dat_beat_i  (die_dat_beat_i),
+      .die_dat_credit_o(die_dat_credit_o),
+      .req_pop_i       (req_pop),
+      .req_empty_o     (req_empty),
+      .req_head_o      (req_head),
+      .snp_valid_o     (snp_valid_o),
+      .snp_msg_o       (snp_msg_o),
+      .snp_ready_i     (snp_ready_i),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_msg_o       (rsp_msg_o),
+      .dat_valid_o     (dat_valid_o),
+      .dat_beat_o      (dat_beat_o),
+      .dat_written_i   (dat_written_i)
   );
 
-  // lane heads by txn slice
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        dat_valid_o[s][l] = !dat_empty[l] && (txn_unpack(dat_head[l].tag.txn).slice == SLICE_W'(s));
-      end
-    end
-  end
-
-  assign dat_beat_o = dat_head;
-
-  // snoops by address slice
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_snp_slice
-    logic [NP-1:0] ready_heads;
-
-    always_comb begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        ready_heads[l] = !snp_empty[l] && (slice_of(snp_head[l].addr) == SLICE_W'(s));
-      end
-    end
-
-    // keep the offered snoop until the engine takes it
-    assign snp_request[s] = snp_locked_q[s] ? snp_locked_grant_q[s] : ready_heads;
-
-    // verilator lint_off PINCONNECTEMPTY
-    acb_rr_arb #(
-        .N(NP)
-    ) u_snp_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (snp_request[s]),
-        .grant_o      (snp_grant[s]),
-        .grant_index_o(),
-        .advance_i    (snp_ready_i[s])
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    assign snp_valid_o[s] = (snp_request[s] != '0);
-
-    always_comb begin
-      snp_msg_o[s] = '0;
-      for (int unsigned l = 0; l < NP; l++) begin
-        snp_msg_o[s] = snp_msg_o[s] | ({MSG_W{snp_grant[s][l]}} & snp_head[l]);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        snp_locked_q[s]       <= 1'b0;
-        snp_locked_grant_q[s] <= '0;
-      end else begin
-        snp_locked_q[s]       <= snp_valid_o[s] && !snp_ready_i[s];
-        snp_locked_grant_q[s] <= snp_grant[s];
-      end
-    end
-  end
-
-  always_comb begin
-    snp_pop = '0;
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (snp_valid_o[s] && snp_ready_i[s]) begin
-        snp_pop = snp_pop | snp_grant[s];
-      end
-    end
-  end
 
   // request pipelines, one per lane
   for (genvar l = 0; l < NP; l++) begin : g_req_lane
@@ -724,103 +561,12 @@ module acb_odp
       end
     end
 
-    // one credit grant per slice, homes in turn
-    always_comb begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        grant_candidate[s][p] = head_valid[p][s] && can_alloc[s][p] && !grant_full[s]
-                             && !retry_held[p][s];
-      end
-    end
-
-    logic [NP-1:0] grant_won;
-
-    acb_rr_arb #(
-        .N(NP)
-    ) u_grant_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (grant_candidate[s]),
-        .grant_o      (grant_won),
-        .grant_index_o(grant_peer[s]),
-        .advance_i    (1'b1)
-    );
-
-    assign grant_send[s]   = (grant_candidate[s] != '0) && !ord_grant_alloc[s];
-    assign grant_onehot[s] = grant_won & {NP{grant_send[s]}};
-
     for (genvar p = 0; p < NP; p++) begin : g_icb_can
       assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p][s];
-      assign record_pop[p][s]    = grant_onehot[s][p];
-    end
-
-    always_comb begin
-      grant_msg[s]            = '0;
-      grant_msg[s].opcode     = OP_CREDIT_GRANT;
-      grant_msg[s].resp       = RESP_OK;
-      grant_msg[s].state      = ST_I;
-      grant_msg[s].agent      = head_agent[grant_peer[s]][s];
-      grant_msg[s].txn        = TXN_W'({UNIT_HT, SLICE_W'(s), TXN_INDEX_W'(0)});
-      grant_msg[s].src_socket = socket_id_i;
-      grant_msg[s].dst_socket = socket_of(socket_id_i, PEER_W'(grant_peer[s]), SOCKETS);
-    end
-
-    // verilator lint_off PINCONNECTEMPTY
-    acb_fifo #(
-        .T    (acb_msg_t),
-        .DEPTH(GRANT_DEPTH)
-    ) u_grant_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (grant_send[s]),
-        .data_i (grant_msg[s]),
-        .full_o (grant_full[s]),
-        .pop_i  (out_rsp_ready[GRANT_SOURCE+s]),
-        .data_o (grant_head[s]),
-        .empty_o(grant_empty[s]),
-        .count_o()
-    );
-    // verilator lint_on PINCONNECTEMPTY
-  end
-
-  // A grant waits while a RETRY of its class is still queued toward the die, because an entry
-  // freed right after a retry would otherwise let the grant overtake the RETRY it answers.
-  always_comb begin
-    for (int unsigned l = 0; l < NP; l++) begin
-      local_slice[l] = slice_of(local_head[l].addr);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_held_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-          logic [RETRY_HELD_W-1:0] count;
-          count = retry_held_q[p][s];
-          for (int unsigned l = 0; l < NP; l++) begin
-            count = count + RETRY_HELD_W'(record_push[p][s][l]);
-            count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
-                                          && !local_head[l].ordered
-                                          && (local_slice[l] == SLICE_W'(s))
-                                          && (peer_of(socket_id_i, local_head[l].dst_socket, SOCKETS)
-                                              == PEER_W'(p)));
-          end
-          retry_held_q[p][s] <= count;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < NP; p++) begin
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        retry_held[p][s] = (retry_held_q[p][s] != '0);
-      end
-    end
-  end
-
-  // retried requesters, in arrival order per home and slice
+  // retried requesters and credit grants
   always_comb begin
     for (int unsigned l = 0; l < NP; l++) begin
       lane_agent[l] = check_msg[l].agent;
@@ -835,24 +581,31 @@ module acb_odp
                               && (check_slice[l] == SLICE_W'(s));
         end
       end
-
-      acb_odp_retry #(
-          .LANES  (NP),
-          .DEPTH  (RETRY_DEPTH),
-          .COUNT_W(RETRY_COUNT_W)
-      ) u_retry (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .push_i      (record_push[p][s]),
-          .push_agent_i(lane_agent),
-          .lane_full_o (record_lane_full[p][s]),
-          .pop_i       (record_pop[p][s]),
-          .head_valid_o(head_valid[p][s]),
-          .head_agent_o(head_agent[p][s]),
-          .empty_o     (record_empty[p][s])
-      );
     end
   end
+
+  acb_odp_grant #(
+      .NUM_SOCKETS    (NUM_SOCKETS),
+      .LOCAL_RSP_DEPTH(LOCAL_RSP_DEPTH),
+      .GRANT_DEPTH    (GRANT_DEPTH)
+  ) u_grant (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .socket_id_i       (socket_id_i),
+      .record_push_i     (record_push),
+      .push_agent_i      (lane_agent),
+      .record_lane_full_o(record_lane_full),
+      .record_empty_o    (record_empty),
+      .can_alloc_i       (can_alloc),
+      .hold_i            (ord_grant_alloc),
+      .grant_send_o      (grant_send),
+      .grant_peer_o      (grant_peer),
+      .local_pop_i       (out_rsp_ready[RSP_SRC+:NP]),
+      .local_head_i      (local_head),
+      .grant_pop_i       (out_rsp_ready[GRANT_SOURCE+:NUM_SLICES]),
+      .grant_empty_o     (grant_empty),
+      .grant_head_o      (grant_head)
+  );
 
   // ordered requests, one lane per cycle in turn
   always_comb begin
@@ -1199,47 +952,6 @@ module acb_odp
   );
 
 `ifndef SYNTHESIS
-  // credits the die holds per lane and channel
-  logic [NP-1:0][ODP_CREDIT_W:0] die_req_held_q;
-  logic [NP-1:0][ODP_CREDIT_W:0] die_snp_held_q;
-  logic [NP-1:0][ODP_CREDIT_W:0] die_dat_held_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      die_req_held_q <= '0;
-      die_snp_held_q <= '0;
-      die_dat_held_q <= '0;
-    end else begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        die_req_held_q[l] <= die_req_held_q[l] + die_req_credit_o[l] - die_req_valid_i[l];
-        die_snp_held_q[l] <= die_snp_held_q[l] + die_snp_credit_o[l] - die_snp_valid_i[l];
-        die_dat_held_q[l] <= die_dat_held_q[l] + die_dat_credit_o[l] - die_dat_valid_i[l];
-      end
-    end
-  end
-
-  // the banks that took each lane's head
-  logic [NP-1:0][NUM_SLICES-1:0][1:0] dat_written_lane;
-
-  always_comb begin
-    for (int unsigned l = 0; l < NP; l++) begin
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        dat_written_lane[l][s] = dat_written_i[s][l];
-      end
-    end
-  end
-
-  for (genvar l = 0; l < NP; l++) begin : g_lane_checks
-    `ACB_ASSERT(die_req_within_credit, die_req_valid_i[l] |-> die_req_held_q[l] != '0)
-    `ACB_ASSERT(die_snp_within_credit, die_snp_valid_i[l] |-> die_snp_held_q[l] != '0)
-    `ACB_ASSERT(die_dat_within_credit, die_dat_valid_i[l] |-> die_dat_held_q[l] != '0)
-    `ACB_ASSERT(die_req_credit_bound, 32'(die_req_held_q[l]) <= ODP_CREDITS_REQ)
-    `ACB_ASSERT(die_snp_credit_bound, 32'(die_snp_held_q[l]) <= ODP_CREDITS_SNP)
-    `ACB_ASSERT(die_dat_credit_bound, 32'(die_dat_held_q[l]) <= ODP_CREDITS_DAT)
-    `ACB_ASSERT(die_dat_written_once, $countones(dat_written_lane[l]) <= 1)
-    `ACB_ASSERT(die_dat_written_head, dat_taken[l] |-> !dat_empty[l])
-  end
-
   // a write released with a routing error was counted when the commit buffer took it
   int unsigned ord_route_open;
 
@@ -1256,8 +968,6 @@ module acb_odp
   `ACB_ASSERT(one_reject, $onehot0(reject))
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks
-    `ACB_ASSERT(snp_held_until_taken,
-                snp_valid_o[s] && !snp_ready_i[s] |=> snp_valid_o[s] && $stable(snp_msg_o[s]))
     `ACB_ASSERT(one_alloc_source, !(grant_send[s] && forward_any[s] && !forward_reserved[s]))
 
     for (genvar p = 0; p < NP; p++) begin : g_peer_checks
@@ -1291,14 +1001,6 @@ module acb_odp
     `ACB_ASSERT(local_push_room, local_push[l] |-> !local_full[l])
   end
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_grant_checks
-    `ACB_ASSERT(grant_push_room, grant_send[s] |-> !grant_full[s])
-    `ACB_ASSERT(one_grant_per_slice, $onehot0(grant_onehot[s]))
-
-    for (genvar p = 0; p < NP; p++) begin : g_class_checks
-      `ACB_ASSERT(retry_held_bound, 32'(retry_held_q[p][s]) <= NP * LOCAL_RSP_DEPTH)
-    end
-  end
 `endif
 
 endmodule

@@ -23,7 +23,9 @@ rtl/acb_cnt_timer.sv
 rtl/acb_odp_route.sv
 rtl/acb_odp_out.sv
 rtl/acb_odp_rsp_in.sv
+rtl/acb_odp_in.sv
 rtl/acb_odp_retry.sv
+rtl/acb_odp_grant.sv
 rtl/acb_icb.sv
 rtl/acb_icb_home.sv
 rtl/acb_odp.sv
