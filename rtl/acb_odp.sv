@@ -102,7 +102,6 @@ module acb_odp
   localparam int unsigned RT_ENTRIES = RT_DEPTH / NUM_SLICES;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
-  localparam int unsigned RETRY_HELD_W = $clog2(NP * LOCAL_RSP_DEPTH + 1);
   localparam int unsigned GRANT_SOURCE = RSP_SRC + NP;
   localparam int unsigned ORD_GRANT_SOURCE = GRANT_SOURCE + NUM_SLICES;
   localparam int unsigned RELEASE_SOURCE = ORD_GRANT_SOURCE + 1;
@@ -182,39 +181,21 @@ module acb_odp
   logic      [ NUM_SLICES-1:0][         NP-1:0]                icb_can_alloc;
   logic                                                        ord_grant_valid;
   logic                                                        ord_grant_write;
-  logic      [    AGENT_W-1:0]                                 ord_grant_agent;
-  logic      [  ORD_SRC_W-1:0]                                 ord_grant_src;
-  logic      [  ORD_SEQ_W-1:0]                                 ord_grant_seq;
   logic      [     PEER_W-1:0]                                 ord_grant_peer;
   logic      [    SLICE_W-1:0]                                 ord_grant_slice;
   logic      [ NUM_SLICES-1:0]                                 ord_grant_alloc;
   logic                                                        ord_grant_entry;
   logic      [ORD_SOURCES-1:0]                                 ord_slot_only;
-  acb_msg_t                                                    ord_grant_msg;
-  logic                                                        ord_grant_full;
   logic                                                        ord_grant_empty;
   acb_msg_t                                                    ord_grant_head;
 
   // ordered completions and WR_GOs of the requester trackers
-  logic      [    RSP_SRC-1:0]                                 ord_comp_request;
   logic      [    RSP_SRC-1:0]                                 ord_comp_take;
-  logic      [    RSP_SRC-1:0]                                 ord_wr_go_request;
-  logic      [    RSP_SRC-1:0]                                 ord_wr_go_pick;
-  logic                                                        icb_comp_valid;
-  logic      [     SLOT_W-1:0]                                 icb_comp_slot;
-  logic                                                        icb_comp_error;
-  logic      [     SLOT_W-1:0]                                 icb_wr_go_slot;
-  logic      [    TXN_W-1:0]                                   lookup_txn;
-  logic      [  AGENT_W-1:0]                                   lookup_agent;
-  logic      [  ORD_SRC_W-1:0]                                 lookup_src;
-  logic      [  ORD_SEQ_W-1:0]                                 lookup_seq;
   logic      [    RSP_SRC-1:0]                                 slice_rsp_valid;
   acb_msg_t  [    RSP_SRC-1:0]                                 slice_rsp_msg;
   logic                                                        release_valid;
   logic                                                        release_route_err;
-  acb_msg_t                                                    release_raw;
   acb_msg_t                                                    release_msg;
-  logic      [RETRY_HELD_W-1:0]                                ord_retry_held_q;
 
   // one forward per slice
   logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_request;
@@ -657,177 +638,53 @@ module acb_odp
   assign ord_forward = ord_accept && ord_write && !ord_error;
   assign ord_err_now = ord_present && (ord_stale || (ord_accept && ord_write && ord_error));
 
-  acb_icb #(
-      .NUM_SOCKETS(NUM_SOCKETS),
-      .DEPTH      (ICB_DEPTH),
-      .SENT_PORTS (NP * FLIT_SLOTS)
-  ) u_icb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .req_valid_i      (ord_present),
-      .req_fence_i      (ord_fence),
-      .req_error_i      (ord_error),
-      .req_peer_i       (ord_peer),
-      .req_slice_i      (ord_slice),
-      .req_agent_i      (ord_msg.agent),
-      .req_src_i        (ord_msg.ord_src),
-      .req_seq_i        (ord_msg.ord_seq),
-      .req_txn_i        (ord_msg.txn),
-      .req_granted_i    (ord_msg.granted),
-      .req_entry_ok_i   (ord_entry_free),
-      .req_accept_o     (ord_accept),
-      .req_order_retry_o(ord_order_retry),
-      .req_entry_retry_o(ord_entry_retry),
-      .req_stale_o      (ord_stale),
-      // verilator lint_off PINCONNECTEMPTY
-      .req_hold_o       (),
-      // verilator lint_on PINCONNECTEMPTY
-      .req_slot_o       (ord_slot),
-      .req_number_o     (ord_number),
-      .can_alloc_i      (icb_can_alloc),
-      .grant_room_i     (!ord_grant_full && (ord_retry_held_q == '0)),
-      .grant_valid_o    (ord_grant_valid),
-      .grant_write_o    (ord_grant_write),
-      .grant_agent_o    (ord_grant_agent),
-      .grant_src_o      (ord_grant_src),
-      .grant_seq_o      (ord_grant_seq),
-      .grant_peer_o     (ord_grant_peer),
-      .grant_slice_o    (ord_grant_slice),
-      .grant_entry_o    (ord_grant_entry),
-      .slot_only_o      (ord_slot_only),
-      .comp_valid_i     (icb_comp_valid),
-      .comp_slot_i      (icb_comp_slot),
-      .comp_error_i     (icb_comp_error),
-      .lookup_slot_i    (icb_wr_go_slot),
-      .lookup_txn_o     (lookup_txn),
-      .lookup_agent_o   (lookup_agent),
-      .lookup_src_o     (lookup_src),
-      .lookup_seq_o     (lookup_seq),
-      .sent_valid_i     (ord_sent_valid_i),
-      .sent_src_i       (ord_sent_src_i),
-      .rel_valid_o      (release_valid),
-      .rel_msg_o        (release_raw),
-      .rel_ready_i      (out_rsp_ready[RELEASE_SOURCE]),
-      .rel_route_err_o  (release_route_err)
+  acb_odp_ord #(
+      .NUM_SOCKETS    (NUM_SOCKETS),
+      .RSP_SRC        (RSP_SRC),
+      .ICB_DEPTH      (ICB_DEPTH),
+      .LOCAL_RSP_DEPTH(LOCAL_RSP_DEPTH),
+      .GRANT_DEPTH    (GRANT_DEPTH)
+  ) u_ord (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .socket_id_i        (socket_id_i),
+      .req_valid_i        (ord_present),
+      .req_fence_i        (ord_fence),
+      .req_error_i        (ord_error),
+      .req_peer_i         (ord_peer),
+      .req_slice_i        (ord_slice),
+      .req_msg_i          (ord_msg),
+      .req_entry_ok_i     (ord_entry_free),
+      .req_accept_o       (ord_accept),
+      .req_order_retry_o  (ord_order_retry),
+      .req_entry_retry_o  (ord_entry_retry),
+      .req_stale_o        (ord_stale),
+      .req_slot_o         (ord_slot),
+      .req_number_o       (ord_number),
+      .slot_only_o        (ord_slot_only),
+      .can_alloc_i        (icb_can_alloc),
+      .grant_valid_o      (ord_grant_valid),
+      .grant_write_o      (ord_grant_write),
+      .grant_entry_o      (ord_grant_entry),
+      .grant_peer_o       (ord_grant_peer),
+      .grant_slice_o      (ord_grant_slice),
+      .grant_pop_i        (out_rsp_ready[ORD_GRANT_SOURCE]),
+      .grant_empty_o      (ord_grant_empty),
+      .grant_head_o       (ord_grant_head),
+      .local_pop_i        (out_rsp_ready[RSP_SRC+:NP]),
+      .local_head_i       (local_head),
+      .rsp_valid_i        (out_rsp_valid_i),
+      .rsp_msg_i          (out_rsp_msg_i),
+      .comp_take_o        (ord_comp_take),
+      .slice_rsp_valid_o  (slice_rsp_valid),
+      .slice_rsp_msg_o    (slice_rsp_msg),
+      .release_valid_o    (release_valid),
+      .release_msg_o      (release_msg),
+      .release_ready_i    (out_rsp_ready[RELEASE_SOURCE]),
+      .release_route_err_o(release_route_err),
+      .sent_valid_i       (ord_sent_valid_i),
+      .sent_src_i         (ord_sent_src_i)
   );
-
-  always_comb begin
-    release_msg            = release_raw;
-    release_msg.src_socket = socket_id_i;
-    release_msg.dst_socket = socket_id_i;
-  end
-
-  // Order grants wait while an order RETRY is queued toward the die, for the same reason as
-  // the credit grants.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ord_retry_held_q <= '0;
-    end else begin
-      logic [RETRY_HELD_W-1:0] count;
-      count = ord_retry_held_q + RETRY_HELD_W'(ord_present && ord_order_retry);
-      for (int unsigned l = 0; l < NP; l++) begin
-        count = count - RETRY_HELD_W'(out_rsp_ready[RSP_SRC+l] && (local_head[l].opcode == OP_RETRY)
-                                      && local_head[l].ordered);
-      end
-      ord_retry_held_q <= count;
-    end
-  end
-
-  always_comb begin
-    ord_grant_msg            = '0;
-    ord_grant_msg.opcode     = OP_CREDIT_GRANT;
-    ord_grant_msg.resp       = RESP_OK;
-    ord_grant_msg.state      = ST_I;
-    ord_grant_msg.ordered    = 1'b1;
-    ord_grant_msg.agent      = ord_grant_agent;
-    ord_grant_msg.ord_src    = ord_grant_src;
-    ord_grant_msg.ord_seq    = ord_grant_seq;
-    ord_grant_msg.src_socket = socket_id_i;
-    ord_grant_msg.dst_socket = socket_id_i;
-    if (ord_grant_write) begin
-      ord_grant_msg.dst_socket = socket_of(socket_id_i, ord_grant_peer, SOCKETS);
-      ord_grant_msg.txn        = TXN_W'({UNIT_HT, ord_grant_slice, TXN_INDEX_W'(0)});
-    end
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  acb_fifo #(
-      .T    (acb_msg_t),
-      .DEPTH(GRANT_DEPTH)
-  ) u_ord_grant_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (ord_grant_valid),
-      .data_i (ord_grant_msg),
-      .full_o (ord_grant_full),
-      .pop_i  (out_rsp_ready[ORD_GRANT_SOURCE]),
-      .data_o (ord_grant_head),
-      .empty_o(ord_grant_empty),
-      .count_o()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  // Ordered COMPs of the trackers go into the commit buffer, one per cycle. Ordered WR_GOs
-  // leave one per cycle, with the CD's txn, agent and stamp restored through the slot.
-  always_comb begin
-    for (int unsigned j = 0; j < RSP_SRC; j++) begin
-      ord_comp_request[j]  = out_rsp_valid_i[j] && out_rsp_msg_i[j].ordered
-                          && (out_rsp_msg_i[j].opcode == OP_COMP);
-      ord_wr_go_request[j] = out_rsp_valid_i[j] && out_rsp_msg_i[j].ordered
-                          && (out_rsp_msg_i[j].opcode == OP_WR_GO);
-    end
-  end
-
-  // verilator lint_off PINCONNECTEMPTY
-  acb_rr_arb #(
-      .N(RSP_SRC)
-  ) u_comp_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ord_comp_request),
-      .grant_o      (ord_comp_take),
-      .grant_index_o(),
-      .advance_i    (1'b1)
-  );
-
-  acb_rr_arb #(
-      .N(RSP_SRC)
-  ) u_wr_go_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (ord_wr_go_request),
-      .grant_o      (ord_wr_go_pick),
-      .grant_index_o(),
-      .advance_i    (1'b1)
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  always_comb begin
-    icb_comp_slot  = '0;
-    icb_comp_error = 1'b0;
-    icb_wr_go_slot = '0;
-    for (int unsigned j = 0; j < RSP_SRC; j++) begin
-      icb_comp_slot  = icb_comp_slot | ({SLOT_W{ord_comp_take[j]}} & out_rsp_msg_i[j].txn[SLOT_W-1:0]);
-      icb_comp_error = icb_comp_error || (ord_comp_take[j] && (out_rsp_msg_i[j].resp == RESP_ERR));
-      icb_wr_go_slot = icb_wr_go_slot | ({SLOT_W{ord_wr_go_pick[j]}} & out_rsp_msg_i[j].txn[SLOT_W-1:0]);
-    end
-  end
-
-  assign icb_comp_valid = (ord_comp_take != '0);
-
-  always_comb begin
-    for (int unsigned j = 0; j < RSP_SRC; j++) begin
-      slice_rsp_valid[j] = out_rsp_valid_i[j] && !ord_comp_request[j]
-                        && (!ord_wr_go_request[j] || ord_wr_go_pick[j]);
-      slice_rsp_msg[j]   = out_rsp_msg_i[j];
-      if (ord_wr_go_pick[j]) begin
-        slice_rsp_msg[j].txn     = lookup_txn;
-        slice_rsp_msg[j].agent   = lookup_agent;
-        slice_rsp_msg[j].ord_src = lookup_src;
-        slice_rsp_msg[j].ord_seq = lookup_seq;
-      end
-    end
-  end
 
   // Routing errors are taken one per cycle for the error count, oldest first and lowest lane first
   // among those that reached the check together. An older error whose lane FIFO is full holds back

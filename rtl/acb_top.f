@@ -26,6 +26,7 @@ rtl/acb_odp_rsp_in.sv
 rtl/acb_odp_in.sv
 rtl/acb_odp_retry.sv
 rtl/acb_odp_grant.sv
+rtl/acb_odp_ord.sv
 rtl/acb_icb.sv
 rtl/acb_icb_home.sv
 rtl/acb_odp.sv
