@@ -83,6 +83,13 @@ beats to the slice in their ``txn``.
 On-die port
 -----------
 
+The port (``acb_odp``) holds the request pipelines, admission and quotas. Its
+inbound lanes (``acb_odp_in``, with ``acb_odp_rsp_in`` for the response
+slots), the retried-requester records and credit grants (``acb_odp_grant``
+over one ``acb_odp_retry`` per class), the commit buffer's side of the port
+(``acb_odp_ord``) and the outbound channels (``acb_odp_out``) are modules of
+their own.
+
 Each lane's inbound requests pass a pipeline of their own, with three routing
 stages (range compare, resolve, check) and the admission check. At admission a
 request is forwarded to the requester tracker of its slice, retried, or ended
