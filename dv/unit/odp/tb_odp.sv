@@ -229,7 +229,7 @@ module tb_odp;
       .route_intlv_i    (route_intlv),
       .route_shift_i    (route_shift),
       .rt_quota_i       (rt_quota),
-      .fenced_i         ('0),
+      .fenced_i         (fenced),
       .weight_i         (weight),
       .req_valid_o      (req_valid),
       .req_msg_o        (req_msg),
@@ -338,6 +338,9 @@ module tb_odp;
   // ordered writes run by hand instead of ending at once
   logic ord_on;
 
+  // fenced homes
+  logic [NP-1:0] fenced;
+
   // reference routing
   logic        [  PAGE_W-1:0] ref_base  [ROUTE_RANGES];
   logic        [  PAGE_W-1:0] ref_limit [ROUTE_RANGES];
@@ -368,6 +371,10 @@ module tb_odp;
     end
     // ordered requests carry a stamp 128 away from the expected one, so they end at once
     error = (home == OWN) || ((msg.ordered || (msg.opcode == OP_FENCE)) && !ord_on);
+    // a request to a fenced home fails the routing check, unless it resends with a reservation
+    if ((home != OWN) && fenced[peer_index(home)] && !msg.granted) begin
+      error = 1'b1;
+    end
     if ((msg.opcode == OP_RD_DEVICE) || (msg.opcode == OP_WR_DEVICE)) begin
       error = error || !device;
     end else begin
@@ -1513,6 +1520,44 @@ module tb_odp;
     end
   endtask
 
+  // A fenced home with many records waiting: every record is granted as entries free and its
+  // resend goes to the tracker with its reservation, and new requests end with a routing error.
+  task automatic run_fenced_home();
+    int unsigned granted_before;
+    int unsigned errors_before;
+    rt_hold_all = 1'b1;
+    apb_write(12'h214, {7'b0, 9'd2, 7'b0, 9'd2}, 1'b0);
+    granted_before = granted_class[2][3];
+    queue_reads(4, 1, 3);
+    while (class_records(2, 3) < 4 * NP - 2 && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+
+    fenced[2]     = 1'b1;
+    errors_before = route_errors;
+    queue_reads(1, 1, 0);
+    while (route_errors < errors_before + NP && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    if (route_errors != errors_before + NP) begin
+      fail($sformatf("fence: %0d of %0d new requests to the fenced home ended with an error",
+                     route_errors - errors_before, NP));
+    end
+
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    wait_drained();
+    rt_release = 1'b0;
+    if (granted_class[2][3] != granted_before + 4 * NP - 2 || class_records(2, 3) != 0) begin
+      fail($sformatf("fence: %0d of %0d records of the fenced home granted",
+                     granted_class[2][3] - granted_before, 4 * NP - 2));
+    end
+    fenced[2] = 1'b0;
+    apb_write(12'h214, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    $display("odp: %0d records of a fenced home granted", 4 * NP - 2);
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1551,6 +1596,7 @@ module tb_odp;
     rate_grants    = 0;
     spilled_grants = 0;
     ord_on         = 1'b0;
+    fenced         = '0;
     ord_entry_retries = 0;
     for (int p = 0; p < NP; p++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
@@ -1693,6 +1739,7 @@ module tb_odp;
     wait_drained();
 
     run_slice_classes();
+    run_fenced_home();
 
     // more retried requesters of one home and slice than the record queue holds
     apb_write(12'(32'h204), {7'b0, 9'd1, 7'b0, 9'd0}, 1'b0);
