@@ -45,9 +45,6 @@ module acb_odp_in
 
   `include "acb_assert.svh"
 
-  logic      [        NP-1:0]         req_pop;
-  logic      [        NP-1:0]         req_empty;
-  acb_msg_t  [        NP-1:0]         req_head;
   logic      [        NP-1:0]         snp_pop;
   logic      [        NP-1:0]         snp_empty;
   acb_msg_t  [        NP-1:0]         snp_head;
@@ -58,10 +55,6 @@ module acb_odp_in
   logic      [        NP-1:0]         dat_empty;
   logic      [        NP-1:0]         dat_taken;
   acb_beat_t [        NP-1:0]         dat_head;
-
-  assign req_pop     = req_pop_i;
-  assign req_empty_o = req_empty;
-  assign req_head_o  = req_head;
 
   // fill levels and pending counts are not needed here
   // verilator lint_off PINCONNECTEMPTY
@@ -75,9 +68,9 @@ module acb_odp_in
         .push_i (die_req_valid_i[l]),
         .data_i (die_req_msg_i[l]),
         .full_o (),
-        .pop_i  (req_pop[l]),
-        .data_o (req_head[l]),
-        .empty_o(req_empty[l]),
+        .pop_i  (req_pop_i[l]),
+        .data_o (req_head_o[l]),
+        .empty_o(req_empty_o[l]),
         .count_o()
     );
 
@@ -87,7 +80,7 @@ module acb_odp_in
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .start_i  (start_i),
-        .free_i   (req_pop[l]),
+        .free_i   (req_pop_i[l]),
         .return_o (die_req_credit_o[l]),
         .pending_o()
     );
