@@ -67,14 +67,14 @@ On-die channels have no ready. A request, snoop or data channel carries one
 transfer per cycle on each lane, when its valid is high. A response channel has
 ``DIE_RSP_SLOTS`` (2) slots on each lane, each with its own valid and message
 (``die_rsp_valid_i[p][i]`` is slot i of lane p), so it carries up to two
-messages per lane and cycle. Any combination of the two
-slots may be valid, and the message in slot 0 is ordered before the one in
-slot 1 of the same cycle. Every message or beat uses one credit of its lane and
-channel, and a sender never sends more in a cycle than the credits it holds.
-The receiver of a request, snoop or data channel returns at most one credit per
-cycle, as a one-cycle pulse. The receiver of a response channel returns 0 to 2
-credits per cycle as a count on the lane's ``DIE_RSP_CREDIT_W`` (2) bit credit
-port, and never the value 3.
+messages per lane and cycle. Any combination of the two slots may be valid, and
+the message in slot 0 is ordered before the one in slot 1 of the same cycle.
+Every message or beat uses one credit of its lane and channel, and a sender
+never sends more in a cycle than the credits it holds. The receiver of a
+request, snoop or data channel returns at most one credit per cycle, as a
+one-cycle pulse. The receiver of a response channel returns 0 to 2 credits per
+cycle as a count on the lane's ``DIE_RSP_CREDIT_W`` (2) bit credit port, and
+never the value 3.
 
 =========================== ============================= ====== ============================================= ==================================================
 Port                        Width                         Dir    Meaning                                       Timing
