@@ -130,7 +130,7 @@ once. The rank is a prefix count of the valid sources, so filling six slots
 costs one count and one compare per slot rather than six chained searches.
 
 Inbound responses enter a FIFO per lane that takes both slots in one cycle and
-holds the lane's 32 credits. Each cycle the first message of every lane goes to
+holds the lane's 32 credits, 4096 bits in flops. Each cycle the first message of every lane goes to
 its slice on port l, the port of its lane, which no other first message uses.
 The second message of a lane then takes a free port of its slice, lanes in
 order, or waits one cycle, when it is first of its lane. The head of a lane
