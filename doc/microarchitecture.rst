@@ -83,6 +83,13 @@ beats to the slice in their ``txn``.
 On-die port
 -----------
 
+The port (``acb_odp``) holds the request pipelines, admission and quotas. Its
+inbound lanes (``acb_odp_in``, with ``acb_odp_rsp_in`` for the response
+slots), the retried-requester records and credit grants (``acb_odp_grant``
+over one ``acb_odp_retry`` per class), the commit buffer's side of the port
+(``acb_odp_ord``) and the outbound channels (``acb_odp_out``) are modules of
+their own.
+
 Each lane's inbound requests pass a pipeline of their own, with three routing
 stages (range compare, resolve, check) and the admission check. At admission a
 request is forwarded to the requester tracker of its slice, retried, or ended
@@ -125,7 +132,7 @@ once. The rank is a prefix count of the valid sources, so filling six slots
 costs one count and one compare per slot rather than six chained searches.
 
 Inbound responses enter a FIFO per lane that takes both slots in one cycle and
-holds the lane's 32 credits. Each cycle the first message of every lane goes to
+holds the lane's 32 credits, 4096 bits in flops. Each cycle the first message of every lane goes to
 its slice on port l, the port of its lane, which no other first message uses.
 The second message of a lane then takes a free port of its slice, lanes in
 order, or waits one cycle, when it is first of its lane. The head of a lane

@@ -799,6 +799,24 @@ module tb_common;
   assign group_want  = '1;
   assign group_first = (cycle < CYCLES / 2) ? GROUP_N'(16'h00ff) : '0;
 
+  // An entry keeps the group it had when it began to wait, and every entry begins a new wait in
+  // the cycle after its pick, because all of them keep wanting.
+  logic [GROUP_N-1:0] group_waiting_q;
+  logic [GROUP_N-1:0] group_held_q;
+  logic [GROUP_N-1:0] group_of;
+
+  assign group_of = (group_waiting_q & group_held_q) | (~group_waiting_q & group_first);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_waiting_q <= '0;
+      group_held_q    <= '0;
+    end else begin
+      group_waiting_q <= group_want & ~(group_valid ? group_onehot : '0);
+      group_held_q    <= group_of;
+    end
+  end
+
   // Both groups keep wanting, so after the first pick of the second group it takes exactly one
   // pick in every GROUP_PASS + 1, and within a group every entry is picked in turn.
   // verilator lint_off BLKSEQ
@@ -807,7 +825,7 @@ module tb_common;
       for (int entry = 0; entry < GROUP_N; entry++) group_waits[entry] = 0;
     end
     if (rst_n && group_valid && (cycle > 10) && (cycle != CYCLES / 2)) begin
-      automatic bit second = !group_first[group_index];
+      automatic bit second = !group_of[group_index];
       if (group_onehot != (GROUP_N'(1) << group_index)) fail("group pick index");
       group_picks[second]++;
       if (cycle < CYCLES / 2) begin
@@ -816,13 +834,13 @@ module tb_common;
         end
         if (!second && (group_run >= GROUP_PASS)) fail("first group passed the second too often");
         group_run = second ? 0 : group_run + 1;
-      end else if (!second) begin
-        fail("first group picked while none of it wants");
+      end else if (!second && (cycle > CYCLES / 2 + 4 * GROUP_N)) begin
+        fail("first group picked long after none of it wants");
       end
       for (int entry = 0; entry < GROUP_N; entry++) begin
         if (entry == group_index) begin
           group_waits[entry] = 0;
-        end else if (group_first[entry] == group_first[group_index]) begin
+        end else if (group_of[entry] == group_of[group_index]) begin
           group_waits[entry]++;
           if (group_waits[entry] > GROUP_N) fail($sformatf("group entry %0d starved", entry));
         end
