@@ -17,9 +17,11 @@ module tb_sf_bench
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned BANKS = SF_BANKS_PER_SLICE;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SET_LSB = SLICE_W + BANK_W;
   localparam int unsigned VB_DEPTH = SF_VB_DEPTH;
   localparam int unsigned VB_W = $clog2(VB_DEPTH);
-  localparam int unsigned TAG_W = LINE_ADDR_W - 2 - SET_W;
+  localparam int unsigned TAG_W = LINE_ADDR_W - BANK_W - SET_W;
   localparam int unsigned WATCHDOG = SETS + 1000;
   localparam int unsigned LATENCY = 3;
   // a bank is busy for at most three cycles in a row and then free for three, and a request waits
@@ -153,16 +155,16 @@ module tb_sf_bench
   // helpers take whole lines and records and use parts of them
   // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned set_key(line_t addr);
-    return 32'({addr[3+:SET_W], addr[2:1]});
+    return 32'({addr[SET_LSB+:SET_W], addr[SLICE_W+:BANK_W]});
   endfunction
 
   function automatic int unsigned bank_of(line_t addr);
-    return 32'(addr[2:1]);
+    return 32'(addr[SLICE_W+:BANK_W]);
   endfunction
 
   function automatic line_t make_line(int unsigned bank, int unsigned set, logic [TAG_W-1:0] tag);
     line_t addr;
-    addr = {tag[TAG_W-1:1], SET_W'(set), 2'(bank), tag[0]};
+    addr = {tag[TAG_W-1:SLICE_W], SET_W'(set), BANK_W'(bank), tag[SLICE_W-1:0]};
     return addr;
   endfunction
 
@@ -715,7 +717,7 @@ module tb_sf_bench
     logic        found;
 
     free_victim_buffer();
-    bank = 2;
+    bank = BANKS - 1;
     set  = SETS / 2;
     for (int unsigned index = 0; index < SF_WAYS + VB_DEPTH; index++) begin
       lines.push_back(make_line(bank, set, random_tag()));
@@ -795,7 +797,7 @@ module tb_sf_bench
     line_t       lines       [4];
     int unsigned first_cycle;
     for (int unsigned index = 0; index < 4; index++) begin
-      lines[index] = make_line(3, 11 % SETS, random_tag());
+      lines[index] = make_line(BANKS - 1, 11 % SETS, random_tag());
     end
     drain();
     fork
@@ -825,7 +827,7 @@ module tb_sf_bench
           line_t addr;
           logic  found;
           pick_present(addr, found, 1'b0);
-          if (found && bank_of(addr) == 3) begin
+          if (found && bank_of(addr) == BANKS - 1) begin
             issue(ENGINE, SF_OP_UPDATE, addr, held_rec());
           end else begin
             issue(ENGINE, SF_OP_LOOKUP, lines[$urandom_range(3, 0)]);
@@ -1210,6 +1212,16 @@ module tb_sf_bench
     $display("%s: %s on uniform banks, %.2f operations per cycle", NAME, label,
              real'(count_accept - taken) / real'(cycle - start));
     drain();
+
+    // at four ports the lines of one run fill every way, so the next run starts empty
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned index = 0; index < lines[port].size(); index++) begin
+        if (model_rec.exists(lines[port][index]) && model_vb[lines[port][index]] < 0) begin
+          issue(TRACKER, SF_OP_UPDATE, lines[port][index], '0);
+        end
+      end
+    end
+    free_victim_buffer();
   endtask
 
   initial begin
@@ -1253,7 +1265,7 @@ module tb_sf_bench
     rst_n = 1'b0;
 
     // two hot sets share a bank and two share a set index
-    hot_bank = '{0, 0, 1, 3, 2};
+    hot_bank = '{0, 0, 1, 1, 0};
     hot_set = '{0, 1, 0, SETS - 1, SETS / 3};
     for (int unsigned index = 0; index < HOT_SETS; index++) begin
       for (int unsigned tag = 0; tag < HOT_TAGS; tag++) begin
@@ -1277,7 +1289,7 @@ module tb_sf_bench
     retry_full();
     bank_conflicts();
     if (SF_WAYS <= 4) begin
-      plru_order(3, SETS - 3, 80);
+      plru_order(BANKS - 1, SETS - 3, 80);
     end
 
     for (int unsigned port = 0; port < PORTS; port++) begin
