@@ -670,24 +670,24 @@ longer holds is completed with COMP.
 Snoop filter and evictions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each slice holds SF_ENTRIES/2 records in four banks of SF_WAYS ways. With
+Each slice holds SF_ENTRIES/4 records in two banks of SF_WAYS ways. With
 ``S = SF_ENTRIES/(8*SF_WAYS)`` sets per bank:
 
 =========== ==============================================
 Item        Bits of ``la``
 =========== ==============================================
-slice       ``la[0]^la[11]^la[22]^la[33]``
-bank        ``la[2:1]``
+slice       ``la[1:0]^la[12:11]^la[23:22]^la[34:33]``
+bank        ``la[2]``
 set         ``la[3 +: log2(S)]``
-tag         ``{la[39 : 3+log2(S)], la[0]}``
+tag         ``{la[39 : 3+log2(S)], la[1:0]}``
 =========== ==============================================
 
 At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
 slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
 example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
-stay clear of bits 11, 22 and 33. An allocation takes an invalid way first,
-else a way by tree pseudo-LRU. Which valid way is chosen is not part of the
-interface.
+stay clear of the slice-hash bits (11, 12, 22, 23, 33 and 34). An allocation
+takes an invalid way first, else a way by tree pseudo-LRU. Which valid way is
+chosen is not part of the interface.
 
 A record is allocated only for a cacheable read from a peer, after its HN
 grant. When the set is full, the victim's record moves to the victim buffer
@@ -695,6 +695,12 @@ grant. When the set is full, the victim's record moves to the victim buffer
 registered in the sequencer under the victim's line. A record is always in
 exactly one place, a way or the victim buffer. When the victim buffer is full,
 the allocation waits.
+
+An allocation that needs a victim while the victim buffer is full is answered
+with a retry and changes nothing in the filter. It writes no way, no
+victim-buffer entry and none of the set's pseudo-LRU bits, so the set's
+victim order is the same as if the allocation had not been made. The resent
+allocation is served as a new one.
 
 When the eviction owns its line:
 

@@ -981,8 +981,10 @@ module tb_sf_bench
 
   // The fills of an empty set may take the invalid ways in any order, so the replay starts with
   // every order and drops those that expected another victim. A failure needs every order wrong.
+  // With full_buffer set, the victim buffer is filled from another set first and is freed one
+  // record at a time before some new lines, so most new lines of the set are retried.
   task automatic plru_order(input int unsigned bank, input int unsigned set,
-                            input int unsigned steps);
+                            input int unsigned steps, input logic full_buffer = 1'b0);
     plru_tree_t  trees       [     $];
     plru_tree_t  kept        [     $];
     plru_tree_t  tree;
@@ -999,8 +1001,20 @@ module tb_sf_bench
     string       guesses;
     logic        listed      [line_t];
     string       seen;
+    line_t       filler;
+    logic        found;
+    int unsigned retries;
 
     free_victim_buffer();
+    if (full_buffer) begin
+      for (int unsigned index = 0; index < SF_WAYS + VB_DEPTH; index++) begin
+        issue(TRACKER, SF_OP_ALLOC, make_line((bank + 1) % BANKS, set / 2, random_tag()));
+      end
+      drain();
+      if (vb_busy !== '1) begin
+        fail($sformatf("victim order: victim buffer %b not full", vb_busy));
+      end
+    end
     plru_key = set_key(make_line(bank, set, '0));
     if (set_fill.exists(plru_key) && set_fill[plru_key] != 0) begin
       fail("victim order: the set is not empty");
@@ -1019,6 +1033,12 @@ module tb_sf_bench
     repeat (steps) begin
       choice = $urandom_range(99, 0);
       if (choice < 30) begin
+        if (full_buffer && $urandom_range(1, 0) == 0) begin
+          pick_present(filler, found, 1'b1, 1'b1);
+          if (found) begin
+            issue(ENGINE, SF_OP_VB_FREE, filler);
+          end
+        end
         lines.push_back(make_line(bank, set, random_tag()));
         issue(TRACKER, SF_OP_ALLOC, lines[$]);
       end else if (choice < 40) begin
@@ -1044,8 +1064,12 @@ module tb_sf_bench
     fills    = 0;
     compared = 0;
     decided  = 0;
+    retries  = 0;
     foreach (plru_events[index]) begin
       event_seen = plru_events[index];
+      if (event_seen.retry) begin
+        retries++;
+      end
       if (event_seen.present && !event_seen.buffered &&
           (event_seen.op == SF_OP_LOOKUP || event_seen.op == SF_OP_ALLOC)) begin
         foreach (trees[candidate]) begin
@@ -1119,10 +1143,14 @@ module tb_sf_bench
         end
       end
     end
-    $display("%s: victim order, %0d victims compared, %0d of them with one expected line", NAME,
-             compared, decided);
-    if (compared < steps / 5 || decided + 3 < compared) begin
+    $display(
+        "%s: victim order, %0d victims compared, %0d of them with one expected line, %0d retries",
+        NAME, compared, decided, retries);
+    if (compared < (full_buffer ? steps / 10 : steps / 5) || decided + 3 < compared) begin
       fail("victim order: too few victims with one expected line");
+    end
+    if (full_buffer && retries < steps / 10) begin
+      fail("victim order: too few retried allocations with the victim buffer full");
     end
     free_victim_buffer();
   endtask
@@ -1290,6 +1318,7 @@ module tb_sf_bench
     bank_conflicts();
     if (SF_WAYS <= 4) begin
       plru_order(BANKS - 1, SETS - 3, 80);
+      plru_order(BANKS - 1, SETS - 5, 240, 1'b1);
     end
 
     for (int unsigned port = 0; port < PORTS; port++) begin
