@@ -27,7 +27,7 @@ tracker
 sequencer        ``acb_seq``       slice   line CAM over the slice's active entries, stamps, parking, wake
 snoop engine     ``acb_snp``       slice   snoop multicast, gather, dirty forwarding, on-die snoops,
                                            evictions
-snoop filter     ``acb_sf``        slice   four banks, lookup, allocation, victim choice, update, sweep,
+snoop filter     ``acb_sf``        slice   two banks, lookup, allocation, victim choice, update, sweep,
                                            victim buffer
 QoS              ``acb_qos``       pool    floors, shared pool and caps of one entry pool
 registers        ``acb_regs``      bridge  APB, routing table, quotas, weights, counters, interrupt
@@ -282,13 +282,14 @@ answered from its buffer still runs, and the HN drops its data as stale.
 Snoop filter and victim buffer
 ------------------------------
 
-A slice holds four banks selected by ``la[2:1]``. A bank keeps one single-port
+A slice holds two banks selected by ``la[2]``. A bank keeps one single-port
 RAM per way, each holding S sets of tag and record, so a lookup reads every
-way at once and an update writes one way without a mask. The tree pseudo-LRU
-bits of a set are in their own single-port RAM per bank. The tree has the ways
-as its leaves in index order, so ways 2i and 2i+1 have the same parent node.
-After reset the unit sweeps every set to invalid, one set per bank per cycle,
-and raises ``sweep_done_o``.
+way at once and an update writes one way without a mask. The tag keeps the
+slice-hash bits ``la[1:0]`` as its low bits. The tree pseudo-LRU bits of a set
+are in their own single-port RAM per bank. The tree has the ways as its leaves
+in index order, so ways 2i and 2i+1 have the same parent node. After reset the
+unit sweeps every set to invalid, one set per bank per cycle, and raises
+``sweep_done_o``.
 
 The unit has two request ports, port 0 for the home tracker and port 1 for the
 snoop engine (the port count is a parameter of the unit). Each port takes one
@@ -308,18 +309,39 @@ Operation       Ports    Effect
 ``VB_FREE``     both     frees the victim-buffer entry of the line (used by evictions)
 =============== ======== ==============================================================
 
-An operation reads its bank in stage 0. Stage 1 compares the tag against every
-way and the line against the victim buffer, stage 2 chooses the way and the
-victim, and stage 3 writes and answers. The buffer compare in stage 1 uses the
-registered entries and, apart from them, the buffer writes of stage 3. The two
-results are merged per entry at the end, because the entry a victim is written
-to comes late from the free-entry search. Stage 2 reads the hit record from the
-buffer, which by then holds what stage 1 compared. A bank holds one write behind a read
-and performs it in the first cycle without a read. A bank that holds a write
-and receives another takes no read in that cycle. It is busy for at most three
-cycles in a row and then free for at least three. A request therefore waits
-for at most one older request of the other port and one such busy run, which
-is four cycles at most.
+The pipeline has four stages. The unit is split into ``acb_sf`` (arbitration,
+banks and stage 0), ``acb_sf_port`` (stages 1 to 3 of one port) and
+``acb_sf_vb`` (the victim buffer).
+
+===== ======================================== ============================================
+Stage Ways                                     Victim buffer
+===== ======================================== ============================================
+0     bank read, set matches for forwarding    line compare against every entry and
+                                               against the buffer writes of this cycle
+1     tag compare against every way            OR and record AND-OR within each group of
+                                               64 entries
+2     merge of the operation one ahead, way    pick of the group, merge of the operation
+      and victim choice                        one ahead
+3     RAM and buffer writes, response          free-entry group pick, retry
+===== ======================================== ============================================
+
+The buffer compare of stage 0 gives the entries that hold the line once the
+writes of that cycle are done. Writes in the next two cycles come from the two
+operations ahead in the pipeline. Only an operation in the same set can move
+or change the line's record, by updating or freeing it or by inserting it as
+the victim of the way the line was in. Stage 0 compares the line of the
+operation in stage 2 against the request's line, and stage 1 takes the tag
+compare before it merges the write of stage 3, so both kinds are known without
+a second wide compare. Such a write replaces the reduced result (hit and
+record) and selects the entry vector, which is kept alongside for the writes
+of stage 3. No stage holds more than one wide compare, and a reduction over
+more than 64 entries takes two stages.
+
+A bank holds one write behind a read and performs it in the first cycle without
+a read. A bank that holds a write and receives another takes no read in that
+cycle. It is busy for at most three cycles in a row and then free for at least
+three. A request therefore waits for at most one older request of the other
+port and one such busy run, which is four cycles at most.
 
 Because a bank has at most one operation in each stage, an operation forwards
 from the operations ahead of it in its bank whichever port they came in on: the
@@ -330,24 +352,25 @@ stage 0, which leaves the tag compare as the one wide compare of stage 1.
 An allocation in a full set moves the victim's record to the victim buffer
 and reuses the way in the same operation. The buffer holds ``SF_VB_DEPTH`` (60)
 records of 50 bits (valid, line and record), 3000 bits per slice, in flops.
-It is a CAM that every port compares in full each cycle, so it could not be a
-RAM in any case.
-The unit reports the victim's line, record and buffer index, and the snoop
-engine creates the eviction. At most one victim enters the buffer per cycle,
-because only port 0 allocates. Every operation compares the address against the
-buffer as well as the ways, so a record is always found where it is. A
-buffered record stays until its eviction ends with ``VB_FREE``, also when an
-update empties it, because the eviction owns the entry until then. ``VB_FREE``
-reads no RAM and leaves the bank cycle to a held write. When the buffer is
-full, an allocation is answered with retry and the home entry repeats it.
-Evictions never wait for allocations, so the buffer always drains.
+Every port compares it in full each cycle, so it could not be a RAM in any
+case. The unit reports the victim's line, record and buffer index, and the
+snoop engine creates the eviction. At most one victim enters the buffer per
+cycle, because only port 0 allocates. A buffered record stays until its
+eviction ends with ``VB_FREE``, also when an update empties it, because the
+eviction owns the entry until then. ``VB_FREE`` reads no RAM and leaves the
+bank cycle to a held write. When the buffer is full, an allocation is answered
+with retry and writes nothing, not even the pseudo-LRU bits, and the home entry
+repeats it. Evictions never wait for allocations, so the buffer always drains.
+
+The free entry is searched in the next state of the valid bits, one find-first
+per group of 64 entries into registers, and stage 3 picks the first group with
+a free entry. The room and the entry are therefore known early in stage 3,
+which the buffer compare of stage 0 needs for that cycle's writes.
 
 An eviction holds its buffer record from its allocation to its ``VB_FREE``,
-which covers the snoop round trip to the peers and the writeback to the HN. A
-slice therefore sustains ``SF_VB_DEPTH`` / T evictions per cycle for an
-eviction life of T cycles. The depth of 60 keeps the engine's own entries
-(four on-die snoops and one per record) at 64, the width of its single-stage
-round-robin arbiters.
+which covers the snoop round trip to the peers and the writeback to the HN,
+about 220 cycles. A slice therefore sustains ``SF_VB_DEPTH`` / T evictions per
+cycle for an eviction life of T cycles, 0.27 at 220 cycles.
 
 Line buffers
 ------------
@@ -734,9 +757,13 @@ home tracker (slice)             snoop-filter requests (ALLOC and   1.3         
                                  UPDATE)
 sequencer (slice)                home and eviction lookups          0.65 each    1 each, two ports                 yes
 sequencer (slice)                releases, full filter              1.3          1, one release port               no
-snoop filter (slice)             operations of both ports, full     2.6          1.68 modelled                     no
-                                 filter
-victim buffer (slice)            evictions                          0.65         SF_VB_DEPTH / eviction life       no
+snoop filter (slice)             home port, full filter (ALLOC      0.65         0.56 measured, unit bench         0.86, no
+                                 and UPDATE of each read)
+snoop filter (slice)             snoop-engine port, full filter     0.65         0.56 measured, unit bench         0.86, no
+                                 (LOOKUP and VB_FREE of each
+                                 eviction)
+victim buffer (slice)            records held, 0.33 evictions       73           60, SF_VB_DEPTH                   0.82, no
+                                 times a 220-cycle eviction life
 snoop engine (slice)             snoop issue per link, eviction     0.65         1                                 yes
                                  requests to the HN
 line buffer (slice side)         beat writes                        1.3          2.64 home, 3.54 requester,        yes
@@ -749,6 +776,17 @@ packer (link direction)          messages                           1.29        
                                                                                  flit
 unpacker (link)                  beats into and out of staging      0.86         1                                 yes
 ================================ ================================== ============ ================================= ==========
+
+The snoop-filter rows at four slices come from the unit bench's run of reads
+with evictions (``eviction_rate``). The home port allocates over a victim and
+updates the line, and the engine port looks up and frees each buffered victim
+or else looks up another line, both always busy. Each port takes 0.56 to 0.57
+operations per cycle at every size. A
+read with its eviction costs five RAM cycles (a read and a write for each home
+operation, a read for the engine's lookup), so at 0.33 reads per cycle the two
+single-port banks of a slice are 82% busy, and an in-order port that meets a
+busy bank waits. The victim buffer row is the buffer's depth against the
+records that 0.33 evictions per cycle keep in it.
 
 The rows marked "no" are the known limits of this design. The requester
 tracker's single die data reader and the home tracker's single snoop-filter

@@ -29,6 +29,8 @@ rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv
 rtl/acb_sf_bank.sv
+rtl/acb_sf_vb.sv
+rtl/acb_sf_port.sv
 rtl/acb_sf.sv
 rtl/acb_seq.sv
 rtl/acb_ht_alloc.sv

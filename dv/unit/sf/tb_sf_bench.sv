@@ -30,6 +30,7 @@ module tb_sf_bench
   localparam int unsigned HOT_SETS = 5;
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
   localparam int unsigned RATE_OPS = 4000;
+  localparam int unsigned EVICT_SETS = (SETS < 16) ? SETS - 1 : 16;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -139,6 +140,7 @@ module tb_sf_bench
   int unsigned                count_collision;
   int unsigned                count_cross_set;
   int unsigned                count_accept;
+  int unsigned                count_port      [ PORTS];
 
   // victim order of one watched set
   logic                       plru_watch;
@@ -526,6 +528,7 @@ module tb_sf_bench
     last_progress = cycle;
     accept_cycle[port] = cycle;
     count_accept++;
+    count_port[port]++;
     for (int unsigned other = 0; other < PORTS; other++) begin
       if (other != port && accept_cycle[other] + LATENCY > cycle && set_key(
               last_line[other]
@@ -1252,6 +1255,62 @@ module tb_sf_bench
     free_victim_buffer();
   endtask
 
+  // A read served with a full filter: the tracker allocates over a victim and later updates the
+  // line, and the engine looks up each buffered victim and frees it, or else looks up another
+  // line. Both ports always busy.
+  task automatic eviction_rate();
+    int unsigned start;
+    int unsigned taken        [PORTS];
+    int unsigned cycles;
+    line_t       lines        [    $];
+    logic        tracker_done;
+
+    free_victim_buffer();
+    for (int unsigned set = 0; set < EVICT_SETS; set++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned way = 0; way < SF_WAYS; way++) begin
+          issue(TRACKER, SF_OP_ALLOC, make_line(bank, set, random_tag()), '0);
+        end
+      end
+    end
+    drain();
+    start = cycle;
+    for (int unsigned port = 0; port < 2; port++) begin
+      taken[port] = count_port[port];
+    end
+    tracker_done = 1'b0;
+    fork
+      begin
+        for (int unsigned count = 0; count < RATE_OPS / 2; count++) begin
+          lines.push_back(
+              make_line(
+              $urandom_range(BANKS - 1, 0), $urandom_range(EVICT_SETS - 1, 0), random_tag()));
+          issue(TRACKER, SF_OP_ALLOC, lines[$]);
+          issue(TRACKER, SF_OP_UPDATE, lines[$], held_rec());
+        end
+        tracker_done = 1'b1;
+      end
+      while (!tracker_done) begin
+        line_t addr;
+        logic  found;
+        pick_present(addr, found, 1'b1, 1'b1);
+        if (found) begin
+          issue(ENGINE, SF_OP_LOOKUP, addr);
+          issue(ENGINE, SF_OP_VB_FREE, addr);
+        end else begin
+          issue(ENGINE, SF_OP_LOOKUP, make_line(
+                $urandom_range(BANKS - 1, 0), $urandom_range(EVICT_SETS - 1, 0), random_tag()));
+        end
+      end
+    join
+    cycles = cycle - start;
+    $display("%s: reads with evictions, %.2f tracker and %.2f engine operations per cycle", NAME,
+             real'(count_port[TRACKER] - taken[TRACKER]) / real'(cycles),
+             real'(count_port[ENGINE] - taken[ENGINE]) / real'(cycles));
+    drain();
+    free_victim_buffer();
+  endtask
+
   initial begin
     int unsigned hot_bank [HOT_SETS];
     int unsigned hot_set  [HOT_SETS];
@@ -1278,6 +1337,7 @@ module tb_sf_bench
       next_id[port] = '0;
       since[port] = 0;
       accept_cycle[port] = 0;
+      count_port[port] = 0;
       last_line[port] = '0;
     end
     count_evict = 0;
@@ -1349,6 +1409,7 @@ module tb_sf_bench
     rate("lookups", 0);
     rate("updates", 100);
     rate("half updates", 50);
+    eviction_rate();
 
     $display(
         "%s: %0d hits, %0d evictions, %0d retries, %0d buffer frees, %0d emptied buffered records",
