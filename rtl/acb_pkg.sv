@@ -159,12 +159,21 @@ package acb_pkg;
     logic [CREDIT_RET_W-1:0] dat;
   } acb_credit_ret_t;
 
+  // a read's GRANT in the flit of its beat 0, standing for the message on the link
+  typedef struct packed {
+    logic             valid;
+    acb_state_e       state;
+    acb_resp_e        resp;
+    logic [TXN_W-1:0] rtxn;
+  } acb_grant_tag_t;
+
   typedef struct packed {
     acb_flit_kind_e              kind;
     acb_credit_ret_t             credit;
     logic [HDR_SLOTS-1:0]        hdr_valid;
     acb_msg_t [HDR_SLOTS-1:0]    hdr_msg;
     logic [BODY_SLOTS-1:0]       body_valid;
+    acb_grant_tag_t              grant;
     acb_beat_tag_t               tag;
   } acb_flit_hdr_t;
 
@@ -243,10 +252,11 @@ package acb_pkg;
   } acb_quota_t;
 
   // register events, error codes and timeout limits
-  localparam int unsigned STAT_INC_W = 2;
+  localparam int unsigned STAT_INC_W = $clog2(NUM_SLICES + 1);
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_TICK_W = 10;
   localparam int unsigned ERROR_CODES = 7;
+  localparam int unsigned ROUTE_ERR_W = $clog2(PEERS_MAX + 2);
 
   // containment timers, indexes of the wait classes
   localparam int unsigned WAIT_CLASSES = 3;

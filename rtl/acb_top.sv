@@ -87,6 +87,7 @@ module acb_top
   logic [NP-1:0][QOS_WEIGHT_W-1:0] weight;
   logic recovery_done;
   logic route_err;
+  logic [ROUTE_ERR_W-1:0] route_err_new;
   logic [LINE_ADDR_W-1:0] route_err_addr;
   logic [TXN_W-1:0] route_err_txn;
   logic [AGENT_W-1:0] route_err_agent;
@@ -126,6 +127,7 @@ module acb_top
   acb_stat_t [NP-1:0] stat;
   logic [NP-1:0] stat_proto_err;
   logic stat_route_err;
+  logic [ROUTE_ERR_W-1:0] stat_route_err_new;
   logic [LINE_ADDR_W-1:0] stat_route_err_addr;
   logic [TXN_W-1:0] stat_route_err_txn;
   logic [AGENT_W-1:0] stat_route_err_agent;
@@ -141,6 +143,7 @@ module acb_top
   acb_msg_t [NP-1:0] fup_rsp_msg;
   logic [NP-1:0][NUM_SLICES-1:0] fup_dat_valid;
   acb_beat_t [NP-1:0] fup_dat_beat;
+  acb_grant_tag_t [NP-1:0] fup_dat_grant_tag;
   logic [NP-1:0][NUM_SLICES-1:0] fup_dat_ready;
   acb_credit_ret_t [NP-1:0] peer_credit;
   acb_credit_ret_t [NP-1:0] owe;
@@ -169,6 +172,7 @@ module acb_top
   logic [NP-1:0][LINK_RSP_SRC-1:0] fpk_rsp_ready;
   logic [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_valid;
   acb_beat_t [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_beat;
+  acb_grant_tag_t [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_grant_tag;
   logic [NP-1:0][LINK_DAT_SRC-1:0] fpk_dat_ready;
   logic [NP-1:0] stat_flit;
   logic [NP-1:0] stat_data_flit;
@@ -216,7 +220,7 @@ module acb_top
     .rst_no(rst_n)
   );
 
-  // credits and valids wait for the snoop-filter sweep of both slices
+  // credits and valids wait for the snoop-filter sweep of every slice
   assign ready = &sweep_done;
   assign rst_status_o = !ready;
 
@@ -259,6 +263,7 @@ module acb_top
     .stat_i           (stat),
     .proto_err_i      (stat_proto_err),
     .route_err_i      (stat_route_err),
+    .route_err_new_i  (stat_route_err_new),
     .route_err_addr_i (stat_route_err_addr),
     .route_err_txn_i  (stat_route_err_txn),
     .route_err_agent_i(stat_route_err_agent),
@@ -293,6 +298,7 @@ module acb_top
     .die_rsp_valid_i  (die_rsp_valid_o),
     .die_rsp_msg_i    (die_rsp_msg_o),
     .route_err_i      (route_err),
+    .route_err_new_i  (route_err_new),
     .route_err_addr_i (route_err_addr),
     .route_err_txn_i  (route_err_txn),
     .route_err_agent_i(route_err_agent),
@@ -302,6 +308,7 @@ module acb_top
     .stat_o           (stat),
     .proto_err_o      (stat_proto_err),
     .route_err_o      (stat_route_err),
+    .route_err_new_o  (stat_route_err_new),
     .route_err_addr_o (stat_route_err_addr),
     .route_err_txn_o  (stat_route_err_txn),
     .route_err_agent_o(stat_route_err_agent)
@@ -418,6 +425,7 @@ module acb_top
     .out_dat_beat_i   (out_dat_beat),
     .out_dat_ready_o  (out_dat_ready),
     .route_err_o      (route_err),
+    .route_err_new_o  (route_err_new),
     .route_err_addr_o (route_err_addr),
     .route_err_txn_o  (route_err_txn),
     .route_err_agent_o(route_err_agent),
@@ -449,6 +457,7 @@ module acb_top
       .rsp_msg_o    (fup_rsp_msg[p]),
       .dat_valid_o  (fup_dat_valid[p]),
       .dat_beat_o   (fup_dat_beat[p]),
+      .dat_grant_tag_o(fup_dat_grant_tag[p]),
       .dat_ready_i  (fup_dat_ready[p]),
       .credit_err_i (credit_err[p]),
       .idle_err_i   (idle_err[p]),
@@ -487,6 +496,7 @@ module acb_top
       .rsp_ready_o     (fpk_rsp_ready[p]),
       .dat_valid_i     (fpk_dat_valid[p]),
       .dat_beat_i      (fpk_dat_beat[p]),
+      .dat_grant_tag_i (fpk_dat_grant_tag[p]),
       .dat_ready_o     (fpk_dat_ready[p]),
       .stat_flit_o     (stat_flit[p]),
       .stat_data_flit_o(stat_data_flit[p])
@@ -513,6 +523,7 @@ module acb_top
     logic [NP-1:0][1:0] link_rsp_ready_in;
     logic [NP-1:0][1:0] link_dat_valid_out;
     acb_beat_t [NP-1:0][1:0] link_dat_beat_out;
+    acb_grant_tag_t [NP-1:0][1:0] link_dat_grant_tag_out;
     logic [NP-1:0][1:0] link_dat_ready_in;
 
     for (genvar p = 0; p < NP; p++) begin : g_port
@@ -536,6 +547,7 @@ module acb_top
         assign link_rsp_ready_in[p][k] = fpk_rsp_ready[p][s*2+k];
         assign fpk_dat_valid[p][s*2+k] = link_dat_valid_out[p][k];
         assign fpk_dat_beat[p][s*2+k] = link_dat_beat_out[p][k];
+        assign fpk_dat_grant_tag[p][s*2+k] = link_dat_grant_tag_out[p][k];
         assign link_dat_ready_in[p][k] = fpk_dat_ready[p][s*2+k];
       end
     end
@@ -576,6 +588,7 @@ module acb_top
       .link_rsp_msg_i  (fup_rsp_msg),
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (fup_dat_beat),
+      .link_dat_grant_tag_i(fup_dat_grant_tag),
       .link_dat_ready_o(link_dat_ready_out),
       .link_idle_o     (slice_idle_err[s]),
       .link_req_valid_o(link_req_valid_out),
@@ -589,6 +602,7 @@ module acb_top
       .link_rsp_ready_i(link_rsp_ready_in),
       .link_dat_valid_o(link_dat_valid_out),
       .link_dat_beat_o (link_dat_beat_out),
+      .link_dat_grant_tag_o(link_dat_grant_tag_out),
       .link_dat_ready_i(link_dat_ready_in),
       .die_req_valid_i (odp_req_valid[s]),
       .die_req_msg_i   (odp_req_msg[s]),
@@ -623,7 +637,7 @@ module acb_top
     );
   end
 
-  // ordered writes of both slices released to the home node in number order
+  // ordered writes of every slice released to the home node in number order
   acb_icb_home #(
       .NUM_SOCKETS(NUM_SOCKETS),
       .PORTS      (NUM_SLICES)

@@ -39,6 +39,8 @@ class acb_scoreboard;
 
   // link protocol tracking, keyed by socket * 4096 + id
   acb_link_req link_reqs[longint];
+  // line of each link request id, kept after the request ends
+  longint link_req_line[longint];
   acb_link_req link_acks[longint];
   acb_link_req link_snoops[longint];
   int cd_acks[longint];
@@ -57,7 +59,7 @@ class acb_scoreboard;
   // grant bound of retried requests: the k-th grant of a key is at most the
   // (64 + 128k)-th grant of its home after the RETRY
   localparam int RETRY_RECORDS = 64;
-  localparam int RETRY_KEYS = 128;
+  localparam int RETRY_KEYS = 64 * NUM_SLICES;
   int die_home_grants[SOCKETS_MAX][SOCKETS_MAX];
   int die_home_waiting[SOCKETS_MAX][SOCKETS_MAX];
   int die_home_waiting_max;
@@ -256,6 +258,25 @@ class acb_scoreboard;
                    data));
   endfunction
 
+  // the GRANT carried in the flit of a read's beat 0, as a message
+  function acb_msg_t beat_grant_msg(int src, int dst, acb_beat_tag_t tag, acb_grant_tag_t grant);
+    acb_msg_t m;
+    longint key;
+    m = '0;
+    m.opcode = OP_GRANT;
+    m.resp = grant.resp;
+    m.state = grant.state;
+    m.data_follows = 1'b1;
+    m.src_socket = SOCKET_W'(src);
+    m.dst_socket = SOCKET_W'(dst);
+    m.agent = tag.agent;
+    m.txn = tag.txn;
+    m.rtxn = grant.rtxn;
+    key = longint'(dst) * 4096 + tag.txn;
+    if (link_req_line.exists(key)) m.addr = LINE_ADDR_W'(link_req_line[key]);
+    return m;
+  endfunction
+
   // link messages, checked as the sending bridge puts them on the link
   function void link_msg(int src, int dst, acb_msg_t m);
     longint key;
@@ -283,6 +304,7 @@ class acb_scoreboard;
       r.home = dst;
       r.rt_txn = m.txn;
       link_reqs[key] = r;
+      link_req_line[key] = longint'(m.addr);
       return;
     end
     // one gather slot snoops every peer with the same id, so snoops are keyed by target too
@@ -373,8 +395,8 @@ class acb_scoreboard;
   endfunction
 
   // retry and credit grant on die, as the die consumes them and sends its requests
-  function longint die_key(int socket, int agent, int home, bit slice);
-    return ((longint'(socket) * 64 + agent) * 4 + home) * 2 + slice;
+  function longint die_key(int socket, int agent, int home, int slice);
+    return ((longint'(socket) * 64 + agent) * 4 + home) * NUM_SLICES + slice;
   endfunction
 
   function void die_retry(int socket, acb_msg_t m, longint cycle = 0);
@@ -432,7 +454,7 @@ class acb_scoreboard;
     longint oldest;
     oldest = 0;
     foreach (die_wait_cycle[key]) begin
-      if (key / 512 != socket || (key / 2) % 4 != home || die_wait_cycle[key].size() == 0) continue;
+      if (key / (256 * NUM_SLICES) != socket || (key / NUM_SLICES) % 4 != home || die_wait_cycle[key].size() == 0) continue;
       if (cycle - die_wait_cycle[key][0] > oldest) oldest = cycle - die_wait_cycle[key][0];
     end
     return oldest;

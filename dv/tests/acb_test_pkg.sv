@@ -81,12 +81,13 @@ package acb_test_pkg;
         "fence_sw": fence_sw();
         "fence_silent": fence_silent();
         "r3_8": r3_8();
+        "r5_4": r5_4();
         "registers", "reg_events", "flood", "four_rounds", "dr13": spec_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
-        "r5_5", "ordered_accept", "ordered_pool": order_err_test();
+        "r5_5", "ordered_accept", "ordered_pool", "ordered_route_first": order_err_test();
         "r4_1", "r4_2", "r4_6": order_fix_test();
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
-        "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5": fence_test();
+        "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5", "hold_other_lines", "hold_parked_read", "hold_evict_hn_wait", "hold_evict_poison_once", "written_beats": fence_test();
         "r6_1", "r6_2", "r6_5": order_fence_test();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -177,7 +178,7 @@ package acb_test_pkg;
     endfunction
 
     function longint line(int home, int index);
-      return env.line_at(home, index % 2, 16 + index);
+      return env.line_at(home, index % NUM_SLICES, 16 + index);
     endfunction
 
     task automatic settle();
@@ -374,7 +375,7 @@ package acb_test_pkg;
       pos = 3 + set_bits;
       tag = k + 1;
       while (tag != 0) begin
-        if (!(pos inside {11, 22, 33})) begin
+        if (!(pos inside {11, 12, 22, 23, 33, 34})) begin
           if (tag[0]) la |= longint'(1) << pos;
           tag = tag >> 1;
         end
@@ -473,13 +474,13 @@ package acb_test_pkg;
       env.apb_write(0, 'h204, {7'd0, 9'd2, 7'd0, 9'd0});
       live = 0;
       for (int agent = 3; agent < 64; agent++) begin
-        for (int slice = 0; slice < 2; slice++) begin
+        for (int slice = 0; slice < NUM_SLICES; slice++) begin
           fork
             automatic int a = agent;
             automatic int sl = slice;
             begin
               live++;
-              for (int k = 0; k < 3; k++) op(0, OP_LOAD, env.line_at(home, sl, 64 + (a * 2 + sl) * 4 + k), a);
+              for (int k = 0; k < 3; k++) op(0, OP_LOAD, env.line_at(home, sl, 64 + (a * NUM_SLICES + sl) * 4 + k), a);
               live--;
             end
           join_none
@@ -1167,6 +1168,7 @@ package acb_test_pkg;
     `include "acb_order_tests.svh"
     `include "acb_order_fix_tests.svh"
     `include "acb_fence_tests.svh"
+    `include "acb_hold_tests.svh"
     `include "acb_limit_tests.svh"
     `include "acb_order_fence_tests.svh"
     `include "acb_order_err_tests.svh"
