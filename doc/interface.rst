@@ -53,7 +53,7 @@ Parameter               Default    Range                          Notes
 ``SF_ENTRIES``          262144     1024 to 262144, power of two   snoop-filter entries
 ``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
 ``NUM_SLICES``          4          fixed                          address-interleaved slices
-``SF_VB_DEPTH``         60         fixed                          victim-buffer records per slice
+``SF_VB_DEPTH``         96         fixed                          victim-buffer records per slice
 ======================= ========== ============================== ==============================
 
 Ports
@@ -751,11 +751,11 @@ tag         ``{la[39 : 3+log2(S)], la[1:0]}``
 At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
 slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
 example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
-stay clear of bits 11, 12, 22, 23, 33 and 34. An allocation takes an invalid
-way first, else a way by tree pseudo-LRU, except that while a peer is held a
-way whose record lists a held peer is taken only when every way does (see
-"Lines held by a fenced socket"). Which valid way is chosen is not part of the
-interface.
+stay clear of the slice-hash bits (11, 12, 22, 23, 33 and 34). An allocation
+takes an invalid way first, else a way by tree pseudo-LRU, except that while a
+peer is held a way whose record lists a held peer is taken only when every way
+does (see "Lines held by a fenced socket"). Which valid way is chosen is not
+part of the interface.
 
 A record is allocated only for a cacheable read from a peer, after its HN
 grant. When the set is full, the victim's record moves to the victim buffer
@@ -763,6 +763,12 @@ grant. When the set is full, the victim's record moves to the victim buffer
 registered in the sequencer under the victim's line. A record is always in
 exactly one place, a way or the victim buffer. When the victim buffer is full,
 the allocation waits.
+
+An allocation that needs a victim while the victim buffer is full is answered
+with a retry and changes nothing in the filter. It writes no way, no
+victim-buffer entry and none of the set's pseudo-LRU bits, so the set's
+victim order is the same as if the allocation had not been made. The resent
+allocation is served as a new one.
 
 When the eviction owns its line:
 

@@ -17,9 +17,11 @@ module tb_sf_bench
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned BANKS = SF_BANKS_PER_SLICE;
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned SET_LSB = SLICE_W + BANK_W;
   localparam int unsigned VB_DEPTH = SF_VB_DEPTH;
   localparam int unsigned VB_W = $clog2(VB_DEPTH);
-  localparam int unsigned TAG_W = LINE_ADDR_W - 2 - SET_W;
+  localparam int unsigned TAG_W = LINE_ADDR_W - BANK_W - SET_W;
   localparam int unsigned WATCHDOG = SETS + 1000;
   localparam int unsigned LATENCY = 3;
   // a bank is busy for at most three cycles in a row and then free for three, and a request waits
@@ -28,6 +30,7 @@ module tb_sf_bench
   localparam int unsigned HOT_SETS = 5;
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
   localparam int unsigned RATE_OPS = 4000;
+  localparam int unsigned EVICT_SETS = (SETS < 16) ? SETS - 1 : 16;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -138,6 +141,7 @@ module tb_sf_bench
   int unsigned                count_collision;
   int unsigned                count_cross_set;
   int unsigned                count_accept;
+  int unsigned                count_port      [ PORTS];
 
   // victim order of one watched set
   logic                       plru_watch;
@@ -154,16 +158,16 @@ module tb_sf_bench
   // helpers take whole lines and records and use parts of them
   // verilator lint_off UNUSEDSIGNAL
   function automatic int unsigned set_key(line_t addr);
-    return 32'({addr[3+:SET_W], addr[2:1]});
+    return 32'({addr[SET_LSB+:SET_W], addr[SLICE_W+:BANK_W]});
   endfunction
 
   function automatic int unsigned bank_of(line_t addr);
-    return 32'(addr[2:1]);
+    return 32'(addr[SLICE_W+:BANK_W]);
   endfunction
 
   function automatic line_t make_line(int unsigned bank, int unsigned set, logic [TAG_W-1:0] tag);
     line_t addr;
-    addr = {tag[TAG_W-1:1], SET_W'(set), 2'(bank), tag[0]};
+    addr = {tag[TAG_W-1:SLICE_W], SET_W'(set), BANK_W'(bank), tag[SLICE_W-1:0]};
     return addr;
   endfunction
 
@@ -525,6 +529,7 @@ module tb_sf_bench
     last_progress = cycle;
     accept_cycle[port] = cycle;
     count_accept++;
+    count_port[port]++;
     for (int unsigned other = 0; other < PORTS; other++) begin
       if (other != port && accept_cycle[other] + LATENCY > cycle && set_key(
               last_line[other]
@@ -716,7 +721,7 @@ module tb_sf_bench
     logic        found;
 
     free_victim_buffer();
-    bank = 2;
+    bank = BANKS - 1;
     set  = SETS / 2;
     for (int unsigned index = 0; index < SF_WAYS + VB_DEPTH; index++) begin
       lines.push_back(make_line(bank, set, random_tag()));
@@ -796,7 +801,7 @@ module tb_sf_bench
     line_t       lines       [4];
     int unsigned first_cycle;
     for (int unsigned index = 0; index < 4; index++) begin
-      lines[index] = make_line(3, 11 % SETS, random_tag());
+      lines[index] = make_line(BANKS - 1, 11 % SETS, random_tag());
     end
     drain();
     fork
@@ -826,7 +831,7 @@ module tb_sf_bench
           line_t addr;
           logic  found;
           pick_present(addr, found, 1'b0);
-          if (found && bank_of(addr) == 3) begin
+          if (found && bank_of(addr) == BANKS - 1) begin
             issue(ENGINE, SF_OP_UPDATE, addr, held_rec());
           end else begin
             issue(ENGINE, SF_OP_LOOKUP, lines[$urandom_range(3, 0)]);
@@ -980,8 +985,10 @@ module tb_sf_bench
 
   // The fills of an empty set may take the invalid ways in any order, so the replay starts with
   // every order and drops those that expected another victim. A failure needs every order wrong.
+  // With full_buffer set, the victim buffer is filled from another set first and is freed one
+  // record at a time before some new lines, so most new lines of the set are retried.
   task automatic plru_order(input int unsigned bank, input int unsigned set,
-                            input int unsigned steps);
+                            input int unsigned steps, input logic full_buffer = 1'b0);
     plru_tree_t  trees       [     $];
     plru_tree_t  kept        [     $];
     plru_tree_t  tree;
@@ -998,8 +1005,20 @@ module tb_sf_bench
     string       guesses;
     logic        listed      [line_t];
     string       seen;
+    line_t       filler;
+    logic        found;
+    int unsigned retries;
 
     free_victim_buffer();
+    if (full_buffer) begin
+      for (int unsigned index = 0; index < SF_WAYS + VB_DEPTH; index++) begin
+        issue(TRACKER, SF_OP_ALLOC, make_line((bank + 1) % BANKS, set / 2, random_tag()));
+      end
+      drain();
+      if (vb_busy !== '1) begin
+        fail($sformatf("victim order: victim buffer %b not full", vb_busy));
+      end
+    end
     plru_key = set_key(make_line(bank, set, '0));
     if (set_fill.exists(plru_key) && set_fill[plru_key] != 0) begin
       fail("victim order: the set is not empty");
@@ -1018,6 +1037,12 @@ module tb_sf_bench
     repeat (steps) begin
       choice = $urandom_range(99, 0);
       if (choice < 30) begin
+        if (full_buffer && $urandom_range(1, 0) == 0) begin
+          pick_present(filler, found, 1'b1, 1'b1);
+          if (found) begin
+            issue(ENGINE, SF_OP_VB_FREE, filler);
+          end
+        end
         lines.push_back(make_line(bank, set, random_tag()));
         issue(TRACKER, SF_OP_ALLOC, lines[$]);
       end else if (choice < 40) begin
@@ -1043,8 +1068,12 @@ module tb_sf_bench
     fills    = 0;
     compared = 0;
     decided  = 0;
+    retries  = 0;
     foreach (plru_events[index]) begin
       event_seen = plru_events[index];
+      if (event_seen.retry) begin
+        retries++;
+      end
       if (event_seen.present && !event_seen.buffered &&
           (event_seen.op == SF_OP_LOOKUP || event_seen.op == SF_OP_ALLOC)) begin
         foreach (trees[candidate]) begin
@@ -1118,10 +1147,14 @@ module tb_sf_bench
         end
       end
     end
-    $display("%s: victim order, %0d victims compared, %0d of them with one expected line", NAME,
-             compared, decided);
-    if (compared < steps / 5 || decided + 3 < compared) begin
+    $display(
+        "%s: victim order, %0d victims compared, %0d of them with one expected line, %0d retries",
+        NAME, compared, decided, retries);
+    if (compared < (full_buffer ? steps / 10 : steps / 5) || decided + 3 < compared) begin
       fail("victim order: too few victims with one expected line");
+    end
+    if (full_buffer && retries < steps / 10) begin
+      fail("victim order: too few retried allocations with the victim buffer full");
     end
     free_victim_buffer();
   endtask
@@ -1211,6 +1244,72 @@ module tb_sf_bench
     $display("%s: %s on uniform banks, %.2f operations per cycle", NAME, label,
              real'(count_accept - taken) / real'(cycle - start));
     drain();
+
+    // at four ports the lines of one run fill every way, so the next run starts empty
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned index = 0; index < lines[port].size(); index++) begin
+        if (model_rec.exists(lines[port][index]) && model_vb[lines[port][index]] < 0) begin
+          issue(TRACKER, SF_OP_UPDATE, lines[port][index], '0);
+        end
+      end
+    end
+    free_victim_buffer();
+  endtask
+
+  // A read served with a full filter: the tracker allocates over a victim and later updates the
+  // line, and the engine looks up each buffered victim and frees it, or else looks up another
+  // line. Both ports always busy.
+  task automatic eviction_rate();
+    int unsigned start;
+    int unsigned taken        [PORTS];
+    int unsigned cycles;
+    line_t       lines        [    $];
+    logic        tracker_done;
+
+    free_victim_buffer();
+    for (int unsigned set = 0; set < EVICT_SETS; set++) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned way = 0; way < SF_WAYS; way++) begin
+          issue(TRACKER, SF_OP_ALLOC, make_line(bank, set, random_tag()), '0);
+        end
+      end
+    end
+    drain();
+    start = cycle;
+    for (int unsigned port = 0; port < 2; port++) begin
+      taken[port] = count_port[port];
+    end
+    tracker_done = 1'b0;
+    fork
+      begin
+        for (int unsigned count = 0; count < RATE_OPS / 2; count++) begin
+          lines.push_back(
+              make_line(
+              $urandom_range(BANKS - 1, 0), $urandom_range(EVICT_SETS - 1, 0), random_tag()));
+          issue(TRACKER, SF_OP_ALLOC, lines[$]);
+          issue(TRACKER, SF_OP_UPDATE, lines[$], held_rec());
+        end
+        tracker_done = 1'b1;
+      end
+      while (!tracker_done) begin
+        line_t addr;
+        logic  found;
+        pick_present(addr, found, 1'b1, 1'b1);
+        if (found) begin
+          issue(ENGINE, SF_OP_LOOKUP, addr);
+          issue(ENGINE, SF_OP_VB_FREE, addr);
+        end else begin
+          issue(ENGINE, SF_OP_LOOKUP, make_line(
+                $urandom_range(BANKS - 1, 0), $urandom_range(EVICT_SETS - 1, 0), random_tag()));
+        end
+      end
+    join
+    cycles = cycle - start;
+    $display("%s: reads with evictions, %.2f tracker and %.2f engine operations per cycle", NAME,
+             real'(count_port[TRACKER] - taken[TRACKER]) / real'(cycles),
+             real'(count_port[ENGINE] - taken[ENGINE]) / real'(cycles));
+    drain();
+    free_victim_buffer();
   endtask
 
   initial begin
@@ -1239,6 +1338,7 @@ module tb_sf_bench
       next_id[port] = '0;
       since[port] = 0;
       accept_cycle[port] = 0;
+      count_port[port] = 0;
       last_line[port] = '0;
     end
     count_evict = 0;
@@ -1254,7 +1354,7 @@ module tb_sf_bench
     rst_n = 1'b0;
 
     // two hot sets share a bank and two share a set index
-    hot_bank = '{0, 0, 1, 3, 2};
+    hot_bank = '{0, 0, 1, 1, 0};
     hot_set = '{0, 1, 0, SETS - 1, SETS / 3};
     for (int unsigned index = 0; index < HOT_SETS; index++) begin
       for (int unsigned tag = 0; tag < HOT_TAGS; tag++) begin
@@ -1278,7 +1378,8 @@ module tb_sf_bench
     retry_full();
     bank_conflicts();
     if (SF_WAYS <= 4) begin
-      plru_order(3, SETS - 3, 80);
+      plru_order(BANKS - 1, SETS - 3, 80);
+      plru_order(BANKS - 1, SETS - 5, 240, 1'b1);
     end
 
     for (int unsigned port = 0; port < PORTS; port++) begin
@@ -1309,6 +1410,7 @@ module tb_sf_bench
     rate("lookups", 0);
     rate("updates", 100);
     rate("half updates", 50);
+    eviction_rate();
 
     $display(
         "%s: %0d hits, %0d evictions, %0d retries, %0d buffer frees, %0d emptied buffered records",
