@@ -9,6 +9,7 @@ rtl/common/acb_rr_arb.sv
 rtl/common/acb_wrr_arb.sv
 rtl/common/acb_find_first.sv
 rtl/common/acb_find_first_pipe.sv
+rtl/common/acb_onehot_mux.sv
 rtl/common/acb_rr_pick.sv
 rtl/common/acb_group_pick.sv
 rtl/common/acb_rst_sync.sv

@@ -833,6 +833,51 @@ module tb_common;
   end
   // verilator lint_on BLKSEQ
 
+  // one-hot select over six words, none or exactly one selected
+  localparam int unsigned MUX_N = 6;
+
+  typedef struct packed {
+    logic [3:0]  tag;
+    logic [10:0] data;
+  } mux_word_t;
+
+  logic      [MUX_N-1:0] mux_select;
+  mux_word_t [MUX_N-1:0] mux_data;
+  mux_word_t             mux_out;
+  int unsigned           mux_checks;
+
+  acb_onehot_mux #(
+      .T(mux_word_t),
+      .N(MUX_N)
+  ) u_onehot_mux (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .select_i(mux_select),
+      .data_i  (mux_data),
+      .data_o  (mux_out)
+  );
+
+  always @(negedge clk) begin
+    mux_select <= '0;
+    if (rst_n && ($urandom % 4 != 0)) begin
+      mux_select <= MUX_N'(1) << ($urandom % MUX_N);
+    end
+    for (int index = 0; index < MUX_N; index++) begin
+      mux_data[index] <= mux_word_t'($urandom);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic mux_word_t expected = '0;
+      for (int index = 0; index < MUX_N; index++) begin
+        if (mux_select[index]) expected = mux_data[index];
+      end
+      if (mux_out !== expected) fail("one-hot mux read");
+      if (mux_select != '0) mux_checks++;
+    end
+  end
+
   // reset synchronizer: released on the second edge
   initial begin
     wrr_weight = {4'd0, 4'd3, 4'd2, 4'd1};
@@ -870,6 +915,7 @@ module tb_common;
     $display("group picks %0d first, %0d second", group_picks[0], group_picks[1]);
     if (ram_fills == 0) fail("ram fifo never filled");
     if (sp_reads < 1000) fail("too few single port ram reads checked");
+    if (mux_checks < CYCLES / 2) fail("too few one-hot mux reads checked");
     for (int variant = 0; variant < FRONT_VARIANTS; variant++) begin
       $display("front %0d: %0d writes, %0d reads checked, %0d collisions, full %0d cycles",
                variant, front_writes[variant], front_reads[variant], front_collisions[variant],
