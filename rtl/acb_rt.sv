@@ -641,8 +641,6 @@ module acb_rt
     logic     cd_wr_go;
   } rsp_view_t;
 
-  localparam int unsigned RSP_VIEW_W = $bits(rsp_view_t);
-
   rsp_view_t [N-1:0] rsp_view;
   // verilator lint_off UNUSEDSIGNAL
   // the request's own state and flags are not answered
@@ -650,8 +648,6 @@ module acb_rt
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
-    logic [RSP_VIEW_W-1:0] bits;
-    bits = '0;
     for (int unsigned entry = 0; entry < N; entry++) begin
       rsp_view[entry] = '{
           request: request_q[entry],
@@ -659,10 +655,19 @@ module acb_rt
           kind: kind_q[entry],
           cd_wr_go: cd_wr_go_q[entry]
       };
-      bits = bits | (rsp_view[entry] & {RSP_VIEW_W{die_rsp_pick[entry]}});
     end
-    rsp_picked = rsp_view_t'(bits);
   end
+
+  acb_onehot_mux #(
+      .T(rsp_view_t),
+      .N(N)
+  ) u_rsp_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(die_rsp_pick),
+      .data_i  (rsp_view),
+      .data_o  (rsp_picked)
+  );
 
   always_comb begin
     answer_t answer;
@@ -762,22 +767,42 @@ module acb_rt
 
   logic die_dat_poison;
 
+  typedef struct packed {
+    logic                      first_pending;
+    logic [BEATS_PER_LINE-1:0] poison;
+    logic [AGENT_W-1:0]        agent;
+    logic [TXN_W-1:0]          cd_txn;
+  } dat_view_t;
+
+  dat_view_t [N-1:0] dat_view;
+  dat_view_t         dat_picked;
+
   always_comb begin
-    logic first_pending;
-    first_pending  = 1'b0;
-    die_dat_agent  = '0;
-    die_dat_txn    = '0;
-    die_dat_poison = 1'b0;
     for (int unsigned entry = 0; entry < N; entry++) begin
-      first_pending = first_pending | (die_dat_pick[entry] && beat_pending[entry][0]);
-      die_dat_agent = die_dat_agent | (request_q[entry].agent & {AGENT_W{die_dat_pick[entry]}});
-      die_dat_txn   = die_dat_txn | (request_q[entry].cd_txn & {TXN_W{die_dat_pick[entry]}});
-    end
-    die_dat_beat = !first_pending;
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      die_dat_poison = die_dat_poison | (die_dat_pick[entry] && poison_q[entry][die_dat_beat]);
+      dat_view[entry] = '{
+          first_pending: beat_pending[entry][0],
+          poison: poison_q[entry],
+          agent: request_q[entry].agent,
+          cd_txn: request_q[entry].cd_txn
+      };
     end
   end
+
+  acb_onehot_mux #(
+      .T(dat_view_t),
+      .N(N)
+  ) u_dat_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(die_dat_pick),
+      .data_i  (dat_view),
+      .data_o  (dat_picked)
+  );
+
+  assign die_dat_beat   = !dat_picked.first_pending;
+  assign die_dat_agent  = dat_picked.agent;
+  assign die_dat_txn    = dat_picked.cd_txn;
+  assign die_dat_poison = dat_picked.poison[die_dat_beat];
 
   assign reader_valid[DIE_READER] = die_dat_pick_valid;
   assign reader_slot[DIE_READER]  = rt_slot(die_dat_index, die_dat_beat);
@@ -900,6 +925,7 @@ module acb_rt
   logic [   INDEX_W-1:0]             release_pick_index;
   logic [         N-1:0]             release_pick;
   logic [    PEER_W-1:0]             release_peer;
+  logic [         N-1:0][PEER_W-1:0] entry_peer;
   logic [FREE_DELAY-1:0]             free_valid_q;
   logic [FREE_DELAY-1:0][PEER_W-1:0] free_peer_q;
 
@@ -917,11 +943,21 @@ module acb_rt
 
   always_comb begin
     release_take = release_pick & {N{release_pick_valid}};
-    release_peer = '0;
     for (int unsigned entry = 0; entry < N; entry++) begin
-      release_peer = release_peer | (request_q[entry].peer & {PEER_W{release_pick[entry]}});
+      entry_peer[entry] = request_q[entry].peer;
     end
   end
+
+  acb_onehot_mux #(
+      .T(logic [PEER_W-1:0]),
+      .N(N)
+  ) u_release_peer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(release_pick),
+      .data_i  (entry_peer),
+      .data_o  (release_peer)
+  );
 
   // A freed entry is reported to the quota only after it has had time to reach the ready list,
   // because the port may admit a request in the cycle it sees the count.

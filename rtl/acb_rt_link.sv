@@ -86,9 +86,6 @@ module acb_rt_link
     logic [LINE_ADDR_W-1:0]    addr;
   } answer_view_t;
 
-  localparam int unsigned REQUEST_VIEW_W = $bits(request_view_t);
-  localparam int unsigned ANSWER_VIEW_W = $bits(answer_view_t);
-
   request_view_t [ENTRIES-1:0] request_view;
   answer_view_t  [ENTRIES-1:0] answer_view;
 
@@ -138,13 +135,18 @@ module acb_rt_link
 
   assign req_push = req_valid && !req_full;
 
+  acb_onehot_mux #(
+      .T(request_view_t),
+      .N(ENTRIES)
+  ) u_req_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(req_pick),
+      .data_i  (request_view),
+      .data_o  (req_view)
+  );
+
   always_comb begin
-    logic [REQUEST_VIEW_W-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      bits = bits | (request_view[entry] & {REQUEST_VIEW_W{req_pick[entry]}});
-    end
-    req_view           = request_view_t'(bits);
     req_msg            = '0;
     req_msg.opcode     = req_view.opcode;
     req_msg.state      = req_view.state;
@@ -203,14 +205,16 @@ module acb_rt_link
       .onehot_o(dat_pick)
   );
 
-  always_comb begin
-    logic [ANSWER_VIEW_W-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      bits = bits | (answer_view[entry] & {ANSWER_VIEW_W{dat_pick[entry]}});
-    end
-    dat_view = answer_view_t'(bits);
-  end
+  acb_onehot_mux #(
+      .T(answer_view_t),
+      .N(ENTRIES)
+  ) u_dat_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(dat_pick),
+      .data_i  (answer_view),
+      .data_o  (dat_view)
+  );
 
   assign dat_beat         = !dat_view.pending[0];
   assign use_snoop_dat    = snoop_dat_valid_i && (prefer_snoop_dat_q || !dat_valid);
@@ -262,13 +266,18 @@ module acb_rt_link
   assign ack_push         = ack_valid && !use_snoop_rsp && !rsp_full;
   assign snoop_rsp_take_o = use_snoop_rsp && !rsp_full;
 
+  acb_onehot_mux #(
+      .T(answer_view_t),
+      .N(ENTRIES)
+  ) u_ack_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(ack_pick),
+      .data_i  (answer_view),
+      .data_o  (ack_view)
+  );
+
   always_comb begin
-    logic [ANSWER_VIEW_W-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      bits = bits | (answer_view[entry] & {ANSWER_VIEW_W{ack_pick[entry]}});
-    end
-    ack_view           = answer_view_t'(bits);
     ack_msg            = '0;
     ack_msg.opcode     = OP_ACK;
     ack_msg.src_socket = socket_id_i;

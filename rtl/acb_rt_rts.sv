@@ -260,13 +260,18 @@ module acb_rt_rts
 
   assign snp_found = (want_snp != '0);
 
+  acb_onehot_mux #(
+      .T(snoop_t),
+      .N(RTS)
+  ) u_snp_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(snp_grant),
+      .data_i  (snoop_q),
+      .data_o  (snp_snoop)
+  );
+
   always_comb begin
-    logic [$bits(snoop_t)-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < RTS; entry++) begin
-      bits = bits | (snoop_q[entry] & {$bits(snoop_t){snp_grant[entry]}});
-    end
-    snp_snoop          = snoop_t'(bits);
     snp_msg            = '0;
     snp_msg.opcode     = snp_snoop.opcode;
     snp_msg.src_socket = snp_snoop.home_socket;
@@ -351,12 +356,24 @@ module acb_rt_rts
 
   assign match_found = (match_wait_q != '0);
 
+  logic [RTS-1:0][LINE_ADDR_W-1:0] snoop_addr;
+
   always_comb begin
-    match_addr = '0;
     for (int unsigned entry = 0; entry < RTS; entry++) begin
-      match_addr = match_addr | (snoop_q[entry].addr & {LINE_ADDR_W{match_grant[entry]}});
+      snoop_addr[entry] = snoop_q[entry].addr;
     end
   end
+
+  acb_onehot_mux #(
+      .T(logic [LINE_ADDR_W-1:0]),
+      .N(RTS)
+  ) u_match_addr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(match_grant),
+      .data_i  (snoop_addr),
+      .data_o  (match_addr)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
