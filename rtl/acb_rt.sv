@@ -1,5 +1,6 @@
 module acb_rt
   import acb_pkg::*;
+  import acb_rt_pkg::*;
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned RT_DEPTH = DEF_RT_DEPTH,
@@ -90,49 +91,12 @@ module acb_rt
   localparam int unsigned BANKS = 4;
   localparam int unsigned READERS = NP + 1;
   localparam int unsigned DIE_READER = NP;
-  localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned FREE_DELAY = 3;
-  localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
-
-  typedef enum logic [2:0] {
-    KIND_READ,
-    KIND_DEVICE_READ,
-    KIND_WRITE,
-    KIND_CLEAN,
-    KIND_ERROR
-  } kind_e;
-
-  typedef struct packed {
-    acb_opcode_e            opcode;
-    acb_state_e             state;
-    logic                   dirty;
-    logic                   device;
-    logic [AGENT_W-1:0]     agent;
-    logic [TXN_W-1:0]       cd_txn;
-    logic [LINE_ADDR_W-1:0] addr;
-    logic [PEER_W-1:0]      peer;
-    logic                   ordered;
-    logic [ORD_SRC_W-1:0]   ord_src;
-    logic [ORD_SEQ_W-1:0]   ord_seq;
-  } request_t;
-
-  typedef struct packed {
-    logic       comp;
-    acb_resp_e  resp;
-    acb_state_e state;
-    logic       dirty;
-    logic       data_follows;
-  } answer_t;
 
   typedef struct packed {
     logic                  poison;
     logic [BEAT_BYTES-1:0] byte_en;
     logic [BEAT_W-1:0]     data;
   } word_t;
-
-  // home answers come as link messages (sources 0 to NP-1) or as GRANTs with beat 0 (NP up)
-  localparam int unsigned SOURCES = 2 * NP;
-  localparam int unsigned SOURCE_W = $clog2(SOURCES);
 
   // entry state
   kind_e    [N-1:0]                     kind_q;
@@ -158,7 +122,6 @@ module acb_rt
   logic     [N-1:0]                     alloc;
   logic     [N-1:0]                     owner_set;
   logic     [N-1:0]                     home_arrive;
-  logic     [N-1:0][      SOURCE_W-1:0] home_source;
   acb_msg_t [N-1:0]                     home_msg;
   logic     [N-1:0]                     ack_arrive;
   logic     [N-1:0][BEATS_PER_LINE-1:0] beat_arrive;
@@ -167,21 +130,14 @@ module acb_rt
   logic     [N-1:0]                     die_rsp_out;
   logic     [N-1:0]                     ack_take;
   logic     [N-1:0][BEATS_PER_LINE-1:0] beat_take;
-  logic     [N-1:0]                     release_take;
-  logic     [N-1:0]                     fenced;
   logic     [N-1:0]                     fence_end;
   logic     [N-1:0]                     fence_poison;
 
   logic     [N-1:0]                     needs_ack;
-  logic     [N-1:0]                     done;
   logic     [N-1:0][BEATS_PER_LINE-1:0] beat_pending;
   logic     [N-1:0]                     pinned;
   logic     [N-1:0]                     writeback;
   logic     [N-1:0][   LINE_ADDR_W-1:0] line_addr;
-
-  function automatic logic [TXN_W-1:0] rt_id(logic [INDEX_W-1:0] index);
-    return {UNIT_RT, SLICE, TXN_INDEX_W'(index)};
-  endfunction
 
   function automatic logic [SLOT_W-1:0] rt_slot(logic [INDEX_W-1:0] index, logic beat);
     logic [SLOT_W-1:0] slot;
@@ -195,19 +151,6 @@ module acb_rt
     slot          = '0;
     slot[RTS_W:0] = {index, beat};
     return slot + SLOT_W'(RT_SLOTS);
-  endfunction
-
-  function automatic kind_e kind_of(acb_opcode_e opcode, logic ordered);
-    if (ordered && (opcode != OP_WR_DEVICE)) begin
-      return KIND_ERROR;
-    end
-    case (opcode)
-      OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE: return KIND_READ;
-      OP_RD_DEVICE: return KIND_DEVICE_READ;
-      OP_WR_DEVICE, OP_WB_DIRTY: return KIND_WRITE;
-      OP_WB_CLEAN: return KIND_CLEAN;
-      default: return KIND_ERROR;
-    endcase
   endfunction
 
   // allocation
@@ -269,113 +212,54 @@ module acb_rt
     end
   end
 
-  // entries waiting on their home
-  logic     [ N-1:0] answer_wait;
-  logic     [ N-1:0] data_wait;
+  // answers from the homes, fences and the wait on the home
   acb_txn_t [NP-1:0] home_txn;
-  acb_txn_t [NP-1:0] ack_txn;
   acb_txn_t [NP-1:0] link_beat_txn;
-  logic     [NP-1:0] answer_ok;
   logic     [NP-1:0] beat_ok;
-  logic     [NP-1:0] beat_grant;
-  logic     [NP-1:0] grant_clash;
-  logic     [NP-1:0] link_idle_q;
 
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      case (kind_q[entry])
-        KIND_READ, KIND_DEVICE_READ: answer_wait[entry] = !answered_q[entry];
-        KIND_WRITE, KIND_CLEAN: answer_wait[entry] = !comp_q[entry];
-        default: answer_wait[entry] = 1'b0;
-      endcase
-      answer_wait[entry] = answer_wait[entry] && busy_q[entry] && req_sent_q[entry];
-      data_wait[entry] = busy_q[entry] && req_sent_q[entry]
-                         && ((kind_q[entry] == KIND_READ) || (kind_q[entry] == KIND_DEVICE_READ));
-    end
-  end
-
-  // an answer or beat must name an entry waiting on the home of its link
-  always_comb begin
-    for (int unsigned link = 0; link < NP; link++) begin
-      automatic logic [INDEX_W-1:0] answer_index;
-      automatic logic [INDEX_W-1:0] beat_index;
-      home_txn[link]      = acb_txn_t'(link_rsp_msg_i[link].txn);
-      link_beat_txn[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
-      answer_index        = INDEX_W'(home_txn[link].index);
-      beat_index          = INDEX_W'(link_beat_txn[link].index);
-      answer_ok[link] = (32'(home_txn[link].index) < N) && answer_wait[answer_index]
-                        && (request_q[answer_index].peer == PEER_W'(link));
-      // beat 0 brings the GRANT, and no beat follows a COMP
-      beat_ok[link] = (32'(link_beat_txn[link].index) < N) && data_wait[beat_index]
-                      && (request_q[beat_index].peer == PEER_W'(link))
-                      && !beat_in_q[beat_index][link_dat_beat_i[link].tag.beat]
-                      && (link_dat_grant_tag_i[link].valid ? answer_wait[beat_index]
-                          : (!answered_q[beat_index] || answer_q[beat_index].data_follows));
-      beat_grant[link] = link_dat_valid_i[link] && link_dat_ready_o[link] && beat_ok[link]
-                         && link_dat_grant_tag_i[link].valid;
-      grant_clash[link] = beat_grant[link] && link_rsp_valid_i[link] && answer_ok[link]
-                          && (home_txn[link].index == link_beat_txn[link].index);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_idle_q <= '0;
-    end else begin
-      link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok) | grant_clash;
-    end
-  end
-
-  assign link_idle_o = link_idle_q;
-
-  // home answers and caching-domain acks
-  acb_msg_t [SOURCES-1:0] answer_msg;
-
-  always_comb begin
-    for (int unsigned link = 0; link < NP; link++) begin
-      answer_msg[link]                 = link_rsp_msg_i[link];
-      answer_msg[NP+link]              = '0;
-      answer_msg[NP+link].opcode       = OP_GRANT;
-      answer_msg[NP+link].resp         = link_dat_grant_tag_i[link].resp;
-      answer_msg[NP+link].state        = link_dat_grant_tag_i[link].state;
-      answer_msg[NP+link].data_follows = 1'b1;
-      answer_msg[NP+link].agent        = link_dat_beat_i[link].tag.agent;
-      answer_msg[NP+link].txn          = link_dat_beat_i[link].tag.txn;
-      answer_msg[NP+link].rtxn         = link_dat_grant_tag_i[link].rtxn;
-    end
-  end
-
-  // a clash is reported as an idle beat, and the message is taken
-  always_comb begin
-    home_arrive = '0;
-    home_source = '0;
-    ack_arrive  = '0;
-    for (int unsigned link = 0; link < NP; link++) begin
-      ack_txn[link] = acb_txn_t'(die_rsp_msg_i[link].txn);
-      if (beat_grant[link]) begin
-        home_arrive[INDEX_W'(link_beat_txn[link].index)] = 1'b1;
-        home_source[INDEX_W'(link_beat_txn[link].index)] = SOURCE_W'(NP + link);
-      end
-      if (link_rsp_valid_i[link] && answer_ok[link]) begin
-        home_arrive[INDEX_W'(home_txn[link].index)] = 1'b1;
-        home_source[INDEX_W'(home_txn[link].index)] = SOURCE_W'(link);
-      end
-      if (die_rsp_valid_i[link] && (ack_txn[link].unit == UNIT_RT)) begin
-        ack_arrive[INDEX_W'(ack_txn[link].index)] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      home_msg[entry] = answer_msg[0];
-      for (int unsigned source = 1; source < SOURCES; source++) begin
-        if (home_source[entry] == SOURCE_W'(source)) begin
-          home_msg[entry] = answer_msg[source];
-        end
-      end
-    end
-  end
+  acb_rt_home #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .N          (N),
+      .SLICE      (SLICE)
+  ) u_home (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .fence_i             (fence_i),
+      .step_i              (step_i),
+      .steps_i             (steps_i),
+      .expire_valid_o      (expire_valid_o),
+      .expire_peers_o      (expire_peers_o),
+      .expire_addr_o       (expire_addr_o),
+      .expire_txn_o        (expire_txn_o),
+      .link_rsp_valid_i    (link_rsp_valid_i),
+      .link_rsp_msg_i      (link_rsp_msg_i),
+      .link_dat_beat_i     (link_dat_beat_i),
+      .die_rsp_msg_i       (die_rsp_msg_i),
+      .request_i           (request_q),
+      .link_dat_valid_i    (link_dat_valid_i),
+      .link_dat_grant_tag_i(link_dat_grant_tag_i),
+      .link_dat_ready_i    (link_dat_ready_o),
+      .link_idle_o         (link_idle_o),
+      .die_rsp_valid_i     (die_rsp_valid_i),
+      .kind_i              (kind_q),
+      .busy_i              (busy_q),
+      .owner_i             (owner_q),
+      .req_sent_i          (req_sent_q),
+      .answered_i          (answered_q),
+      .comp_i              (comp_q),
+      .beat_in_i           (beat_in_q),
+      .poison_i            (poison_q),
+      .answer_i            (answer_q),
+      .line_addr_i         (line_addr),
+      .home_arrive_o       (home_arrive),
+      .home_msg_o          (home_msg),
+      .ack_arrive_o        (ack_arrive),
+      .fence_end_o         (fence_end),
+      .fence_poison_o      (fence_poison),
+      .home_txn_o          (home_txn),
+      .link_beat_txn_o     (link_beat_txn),
+      .beat_ok_o           (beat_ok)
+  );
 
   // line buffer
   logic          [   2*NP-1:0]             write_valid;
@@ -506,314 +390,47 @@ module acb_rt
       .dat_take_i      (rts_dat_take)
   );
 
-  // An owner waiting on a fenced home ends with an error. A read already granted gets poison in
-  // place of the beats the home will not send.
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      fenced[entry] = busy_q[entry] && ((fence_i & (NP'(1) << request_q[entry].peer)) != '0);
-      fence_end[entry] = 1'b0;
-      case (kind_q[entry])
-        KIND_READ, KIND_DEVICE_READ: fence_end[entry] = !answered_q[entry];
-        KIND_WRITE, KIND_CLEAN: fence_end[entry] = !comp_q[entry];
-        default: fence_end[entry] = 1'b0;
-      endcase
-      fence_end[entry] = fence_end[entry] && fenced[entry] && owner_q[entry];
-      fence_poison[entry] = fenced[entry] && answered_q[entry] && answer_q[entry].data_follows
-                            && ((kind_q[entry] == KIND_READ) || (kind_q[entry] == KIND_DEVICE_READ))
-                            && ((beat_in_q[entry] | poison_q[entry]) != '1);
-    end
-  end
+  // responses and read data to the caching domain
+  logic [N-1:0] die_rsp_pick;
+  logic         die_rsp_push;
+  logic [N-1:0] die_dat_pick;
+  logic         die_dat_beat;
 
-  // wait on the home, from the request to its answer and again from WR_GO to COMP
-  logic [N-1:0]                                  home_wait;
-  logic [N-1:0]                                  home_restart;
-  logic [N-1:0][$clog2(WAIT_CLASSES)-1:0]        home_class;
-  logic [N-1:0][NP-1:0]                          home_peer;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      case (kind_q[entry])
-        KIND_READ, KIND_DEVICE_READ: begin
-          home_wait[entry] = !answered_q[entry]
-                             || (answer_q[entry].data_follows && (beat_in_q[entry] != '1));
-        end
-        KIND_WRITE, KIND_CLEAN: home_wait[entry] = !comp_q[entry];
-        default: home_wait[entry] = 1'b0;
-      endcase
-      home_wait[entry] = home_wait[entry] && busy_q[entry] && owner_q[entry] && req_sent_q[entry]
-                         && !fenced[entry];
-      home_restart[entry] = home_arrive[entry] && (home_msg[entry].opcode == OP_WR_GO);
-      home_class[entry] = $clog2(WAIT_CLASSES)'(WAIT_HOME);
-      home_peer[entry] = NP'(1) << request_q[entry].peer;
-    end
-  end
-
-  acb_cnt_timer #(
+  acb_rt_die #(
       .NUM_SOCKETS(NUM_SOCKETS),
       .N          (N),
-      .UNIT       (UNIT_RT),
+      .SLOT_W     (SLOT_W),
       .SLICE      (SLICE)
-  ) u_timer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .step_i        (step_i),
-      .steps_i       (steps_i),
-      .wait_i        (home_wait),
-      .class_i       (home_class),
-      .restart_i     (home_restart),
-      .peers_i       (home_peer),
-      .addr_i        (line_addr),
-      .expire_valid_o(expire_valid_o),
-      .expire_peers_o(expire_peers_o),
-      .expire_addr_o (expire_addr_o),
-      .expire_txn_o  (expire_txn_o),
-      .expire_entry_o()
+  ) u_die (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .socket_id_i    (socket_id_i),
+      .kind_i         (kind_q),
+      .busy_i         (busy_q),
+      .owner_i        (owner_q),
+      .answered_i     (answered_q),
+      .comp_i         (comp_q),
+      .cd_wr_go_i     (cd_wr_go_q),
+      .cd_rsp_i       (cd_rsp_q),
+      .cd_rsp_out_i   (cd_rsp_out_q),
+      .beat_in_i      (beat_in_q),
+      .beat_pending_i (beat_pending),
+      .poison_i       (poison_q),
+      .request_i      (request_q),
+      .answer_i       (answer_q),
+      .die_rsp_valid_o(die_rsp_valid_o),
+      .die_rsp_msg_o  (die_rsp_msg_o),
+      .die_rsp_ready_i(die_rsp_ready_i),
+      .die_rsp_pick_o (die_rsp_pick),
+      .die_rsp_push_o (die_rsp_push),
+      .die_rsp_out_o  (die_rsp_out),
+      .read_valid_o   (reader_valid[DIE_READER]),
+      .read_slot_o    (reader_slot[DIE_READER]),
+      .read_tag_o     (reader_tag[DIE_READER]),
+      .read_grant_i   (read_grant[DIE_READER]),
+      .die_dat_pick_o (die_dat_pick),
+      .die_dat_beat_o (die_dat_beat)
   );
-
-  // progress per entry
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      needs_ack[entry]    = (kind_q[entry] == KIND_READ) && (answer_q[entry].resp == RESP_OK);
-      beat_pending[entry] = (beat_in_q[entry] | poison_q[entry]) & ~beat_sent_q[entry];
-      done[entry]         = 1'b0;
-      case (kind_q[entry])
-        KIND_READ, KIND_DEVICE_READ: begin
-          done[entry] = cd_rsp_q[entry] && (needs_ack[entry] ? ack_sent_q[entry] : 1'b1)
-                        && (!answer_q[entry].data_follows || (&beat_sent_q[entry]));
-        end
-        KIND_WRITE: begin
-          done[entry] = cd_rsp_q[entry] && (&beat_in_q[entry]) && !pinned[entry]
-                        && (!wr_go_q[entry] || (&beat_sent_q[entry]));
-        end
-        default: begin
-          done[entry] = cd_rsp_q[entry];
-        end
-      endcase
-      done[entry] = done[entry] && busy_q[entry];
-    end
-  end
-
-  // responses to the caching domain
-  logic                   die_rsp_want_valid;
-  logic     [      N-1:0] die_rsp_want;
-  logic     [INDEX_W-1:0] die_rsp_index;
-  logic     [      N-1:0] die_rsp_pick;
-  logic                   die_rsp_full;
-  logic                   die_rsp_empty;
-  logic                   die_rsp_push;
-  acb_msg_t               die_rsp_msg;
-
-  // A write's COMP waits until both beats of the CD are in, also after an error COMP or a fence,
-  // because the CD sends its beats after WR_GO and no beat may arrive for a write that has ended.
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      case (kind_q[entry])
-        KIND_READ, KIND_DEVICE_READ: die_rsp_want[entry] = answered_q[entry] && !cd_rsp_q[entry];
-        KIND_WRITE: begin
-          die_rsp_want[entry] = !cd_wr_go_q[entry]
-                                || (comp_q[entry] && (&beat_in_q[entry]) && !cd_rsp_q[entry]);
-        end
-        KIND_CLEAN: die_rsp_want[entry] = comp_q[entry] && !cd_rsp_q[entry];
-        default: die_rsp_want[entry] = owner_q[entry] && !cd_rsp_q[entry];
-      endcase
-      die_rsp_want[entry] = die_rsp_want[entry] && busy_q[entry];
-    end
-  end
-
-  acb_rr_pick #(
-      .N(N)
-  ) u_die_rsp_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .want_i  (die_rsp_want),
-      .take_i  (die_rsp_push),
-      .valid_o (die_rsp_want_valid),
-      .index_o (die_rsp_index),
-      .onehot_o(die_rsp_pick)
-  );
-
-  assign die_rsp_push = die_rsp_want_valid && !die_rsp_full;
-
-  typedef struct packed {
-    request_t request;
-    answer_t  answer;
-    kind_e    kind;
-    logic     cd_wr_go;
-  } rsp_view_t;
-
-  rsp_view_t [N-1:0] rsp_view;
-  // verilator lint_off UNUSEDSIGNAL
-  // the request's own state and flags are not answered
-  rsp_view_t         rsp_picked;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      rsp_view[entry] = '{
-          request: request_q[entry],
-          answer: answer_q[entry],
-          kind: kind_q[entry],
-          cd_wr_go: cd_wr_go_q[entry]
-      };
-    end
-  end
-
-  acb_onehot_mux #(
-      .T(rsp_view_t),
-      .N(N)
-  ) u_rsp_read (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(die_rsp_pick),
-      .data_i  (rsp_view),
-      .data_o  (rsp_picked)
-  );
-
-  always_comb begin
-    answer_t answer;
-    answer                 = rsp_picked.answer;
-    die_rsp_msg            = '0;
-    die_rsp_msg.src_socket = socket_of(socket_id_i, rsp_picked.request.peer, SOCKETS);
-    die_rsp_msg.dst_socket = socket_id_i;
-    die_rsp_msg.agent      = rsp_picked.request.agent;
-    die_rsp_msg.txn        = rsp_picked.request.cd_txn;
-    die_rsp_msg.rtxn       = rt_id(die_rsp_index);
-    die_rsp_msg.addr       = rsp_picked.request.addr;
-    die_rsp_msg.opcode     = OP_COMP;
-    die_rsp_msg.resp       = answer.resp;
-    die_rsp_msg.state      = answer.state;
-    case (rsp_picked.kind)
-      KIND_READ, KIND_DEVICE_READ: begin
-        die_rsp_msg.opcode       = answer.comp ? OP_COMP : OP_GRANT;
-        die_rsp_msg.dirty        = answer.dirty;
-        die_rsp_msg.data_follows = answer.data_follows;
-      end
-      KIND_WRITE: begin
-        die_rsp_msg.ordered = rsp_picked.request.ordered;
-        die_rsp_msg.ord_src = rsp_picked.request.ord_src;
-        die_rsp_msg.ord_seq = rsp_picked.request.ord_seq;
-        if (!rsp_picked.cd_wr_go) begin
-          die_rsp_msg.opcode = OP_WR_GO;
-          die_rsp_msg.resp   = RESP_OK;
-          die_rsp_msg.state  = ST_I;
-        end
-      end
-      KIND_CLEAN: begin
-      end
-      default: begin
-        die_rsp_msg.resp  = RESP_ERR;
-        die_rsp_msg.state = ST_I;
-      end
-    endcase
-  end
-
-  acb_fifo #(
-      .T    (acb_msg_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_die_rsp_out (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (die_rsp_push),
-      .data_i (die_rsp_msg),
-      .full_o (die_rsp_full),
-      .pop_i  (die_rsp_valid_o && die_rsp_ready_i),
-      .data_o (die_rsp_msg_o),
-      .empty_o(die_rsp_empty),
-      .count_o()
-  );
-
-  assign die_rsp_valid_o = !die_rsp_empty;
-
-  // read beats follow their grant out of the port
-  logic [INDEX_W-1:0] die_rsp_out_index;
-
-  assign die_rsp_out_index = die_rsp_msg_o.rtxn[INDEX_W-1:0];
-
-  always_comb begin
-    die_rsp_out = '0;
-    if (die_rsp_valid_o && die_rsp_ready_i && (die_rsp_msg_o.opcode == OP_GRANT)) begin
-      die_rsp_out[die_rsp_out_index] = 1'b1;
-    end
-  end
-
-  // read data to the caching domain
-  logic               die_dat_pick_valid;
-  logic [      N-1:0] die_dat_want;
-  logic [INDEX_W-1:0] die_dat_index;
-  logic [      N-1:0] die_dat_pick;
-  logic               die_dat_beat;
-  logic [AGENT_W-1:0] die_dat_agent;
-  logic [  TXN_W-1:0] die_dat_txn;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      die_dat_want[entry] = busy_q[entry] && cd_rsp_out_q[entry] && answer_q[entry].data_follows
-                            && ((kind_q[entry] == KIND_READ) || (kind_q[entry] == KIND_DEVICE_READ))
-                            && (beat_pending[entry] != '0);
-    end
-  end
-
-  acb_rr_pick #(
-      .N(N)
-  ) u_die_dat_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .want_i  (die_dat_want),
-      .take_i  (read_grant[DIE_READER]),
-      .valid_o (die_dat_pick_valid),
-      .index_o (die_dat_index),
-      .onehot_o(die_dat_pick)
-  );
-
-  logic die_dat_poison;
-
-  typedef struct packed {
-    logic                      first_pending;
-    logic [BEATS_PER_LINE-1:0] poison;
-    logic [AGENT_W-1:0]        agent;
-    logic [TXN_W-1:0]          cd_txn;
-  } dat_view_t;
-
-  dat_view_t [N-1:0] dat_view;
-  dat_view_t         dat_picked;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      dat_view[entry] = '{
-          first_pending: beat_pending[entry][0],
-          poison: poison_q[entry],
-          agent: request_q[entry].agent,
-          cd_txn: request_q[entry].cd_txn
-      };
-    end
-  end
-
-  acb_onehot_mux #(
-      .T(dat_view_t),
-      .N(N)
-  ) u_dat_read (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(die_dat_pick),
-      .data_i  (dat_view),
-      .data_o  (dat_picked)
-  );
-
-  assign die_dat_beat   = !dat_picked.first_pending;
-  assign die_dat_agent  = dat_picked.agent;
-  assign die_dat_txn    = dat_picked.cd_txn;
-  assign die_dat_poison = dat_picked.poison[die_dat_beat];
-
-  assign reader_valid[DIE_READER] = die_dat_pick_valid;
-  assign reader_slot[DIE_READER]  = rt_slot(die_dat_index, die_dat_beat);
-
-  always_comb begin
-    reader_tag[DIE_READER]       = '0;
-    reader_tag[DIE_READER].agent = die_dat_agent;
-    reader_tag[DIE_READER].txn   = die_dat_txn;
-    reader_tag[DIE_READER].beat  = die_dat_beat;
-    reader_tag[DIE_READER].poison = die_dat_poison;
-  end
 
   // requests, write beats and acks toward each home
   logic        [NP-1:0][      N-1:0]                     req_want;
@@ -920,207 +537,53 @@ module acb_rt
     die_rsp_take = die_rsp_pick & {N{die_rsp_push}};
   end
 
-  // release and free
-  logic                              release_pick_valid;
-  logic [   INDEX_W-1:0]             release_pick_index;
-  logic [         N-1:0]             release_pick;
-  logic [    PEER_W-1:0]             release_peer;
-  logic [         N-1:0][PEER_W-1:0] entry_peer;
-  logic [FREE_DELAY-1:0]             free_valid_q;
-  logic [FREE_DELAY-1:0][PEER_W-1:0] free_peer_q;
-
-  acb_rr_pick #(
-      .N(N)
-  ) u_release_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .want_i  (done),
-      .take_i  (release_pick_valid),
-      .valid_o (release_pick_valid),
-      .index_o (release_pick_index),
-      .onehot_o(release_pick)
+  // entry table, release and free
+  acb_rt_entry #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .N          (N)
+  ) u_entry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (alloc),
+      .req_msg_i      (req_msg_i),
+      .req_peer_i     (req_peer_i),
+      .owner_set_i    (owner_set),
+      .req_take_i     (req_take),
+      .home_arrive_i  (home_arrive),
+      .home_msg_i     (home_msg),
+      .die_rsp_take_i (die_rsp_take),
+      .die_rsp_out_i  (die_rsp_out),
+      .ack_arrive_i   (ack_arrive),
+      .ack_take_i     (ack_take),
+      .beat_arrive_i  (beat_arrive),
+      .beat_take_i    (beat_take),
+      .fence_end_i    (fence_end),
+      .fence_poison_i (fence_poison),
+      .pinned_i       (pinned),
+      .kind_o         (kind_q),
+      .busy_o         (busy_q),
+      .owner_o        (owner_q),
+      .req_sent_o     (req_sent_q),
+      .answered_o     (answered_q),
+      .wr_go_o        (wr_go_q),
+      .comp_o         (comp_q),
+      .cd_wr_go_o     (cd_wr_go_q),
+      .cd_rsp_o       (cd_rsp_q),
+      .cd_rsp_out_o   (cd_rsp_out_q),
+      .cd_ack_o       (cd_ack_q),
+      .ack_sent_o     (ack_sent_q),
+      .beat_in_o      (beat_in_q),
+      .beat_sent_o    (beat_sent_q),
+      .request_o      (request_q),
+      .answer_o       (answer_q),
+      .home_txn_o     (home_txn_q),
+      .poison_o       (poison_q),
+      .needs_ack_o    (needs_ack),
+      .beat_pending_o (beat_pending),
+      .release_id_o   (release_id_q),
+      .release_valid_o(release_valid_q),
+      .free_count_o   (free_count_o)
   );
-
-  always_comb begin
-    release_take = release_pick & {N{release_pick_valid}};
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      entry_peer[entry] = request_q[entry].peer;
-    end
-  end
-
-  acb_onehot_mux #(
-      .T(logic [PEER_W-1:0]),
-      .N(N)
-  ) u_release_peer (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(release_pick),
-      .data_i  (entry_peer),
-      .data_o  (release_peer)
-  );
-
-  // A freed entry is reported to the quota only after it has had time to reach the ready list,
-  // because the port may admit a request in the cycle it sees the count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-      release_id_q    <= '0;
-      free_valid_q    <= '0;
-      free_peer_q     <= '0;
-    end else begin
-      release_valid_q <= release_pick_valid;
-      release_id_q    <= release_pick_index;
-      free_valid_q    <= {free_valid_q[FREE_DELAY-2:0], release_pick_valid};
-      free_peer_q     <= {free_peer_q[FREE_DELAY-2:0], release_peer};
-    end
-  end
-
-  always_comb begin
-    for (int unsigned link = 0; link < NP; link++) begin
-      free_count_o[link] = {
-        1'b0, free_valid_q[FREE_DELAY-1] && (free_peer_q[FREE_DELAY-1] == PEER_W'(link))
-      };
-    end
-  end
-
-  // entry updates
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned entry = 0; entry < N; entry++) begin
-        kind_q[entry] <= KIND_ERROR;
-      end
-      busy_q       <= '0;
-      owner_q      <= '0;
-      req_sent_q   <= '0;
-      answered_q   <= '0;
-      wr_go_q      <= '0;
-      comp_q       <= '0;
-      cd_wr_go_q   <= '0;
-      cd_rsp_q     <= '0;
-      cd_rsp_out_q <= '0;
-      cd_ack_q     <= '0;
-      ack_sent_q   <= '0;
-      beat_in_q    <= '0;
-      beat_sent_q  <= '0;
-      poison_q     <= '0;
-    end else begin
-      for (int unsigned entry = 0; entry < N; entry++) begin
-        if (alloc[entry]) begin
-          kind_q[entry]       <= kind_of(req_msg_i.opcode, req_msg_i.ordered);
-          busy_q[entry]       <= 1'b1;
-          owner_q[entry]      <= 1'b0;
-          req_sent_q[entry]   <= 1'b0;
-          answered_q[entry]   <= 1'b0;
-          wr_go_q[entry]      <= 1'b0;
-          comp_q[entry]       <= 1'b0;
-          cd_wr_go_q[entry]   <= 1'b0;
-          cd_rsp_q[entry]     <= 1'b0;
-          cd_rsp_out_q[entry] <= 1'b0;
-          cd_ack_q[entry]     <= 1'b0;
-          ack_sent_q[entry]   <= 1'b0;
-          beat_in_q[entry]    <= '0;
-          beat_sent_q[entry]  <= '0;
-          poison_q[entry]     <= '0;
-        end else begin
-          if (release_take[entry]) begin
-            busy_q[entry] <= 1'b0;
-          end
-          if (owner_set[entry]) begin
-            owner_q[entry] <= 1'b1;
-          end
-          if (req_take[entry]) begin
-            req_sent_q[entry] <= 1'b1;
-          end
-          if (home_arrive[entry]) begin
-            case (home_msg[entry].opcode)
-              OP_WR_GO: wr_go_q[entry] <= 1'b1;
-              OP_COMP: begin
-                if (kind_q[entry] == KIND_READ || kind_q[entry] == KIND_DEVICE_READ) begin
-                  answered_q[entry] <= 1'b1;
-                end else begin
-                  comp_q[entry] <= 1'b1;
-                end
-              end
-              default:  answered_q[entry] <= 1'b1;
-            endcase
-          end
-          if (die_rsp_take[entry]) begin
-            if (kind_q[entry] == KIND_WRITE && !cd_wr_go_q[entry]) begin
-              cd_wr_go_q[entry] <= 1'b1;
-            end else begin
-              cd_rsp_q[entry] <= 1'b1;
-            end
-          end
-          if (die_rsp_out[entry]) begin
-            cd_rsp_out_q[entry] <= 1'b1;
-          end
-          if (ack_arrive[entry]) begin
-            cd_ack_q[entry] <= 1'b1;
-          end
-          if (ack_take[entry]) begin
-            ack_sent_q[entry] <= 1'b1;
-          end
-          beat_in_q[entry]   <= beat_in_q[entry] | beat_arrive[entry];
-          beat_sent_q[entry] <= beat_sent_q[entry] | beat_take[entry];
-          if (fence_end[entry]) begin
-            if (kind_q[entry] == KIND_READ || kind_q[entry] == KIND_DEVICE_READ) begin
-              answered_q[entry] <= 1'b1;
-            end else begin
-              comp_q[entry] <= 1'b1;
-            end
-          end
-          if (fence_poison[entry]) begin
-            poison_q[entry] <= ~beat_in_q[entry];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      if (alloc[entry]) begin
-        request_q[entry] <= '{
-            opcode: req_msg_i.opcode,
-            state: req_msg_i.state,
-            dirty: req_msg_i.dirty,
-            device: req_msg_i.device,
-            agent: req_msg_i.agent,
-            cd_txn: req_msg_i.txn,
-            addr: req_msg_i.addr,
-            peer: req_peer_i,
-            ordered: req_msg_i.ordered,
-            ord_src: req_msg_i.ord_src,
-            ord_seq: req_msg_i.ord_seq
-        };
-      end
-      if (fence_end[entry]) begin
-        answer_q[entry] <= '{
-            comp: 1'b1,
-            resp: RESP_ERR,
-            state: ST_I,
-            dirty: 1'b0,
-            data_follows: 1'b0
-        };
-      end
-      if (home_arrive[entry]) begin
-        if (home_msg[entry].opcode != OP_COMP) begin
-          home_txn_q[entry] <= home_msg[entry].rtxn;
-        end else if (kind_q[entry] == KIND_READ || kind_q[entry] == KIND_DEVICE_READ) begin
-          home_txn_q[entry] <= home_msg[entry].rtxn;
-        end
-        if (home_msg[entry].opcode != OP_WR_GO) begin
-          answer_q[entry] <= '{
-              comp: home_msg[entry].opcode == OP_COMP,
-              resp: home_msg[entry].resp,
-              state: home_msg[entry].state,
-              dirty: home_msg[entry].dirty,
-              data_follows: home_msg[entry].data_follows
-          };
-        end
-      end
-    end
-  end
 
 `ifndef SYNTHESIS
   logic [N-1:0] result_line_owner;

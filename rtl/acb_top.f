@@ -39,10 +39,14 @@ rtl/acb_ht_reply.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp.sv
+rtl/acb_rt_pkg.sv
 rtl/acb_rt_alloc.sv
 rtl/acb_rt_buf.sv
 rtl/acb_rt_rts.sv
 rtl/acb_rt_link.sv
+rtl/acb_rt_home.sv
+rtl/acb_rt_die.sv
+rtl/acb_rt_entry.sv
 rtl/acb_rt.sv
 rtl/acb_slice.sv
 rtl/acb_top.sv
