@@ -78,9 +78,6 @@ module acb_rt
 
   `include "acb_assert.svh"
 
-  // fill levels and one-hot picks of the common blocks are not needed here
-  // verilator lint_off PINCONNECTEMPTY
-
   localparam int unsigned N = RT_DEPTH / NUM_SLICES;
   localparam int unsigned INDEX_W = $clog2(N);
   localparam int unsigned RTS_PER_LINK = 8;
@@ -652,7 +649,5 @@ module acb_rt
   `ACB_ASSERT(die_rsp_hold, die_rsp_valid_o && !die_rsp_ready_i |=> $stable(die_rsp_msg_o))
   `ACB_ASSERT(die_dat_hold, die_dat_valid_o && !die_dat_ready_i |=> $stable(die_dat_beat_o))
 `endif
-
-  // verilator lint_on PINCONNECTEMPTY
 
 endmodule

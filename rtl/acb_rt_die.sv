@@ -263,7 +263,7 @@ module acb_rt_die
       .data_o  (dat_picked)
   );
 
-  assign die_dat_beat_o   = !dat_picked.first_pending;
+  assign die_dat_beat_o = !dat_picked.first_pending;
   assign die_dat_agent  = dat_picked.agent;
   assign die_dat_txn    = dat_picked.cd_txn;
   assign die_dat_poison = dat_picked.poison[die_dat_beat_o];

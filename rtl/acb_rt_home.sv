@@ -116,7 +116,8 @@ module acb_rt_home
     if (!rst_ni) begin
       link_idle_q <= '0;
     end else begin
-      link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok_o) | grant_clash;
+      link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok_o)
+                     | grant_clash;
     end
   end
 
