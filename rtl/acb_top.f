@@ -9,6 +9,7 @@ rtl/common/acb_rr_arb.sv
 rtl/common/acb_wrr_arb.sv
 rtl/common/acb_find_first.sv
 rtl/common/acb_find_first_pipe.sv
+rtl/common/acb_onehot_mux.sv
 rtl/common/acb_rr_pick.sv
 rtl/common/acb_group_pick.sv
 rtl/common/acb_rst_sync.sv
@@ -47,10 +48,14 @@ rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp_hold.sv
 rtl/acb_snp.sv
+rtl/acb_rt_pkg.sv
 rtl/acb_rt_alloc.sv
 rtl/acb_rt_buf.sv
 rtl/acb_rt_rts.sv
 rtl/acb_rt_link.sv
+rtl/acb_rt_home.sv
+rtl/acb_rt_die.sv
+rtl/acb_rt_entry.sv
 rtl/acb_rt.sv
 rtl/acb_slice.sv
 rtl/acb_top.sv
