@@ -990,6 +990,10 @@ rules of retry and credit grant on die          order grant reserved is kept), a
 d = 0, otherwise                                Accepted.
 =============================================== ================================================================
 
+The COMP of a stamp 32 or more ahead is on ``die_rsp_valid_o`` at most 32
+cycles after its request was on ``die_req_valid_i``, not counting cycles in
+which the bridge holds no response credit on some lane.
+
 The previous write of a source is the last write it had accepted toward a
 home; a FENCE and a write ended by the routing check are not previous writes.
 That write is pending until it has entered the link or no write of the source
