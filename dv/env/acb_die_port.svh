@@ -59,6 +59,12 @@ class acb_die_port;
   bit hold_rx[4];
   acb_hold holds[$];
 
+  // requests whose first answer is due within a bound, by id
+  int answer_bound[int];
+  longint answer_start[int];
+  int answer_uncounted[int];
+  longint answer_max;
+
   function new(virtual acb_die_if vif, acb_cfg cfg, acb_scoreboard sb, int socket);
     this.vif = vif;
     this.cfg = cfg;
@@ -85,6 +91,34 @@ class acb_die_port;
     end
     tx_beats.delete();
     holds.delete();
+    answer_bound.delete();
+    answer_start.delete();
+    answer_uncounted.delete();
+  endfunction
+
+  // The bound counts the cycles from the one in which the request is on die_req_valid_i to the
+  // one in which its answer is on die_rsp_valid_o, leaving out those in which the bridge holds
+  // no response credit on some lane.
+  function void expect_answer(int txn, int bound);
+    answer_bound[txn] = bound;
+    answer_start.delete(txn);
+    answer_uncounted[txn] = 0;
+  endfunction
+
+  function void check_answer(acb_msg_t m);
+    int txn;
+    longint counted;
+    txn = int'(m.txn);
+    if (!answer_start.exists(txn)) return;
+    counted = cycle - answer_start[txn] - answer_uncounted[txn];
+    if (counted > answer_bound[txn]) begin
+      sb.fail($sformatf("s%0d: %s for id %h on the response channel %0d counted cycles after its request, bound %0d",
+                        socket, m.opcode.name(), txn, counted, answer_bound[txn]));
+    end
+    if (counted > answer_max) answer_max = counted;
+    answer_bound.delete(txn);
+    answer_start.delete(txn);
+    answer_uncounted.delete(txn);
   endfunction
 
   function void send(int ch, acb_msg_t m);
@@ -216,6 +250,16 @@ class acb_die_port;
       end
     end
 
+    // cycles without a response credit on some lane do not count toward an answer bound
+    foreach (answer_start[txn]) begin
+      for (int l = 0; l < lanes; l++) begin
+        if (rx_room[CH_RSP][l] == 0) begin
+          answer_uncounted[txn]++;
+          break;
+        end
+      end
+    end
+
     // arrivals from the bridge
     for (int l = 0; l < lanes; l++) begin
       for (int ch = 0; ch < 4; ch++) begin
@@ -240,6 +284,7 @@ class acb_die_port;
         item.lane = l;
         if (ch == CH_DAT) item.beat = vif.rx_dat_beat[l];
         else item.msg = vif.rx_msg[ch][l];
+        if (ch == CH_RSP) check_answer(item.msg);
         rx_queue[ch].push_back(item);
         received[ch]++;
       end
@@ -292,6 +337,7 @@ class acb_die_port;
             tx_queue[ch].delete(pick);
             vif.tx_msg[ch][l] = m;
             if (ch == CH_REQ) begin
+              if (answer_bound.exists(int'(m.txn)) && !answer_start.exists(int'(m.txn))) answer_start[int'(m.txn)] = cycle + 1;
               sb.die_request(socket, m);
               die.cd.request_sent(m);
             end

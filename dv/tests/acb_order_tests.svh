@@ -15,6 +15,9 @@
       wait_sources(20000);
     endtask
 
+    // the specification's bound on the COMP of a stamp 32 or more ahead
+    localparam int STALE_COMP_CYCLES = 32;
+
     // ordering sources use agents 32 and up, apart from the random traffic
     function acb_ord_source source(int socket, int src);
       return env.die[socket].cd.source(src, 32 + src);
@@ -331,6 +334,7 @@
       m.ordered = 1;
       m.ord_src = ORD_SRC_W'(src);
       m.ord_seq = ORD_SEQ_W'(env.sb.ord.next_stamp[env.sb.ord.key(socket, src)] + distance);
+      env.die[socket].port.expect_answer(id, STALE_COMP_CYCLES);
       env.die[socket].send(CH_REQ, m);
       slot.msgs.get(r);
       if (r.opcode != OP_COMP || r.resp != RESP_ERR) begin
@@ -339,6 +343,7 @@
       end else begin
         env.sb.error_resps++;
       end
+      $display("[test] s%0d: longest answer to a stamp too far ahead %0d cycles", socket, env.die[socket].port.answer_max);
       env.die[socket].free_id(id);
     endtask
 
