@@ -26,6 +26,8 @@ class acb_ord_write;
   realtime link_time;
   bit accepted;
   realtime accept_time;
+  string accept_seen;
+  bit wr_go;
   realtime sent_time;
 
   // the home was fenced while the write was open
@@ -62,6 +64,7 @@ class acb_ord_ref;
   longint hn_released;
   longint held_behind_link;
   longint slice_changes;
+  longint accepts_before_wr_go;
 
   function new(acb_scoreboard sb);
     this.sb = sb;
@@ -162,18 +165,48 @@ class acb_ord_ref;
     if (w.prev_write != null && slice_of(w.prev_write.la[LINE_ADDR_W-1:0]) != slice_of(w.la[LINE_ADDR_W-1:0])) begin
       slice_changes++;
     end
-    if (w.next_write != null && w.next_write.accepted && w.next_write.accept_time < w.link_time) begin
-      sb.fail($sformatf("s%0d source %0d: stamp %0d had its WR_GO at %0t, before stamp %0d, its predecessor to home %0d, entered the link at %0t",
-                        w.socket, w.src, w.next_write.stamp, w.next_write.accept_time, w.stamp, dst, w.link_time));
+    if (w.next_write != null && w.next_write.accepted) early_accept(w.next_write);
+  endfunction
+
+  // Outputs change only at a clock edge, so an answer that shows an acceptance in the cycle of
+  // the predecessor's transfer was decided before that transfer.
+  function void early_accept(acb_ord_write w);
+    if (w.prev_write == null || !w.prev_write.crossed || w.prev_write.link_time < w.accept_time) return;
+    sb.fail($sformatf("s%0d source %0d: stamp %0d was accepted by %0t (%s), before stamp %0d, its predecessor to home %0d, entered the link at %0t",
+                      w.socket, w.src, w.stamp, w.accept_time, w.accept_seen, w.prev_write.stamp, w.home,
+                      w.prev_write.link_time));
+  endfunction
+
+  // An answer to the die shows that every stamp of the source below seq, and seq itself when
+  // inclusive, was accepted: the WR_GO or COMP of seq, or an entry retry or order grant of seq.
+  function void accepted_below(int socket, int src, int seq, bit inclusive, string what);
+    int k;
+    int last;
+    k = key(socket, src);
+    if (!issued.exists(k)) return;
+    last = -1;
+    foreach (issued[k][i]) begin
+      if (issued[k][i].stamp % ORD_STAMPS == seq && !issued[k][i].done) begin
+        last = inclusive ? i : i - 1;
+        break;
+      end
+    end
+    for (int i = 0; i <= last; i++) begin
+      acb_ord_write w;
+      w = issued[k][i];
+      if (w.accepted) continue;
+      w.accepted = 1;
+      w.accept_time = $realtime;
+      w.accept_seen = $sformatf("%s of stamp %0d", what, seq);
+      if (what != "WR_GO" || i != last) accepts_before_wr_go++;
+      early_accept(w);
     end
   endfunction
 
-  // A WR_GO to the CD shows that the write was accepted. Its predecessor to the same home must
-  // have entered the link by then, which is checked when the predecessor's flit is seen.
   function void accepted(acb_ord_write w, realtime sent_time);
-    w.accepted = 1;
-    w.accept_time = $realtime;
+    w.wr_go = 1;
     w.sent_time = sent_time;
+    accepted_below(w.socket, w.src, w.stamp % ORD_STAMPS, 1, "WR_GO");
     if (w.prev_write != null && w.prev_write.crossed && w.sent_time < w.prev_write.link_time) held_behind_link++;
   endfunction
 
@@ -356,6 +389,7 @@ class acb_ord_ref;
                completed, order_retries, entry_retries);
       $display("[sb] ordered writes sent on die before their predecessor entered the link %0d, slice changes on the link %0d",
                held_behind_link, slice_changes);
+      $display("[sb] ordered writes and fences seen accepted before their own WR_GO %0d", accepts_before_wr_go);
     end
   endfunction
 endclass

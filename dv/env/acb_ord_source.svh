@@ -9,6 +9,7 @@ class acb_ord_source;
   int stamp;
   int open;
   int retried;
+  int order_retries;
   longint resent_cycle;
   acb_slot grant_wait[int];
   int grant_early[int];
@@ -53,6 +54,7 @@ class acb_ord_source;
     int seq;
     seq = int'(m.ord_seq);
     grant_cycle[seq] = die.port.cycle;
+    sb.ord.accepted_below(socket, src, seq, 0, "order grant");
     if (grant_wait.exists(seq)) begin
       void'(grant_wait[seq].msgs.try_put(m));
       grant_wait.delete(seq);
@@ -119,6 +121,7 @@ class acb_ord_source;
         longint retried_at;
         retried_at = die.port.cycle;
         sb.ord.order_retries++;
+        order_retries++;
         wait_order_grant(w, slot, r);
         order_granted = 1;
         order_grant_at = grant_cycle[w.stamp % ORD_STAMPS];
@@ -126,6 +129,7 @@ class acb_ord_source;
       end else begin
         order_granted = 0;
         sb.ord.entry_retries++;
+        sb.ord.accepted_below(socket, src, w.stamp % ORD_STAMPS, 0, "entry retry");
         if (w.fence) sb.fail($sformatf("s%0d source %0d: FENCE stamp %0d got an entry retry", socket, src, w.stamp));
         wait_entry_grant(w, slot, r);
       end
@@ -164,6 +168,7 @@ class acb_ord_source;
       sb.fail($sformatf("s%0d source %0d: stamp %0d answered %s", socket, src, w.stamp, r.opcode.name()));
     end else begin
       if (r.agent != agent) sb.fail($sformatf("s%0d source %0d: COMP with agent %0d", socket, src, r.agent));
+      sb.ord.accepted_below(socket, src, w.stamp % ORD_STAMPS, 1, "COMP");
       sb.ord.complete(w, r, die.port.cycle);
       if (r.resp == RESP_ERR) sb.error_resps++;
       last_done_cycle = die.port.cycle;
