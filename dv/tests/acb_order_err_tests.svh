@@ -5,6 +5,7 @@
         "r5_5": r5_5();
         "ordered_accept": ordered_accept();
         "ordered_pool": ordered_pool();
+        "ordered_slot_cap": ordered_slot_cap();
         default: $fatal(1, "unknown test %s", name);
       endcase
       wait_sources(20000);
@@ -94,6 +95,7 @@
       slot = new(OWNER_CD, la);
       id = env.die[socket].alloc_id(slot);
       m = ordered_msg(socket, from.agent, opcode, la, id, src, seq);
+      env.die[socket].port.expect_answer(id, STALE_COMP_CYCLES);
       env.die[socket].send(CH_REQ, m);
       wait_answer(slot, 300, r, got);
       if (!got) begin
@@ -115,6 +117,7 @@
         env.die[socket].send_line(int'(r.rtxn), from.agent, '0, 0);
         wait_answer(slot, 3000, r, got);
       end
+      $display("[test] s%0d: longest answer to a stamp too far ahead %0d cycles", socket, env.die[socket].port.answer_max);
       env.die[socket].free_id(id);
     endtask
 
@@ -583,4 +586,107 @@
                comp_most);
       if (comp_most > 1) env.sb.fail($sformatf("%0d held COMPs returned in one cycle", comp_most));
       expect_reg(s, REG_ROUTE_ERRS, 1, "ROUTE_ERRS after the write with a routing error is accepted");
+    endtask
+
+    // the lines of one source at one home, 32 of them, so no write waits behind another of its line
+    function longint cap_line(int home, int socket, int src, int index);
+      return ord_line(home, index < 16 ? socket : socket ^ 2, src, index % 16);
+    endfunction
+
+    // Writes to one home fill its commit-buffer slots up to the cap. The COMP of each source's
+    // first write is held at the HN, so the later writes complete at the home and keep only their
+    // slots. The next write to that home and a FENCE then get order retries and no grant, and a
+    // write to another home is accepted within that home's floor.
+    task automatic ordered_slot_cap();
+      int s;
+      int h;
+      int other;
+      int floor;
+      int cap;
+      int filled;
+      int fill_sources;
+      int open;
+      acb_hold first[$];
+      acb_ord_write held[$];
+      acb_ord_write last;
+      acb_ord_write over;
+      acb_ord_write pool_fence;
+      acb_ord_write elsewhere;
+      s = 0;
+      h = peer(s, 0);
+      other = peer(s, 1);
+      floor = ICB_DEPTH / (2 * (n - 1));
+      cap = ICB_DEPTH - (n - 2) * floor;
+
+      // cap - 1 writes from sources 0 and up, each source's first COMP held
+      filled = 0;
+      fill_sources = 0;
+      while (filled < cap - 1) begin
+        int count;
+        count = cap - 1 - filled < ORD_WINDOW ? cap - 1 - filled : ORD_WINDOW;
+        first.push_back(env.die[h].port.hold(CH_RSP, OP_COMP, cap_line(h, s, fill_sources, 0)));
+        for (int k = 0; k < count; k++) begin
+          write(s, fill_sources, cap_line(h, s, fill_sources, k));
+          held.push_back(last_issued(s, fill_sources));
+        end
+        filled += count;
+        fill_sources++;
+      end
+      for (int c = 0; c < 20000; c++) begin
+        open = 0;
+        foreach (held[i]) if (!held[i].wr_go) open++;
+        if (open == 0) break;
+        env.wait_cycles(1);
+      end
+      if (open != 0) env.sb.fail($sformatf("%0d of %0d writes to home %0d never had their WR_GO", open, cap - 1, h));
+      foreach (first[i]) if (!first[i].caught) env.sb.fail($sformatf("HN COMP of source %0d's first write never held", i));
+      foreach (held[i]) begin
+        if (held[i].done) env.sb.fail($sformatf("source %0d stamp %0d completed behind a held COMP", held[i].src,
+                                                held[i].stamp));
+      end
+
+      // the last slot below the cap goes to a new source without an order retry
+      first.push_back(env.die[h].port.hold(CH_RSP, OP_COMP, cap_line(h, s, fill_sources, 0)));
+      write(s, fill_sources, cap_line(h, s, fill_sources, 0));
+      last = last_issued(s, fill_sources);
+      for (int c = 0; c < 2000 && !last.wr_go; c++) env.wait_cycles(1);
+      if (!last.wr_go || source(s, fill_sources).order_retries != 0) begin
+        env.sb.fail($sformatf("write %0d to home %0d: WR_GO %0d after %0d order retries, expected a WR_GO and none",
+                              cap, h, last.wr_go, source(s, fill_sources).order_retries));
+      end
+
+      // at the cap: a write to the home and a FENCE wait, a write to another home does not
+      write(s, fill_sources + 1, cap_line(h, s, fill_sources + 1, 0));
+      over = last_issued(s, fill_sources + 1);
+      fence(s, fill_sources + 2);
+      pool_fence = last_issued(s, fill_sources + 2);
+      write(s, fill_sources + 3, cap_line(other, s, fill_sources + 3, 0));
+      elsewhere = last_issued(s, fill_sources + 3);
+      wait_source(s, fill_sources + 3, 3000, "write to another home while one home is at its cap");
+      if (source(s, fill_sources + 3).order_retries != 0) begin
+        env.sb.fail($sformatf("write to home %0d got %0d order retries while home %0d was at its cap", other,
+                              source(s, fill_sources + 3).order_retries, h));
+      end
+      env.wait_cycles(1000);
+      if (source(s, fill_sources + 1).order_retries != 1 || over.accepted || over.done ||
+          source(s, fill_sources + 1).grant_cycle.exists(0)) begin
+        env.sb.fail($sformatf("write %0d to home %0d at its cap: %0d order retries, accepted %0d, done %0d, granted %0d, expected one order retry and no grant",
+                              cap + 1, h, source(s, fill_sources + 1).order_retries, over.accepted, over.done,
+                              source(s, fill_sources + 1).grant_cycle.exists(0)));
+      end
+      if (source(s, fill_sources + 2).order_retries != 1 || pool_fence.done ||
+          source(s, fill_sources + 2).grant_cycle.exists(0)) begin
+        env.sb.fail($sformatf("FENCE with home %0d at its cap: %0d order retries, done %0d, granted %0d, expected one order retry and no grant",
+                              h, source(s, fill_sources + 2).order_retries, pool_fence.done,
+                              source(s, fill_sources + 2).grant_cycle.exists(0)));
+      end
+      $display("[test] home %0d at its cap of %0d slots (floor %0d) from %0d sources", h, cap, floor, fill_sources + 1);
+
+      // one slot frees, then all
+      env.die[h].port.release_hold(first[fill_sources]);
+      wait_source(s, fill_sources, 3000, "write below the cap after its COMP was released");
+      for (int c = 0; c < 3000 && !over.done && !pool_fence.done; c++) env.wait_cycles(1);
+      if (!over.done && !pool_fence.done) env.sb.fail("neither waiting request took the slot freed below the cap");
+      foreach (first[i]) env.die[h].port.release_hold(first[i]);
+      wait_sources(20000);
     endtask

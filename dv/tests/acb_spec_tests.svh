@@ -7,6 +7,7 @@
         "reg_events": reg_events();
         "flood": flood();
         "four_rounds", "dr13": four_rounds();
+        "peer_order_slices": peer_order_slices();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -92,6 +93,7 @@
         end
       end
       if (name inside {"four_rounds", "dr13"}) rounds_link(src, dst, m);
+      if (name == "peer_order_slices") slice_order_link(src, dst, m);
     endfunction
 
     function void die_message(int s, bit outbound, int ch, acb_msg_t m);
@@ -1253,4 +1255,141 @@
     task automatic four_rounds();
       if (name == "dr13") dr13();
       else four_rounds_random();
+    endtask
+
+    // requests of the watched lines as each requester's link carried them, and the first
+    // requester other than the blocker that each line's next round went to
+    int order_home;
+    int order_blocker;
+    bit order_watch[longint];
+    longint order_lines[int][$];
+    int round_winner[longint];
+
+    function void slice_order_link(int src, int dst, acb_msg_t m);
+      longint la;
+      la = longint'(m.addr);
+      if (!order_watch.exists(la)) return;
+      if (dst == order_home && src != order_blocker && m.opcode == OP_WR_DEVICE) order_lines[src].push_back(la);
+      if (src == order_home && dst != order_blocker && m.opcode == OP_WR_GO && !round_winner.exists(la)) begin
+        round_winner[la] = dst;
+      end
+    endfunction
+
+    // Two lines of different slices are each held by a blocker's write at the HN while peers P
+    // and Q write both, P first to one line and Q first to the other. Each peer's requests take
+    // their stamps in the order of its link, so a peer that loses the line it asked for first
+    // cannot win the other.
+    task automatic peer_order_slices();
+      int home;
+      int p;
+      int q;
+      int crosswise;
+      int outcomes[string];
+      home = 0;
+      p = 1;
+      q = 2;
+      order_home = home;
+      order_blocker = 3;
+      crosswise = 0;
+      env.add_device_ranges(8);
+      env.configure();
+      for (int trial = 0; trial < 24; trial++) begin
+        longint x;
+        longint y;
+        longint first;
+        longint second;
+        acb_hold hold_x;
+        acb_hold hold_y;
+        int gap;
+        int done;
+        string outcome;
+        x = ord_line(home, 1, trial % 8, 4 * (trial / 8));
+        y = x + 1;
+        if (slice_of(x[LINE_ADDR_W-1:0]) == slice_of(y[LINE_ADDR_W-1:0])) env.sb.fail("the two lines share a slice");
+        order_watch.delete();
+        order_lines.delete();
+        round_winner.delete();
+        order_watch[x] = 1;
+        order_watch[y] = 1;
+        done = 0;
+
+        // blocker rounds held at the HN
+        hold_x = hold_at_hn(home, x);
+        hold_y = hold_at_hn(home, y);
+        fork
+          begin
+            op(order_blocker, OP_DEV_WRITE, x, 1);
+            done++;
+          end
+          begin
+            op(order_blocker, OP_DEV_WRITE, y, 2);
+            done++;
+          end
+        join_none
+        for (int c = 0; c < 2000 && !(hold_x.caught && hold_y.caught); c++) env.wait_cycles(1);
+        if (!(hold_x.caught && hold_y.caught)) env.sb.fail($sformatf("trial %0d: blocker writes never reached the HN", trial));
+
+        // P writes x then y, Q writes y then x, Q starting gap cycles later
+        gap = $urandom % 9;
+        fork
+          automatic longint line_x = x;
+          automatic longint line_y = y;
+          automatic int delay = gap;
+          begin
+            op(p, OP_DEV_WRITE, line_x, 1);
+            done++;
+          end
+          begin
+            env.wait_cycles(1);
+            op(p, OP_DEV_WRITE, line_y, 2);
+            done++;
+          end
+          begin
+            env.wait_cycles(delay);
+            op(q, OP_DEV_WRITE, line_y, 1);
+            done++;
+          end
+          begin
+            env.wait_cycles(delay + 1);
+            op(q, OP_DEV_WRITE, line_x, 2);
+            done++;
+          end
+        join_none
+        for (int c = 0; c < 2000 && (order_lines[p].size() < 2 || order_lines[q].size() < 2); c++) env.wait_cycles(1);
+        if (order_lines[p].size() != 2 || order_lines[q].size() != 2) begin
+          env.sb.fail($sformatf("trial %0d: %0d and %0d requests of P and Q seen on their links, expected 2 each", trial,
+                                order_lines[p].size(), order_lines[q].size()));
+          return;
+        end
+
+        // every request has reached its sequencer well before the blockers end
+        env.wait_cycles(300);
+        env.die[home].port.release_hold(hold_x);
+        env.die[home].port.release_hold(hold_y);
+        for (int c = 0; c < 4000 && done < 6; c++) env.wait_cycles(1);
+        if (done < 6) begin
+          env.sb.fail($sformatf("trial %0d: %0d of 6 writes done", trial, done));
+          return;
+        end
+
+        first = order_lines[p][0];
+        second = order_lines[p][1];
+        if (!round_winner.exists(first) || !round_winner.exists(second)) begin
+          env.sb.fail($sformatf("trial %0d: no WR_GO to P or Q seen for both lines", trial));
+          continue;
+        end
+        if (order_lines[q][0] != second || order_lines[q][1] != first) continue;
+        crosswise++;
+        outcome = {round_winner[first] == p ? "P" : "Q", round_winner[second] == p ? "P" : "Q"};
+        if (outcomes.exists(outcome)) outcomes[outcome]++;
+        else outcomes[outcome] = 1;
+        if (round_winner[first] == q && round_winner[second] == p) begin
+          env.sb.fail($sformatf("trial %0d (gap %0d): s%0d sent %h then %h, s%0d sent them the other way, and the home gave %h to s%0d first and %h to s%0d first",
+                                trial, gap, p, first, second, q, first, q, second, p));
+        end
+      end
+      foreach (outcomes[o]) $display("[test] crosswise trials with first rounds %s (P's first line, P's second line): %0d", o,
+                                     outcomes[o]);
+      $display("[test] %0d of 24 trials crosswise on the links", crosswise);
+      if (crosswise < 8) env.sb.fail($sformatf("only %0d of 24 trials had the two peers' requests crosswise", crosswise));
     endtask
