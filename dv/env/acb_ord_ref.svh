@@ -185,7 +185,7 @@ class acb_ord_ref;
     k = key(socket, src);
     if (!issued.exists(k)) return;
     last = -1;
-    foreach (issued[k][i]) begin
+    for (int i = 0; i < issued[k].size(); i++) begin
       if (issued[k][i].stamp % ORD_STAMPS == seq && !issued[k][i].done) begin
         last = inclusive ? i : i - 1;
         break;

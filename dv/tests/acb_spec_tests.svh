@@ -1308,6 +1308,8 @@
         if (slice_of(x[LINE_ADDR_W-1:0]) == slice_of(y[LINE_ADDR_W-1:0])) env.sb.fail("the two lines share a slice");
         order_watch.delete();
         order_lines.delete();
+        order_lines[p] = {};
+        order_lines[q] = {};
         round_winner.delete();
         order_watch[x] = 1;
         order_watch[y] = 1;
@@ -1329,28 +1331,30 @@
         for (int c = 0; c < 2000 && !(hold_x.caught && hold_y.caught); c++) env.wait_cycles(1);
         if (!(hold_x.caught && hold_y.caught)) env.sb.fail($sformatf("trial %0d: blocker writes never reached the HN", trial));
 
-        // P writes x then y, Q writes y then x, Q starting gap cycles later
-        gap = $urandom % 9;
+        // P writes x then y, Q writes y then x, Q starting gap cycles after P
+        gap = int'($urandom % 17) - 8;
         fork
           automatic longint line_x = x;
           automatic longint line_y = y;
-          automatic int delay = gap;
+          automatic int p_delay = gap < 0 ? -gap : 0;
+          automatic int q_delay = gap > 0 ? gap : 0;
           begin
+            env.wait_cycles(p_delay);
             op(p, OP_DEV_WRITE, line_x, 1);
             done++;
           end
           begin
-            env.wait_cycles(1);
+            env.wait_cycles(p_delay + 1);
             op(p, OP_DEV_WRITE, line_y, 2);
             done++;
           end
           begin
-            env.wait_cycles(delay);
+            env.wait_cycles(q_delay);
             op(q, OP_DEV_WRITE, line_y, 1);
             done++;
           end
           begin
-            env.wait_cycles(delay + 1);
+            env.wait_cycles(q_delay + 1);
             op(q, OP_DEV_WRITE, line_x, 2);
             done++;
           end
