@@ -534,9 +534,7 @@ errors of ordered writes) were reviewed from the documents alone.
        they leave the link's request FIFO, because each takes its stamp in
        the cycle after it gets its home entry. With that order no cycle
        forms.
-     - no test. The unpacker steers one request at a time from a single
-       request queue, and allocation reaches the sequencer in the next cycle
-       in both slices.
+     - ``peer_order_slices``
    * - R6-8
      - A repeated or stale stamp (distance 255) can be read as not being a
        routing error in the error log text.

@@ -151,6 +151,19 @@ ordered_accept      ordered 1 on a read, stamps at distance 31 and 32, a write
 ordered_pool        FENCEs behind held writes fill the commit buffer's shared
                     pool, then a routing error and a FENCE wait while a write
                     within its home's floor completes
+ordered_slot_cap    writes of one socket fill one home's commit-buffer slots to
+                    its cap (86 at four sockets), each source's first COMP held
+                    at the HN so the later writes keep only their slots. The
+                    last write below the cap gets no order retry. At the cap
+                    the next write to that home and a FENCE get one order
+                    retry and no grant for 1000 cycles, and a write to another
+                    home completes without one
+peer_order_slices   review row R6-7, 24 trials in which two lines of different
+                    slices are held by a third peer's writes at the HN while
+                    peers P and Q write both lines in crosswise order. When
+                    their links carried the requests crosswise, the home must
+                    not give P's first line to Q first and P's second line to
+                    P first, and at least 8 trials must be crosswise
 silent_peer         one peer stops answering in mid-traffic, with its link up or
                     down, and every transaction is held to its bound
 fence_modified      a peer fenced by a ``FENCE`` write while it holds a line
@@ -267,9 +280,16 @@ following:
 * A resend with ``granted`` 1 follows a CREDIT_GRANT for it. An order grant of
   a write names the write's home and slice, and one of a FENCE or of a write
   with a routing error names the own socket with ``txn`` 0.
-* A write's WR_GO on die, which shows that it was accepted, does not come
-  before the flit of its source's previous write to the same home is
-  transferred on the link.
+* A write is accepted only after the flit of its source's previous write to
+  the same home was transferred on the link. Acceptance is not seen at the
+  ports, so the model takes the first answer to the die that implies it: the
+  write's own WR_GO or COMP, or the WR_GO, COMP, entry retry or order grant of
+  a later stamp of its source. That answer must come in a later cycle than
+  the transfer, because outputs change only at a clock edge.
+* The COMP of a stamp 32 or more ahead comes within the specification's bound
+  of 32 cycles, counted by the die port from the cycle the request was
+  transferred and without the cycles in which some lane had no response
+  credit.
 * A write accepted after an order grant must not pass a retried request of its
   home that was retried at least 100 cycles before the grant reached the die
   and granted at least 100 cycles after the resend. The margin covers the
