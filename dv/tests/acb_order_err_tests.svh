@@ -687,6 +687,6 @@
       wait_source(s, fill_sources, 3000, "write below the cap after its COMP was released");
       for (int c = 0; c < 3000 && !over.done && !pool_fence.done; c++) env.wait_cycles(1);
       if (!over.done && !pool_fence.done) env.sb.fail("neither waiting request took the slot freed below the cap");
-      foreach (first[i]) env.die[h].port.release_hold(first[i]);
+      for (int i = 0; i < fill_sources; i++) env.die[h].port.release_hold(first[i]);
       wait_sources(20000);
     endtask
