@@ -6,6 +6,7 @@
         "ordered_accept": ordered_accept();
         "ordered_pool": ordered_pool();
         "ordered_slot_cap": ordered_slot_cap();
+        "ordered_accept_after_transfer": ordered_accept_after_transfer();
         default: $fatal(1, "unknown test %s", name);
       endcase
       wait_sources(20000);
@@ -689,4 +690,44 @@
       if (!over.done && !pool_fence.done) env.sb.fail("neither waiting request took the slot freed below the cap");
       for (int i = 0; i < fill_sources; i++) env.die[h].port.release_hold(first[i]);
       wait_sources(20000);
+    endtask
+
+    // The link toward the home is stalled while a source sends W1, W2 to the same home and a
+    // FENCE. W1 is accepted but cannot enter the link, so W2 is held at most 16 cycles and then
+    // gets an order retry, and neither W2 nor the FENCE is granted before W1's flit is
+    // transferred. The reference model fails any answer that shows W2 accepted earlier.
+    task automatic ordered_accept_after_transfer();
+      int s;
+      int h;
+      int stall;
+      acb_link_model link;
+      acb_ord_write w[3];
+      s = 0;
+      stall = 600;
+      for (int round = 0; round < 2 * (n - 1); round++) begin
+        int src;
+        h = peer(s, round % (n - 1));
+        src = round;
+        link = env.links[env.link_index(s, h)];
+        link.stall_left = stall;
+        write(s, src, ord_line(h, s, src, 0));
+        w[0] = last_issued(s, src);
+        if (round >= n - 1) env.wait_cycles(rand_range(1, 40));
+        write(s, src, ord_line(h, s, src, 1 + round % 4));
+        w[1] = last_issued(s, src);
+        fence(s, src);
+        w[2] = last_issued(s, src);
+        env.wait_cycles(stall / 2);
+        if (w[0].crossed || link.stall_left == 0) env.sb.fail($sformatf("round %0d: link %0d->%0d not stalled", round, s, h));
+        if (source(s, src).order_retries != 2 || w[1].accepted || w[2].accepted) begin
+          env.sb.fail($sformatf("round %0d: while W1 cannot enter the link, %0d order retries, W2 accepted %0d, FENCE accepted %0d, expected two order retries and neither accepted",
+                                round, source(s, src).order_retries, w[1].accepted, w[2].accepted));
+        end
+        foreach (w[i]) begin
+          if (source(s, src).grant_cycle.exists(w[i].stamp % ORD_STAMPS)) begin
+            env.sb.fail($sformatf("round %0d: stamp %0d granted while W1 cannot enter the link", round, w[i].stamp));
+          end
+        end
+        wait_source(s, src, 3000, $sformatf("round %0d after the stall", round));
+      end
     endtask
