@@ -158,8 +158,7 @@ ordered_slot_cap    writes of one socket fill one home's commit-buffer slots to
                     the next write to that home and a FENCE get one order
                     retry and no grant for 1000 cycles, and a write to another
                     home completes without one
-ordered_accept_after_transfer
-                    the link toward the home stalls for 600 cycles while a
+ordered_after_flit  the link toward the home stalls for 600 cycles while a
                     source sends W1 and W2 to that home and a FENCE. Halfway
                     through the stall W1 has not crossed, W2 and the FENCE
                     have one order retry each, and neither is accepted or

@@ -6,7 +6,7 @@
         "ordered_accept": ordered_accept();
         "ordered_pool": ordered_pool();
         "ordered_slot_cap": ordered_slot_cap();
-        "ordered_accept_after_transfer": ordered_accept_after_transfer();
+        "ordered_after_flit": ordered_after_flit();
         default: $fatal(1, "unknown test %s", name);
       endcase
       wait_sources(20000);
@@ -696,7 +696,7 @@
     // FENCE. W1 is accepted but cannot enter the link, so W2 is held at most 16 cycles and then
     // gets an order retry, and neither W2 nor the FENCE is granted before W1's flit is
     // transferred. The reference model fails any answer that shows W2 accepted earlier.
-    task automatic ordered_accept_after_transfer();
+    task automatic ordered_after_flit();
       int s;
       int h;
       int stall;

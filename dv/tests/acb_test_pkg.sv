@@ -84,8 +84,7 @@ package acb_test_pkg;
         "r5_4": r5_4();
         "registers", "reg_events", "flood", "four_rounds", "dr13", "peer_order_slices": spec_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
-        "r5_5", "ordered_accept", "ordered_pool", "ordered_slot_cap", "ordered_accept_after_transfer":
-          order_err_test();
+        "r5_5", "ordered_accept", "ordered_pool", "ordered_slot_cap", "ordered_after_flit": order_err_test();
         "r4_1", "r4_2", "r4_6": order_fix_test();
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
         "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5": fence_test();
