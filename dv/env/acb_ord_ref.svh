@@ -65,6 +65,7 @@ class acb_ord_ref;
   longint held_behind_link;
   longint slice_changes;
   longint accepts_before_wr_go;
+  realtime closest_accept = -1;
 
   function new(acb_scoreboard sb);
     this.sb = sb;
@@ -199,6 +200,10 @@ class acb_ord_ref;
       w.accept_time = $realtime;
       w.accept_seen = $sformatf("%s of stamp %0d", what, seq);
       if (what != "WR_GO" || i != last) accepts_before_wr_go++;
+      if (w.prev_write != null && w.prev_write.crossed && !w.prev_write.done &&
+          (closest_accept < 0 || w.accept_time - w.prev_write.link_time < closest_accept)) begin
+        closest_accept = w.accept_time - w.prev_write.link_time;
+      end
       early_accept(w);
     end
   endfunction
@@ -389,7 +394,8 @@ class acb_ord_ref;
                completed, order_retries, entry_retries);
       $display("[sb] ordered writes sent on die before their predecessor entered the link %0d, slice changes on the link %0d",
                held_behind_link, slice_changes);
-      $display("[sb] ordered writes and fences seen accepted before their own WR_GO %0d", accepts_before_wr_go);
+      $display("[sb] ordered writes and fences seen accepted before their own WR_GO %0d, closest after the predecessor's flit %0t",
+               accepts_before_wr_go, closest_accept);
     end
   endfunction
 endclass
