@@ -433,10 +433,11 @@ poison of an incomplete owner's answer were reviewed from the documents alone.
        prolong the hold, so the second peer's software gets less than Q ticks
        before the line is granted to another socket.
      - major
-     - Open. Either the hold restarts for a newly fenced present peer and the
-       remote-home limit covers the chained holds, or the Q-tick promise is
-       withdrawn for fences that arrive during a hold.
-     - not yet covered
+     - The promise is withdrawn for transactions that arrived at the home
+       before the second fence. A fenced socket gets Q ticks for every line
+       whose transactions arrive after its fence, and the specification says
+       so. Restarting the hold would halve Q at four sockets.
+     - ``hold_parked_read``, ``r4_3``
    * - R5-4
      - A burst of routing errors on every lane exceeds the one error taken per
        cycle, and the specification does not say when ERROR_COUNT counts or
@@ -554,3 +555,174 @@ errors of ordered writes) were reviewed from the documents alone.
      - minor
      - The flag is described as the pending flag.
      - document only
+
+Four slices
+-----------
+
+The change to four slices, two-message response lanes on die, retries per
+home and slice, and the read's GRANT in the tag of its link data flits was
+reviewed from the documents alone before it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - With a full filter each read costs five messages per link direction
+       (request, GRANT, ACK, back-invalidation and its answer), 2.15 per
+       cycle at 0.86 data flits against 2.28 slots, so queued
+       back-invalidations lengthen evictions until the victim buffer fills.
+     - serious, target 1
+     - A read's GRANT rides in the tag of its beat 0 data flit and takes no
+       message slot, 1.72 messages per cycle against 2.28. The packer fills
+       header slots before it spends a message flit.
+     - ``link`` bench (GRANT tags, header-first packing), ``throughput``
+       (known issue)
+   * - C2
+     - Retried requesters were recorded per home. Slice 0 is full toward H
+       and R1 is recorded, so R2 for slice 1, which has free entries, is
+       retried behind R1 and every new request to H waits for slice 0.
+     - serious, target 1
+     - Records, the retry rule and grants are per home and slice, and a
+       CREDIT_GRANT goes out whenever the class has an unreserved free
+       entry. A fence of a home with records waiting grants each record and
+       ends each resend with an error.
+     - ``slice_full``, ``grant_slices``, ``fence_records``, ``odp`` bench
+   * - C3
+     - With a full filter one sequencer release port per slice must take
+       home reads, requester reads, evictions and requester snoops, about
+       1.3 per cycle.
+     - serious, target 1
+     - The home half of the sequencer releases only home reads and
+       evictions, 0.65 per cycle at four slices, and the requester half is
+       kept in the requester tracker.
+     - rate table, ``throughput`` (known issue)
+   * - C4
+     - One valid, message and credit pulse per response channel carries one
+       message per lane and cycle, and the budget left out back-invalidation
+       answers and eviction COMPs.
+     - serious, target 1
+     - Two slots per response lane, each with its own valid, and a credit
+       return that counts up to two. Both directions carry 5.2 messages per
+       cycle against 6.
+     - ``rsp_slots``, ``grant_slices``, ``odp`` bench
+   * - C5
+     - An HN wait times out, the entry is freed and reused, and the late
+       GRANT and beats land in the new transaction's buffer.
+     - serious, corruption
+     - The entry stays allocated until the late answer, which is completed
+       on die and discarded.
+     - ``hn_timeout_late``
+   * - S1
+     - The 64 lines of a page homed at one socket spread over four slices,
+       and a read could be served by another slice's entries.
+     - minor
+     - Each line's slice is ``slice_of(la)``, and every id names that slice.
+     - ``page_slices``
+   * - S2
+     - One source's ordered writes to four slices of one home could be
+       released out of stamp order when their links and slices differ.
+     - serious, order
+     - The commit buffer keeps one number order per source and home across
+       slices.
+     - ``ordered_slices``
+
+Open findings closed
+--------------------
+
+Faults that were listed as known issues, and findings of earlier reviews
+without a fix, were closed with a rule and a test that failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Four held on-die snoops take every engine entry of a slice, so HN
+       snoops of other lines wait for the hold, and held evictions fill the
+       victim buffer so that every allocation of the slice retries.
+     - major
+     - Held snoops move to a queue of 16 per slice and re-enter ahead of new
+       HN snoops. A victim listing a held peer is displaced only when every
+       way of the set lists one.
+     - ``hold_other_lines``
+   * - K2
+     - A read parked behind a held read is held again for a peer fenced
+       later, and its requester's remote-home wait expires and fences the
+       healthy home.
+     - major
+     - Each transaction takes its hold set when it arrives at the home, so a
+       peer fenced later never holds it. The remote-home limit covers
+       ``F + T + 4(S + 2H) + Q``.
+     - ``hold_parked_read``, ``r4_3``
+   * - K3
+     - An eviction's writeback is at the HN behind a held on-die snoop of
+       its line, and its HN wait expires although the HN is healthy.
+     - major
+     - The eviction's HN wait stands still while a snoop of its line is
+       held, as the home entries' waits do.
+     - ``hold_evict_hn_wait``
+   * - K4
+     - An on-die snoop poisons a fenced owner's line while an eviction of it
+       is pending and leaves the record alone, so ``POISONED_p`` counts the
+       line twice.
+     - minor
+     - A poisoning snoop writes the record even when an eviction is pending.
+     - ``hold_evict_poison_once``
+   * - K5
+     - An allocation retried because the victim buffer is full could turn
+       the set's pseudo-LRU tree, so the victim taken later depended on how
+       often the allocation was retried.
+     - minor
+     - A retried allocation writes no way, no victim-buffer record and no
+       pseudo-LRU bit. The rule is in the specification.
+     - ``sf`` bench, victim order with the victim buffer full
+   * - K6
+     - A snoop and a die read of a line meeting a writeback's beat writes
+       at some cycle offset could be answered with stale or partial data.
+     - serious, corruption
+     - No fault found. The test lands both at every offset from -16 to +12
+       cycles around each beat write.
+     - ``written_beats``
+   * - K7
+     - The home's commit-buffer slot cap was never reached in the tests, the
+       COMP of a stale stamp had no cycle bound, and a write accepted before
+       its predecessor's flit was transferred was caught only when its own
+       WR_GO came first.
+     - minor
+     - The cap is reached at 86 slots, the stale COMP leaves within 32
+       counted cycles, and the reference model takes acceptance from the
+       first answer that implies it.
+     - ``ordered_slot_cap``, ``ordered_errors``, ``ordered_after_flit``
+   * - K8
+     - An ordered routing error and another lane's routing error in one
+       cycle could log the wrong one, and more than one held COMP could
+       leave in a cycle.
+     - minor
+     - The ordered error is logged first, and the die checks one held COMP
+       per cycle in every run.
+     - ``ordered_route_first``, every run with ordering sources
+   * - K9
+     - The ordered-write model granted a write whose home was fenced after
+       its order retry like a FENCE, so the recorded form of the grant was
+       never checked.
+     - minor
+     - The model grants a recorded write in the form it was recorded.
+     - ``make model`` (ordered-write model)
+   * - K10
+     - The grouped picker of the home tracker's snoop-filter port passed an
+       entry without bound when its peer's floor state changed every second
+       cycle.
+     - serious, starvation
+     - An entry keeps the group it had when it began to wait.
+     - ``make formal`` (``group_swing``), ``common`` bench
