@@ -877,8 +877,9 @@ holds 64 records per class and grants them in arrival order. A requester that
 finds them full is counted per agent instead, and so is every later retried
 requester of that class until no counted one is left, so a record is never
 queued behind a counted requester. Counted requesters are granted after the
-records, one grant per turn of an agent, the agents in turn. A retry never
-stalls the request pipeline.
+records, one grant per turn of an agent, the agents in turn. A request whose
+RETRY finds its lane's response queue full (four places) waits at the
+admission check, and its lane stalls behind it, until a place frees.
 
 Every retried request is granted within a bound counted in CREDIT_GRANTs of
 its class with ``ordered`` 0, the only grants that this paragraph counts. Let k
@@ -1596,7 +1597,7 @@ Offset                Name                  Access Fields
 0x040                 ERROR_INFO            W1C    [3:0] code, [9:8] peer, [31] valid (W1C, clears the log and ERROR_COUNT), reset 0
 0x044                 ERROR_ADDR_LO         RO     [31:0] ``la[31:0]`` of the logged error, or the register offset of a refused write
 0x048                 ERROR_ADDR_HI         RO     [7:0] ``la[39:32]`` of the logged error
-0x04C                 ERROR_TXN             RO     [11:0] ``txn``, [21:16] ``agent`` of the logged error
+0x04C                 ERROR_TXN             RO     [12:0] ``txn``, [21:16] ``agent`` of the logged error
 0x050                 ERROR_COUNT           RO     [31:0] errors of every code since the last clear, saturates
 0x100 + 16i, i < 8    RANGE_i_BASE          RW     [31:0] base page [31:0], reset 0
 0x104 + 16i           RANGE_i_LIMIT         RW     [31:0] limit page [31:0], inclusive, reset 0
@@ -1631,9 +1632,9 @@ a request already accepted keeps its home. Software must therefore change the
 home of a range only while no socket holds or requests lines in it, and in
 every socket alike.
 
-With E = DEPTH/2 entries per slice, each quota resets to floor
+With E = DEPTH/4 entries per slice, each quota resets to floor
 ``E/(2*NP)`` (rounded down) and cap ``E - (NP-1)*floor``. At the default
-depth that is floor 32 and cap 128. A quota write is refused if cap is 0, cap is
+depth that is floor 16 and cap 64. A quota write is refused if cap is 0, cap is
 below floor, cap is above E, or the floors of all peers would sum above E.
 
 A quota write changes allocation only. Entries already allocated, and
@@ -1693,7 +1694,7 @@ RETRIES_p             wraps      a RETRY sent on die for a request homed at peer
 SNOOPS_p              wraps      a snoop of any opcode sent to peer p
 EVICTIONS_p           wraps      an SNP_INV sent to peer p, which is a snoop-filter eviction of a line that lists peer p
 BACK_INVALIDATIONS_p  wraps      an SNP_UNIQUE sent to peer p for a snoop from the HN (``txn`` unit ``UNIT_SNP`` and index at or
-                                 above HT_DEPTH/2)
+                                 above HT_DEPTH/4)
 TIMEOUTS_p            saturates  a wait on peer p timed out
 FENCES_p              saturates  peer p fenced
 POISONED_p            saturates  a line poisoned because fenced peer p owned it
