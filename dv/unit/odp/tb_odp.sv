@@ -3,8 +3,8 @@ module tb_odp;
 
   localparam int unsigned NUM_SOCKETS = 4;
   localparam int unsigned NP = NUM_SOCKETS - 1;
-  localparam int unsigned HT_DEPTH = 256;
-  localparam int unsigned RT_DEPTH = 128;
+  localparam int unsigned HT_DEPTH = 128;
+  localparam int unsigned RT_DEPTH = 64;
   localparam int unsigned SF_ENTRIES = 1024;
   localparam int unsigned SF_WAYS = 4;
   localparam int unsigned REQ_SRC = 4;
