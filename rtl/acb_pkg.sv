@@ -183,7 +183,7 @@ package acb_pkg;
   } acb_flit_t;
 
   // link credits each receiver advertises after reset
-  localparam int unsigned LINK_CREDITS_REQ = 32;
+  localparam int unsigned LINK_CREDITS_REQ = 64;
   localparam int unsigned LINK_CREDITS_SNP = 32;
   localparam int unsigned LINK_CREDITS_RSP = 64;
   localparam int unsigned LINK_CREDITS_DAT = 128;
