@@ -384,8 +384,8 @@ returning them in flit headers, up to 7 per VC per flit.
 Constant             Value   Buffer at the receiver
 ==================== ======= ============================================
 ``LINK_CREDITS_REQ`` 64      request FIFO of the link
-``LINK_CREDITS_SNP`` 32      snoop FIFO of the link
-``LINK_CREDITS_RSP`` 64      response buffer
+``LINK_CREDITS_SNP`` 64      snoop FIFO of the link
+``LINK_CREDITS_RSP`` 128     response buffer
 ``LINK_CREDITS_DAT`` 128     data staging FIFO of the link (beats)
 ==================== ======= ============================================
 

@@ -433,12 +433,14 @@ record, within the 39 bits of the macro.
 Links and flits
 ---------------
 
-The unpacker of each link holds a request FIFO of 64 messages, a snoop FIFO of
-32, a response buffer of 64 and a data staging FIFO of 128 beats, which match
-the credits it advertises. A request credit is away for a whole credit loop of
-about 118 cycles at a link latency of 54 cycles each way (the request's
-transit, the unpacker, the return in a flit header and its transit back), so
-the 0.43 requests per cycle of the data-slot target keep about 51 credits in
+The unpacker of each link holds a request FIFO and a snoop FIFO of 64
+messages, a response buffer of 128 and a data staging FIFO of 128 beats, which
+match the credits it advertises. A credit is away for a whole credit loop of
+about 118 cycles at a link latency of 54 cycles each way (the message's
+transit, the unpacker, the return in a flit header and its transit back). At
+the data-slot target with a full filter a link direction carries 0.43 requests,
+0.43 back-invalidations and 0.86 responses (ACKs and answers to
+back-invalidations) per cycle, which keep about 51, 51 and 101 credits in
 flight. It returns a credit when the slice takes a snoop or response, when a
 beat is written into its line-buffer bank, and for a request when the request
 leaves the FIFO for a home entry. A peer that floods therefore fills only its
@@ -796,6 +798,10 @@ unpacker (link)                  responses to the slices (ACKs and  0.86        
 unpacker (link)                  requests, snoops to the slices     0.43 each    1 each                            2.33
 link (direction)                 request credits in flight over a   51           64, ``LINK_CREDITS_REQ``          1.25
                                  credit loop of about 118 cycles
+link (direction)                 snoop credits in flight, full      51           64, ``LINK_CREDITS_SNP``          1.25
+                                 filter
+link (direction)                 response credits in flight, full   101          128, ``LINK_CREDITS_RSP``         1.27
+                                 filter
 requester tracker (per link)     GRANTs taken with beat 0           0.43         0.5, one beat per cycle from the  1.16
                                                                                  link's staging, one GRANT per
                                                                                  line

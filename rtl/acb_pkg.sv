@@ -184,8 +184,8 @@ package acb_pkg;
 
   // link credits each receiver advertises after reset
   localparam int unsigned LINK_CREDITS_REQ = 64;
-  localparam int unsigned LINK_CREDITS_SNP = 32;
-  localparam int unsigned LINK_CREDITS_RSP = 64;
+  localparam int unsigned LINK_CREDITS_SNP = 64;
+  localparam int unsigned LINK_CREDITS_RSP = 128;
   localparam int unsigned LINK_CREDITS_DAT = 128;
   localparam int unsigned LINK_CREDIT_W = 8;
 
