@@ -818,102 +818,92 @@ Rates
 
 The data-slot target needs 0.43 remote reads per cycle in each link
 direction. A bridge then issues 1.3 reads per cycle on its requester side and
-serves 1.3 on its home side, which is 0.65 per slice side. Once the snoop
+serves 1.3 on its home side, which is 0.33 per slice side. Once the snoop
 filter is full, every read served also allocates over a victim and causes an
-eviction, so a home slice must also sustain 0.65 evictions per cycle. The
-table gives, per unit and operation, the rate the target needs and the rate
-the unit sustains when its consumers are ready. Figures are per cycle. "By
-construction" means one operation per cycle per port. The modelled figures
-come from cycle models of the arbitration with uniformly spread addresses.
+eviction, so a home slice must also sustain 0.33 evictions per cycle. When the
+die offers more reads than the links carry, the trackers fill and almost every
+read is retried once, which adds a RETRY and a CREDIT_GRANT to each read on the
+die's response lanes. The table gives, per unit and operation, the rate the
+target needs, the rate the unit sustains when its consumers are ready, the
+margin as sustained over needed, and how the sustained figure was obtained.
+Figures are per cycle unless a count is named. "Construction" means one
+operation per cycle per port as built. "Bench" figures were measured by the
+unit's own bench with every source offering work each cycle, and "top" figures
+by the ``throughput`` test (``make test``).
 
-================================ ================================== ============ ================================= ==========
-Unit                             Operation                          Needed       Sustained                         Margin
-================================ ================================== ============ ================================= ==========
-on-die port (bridge)             see the next table                 -            -                                 yes
-requester tracker (slice)        allocation, link request, die      0.65         1                                 yes
-                                 response, release
-requester tracker (slice)        read beats to the die              1.3          1, one line-buffer reader         no
-home tracker (slice)             allocation, HN request, ACK,       0.65         1                                 yes
-                                 release
-home tracker (slice)             snoop-filter requests (ALLOC and   1.3          1, one request port               no
-                                 UPDATE)
-sequencer (slice)                home and eviction lookups          0.65 each    1 each, two ports                 yes
-sequencer (slice)                releases, full filter              1.3          1, one release port               no
-snoop filter (slice)             home port, full filter (ALLOC      0.65         0.56 measured, unit bench         0.86, no
-                                 and UPDATE of each read)
-snoop filter (slice)             snoop-engine port, full filter     0.65         0.56 measured, unit bench         0.86, no
-                                 (LOOKUP and VB_FREE of each
-                                 eviction)
-victim buffer (slice)            records held, 0.33 evictions       73           60, SF_VB_DEPTH                   0.82, no
-                                 times a 220-cycle eviction life
-snoop engine (slice)             snoop issue per link, eviction     0.65         1                                 yes
-                                 requests to the HN
-line buffer (slice side)         beat writes                        1.3          2.64 home, 3.54 requester,        yes
-                                                                                 modelled
-line buffer (slice side)         beat reads                         1.3          2.56 home, 3.14 requester,        yes
-                                                                                 modelled
-entry pools (slice)              allocations                        0.65         1                                 yes
-link (direction), four slices    messages with a full filter:       1.72         2.28, two header slots in 0.86    1.33
-                                 request, ACK, back-invalidation                 data flits and four in 0.14
-                                 and its answer per read                         message flits, header slots
-                                                                                 filled first
-packer (link direction)          data flits                         0.86         1, one flit per cycle             1.16
-packer (link direction)          messages taken from the sources,   0.86 rsp,    1 per VC, one source arbiter per  1.16
-                                 per VC                             0.43 snp,    VC
-                                                                    0.43 req
-unpacker (link)                  beats into and out of staging      0.86         1, one pop per cycle              1.16
-unpacker (link)                  responses to the slices (ACKs and  0.86         1, one pop per cycle              1.16
-                                 snoop answers, full filter)
-unpacker (link)                  requests, snoops to the slices     0.43 each    1 each                            2.33
-link (direction)                 request credits in flight over a   51           64, ``LINK_CREDITS_REQ``          1.25
-                                 credit loop of about 118 cycles
-link (direction)                 snoop credits in flight, full      51           64, ``LINK_CREDITS_SNP``          1.25
-                                 filter
-link (direction)                 response credits in flight, full   101          128, ``LINK_CREDITS_RSP``         1.27
-                                 filter
-requester tracker (per link)     GRANTs taken with beat 0           0.43         0.5, one beat per cycle from the  1.16
-                                                                                 link's staging, one GRANT per
-                                                                                 line
-================================ ================================== ============ ================================= ==========
-
-The on-die port's rows assume four slices and a die that saturates the
-bridge: every agent keeps its outstanding limit, so almost every read is
-retried once and resent, and the filter is full. Each row gives the margin as
-sustained over needed. Figures marked "bench" were measured by the on-die
-port's unit bench with every source offering a message each cycle and credits
-returned at once, uniformly spread over the slices.
-
-============================ ====================================== ====== ========================= ====== ===================
-Unit                         Operation                              Needed Sustained                 Margin Obtained from
-============================ ====================================== ====== ========================= ====== ==========================
-response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99 bench       1.15   construction, bench
+============================ ====================================== ====== ============================ ====== ===================================
+Unit                         Operation                              Needed Sustained                    Margin Obtained from
+============================ ====================================== ====== ============================ ====== ===================================
+response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench
                              CREDIT_GRANT, four per read
-response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80 bench       1.12   bench, limited by a
-bridge                       answers to back-invalidations, COMPs                                           slice's three ports
+response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a
+bridge                       answers to back-invalidations, COMPs                                              slice's three ports
                              of eviction notices, four per read
-admission                    first sends and resends                2.6    3, one pipeline per lane  1.15   construction, bench
-                                                                                                            (3.0 retried per cycle)
-RETRY                        one per read                           1.3    3, one per lane           2.3    construction, bench
-CREDIT_GRANT                 one per read                           1.3    4, one per slice, 4.0     3.1    construction, bench
-                                                                           bench
-entry allocation (slice)     forwards and grants of one slice       0.33   1                         3.0    construction
-die data staging (lane)      beats in and out                       0.86   1                         1.16   construction
-requests to the HN           one per home-side read                 1.3    3, one per lane           2.3    construction
-============================ ====================================== ====== ========================= ====== ==========================
-=======
-The snoop-filter rows at four slices come from the unit bench's run of reads
-with evictions (``eviction_rate``). The home port allocates over a victim and
-updates the line, and the engine port looks up and frees each buffered victim
-or else looks up another line, both always busy. Each port takes 0.56 to 0.57
-operations per cycle at every size. A
-read with its eviction costs five RAM cycles (a read and a write for each home
-operation, a read for the engine's lookup), so at 0.33 reads per cycle the two
-single-port banks of a slice are 82% busy, and an in-order port that meets a
-busy bank waits. The victim buffer row is the buffer's depth against the
-records that 0.33 evictions per cycle keep in it.
+admission (bridge)           first sends and resends                2.6    3, one pipeline per lane     1.15   construction, on-die port bench
+RETRY (bridge)               one per read                           1.3    3, one per lane              2.3    construction, on-die port bench
+CREDIT_GRANT (bridge)        one per read                           1.3    4, one per slice             3.1    construction, on-die port bench
+die data staging (lane)      beats in and out                       0.86   1                            1.16   construction
+requests to the HN (bridge)  home-side reads and eviction           2.6    3, one per lane              1.15   construction
+                             writebacks, full filter
+entry pools (slice)          allocations                            0.33   1                            3.0    construction
+requester tracker (slice)    allocation, link request, die          0.33   1                            3.0    construction
+                             response, release
+requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction
+requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction
+                                                                           one GRANT per line
+requester tracker (bridge)   entries held per read, 384 entries     295    255 default, 337 full filter 1.16,  top, requester-entry monitor
+                             at 1.3 reads per cycle                 cycles cycles                       0.88
+home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction
+sequencer, home half (slice) lookups of home reads and evictions    0.33   1 each, two ports            3.0    construction
+                                                                    each
+sequencer, home half (slice) releases, full filter                  0.65   1, one release port          1.54   construction
+snoop filter (slice)         home port, full filter (ALLOC and      0.65   0.56                         0.86   snoop-filter bench
+                             UPDATE of each read)
+snoop filter (slice)         snoop-engine port, full filter         0.65   0.56                         0.86   snoop-filter bench
+                             (LOOKUP and VB_FREE of each eviction)
+victim buffer (slice)        records held, 0.33 evictions times a   73     60, ``SF_VB_DEPTH``          0.82   construction, eviction life from
+                             220-cycle eviction life                                                           the top-level monitor (211 cycles)
+snoop engine (slice)         snoop issue per link, eviction         0.33   1                            3.0    construction
+                             requests to the HN
+line buffer (slice side)     beat writes, beat reads                0.65   3, three 1R1W banks          4.6    construction, less bank conflicts
+                                                                    each                                       (the ``common`` bench counts them)
+link (direction)             data flits                             0.86   1, one flit per cycle        1.16   construction
+link (direction)             messages with a full filter: request,  1.72   2.28, two header slots in    1.33   construction, header slots filled
+                             ACK, back-invalidation and its answer         0.86 data flits and four in         first
+                                                                           0.14 message flits
+link (direction)             request credits in flight over a       51     64, ``LINK_CREDITS_REQ``     1.25   credit loop of 118 cycles at a
+                             credit loop                                                                       link latency of 54 cycles
+link (direction)             snoop credits in flight, full filter   51     64, ``LINK_CREDITS_SNP``     1.25   as above
+link (direction)             response credits in flight, full       101    128, ``LINK_CREDITS_RSP``    1.27   as above
+                             filter
+packer (link direction)      messages taken per VC                  0.86   1 per VC, one source         1.16   construction
+                                                                    rsp,   arbiter per VC
+                                                                    0.43
+                                                                    snp,
+                                                                    0.43
+                                                                    req
+unpacker (link)              beats into and out of staging          0.86   1, one pop per cycle         1.16   construction
+unpacker (link)              responses to the slices                0.86   1, one pop per cycle         1.16   construction
+unpacker (link)              requests, snoops to the slices         0.43   1 each                       2.33   construction
+                                                                    each
+============================ ====================================== ====== ============================ ====== ===================================
 
-The rows marked "no" are the known limits of this design. The requester
-tracker's single die data reader and the home tracker's single snoop-filter
-port each cap a slice near 0.5 reads per cycle before any conflict. With a full
-filter, the victim buffer, the sequencer's release port and the single-port
-filter RAMs fall short as well.
+The snoop-filter rows come from the bench's run of reads with evictions
+(``eviction_rate``). The home port allocates over a victim and updates the
+line, and the engine port looks up and frees each buffered victim, both always
+busy. A read with its eviction costs five RAM cycles (a read and a write for
+each home operation, a read for the engine's lookup), so at 0.33 reads per
+cycle the two single-port banks of a slice are 82% busy, and an in-order port
+that meets a busy bank waits. The requester-entry row was measured by a
+monitor of the requester tracker's states during the ``throughput`` runs. At
+the default size an entry is busy 255 cycles per read and idle 20 more while it
+is reserved for a CREDIT_GRANT, 275 in all against the 295 that 384 entries
+allow.
+
+Three rows have no margin, and all three concern a full snoop filter. The
+victim buffer holds 57 of its 60 records on average and is full a quarter of
+the time, so allocations retry. Home entries then wait 75 cycles for the
+filter's home port, and a read holds its requester entry 337 cycles. The
+``throughput`` run with a full filter reaches 0.71 to 0.74 of the data slots
+on each link direction against the 0.85 target. The next limit after a
+larger victim buffer is the two single-port banks of a slice.
