@@ -851,8 +851,9 @@ requester tracker (slice)    allocation, link request, die          0.33   1    
 requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction
 requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction
                                                                            one GRANT per line
-requester tracker (bridge)   entries held per read, 384 entries     295    255 default, 337 full filter 1.16,  top, requester-entry monitor
-                             at 1.3 reads per cycle                 cycles cycles                       0.88
+requester tracker (bridge)   cycles an entry is held per read,      295    275 default, 349 full    1.07,  top, requester-entry monitor
+                             busy and reserved, 384 entries at 1.3         filter                       0.85
+                             reads per cycle
 home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction
 sequencer, home half (slice) lookups of home reads and evictions    0.33   1 each, two ports            3.0    construction
                                                                     each
@@ -900,7 +901,10 @@ the default size an entry is busy 255 cycles per read and idle 20 more while it
 is reserved for a CREDIT_GRANT, 275 in all against the 295 that 384 entries
 allow.
 
-Three rows have no margin, and all three concern a full snoop filter. The
+Four rows fall short of a margin of 1.1. At the default size a requester entry
+is held 275 cycles per read against the 295 that the target allows, a margin
+of 1.07, and the ``throughput`` run there reaches 0.91 to 0.95 of the data
+slots. The other three concern a full snoop filter. The
 victim buffer holds 57 of its 60 records on average and is full a quarter of
 the time, so allocations retry. Home entries then wait 75 cycles for the
 filter's home port, and a read holds its requester entry 337 cycles. The
