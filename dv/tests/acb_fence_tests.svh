@@ -624,7 +624,17 @@
       env.mark_held(grantee, home, 1);
       env.sb.cut_pair(home, grantee);
       op(reader, OP_LOAD, x);
-      check_hold(env.die[home].port.cycle - env.fence_seen[home][index_of(home, grantee)], "read after a silent grantee");
+
+      // The read took its home entry before the fence, so the fence does not hold it.
+      begin
+        longint took;
+        took = env.die[home].port.cycle - env.fence_seen[home][index_of(home, grantee)];
+        if (took > HOLD_SERVICE) begin
+          env.sb.fail($sformatf("read after a silent grantee, which arrived before the fence, ended %0d cycles after it",
+                                took));
+        end
+        $display("[test] read after a silent grantee ended %0d cycles after the fence", took);
+      end
       if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read after a silent grantee not poisoned");
       expect_fence(home, 1 << index_of(home, grantee), "home");
       expect_log(home, ERROR_TIMEOUT, index_of(home, grantee), "home");
