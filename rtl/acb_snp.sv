@@ -358,54 +358,53 @@ module acb_snp
   logic [OWN-1:0] grant_hn_req;
   logic [OWN-1:0] grant_hn_data;
 
-  acb_rr_arb #(
+  acb_rr_pick #(
       .N(OWN)
   ) u_sf_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (want_sf),
-      .grant_o      (grant_sf),
-      .grant_index_o(pick_sf),
-      .advance_i    (take_sf)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_sf),
+      .take_i  (take_sf),
+      .valid_o (pick_sf_valid),
+      .index_o (pick_sf),
+      .onehot_o(grant_sf)
   );
 
-  acb_rr_arb #(
+  acb_rr_pick #(
       .N(OWN)
   ) u_resp_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (want_resp),
-      .grant_o      (grant_resp),
-      .grant_index_o(pick_resp),
-      .advance_i    (take_resp)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_resp),
+      .take_i  (take_resp),
+      .valid_o (pick_resp_valid),
+      .index_o (pick_resp),
+      .onehot_o(grant_resp)
   );
 
-  acb_rr_arb #(
+  acb_rr_pick #(
       .N(OWN)
   ) u_hn_req_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (want_hn_req),
-      .grant_o      (grant_hn_req),
-      .grant_index_o(pick_hn_req),
-      .advance_i    (take_hn_req)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_hn_req),
+      .take_i  (take_hn_req),
+      .valid_o (pick_hn_req_valid),
+      .index_o (pick_hn_req),
+      .onehot_o(grant_hn_req)
   );
 
-  acb_rr_arb #(
+  acb_rr_pick #(
       .N(OWN)
   ) u_hn_data_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (want_hn_data),
-      .grant_o      (grant_hn_data),
-      .grant_index_o(pick_hn_data),
-      .advance_i    (take_hn_data)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .want_i  (want_hn_data),
+      .take_i  (take_hn_data),
+      .valid_o (pick_hn_data_valid),
+      .index_o (pick_hn_data),
+      .onehot_o(grant_hn_data)
   );
-
-  assign pick_sf_valid      = (want_sf != '0);
-  assign pick_resp_valid    = (want_resp != '0);
-  assign pick_hn_req_valid  = (want_hn_req != '0);
-  assign pick_hn_data_valid = (want_hn_data != '0);
 
   // snoop filter requests; an eviction releases its line when its buffer free is accepted
   logic                          sf_valid_q;
@@ -1264,13 +1263,17 @@ module acb_snp
   end
 
 `ifndef SYNTHESIS
-  // an own entry waits for at most every other own entry once in each scheduler
+  // an own entry is taken before its scheduler has taken (G + 1) x 64 others
   localparam int unsigned CLASSES = 4;
+  localparam int unsigned PICK_GROUP = (OWN < 64) ? OWN : 64;
+  localparam int unsigned PICK_GROUPS = (OWN + PICK_GROUP - 1) / PICK_GROUP;
+  localparam int unsigned WAIT_BOUND = (PICK_GROUPS + 1) * PICK_GROUP;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
-  logic [CLASSES-1:0][OWN-1:0]            class_want;
-  logic [CLASSES-1:0][OWN-1:0]            class_grant;
-  logic [CLASSES-1:0]                     class_take;
-  logic [CLASSES-1:0][OWN-1:0][OWN_W:0] waits_q;
+  logic [CLASSES-1:0][OWN-1:0]             class_want;
+  logic [CLASSES-1:0][OWN-1:0]             class_grant;
+  logic [CLASSES-1:0]                      class_take;
+  logic [CLASSES-1:0][OWN-1:0][WAIT_W-1:0] waits_q;
 
   assign class_want  = {want_hn_data, want_hn_req, want_resp, want_sf};
   assign class_grant = {grant_hn_data, grant_hn_req, grant_resp, grant_sf};
@@ -1285,7 +1288,8 @@ module acb_snp
           if (!class_want[class_index][own]
               || (class_take[class_index] && class_grant[class_index][own])) begin
             waits_q[class_index][own] <= '0;
-          end else if (class_take[class_index] && (32'(waits_q[class_index][own]) < OWN)) begin
+          end else if (class_take[class_index]
+                       && (32'(waits_q[class_index][own]) <= WAIT_BOUND)) begin
             waits_q[class_index][own] <= waits_q[class_index][own] + 1'b1;
           end
         end
@@ -1295,7 +1299,7 @@ module acb_snp
 
   for (genvar class_index = 0; class_index < CLASSES; class_index++) begin : g_wait_check
     for (genvar own = 0; own < OWN; own++) begin : g_own_check
-      `ACB_ASSERT(wait_bounded, 32'(waits_q[class_index][own]) < OWN)
+      `ACB_ASSERT(wait_bounded, 32'(waits_q[class_index][own]) <= WAIT_BOUND)
     end
   end
 
