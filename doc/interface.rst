@@ -53,7 +53,7 @@ Parameter               Default    Range                          Notes
 ``SF_ENTRIES``          262144     1024 to 262144, power of two   snoop-filter entries
 ``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
 ``NUM_SLICES``          4          fixed                          address-interleaved slices
-``SF_VB_DEPTH``         60         fixed                          victim-buffer records per slice
+``SF_VB_DEPTH``         96         fixed                          victim-buffer records per slice
 ======================= ========== ============================== ==============================
 
 Ports

@@ -377,8 +377,8 @@ operation one ahead after it. The set matches for the first two are taken in
 stage 0, which leaves the tag compare as the one wide compare of stage 1.
 
 An allocation in a full set moves the victim's record to the victim buffer
-and reuses the way in the same operation. The buffer holds ``SF_VB_DEPTH`` (60)
-records of 50 bits (valid, line and record), 3000 bits per slice, in flops.
+and reuses the way in the same operation. The buffer holds ``SF_VB_DEPTH`` (96)
+records of 50 bits (valid, line and record), 4800 bits per slice, in flops.
 Every port compares it in full each cycle, so it could not be a RAM in any
 case. The unit reports the victim's line, record and buffer index, and the
 snoop engine creates the eviction. At most one victim enters the buffer per
@@ -397,7 +397,7 @@ which the buffer compare of stage 0 needs for that cycle's writes.
 An eviction holds its buffer record from its allocation to its ``VB_FREE``,
 which covers the snoop round trip to the peers and the writeback to the HN,
 about 220 cycles. A slice therefore sustains ``SF_VB_DEPTH`` / T evictions per
-cycle for an eviction life of T cycles, 0.27 at 220 cycles.
+cycle for an eviction life of T cycles, 0.44 at 220 cycles.
 
 Line buffers
 ------------
@@ -774,9 +774,11 @@ leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
 over the registered one-hot pick, with no index decode on the path. The
-snoop engine's own entries (64 per slice) and the remote-snoop entries of a
-link use the single-stage round-robin arbiter, which is one find-first over at
-most 64 entries. Free-entry search uses the same
+four schedulers of the snoop engine's own entries (100 per slice, the on-die
+snoops and the victim buffer's records) are grouped pickers of two groups, so
+an own entry waits for at most 192 picks of others. The remote-snoop entries
+of a link use the single-stage round-robin arbiter, which is one find-first
+over at most 64 entries. Free-entry search uses the same
 grouped picker.
 
 An entry that keeps wanting is taken before its scheduler has taken
@@ -838,7 +840,7 @@ snoop filter (slice)             home port, full filter (ALLOC      0.65        
 snoop filter (slice)             snoop-engine port, full filter     0.65         0.56 measured, unit bench         0.86, no
                                  (LOOKUP and VB_FREE of each
                                  eviction)
-victim buffer (slice)            records held, 0.33 evictions       73           60, SF_VB_DEPTH                   0.82, no
+victim buffer (slice)            records held, 0.33 evictions       73           96, SF_VB_DEPTH                   1.31, yes
                                  times a 220-cycle eviction life
 snoop engine (slice)             snoop issue per link, eviction     0.65         1                                 yes
                                  requests to the HN

@@ -235,7 +235,7 @@ package acb_pkg;
     SF_OP_VB_FREE = 2'd3
   } acb_sf_op_e;
 
-  localparam int unsigned SF_VB_DEPTH = 60;
+  localparam int unsigned SF_VB_DEPTH = 96;
   localparam int unsigned SF_ID_W = 10;
 
   // apb
