@@ -377,8 +377,8 @@ operation one ahead after it. The set matches for the first two are taken in
 stage 0, which leaves the tag compare as the one wide compare of stage 1.
 
 An allocation in a full set moves the victim's record to the victim buffer
-and reuses the way in the same operation. The buffer holds ``SF_VB_DEPTH`` (60)
-records of 50 bits (valid, line and record), 3000 bits per slice, in flops.
+and reuses the way in the same operation. The buffer holds ``SF_VB_DEPTH`` (96)
+records of 50 bits (valid, line and record), 4800 bits per slice, in flops.
 Every port compares it in full each cycle, so it could not be a RAM in any
 case. The unit reports the victim's line, record and buffer index, and the
 snoop engine creates the eviction. At most one victim enters the buffer per
@@ -397,7 +397,7 @@ which the buffer compare of stage 0 needs for that cycle's writes.
 An eviction holds its buffer record from its allocation to its ``VB_FREE``,
 which covers the snoop round trip to the peers and the writeback to the HN,
 about 220 cycles. A slice therefore sustains ``SF_VB_DEPTH`` / T evictions per
-cycle for an eviction life of T cycles, 0.27 at 220 cycles.
+cycle for an eviction life of T cycles, 0.44 at 220 cycles.
 
 Line buffers
 ------------
@@ -780,9 +780,11 @@ leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
 over the registered one-hot pick, with no index decode on the path. The
-snoop engine's own entries (64 per slice) and the remote-snoop entries of a
-link use the single-stage round-robin arbiter, which is one find-first over at
-most 64 entries. Free-entry search uses the same
+four schedulers of the snoop engine's own entries (100 per slice, the on-die
+snoops and the victim buffer's records) are grouped pickers of two groups, so
+an own entry waits for at most 192 picks of others. The remote-snoop entries
+of a link use the single-stage round-robin arbiter, which is one find-first
+over at most 64 entries. Free-entry search uses the same
 grouped picker.
 
 An entry that keeps wanting is taken before its scheduler has taken
@@ -831,11 +833,7 @@ operation per cycle per port as built. "Bench" figures were measured by the
 unit's own bench with every source offering work each cycle, and "top" figures
 by the ``throughput`` test (``make test``).
 
-============================ ====================================== ====== ============================ ====== ===================================
-Unit                         Operation                              Needed Sustained                    Margin Obtained from
-============================ ====================================== ====== ============================ ====== ===================================
-response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench
-                             CREDIT_GRANT, four per read
+============================ ====================================== ====== ============================ ====== ============================                             CREDIT_GRANT, four per read
 response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a
 bridge                       answers to back-invalidations, COMPs                                              slice's three ports
                              of eviction notices, four per read
@@ -862,7 +860,7 @@ snoop filter (slice)         home port, full filter (ALLOC and      0.65   0.56 
                              UPDATE of each read)
 snoop filter (slice)         snoop-engine port, full filter         0.65   0.56                         0.86   snoop-filter bench
                              (LOOKUP and VB_FREE of each eviction)
-victim buffer (slice)        records held, 0.33 evictions times a   73     60, ``SF_VB_DEPTH``          0.82   construction, eviction life from
+victim buffer (slice)        records held, 0.33 evictions times a   73     96, ``SF_VB_DEPTH``          1.31   construction, eviction life from
                              220-cycle eviction life                                                           the top-level monitor (211 cycles)
 snoop engine (slice)         snoop issue per link, eviction         0.33   1                            3.0    construction
                              requests to the HN
@@ -901,13 +899,11 @@ the default size an entry is busy 255 cycles per read and idle 20 more while it
 is reserved for a CREDIT_GRANT, 275 in all against the 295 that 384 entries
 allow.
 
-Four rows fall short of a margin of 1.1. At the default size a requester entry
+Three rows fall short of a margin of 1.1. At the default size a requester entry
 is held 275 cycles per read against the 295 that the target allows, a margin
 of 1.07, and the ``throughput`` run there reaches 0.91 to 0.95 of the data
-slots. The other three concern a full snoop filter. The
-victim buffer holds 57 of its 60 records on average and is full a quarter of
-the time, so allocations retry. Home entries then wait 75 cycles for the
-filter's home port, and a read holds its requester entry 337 cycles. The
-``throughput`` run with a full filter reaches 0.71 to 0.74 of the data slots
-on each link direction against the 0.85 target. The next limit after a
-larger victim buffer is the two single-port banks of a slice.
+slots. The other two are the snoop-filter ports with a full filter. With the
+earlier victim buffer of 60 records the buffer held 57 on average and was full
+a quarter of the time, home entries waited 75 cycles for the filter's home
+port, and a read held its requester entry 337 cycles. The next limit after the
+victim buffer is the two single-port banks of a slice.
