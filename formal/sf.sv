@@ -19,7 +19,7 @@ module fv_sf
 );
 
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
-  localparam int unsigned LOW_W = 1 + $clog2(SF_BANKS_PER_SLICE) + $clog2(SETS);
+  localparam int unsigned LOW_W = SLICE_W + $clog2(SF_BANKS_PER_SLICE) + $clog2(SETS);
 
   logic reset_q = 1'b1;
   logic rst_ni;
@@ -59,6 +59,7 @@ module fv_sf
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .sweep_done_o    (),
+      .hold_i          ('0),
       .req_valid_i     (req_valid_i),
       .req_ready_o     (ready),
       .req_op_i        (req_op_i),
@@ -160,15 +161,17 @@ module fv_sf
           assert (rsp_hit[port] == recorded_q[rsp_id[port]]);
         end
       end
-      if (u_dut.s2_valid_q[0]) begin
-        assert (u_dut.gen_port[0].s2_way_hit == '0 || u_dut.gen_port[0].s2_vb_hit == '0);
-        assert ((u_dut.gen_port[0].s2_way_hit & (u_dut.gen_port[0].s2_way_hit - 1'b1)) == '0);
-        assert ((u_dut.gen_port[0].s2_vb_hit & (u_dut.gen_port[0].s2_vb_hit - 1'b1)) == '0);
+      if (u_dut.s2_valid[0]) begin
+        assert ((u_dut.gen_port[0].u_port.s2_way_hit == '0) || !u_dut.gen_port[0].u_port.s2_found_vb);
+        assert ((u_dut.gen_port[0].u_port.s2_way_hit & (u_dut.gen_port[0].u_port.s2_way_hit - 1'b1)) == '0);
+        assert ((u_dut.gen_port[0].u_port.s2_vb_hit & (u_dut.gen_port[0].u_port.s2_vb_hit - 1'b1)) == '0);
+        assert (u_dut.gen_port[0].u_port.s2_found_vb == (u_dut.gen_port[0].u_port.s2_vb_hit != '0));
       end
-      if (u_dut.s2_valid_q[1]) begin
-        assert (u_dut.gen_port[1].s2_way_hit == '0 || u_dut.gen_port[1].s2_vb_hit == '0);
-        assert ((u_dut.gen_port[1].s2_way_hit & (u_dut.gen_port[1].s2_way_hit - 1'b1)) == '0);
-        assert ((u_dut.gen_port[1].s2_vb_hit & (u_dut.gen_port[1].s2_vb_hit - 1'b1)) == '0);
+      if (u_dut.s2_valid[1]) begin
+        assert ((u_dut.gen_port[1].u_port.s2_way_hit == '0) || !u_dut.gen_port[1].u_port.s2_found_vb);
+        assert ((u_dut.gen_port[1].u_port.s2_way_hit & (u_dut.gen_port[1].u_port.s2_way_hit - 1'b1)) == '0);
+        assert ((u_dut.gen_port[1].u_port.s2_vb_hit & (u_dut.gen_port[1].u_port.s2_vb_hit - 1'b1)) == '0);
+        assert (u_dut.gen_port[1].u_port.s2_found_vb == (u_dut.gen_port[1].u_port.s2_vb_hit != '0));
       end
     end
   end
