@@ -785,10 +785,12 @@ cycle. The snoop filter's harness
 keeps one operation per line in flight, sends allocations on port 0 only, and
 frees only buffered records. Its cover task reaches a lookup that finds an
 evicted record in the victim buffer at the fourteenth cycle. The proof holds
-requests back until the sweep after reset is done. Requests presented during
-the sweep fail it (``sf_sweep``, a known issue): when both ports wait from the
-first cycle, neither is marked older, both are accepted to one bank in the
-cycle the sweep ends, and the allocation's write to the bank is lost.
+requests back until the sweep after reset is done, and a second proof
+(``sf_sweep``) presents them from the first cycle, so that both ports can wait
+through the whole sweep. The age register resets to port order for this case.
+Before it did, neither waiting request was older, both were accepted to one
+bank in the cycle the sweep ended, and the allocation's write to the bank was
+lost.
 
 Equivalent mutants
 ------------------

@@ -1,6 +1,6 @@
-FORMAL_PROOFS := icb sf icb_home seq icb_reach sf_reach credit group_pick group_swing rr_pick wrr_arb rr_arb
+FORMAL_PROOFS := icb sf icb_home seq icb_reach sf_reach sf_sweep credit group_pick group_swing rr_pick wrr_arb rr_arb
 # proofs that fail on a known issue, reported without failing the target
-FORMAL_KNOWN := sf_sweep
+FORMAL_KNOWN :=
 
 FORMAL_OUT = $(abspath $(BUILD))/formal
 

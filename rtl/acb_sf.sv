@@ -225,10 +225,15 @@ module acb_sf
 
   // A waiting request is older than any request that arrives after it. Requests that arrive
   // together go by port number, highest first, which keeps an engine update ahead of a tracker
-  // access registered in the same cycle.
+  // access registered in the same cycle. Reset sets the same order, because requests held through
+  // the sweep keep it and would otherwise all be taken to one bank when the sweep ends.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        for (int unsigned other = 0; other < PORTS; other++) begin
+          older_q[port][other] <= (port > other);
+        end
+      end
     end else begin
       for (int unsigned port = 0; port < PORTS; port++) begin
         for (int unsigned other = 0; other < PORTS; other++) begin
