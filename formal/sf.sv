@@ -136,6 +136,18 @@ module fv_sf
     end
   end
 
+  // stage-2 hits of every port
+  logic [PORTS-1:0][ SF_WAYS-1:0] way_hit;
+  logic [PORTS-1:0][VB_DEPTH-1:0] vb_hit;
+  logic [PORTS-1:0]               found_vb;
+
+  assign way_hit[0]  = u_dut.gen_port[0].u_port.s2_way_hit;
+  assign vb_hit[0]   = u_dut.gen_port[0].u_port.s2_vb_hit;
+  assign found_vb[0] = u_dut.gen_port[0].u_port.s2_found_vb;
+  assign way_hit[1]  = u_dut.gen_port[1].u_port.s2_way_hit;
+  assign vb_hit[1]   = u_dut.gen_port[1].u_port.s2_vb_hit;
+  assign found_vb[1] = u_dut.gen_port[1].u_port.s2_found_vb;
+
   always_comb begin
     if (rst_ni) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
@@ -161,17 +173,13 @@ module fv_sf
           assert (rsp_hit[port] == recorded_q[rsp_id[port]]);
         end
       end
-      if (u_dut.s2_valid[0]) begin
-        assert ((u_dut.gen_port[0].u_port.s2_way_hit == '0) || !u_dut.gen_port[0].u_port.s2_found_vb);
-        assert ((u_dut.gen_port[0].u_port.s2_way_hit & (u_dut.gen_port[0].u_port.s2_way_hit - 1'b1)) == '0);
-        assert ((u_dut.gen_port[0].u_port.s2_vb_hit & (u_dut.gen_port[0].u_port.s2_vb_hit - 1'b1)) == '0);
-        assert (u_dut.gen_port[0].u_port.s2_found_vb == (u_dut.gen_port[0].u_port.s2_vb_hit != '0));
-      end
-      if (u_dut.s2_valid[1]) begin
-        assert ((u_dut.gen_port[1].u_port.s2_way_hit == '0) || !u_dut.gen_port[1].u_port.s2_found_vb);
-        assert ((u_dut.gen_port[1].u_port.s2_way_hit & (u_dut.gen_port[1].u_port.s2_way_hit - 1'b1)) == '0);
-        assert ((u_dut.gen_port[1].u_port.s2_vb_hit & (u_dut.gen_port[1].u_port.s2_vb_hit - 1'b1)) == '0);
-        assert (u_dut.gen_port[1].u_port.s2_found_vb == (u_dut.gen_port[1].u_port.s2_vb_hit != '0));
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (u_dut.s2_valid[port]) begin
+          assert ((way_hit[port] == '0) || !found_vb[port]);
+          assert ((way_hit[port] & (way_hit[port] - 1'b1)) == '0);
+          assert ((vb_hit[port] & (vb_hit[port] - 1'b1)) == '0);
+          assert (found_vb[port] == (vb_hit[port] != '0));
+        end
       end
     end
   end
