@@ -19,7 +19,7 @@ module fv_sf
 );
 
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
-  localparam int unsigned LOW_W = 1 + $clog2(SF_BANKS_PER_SLICE) + $clog2(SETS);
+  localparam int unsigned LOW_W = SLICE_W + $clog2(SF_BANKS_PER_SLICE) + $clog2(SETS);
 
   logic reset_q = 1'b1;
   logic rst_ni;
@@ -59,6 +59,7 @@ module fv_sf
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .sweep_done_o    (),
+      .hold_i          ('0),
       .req_valid_i     (req_valid_i),
       .req_ready_o     (ready),
       .req_op_i        (req_op_i),
@@ -135,6 +136,18 @@ module fv_sf
     end
   end
 
+  // stage-2 hits of every port
+  logic [PORTS-1:0][ SF_WAYS-1:0] way_hit;
+  logic [PORTS-1:0][VB_DEPTH-1:0] vb_hit;
+  logic [PORTS-1:0]               found_vb;
+
+  assign way_hit[0]  = u_dut.gen_port[0].u_port.s2_way_hit;
+  assign vb_hit[0]   = u_dut.gen_port[0].u_port.s2_vb_hit;
+  assign found_vb[0] = u_dut.gen_port[0].u_port.s2_found_vb;
+  assign way_hit[1]  = u_dut.gen_port[1].u_port.s2_way_hit;
+  assign vb_hit[1]   = u_dut.gen_port[1].u_port.s2_vb_hit;
+  assign found_vb[1] = u_dut.gen_port[1].u_port.s2_found_vb;
+
   always_comb begin
     if (rst_ni) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
@@ -160,15 +173,13 @@ module fv_sf
           assert (rsp_hit[port] == recorded_q[rsp_id[port]]);
         end
       end
-      if (u_dut.s2_valid_q[0]) begin
-        assert (u_dut.gen_port[0].s2_way_hit == '0 || u_dut.gen_port[0].s2_vb_hit == '0);
-        assert ((u_dut.gen_port[0].s2_way_hit & (u_dut.gen_port[0].s2_way_hit - 1'b1)) == '0);
-        assert ((u_dut.gen_port[0].s2_vb_hit & (u_dut.gen_port[0].s2_vb_hit - 1'b1)) == '0);
-      end
-      if (u_dut.s2_valid_q[1]) begin
-        assert (u_dut.gen_port[1].s2_way_hit == '0 || u_dut.gen_port[1].s2_vb_hit == '0);
-        assert ((u_dut.gen_port[1].s2_way_hit & (u_dut.gen_port[1].s2_way_hit - 1'b1)) == '0);
-        assert ((u_dut.gen_port[1].s2_vb_hit & (u_dut.gen_port[1].s2_vb_hit - 1'b1)) == '0);
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (u_dut.s2_valid[port]) begin
+          assert ((way_hit[port] == '0) || !found_vb[port]);
+          assert ((way_hit[port] & (way_hit[port] - 1'b1)) == '0);
+          assert ((vb_hit[port] & (vb_hit[port] - 1'b1)) == '0);
+          assert (found_vb[port] == (vb_hit[port] != '0));
+        end
       end
     end
   end
