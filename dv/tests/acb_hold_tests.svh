@@ -379,8 +379,12 @@
               for (int t = 0; t < 20000 && answered == 0; t++) begin
                 @(posedge die_vif[h].clk);
                 for (int l = 0; l < n - 1; l++) begin
-                  if (die_vif[h].rx_valid[CH_RSP][l] === 1'b1 && die_vif[h].rx_msg[CH_RSP][l].opcode == OP_SNP_RESP &&
-                      longint'(die_vif[h].rx_msg[CH_RSP][l].addr) == x) answered = die_vif[h].rx_msg[CH_RSP][l].data_follows ? 1 : 2;
+                  for (int slot = 0; slot < DIE_RSP_SLOTS; slot++) begin
+                    if (die_vif[h].rx_rsp_valid[l][slot] === 1'b1 && die_vif[h].rx_rsp_msg[l][slot].opcode == OP_SNP_RESP &&
+                        longint'(die_vif[h].rx_rsp_msg[l][slot].addr) == x) begin
+                      answered = die_vif[h].rx_rsp_msg[l][slot].data_follows ? 1 : 2;
+                    end
+                  end
                 end
               end
             end
