@@ -1388,12 +1388,19 @@ the unit's number of entries names no entry.
 ===================== ============================================================================
 Message               Waiting entry
 ===================== ============================================================================
-GRANT, COMP, WR_GO    A requester entry whose request went to home p and that has had no GRANT
-                      or COMP (a read) or no COMP (a write or WB_CLEAN).
-read beat 0           A requester entry whose read went to home p and that has had no GRANT, no
-                      COMP and no beat 0. Beat 0 carries the read's GRANT.
-read beat 1           A requester entry whose read went to home p and that has had no beat 1
-                      and no answer without data (COMP, or GRANT with ``data_follows`` 0).
+GRANT                 A requester entry of a read (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE,
+                      RD_DEVICE) whose request went to home p and that has had no GRANT and no
+                      COMP.
+COMP                  A requester entry whose request went to home p and that has had no COMP.
+                      A read must also have had no GRANT, and a write (WR_DEVICE, WB_DIRTY)
+                      must have had its WR_GO.
+WR_GO                 A requester entry of a write whose request went to home p and that has
+                      had no WR_GO.
+read beat 0           A requester entry of a read whose request went to home p and that has had
+                      no GRANT, no COMP and no beat 0. Beat 0 carries the read's GRANT.
+read beat 1           A requester entry of a read whose request went to home p and that has had
+                      no beat 1 and no answer without data (COMP, or GRANT with
+                      ``data_follows`` 0).
 ACK                   A home entry of peer p that waits for the ACK of its GRANT or COMP.
 write beat            A home entry of peer p that waits for the data of its WR_GO.
 SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
@@ -1401,6 +1408,11 @@ SNP_RESP              A gather slot or snoop-engine entry that snooped p and has
 snoop beat            A gather slot or snoop-engine entry that snooped p and either has no
                       answer from p yet or had an answer from p that announced data.
 ===================== ============================================================================
+
+A message is taken only by the entry kinds listed for it, so a GRANT never
+names a write or WB_CLEAN, a WR_GO never names a read or WB_CLEAN, and a
+WB_CLEAN waits for its COMP alone. Each beat number is taken once per entry,
+and a repeated beat names no waiting entry.
 
 A GRANT or COMP message and beat 0 with a GRANT that name the same entry in
 one cycle are both checked against the entry as it was before that cycle, and
