@@ -243,6 +243,7 @@ module acb_rt
       .owner_i             (owner_q),
       .req_sent_i          (req_sent_q),
       .answered_i          (answered_q),
+      .wr_go_i             (wr_go_q),
       .comp_i              (comp_q),
       .beat_in_i           (beat_in_q),
       .poison_i            (poison_q),

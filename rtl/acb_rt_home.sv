@@ -41,6 +41,7 @@ module acb_rt_home
     input logic    [N-1:0]                     owner_i,
     input logic    [N-1:0]                     req_sent_i,
     input logic    [N-1:0]                     answered_i,
+    input logic    [N-1:0]                     wr_go_i,
     input logic    [N-1:0]                     comp_i,
     input logic    [N-1:0][BEATS_PER_LINE-1:0] beat_in_i,
     input logic    [N-1:0][BEATS_PER_LINE-1:0] poison_i,
@@ -65,8 +66,10 @@ module acb_rt_home
   localparam int unsigned SOURCES = 2 * NP;
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
 
-  // entries waiting on their home
-  logic     [ N-1:0]               answer_wait;
+  // entries waiting on their home, per opcode
+  logic     [ N-1:0]               grant_wait;
+  logic     [ N-1:0]               comp_wait;
+  logic     [ N-1:0]               wr_go_wait;
   logic     [ N-1:0]               data_wait;
   acb_txn_t [NP-1:0]               ack_txn;
   logic     [NP-1:0]               answer_ok;
@@ -77,16 +80,26 @@ module acb_rt_home
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
-      case (kind_i[entry])
-        KIND_READ, KIND_DEVICE_READ: answer_wait[entry] = !answered_i[entry];
-        KIND_WRITE, KIND_CLEAN: answer_wait[entry] = !comp_i[entry];
-        default: answer_wait[entry] = 1'b0;
-      endcase
-      answer_wait[entry] = answer_wait[entry] && busy_i[entry] && req_sent_i[entry];
-      data_wait[entry] = busy_i[entry] && req_sent_i[entry]
-                         && ((kind_i[entry] == KIND_READ) || (kind_i[entry] == KIND_DEVICE_READ));
+      automatic logic sent = busy_i[entry] && req_sent_i[entry];
+      automatic logic read = (kind_i[entry] == KIND_READ) || (kind_i[entry] == KIND_DEVICE_READ);
+      automatic logic write = kind_i[entry] == KIND_WRITE;
+      automatic logic clean = kind_i[entry] == KIND_CLEAN;
+      grant_wait[entry] = sent && read && !answered_i[entry];
+      wr_go_wait[entry] = sent && write && !wr_go_i[entry];
+      comp_wait[entry] = grant_wait[entry]
+                         || (sent && ((write && wr_go_i[entry]) || clean) && !comp_i[entry]);
+      data_wait[entry] = sent && read;
     end
   end
+
+  function automatic logic answer_waits(acb_opcode_e opcode, logic grant, logic comp, logic wr_go);
+    case (opcode)
+      OP_GRANT: return grant;
+      OP_COMP: return comp;
+      OP_WR_GO: return wr_go;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   // an answer or beat must name an entry waiting on the home of its link
   always_comb begin
@@ -97,13 +110,15 @@ module acb_rt_home
       link_beat_txn_o[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
       answer_index = INDEX_W'(home_txn_o[link].index);
       beat_index = INDEX_W'(link_beat_txn_o[link].index);
-      answer_ok[link] = (32'(home_txn_o[link].index) < N) && answer_wait[answer_index]
+      answer_ok[link] = (32'(home_txn_o[link].index) < N)
+                        && answer_waits(link_rsp_msg_i[link].opcode, grant_wait[answer_index],
+                                        comp_wait[answer_index], wr_go_wait[answer_index])
                         && (request_i[answer_index].peer == PEER_W'(link));
       // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && data_wait[beat_index]
                       && (request_i[beat_index].peer == PEER_W'(link))
                       && !beat_in_i[beat_index][link_dat_beat_i[link].tag.beat]
-                      && (link_dat_grant_tag_i[link].valid ? answer_wait[beat_index]
+                      && (link_dat_grant_tag_i[link].valid ? grant_wait[beat_index]
                           : (!answered_i[beat_index] || answer_i[beat_index].data_follows));
       beat_grant[link] = link_dat_valid_i[link] && link_dat_ready_i[link] && beat_ok_o[link]
                          && link_dat_grant_tag_i[link].valid;
