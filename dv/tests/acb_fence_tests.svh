@@ -857,17 +857,18 @@
           flit.body = b.data;
         end
         // a response or beat that names a waiting requester entry of another kind or beat
+        // a read's GRANT rides on beat 0, so the GRANT with data names the writeback there
         "grant_write": begin
+          acb_beat_t b;
           open_entry(victim, offender, OP_STORE, OP_WB_DIRTY, line(offender, 91), request_hold);
-          m.opcode = OP_GRANT;
-          m.state = ST_S;
-          m.data_follows = 1'b1;
-          m.addr = request_hold.la;
-          m.txn = request_hold.item.msg.txn;
-          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
-          flit.hdr.hdr_valid[0] = 1'b1;
-          flit.hdr.hdr_msg[0] = m;
-          spend_injected(victim, offender, 1, 0);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 0, line_beat(request_hold.la, 0, 0), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.hdr.grant.valid = 1'b1;
+          flit.hdr.grant.state = ST_S;
+          flit.hdr.grant.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.body = b.data;
+          spend_injected(victim, offender, 0, 1);
         end
         "wr_go_read": begin
           open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, line(offender, 92), request_hold);
