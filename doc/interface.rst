@@ -1411,8 +1411,8 @@ snoop beat            A gather slot or snoop-engine entry that snooped p and eit
 
 A message is taken only by the entry kinds listed for it, so a GRANT never
 names a write or WB_CLEAN, a WR_GO never names a read or WB_CLEAN, and a
-WB_CLEAN waits for its COMP alone. Each beat number is taken once per entry,
-and a repeated beat names no waiting entry.
+WB_CLEAN waits for its COMP alone. A requester entry takes each beat number
+once, and a repeated beat names no waiting entry.
 
 A GRANT or COMP message and beat 0 with a GRANT that name the same entry in
 one cycle are both checked against the entry as it was before that cycle, and
