@@ -658,27 +658,40 @@ module tb_rt #(
     wait_idle();
   endtask
 
-  // the home refuses a write: the COMP still waits for the caching domain's beats
+  // The home refuses a write after its data. A COMP ahead of the home's WR_GO names no waiting
+  // entry and is dropped, so the write still ends with the error COMP that follows its data.
   task automatic test_write_error();
-    acb_msg_t             msg;
-    logic     [TXN_W-1:0] cd_txn;
-    logic     [TXN_W-1:0] rt_txn;
+    acb_msg_t                    msg;
+    acb_beat_t                   beat;
+    logic      [    TXN_W-1:0]   cd_txn;
+    logic      [    TXN_W-1:0]   rt_txn;
+    logic      [    TXN_W-1:0]   ht_txn;
 
     cd_txn = new_cd_txn();
+    ht_txn = new_ht_txn();
     send_request(OP_WR_DEVICE, slice_addr(1600), 0, 6'd3, cd_txn);
     get_msg(CH_DIE_RSP, 0, msg);
     check(msg.opcode == OP_WR_GO, "refused write: WR_GO");
     rt_txn = msg.rtxn;
     get_msg(CH_LINK_REQ, 0, msg);
-    send_home(0, OP_COMP, rt_txn, new_ht_txn(), ST_I, RESP_ERR, 1'b0);
+
+    // COMP before the WR_GO
+    send_home(0, OP_COMP, rt_txn, ht_txn, ST_I, RESP_ERR, 1'b0);
+    expect_quiet(CH_DIE_RSP, 0, 50, "refused write: COMP taken before the home's WR_GO");
+    check(free_entries == N - 1, "refused write: entry freed by a COMP before the WR_GO");
+
+    send_home(0, OP_WR_GO, rt_txn, ht_txn, ST_I, RESP_OK, 1'b0);
     expect_quiet(CH_DIE_RSP, 0, 50, "refused write: COMP before the beats");
-    check(free_entries == N - 1, "refused write: entry freed before its beats arrived");
     send_beats(1'b0, 0, rt_txn, 6'd3, random_data(), random_data(), 1'b0, '1);
+    for (int index = 0; index < 2; index++) begin
+      get_beat(1'b1, 0, beat);
+      check(beat.tag.txn == ht_txn, "refused write: beat to the home not tagged with the HT id");
+    end
+    send_home(0, OP_COMP, rt_txn, ht_txn, ST_I, RESP_ERR, 1'b0);
     get_msg(CH_DIE_RSP, 0, msg);
     check(msg.opcode == OP_COMP && msg.txn == cd_txn, "refused write: COMP");
     check(msg.resp == RESP_ERR, "refused write: COMP resp");
     wait_idle();
-    check(link_dat_seen[0].size() == 0, "refused write: beats went to the home");
   endtask
 
   // The home is fenced after the write's WR_GO went to the caching domain, whose beats come late.
