@@ -389,9 +389,9 @@ documents alone.
        or a second beat 0 names an entry that waits for some message of the
        peer, so no idle-entry check fails and the outcome is not given.
      - minor
-     - Open. The check is keyed by opcode and entry kind, with one beat per
-       beat number.
-     - not yet covered
+     - The check is keyed by opcode and entry kind, with one beat per beat
+       number.
+     - ``protocol_error``
 
 Fifth review
 ------------
