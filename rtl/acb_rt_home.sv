@@ -95,9 +95,9 @@ module acb_rt_home
   function automatic logic answer_waits(acb_opcode_e opcode, logic grant, logic comp, logic wr_go);
     case (opcode)
       OP_GRANT: return grant;
-      OP_COMP: return comp;
+      OP_COMP:  return comp;
       OP_WR_GO: return wr_go;
-      default: return 1'b0;
+      default:  return 1'b0;
     endcase
   endfunction
 
@@ -110,10 +110,12 @@ module acb_rt_home
       link_beat_txn_o[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
       answer_index = INDEX_W'(home_txn_o[link].index);
       beat_index = INDEX_W'(link_beat_txn_o[link].index);
-      answer_ok[link] = (32'(home_txn_o[link].index) < N)
-                        && answer_waits(link_rsp_msg_i[link].opcode, grant_wait[answer_index],
-                                        comp_wait[answer_index], wr_go_wait[answer_index])
-                        && (request_i[answer_index].peer == PEER_W'(link));
+      answer_ok[link] = (32'(home_txn_o[link].index) < N) && answer_waits(
+        link_rsp_msg_i[link].opcode,
+        grant_wait[answer_index],
+        comp_wait[answer_index],
+        wr_go_wait[answer_index]
+      ) && (request_i[answer_index].peer == PEER_W'(link));
       // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && data_wait[beat_index]
                       && (request_i[beat_index].peer == PEER_W'(link))

@@ -661,11 +661,11 @@ module tb_rt #(
   // The home refuses a write after its data. A COMP ahead of the home's WR_GO names no waiting
   // entry and is dropped, so the write still ends with the error COMP that follows its data.
   task automatic test_write_error();
-    acb_msg_t                    msg;
-    acb_beat_t                   beat;
-    logic      [    TXN_W-1:0]   cd_txn;
-    logic      [    TXN_W-1:0]   rt_txn;
-    logic      [    TXN_W-1:0]   ht_txn;
+    acb_msg_t              msg;
+    acb_beat_t             beat;
+    logic      [TXN_W-1:0] cd_txn;
+    logic      [TXN_W-1:0] rt_txn;
+    logic      [TXN_W-1:0] ht_txn;
 
     cd_txn = new_cd_txn();
     ht_txn = new_ht_txn();
