@@ -726,3 +726,100 @@ without a fix, were closed with a rule and a test that failed before the fix.
      - serious, starvation
      - An entry keeps the group it had when it began to wait.
      - ``make formal`` (``group_swing``), ``common`` bench
+
+Review of the four-slice specification
+--------------------------------------
+
+The specification and microarchitecture after the four-slice change, with the
+containment and snoop-filter changes above, were reviewed from the documents
+alone. Findings without a fix are in the README's known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7-1
+     - B is fenced and 20 HN snoops of lines that B holds in one slice are
+       held. Sixteen fill the hold queue and four the engine's on-die
+       entries, so an HN snoop of another line waits at intake, and a healthy
+       peer's read that the HN ordered behind it is timed on the HN and ends
+       with an error.
+     - serious, wrong error to a healthy peer
+     - Open. Proposed: once the queue is full, a new snoop goes on as if its
+       hold set were empty, with poison where the owner is fenced, and the
+       specification states the limit of 16.
+     - not yet covered
+   * - R7-2
+     - A hold keeps a victim-buffer record when every way of a set lists the
+       held peer, and held requests keep their peer's home entries, so a
+       request waiting in the link's request FIFO behind them takes its entry
+       after a later fence and is held for it, past the remote-home limit.
+     - serious, healthy home fenced
+     - Open. Proposed: take a request's hold set when its flit is received,
+       and keep a reserve of victim-buffer records for unheld victims.
+     - not yet covered
+   * - R7-3
+     - With a full filter the snoop filter's ports sustain 0.56 operations per
+       cycle against 0.65, and the rate table still held two-slice figures.
+     - serious, target 1
+     - Rate table redone at four slices. The victim buffer has 96 records.
+       The port rate stays short and is the named next bottleneck.
+     - ``throughput`` with a full filter (known issue), ``sf`` bench
+   * - R7-4
+     - An unbroken stream of ordered writes with routing errors keeps
+       another lane's routing-error COMP out of its queue without bound,
+       because ordered routing errors are taken first.
+     - serious, hang
+     - Open. Proposed: alternate the priority or count two per cycle.
+     - not yet covered
+   * - R7-5
+     - A fifth RETRY of a lane whose response queue of four is full had no
+       stated outcome, and the text said a retry never stalls the pipeline.
+     - minor
+     - The specification states that the request waits at the admission
+       check and its lane stalls until a place frees, which the port does.
+     - ``odp`` bench (retry burst)
+   * - R7-6
+     - The order grant's reservation and the recording of ordered writes
+       still say "its home" where the class is the home and slice.
+     - minor
+     - Open, wording.
+     - not yet covered
+   * - R7-7
+     - A GRANT without data on the link was allowed by the format but never
+       sent by the flows, and beat 1 before beat 0 was allowed though a
+       healthy peer never sends it.
+     - minor
+     - Open. The idle-entry table is keyed by opcode and entry kind.
+     - ``protocol_error`` (partly)
+   * - R7-8
+     - Quota reset values, ``BACK_INVALIDATIONS_p`` and ``ERROR_TXN`` kept
+       two-slice figures and a 12-bit txn.
+     - minor
+     - The specification gives E = DEPTH/4, floor 16 and cap 64 at the
+       default depth, HT_DEPTH/4 and a 13-bit txn, as the registers do.
+     - ``registers``, ``reg_events``
+   * - R7-9
+     - The error log and the retry section define a routing error's arrival
+       differently.
+     - minor
+     - Open, wording.
+     - not yet covered
+   * - R7-10
+     - The documents disagree on what an on-die snoop does to a record that a
+       pending eviction has not read.
+     - minor
+     - Open, wording.
+     - not yet covered
+   * - R7-11
+     - With 96 victim-buffer records the snoop engine's single-stage arbiters
+       cover 100 entries, past one find-first over 64 per stage.
+     - minor, clock
+     - The engine's own-entry schedulers use the grouped picker, with the
+       bound (G + 1) x 64.
+     - ``sf_evict``, ``dr4``, ``four_rounds``, assertions of the picker
