@@ -446,16 +446,20 @@ RAM                      Organization                        Macro              
 ======================== =================================== ====================== ======
 snoop-filter ways        8 banks x 16 ways x 2048 x 39       ``fakeram7_2048x39``   128
 pseudo-LRU               8 banks x 2048 x 15                 ``fakeram7_2048x39``   8
-home line buffer         2 slices x 3 banks x 171 x 289      ``fakeregfile_128x64`` 60
-requester line buffer    2 slices x 4 banks x 108 x 289      ``fakeregfile_128x64`` 40
-link data staging        3 links x 128 x 308                 ``fakeregfile_128x64`` 15
+home line buffer         4 slices x 3 banks x 131 x 289      ``fakeregfile_128x64`` 120
+requester line buffer    4 slices x 4 banks x 60 x 289       ``fakeregfile_128x64`` 80
+link data staging        3 links x 128 x 328                 ``fakeregfile_128x64`` 18
 die data staging         3 lanes x 32 x 309                  ``fakeregfile_128x64`` 15
 ======================== =================================== ====================== ======
 
-A line-buffer word holds the beat, its byte enables and the poison bit. A
-staging word holds the whole beat with its tag (link and die), so no tag is
-kept in flops. A die staging FIFO of 32 words takes one macro row of five
-macros.
+A line-buffer word holds the beat, its byte enables and the poison bit. A home
+line buffer has a line for each home entry (96), each on-die snoop entry (4)
+and each victim-buffer record (96) of its slice, 392 beats over three banks,
+so each bank takes two macro rows of five. A requester line buffer has the 192
+beats of its 96 entries and 48 for its remote-snoop entries. A staging word
+holds the whole beat with its tag (link and die) and, on the link, its GRANT
+tag, so no tag is kept in flops. A die staging FIFO of 32 words takes one
+macro row of five macros.
 
 At the default size a snoop-filter word holds a 27-bit tag and the 9-bit
 record, within the 39 bits of the macro.
