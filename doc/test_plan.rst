@@ -723,7 +723,9 @@ the first cycle, drives its inputs freely within the block's own input rules,
 and checks the property with immediate assertions. A full proof covers every
 reachable state, either by property-directed reachability (PDR) or by
 k-induction at the depth given. A proof that fails or ends undecided fails
-the target, and so does a proof file whose tasks together run past 300 s.
+the target, and so does a proof file whose tasks together run past its
+time limit, 300 s for each file except ``icb_home``, whose two tasks took 158
+to 302 s on a loaded machine and have 600 s.
 ``make formal-NAME`` runs the file ``formal/NAME.sby`` alone, and each
 bounded proof has a cover file (``NAME_reach``) that shows its depth reaches
 the events the proof is about. A property of one block is also a concurrent assertion in that block,
