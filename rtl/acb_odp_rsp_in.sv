@@ -29,7 +29,6 @@ module acb_odp_rsp_in
 
   typedef logic [LANES-1:0] ports_t;
 
-  acb_msg_t                                         mem_q        [LANES][DEPTH];
   logic     [     LANES-1:0][PTR_W-1:0]             write_ptr_q;
   logic     [     LANES-1:0][PTR_W-1:0]             read_ptr_q;
   logic     [     LANES-1:0][COUNT_W-1:0]           count_q;
@@ -52,14 +51,17 @@ module acb_odp_rsp_in
 
   // lane FIFOs, two pushes and two pops per cycle, slot 0 first
   for (genvar l = 0; l < LANES; l++) begin : g_lane
+    // flops with two write ports, so kept out of memory inference
+    acb_msg_t [DEPTH-1:0] mem_q;
+
     assign pushed[l] = TAKE_W'(die_valid_i[l][0]) + TAKE_W'(die_valid_i[l][1]);
 
     always_ff @(posedge clk_i) begin
       if (die_valid_i[l][0]) begin
-        mem_q[l][write_ptr_q[l]] <= die_msg_i[l][0];
+        mem_q[write_ptr_q[l]] <= die_msg_i[l][0];
       end
       if (die_valid_i[l][1]) begin
-        mem_q[l][PTR_W'(write_ptr_q[l]+PTR_W'(die_valid_i[l][0]))] <= die_msg_i[l][1];
+        mem_q[PTR_W'(write_ptr_q[l]+PTR_W'(die_valid_i[l][0]))] <= die_msg_i[l][1];
       end
     end
 
@@ -77,8 +79,8 @@ module acb_odp_rsp_in
 
     assign first_valid[l]  = (count_q[l] != '0);
     assign second_valid[l] = (count_q[l] > COUNT_W'(1));
-    assign first_msg[l]    = mem_q[l][read_ptr_q[l]];
-    assign second_msg[l]   = mem_q[l][PTR_W'(read_ptr_q[l]+1'b1)];
+    assign first_msg[l]    = mem_q[read_ptr_q[l]];
+    assign second_msg[l]   = mem_q[PTR_W'(read_ptr_q[l]+1'b1)];
     assign first_slice[l]  = txn_unpack(first_msg[l].txn).slice;
     assign second_slice[l] = txn_unpack(second_msg[l].txn).slice;
 
