@@ -83,12 +83,14 @@ beats to the slice in their ``txn``.
 On-die port
 -----------
 
-The port (``acb_odp``) holds the request pipelines, admission and quotas. Its
+The port (``acb_odp``) holds the request pipelines and admission. Its
 inbound lanes (``acb_odp_in``, with ``acb_odp_rsp_in`` for the response
-slots), the retried-requester records and credit grants (``acb_odp_grant``
-over one ``acb_odp_retry`` per class), the commit buffer's side of the port
-(``acb_odp_ord``) and the outbound channels (``acb_odp_out``) are modules of
-their own.
+slots), the forward arbiters, quotas and reservations of the slices
+(``acb_odp_alloc``), the retried-requester records and credit grants
+(``acb_odp_grant`` over one ``acb_odp_retry`` per class), the commit buffer's
+side of the port (``acb_odp_ord``), the routing-error COMPs and their log
+entries (``acb_odp_reject``) and the outbound channels (``acb_odp_out``) are
+modules of their own.
 
 Each lane's inbound requests pass a pipeline of their own, with three routing
 stages (range compare, resolve, check) and the admission check. At admission a

@@ -18,37 +18,37 @@ module acb_odp
     input logic                start_i,
 
     // die lanes, as at the top level
-    input  logic      [NP-1:0] die_req_valid_i,
-    input  acb_msg_t  [NP-1:0] die_req_msg_i,
-    output logic      [NP-1:0] die_req_credit_o,
-    input  logic      [NP-1:0] die_snp_valid_i,
-    input  acb_msg_t  [NP-1:0] die_snp_msg_i,
-    output logic      [NP-1:0] die_snp_credit_o,
+    input  logic      [NP-1:0]                       die_req_valid_i,
+    input  acb_msg_t  [NP-1:0]                       die_req_msg_i,
+    output logic      [NP-1:0]                       die_req_credit_o,
+    input  logic      [NP-1:0]                       die_snp_valid_i,
+    input  acb_msg_t  [NP-1:0]                       die_snp_msg_i,
+    output logic      [NP-1:0]                       die_snp_credit_o,
     input  logic      [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_i,
     input  acb_msg_t  [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_i,
     output logic      [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_o,
-    input  logic      [NP-1:0] die_dat_valid_i,
-    input  acb_beat_t [NP-1:0] die_dat_beat_i,
-    output logic      [NP-1:0] die_dat_credit_o,
-    output logic      [NP-1:0] die_req_valid_o,
-    output acb_msg_t  [NP-1:0] die_req_msg_o,
-    input  logic      [NP-1:0] die_req_credit_i,
-    output logic      [NP-1:0] die_snp_valid_o,
-    output acb_msg_t  [NP-1:0] die_snp_msg_o,
-    input  logic      [NP-1:0] die_snp_credit_i,
+    input  logic      [NP-1:0]                       die_dat_valid_i,
+    input  acb_beat_t [NP-1:0]                       die_dat_beat_i,
+    output logic      [NP-1:0]                       die_dat_credit_o,
+    output logic      [NP-1:0]                       die_req_valid_o,
+    output acb_msg_t  [NP-1:0]                       die_req_msg_o,
+    input  logic      [NP-1:0]                       die_req_credit_i,
+    output logic      [NP-1:0]                       die_snp_valid_o,
+    output acb_msg_t  [NP-1:0]                       die_snp_msg_o,
+    input  logic      [NP-1:0]                       die_snp_credit_i,
     output logic      [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_valid_o,
     output acb_msg_t  [NP-1:0][   DIE_RSP_SLOTS-1:0] die_rsp_msg_o,
     input  logic      [NP-1:0][DIE_RSP_CREDIT_W-1:0] die_rsp_credit_i,
-    output logic      [NP-1:0] die_dat_valid_o,
-    output acb_beat_t [NP-1:0] die_dat_beat_o,
-    input  logic      [NP-1:0] die_dat_credit_i,
+    output logic      [NP-1:0]                       die_dat_valid_o,
+    output acb_beat_t [NP-1:0]                       die_dat_beat_o,
+    input  logic      [NP-1:0]                       die_dat_credit_i,
 
     // configuration
-    input acb_route_range_t [ROUTE_RANGES-1:0]               route_range_i,
-    input logic             [ ROUTE_INTLV-1:0][SOCKET_W-1:0] route_intlv_i,
-    input logic             [             5:0]               route_shift_i,
-    input acb_quota_t       [          NP-1:0]               rt_quota_i,
-    input logic             [          NP-1:0]               fenced_i,
+    input acb_route_range_t [ROUTE_RANGES-1:0]                   route_range_i,
+    input logic             [ ROUTE_INTLV-1:0][    SOCKET_W-1:0] route_intlv_i,
+    input logic             [             5:0]                   route_shift_i,
+    input acb_quota_t       [          NP-1:0]                   rt_quota_i,
+    input logic             [          NP-1:0]                   fenced_i,
     input logic             [          NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // admitted local requests, to the requester tracker of their slice
@@ -63,10 +63,10 @@ module acb_odp
     input  logic     [NUM_SLICES-1:0] snp_ready_i,
 
     // responses, one port per lane at each slice, and beats per lane, steered by txn slice
-    output logic      [NUM_SLICES-1:0][NP-1:0] rsp_valid_o,
-    output acb_msg_t  [NUM_SLICES-1:0][NP-1:0] rsp_msg_o,
-    output logic      [NUM_SLICES-1:0][NP-1:0] dat_valid_o,
-    output acb_beat_t [        NP-1:0]         dat_beat_o,
+    output logic      [NUM_SLICES-1:0][NP-1:0]      rsp_valid_o,
+    output acb_msg_t  [NUM_SLICES-1:0][NP-1:0]      rsp_msg_o,
+    output logic      [NUM_SLICES-1:0][NP-1:0]      dat_valid_o,
+    output acb_beat_t [        NP-1:0]              dat_beat_o,
     // lane heads written into the line buffers, per slice, lane and side
     input  logic      [NUM_SLICES-1:0][NP-1:0][1:0] dat_written_i,
 
@@ -99,8 +99,6 @@ module acb_odp
   `include "acb_assert.svh"
 
   localparam int unsigned CLASS_W = (NP > 1) ? $clog2(NP) : 1;
-  localparam int unsigned QOS_CLASS_W = $clog2(NP);
-  localparam int unsigned RT_ENTRIES = RT_DEPTH / NUM_SLICES;
   localparam int unsigned LOCAL_RSP_DEPTH = 4;
   localparam int unsigned GRANT_DEPTH = 2;
   localparam int unsigned GRANT_SOURCE = RSP_SRC + NP;
@@ -111,141 +109,116 @@ module acb_odp
   localparam int unsigned SLOT_W = $clog2(ICB_DEPTH);
   localparam int unsigned ORD_SOURCES = 1 << ORD_SRC_W;
   localparam int unsigned DIE_CREDIT_MAX = (1 << ODP_CREDIT_W) - 1;
-  localparam logic [2:0] SOCKETS = 3'(NUM_SOCKETS);
 
   // inbound request fifos
-  logic      [         NP-1:0]                                 req_pop;
-  logic      [         NP-1:0]                                 req_empty;
-  acb_msg_t  [         NP-1:0]                                 req_head;
+  logic     [         NP-1:0]                         req_pop;
+  logic     [         NP-1:0]                         req_empty;
+  acb_msg_t [         NP-1:0]                         req_head;
 
   // request pipeline per lane
-  logic      [         NP-1:0]                                 advance;
-  logic      [         NP-1:0]                                 check_valid;
-  acb_msg_t  [         NP-1:0]                                 check_msg;
-  logic      [         NP-1:0][   SOCKET_W-1:0]                check_home;
-  logic      [         NP-1:0][     PEER_W-1:0]                check_peer;
-  logic      [         NP-1:0][    CLASS_W-1:0]                check_class;
-  logic      [         NP-1:0][    SLICE_W-1:0]                check_slice;
-  logic      [         NP-1:0]                                 check_error;
-  logic      [         NP-1:0]                                 route_error;
-  logic      [         NP-1:0]                                 home_fenced;
-  logic      [         NP-1:0]                                 use_reservation;
-  logic      [         NP-1:0]                                 may_alloc;
-  logic      [         NP-1:0]                                 entry_granted;
-  logic      [         NP-1:0]                                 want_forward;
-  logic      [         NP-1:0]                                 want_retry;
-  logic      [         NP-1:0]                                 forward;
-  logic      [         NP-1:0]                                 retry;
-  logic      [         NP-1:0]                                 reject_request;
-  logic      [         NP-1:0]                                 reject;
-  logic      [         NP-1:0]                                 reject_grant;
-  logic      [         NP-1:0]                                 reject_pending;
-  logic      [         NP-1:0]                                 reject_held_q;
-  logic      [         NP-1:0][         NP-1:0]                reject_before;
-  logic      [         NP-1:0][         NP-1:0]                reject_before_q;
-  // only the logged fields are read
-  // verilator lint_off UNUSEDSIGNAL
-  acb_msg_t                                                    reject_msg;
-  logic      [         NP-1:0]                                 reject_new;
-  logic      [ ROUTE_ERR_W-1:0]                                 reject_new_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic      [         NP-1:0]                                 record_full;
+  logic     [         NP-1:0]                         advance;
+  logic     [         NP-1:0]                         check_valid;
+  acb_msg_t [         NP-1:0]                         check_msg;
+  logic     [         NP-1:0][  SOCKET_W-1:0]         check_home;
+  logic     [         NP-1:0][    PEER_W-1:0]         check_peer;
+  logic     [         NP-1:0][   CLASS_W-1:0]         check_class;
+  logic     [         NP-1:0][   SLICE_W-1:0]         check_slice;
+  logic     [         NP-1:0]                         check_error;
+  logic     [         NP-1:0]                         route_error;
+  logic     [         NP-1:0]                         home_fenced;
+  logic     [         NP-1:0]                         use_reservation;
+  logic     [         NP-1:0]                         may_alloc;
+  logic     [         NP-1:0]                         entry_granted;
+  logic     [         NP-1:0]                         want_forward;
+  logic     [         NP-1:0]                         want_retry;
+  logic     [         NP-1:0]                         forward;
+  logic     [         NP-1:0]                         retry;
+  logic     [         NP-1:0]                         reject_request;
+  logic     [         NP-1:0]                         reject;
+  logic     [         NP-1:0]                         reject_pending;
+  logic     [         NP-1:0]                         reject_held;
+  logic     [         NP-1:0]                         record_full;
 
   // ordered writes and fences, one lane per cycle to the commit buffer
-  logic      [         NP-1:0]                                 check_ordered;
-  logic      [         NP-1:0]                                 ord_request;
-  logic      [         NP-1:0]                                 ord_lane;
-  logic                                                        ord_any;
+  logic     [         NP-1:0]                         check_ordered;
+  logic     [         NP-1:0]                         ord_request;
+  logic     [         NP-1:0]                         ord_lane;
+  logic                                               ord_any;
   // only the fields the commit buffer takes are read
   // verilator lint_off UNUSEDSIGNAL
-  acb_msg_t                                                    ord_msg;
+  acb_msg_t                                           ord_msg;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [     PEER_W-1:0]                                 ord_peer;
-  logic      [    SLICE_W-1:0]                                 ord_slice;
-  logic                                                        ord_error;
-  logic                                                        ord_fence;
-  logic                                                        ord_write;
-  logic                                                        ord_entry_free;
-  logic                                                        ord_entry_now;
-  logic                                                        ord_present;
-  logic                                                        ord_accept;
-  logic                                                        ord_order_retry;
-  logic                                                        ord_entry_retry;
-  logic                                                        ord_stale;
-  logic      [     SLOT_W-1:0]                                 ord_slot;
-  logic      [  ORD_SEQ_W-1:0]                                 ord_number;
-  logic                                                        ord_forward;
-  logic                                                        ord_err_now;
-  logic      [         NP-1:0]                                 ord_done;
-  logic      [         NP-1:0]                                 ord_entry_retry_lane;
-  acb_msg_t  [         NP-1:0]                                 lane_msg;
+  logic     [     PEER_W-1:0]                         ord_peer;
+  logic     [    SLICE_W-1:0]                         ord_slice;
+  logic                                               ord_error;
+  logic                                               ord_fence;
+  logic                                               ord_write;
+  logic                                               ord_entry_free;
+  logic                                               ord_entry_now;
+  logic                                               ord_present;
+  logic                                               ord_accept;
+  logic                                               ord_order_retry;
+  logic                                               ord_entry_retry;
+  logic                                               ord_stale;
+  logic     [     SLOT_W-1:0]                         ord_slot;
+  logic     [  ORD_SEQ_W-1:0]                         ord_number;
+  logic                                               ord_forward;
+  logic                                               ord_err_now;
+  logic     [         NP-1:0]                         ord_done;
+  logic     [         NP-1:0]                         ord_entry_retry_lane;
+  acb_msg_t [         NP-1:0]                         lane_msg;
 
   // order grants
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                icb_can_alloc;
-  logic                                                        ord_grant_valid;
-  logic                                                        ord_grant_write;
-  logic      [     PEER_W-1:0]                                 ord_grant_peer;
-  logic      [    SLICE_W-1:0]                                 ord_grant_slice;
-  logic      [ NUM_SLICES-1:0]                                 ord_grant_alloc;
-  logic                                                        ord_grant_entry;
-  logic      [ORD_SOURCES-1:0]                                 ord_slot_only;
-  logic                                                        ord_grant_empty;
-  acb_msg_t                                                    ord_grant_head;
+  logic     [ NUM_SLICES-1:0][        NP-1:0]         icb_can_alloc;
+  logic                                               ord_grant_valid;
+  logic                                               ord_grant_write;
+  logic     [     PEER_W-1:0]                         ord_grant_peer;
+  logic     [    SLICE_W-1:0]                         ord_grant_slice;
+  logic     [ NUM_SLICES-1:0]                         ord_grant_alloc;
+  logic                                               ord_grant_entry;
+  logic     [ORD_SOURCES-1:0]                         ord_slot_only;
+  logic                                               ord_grant_empty;
+  acb_msg_t                                           ord_grant_head;
 
   // ordered completions and WR_GOs of the requester trackers
-  logic      [    RSP_SRC-1:0]                                 ord_comp_take;
-  logic      [    RSP_SRC-1:0]                                 slice_rsp_valid;
-  acb_msg_t  [    RSP_SRC-1:0]                                 slice_rsp_msg;
-  logic                                                        release_valid;
-  logic                                                        release_route_err;
-  acb_msg_t                                                    release_msg;
+  logic     [    RSP_SRC-1:0]                         ord_comp_take;
+  logic     [    RSP_SRC-1:0]                         slice_rsp_valid;
+  acb_msg_t [    RSP_SRC-1:0]                         slice_rsp_msg;
+  logic                                               release_valid;
+  logic                                               release_route_err;
+  acb_msg_t                                           release_msg;
 
-  // one forward per slice
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_request;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_grant;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                forward_won;
-  logic      [ NUM_SLICES-1:0]                                 forward_any;
-  logic      [ NUM_SLICES-1:0]                                 forward_reserved;
-  logic      [ NUM_SLICES-1:0][     PEER_W-1:0]                forward_peer;
-  acb_msg_t  [ NUM_SLICES-1:0]                                 forward_msg;
-
-  // quota per slice
-  logic      [ NUM_SLICES-1:0]                                 alloc_valid;
-  // the quota port is [-1:0] with a single peer
-  // verilator lint_off ASCRANGE
-  logic      [ NUM_SLICES-1:0][QOS_CLASS_W-1:0]                alloc_class;
-  // verilator lint_on ASCRANGE
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    can_alloc;
-  logic       [NUM_SLICES-1:0][           NP-1:0]                    asking;
-  logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] rt_used;
-  logic       [NUM_SLICES-1:0][           NP-1:0][    QOS_CNT_W-1:0] reserved_q;
-  logic      [ NUM_SLICES-1:0][         NP-1:0]                reserved_any;
+  // one forward per slice, and the quota state of each slice
+  logic     [ NUM_SLICES-1:0][        NP-1:0]         forward_grant;
+  logic     [ NUM_SLICES-1:0][        NP-1:0]         forward_won;
+  logic     [ NUM_SLICES-1:0][        NP-1:0]         can_alloc;
+  logic     [ NUM_SLICES-1:0][        NP-1:0]         reserved_any;
 
   // retried requesters per home and slice
-  logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_push;
-  logic      [         NP-1:0][ NUM_SLICES-1:0][NP-1:0]        record_lane_full;
-  logic      [         NP-1:0][    AGENT_W-1:0]                lane_agent;
-  logic      [         NP-1:0][ NUM_SLICES-1:0]                record_empty;
+  logic     [         NP-1:0][NUM_SLICES-1:0][NP-1:0] record_push;
+  logic     [         NP-1:0][NUM_SLICES-1:0][NP-1:0] record_lane_full;
+  logic     [         NP-1:0][   AGENT_W-1:0]         lane_agent;
+  logic     [         NP-1:0][NUM_SLICES-1:0]         record_empty;
 
   // credit grants, one per slice
-  logic      [ NUM_SLICES-1:0][    CLASS_W-1:0]                grant_peer;
-  logic      [ NUM_SLICES-1:0]                                 grant_send;
-  logic      [ NUM_SLICES-1:0]                                 grant_empty;
-  acb_msg_t  [ NUM_SLICES-1:0]                                 grant_head;
+  logic     [ NUM_SLICES-1:0][   CLASS_W-1:0]         grant_peer;
+  logic     [ NUM_SLICES-1:0]                         grant_send;
+  logic     [ NUM_SLICES-1:0]                         grant_empty;
+  acb_msg_t [ NUM_SLICES-1:0]                         grant_head;
 
   // retries and routing errors, one fifo per lane
-  logic      [         NP-1:0]                                 local_push;
-  acb_msg_t  [         NP-1:0]                                 local_msg;
-  logic      [         NP-1:0]                                 local_full;
-  logic      [         NP-1:0]                                 local_empty;
-  acb_msg_t  [         NP-1:0]                                 local_head;
+  logic     [         NP-1:0]                         local_push;
+  acb_msg_t [         NP-1:0]                         local_msg;
+  logic     [         NP-1:0]                         local_full;
+  logic     [         NP-1:0]                         local_empty;
+  acb_msg_t [         NP-1:0]                         local_head;
 
 
 
   // outbound responses, grants and local ones after the slices' own
-  logic      [RSP_SOURCES-1:0]                                 out_rsp_valid;
-  acb_msg_t  [RSP_SOURCES-1:0]                                 out_rsp_msg;
-  logic      [RSP_SOURCES-1:0]                                 out_rsp_ready;
+  logic     [RSP_SOURCES-1:0]                         out_rsp_valid;
+  acb_msg_t [RSP_SOURCES-1:0]                         out_rsp_msg;
+  logic     [RSP_SOURCES-1:0]                         out_rsp_ready;
 
   // inbound lanes
   acb_odp_in #(
@@ -335,7 +308,7 @@ module acb_odp
 
     // A request counted as a routing error stays one while it waits for its COMP, even if its home
     // is unfenced meanwhile, so the error count and the COMPs agree.
-    assign check_error[l] = route_error[l] || (home_fenced[l] && !use_reservation[l]) || reject_held_q[l];
+    assign check_error[l] = route_error[l] || (home_fenced[l] && !use_reservation[l]) || reject_held[l];
 
     assign check_ordered[l] = check_valid[l] && ((check_msg[l].opcode == OP_FENCE)
                            || ((check_msg[l].opcode == OP_WR_DEVICE) && check_msg[l].ordered));
@@ -353,7 +326,6 @@ module acb_odp
     assign retry[l] = want_retry[l] && !local_full[l] && !record_full[l];
     assign reject_pending[l] = check_valid[l] && !check_ordered[l] && check_error[l];
     assign reject_request[l] = reject_pending[l] && !local_full[l];
-    assign reject[l] = reject_grant[l] && !ord_err_now;
     assign advance[l] = !check_valid[l] || forward[l] || retry[l] || reject[l] || ord_done[l];
 
     always_comb begin
@@ -424,133 +396,47 @@ module acb_odp
     // verilator lint_on PINCONNECTEMPTY
   end
 
-  // slices
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_req_slice
-    // A resend with a reservation may always go. Other lanes allocate only when no credit
-    // grant takes the quota of the slice in the same cycle.
-    always_comb begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        forward_request[s][l] = (want_forward[l] || (ord_lane[l] && ord_write && !ord_error))
-                             && (check_slice[l] == SLICE_W'(s))
-                             && (use_reservation[l] || (!grant_send[s] && !ord_grant_alloc[s]));
-      end
-    end
-
-    // verilator lint_off PINCONNECTEMPTY
-    acb_rr_arb #(
-        .N(NP)
-    ) u_forward_arb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .req_i        (forward_request[s]),
-        .grant_o      (forward_won[s]),
-        .grant_index_o(),
-        .advance_i    (1'b1)
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    // an ordered write that won goes only when the commit buffer accepts it
-    always_comb begin
-      for (int unsigned l = 0; l < NP; l++) begin
-        forward_grant[s][l] = forward_won[s][l] && (!check_ordered[l] || ord_forward);
-      end
-    end
-
-    assign forward_any[s] = (forward_grant[s] != '0);
-
-    always_comb begin
-      forward_msg[s]      = '0;
-      forward_peer[s]     = '0;
-      forward_reserved[s] = 1'b0;
-      for (int unsigned l = 0; l < NP; l++) begin
-        forward_msg[s]      = forward_msg[s] | ({MSG_W{forward_grant[s][l]}} & lane_msg[l]);
-        forward_peer[s]     = forward_peer[s] | ({PEER_W{forward_grant[s][l]}} & check_peer[l]);
-        forward_reserved[s] = forward_reserved[s] || (forward_grant[s][l] && use_reservation[l]);
-      end
-    end
-
-    // to the requester tracker
-    assign req_valid_o[s] = forward_any[s];
-    assign req_peer_o[s]  = forward_peer[s];
-
-    always_comb begin
-      req_msg_o[s]            = forward_msg[s];
-      req_msg_o[s].src_socket = socket_id_i;
-      req_msg_o[s].dst_socket = socket_of(socket_id_i, forward_peer[s], SOCKETS);
-    end
-
-    // quota, with order grants first and credit grants next
-    assign ord_grant_alloc[s] = ord_grant_valid && ord_grant_write && ord_grant_entry
-                             && (ord_grant_slice == SLICE_W'(s));
-
-    always_comb begin
-      if (ord_grant_alloc[s]) begin
-        alloc_valid[s] = 1'b1;
-        alloc_class[s] = $bits(alloc_class[s])'(ord_grant_peer);
-      end else if (grant_send[s]) begin
-        alloc_valid[s] = 1'b1;
-        alloc_class[s] = $bits(alloc_class[s])'(grant_peer[s]);
-      end else begin
-        alloc_valid[s] = forward_any[s] && !forward_reserved[s];
-        alloc_class[s] = $bits(alloc_class[s])'(forward_peer[s]);
-      end
-    end
-
-    // Homes asking for this slice's pool. A new request behind retried requesters of its class
-    // is retried whatever the pool holds, so it must not count, or it could hold a round open.
-    always_comb begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        asking[s][p] = !record_empty[p][s];
-        for (int unsigned l = 0; l < NP; l++) begin
-          if (record_empty[p][s] && check_valid[l] && !check_error[l] && !use_reservation[l]
-              && (32'(check_peer[l]) == p) && (check_slice[l] == SLICE_W'(s))) begin
-            asking[s][p] = 1'b1;
-          end
-        end
-      end
-    end
-
-    acb_qos #(
-        .CLASSES(NP),
-        .ENTRIES(RT_ENTRIES),
-        .FREE_W (2)
-    ) u_qos (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .quota_i      (rt_quota_i),
-        .weight_i     (weight_i),
-        .request_i    (asking[s]),
-        .alloc_valid_i(alloc_valid[s]),
-        .alloc_class_i(alloc_class[s]),
-        .free_count_i (rt_free_count_i[s]),
-        .can_alloc_o  (can_alloc[s]),
-        .used_o       (rt_used[s])
-    );
-
-    // entries reserved for granted requesters
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        reserved_q[s] <= '0;
-      end else begin
-        for (int unsigned p = 0; p < NP; p++) begin
-          reserved_q[s][p] <= reserved_q[s][p]
-                            + QOS_CNT_W'(grant_send[s] && (32'(grant_peer[s]) == p))
-                            + QOS_CNT_W'(ord_grant_alloc[s] && (32'(ord_grant_peer) == p))
-                            - QOS_CNT_W'(forward_any[s] && forward_reserved[s] && (32'(forward_peer[s]) == p));
-        end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        reserved_any[s][p] = (reserved_q[s][p] != '0);
-      end
-    end
-
-    for (genvar p = 0; p < NP; p++) begin : g_icb_can
-      assign icb_can_alloc[s][p] = can_alloc[s][p] && record_empty[p][s];
-    end
-  end
+  // forwarding, quota and reservations per slice
+  acb_odp_alloc #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .RT_DEPTH   (RT_DEPTH)
+  ) u_alloc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .socket_id_i      (socket_id_i),
+      .rt_quota_i       (rt_quota_i),
+      .weight_i         (weight_i),
+      .check_valid_i    (check_valid),
+      .check_error_i    (check_error),
+      .check_ordered_i  (check_ordered),
+      .check_peer_i     (check_peer),
+      .check_slice_i    (check_slice),
+      .use_reservation_i(use_reservation),
+      .want_forward_i   (want_forward),
+      .lane_msg_i       (lane_msg),
+      .ord_lane_i       (ord_lane),
+      .ord_write_i      (ord_write),
+      .ord_error_i      (ord_error),
+      .ord_forward_i    (ord_forward),
+      .ord_grant_valid_i(ord_grant_valid),
+      .ord_grant_write_i(ord_grant_write),
+      .ord_grant_entry_i(ord_grant_entry),
+      .ord_grant_peer_i (ord_grant_peer),
+      .ord_grant_slice_i(ord_grant_slice),
+      .grant_send_i     (grant_send),
+      .grant_peer_i     (grant_peer),
+      .record_empty_i   (record_empty),
+      .forward_won_o    (forward_won),
+      .forward_grant_o  (forward_grant),
+      .ord_grant_alloc_o(ord_grant_alloc),
+      .can_alloc_o      (can_alloc),
+      .reserved_any_o   (reserved_any),
+      .icb_can_alloc_o  (icb_can_alloc),
+      .req_valid_o      (req_valid_o),
+      .req_msg_o        (req_msg_o),
+      .req_peer_o       (req_peer_o),
+      .rt_free_count_i  (rt_free_count_i)
+  );
 
   // retried requesters and credit grants
   always_comb begin
@@ -691,74 +577,31 @@ module acb_odp
       .sent_src_i         (ord_sent_src_i)
   );
 
-  // Routing-error COMPs are taken one per cycle for ROUTE_ERRS, oldest first and lowest lane first
-  // among those that reached the check together. An older error whose lane FIFO is full holds back
-  // the younger ones to keep that order.
-  always_comb begin
-    for (int unsigned i = 0; i < NP; i++) begin
-      for (int unsigned j = 0; j < NP; j++) begin
-        if (reject_held_q[i] && reject_held_q[j]) begin
-          reject_before[i][j] = reject_before_q[i][j];
-        end else if (reject_held_q[i] != reject_held_q[j]) begin
-          reject_before[i][j] = reject_held_q[i];
-        end else begin
-          reject_before[i][j] = (i < j);
-        end
-      end
-    end
-
-    for (int unsigned l = 0; l < NP; l++) begin
-      reject_grant[l] = reject_request[l];
-      for (int unsigned j = 0; j < NP; j++) begin
-        if ((j != l) && reject_pending[j] && reject_before[j][l]) begin
-          reject_grant[l] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reject_held_q   <= '0;
-      reject_before_q <= '0;
-    end else begin
-      reject_held_q   <= reject_pending & ~reject;
-      reject_before_q <= reject_before;
-    end
-  end
-
-  // routing errors for the error log and count, in their arrival cycle
-  assign reject_new = reject_pending & ~reject_held_q;
-
-  always_comb begin
-    reject_new_count = ROUTE_ERR_W'(ord_err_now);
-    for (int unsigned l = 0; l < NP; l++) begin
-      reject_new_count = reject_new_count + ROUTE_ERR_W'(reject_new[l]);
-    end
-  end
-
-  // the ordered error first, then the lowest lane
-  always_comb begin
-    reject_msg = ord_msg;
-    if (!ord_err_now) begin
-      reject_msg = '0;
-      for (int unsigned l = NP; l > 0; l--) begin
-        if (reject_new[l-1]) begin
-          reject_msg = check_msg[l-1];
-        end
-      end
-    end
-  end
-
-  assign route_err_o       = (|reject) || ord_err_now;
-  assign route_err_new_o   = reject_new_count;
-  assign route_err_addr_o  = reject_msg.addr;
-  assign route_err_txn_o   = reject_msg.txn;
-  assign route_err_agent_o = reject_msg.agent;
+  // routing-error COMPs and the error log
+  acb_odp_reject #(
+      .NUM_SOCKETS(NUM_SOCKETS)
+  ) u_reject (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .pending_i        (reject_pending),
+      .request_i        (reject_request),
+      .lane_msg_i       (check_msg),
+      .ord_msg_i        (ord_msg),
+      .ord_err_i        (ord_err_now),
+      .reject_o         (reject),
+      .held_o           (reject_held),
+      .route_err_o      (route_err_o),
+      .route_err_new_o  (route_err_new_o),
+      .route_err_addr_o (route_err_addr_o),
+      .route_err_txn_o  (route_err_txn_o),
+      .route_err_agent_o(route_err_agent_o)
+  );
 
   // outbound channels
-  assign out_rsp_valid   = {release_valid, ~ord_grant_empty, ~grant_empty, ~local_empty, slice_rsp_valid};
-  assign out_rsp_msg     = {release_msg, ord_grant_head, grant_head, local_head, slice_rsp_msg};
+  assign out_rsp_valid = {
+    release_valid, ~ord_grant_empty, ~grant_empty, ~local_empty, slice_rsp_valid
+  };
+  assign out_rsp_msg = {release_msg, ord_grant_head, grant_head, local_head, slice_rsp_msg};
   assign out_rsp_ready_o = out_rsp_ready[RSP_SRC-1:0] | ord_comp_take;
 
   acb_odp_out #(
@@ -841,16 +684,6 @@ module acb_odp
   end
 
   `ACB_ASSERT(ord_route_counted, release_route_err |-> ord_route_open != 0)
-  `ACB_ASSERT(one_reject, $onehot0(reject))
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks
-    `ACB_ASSERT(one_alloc_source, !(grant_send[s] && forward_any[s] && !forward_reserved[s]))
-
-    for (genvar p = 0; p < NP; p++) begin : g_peer_checks
-      `ACB_ASSERT(reservation_within_use, reserved_q[s][p] <= rt_used[s][p])
-    end
-  end
-
   // A resend with its reservation competes only with the other lanes for its slice.
   logic [NP-1:0][CLASS_W:0] reserved_wait_q;
 
@@ -875,7 +708,6 @@ module acb_odp
     `ACB_ASSERT(one_outcome, $onehot0({forward[l], retry[l], reject[l]}))
     `ACB_ASSERT(reserved_forward_bound, 32'(reserved_wait_q[l]) < NP)
     `ACB_ASSERT(local_push_room, local_push[l] |-> !local_full[l])
-    `ACB_ASSERT(counted_reject_waits, reject_held_q[l] |-> reject_pending[l])
   end
 
 `endif

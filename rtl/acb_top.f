@@ -32,6 +32,8 @@ rtl/acb_odp_grant.sv
 rtl/acb_odp_ord.sv
 rtl/acb_icb.sv
 rtl/acb_icb_home.sv
+rtl/acb_odp_alloc.sv
+rtl/acb_odp_reject.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv

@@ -1403,7 +1403,7 @@ module tb_odp;
     if (ord_grants.size() != 0) begin
       grant = ord_grants.pop_front();
       if (int'(grant.ord_seq) != 1 || grant.dst_socket != 2'd3
-          || u_odp.reserved_q[slice_of(make_ordered(1).addr)][1] != 0) begin
+          || u_odp.u_alloc.reserved_q[slice_of(make_ordered(1).addr)][1] != 0) begin
         fail("ordered writes: order grant of stamp 1 names the wrong write or took an entry");
       end
     end
@@ -1800,8 +1800,10 @@ module tb_odp;
       fail($sformatf("snoops: %0d seen, %0d missing", snp_seen, snp_expected.size()));
     end
     for (int p = 0; p < NP; p++) begin
-      if (u_odp.g_req_slice[0].u_qos.used_o[p] != 0 || u_odp.g_req_slice[1].u_qos.used_o[p] != 0
-          || u_odp.g_req_slice[2].u_qos.used_o[p] != 0 || u_odp.g_req_slice[3].u_qos.used_o[p] != 0)
+      if (u_odp.u_alloc.g_req_slice[0].u_qos.used_o[p] != 0
+          || u_odp.u_alloc.g_req_slice[1].u_qos.used_o[p] != 0
+          || u_odp.u_alloc.g_req_slice[2].u_qos.used_o[p] != 0
+          || u_odp.u_alloc.g_req_slice[3].u_qos.used_o[p] != 0)
       begin
         fail($sformatf("peer %0d: quota counts left after drain", p));
       end
