@@ -1,5 +1,6 @@
 module acb_ht
   import acb_pkg::*;
+  import acb_ht_pkg::*;
 #(
     parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
     parameter int unsigned HT_DEPTH = DEF_HT_DEPTH,
@@ -11,14 +12,14 @@ module acb_ht
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
     localparam int unsigned BANKS = 3
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic       [SOCKET_W-1:0] socket_id_i,
-    input acb_quota_t [      NP-1:0] ht_quota_i,
-    input logic       [      NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
-    input logic       [      NP-1:0]                   fence_i,
-    input logic       [      NP-1:0]                   fence_hold_i,
-    input logic       [WAIT_CLASSES-1:0]               step_i,
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic       [    SOCKET_W-1:0]                   socket_id_i,
+    input acb_quota_t [          NP-1:0]                   ht_quota_i,
+    input logic       [          NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
+    input logic       [          NP-1:0]                   fence_i,
+    input logic       [          NP-1:0]                   fence_hold_i,
+    input logic       [WAIT_CLASSES-1:0]                   step_i,
     input logic       [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps_i,
 
     // expired waits on a peer or the home node
@@ -33,27 +34,27 @@ module acb_ht
     output logic     [NP-1:0] link_req_ready_o,
 
     // responses addressed to UNIT_HT: acks from the links, home-node answers from the lanes
-    input logic     [NP-1:0] link_rsp_valid_i,
-    input acb_msg_t [NP-1:0] link_rsp_msg_i,
+    input  logic     [     NP-1:0]         link_rsp_valid_i,
+    input  acb_msg_t [     NP-1:0]         link_rsp_msg_i,
     // an ACK that names no entry waiting for it, a cycle later, and the entries that take write data
-    output logic    [NP-1:0] link_idle_o,
-    output logic    [ENTRIES-1:0][NP-1:0] write_wait_o,
-    input logic     [NP-1:0] die_rsp_valid_i,
-    input acb_msg_t [NP-1:0] die_rsp_msg_i,
+    output logic     [     NP-1:0]         link_idle_o,
+    output logic     [ENTRIES-1:0][NP-1:0] write_wait_o,
+    input  logic     [     NP-1:0]         die_rsp_valid_i,
+    input  acb_msg_t [     NP-1:0]         die_rsp_msg_i,
 
     // line buffer
-    input  logic [BANKS-1:0]              written_valid_i,
-    input  logic [BANKS-1:0][ LINE_W-1:0] written_line_i,
-    input  logic [BANKS-1:0]              written_beat_i,
-    output logic [     NP:0]              lb_read_valid_o,
-    input  logic [     NP:0]              lb_read_ready_i,
-    output logic [     NP:0][ LINE_W-1:0] lb_read_line_o,
-    output logic [     NP:0][AGENT_W-1:0] lb_read_agent_o,
-    output logic [     NP:0][  TXN_W-1:0] lb_read_txn_o,
-    output logic [     NP:0]              lb_read_poison_o,
-    output logic [     NP:0]              lb_read_keep_mask_o,
+    input  logic           [BANKS-1:0]              written_valid_i,
+    input  logic           [BANKS-1:0][ LINE_W-1:0] written_line_i,
+    input  logic           [BANKS-1:0]              written_beat_i,
+    output logic           [     NP:0]              lb_read_valid_o,
+    input  logic           [     NP:0]              lb_read_ready_i,
+    output logic           [     NP:0][ LINE_W-1:0] lb_read_line_o,
+    output logic           [     NP:0][AGENT_W-1:0] lb_read_agent_o,
+    output logic           [     NP:0][  TXN_W-1:0] lb_read_txn_o,
+    output logic           [     NP:0]              lb_read_poison_o,
+    output logic           [     NP:0]              lb_read_keep_mask_o,
     // GRANT tags of the reads whose beats leave to the requesters
-    output acb_grant_tag_t [NP:0]         lb_read_grant_tag_o,
+    output acb_grant_tag_t [     NP:0]              lb_read_grant_tag_o,
 
     // to the requesters
     output logic     [NP-1:0] link_rsp_valid_o,
@@ -136,45 +137,6 @@ module acb_ht
 
   `include "acb_assert.svh"
 
-  typedef enum logic [4:0] {
-    HT_IDLE,
-    HT_LOOKUP,
-    HT_PARKED,
-    HT_WRGO,
-    HT_DATA_WAIT,
-    HT_HN_REQ,
-    HT_HN_WAIT,
-    HT_HN_DATA,
-    HT_HN_COMP,
-    HT_SF_REQ,
-    HT_SF_WAIT,
-    HT_SNOOP,
-    HT_GATHER,
-    HT_REPLY,
-    HT_ACK_WAIT,
-    HT_WB_HOLD,
-    HT_WB_READ,
-    HT_WB_READ_WAIT,
-    HT_REC_REQ,
-    HT_REC_WAIT,
-    HT_RELEASE,
-    HT_HOLD
-  } ht_state_e;
-
-
-  function automatic logic is_cacheable_read(acb_opcode_e opcode);
-    return (opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE) || (opcode == OP_CLEAN_UNIQUE);
-  endfunction
-
-  function automatic ht_state_e first_step(acb_opcode_e opcode);
-    case (opcode)
-      OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE: return HT_HN_REQ;
-      OP_WR_DEVICE, OP_WB_DIRTY: return HT_WRGO;
-      OP_WB_CLEAN: return HT_SF_REQ;
-      default: return HT_REPLY;
-    endcase
-  endfunction
-
   function automatic logic [NP-1:0] peer_bit(logic [PEER_W-1:0] peer);
     return NP'(1) << peer;
   endfunction
@@ -203,16 +165,12 @@ module acb_ht
   logic        [ENTRIES-1:0][      TXN_W-1:0] hn_txn_q;
   acb_state_e  [ENTRIES-1:0]                  hn_state_q;
   logic        [ENTRIES-1:0]                  error_q;
-  logic        [ENTRIES-1:0]                  lost_q;
-  logic        [ENTRIES-1:0]                  granted_q;
   logic        [ENTRIES-1:0]                  ack_owed_q;
   logic        [ENTRIES-1:0]                  late_q;
   logic        [ENTRIES-1:0]                  late_reply_q;
   logic        [ENTRIES-1:0]                  late_round_q;
-  logic        [ENTRIES-1:0][            1:0] beats_q;
   logic        [ENTRIES-1:0]                  hit_q;
   acb_sf_rec_t [ENTRIES-1:0]                  rec_q;
-  logic        [ENTRIES-1:0][         NP-1:0] hold_set_q;
   logic        [ENTRIES-1:0][         NP-1:0] snoop_peers_q;
   logic        [ENTRIES-1:0]                  wb_send_q;
   logic        [ENTRIES-1:0]                  dirty_q;
@@ -225,36 +183,22 @@ module acb_ht
   logic        [ENTRIES-1:0][  ORD_SEQ_W-1:0] ord_seq_q;
 
   // schedulers
-  logic        [ENTRIES-1:0]              want_ack;
-  logic        [ENTRIES-1:0]              want_hn_data;
-  logic        [ENTRIES-1:0]              want_sf;
-  logic        [ENTRIES-1:0]              want_job;
-  logic        [ENTRIES-1:0]              want_release;
-  logic        [     NP-1:0][ENTRIES-1:0] want_hn_req;
-  logic        [     NP-1:0]              within_floor;
-  logic        [     NP-1:0][ENTRIES-1:0] want_reply;
-  logic                                   pick_sf_valid;
-  logic        [INDEX_W-1:0]              pick_sf;
-  logic        [ENTRIES-1:0]              pick_sf_onehot;
-  logic                                   pick_job_valid;
-  logic        [INDEX_W-1:0]              pick_job;
-  logic        [ENTRIES-1:0]              pick_job_onehot;
-  logic                                   pick_release_valid;
-  logic        [INDEX_W-1:0]              pick_release;
-  logic        [ENTRIES-1:0]              pick_release_onehot;
-  logic                                   take_sf;
-  logic                                   take_job;
-  logic                                   take_release;
-  logic        [ENTRIES-1:0]              hn_req_take;
-  logic        [ENTRIES-1:0]              ack_take;
-  logic        [ENTRIES-1:0]              hn_data_take;
-  logic        [     NP-1:0][ENTRIES-1:0] reply_take;
-  acb_state_e  [     NP-1:0]              reply_state;
-  logic        [ENTRIES-1:0]              want_ord;
-  logic                                   pick_ord_valid;
-  logic        [INDEX_W-1:0]              pick_ord;
-  logic        [ENTRIES-1:0]              pick_ord_onehot;
-  logic        [ENTRIES-1:0]              ord_go;
+  logic        [ENTRIES-1:0]                  want_ack;
+  logic        [ENTRIES-1:0]                  want_hn_data;
+  logic        [ENTRIES-1:0]                  want_sf;
+  logic        [     NP-1:0][    ENTRIES-1:0] want_hn_req;
+  logic        [     NP-1:0]                  within_floor;
+  logic        [     NP-1:0][    ENTRIES-1:0] want_reply;
+  logic                                       pick_sf_valid;
+  logic        [INDEX_W-1:0]                  pick_sf;
+  logic        [ENTRIES-1:0]                  pick_sf_onehot;
+  logic                                       take_sf;
+  logic        [ENTRIES-1:0]                  hn_req_take;
+  logic        [ENTRIES-1:0]                  ack_take;
+  logic        [ENTRIES-1:0]                  hn_data_take;
+  logic        [     NP-1:0][    ENTRIES-1:0] reply_take;
+  acb_state_e  [     NP-1:0]                  reply_state;
+  logic        [ENTRIES-1:0]                  ord_go;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -262,10 +206,6 @@ module acb_ht
       want_hn_data[entry] = (state_q[entry] == HT_HN_DATA);
       want_sf[entry] = (state_q[entry] == HT_SF_REQ) || (state_q[entry] == HT_WB_READ)
           || (state_q[entry] == HT_REC_REQ);
-      want_job[entry] = (state_q[entry] == HT_SNOOP);
-      want_release[entry] = ((state_q[entry] == HT_RELEASE) && !ack_owed_q[entry]
-          && !entry_pin_i[entry] && !late_reply_q[entry])
-          || (late_round_q[entry] && !late_reply_q[entry]);
       for (int unsigned link = 0; link < NP; link++) begin
         want_hn_req[link][entry] = (state_q[entry] == HT_HN_REQ) && !snoop_held_i[entry]
                                    && (!ordered_q[entry] || ord_go[entry])
@@ -274,12 +214,6 @@ module acb_ht
                                    || late_reply_q[entry])
                                   && (peer_q[entry] == PEER_W'(link));
       end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      want_ord[entry] = (state_q[entry] == HT_HN_REQ) && ordered_q[entry];
     end
   end
 
@@ -304,51 +238,6 @@ module acb_ht
       .valid_o (pick_sf_valid),
       .index_o (pick_sf),
       .onehot_o(pick_sf_onehot)
-  );
-
-  acb_rr_pick #(
-      .N(ENTRIES)
-  ) u_job_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .want_i  (want_job),
-      .take_i  (take_job),
-      .valid_o (pick_job_valid),
-      .index_o (pick_job),
-      .onehot_o(pick_job_onehot)
-  );
-
-  // One ordered write at a time is shown to the commit buffer. The pick moves on while the
-  // shown write is not in turn, and stays until it goes once it is.
-  acb_rr_pick #(
-      .N(ENTRIES)
-  ) u_ord_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .want_i  (want_ord),
-      .take_i  (pick_ord_valid && (!ord_check_turn_i || ord_issue_o)),
-      .valid_o (pick_ord_valid),
-      .index_o (pick_ord),
-      .onehot_o(pick_ord_onehot)
-  );
-
-  assign ord_check_valid_o = pick_ord_valid;
-  assign ord_check_peer_o  = peer_q[pick_ord];
-  assign ord_check_src_o   = ord_src_q[pick_ord];
-  assign ord_check_seq_o   = ord_seq_q[pick_ord];
-  assign ord_go            = pick_ord_onehot & {ENTRIES{pick_ord_valid && ord_check_turn_i}};
-  assign ord_issue_o       = pick_ord_valid && ((hn_req_take & pick_ord_onehot) != '0);
-
-  acb_rr_pick #(
-      .N(ENTRIES)
-  ) u_release_pick (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .want_i  (want_release),
-      .take_i  (take_release),
-      .valid_o (pick_release_valid),
-      .index_o (pick_release),
-      .onehot_o(pick_release_onehot)
   );
 
   // requests, acknowledgements and write data to the home node
@@ -480,64 +369,63 @@ module acb_ht
     end
   end
 
-  assign sf_req_valid_o      = sf_valid_q;
-  assign sf_req_op_o         = sf_op_q;
-  assign sf_req_addr_o       = sf_addr_q;
-  assign sf_req_rec_o        = sf_rec_q;
-  assign sf_req_index_o      = sf_index_q;
+  assign sf_req_valid_o = sf_valid_q;
+  assign sf_req_op_o    = sf_op_q;
+  assign sf_req_addr_o  = sf_addr_q;
+  assign sf_req_rec_o   = sf_rec_q;
+  assign sf_req_index_o = sf_index_q;
 
-  // snoop jobs are always taken by the gather slot of the same index
-  always_comb begin
-    logic [    NP-1:0] peers;
-    logic              shared;
-    logic              owner_valid;
-    logic [PEER_W-1:0] owner;
-    peers       = '0;
-    shared      = 1'b0;
-    owner_valid = 1'b0;
-    owner       = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      peers       = peers | (snoop_peers_q[entry] & {NP{pick_job_onehot[entry]}});
-      shared      = shared | (pick_job_onehot[entry] && (opcode_q[entry] == OP_RD_SHARED));
-      owner_valid = owner_valid | (pick_job_onehot[entry] && rec_q[entry].owner_valid);
-      owner       = owner | (rec_q[entry].owner & {PEER_W{pick_job_onehot[entry]}});
-    end
-    job_peers_o       = peers;
-    job_opcode_o      = shared ? OP_SNP_SHARED : OP_SNP_UNIQUE;
-    job_owner_valid_o = owner_valid;
-    job_owner_o       = owner;
-  end
+  // snoop jobs, ordered writes and release
+  logic [ENTRIES-1:0] job_take;
+  logic [ENTRIES-1:0] release_take;
+  logic [ PEER_W-1:0] release_peer;
+  logic               take_free;
 
-  assign take_job    = pick_job_valid;
-  assign job_valid_o = pick_job_valid;
-  assign job_index_o = pick_job;
+  acb_ht_sched #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .ENTRIES    (ENTRIES),
+      .SEQ_ID_W   (SEQ_ID_W)
+  ) u_sched (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .state_i            (state_q),
+      .opcode_i           (opcode_q),
+      .peer_i             (peer_q),
+      .rec_i              (rec_q),
+      .snoop_peers_i      (snoop_peers_q),
+      .ack_owed_i         (ack_owed_q),
+      .late_i             (late_q),
+      .late_reply_i       (late_reply_q),
+      .late_round_i       (late_round_q),
+      .ordered_i          (ordered_q),
+      .ord_src_i          (ord_src_q),
+      .ord_seq_i          (ord_seq_q),
+      .entry_pin_i        (entry_pin_i),
+      .job_valid_o        (job_valid_o),
+      .job_index_o        (job_index_o),
+      .job_peers_o        (job_peers_o),
+      .job_opcode_o       (job_opcode_o),
+      .job_owner_valid_o  (job_owner_valid_o),
+      .job_owner_o        (job_owner_o),
+      .job_take_o         (job_take),
+      .ord_check_valid_o  (ord_check_valid_o),
+      .ord_check_peer_o   (ord_check_peer_o),
+      .ord_check_src_o    (ord_check_src_o),
+      .ord_check_seq_o    (ord_check_seq_o),
+      .ord_check_turn_i   (ord_check_turn_i),
+      .ord_issue_o        (ord_issue_o),
+      .ord_go_o           (ord_go),
+      .hn_req_take_i      (hn_req_take),
+      .seq_release_valid_o(seq_release_valid_o),
+      .seq_release_id_o   (seq_release_id_o),
+      .seq_release_ready_i(seq_release_ready_i),
+      .release_take_o     (release_take),
+      .free_valid_o       (take_free),
+      .free_index_o       (free_index_o),
+      .free_peer_o        (release_peer)
+  );
 
-  // release and free, after any pending engine release
-  logic [PEER_W-1:0] release_peer;
-  logic              release_round;
-  logic              release_free;
-  logic              take_free;
-
-  // An entry whose HN wait timed out ends its round first and is freed once the HN has answered.
-  always_comb begin
-    release_peer  = '0;
-    release_round = 1'b0;
-    release_free  = 1'b0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      release_peer = release_peer | (peer_q[entry] & {PEER_W{pick_release_onehot[entry]}});
-      release_round = release_round
-                      || (pick_release_onehot[entry] && (!late_q[entry] || late_round_q[entry]));
-      release_free = release_free
-                     || (pick_release_onehot[entry] && (state_q[entry] == HT_RELEASE));
-    end
-  end
-
-  assign take_release        = pick_release_valid && seq_release_ready_i;
-  assign take_free           = take_release && release_free;
-  assign seq_release_valid_o = take_release && release_round;
-  assign seq_release_id_o    = seq_id(pick_release);
-  assign free_valid_o        = take_free;
-  assign free_index_o        = pick_release;
+  assign free_valid_o = take_free;
 
   // allocation
   logic     [ENTRIES-1:0] idle;
@@ -599,75 +487,47 @@ module acb_ht
       .SLICE      (SLICE),
       .LINE_W     (LINE_W)
   ) u_reply (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .socket_id_i     (socket_id_i),
-      .want_i          (want_reply),
-      .wr_go_i         (reply_wr_go),
-      .error_i         (error_q),
-      .opcode_i        (opcode_q),
-      .hn_state_i      (hn_state_q),
-      .dirty_i         (dirty_q),
-      .owned_i         (owned_q),
-      .rec_i           (rec_q),
-      .peer_i          (peer_q),
-      .gone_i          (reply_gone),
-      .poison_i        (poison_q),
-      .hit_i           (hit_q),
-      .req_socket_i    (req_socket_q),
-      .req_agent_i     (req_agent_q),
-      .req_txn_i       (req_txn_q),
-      .addr_i          (addr_q),
-      .take_o          (reply_take),
-      .state_o         (reply_state),
-      .link_rsp_valid_o(link_rsp_valid_o),
-      .link_rsp_msg_o  (link_rsp_msg_o),
-      .link_rsp_ready_i(link_rsp_ready_i),
-      .lb_read_valid_o (lb_read_valid_o[NP-1:0]),
-      .lb_read_ready_i (lb_read_ready_i[NP-1:0]),
-      .lb_read_line_o  (lb_read_line_o[NP-1:0]),
-      .lb_read_agent_o (lb_read_agent_o[NP-1:0]),
-      .lb_read_txn_o   (lb_read_txn_o[NP-1:0]),
-      .lb_read_poison_o(lb_read_poison_o[NP-1:0]),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .socket_id_i        (socket_id_i),
+      .want_i             (want_reply),
+      .wr_go_i            (reply_wr_go),
+      .error_i            (error_q),
+      .opcode_i           (opcode_q),
+      .hn_state_i         (hn_state_q),
+      .dirty_i            (dirty_q),
+      .owned_i            (owned_q),
+      .rec_i              (rec_q),
+      .peer_i             (peer_q),
+      .gone_i             (reply_gone),
+      .poison_i           (poison_q),
+      .hit_i              (hit_q),
+      .req_socket_i       (req_socket_q),
+      .req_agent_i        (req_agent_q),
+      .req_txn_i          (req_txn_q),
+      .addr_i             (addr_q),
+      .take_o             (reply_take),
+      .state_o            (reply_state),
+      .link_rsp_valid_o   (link_rsp_valid_o),
+      .link_rsp_msg_o     (link_rsp_msg_o),
+      .link_rsp_ready_i   (link_rsp_ready_i),
+      .lb_read_valid_o    (lb_read_valid_o[NP-1:0]),
+      .lb_read_ready_i    (lb_read_ready_i[NP-1:0]),
+      .lb_read_line_o     (lb_read_line_o[NP-1:0]),
+      .lb_read_agent_o    (lb_read_agent_o[NP-1:0]),
+      .lb_read_txn_o      (lb_read_txn_o[NP-1:0]),
+      .lb_read_poison_o   (lb_read_poison_o[NP-1:0]),
       .lb_read_grant_tag_o(lb_read_grant_tag_o[NP-1:0])
   );
 
   assign lb_read_keep_mask_o[NP-1:0] = '0;
 
-  // beats are seen a cycle after they are written
-  logic [BANKS-1:0]             written_valid_q;
-  logic [BANKS-1:0][LINE_W-1:0] written_line_q;
-  logic [BANKS-1:0]             written_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_valid_q <= '0;
-      written_line_q  <= '0;
-      written_beat_q  <= '0;
-    end else begin
-      written_valid_q <= written_valid_i;
-      written_line_q  <= written_line_i;
-      written_beat_q  <= written_beat_i;
-    end
-  end
-
-  // inbound event decode
-  logic [ENTRIES-1:0] seq_result_hit;
-  logic [ENTRIES-1:0] seq_wake_hit;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      seq_result_hit[entry] = seq_result_valid_i && (seq_result_id_i == SEQ_ID_W'(entry));
-      seq_wake_hit[entry]   = seq_wake_valid_i && (seq_wake_id_i == SEQ_ID_W'(entry));
-    end
-  end
-
   // waits on one party, timed by containment
-  logic [ENTRIES-1:0]                            timer_wait;
-  logic [ENTRIES-1:0][$clog2(WAIT_CLASSES)-1:0]  timer_class;
-  logic [ENTRIES-1:0]                            timer_restart;
-  logic [ENTRIES-1:0][NP-1:0]                    timer_peers;
-  logic [ENTRIES-1:0]                            timer_expire;
+  logic [ENTRIES-1:0]                           timer_wait;
+  logic [ENTRIES-1:0][$clog2(WAIT_CLASSES)-1:0] timer_class;
+  logic [ENTRIES-1:0]                           timer_restart;
+  logic [ENTRIES-1:0][                  NP-1:0] timer_peers;
+  logic [ENTRIES-1:0]                           timer_expire;
 
   acb_cnt_timer #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -691,420 +551,101 @@ module acb_ht
       .expire_entry_o(timer_expire)
   );
 
-  // acks and write data a peer may send
-  logic [NP-1:0][ENTRIES-1:0] ack_wait;
-  logic [NP-1:0]              ack_ok;
-  logic [NP-1:0]              link_idle_q;
+  // entry table
+  logic [ENTRIES-1:0] sf_take;
 
-  always_comb begin
-    for (int unsigned link = 0; link < NP; link++) begin
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        ack_wait[link][entry] = (state_q[entry] == HT_ACK_WAIT) && (peer_q[entry] == PEER_W'(link));
-        write_wait_o[entry][link] = (state_q[entry] == HT_DATA_WAIT)
-                                    && (peer_q[entry] == PEER_W'(link));
-      end
-      ack_ok[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < ENTRIES)
-                     && ack_wait[link][INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])];
-    end
-  end
+  assign sf_take = pick_sf_onehot & {ENTRIES{take_sf}};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_idle_q <= '0;
-    end else begin
-      link_idle_q <= link_rsp_valid_i & ~ack_ok;
-    end
-  end
-
-  assign link_idle_o = link_idle_q;
-
-  // per-entry state
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-    localparam logic [INDEX_W-1:0] ME = INDEX_W'(entry);
-
-    logic               hn_event;
-    // verilator lint_off UNUSEDSIGNAL
-    // only the fields an entry keeps are read
-    acb_msg_t           hn_msg;
-    // verilator lint_on UNUSEDSIGNAL
-    logic               ack_event;
-    logic      [   1:0] written;
-    logic               sf_event;
-    logic               take_me_reply;
-    acb_state_e         reply_state_me;
-    logic               alloc_me;
-    logic      [NP-1:0] snoop_peers;
-    ht_state_e          state_d;
-    logic               hn_wait;
-    logic               hn_expire;
-    logic               peer_fenced;
-
-    always_comb begin
-      hn_event  = 1'b0;
-      hn_msg    = die_rsp_msg_i[0];
-      ack_event = 1'b0;
-      for (int unsigned lane = 0; lane < NP; lane++) begin
-        if (die_rsp_valid_i[lane]
-            && (die_rsp_msg_i[lane].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(entry))) begin
-          hn_event = 1'b1;
-          hn_msg   = die_rsp_msg_i[lane];
-        end
-        if (link_rsp_valid_i[lane] && ack_ok[lane] && (link_rsp_msg_i[lane].opcode == OP_ACK)
-            && (link_rsp_msg_i[lane].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(entry))) begin
-          ack_event = 1'b1;
-        end
-      end
-      written = beats_q[entry];
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        if (written_valid_q[bank] && (written_line_q[bank] == LINE_W'(entry))) begin
-          written[written_beat_q[bank]] = 1'b1;
-        end
-      end
-      sf_event = sf_rsp_valid_i && (sf_rsp_index_i == ME);
-      take_me_reply = 1'b0;
-      reply_state_me = ST_I;
-      for (int unsigned link = 0; link < NP; link++) begin
-        if (reply_take[link][entry]) begin
-          take_me_reply = 1'b1;
-        end
-        if (peer_q[entry] == PEER_W'(link)) begin
-          reply_state_me = reply_state[link];
-        end
-      end
-      alloc_me = alloc && (free_index == ME);
-
-      if (opcode_q[entry] == OP_RD_SHARED) begin
-        snoop_peers = (sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner != peer_q[entry])
-                       && sf_rsp_hit_i) ? peer_bit(sf_rsp_rec_i.owner) : '0;
-      end else begin
-        snoop_peers = sf_rsp_hit_i ? (sf_rsp_rec_i.present[NP-1:0] & ~peer_bit(peer_q[entry])) : '0;
-      end
-    end
-
-    assign hn_wait     = (state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP);
-    assign hn_expire   = timer_expire[entry] && hn_wait && !late_q[entry];
-    assign peer_fenced = (fence_i & peer_bit(peer_q[entry])) != '0;
-
-    // next step
-    always_comb begin
-      state_d = state_q[entry];
-      case (state_q[entry])
-        HT_IDLE: begin
-          if (alloc_me) begin
-            state_d = HT_LOOKUP;
-          end
-        end
-        HT_LOOKUP: begin
-          if (seq_result_hit[entry]) begin
-            state_d = seq_result_owner_i ? first_step(opcode_q[entry]) : HT_PARKED;
-          end
-        end
-        HT_PARKED: begin
-          if (seq_wake_hit[entry]) begin
-            state_d = first_step(opcode_q[entry]);
-          end
-        end
-        HT_WRGO: begin
-          if (take_me_reply) begin
-            state_d = HT_DATA_WAIT;
-          end
-        end
-        HT_DATA_WAIT: begin
-          if (written == 2'b11) begin
-            state_d = (opcode_q[entry] == OP_WR_DEVICE) ? HT_HN_REQ : HT_SF_REQ;
-          end else if (peer_fenced) begin
-            state_d = HT_REPLY;
-          end
-        end
-        // A fenced peer's ordered write that has not gone ends like a lost write, because the
-        // earlier writes of its source may never come to advance its number.
-        HT_HN_REQ: begin
-          if (hn_req_take[entry]) begin
-            state_d = HT_HN_WAIT;
-          end else if (ordered_q[entry] && peer_fenced) begin
-            state_d = HT_REPLY;
-          end
-        end
-        HT_HN_WAIT: begin
-          if (hn_event && (hn_msg.opcode == OP_WR_GO)) begin
-            state_d = HT_HN_DATA;
-          end else if (hn_event && (hn_msg.opcode == OP_COMP)) begin
-            state_d = late_q[entry] ? HT_RELEASE : HT_REPLY;
-          end else if (granted_q[entry] && (written == 2'b11)) begin
-            state_d = late_q[entry] ? HT_RELEASE
-                : is_cacheable_read(opcode_q[entry]) ? HT_SF_REQ : HT_REPLY;
-          end
-        end
-        HT_HN_DATA: begin
-          if (hn_data_take[entry]) begin
-            state_d = HT_HN_COMP;
-          end
-        end
-        HT_HN_COMP: begin
-          if (hn_event && (hn_msg.opcode == OP_COMP)) begin
-            state_d = late_q[entry] ? HT_RELEASE
-                : (opcode_q[entry] == OP_WB_DIRTY) ? HT_WB_HOLD : HT_REPLY;
-          end
-        end
-        HT_SF_REQ: begin
-          if (take_sf && pick_sf_onehot[entry]) begin
-            state_d = HT_SF_WAIT;
-          end
-        end
-        HT_SF_WAIT: begin
-          if (sf_event && sf_rsp_retry_i) begin
-            state_d = HT_SF_REQ;
-          end else if (sf_event && sf_rsp_hit_i && (opcode_q[entry] != OP_WB_DIRTY)
-                       && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & hold_set_q[entry]) != '0))
-              begin
-            state_d = HT_HOLD;
-          end else if (sf_event && is_cacheable_read(opcode_q[entry])) begin
-            state_d = (snoop_peers != '0) ? HT_SNOOP : HT_REPLY;
-          end else if (sf_event && (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
-                       && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry])) begin
-            state_d = HT_HN_REQ;
-          end else if (sf_event) begin
-            state_d = sf_rsp_hit_i ? HT_WB_HOLD : HT_REPLY;
-          end
-        end
-        // Only peers already held at the allocation keep the entry here, so every hold that
-        // delays a request ends within the slack of its requester's remote-home limit.
-        HT_HOLD: begin
-          if ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_hold_i) == '0) begin
-            if (is_cacheable_read(opcode_q[entry])) begin
-              state_d = (snoop_peers_q[entry] != '0) ? HT_SNOOP : HT_REPLY;
-            end else begin
-              state_d = HT_WB_HOLD;
-            end
-          end
-        end
-        HT_SNOOP: begin
-          if (take_job && pick_job_onehot[entry]) begin
-            state_d = HT_GATHER;
-          end
-        end
-        HT_GATHER: begin
-          if (gather_done_i[entry]) begin
-            state_d = HT_REPLY;
-          end
-        end
-        HT_REPLY: begin
-          if (take_me_reply) begin
-            state_d = (is_cacheable_read(opcode_q[entry]) && !error_q[entry]) ? HT_ACK_WAIT :
-                HT_RELEASE;
-          end
-        end
-        HT_ACK_WAIT: begin
-          if (ack_event || peer_fenced) begin
-            state_d = HT_REC_REQ;
-          end
-        end
-        // A home-node snoop may have rewritten the record since the first read, so a writeback
-        // reads it again once no snoop of the line is running and updates that copy.
-        HT_WB_HOLD: begin
-          if (!entry_pin_i[entry]) begin
-            state_d = HT_WB_READ;
-          end
-        end
-        HT_WB_READ: begin
-          if (take_sf && pick_sf_onehot[entry]) begin
-            state_d = HT_WB_READ_WAIT;
-          end
-        end
-        HT_WB_READ_WAIT: begin
-          if (sf_event && sf_rsp_retry_i) begin
-            state_d = HT_WB_READ;
-          end else if (sf_event) begin
-            state_d = sf_rsp_hit_i ? HT_REC_REQ : HT_REPLY;
-          end
-        end
-        HT_REC_REQ: begin
-          if (take_sf && pick_sf_onehot[entry]) begin
-            state_d = HT_REC_WAIT;
-          end
-        end
-        HT_REC_WAIT: begin
-          if (sf_event && sf_rsp_retry_i) begin
-            state_d = HT_REC_REQ;
-          end else if (sf_event) begin
-            state_d = is_cacheable_read(opcode_q[entry]) ? HT_RELEASE : HT_REPLY;
-          end
-        end
-        HT_RELEASE: begin
-          if (take_release && pick_release_onehot[entry]) begin
-            state_d = HT_IDLE;
-          end
-        end
-        default: begin
-          state_d = HT_IDLE;
-        end
-      endcase
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        state_q[entry]      <= HT_IDLE;
-        granted_q[entry]    <= 1'b0;
-        ack_owed_q[entry]   <= 1'b0;
-        late_q[entry]       <= 1'b0;
-        late_reply_q[entry] <= 1'b0;
-        late_round_q[entry] <= 1'b0;
-        beats_q[entry]      <= '0;
-      end else begin
-        state_q[entry] <= state_d;
-        beats_q[entry] <= written;
-        if (alloc_me) begin
-          granted_q[entry] <= 1'b0;
-          late_q[entry]    <= 1'b0;
-        end
-
-        // timed-out HN wait: error COMP to the peer, then the end of the round
-        if (hn_expire) begin
-          late_q[entry]       <= 1'b1;
-          late_reply_q[entry] <= 1'b1;
-          late_round_q[entry] <= 1'b1;
-        end
-        if (late_reply_q[entry] && take_me_reply) begin
-          late_reply_q[entry] <= 1'b0;
-        end
-        if (late_round_q[entry] && take_release && pick_release_onehot[entry]) begin
-          late_round_q[entry] <= 1'b0;
-        end
-        if ((state_q[entry] == HT_HN_WAIT) && hn_event && (hn_msg.opcode == OP_GRANT)) begin
-          granted_q[entry]  <= 1'b1;
-          ack_owed_q[entry] <= is_cacheable_read(opcode_q[entry]);
-        end
-        if (ack_take[entry]) begin
-          ack_owed_q[entry] <= 1'b0;
-        end
-        if ((hn_req_take[entry]) || (take_me_reply && (state_q[entry] == HT_WRGO))) begin
-          beats_q[entry] <= '0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (alloc_me) begin
-        opcode_q[entry]      <= alloc_msg.opcode;
-        hold_set_q[entry]    <= fence_hold_i;
-        addr_q[entry]        <= alloc_msg.addr;
-        peer_q[entry]        <= alloc_link;
-        req_socket_q[entry]  <= alloc_msg.src_socket;
-        req_agent_q[entry]   <= alloc_msg.agent;
-        req_txn_q[entry]     <= alloc_msg.txn;
-        error_q[entry]       <= (first_step(alloc_msg.opcode) == HT_REPLY);
-        lost_q[entry]        <= 1'b0;
-        hit_q[entry]         <= 1'b0;
-        rec_q[entry]         <= '0;
-        wb_send_q[entry]     <= 1'b0;
-        dirty_q[entry]       <= 1'b0;
-        owned_q[entry]       <= 1'b0;
-        gone_q[entry]        <= '0;
-        poison_q[entry]      <= 1'b0;
-        snoop_peers_q[entry] <= '0;
-        hn_state_q[entry]    <= ST_I;
-        ordered_q[entry]     <= alloc_msg.ordered && (alloc_msg.opcode == OP_WR_DEVICE);
-        ord_src_q[entry]     <= alloc_msg.ord_src;
-        ord_seq_q[entry]     <= alloc_msg.ord_seq;
-      end
-      if (hn_event) begin
-        hn_txn_q[entry]   <= hn_msg.rtxn;
-        hn_agent_q[entry] <= hn_msg.agent;
-        hn_state_q[entry] <= hn_msg.state;
-        if (hn_msg.resp == RESP_ERR) begin
-          error_q[entry] <= 1'b1;
-        end
-        if ((hn_msg.opcode == OP_COMP) && (state_q[entry] == HT_HN_WAIT)) begin
-          error_q[entry] <= 1'b1;
-        end
-      end
-      if (hn_expire) begin
-        error_q[entry] <= 1'b1;
-      end
-      // write ended by a fence
-      if (((state_q[entry] == HT_DATA_WAIT) || (state_q[entry] == HT_HN_REQ))
-          && (state_d == HT_REPLY)) begin
-        error_q[entry] <= 1'b1;
-        lost_q[entry]  <= 1'b1;
-      end
-      if (sf_event && (state_q[entry] == HT_SF_WAIT) && !sf_rsp_retry_i) begin
-        hit_q[entry]         <= sf_rsp_hit_i;
-        rec_q[entry]         <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
-        snoop_peers_q[entry] <= snoop_peers;
-        wb_send_q[entry]     <= (opcode_q[entry] == OP_WB_DIRTY) && sf_rsp_hit_i
-                                && sf_rsp_rec_i.owner_valid && (sf_rsp_rec_i.owner == peer_q[entry]);
-      end
-      if (sf_event && (state_q[entry] == HT_WB_READ_WAIT) && !sf_rsp_retry_i && sf_rsp_hit_i) begin
-        rec_q[entry] <= sf_rsp_rec_i;
-      end
-      if ((state_q[entry] == HT_GATHER) && gather_done_i[entry]) begin
-        dirty_q[entry] <= gather_dirty_i[entry];
-        owned_q[entry] <= gather_owned_i[entry];
-        gone_q[entry]  <= gather_gone_i[entry];
-        poison_q[entry] <= gather_poison_i[entry];
-      end
-      if (take_me_reply && (state_q[entry] == HT_REPLY)) begin
-        grant_state_q[entry] <= reply_state_me;
-      end
-    end
-
-    // a peer's ACK or write data, or the home node's answer
-    logic peer_wait;
-
-    assign peer_wait = ((state_q[entry] == HT_ACK_WAIT) || (state_q[entry] == HT_DATA_WAIT))
-                       && !peer_fenced;
-    // The HN may have ordered this request behind a held on-die snoop, so the HN wait is not
-    // timed until that snoop goes on and is then timed afresh.
-    assign timer_wait[entry] = peer_wait || (hn_wait && !late_q[entry] && !snoop_held_i[entry]);
-    assign timer_class[entry] = peer_wait ? $clog2(WAIT_CLASSES)'(WAIT_SNOOP)
-                                          : $clog2(WAIT_CLASSES)'(WAIT_HN);
-    assign timer_restart[entry] = (state_d != state_q[entry]);
-    assign timer_peers[entry] = peer_wait ? peer_bit(peer_q[entry]) : '0;
-
-    // status for home-node snoops
-    assign entry_addr_o[entry] = addr_q[entry];
-    assign entry_peer_o[entry] = peer_q[entry];
-    assign entry_hold_o[entry] = (state_q[entry] != HT_IDLE) && ((is_cacheable_read(
-        opcode_q[entry]
-    ) && granted_q[entry]) || ((opcode_q[entry] == OP_WB_CLEAN) && (state_q[entry] != HT_LOOKUP) &&
-                               (state_q[entry] != HT_PARKED)));
-    assign entry_held_o[entry] = (state_q[entry] == HT_HOLD);
-    assign entry_hold_set_o[entry] = (state_q[entry] == HT_IDLE) ? '1 : hold_set_q[entry];
-    assign entry_writeback_o[entry] = (state_q[entry] != HT_IDLE)
-        && ((opcode_q[entry] == OP_WB_DIRTY) || (opcode_q[entry] == OP_WB_CLEAN));
-    assign entry_rmw_o[entry] = entry_writeback_o[entry]
-        && ((state_q[entry] == HT_WB_HOLD) || (state_q[entry] == HT_WB_READ)
-            || (state_q[entry] == HT_WB_READ_WAIT) || (state_q[entry] == HT_REC_REQ)
-            || (state_q[entry] == HT_REC_WAIT) || (state_q[entry] == HT_REPLY)
-            || (state_q[entry] == HT_RELEASE));
-    assign entry_wb_o[entry] = (opcode_q[entry] == OP_WB_DIRTY) && (state_q[entry] != HT_IDLE)
-                               && (state_q[entry] != HT_LOOKUP) && (state_q[entry] != HT_PARKED)
-                               && !lost_q[entry];
-    assign entry_wb_data_o[entry] = entry_wb_o[entry] && (state_q[entry] != HT_WRGO)
-                                    && (state_q[entry] != HT_DATA_WAIT);
-
-`ifndef SYNTHESIS
-    `ACB_ASSERT(hn_event_expected,
-                hn_event |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP)))
-    `ACB_ASSERT(ack_expected, ack_event |-> (state_q[entry] == HT_ACK_WAIT))
-    `ACB_ASSERT(sf_rsp_expected,
-                sf_event |-> ((state_q[entry] == HT_SF_WAIT) || (state_q[entry] == HT_WB_READ_WAIT)
-                              || (state_q[entry] == HT_REC_WAIT)))
-    `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
-    `ACB_ASSERT(hold_for_fenced,
-                (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
-    `ACB_ASSERT(held_by_own_set,
-                (state_q[entry] == HT_HOLD)
-                |-> ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_i) != '0))
-    `ACB_ASSERT(fenced_order_ends,
-                ((state_q[entry] == HT_HN_REQ) && ordered_q[entry] && peer_fenced)
-                |=> (state_q[entry] != HT_HN_REQ))
-    `ACB_ASSERT(no_beat_for_idle_entry,
-                (written != beats_q[entry])
-                |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_DATA_WAIT)
-                     || (state_q[entry] == HT_GATHER) || (state_q[entry] == HT_SNOOP)))
-`endif
-  end
+  acb_ht_entry #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .ENTRIES    (ENTRIES),
+      .SEQ_ID_W   (SEQ_ID_W),
+      .LINE_W     (LINE_W)
+  ) u_entry (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fence_i           (fence_i),
+      .fence_hold_i      (fence_hold_i),
+      .alloc_i           (alloc),
+      .alloc_index_i     (free_index),
+      .alloc_peer_i      (alloc_link),
+      .alloc_msg_i       (alloc_msg),
+      .seq_result_valid_i(seq_result_valid_i),
+      .seq_result_id_i   (seq_result_id_i),
+      .seq_result_owner_i(seq_result_owner_i),
+      .seq_wake_valid_i  (seq_wake_valid_i),
+      .seq_wake_id_i     (seq_wake_id_i),
+      .link_rsp_valid_i  (link_rsp_valid_i),
+      .link_rsp_msg_i    (link_rsp_msg_i),
+      .link_idle_o       (link_idle_o),
+      .write_wait_o      (write_wait_o),
+      .die_rsp_valid_i   (die_rsp_valid_i),
+      .die_rsp_msg_i     (die_rsp_msg_i),
+      .written_valid_i   (written_valid_i),
+      .written_line_i    (written_line_i),
+      .written_beat_i    (written_beat_i),
+      .sf_rsp_valid_i    (sf_rsp_valid_i),
+      .sf_rsp_index_i    (sf_rsp_index_i),
+      .sf_rsp_hit_i      (sf_rsp_hit_i),
+      .sf_rsp_retry_i    (sf_rsp_retry_i),
+      .sf_rsp_rec_i      (sf_rsp_rec_i),
+      .gather_done_i     (gather_done_i),
+      .gather_dirty_i    (gather_dirty_i),
+      .gather_owned_i    (gather_owned_i),
+      .gather_gone_i     (gather_gone_i),
+      .gather_poison_i   (gather_poison_i),
+      .hn_req_take_i     (hn_req_take),
+      .hn_data_take_i    (hn_data_take),
+      .ack_take_i        (ack_take),
+      .sf_take_i         (sf_take),
+      .job_take_i        (job_take),
+      .release_take_i    (release_take),
+      .reply_take_i      (reply_take),
+      .reply_state_i     (reply_state),
+      .timer_wait_o      (timer_wait),
+      .timer_class_o     (timer_class),
+      .timer_restart_o   (timer_restart),
+      .timer_peers_o     (timer_peers),
+      .timer_expire_i    (timer_expire),
+      .state_o           (state_q),
+      .opcode_o          (opcode_q),
+      .addr_o            (addr_q),
+      .peer_o            (peer_q),
+      .req_socket_o      (req_socket_q),
+      .req_agent_o       (req_agent_q),
+      .req_txn_o         (req_txn_q),
+      .hn_agent_o        (hn_agent_q),
+      .hn_txn_o          (hn_txn_q),
+      .hn_state_o        (hn_state_q),
+      .error_o           (error_q),
+      .ack_owed_o        (ack_owed_q),
+      .late_o            (late_q),
+      .late_reply_o      (late_reply_q),
+      .late_round_o      (late_round_q),
+      .hit_o             (hit_q),
+      .rec_o             (rec_q),
+      .snoop_peers_o     (snoop_peers_q),
+      .wb_send_o         (wb_send_q),
+      .dirty_o           (dirty_q),
+      .owned_o           (owned_q),
+      .gone_o            (gone_q),
+      .poison_o          (poison_q),
+      .grant_state_o     (grant_state_q),
+      .ordered_o         (ordered_q),
+      .ord_src_o         (ord_src_q),
+      .ord_seq_o         (ord_seq_q),
+      .entry_addr_o      (entry_addr_o),
+      .entry_hold_o      (entry_hold_o),
+      .entry_held_o      (entry_held_o),
+      .entry_hold_set_o  (entry_hold_set_o),
+      .entry_wb_o        (entry_wb_o),
+      .entry_wb_data_o   (entry_wb_data_o),
+      .entry_peer_o      (entry_peer_o),
+      .entry_pin_i       (entry_pin_i),
+      .snoop_held_i      (snoop_held_i),
+      .entry_writeback_o (entry_writeback_o),
+      .entry_rmw_o       (entry_rmw_o)
+  );
 
 `ifndef SYNTHESIS
   for (genvar link = 0; link < NP; link++) begin : g_check_link
@@ -1118,14 +659,8 @@ module acb_ht
     `ACB_ASSERT(ack_for_ht, link_rsp_valid_i[link] |-> (link_rsp_msg_i[link].opcode == OP_ACK))
   end
   `ACB_ASSERT(hn_req_held, die_req_valid_o && !die_req_ready_i |=> die_req_valid_o)
-  `ACB_ASSERT(ord_pick_wanted, pick_ord_valid |-> want_ord[pick_ord])
-  `ACB_ASSERT(ord_issue_in_turn, (hn_req_take & want_ord & ~ord_go) == '0)
   `ACB_ASSERT(hn_ack_held, die_rsp_valid_o && !die_rsp_ready_i |=> die_rsp_valid_o)
   `ACB_ASSERT(sf_req_held, sf_req_valid_o && !sf_req_ready_i |=> sf_req_valid_o)
-  `ACB_ASSERT(result_for_lookup,
-              seq_result_valid_i |-> (state_q[seq_result_id_i[INDEX_W-1:0]] == HT_LOOKUP))
-  `ACB_ASSERT(wake_for_parked,
-              seq_wake_valid_i |-> (state_q[seq_wake_id_i[INDEX_W-1:0]] == HT_PARKED))
 `endif
 
 endmodule

@@ -40,10 +40,13 @@ rtl/acb_sf_vb.sv
 rtl/acb_sf_port.sv
 rtl/acb_sf.sv
 rtl/acb_seq.sv
+rtl/acb_ht_pkg.sv
 rtl/acb_ht_alloc.sv
 rtl/acb_ht_lb.sv
 rtl/acb_ht_hn.sv
 rtl/acb_ht_reply.sv
+rtl/acb_ht_sched.sv
+rtl/acb_ht_entry.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp_hold.sv

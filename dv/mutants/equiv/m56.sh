@@ -36,10 +36,15 @@ def uses(name, source_path):
     return sorted(" ".join(line.split()) for line in text.splitlines() if name in line)
 
 expected = {
-    ("hit_q", "rtl/acb_ht.sv"): [
-        ".hit_i (hit_q),",
+    ("hit_q", "rtl/acb_ht_entry.sv"): [
+        "assign hit_o = hit_q;",
         "hit_q[entry] <= 1'b0;",
         "hit_q[entry] <= sf_rsp_hit_i;",
+        "logic [ENTRIES-1:0] hit_q;",
+    ],
+    ("hit_q", "rtl/acb_ht.sv"): [
+        ".hit_i (hit_q),",
+        ".hit_o (hit_q),",
         "logic [ENTRIES-1:0] hit_q;",
     ],
     ("hit_i", "rtl/acb_ht_reply.sv"): [
@@ -59,9 +64,14 @@ anchor = next(i for i, text in enumerate(source) if "HT_WB_READ_WAIT) && !sf_rsp
 place = next(i for i in range(anchor, len(source)) if source[i].startswith("`ifndef SYNTHESIS"))
 helper = (here / "m56_helper.sv").read_text()
 source.insert(place, helper)
+(work / path).write_text("".join(source))
+
+# the reset and the free-entry helper go in the tracker itself
+tracker = work / "rtl/acb_ht.sv"
+source = tracker.read_text().splitlines(keepends=True)
 end = max(i for i, text in enumerate(source) if text.startswith("endmodule"))
 source.insert(end, (here / "m56_reset.sv").read_text())
-(work / path).write_text("".join(source))
+tracker.write_text("".join(source))
 
 # the free-entry pick holds its choice as both a one-hot vector and an index
 pick = work / "rtl/common/acb_rr_pick.sv"
