@@ -306,6 +306,12 @@ yet. A read that a snoop passed reads the snoop filter only after its HN grant, 
 it acts on the record the snoop left. A writeback or eviction that a snoop
 answered from its buffer still runs, and the HN drops its data as stale.
 
+The snoop engine (``acb_snp``) contains the gather (``acb_snp_gather``), the
+on-die snoop entries with their intake (``acb_snp_die``), the eviction entries
+(``acb_snp_evict``), the four schedulers of the own entries with the registers
+they load toward the snoop filter, the HN and the line buffer
+(``acb_snp_sched``), and the hold store (``acb_snp_hold``).
+
 Snoop filter and victim buffer
 ------------------------------
 

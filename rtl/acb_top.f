@@ -47,6 +47,9 @@ rtl/acb_ht_reply.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp_hold.sv
+rtl/acb_snp_die.sv
+rtl/acb_snp_evict.sv
+rtl/acb_snp_sched.sv
 rtl/acb_snp.sv
 rtl/acb_rt_pkg.sv
 rtl/acb_rt_alloc.sv
