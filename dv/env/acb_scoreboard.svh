@@ -56,11 +56,12 @@ class acb_scoreboard;
   int die_retries_held_max;
   longint die_granted_resends;
 
-  // grant bound of retried requests: the k-th grant of a key is at most the
-  // (64 + 128k)-th grant of its home after the RETRY
-  localparam int RETRY_RECORDS = 64;
-  localparam int RETRY_KEYS = 64 * NUM_SLICES;
-  int die_home_grants[SOCKETS_MAX][SOCKETS_MAX];
+  // grant bound of retried requests, counted in the ordinary grants of a home and slice
+  localparam int GRANT_BOUND_BASE = 64;
+  localparam int GRANT_BOUND_STEP = 64;
+  int die_class_grants[SOCKETS_MAX][SOCKETS_MAX][NUM_SLICES];
+  int die_class_waiting[SOCKETS_MAX][SOCKETS_MAX][NUM_SLICES];
+  int die_class_waiting_max;
   int die_home_waiting[SOCKETS_MAX][SOCKETS_MAX];
   int die_home_waiting_max;
   int die_grant_wait_max;
@@ -401,12 +402,14 @@ class acb_scoreboard;
 
   function void die_retry(int socket, acb_msg_t m, longint cycle = 0);
     longint key;
-    key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    int slice;
+    slice = slice_of(m.addr);
+    key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice);
     if (die_retries_open.exists(key)) die_retries_open[key]++;
     else die_retries_open[key] = 1;
     if (die_retries_open[key] > die_retries_held_max) die_retries_held_max = die_retries_open[key];
     if (die_retries_open[key] > 0) begin
-      die_wait_start[key].push_back(die_home_grants[socket][m.dst_socket]);
+      die_wait_start[key].push_back(die_class_grants[socket][m.dst_socket][slice]);
       die_wait_left[key].push_back(die_retries_open[key]);
       die_wait_place[key].push_back(die_retries_open[key]);
       die_wait_cycle[key].push_back(cycle);
@@ -414,6 +417,10 @@ class acb_scoreboard;
     die_home_waiting[socket][m.dst_socket]++;
     if (die_home_waiting[socket][m.dst_socket] > die_home_waiting_max) begin
       die_home_waiting_max = die_home_waiting[socket][m.dst_socket];
+    end
+    die_class_waiting[socket][m.dst_socket][slice]++;
+    if (die_class_waiting[socket][m.dst_socket][slice] > die_class_waiting_max) begin
+      die_class_waiting_max = die_class_waiting[socket][m.dst_socket][slice];
     end
   endfunction
 
@@ -426,24 +433,25 @@ class acb_scoreboard;
     else die_retries_open[key] = -1;
     if (die_grants_unused.exists(key)) die_grants_unused[key]++;
     else die_grants_unused[key] = 1;
-    die_home_grants[socket][m.dst_socket]++;
+    die_class_grants[socket][m.dst_socket][txn.slice]++;
     if (die_home_waiting[socket][m.dst_socket] > 0) die_home_waiting[socket][m.dst_socket]--;
+    if (die_class_waiting[socket][m.dst_socket][txn.slice] > 0) die_class_waiting[socket][m.dst_socket][txn.slice]--;
     if (die_wait_left.exists(key)) begin
       for (int i = 0; i < die_wait_left[key].size(); i++) die_wait_left[key][i]--;
       while (die_wait_left[key].size() != 0 && die_wait_left[key][0] <= 0) begin
         int waited;
         int place;
         longint retried_at;
-        waited = die_home_grants[socket][m.dst_socket] - die_wait_start[key].pop_front();
+        waited = die_class_grants[socket][m.dst_socket][txn.slice] - die_wait_start[key].pop_front();
         place = die_wait_place[key].pop_front();
         retried_at = die_wait_cycle[key].pop_front();
         void'(die_wait_left[key].pop_front());
         if (waited > die_grant_wait_max) die_grant_wait_max = waited;
         if (cycle - retried_at > die_grant_cycles_max) die_grant_cycles_max = cycle - retried_at;
         check_ord_accepts(socket, int'(m.dst_socket), retried_at, cycle);
-        if (waited > RETRY_RECORDS + RETRY_KEYS * place) begin
-          fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its home, bound %0d",
-                         socket, m.agent, m.dst_socket, txn.slice, waited, RETRY_RECORDS + RETRY_KEYS * place));
+        if (waited > GRANT_BOUND_BASE + GRANT_BOUND_STEP * place) begin
+          fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its class, bound %0d",
+                         socket, m.agent, m.dst_socket, txn.slice, waited, GRANT_BOUND_BASE + GRANT_BOUND_STEP * place));
         end
       end
     end
@@ -513,20 +521,23 @@ class acb_scoreboard;
     longint first;
     longint keys[$];
     first = die_key(socket, 0, 0, 0);
-    foreach (die_retries_open[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (die_retries_open[key]) if (key >= first && key < first + 256 * NUM_SLICES) keys.push_back(key);
     foreach (keys[i]) die_retries_open.delete(keys[i]);
     keys.delete();
-    foreach (die_grants_unused[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (die_grants_unused[key]) if (key >= first && key < first + 256 * NUM_SLICES) keys.push_back(key);
     foreach (keys[i]) die_grants_unused.delete(keys[i]);
     keys.delete();
-    foreach (die_wait_left[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (die_wait_left[key]) if (key >= first && key < first + 256 * NUM_SLICES) keys.push_back(key);
     foreach (keys[i]) begin
       die_wait_start.delete(keys[i]);
       die_wait_left.delete(keys[i]);
       die_wait_place.delete(keys[i]);
       die_wait_cycle.delete(keys[i]);
     end
-    for (int h = 0; h < SOCKETS_MAX; h++) die_home_waiting[socket][h] = 0;
+    for (int h = 0; h < SOCKETS_MAX; h++) begin
+      die_home_waiting[socket][h] = 0;
+      for (int s = 0; s < NUM_SLICES; s++) die_class_waiting[socket][h][s] = 0;
+    end
   endfunction
 
   // errors allowed by a fence
@@ -609,7 +620,9 @@ class acb_scoreboard;
              test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
     $display("[sb] %s: granted resends %0d, retried requests held per agent, home and slice at most %0d", test,
              die_granted_resends, die_retries_held_max);
-    $display("[sb] %s: retried requests waiting per home at most %0d, granted within %0d grants of the home and %0d cycles",
-             test, die_home_waiting_max, die_grant_wait_max, die_grant_cycles_max);
+    $display("[sb] %s: retried requests waiting per home at most %0d, per home and slice at most %0d",
+             test, die_home_waiting_max, die_class_waiting_max);
+    $display("[sb] %s: retried requests granted within %0d grants of their home and slice and %0d cycles",
+             test, die_grant_wait_max, die_grant_cycles_max);
   endfunction
 endclass
