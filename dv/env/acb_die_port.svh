@@ -274,8 +274,9 @@ class acb_die_port;
     item.beat = beat;
     if (ch == CH_RSP) check_answer(msg);
 
-    // a stale stamp's error COMP leaves at once, so only completions with RESP_OK are surely held
-    if (ch == CH_RSP && msg.opcode == OP_COMP && msg.ordered && msg.resp == RESP_OK) held_comps++;
+    // the reference model tells a COMP held in the commit buffer from the at-once error COMP
+    // of a stamp too far ahead
+    if (ch == CH_RSP && sb.ord.port_response(socket, msg)) held_comps++;
     rx_queue[ch].push_back(item);
     received[ch]++;
   endfunction

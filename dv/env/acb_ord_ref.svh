@@ -25,10 +25,16 @@ class acb_ord_write;
   bit crossed;
   realtime link_time;
   bit accepted;
-  realtime accept_time;
-  string accept_seen;
   bit wr_go;
   realtime sent_time;
+
+  // the previous and next write of the source to any home, and the first answer at the die
+  // port showing that the write had passed its check against the previous one
+  acb_ord_write source_prev;
+  acb_ord_write source_next;
+  bit cleared;
+  realtime clear_time;
+  string clear_seen;
 
   // the home was fenced while the write was open
   bit home_fenced;
@@ -52,6 +58,7 @@ class acb_ord_ref;
   bit fenced[int];
   acb_ord_write early[$];
   acb_ord_write last_write[int];
+  acb_ord_write last_source_write[int];
 
   // the model checks only tests that issue through the ordering sources
   bit active;
@@ -123,6 +130,11 @@ class acb_ord_ref;
         last_write[hk].next_write = w;
       end
       last_write[hk] = w;
+      if (last_source_write.exists(k)) begin
+        w.source_prev = last_source_write[k];
+        last_source_write[k].source_next = w;
+      end
+      last_source_write[k] = w;
     end
     return w;
   endfunction
@@ -166,19 +178,64 @@ class acb_ord_ref;
     if (w.prev_write != null && slice_of(w.prev_write.la[LINE_ADDR_W-1:0]) != slice_of(w.la[LINE_ADDR_W-1:0])) begin
       slice_changes++;
     end
-    if (w.next_write != null && w.next_write.accepted) early_accept(w.next_write);
+    if (w.source_next != null && w.source_next.cleared) check_clear(w.source_next);
   endfunction
 
-  // Outputs change only at a clock edge, so an answer that shows an acceptance in the cycle of
-  // the predecessor's transfer was decided before that transfer.
-  function void early_accept(acb_ord_write w);
-    if (w.prev_write == null || !w.prev_write.crossed || w.prev_write.link_time < w.accept_time) return;
-    sb.fail($sformatf("s%0d source %0d: stamp %0d was accepted by %0t (%s), before stamp %0d, its predecessor to home %0d, entered the link at %0t",
-                      w.socket, w.src, w.stamp, w.accept_time, w.accept_seen, w.prev_write.stamp, w.home,
-                      w.prev_write.link_time));
+  // Outputs change only at a clock edge, so an answer on the port in the cycle of the
+  // predecessor's transfer was decided before that transfer.
+  function void check_clear(acb_ord_write w);
+    acb_ord_write p;
+    p = w.source_prev;
+    if (p == null || !p.crossed) return;
+    if (p.link_time >= w.clear_time) begin
+      sb.fail($sformatf("s%0d source %0d: stamp %0d passed its previous write by %0t (%s), but stamp %0d, its previous write, entered the link to home %0d at %0t",
+                        w.socket, w.src, w.stamp, w.clear_time, w.clear_seen, p.stamp, p.home, p.link_time));
+    end else if (closest_accept < 0 || w.clear_time - p.link_time < closest_accept) begin
+      closest_accept = w.clear_time - p.link_time;
+    end
   endfunction
 
-  // An answer to the die shows that every stamp of the source below seq, and seq itself when
+  // Every response to the die, as it is on the port. A WR_GO or COMP of a stamp shows that the
+  // stamp was accepted, and an entry retry or order grant that it was at distance 0 and had
+  // passed the table rows on its previous write. Either shows every earlier stamp accepted.
+  // Returns whether the message is a COMP released from the commit buffer.
+  function bit port_response(int socket, acb_msg_t m);
+    acb_opcode_e opcode;
+    acb_ord_write w;
+    int k;
+    int last;
+    opcode = m.opcode;
+    if (!active || !(opcode inside {OP_WR_GO, OP_COMP, OP_RETRY, OP_CREDIT_GRANT})) begin
+      return opcode == OP_COMP && m.ordered && m.resp == RESP_OK;
+    end
+    if (opcode == OP_CREDIT_GRANT && !m.ordered) return 0;
+    k = key(socket, int'(m.ord_src));
+    last = -1;
+    if (issued.exists(k)) begin
+      for (int i = 0; i < issued[k].size(); i++) begin
+        w = issued[k][i];
+        if (w.done || w.stamp % ORD_STAMPS != int'(m.ord_seq)) continue;
+        if (opcode == OP_CREDIT_GRANT || w.txn == int'(m.txn)) last = i;
+        break;
+      end
+    end
+
+    // an error COMP of a request the model did not issue may be the one of a stamp too far ahead
+    if (last < 0) return opcode == OP_COMP && m.ordered && m.resp == RESP_OK;
+    if (opcode == OP_RETRY && m.ordered) return 0;
+    for (int i = 0; i <= last; i++) begin
+      w = issued[k][i];
+      if (w.cleared) continue;
+      w.cleared = 1;
+      w.clear_time = $realtime;
+      w.clear_seen = $sformatf("%s of stamp %0d", opcode == OP_RETRY ? "entry retry" :
+                               opcode == OP_CREDIT_GRANT ? "order grant" : opcode.name(), m.ord_seq);
+      check_clear(w);
+    end
+    return opcode == OP_COMP;
+  endfunction
+
+  // An answer the die takes shows that every stamp of the source below seq, and seq itself when
   // inclusive, was accepted: the WR_GO or COMP of seq, or an entry retry or order grant of seq.
   function void accepted_below(int socket, int src, int seq, bit inclusive, string what);
     int k;
@@ -197,14 +254,7 @@ class acb_ord_ref;
       w = issued[k][i];
       if (w.accepted) continue;
       w.accepted = 1;
-      w.accept_time = $realtime;
-      w.accept_seen = $sformatf("%s of stamp %0d", what, seq);
       if (what != "WR_GO" || i != last) accepts_before_wr_go++;
-      if (w.prev_write != null && w.prev_write.crossed && !w.prev_write.done &&
-          (closest_accept < 0 || w.accept_time - w.prev_write.link_time < closest_accept)) begin
-        closest_accept = w.accept_time - w.prev_write.link_time;
-      end
-      early_accept(w);
     end
   endfunction
 
@@ -394,7 +444,7 @@ class acb_ord_ref;
                completed, order_retries, entry_retries);
       $display("[sb] ordered writes sent on die before their predecessor entered the link %0d, slice changes on the link %0d",
                held_behind_link, slice_changes);
-      $display("[sb] ordered writes and fences seen accepted before their own WR_GO %0d, closest after the predecessor's flit %0t",
+      $display("[sb] ordered writes and fences seen accepted before their own WR_GO %0d, closest answer after the previous write's flit %0t",
                accepts_before_wr_go, closest_accept);
     end
   endfunction
