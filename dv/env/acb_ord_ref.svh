@@ -53,6 +53,7 @@ class acb_ord_ref;
   int link_number[int];
   acb_ord_write hn_queue[int][$];
   acb_ord_write hn_expect[longint];
+  longint hn_device_line[longint];
   int order_grants[longint];
   bit hn_fail[longint];
   bit fenced[int];
@@ -319,9 +320,11 @@ class acb_ord_ref;
   function void hn_request(int socket, acb_msg_t m);
     int hk;
     acb_ord_write w;
-    if (!active) return;
-    if (!line_owner.exists(m.addr)) return;
     if (m.opcode != OP_WR_DEVICE) return;
+    if (!active || !line_owner.exists(m.addr)) begin
+      hn_device_line[longint'(socket) * 4096 + m.txn] = longint'(m.addr);
+      return;
+    end
     hk = line_owner[m.addr];
     if (m.ordered) sb.fail($sformatf("s%0d HN: WR_DEVICE %h with ordered set", socket, m.addr));
     if (hn_queue[hk].size() == 0) begin
@@ -341,22 +344,17 @@ class acb_ord_ref;
   function void hn_data(int socket, int txn, acb_line_t line, logic [63:0] byte_en);
     longint k;
     acb_ord_write w;
-    if (!active) return;
     k = longint'(socket) * 4096 + txn;
-    if (!hn_expect.exists(k)) return;
+    if (hn_device_line.exists(k)) begin
+      sb.hn_device_write(socket, hn_device_line[k], line, byte_en);
+      hn_device_line.delete(k);
+      return;
+    end
+    if (!active || !hn_expect.exists(k)) return;
     w = hn_expect[k];
     hn_expect.delete(k);
-    if (byte_en != w.mask) begin
-      sb.fail($sformatf("s%0d HN: write %h stamp %0d byte enables %h, expected %h", socket, w.la, w.stamp, byte_en,
-                        w.mask));
-    end
-    for (int b = 0; b < 64; b++) begin
-      if (w.mask[b] && line[8*b +: 8] != w.data[8*b +: 8]) begin
-        sb.fail($sformatf("s%0d HN: write %h stamp %0d byte %0d is %h, expected %h", socket, w.la, w.stamp, b,
-                          line[8*b +: 8], w.data[8*b +: 8]));
-        break;
-      end
-    end
+    void'(sb.beats_differ(line, byte_en, w.data, w.mask, 1, $sformatf("s%0d HN: write %h stamp %0d", socket, w.la,
+                                                                      w.stamp)));
   endfunction
 
   // the HN ends the next write of a marked line with an error COMP

@@ -25,9 +25,12 @@ class acb_scoreboard;
   bit poisoned[longint];
   acb_state_e cd_state[SOCKETS_MAX][longint];
 
-  // device lines
+  // device lines, and the writes of each line not yet seen at its HN
   acb_line_t dev_versions[longint][$];
   int dev_committed[longint];
+  acb_line_t dev_open_data[longint][$];
+  logic [63:0] dev_open_mask[longint][$];
+  longint hn_device_writes;
 
   // transactions issued by the die agents
   int open_txns[longint];
@@ -232,6 +235,8 @@ class acb_scoreboard;
   function void dev_write_begin(longint la, acb_line_t data, logic [63:0] mask);
     acb_line_t line;
     dev_touch(la);
+    dev_open_data[la].push_back(data);
+    dev_open_mask[la].push_back(mask);
     line = dev_versions[la][dev_versions[la].size() - 1];
     for (int k = 0; k < 64; k++) begin
       if (mask[k]) line[8*k +: 8] = data[8*k +: 8];
@@ -247,6 +252,51 @@ class acb_scoreboard;
 
   function void dev_write_end(longint la);
     dev_committed[la]++;
+  endfunction
+
+  // Beat n holds bytes 32n to 32n+31 of the line with their byte enables. With report set,
+  // every beat that differs from the expected one fails.
+  function bit beats_differ(acb_line_t line, logic [63:0] byte_en, acb_line_t data, logic [63:0] mask, bit report,
+                            string what);
+    bit differ;
+    differ = 0;
+    for (int n = 0; n < 2; n++) begin
+      int first_byte;
+      first_byte = -1;
+      for (int b = 32 * n; b < 32 * n + 32 && first_byte < 0; b++) begin
+        if (mask[b] && line[8*b +: 8] != data[8*b +: 8]) first_byte = b;
+      end
+      if (byte_en[32*n +: 32] != mask[32*n +: 32]) begin
+        differ = 1;
+        if (report) fail($sformatf("%s: beat %0d byte enables %h, expected %h", what, n, byte_en[32*n +: 32],
+                                   mask[32*n +: 32]));
+      end else if (first_byte >= 0) begin
+        differ = 1;
+        if (report) fail($sformatf("%s: beat %0d byte %0d is %h, expected %h", what, n, first_byte % 32,
+                                   line[8*first_byte +: 8], data[8*first_byte +: 8]));
+      end
+    end
+    return differ;
+  endfunction
+
+  // an unordered device write as the HN gathered it, matched to one open write of its line
+  function void hn_device_write(int socket, longint la, acb_line_t line, logic [63:0] byte_en);
+    string what;
+    hn_device_writes++;
+    what = $sformatf("s%0d HN: device write %h", socket, la);
+    if (!dev_open_data.exists(la) || dev_open_data[la].size() == 0) begin
+      fail($sformatf("%s, which no caching domain has open", what));
+      return;
+    end
+    for (int i = 0; i < dev_open_data[la].size(); i++) begin
+      if (beats_differ(line, byte_en, dev_open_data[la][i], dev_open_mask[la][i], 0, what)) continue;
+      dev_open_data[la].delete(i);
+      dev_open_mask[la].delete(i);
+      return;
+    end
+    if (dev_open_data[la].size() > 1) what = $sformatf("%s, compared with the oldest of %0d open writes", what,
+                                                       dev_open_data[la].size());
+    void'(beats_differ(line, byte_en, dev_open_data[la][0], dev_open_mask[la][0], 1, what));
   endfunction
 
   // a read may see any version current at some time while it was outstanding
@@ -618,6 +668,7 @@ class acb_scoreboard;
              completed, aborted, error_resps, retries);
     $display("[sb] %s: snoops to caching domains %0d, back-invalidations %0d, HN snoops %0d, stale writebacks %0d",
              test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
+    $display("[sb] %s: device writes matched at the HNs %0d", test, hn_device_writes);
     $display("[sb] %s: granted resends %0d, retried requests held per agent, home and slice at most %0d", test,
              die_granted_resends, die_retries_held_max);
     $display("[sb] %s: retried requests waiting per home at most %0d, per home and slice at most %0d",
