@@ -253,11 +253,29 @@ against the RETRY and CREDIT_GRANT messages the die has taken, and checks that
 every resend with ``granted`` 1 follows a CREDIT_GRANT for its agent, home and
 slice. Requests already on their way when a RETRY arrives can be retried as
 well, so an agent may hold more than one retried request. The largest number
-held is printed at the end of each test. Every CREDIT_GRANT is also checked
-against the grant bound of retried requests, and the largest number of
-retried requests waiting for one home and the longest wait in grants are
-printed. ``r3_6`` fails unless more than 64 retried requests waited for one
-home.
+held is printed at the end of each test.
+
+Every CREDIT_GRANT with ``ordered`` 0 is also checked against the grant bound
+of retried requests. The scoreboard counts these grants per home and slice in
+the order the die takes responses, which is their order on the response port
+with the lanes of one cycle taken lane 0 first and slot 0 before slot 1. When
+an agent holds k retried requests for a home and slice just after a RETRY, its
+k-th grant for that home and slice must come no later than the (64 + 64k)-th
+grant of the home and slice after the RETRY. Order grants and grants for other
+slices of the home are not counted. The largest number of retried requests
+waiting for one home and for one home and slice, and the longest wait in
+grants, are printed. ``r3_6`` fails unless more than 64 retried requests
+waited for one home.
+
+The HN model gathers the two beats of every write that the bridge delivers to
+it (WR_DEVICE and WB_DIRTY). A beat number that arrives twice, or a beat for
+an id that waits for none, fails the test. The beats of a writeback that the
+HN takes into memory must decode to the line and value of their own beat
+number unless they are poisoned. A device write is
+matched to one write of its line that a caching domain has open in the
+reference model. Beat n must carry bytes 32n to 32n+31 of that write where
+the CD enabled them, with the CD's byte enables for those bytes. A device
+write that matches no open write fails with the first beat that differs.
 
 Link model
 ~~~~~~~~~~
@@ -319,16 +337,26 @@ following:
 * A resend with ``granted`` 1 follows a CREDIT_GRANT for it. An order grant of
   a write names the write's home and slice, and one of a FENCE or of a write
   with a routing error names the own socket with ``txn`` 0.
-* A write is accepted only after the flit of its source's previous write to
-  the same home was transferred on the link. Acceptance is not seen at the
-  ports, so the model takes the first answer to the die that implies it: the
-  write's own WR_GO or COMP, or the WR_GO, COMP, entry retry or order grant of
-  a later stamp of its source. That answer must come in a later cycle than
-  the transfer, because outputs change only at a clock edge.
+* A write is accepted only after the flit of its source's previous write was
+  transferred on the link, whatever the homes of the two. The previous write
+  is the source's last write that is neither a FENCE nor a write with a
+  routing error. Acceptance is not seen at the ports. The model therefore
+  watches every response on the die's response port in the cycle it is there,
+  and takes the first one that shows the write past the acceptance table's
+  rows on its previous write. These are the write's own WR_GO, COMP, entry
+  retry or order grant, and the WR_GO, COMP, entry retry or order grant of a
+  later stamp of its source. That response must be on the port in a later
+  cycle than the transfer, because outputs change only at a clock edge.
+* At most one held COMP leaves per cycle, counted over every lane and slot of
+  a socket's response port. The count takes every COMP of an ordered write or
+  FENCE of a source of the reference model, whatever its ``resp``, and every
+  other COMP with ``ordered`` 1 and ``RESP_OK``. An error COMP with
+  ``ordered`` 1 of a request that the model did not issue is left out,
+  because it may be the COMP of a stamp 32 or more ahead, which is not held.
 * The COMP of a stamp 32 or more ahead comes within the specification's bound
   of 32 cycles, counted by the die port from the cycle the request was
   transferred and without the cycles in which some lane had no response
-  credit.
+  credit. The tests that send such stamps ask for this check.
 * A write accepted after an order grant must not pass a retried request of its
   home that was retried at least 100 cycles before the grant reached the die
   and granted at least 100 cycles after the resend. The margin covers the
