@@ -205,6 +205,7 @@ class acb_ord_ref;
     acb_ord_write w;
     int k;
     int last;
+    string seen;
     opcode = m.opcode;
     if (!active || !(opcode inside {OP_WR_GO, OP_COMP, OP_RETRY, OP_CREDIT_GRANT})) begin
       return opcode == OP_COMP && m.ordered && m.resp == RESP_OK;
@@ -224,13 +225,16 @@ class acb_ord_ref;
     // an error COMP of a request the model did not issue may be the one of a stamp too far ahead
     if (last < 0) return opcode == OP_COMP && m.ordered && m.resp == RESP_OK;
     if (opcode == OP_RETRY && m.ordered) return 0;
+    if (opcode == OP_RETRY) seen = "entry retry";
+    else if (opcode == OP_CREDIT_GRANT) seen = "order grant";
+    else seen = opcode.name();
+    seen = $sformatf("%s of stamp %0d", seen, m.ord_seq);
     for (int i = 0; i <= last; i++) begin
       w = issued[k][i];
       if (w.cleared) continue;
       w.cleared = 1;
       w.clear_time = $realtime;
-      w.clear_seen = $sformatf("%s of stamp %0d", opcode == OP_RETRY ? "entry retry" :
-                               opcode == OP_CREDIT_GRANT ? "order grant" : opcode.name(), m.ord_seq);
+      w.clear_seen = seen;
       check_clear(w);
     end
     return opcode == OP_COMP;
