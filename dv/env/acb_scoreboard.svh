@@ -25,9 +25,12 @@ class acb_scoreboard;
   bit poisoned[longint];
   acb_state_e cd_state[SOCKETS_MAX][longint];
 
-  // device lines
+  // device lines, and the writes of each line not yet seen at its HN
   acb_line_t dev_versions[longint][$];
   int dev_committed[longint];
+  acb_line_t dev_open_data[longint][$];
+  logic [63:0] dev_open_mask[longint][$];
+  longint hn_device_writes;
 
   // transactions issued by the die agents
   int open_txns[longint];
@@ -56,11 +59,12 @@ class acb_scoreboard;
   int die_retries_held_max;
   longint die_granted_resends;
 
-  // grant bound of retried requests: the k-th grant of a key is at most the
-  // (64 + 128k)-th grant of its home after the RETRY
-  localparam int RETRY_RECORDS = 64;
-  localparam int RETRY_KEYS = 64 * NUM_SLICES;
-  int die_home_grants[SOCKETS_MAX][SOCKETS_MAX];
+  // grant bound of retried requests, counted in the ordinary grants of a home and slice
+  localparam int GRANT_BOUND_BASE = 64;
+  localparam int GRANT_BOUND_STEP = 64;
+  int die_class_grants[SOCKETS_MAX][SOCKETS_MAX][NUM_SLICES];
+  int die_class_waiting[SOCKETS_MAX][SOCKETS_MAX][NUM_SLICES];
+  int die_class_waiting_max;
   int die_home_waiting[SOCKETS_MAX][SOCKETS_MAX];
   int die_home_waiting_max;
   int die_grant_wait_max;
@@ -231,6 +235,8 @@ class acb_scoreboard;
   function void dev_write_begin(longint la, acb_line_t data, logic [63:0] mask);
     acb_line_t line;
     dev_touch(la);
+    dev_open_data[la].push_back(data);
+    dev_open_mask[la].push_back(mask);
     line = dev_versions[la][dev_versions[la].size() - 1];
     for (int k = 0; k < 64; k++) begin
       if (mask[k]) line[8*k +: 8] = data[8*k +: 8];
@@ -246,6 +252,51 @@ class acb_scoreboard;
 
   function void dev_write_end(longint la);
     dev_committed[la]++;
+  endfunction
+
+  // Beat n holds bytes 32n to 32n+31 of the line with their byte enables. With report set,
+  // every beat that differs from the expected one fails.
+  function bit beats_differ(acb_line_t line, logic [63:0] byte_en, acb_line_t data, logic [63:0] mask, bit report,
+                            string what);
+    bit differ;
+    differ = 0;
+    for (int n = 0; n < 2; n++) begin
+      int first_byte;
+      first_byte = -1;
+      for (int b = 32 * n; b < 32 * n + 32 && first_byte < 0; b++) begin
+        if (mask[b] && line[8*b +: 8] != data[8*b +: 8]) first_byte = b;
+      end
+      if (byte_en[32*n +: 32] != mask[32*n +: 32]) begin
+        differ = 1;
+        if (report) fail($sformatf("%s: beat %0d byte enables %h, expected %h", what, n, byte_en[32*n +: 32],
+                                   mask[32*n +: 32]));
+      end else if (first_byte >= 0) begin
+        differ = 1;
+        if (report) fail($sformatf("%s: beat %0d byte %0d is %h, expected %h", what, n, first_byte % 32,
+                                   line[8*first_byte +: 8], data[8*first_byte +: 8]));
+      end
+    end
+    return differ;
+  endfunction
+
+  // an unordered device write as the HN gathered it, matched to one open write of its line
+  function void hn_device_write(int socket, longint la, acb_line_t line, logic [63:0] byte_en);
+    string what;
+    hn_device_writes++;
+    what = $sformatf("s%0d HN: device write %h", socket, la);
+    if (!dev_open_data.exists(la) || dev_open_data[la].size() == 0) begin
+      fail($sformatf("%s, which no caching domain has open", what));
+      return;
+    end
+    for (int i = 0; i < dev_open_data[la].size(); i++) begin
+      if (beats_differ(line, byte_en, dev_open_data[la][i], dev_open_mask[la][i], 0, what)) continue;
+      dev_open_data[la].delete(i);
+      dev_open_mask[la].delete(i);
+      return;
+    end
+    if (dev_open_data[la].size() > 1) what = $sformatf("%s, compared with the oldest of %0d open writes", what,
+                                                       dev_open_data[la].size());
+    void'(beats_differ(line, byte_en, dev_open_data[la][0], dev_open_mask[la][0], 1, what));
   endfunction
 
   // a read may see any version current at some time while it was outstanding
@@ -401,12 +452,14 @@ class acb_scoreboard;
 
   function void die_retry(int socket, acb_msg_t m, longint cycle = 0);
     longint key;
-    key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice_of(m.addr));
+    int slice;
+    slice = slice_of(m.addr);
+    key = die_key(socket, int'(m.agent), int'(m.dst_socket), slice);
     if (die_retries_open.exists(key)) die_retries_open[key]++;
     else die_retries_open[key] = 1;
     if (die_retries_open[key] > die_retries_held_max) die_retries_held_max = die_retries_open[key];
     if (die_retries_open[key] > 0) begin
-      die_wait_start[key].push_back(die_home_grants[socket][m.dst_socket]);
+      die_wait_start[key].push_back(die_class_grants[socket][m.dst_socket][slice]);
       die_wait_left[key].push_back(die_retries_open[key]);
       die_wait_place[key].push_back(die_retries_open[key]);
       die_wait_cycle[key].push_back(cycle);
@@ -414,6 +467,10 @@ class acb_scoreboard;
     die_home_waiting[socket][m.dst_socket]++;
     if (die_home_waiting[socket][m.dst_socket] > die_home_waiting_max) begin
       die_home_waiting_max = die_home_waiting[socket][m.dst_socket];
+    end
+    die_class_waiting[socket][m.dst_socket][slice]++;
+    if (die_class_waiting[socket][m.dst_socket][slice] > die_class_waiting_max) begin
+      die_class_waiting_max = die_class_waiting[socket][m.dst_socket][slice];
     end
   endfunction
 
@@ -426,24 +483,25 @@ class acb_scoreboard;
     else die_retries_open[key] = -1;
     if (die_grants_unused.exists(key)) die_grants_unused[key]++;
     else die_grants_unused[key] = 1;
-    die_home_grants[socket][m.dst_socket]++;
+    die_class_grants[socket][m.dst_socket][txn.slice]++;
     if (die_home_waiting[socket][m.dst_socket] > 0) die_home_waiting[socket][m.dst_socket]--;
+    if (die_class_waiting[socket][m.dst_socket][txn.slice] > 0) die_class_waiting[socket][m.dst_socket][txn.slice]--;
     if (die_wait_left.exists(key)) begin
       for (int i = 0; i < die_wait_left[key].size(); i++) die_wait_left[key][i]--;
       while (die_wait_left[key].size() != 0 && die_wait_left[key][0] <= 0) begin
         int waited;
         int place;
         longint retried_at;
-        waited = die_home_grants[socket][m.dst_socket] - die_wait_start[key].pop_front();
+        waited = die_class_grants[socket][m.dst_socket][txn.slice] - die_wait_start[key].pop_front();
         place = die_wait_place[key].pop_front();
         retried_at = die_wait_cycle[key].pop_front();
         void'(die_wait_left[key].pop_front());
         if (waited > die_grant_wait_max) die_grant_wait_max = waited;
         if (cycle - retried_at > die_grant_cycles_max) die_grant_cycles_max = cycle - retried_at;
         check_ord_accepts(socket, int'(m.dst_socket), retried_at, cycle);
-        if (waited > RETRY_RECORDS + RETRY_KEYS * place) begin
-          fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its home, bound %0d",
-                         socket, m.agent, m.dst_socket, txn.slice, waited, RETRY_RECORDS + RETRY_KEYS * place));
+        if (waited > GRANT_BOUND_BASE + GRANT_BOUND_STEP * place) begin
+          fail($sformatf("s%0d agent %0d: retried request for home %0d slice %0d granted as grant %0d of its class, bound %0d",
+                         socket, m.agent, m.dst_socket, txn.slice, waited, GRANT_BOUND_BASE + GRANT_BOUND_STEP * place));
         end
       end
     end
@@ -513,20 +571,23 @@ class acb_scoreboard;
     longint first;
     longint keys[$];
     first = die_key(socket, 0, 0, 0);
-    foreach (die_retries_open[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (die_retries_open[key]) if (key >= first && key < first + 256 * NUM_SLICES) keys.push_back(key);
     foreach (keys[i]) die_retries_open.delete(keys[i]);
     keys.delete();
-    foreach (die_grants_unused[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (die_grants_unused[key]) if (key >= first && key < first + 256 * NUM_SLICES) keys.push_back(key);
     foreach (keys[i]) die_grants_unused.delete(keys[i]);
     keys.delete();
-    foreach (die_wait_left[key]) if (key >= first && key < first + 512) keys.push_back(key);
+    foreach (die_wait_left[key]) if (key >= first && key < first + 256 * NUM_SLICES) keys.push_back(key);
     foreach (keys[i]) begin
       die_wait_start.delete(keys[i]);
       die_wait_left.delete(keys[i]);
       die_wait_place.delete(keys[i]);
       die_wait_cycle.delete(keys[i]);
     end
-    for (int h = 0; h < SOCKETS_MAX; h++) die_home_waiting[socket][h] = 0;
+    for (int h = 0; h < SOCKETS_MAX; h++) begin
+      die_home_waiting[socket][h] = 0;
+      for (int s = 0; s < NUM_SLICES; s++) die_class_waiting[socket][h][s] = 0;
+    end
   endfunction
 
   // errors allowed by a fence
@@ -607,9 +668,12 @@ class acb_scoreboard;
              completed, aborted, error_resps, retries);
     $display("[sb] %s: snoops to caching domains %0d, back-invalidations %0d, HN snoops %0d, stale writebacks %0d",
              test, snoops_to_cd, back_invalidations, hn_snoops, stale_writebacks);
+    $display("[sb] %s: device writes matched at the HNs %0d", test, hn_device_writes);
     $display("[sb] %s: granted resends %0d, retried requests held per agent, home and slice at most %0d", test,
              die_granted_resends, die_retries_held_max);
-    $display("[sb] %s: retried requests waiting per home at most %0d, granted within %0d grants of the home and %0d cycles",
-             test, die_home_waiting_max, die_grant_wait_max, die_grant_cycles_max);
+    $display("[sb] %s: retried requests waiting per home at most %0d, per home and slice at most %0d",
+             test, die_home_waiting_max, die_class_waiting_max);
+    $display("[sb] %s: retried requests granted within %0d grants of their home and slice and %0d cycles",
+             test, die_grant_wait_max, die_grant_cycles_max);
   endfunction
 endclass
