@@ -775,8 +775,10 @@ alone. Findings without a fix are in the README's known-issues list.
        another lane's routing-error COMP out of its queue without bound,
        because ordered routing errors are taken first.
      - serious, hang
-     - Open. Proposed: alternate the priority or count two per cycle.
-     - not yet covered
+     - After an ordered routing error has passed over a COMP that could
+       enter, the ordered requests wait for a cycle, so the two take turns. The specification bounds the wait at
+       2*NP-1 cycles while the response queues have room.
+     - ``odp`` bench (error stream), assertion ``lanes_after_ordered``
    * - R7-5
      - A fifth RETRY of a lane whose response queue of four is full had no
        stated outcome, and the text said a retry never stalls the pipeline.

@@ -1742,15 +1742,20 @@ counted. A CD request with a routing error stays at the admission check of its
 lane, and the lane stalls behind it, until its COMP enters the lane's response
 queue. The backlog is therefore at most one routing error per lane. The COMPs
 of routing errors enter the response queues one per cycle, oldest error first
-and lane 0 first among errors of one cycle. None enters in a cycle in which an
-ordered write or fence has a routing error, and the COMP of a lane whose
-response queue is full waits. ``ROUTE_ERRS`` counts a routing error when its
-COMP enters the queue, and an ordered request's routing error when it occurs.
-A request counted as a routing error ends with this COMP even if its home is
-unfenced while it waits. A clear of ERROR_INFO leaves the backlog alone: its
-errors were counted and offered to the log when they occurred, and they are
-neither counted nor logged again. After a clear, the log takes the first error
-that occurs in or after the cycle of the clear.
+and lane 0 first among errors of one cycle, and the COMP of a lane whose
+response queue is full waits. None enters in a cycle in which an ordered write
+or FENCE has a routing error. In the cycle after an ordered routing error has
+kept back a COMP that could enter, ordered writes and FENCEs wait at admission,
+so the two take turns. While the response queues of its lane and of the lanes
+with older errors have room, the COMP of a routing error enters its queue at
+most 2*NP-1 cycles after the error occurs (five cycles at four sockets).
+``ROUTE_ERRS`` counts a routing error when its COMP enters the queue, and an
+ordered request's routing error when it occurs. A request counted as a routing
+error ends with this COMP even if its home is unfenced while it waits. A clear
+of ERROR_INFO leaves the backlog alone: its errors were counted and offered to
+the log when they occurred, and they are neither counted nor logged again.
+After a clear, the log takes the first error that occurs in or after the cycle
+of the clear.
 
 An ordered write or FENCE that ends with COMP ``RESP_ERR`` for any other
 reason (an error COMP from the HN, a home fenced after the write was accepted

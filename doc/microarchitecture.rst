@@ -106,7 +106,10 @@ of the first of them. A flag per lane marks the error at the check as counted,
 so it is neither counted again nor forwarded while it waits. Its COMP is taken
 one per cycle for ``ROUTE_ERRS``. An age matrix of the lanes keeps the COMPs in
 arrival order, lowest lane first within a cycle, and an older error whose lane
-FIFO is full holds back the younger ones.
+FIFO is full holds back the younger ones. An ordered routing error takes the
+cycle first, but a flag set when it passed over a COMP that could be taken
+keeps the ordered requests from the commit buffer in the next cycle, so the
+two alternate.
 
 Retried requesters are kept per class, a home and slice, in a queue of 64
 agents, which takes one push per lane per cycle in lane order. Past that, they

@@ -37,10 +37,11 @@ sf          snoop filter at the smallest and default sizes: records, allocation
             hazards, sweep after reset, fixed latency, and at four ways every
             victim of one set against a tree pseudo-LRU model
 odp         routing ranges and interleave table, routing errors, steering, retry
-            then credit grant oldest first, credits in both directions, register
-            reset values and refused writes, die data credits freed only at the
-            bank writes of a bank model that is slow in alternate phases, with
-            no staging FIFO past 32 beats
+            then credit grant oldest first, lane routing errors within their
+            bound beside a stream of ordered ones, credits in both directions,
+            register reset values and refused writes, die data credits freed
+            only at the bank writes of a bank model that is slow in alternate
+            phases, with no staging FIFO past 32 beats
 rt          requester flows, acknowledgement order, writeback answers to snoops,
             line serialization, snoop-entry backpressure, reset in mid-traffic,
             writes refused by their home or fenced after WR_GO (ordered and

@@ -137,6 +137,7 @@ module acb_odp
   logic     [         NP-1:0]                         reject;
   logic     [         NP-1:0]                         reject_pending;
   logic     [         NP-1:0]                         reject_held;
+  logic                                               ord_hold;
   logic     [         NP-1:0]                         record_full;
 
   // ordered writes and fences, one lane per cycle to the commit buffer
@@ -482,7 +483,7 @@ module acb_odp
   // ordered requests, one lane per cycle in turn
   always_comb begin
     for (int unsigned l = 0; l < NP; l++) begin
-      ord_request[l] = check_ordered[l] && !local_full[l] && !record_full[l];
+      ord_request[l] = check_ordered[l] && !local_full[l] && !record_full[l] && !ord_hold;
     end
   end
 
@@ -590,6 +591,7 @@ module acb_odp
       .ord_err_i        (ord_err_now),
       .reject_o         (reject),
       .held_o           (reject_held),
+      .ord_hold_o       (ord_hold),
       .route_err_o      (route_err_o),
       .route_err_new_o  (route_err_new_o),
       .route_err_addr_o (route_err_addr_o),

@@ -25,6 +25,8 @@ module acb_odp_reject
     // COMP taken into the lane's response queue, and errors counted in an earlier cycle
     output logic [NP-1:0] reject_o,
     output logic [NP-1:0] held_o,
+    // ordered writes and FENCEs are not shown to the commit buffer this cycle
+    output logic          ord_hold_o,
 
     // routing-error COMPs taken and routing errors arriving, with the first of them
     output logic                   route_err_o,
@@ -43,6 +45,7 @@ module acb_odp_reject
   logic     [         NP-1:0][NP-1:0] reject_before_q;
   logic     [         NP-1:0]         reject_new;
   logic     [ROUTE_ERR_W-1:0]         reject_new_count;
+  logic                               lanes_first_q;
   // only the logged fields are read
   // verilator lint_off UNUSEDSIGNAL
   acb_msg_t                           reject_msg;
@@ -76,13 +79,21 @@ module acb_odp_reject
 
   assign reject = reject_grant & ~{NP{ord_err_i}};
 
+  // An ordered routing error goes ahead of the lanes, but after it has passed over a lane's COMP
+  // the ordered requests wait for a cycle. Without this a stream of ordered errors would hold a
+  // lane's COMP for as long as the stream lasts. The hold comes from a flop alone, so the lanes'
+  // errors stay off the path into the commit buffer.
+  assign ord_hold_o = lanes_first_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reject_held_q   <= '0;
       reject_before_q <= '0;
+      lanes_first_q   <= 1'b0;
     end else begin
       reject_held_q   <= pending_i & ~reject;
       reject_before_q <= reject_before;
+      lanes_first_q   <= ord_err_i && (reject_grant != '0);
     end
   end
 
@@ -121,6 +132,7 @@ module acb_odp_reject
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(one_reject, $onehot0(reject))
+  `ACB_ASSERT(lanes_after_ordered, ord_hold_o |-> !ord_err_i)
 
   for (genvar l = 0; l < NP; l++) begin : g_lane_checks
     `ACB_ASSERT(counted_reject_waits, reject_held_q[l] |-> pending_i[l])

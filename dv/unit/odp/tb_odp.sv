@@ -35,6 +35,10 @@ module tb_odp;
   // the response lanes carry 5.2 messages per cycle at the target, with a margin of 1.1
   localparam real RSP_RATE = 5.72;
   localparam int unsigned RSP_WINDOW = 400;
+  localparam int unsigned ORD_STREAM = 300;
+  localparam int unsigned STREAM_ERRORS = 8;
+  // cycles from a routing error's arrival until its COMP enters the response queue
+  localparam int unsigned ROUTE_ERR_WAIT = 2 * NP - 1;
 
   typedef enum int {
     CH_REQ = 0,
@@ -437,6 +441,33 @@ module tb_odp;
     for (int l = 0; l < NP; l++) begin
       if (rst_n && (u_odp.retry[l] || u_odp.ord_entry_retry_lane[l])) begin
         retry_order[int'(u_odp.check_msg[l].txn)] = retry_count++;
+      end
+    end
+  end
+
+  // lane routing errors among a stream of ordered ones
+  logic                         stream_on;
+  int unsigned                  stream_arrival    [int];
+  int unsigned                  stream_entry      [int];
+  int unsigned                  stream_ord_errors;
+  int unsigned                  stream_ord_last;
+
+  always @(negedge clk) begin
+    if (rst_n && stream_on) begin
+      if (u_odp.ord_err_now) begin
+        stream_ord_errors++;
+        stream_ord_last = cycle;
+      end
+      for (int l = 0; l < NP; l++) begin
+        int txn;
+        txn = int'(u_odp.check_msg[l].txn);
+        if (u_odp.check_valid[l] && !u_odp.check_ordered[l] && !stream_arrival.exists(txn)) begin
+          stream_arrival[txn] = cycle;
+        end
+        if (u_odp.local_push[l] && !u_odp.check_ordered[l]
+            && (u_odp.local_msg[l].opcode == OP_COMP)) begin
+          stream_entry[txn] = cycle;
+        end
       end
     end
   end
@@ -1565,6 +1596,67 @@ module tb_odp;
     $display("odp: %0d records of a fenced home granted", 4 * NP - 2);
   endtask
 
+  // Ordered writes with stamps too far off reach lane 0's admission check every cycle, so each is
+  // a routing error. Reads homed at the own socket arrive on the other lanes meanwhile, and each
+  // of their COMPs must enter its response queue within ROUTE_ERR_WAIT cycles.
+  task automatic run_route_error_stream();
+    int unsigned errors_before;
+    int unsigned longest;
+    int unsigned last_arrival;
+    fast_credit       = 1'b1;
+    stream_on         = 1'b1;
+    stream_ord_errors = 0;
+    errors_before     = route_errors;
+    for (int k = 0; k < ORD_STREAM; k++) begin
+      lane_queue[0].push_back(make_ordered(128));
+      requests_sent++;
+    end
+    repeat (30) @(negedge clk);
+    for (int k = 0; k < STREAM_ERRORS; k++) begin
+      for (int l = 1; l < NP; l++) begin
+        acb_msg_t msg;
+        msg       = make_read(0);
+        msg.addr  = {PAGE_W'(34'h0800 + 34'($urandom % 256)), 6'($urandom)};
+        lane_queue[l].push_back(msg);
+        requests_sent++;
+      end
+    end
+    wait_drained();
+    stream_on   = 1'b0;
+    fast_credit = 1'b0;
+
+    longest      = 0;
+    last_arrival = 0;
+    foreach (stream_arrival[txn]) begin
+      if (!stream_entry.exists(txn)) begin
+        fail($sformatf("error stream: COMP of txn %0d never entered its response queue", txn));
+      end else if (stream_entry[txn] - stream_arrival[txn] > longest) begin
+        longest = stream_entry[txn] - stream_arrival[txn];
+      end
+      if (stream_arrival[txn] > last_arrival) begin
+        last_arrival = stream_arrival[txn];
+      end
+    end
+    if (stream_arrival.size() != STREAM_ERRORS * (NP - 1)) begin
+      fail($sformatf("error stream: %0d lane routing errors seen, expected %0d", stream_arrival.size(),
+                     STREAM_ERRORS * (NP - 1)));
+    end
+    if (stream_ord_errors != ORD_STREAM || last_arrival > stream_ord_last) begin
+      fail($sformatf("error stream: %0d ordered routing errors up to cycle %0d, lane errors until %0d",
+                     stream_ord_errors, stream_ord_last, last_arrival));
+    end
+    if (route_errors != errors_before + ORD_STREAM + STREAM_ERRORS * (NP - 1)) begin
+      fail($sformatf("error stream: %0d error COMPs, expected %0d", route_errors - errors_before,
+                     ORD_STREAM + STREAM_ERRORS * (NP - 1)));
+    end
+    $display("odp: lane routing errors among %0d ordered ones waited at most %0d cycles", ORD_STREAM,
+             longest);
+    if (longest > ROUTE_ERR_WAIT) begin
+      fail($sformatf("error stream: a lane routing error waited %0d cycles for its COMP, bound %0d",
+                     longest, ROUTE_ERR_WAIT));
+    end
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1603,6 +1695,7 @@ module tb_odp;
     rate_grants    = 0;
     spilled_grants = 0;
     ord_on         = 1'b0;
+    stream_on      = 1'b0;
     fenced         = '0;
     ord_entry_retries = 0;
     for (int p = 0; p < NP; p++) begin
@@ -1765,6 +1858,7 @@ module tb_odp;
     $display("odp: %0d grants past the record queue", spilled_grants);
     fast_credit = 1'b0;
 
+    run_route_error_stream();
     run_ordered();
 
     apb_check(12'h330, 32'(route_errors));
