@@ -776,8 +776,9 @@ alone. Findings without a fix are in the README's known-issues list.
        because ordered routing errors are taken first.
      - serious, hang
      - After an ordered routing error has passed over a COMP that could
-       enter, the ordered requests wait for a cycle, so the two take turns. The specification bounds the wait at
-       2*NP-1 cycles while the response queues have room.
+       enter, the ordered requests wait for a cycle, so the two take turns.
+       The specification bounds the wait at 2*NP-1 cycles while the response
+       queues have room.
      - ``odp`` bench (error stream), assertion ``lanes_after_ordered``
    * - R7-5
      - A fifth RETRY of a lane whose response queue of four is full had no
@@ -790,8 +791,9 @@ alone. Findings without a fix are in the README's known-issues list.
      - The order grant's reservation and the recording of ordered writes
        still say "its home" where the class is the home and slice.
      - minor
-     - Open, wording.
-     - not yet covered
+     - The specification and microarchitecture name the class, the home and
+       the slice of the write's line.
+     - ``ordered_slices``, ``odp`` bench (ordered writes)
    * - R7-7
      - A GRANT without data on the link was allowed by the format but never
        sent by the flows, and beat 1 before beat 0 was allowed though a
@@ -810,14 +812,20 @@ alone. Findings without a fix are in the README's known-issues list.
      - The error log and the retry section define a routing error's arrival
        differently.
      - minor
-     - Open, wording.
-     - not yet covered
+     - The retry section defines the arrival of a retried request only. A
+       routing error occurs in the first cycle in which the admission check
+       finds it, as the port counts and logs it.
+     - ``r3_8``, ``r5_4``. A home fenced while a request waits at the check
+       is not covered.
    * - R7-10
      - The documents disagree on what an on-die snoop does to a record that a
        pending eviction has not read.
      - minor
-     - Open, wording.
-     - not yet covered
+     - Stated once, under snoops from the home node: while an eviction of the
+       line exists the snoop writes no record, unless it took a fenced
+       owner's answer as poison, as the snoop engine does.
+     - ``dr4`` for an eviction that owns the line. A parked eviction is not
+       covered.
    * - R7-11
      - With 96 victim-buffer records the snoop engine's single-stage arbiters
        cover 100 entries, past one find-first over 64 per stage.

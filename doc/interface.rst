@@ -717,7 +717,12 @@ engine.
 4. H gathers the answers and writes the record. After SNP_UNIQUE the record is
    freed and the bridge holds I. After SNP_SHARED a peer that answered I leaves
    present, the owner is kept only if it answered O, and ``bridge_state``
-   becomes O if it did, else S.
+   becomes O if it did, else S. If an eviction of the line exists at any time
+   while the snoop runs (waiting for its lookup, parked or running), the snoop
+   writes no record. The record stays in the victim buffer as the snoop found
+   it, and the eviction reads it once it owns the line. A snoop that took a
+   fenced owner's answer as poison writes the record all the same, without
+   that owner, so the owner's answer is taken once.
 5. H to HN: SNP_RESP, txn HNid, agent echoed, ``state`` the bridge's new state,
    with ``data_follows`` and ``dirty`` and beats tagged HNid when a peer gave
    dirty data.
@@ -780,8 +785,8 @@ When the eviction owns its line:
 5. The victim-buffer record is freed.
 
 If the record was emptied before the eviction owns its line (no present peer
-and the bridge I, after a writeback or an HN snoop), the eviction snoops
-nobody and still sends WB_CLEAN, which the HN completes with COMP.
+and the bridge I), the eviction snoops nobody and still sends WB_CLEAN, which
+the HN completes with COMP.
 
 Line order and rounds
 ~~~~~~~~~~~~~~~~~~~~~
@@ -855,14 +860,15 @@ until it is used. Records of one class are granted strictly in arrival order.
 A request with ``granted`` 1 and no reservation for its agent, home and slice
 is a protocol error.
 
-Each lane has a request pipeline of its own, so arrival is the cycle in which
-the admission check of its lane answers a request. Requests of one lane are
-recorded in the order the lane carried them, and requests answered in the same
-cycle are recorded lane 0 first. The order between requests sent on different
-lanes is otherwise free. Per cycle the bridge answers up to one RETRY or
-routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, so up
-to four CREDIT_GRANTs leave the bridge in one cycle, for one home or several.
-These share the response lanes with every other response to the die.
+Each lane has a request pipeline of its own, and a retried request arrives in
+the cycle in which the admission check of its lane answers it with RETRY.
+Requests of one lane are recorded in the order the lane carried them, and
+requests answered in the same cycle are recorded lane 0 first. The order
+between requests sent on different lanes is otherwise free. Per cycle the
+bridge answers up to one RETRY or routing-error COMP per lane and sends up to
+one CREDIT_GRANT per slice, so up to four CREDIT_GRANTs leave the bridge in one
+cycle, for one home or several. These share the response lanes with every other
+response to the die.
 
 An agent that holds a retried request for a home and slice sends no other
 new request for that home and slice until its CREDIT_GRANT arrives. The rule
@@ -1019,7 +1025,7 @@ is pending                                      write was accepted. If that writ
 d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write (or the one its
 rules of retry and credit grant on die          order grant reserved is kept), and the bridge answers RETRY with
                                                 ``ordered`` 0 and records it with the other retried requests of
-                                                its home, in arrival order.
+                                                its class (its home and the slice of its line), in arrival order.
 d = 0, otherwise                                Accepted.
 =============================================== ================================================================
 
@@ -1067,20 +1073,21 @@ The commit buffer sends it once the recorded request is at distance 0 and
   the source's previous write is not pending.
 
 The slot is then reserved. For a write the grant also reserves a requester
-entry in its slice toward its home when a new request for that home would be
-given one in that cycle, that is when an entry is free under the rules of
-retry and credit grant on die and no retried request of that home waits. The
-resend with ``granted`` 1 is then accepted. Otherwise the grant reserves the
-slot only, and the resend is checked like a new write at distance 0 that
-already holds a slot: it fails the routing check if its home has been fenced
-meanwhile, is accepted if an entry is free for it, and is otherwise given an
-entry retry that keeps the slot, so the write joins the retried requests of
-its home in arrival order and is counted in their grant bound. Such a resend
-is not a protocol error although it carries ``granted`` 1, and it never takes
-an entry reserved by a CREDIT_GRANT with ``ordered`` 0 for its agent, home and
-slice, which stays with the request it was granted to. An order grant thus never takes an entry
-ahead of a retried request of its home, and a write is never kept waiting for
-the home's records to empty.
+entry of its class, its home and the slice of its line, when a new request of
+that class would be given one in that cycle, that is when the class has an
+entry free under the rules of retry and credit grant on die and no retried
+request of the class waits. The resend with ``granted`` 1 is then accepted.
+Otherwise the grant reserves the slot only, and the resend is checked like a
+new write at distance 0 that already holds a slot: it fails the routing check
+if its home has been fenced meanwhile, is accepted if an entry is free for it,
+and is otherwise given an entry retry that keeps the slot, so the write joins
+the retried requests of its class in arrival order and is counted in their
+grant bound. Such a resend is not a protocol error although it carries
+``granted`` 1, and it never takes an entry reserved by a CREDIT_GRANT with
+``ordered`` 0 for its agent, home and slice, which stays with the request it
+was granted to. An order grant thus never takes an entry ahead of a retried
+request of its class, and a write is never kept waiting for the records of its
+class to empty.
 When an accepted request advances the expected stamp to a recorded one, its
 grant goes out in the next cycles if these hold, without waiting for another
 event.
@@ -1222,9 +1229,9 @@ Every socket requests one line at once       Local requests at H go to the HN di
                                              rounds"). The order among peers is free, and the final holders follow the order taken.
 Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
                                              header slots of data flits. Only the requests wait.
-Retries competing for a requester entry      Retried requesters of one home are granted in arrival order while they fit the 64
-                                             records, and in turn past them, each within the bound of "Retry and credit grant
-                                             on die". A resend on a grant that reserved an entry is always accepted.
+Retries competing for a requester entry      Retried requesters of one home and slice are granted in arrival order while they fit
+                                             the 64 records, and in turn past them, each within the bound of "Retry and credit
+                                             grant on die". A resend on a grant that reserved an entry is always accepted.
 Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
                                              peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
                                              and weights"). A peer's own requests are taken in link order.
@@ -1237,8 +1244,9 @@ CLEAN_UNIQUE after R lost its copy           H finds R no longer present and ans
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
 Ordered write meets other requests to its    The sequencer orders them as for an unordered write. Stamp order binds only the
 line                                         writes and fences of one source, and the order between sources is free.
-HN snoop meets a parked eviction             Order free. If the snoop goes first, the record is emptied and the eviction later sends
-                                             only WB_CLEAN. Otherwise it is handled as an eviction that owns the line.
+HN snoop meets a parked eviction             Order free. If the snoop goes first, it leaves the record to the eviction (see "Snoops from
+                                             the home node"), and the eviction later snoops the peers that the record lists. Otherwise it
+                                             is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
 
 Containment
@@ -1490,13 +1498,6 @@ follows the usual tables, so the poison reaches the requester or memory. Each
 such line counts once in POISONED_p and is logged with code 7. The record is
 then written without p, so the line is poisoned once.
 
-This holds also for an on-die snoop that meets an eviction of its line that
-has not yet read its record, which otherwise leaves the record to that
-eviction. When it has taken p's answer as poison, it writes the record
-without p as owner all the same, so a peer read, a later on-die snoop or the
-eviction does not take p's answer again, and the eviction's writeback carries
-no poison for p.
-
 Lines held by a fenced socket
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1726,16 +1727,18 @@ fields and ERROR_COUNT. An error in the same cycle as the clear is logged and
 counted. Among errors of one cycle the lowest code is logged, and among equal
 codes the lowest peer.
 
-A routing error of a CD request occurs in the cycle the request arrives at the
-admission check of its lane (see "Retry and credit grant on die"), so every
-lane can have one in the same cycle, and each of them counts in that cycle. Of
-routing errors that occur together, the one on the lowest lane is logged. Of
-ordered writes and fences, only two kinds are routing errors: a write that
-fails the routing check (a write to a fenced home included, unless it holds an
-entry reserved by its grant), which occurs when the commit buffer accepts it,
-and a request at distance 32 or more from the expected stamp (repeated and
-stale stamps included), which occurs when the buffer answers it. Either is
-logged ahead of the routing errors of the lanes in the same cycle.
+A routing error of a CD request occurs in the first cycle in which the
+admission check of its lane finds it. This is the cycle in which the request
+reaches the check, unless the request was already waiting there and its home
+was fenced meanwhile. Every lane can have one in the same cycle, and each of
+them counts in that cycle. Of routing errors that occur together, the one on
+the lowest lane is logged. Of ordered writes and fences, only two kinds are
+routing errors: a write that fails the routing check (a write to a fenced home
+included, unless it holds an entry reserved by its grant), which occurs when
+the commit buffer accepts it, and a request at distance 32 or more from the
+expected stamp (repeated and stale stamps included), which occurs when the
+buffer answers it. Either is logged ahead of the routing errors of the lanes in
+the same cycle.
 
 The COMP ``RESP_ERR`` of a routing error can leave later than the error is
 counted. A CD request with a routing error stays at the admission check of its

@@ -198,26 +198,26 @@ address for the register log.
 
 The port presents one ordered request per cycle to the buffer, the lanes with
 an ordered request at admission in round robin. A lane is presented only while
-its local FIFO and its home's record queue have room, because every outcome
-but acceptance pushes a RETRY or a COMP. A write that could take a requester
-entry but loses its slice to another lane in that cycle is not presented, so
-it holds instead of getting an entry retry. A forwarded write carries its slot
-in ``txn`` and its link number in ``ord_seq``. An entry retry is recorded with
-the retried requests of its home, like any other retry.
+its local FIFO and the record queue of its class have room, because every
+outcome but acceptance pushes a RETRY or a COMP. A write that could take a
+requester entry but loses its slice to another lane in that cycle is not
+presented, so it holds instead of getting an entry retry. A forwarded write
+carries its slot in ``txn`` and its link number in ``ord_seq``. An entry retry
+is recorded with the retried requests of its class, like any other retry.
 
 An order grant for a write reserves a requester entry only when a new request
-for its home would get one in that cycle, that is when an entry is free and no
-retried request of the home waits, so a write never passes a request recorded
-before it. Such a grant takes the slice's allocation before the credit grants,
-and a credit grant waits a cycle when an order grant takes its slice. Otherwise
-the grant reserves the slot alone, and the buffer marks the source. The port
-admits a resend of a marked source like a new request, so it draws on no
-reserved entry of the slice and is not taken for ``granted`` 1 without a
-reservation. If no entry is free by then, the resend gets an entry retry, keeps
-its slot and is recorded behind the home's retried requests, so the write
-neither passes them nor waits for the records to empty. Like credit grants,
-order grants wait while an order RETRY is still queued toward the die. Order
-grants and held COMPs have a FIFO and a response source each.
+of its class would get one in that cycle, that is when the class has an entry
+free and no retried request of the class waits, so a write never passes a
+request recorded before it. Such a grant takes the slice's allocation before
+the credit grants, and a credit grant waits a cycle when an order grant takes
+its slice. Otherwise the grant reserves the slot alone, and the buffer marks
+the source. The port admits a resend of a marked source like a new request, so
+it draws on no reserved entry of the slice and is not taken for ``granted`` 1
+without a reservation. If no entry is free by then, the resend gets an entry
+retry, keeps its slot and is recorded behind the retried requests of its class,
+so the write neither passes them nor waits for the records to empty. Like
+credit grants, order grants wait while an order RETRY is still queued toward
+the die. Order grants and held COMPs have a FIFO and a response source each.
 
 The requester tracker keeps ``ordered``, ``ord_src`` and the link number per
 entry, copies them into the link request and marks its WR_GO and COMP with
@@ -659,12 +659,12 @@ slots reports one line per slice and cycle to the containment unit, which
 counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
 
-An on-die snoop that meets an eviction of its line before the eviction has
-read its record leaves the record alone, but not when it has reported
-poison: the owner would then be taken again by a read ahead of the eviction,
-a later snoop or the eviction itself. Its record write lands in the victim
-buffer, which keeps the record for the eviction, and the eviction reads it
-once it owns the line.
+An on-die snoop that meets an eviction of its line at any time while it runs
+(the eviction waiting for its lookup, parked or running) leaves the record
+alone, but not when it has reported poison: the owner would then be taken again
+by a read ahead of the eviction, a later snoop or the eviction itself. Its
+record write lands in the victim buffer, which keeps the record for the
+eviction, and the eviction reads it once it owns the line.
 
 Record writes drop fenced peers from the presence bits once their hold has
 ended. While the hold runs, a record write keeps the fenced peer's presence
