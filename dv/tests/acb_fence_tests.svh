@@ -31,6 +31,9 @@
         "hold_parked_read": hold_parked_read();
         "hold_evict_hn_wait": hold_evict_hn_wait();
         "hold_evict_poison_once": hold_evict_poison_once();
+        "hold_request_fifo": hold_request_fifo();
+        "hold_victim_share": hold_victim_share();
+        "hold_queue_full": hold_queue_full();
         "written_beats": written_beats();
         default: $fatal(1, "unknown test %s", name);
       endcase

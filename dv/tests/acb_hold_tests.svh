@@ -409,3 +409,213 @@
         end
       end
     endtask
+
+    // the home alone fences a peer
+    task automatic fence_at_home(int home, int socket);
+      env.sb.broken[socket] = 1;
+      env.mark_held(socket, home, 1);
+      env.sb.cut_pair(home, socket);
+      env.apb_write(home, REG_FENCE, 1 << index_of(home, socket));
+    endtask
+
+    // every line of a slice of the home, one set and way per index: the bank and set bits sit
+    // just above the two home bits, which the interleave leaves to the home
+    function longint slice_set_line(int home, int set_index, int k);
+      int set_bits;
+      int pos;
+      int tag;
+      longint la;
+      set_bits = $clog2(cfg.sf_entries / (8 * cfg.sf_ways));
+      la = longint'(home) | (longint'(set_index % (1 << (set_bits + 1))) << 2);
+      pos = 3 + set_bits;
+      tag = k + 1;
+      while (tag != 0) begin
+        if (!(pos inside {11, 12, 22, 23, 33, 34})) begin
+          if (tag[0]) la |= longint'(1) << pos;
+          tag = tag >> 1;
+        end
+        pos++;
+      end
+      return la;
+    endfunction
+
+    // loads forked sixteen at a time
+    task automatic load_all(int socket, lines_queue lines);
+      for (int first = 0; first < lines.size(); first += 16) begin
+        for (int k = first; k < first + 16 && k < lines.size(); k++) fork_op(socket, OP_LOAD, lines[k], 8 + k - first);
+        wait_ops(40000, "loads");
+      end
+    endtask
+
+    // C's home entries at A are all held for B, so C's next read waits in the link's request FIFO.
+    // D is fenced late in B's hold while that read waits, and the read must not be held for D.
+    task automatic hold_request_fifo();
+      longint held[4];
+      longint x;
+      longint fenced_at;
+      longint issued_at;
+      longint took;
+      int a;
+      int b;
+      int c;
+      int d;
+      int s;
+      limit_s = 2;
+      limit_h = 3;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 100;
+      program_all_limits();
+      cfg.watchdog = 400000;
+      cfg.hn_exclusive_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      x = line(a, 97);
+      s = int'(slice_of(x));
+      set_quota(a, c, REG_HT_QUOTA, 1, $size(held));
+      foreach (held[k]) begin
+        held[k] = env.line_at(a, s, 520 + k);
+        op(b, OP_LOAD, held[k]);
+      end
+      op(d, OP_LOAD, x);
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+
+      // C's reads of B's lines take C's every entry of the slice and are held
+      foreach (held[k]) fork_op(c, OP_LOAD, held[k], 2 + k);
+      env.wait_cycles(300);
+      fork
+        begin
+          issued_at = fence_now;
+          op(c, OP_LOAD, x, 7);
+          took = fence_now - issued_at;
+        end
+        begin
+          while (fence_now - fenced_at < TICK * (hold_ticks() - 5)) env.wait_cycles(16);
+          fence_at_home(a, d);
+        end
+      join
+      wait_ops(TICK * 8, "held reads");
+      $display("[test] read behind the held entries ended %0d cycles after its issue, remote-home wait expires after %0d",
+               took, earliest_expiry(limit_r, 1));
+      if (took > TICK * hold_ticks() + HOLD_SERVICE) begin
+        env.sb.fail($sformatf("C's read took %0d cycles, past the hold of %0d ticks that began before it", took,
+                              hold_ticks()));
+      end
+      expect_fence(c, 0, "C");
+      expect_counter(c, REG_TIMEOUTS + 4 * index_of(c, a), 0, "TIMEOUTS of the home at C");
+      expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, d)), "home");
+    endtask
+
+    // Held evictions fill the victim buffer of a slice: C's reads displace records that list only
+    // B, one in each of the slice's sets. A read whose victim lists no held peer must still go on
+    // at normal latency.
+    task automatic hold_victim_share();
+      lines_queue b_lines;
+      lines_queue c_lines;
+      lines_queue d_lines;
+      int a;
+      int b;
+      int c;
+      int d;
+      int sets;
+      int unfenced;
+      int fenced;
+      int limit;
+      program_all_limits();
+      cfg.cache_lines = 1 << 20;
+      cfg.hn_exclusive_pct = 0;
+      cfg.watchdog = 400000;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = n > 3 ? 3 : 2;
+      sets = 2 * cfg.sf_entries / (8 * cfg.sf_ways);
+      if (sets < SF_VB_DEPTH + 2) $fatal(1, "%0d sets per slice cannot fill a victim buffer of %0d", sets, SF_VB_DEPTH);
+      for (int set_index = 0; set_index < SF_VB_DEPTH; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) b_lines.push_back(slice_set_line(a, set_index, k));
+        c_lines.push_back(slice_set_line(a, set_index, cfg.sf_ways));
+      end
+      for (int set_index = SF_VB_DEPTH; set_index < SF_VB_DEPTH + 2; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) d_lines.push_back(slice_set_line(a, set_index, k));
+      end
+      load_all(b, b_lines);
+      load_all(d, d_lines);
+
+      // a read that displaces D's record, without a fence
+      op_worst = 0;
+      timed_op(c, OP_LOAD, slice_set_line(a, SF_VB_DEPTH, cfg.sf_ways), 2);
+      unfenced = op_worst;
+
+      env.cut_link(a, b);
+      wait_fence(a, index_of(a, b), 256, "home");
+      load_all(c, c_lines);
+      op_worst = 0;
+      timed_op(c, OP_LOAD, slice_set_line(a, SF_VB_DEPTH + 1, cfg.sf_ways), 3);
+      fenced = op_worst;
+      limit = 2 * unfenced + 256;
+      $display("[test] read over an unheld victim: %0d cycles without a fence, %0d after %0d held victims, limit %0d",
+               unfenced, fenced, SF_VB_DEPTH, limit);
+      if (fenced > limit) env.sb.fail($sformatf("read over an unheld victim took %0d cycles, limit %0d", fenced, limit));
+      env.wait_cycles(TICK * (hold_ticks() + 2));
+      expect_fence(c, 0, "C");
+      if (d != c) expect_fence(d, 0, "D");
+      expect_fence(a, 1 << index_of(a, b), "home");
+    endtask
+
+    // Twenty HN snoops of B's lines in one slice are held, more than the hold queue and the
+    // engine's on-die entries take. An HN snoop of another line of the slice and D's read ordered
+    // behind it at the HN must go on at normal latency.
+    task automatic hold_queue_full();
+      longint held[20];
+      longint other[2];
+      int a;
+      int b;
+      int c;
+      int d;
+      int s;
+      int took[2];
+      int limit;
+      program_all_limits();
+      cfg.hn_exclusive_pct = 0;
+      cfg.hn_snp_inv_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      s = int'(slice_of(line(a, 98)));
+      foreach (held[k]) begin
+        held[k] = env.line_at(a, s, 540 + k);
+        op(b, OP_LOAD, held[k]);
+      end
+      foreach (other[i]) begin
+        other[i] = env.line_at(a, s, 580 + i);
+        op(c, OP_LOAD, other[i]);
+      end
+
+      // the home's store snoops C's line and D's read follows it, once without a fence
+      for (int i = 0; i < 2; i++) begin
+        if (i == 1) begin
+          env.cut_link(a, b);
+          wait_fence(a, index_of(a, b), 256, "home");
+          foreach (held[k]) fork_op(a, OP_STORE, held[k], 8 + k);
+          env.wait_cycles(2000);
+        end
+        fork_op(a, OP_STORE, other[i], 3);
+        env.wait_cycles(200);
+        op_worst = 0;
+        timed_op(d, OP_LOAD, other[i], 4);
+        took[i] = op_worst;
+      end
+      limit = 2 * took[0] + 256;
+      $display("[test] read behind an HN snoop: %0d cycles without a fence, %0d with %0d snoops held, limit %0d",
+               took[0], took[1], $size(held), limit);
+      if (took[1] > limit) env.sb.fail($sformatf("read behind an HN snoop took %0d cycles, limit %0d", took[1], limit));
+      wait_ops(TICK * (hold_ticks() + 8), "held stores");
+      expect_fence(d, 0, "D");
+      expect_fence(c, 0, "C");
+      expect_fence(a, 1 << index_of(a, b), "home");
+    endtask
