@@ -760,9 +760,10 @@ alone. Findings without a fix are in the README's known-issues list.
        request waiting in the link's request FIFO behind them takes its entry
        after a later fence and is held for it, past the remote-home limit.
      - serious, healthy home fenced
-     - Open. Proposed: take a request's hold set when its flit is received,
-       and keep a reserve of victim-buffer records for unheld victims.
-     - not yet covered
+     - A peer request takes its hold set when its flit is received and keeps
+       it in the link's request FIFO. The reserve of victim-buffer records
+       for unheld victims is open.
+     - ``hold_request_fifo``, ``hold_victim_share`` (known issue)
    * - R7-3
      - With a full filter the snoop filter's ports sustain 0.56 operations per
        cycle against 0.65, and the rate table still held two-slice figures.

@@ -1511,13 +1511,15 @@ hold. The hold of p starts at the fence and ends at the Q-th tick after it,
 with ``Q = R - (F + T + 4*(S + 2*H)) - 1`` taken from the registers at the
 fence (Q is 379 at the reset values).
 
-A transaction arrives at the home when it takes its entry there: a peer
-request when it takes a home entry, an eviction when it is created, and an
-on-die snoop when the bridge takes it from its lane. The peers held at that
-moment are the transaction's hold set. An on-die snoop leaves out of its hold
-set every peer that is missing from the hold set of a home entry for the same
-line that is allocated when the snoop arrives, except an entry that the snoop
-waits for (a read past its HN grant or a WB_CLEAN past its lookup).
+A transaction arrives at the home when the home first sees it: a peer
+request when its flit is received from the link, an eviction when it is
+created, and an on-die snoop when the bridge takes it from its lane. The peers
+held at that moment are the transaction's hold set. A peer request keeps the
+set it was received with while it waits in the link's request FIFO for a home
+entry. An on-die snoop leaves out of its hold set every peer that is missing
+from the hold set of a home entry for the same line that is allocated when the
+snoop arrives, except an entry that the snoop waits for (a read past its HN
+grant or a WB_CLEAN past its lookup).
 
 After its snoop-filter lookup and before its first snoop or answer, a
 transaction waits while the record it read lists as present a peer of its
@@ -1530,8 +1532,9 @@ when the transaction is already held for another peer, and every wait for a
 hold ends within Q ticks of the arrival of the transaction that it delays. A
 peer request at the home thus waits at most ``F + T + 4*(S + 2*H)`` ticks for
 the work of the home (see "Timeout limits") and at most Q ticks for holds,
-also when it is parked behind held transactions or waits for a held on-die
-snoop, and the sum is below R. No requester times out on a held line.
+also when it is parked behind held transactions, waits in the link's request
+FIFO behind held requests of its peer or waits for a held on-die snoop, and
+the sum is below R. No requester times out on a held line.
 
 A fence seen at both ends at once, as on link-down, gives the fenced socket's
 software Q ticks for every line whose transactions arrive at the home after
@@ -1554,7 +1557,9 @@ an on-die snoop of its line is held or at its lookup, and its HN wait is timed
 afresh once the snoop goes on.
 
 Held work takes no resource that other traffic needs. A held peer request
-waits in its home entry, which counts against its own peer's quota. An on-die
+waits in its home entry, which counts against its own peer's quota, and later
+requests of that peer wait in the link's request FIFO with the hold sets they
+were received with. An on-die
 snoop that waits for a hold, its own or that of a transaction of its line that
 it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
 so the slice goes on taking HN snoops of other lines. When the hold ends, the

@@ -679,8 +679,10 @@ Hold of fenced lines
 The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
 the home side's worst case. Every home entry, eviction and on-die snoop keeps
-a hold set, the hold bits copied when it is allocated, created or taken from
-the lane. An on-die snoop clears from its set, in the cycle after its intake,
+a hold set. An eviction and an on-die snoop copy the hold bits when they are
+created or taken from the lane. A peer request copies them when its flit is
+received. The unpacker keeps them beside each request, in banks that follow
+the request FIFO's banks, and the home entry takes them from the allocator. An on-die snoop clears from its set, in the cycle after its intake,
 every peer that a tracker entry of its line lacks, using the match vector it
 already keeps for that entry. Entries that the snoop waits for (those that
 drive ``entry_hold_o``) are left out, because they never wait for the snoop. A home entry, an on-die snoop or an eviction

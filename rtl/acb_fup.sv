@@ -1,7 +1,8 @@
 module acb_fup
   import acb_pkg::*;
 #(
-    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS
+    parameter int unsigned NUM_SOCKETS = DEF_NUM_SOCKETS,
+    localparam int unsigned NP = NUM_SOCKETS - 1
 ) (
     input logic clk_i,
     // disable iff in the assertions samples the async reset
@@ -11,6 +12,8 @@ module acb_fup
     input logic start_i,
     input logic link_up_i,
     input logic fence_i,
+    // peers held at this socket, taken with each request as it is received
+    input logic [NP-1:0] fence_hold_i,
 
     input logic      rx_valid_i,
     input acb_flit_t rx_flit_i,
@@ -24,6 +27,7 @@ module acb_fup
     // steered to the slices
     output logic      [NUM_SLICES-1:0] req_valid_o,
     output acb_msg_t                   req_msg_o,
+    output logic      [        NP-1:0] req_hold_set_o,
     input  logic      [NUM_SLICES-1:0] req_ready_i,
     output logic      [NUM_SLICES-1:0] snp_valid_o,
     output acb_msg_t                   snp_msg_o,
@@ -79,9 +83,10 @@ module acb_fup
   endfunction
 
   // input register, closed for good once the peer is fenced
-  logic      link_open;
-  logic      rx_valid_q;
-  acb_flit_t rx_flit_q;
+  logic               link_open;
+  logic               rx_valid_q;
+  acb_flit_t          rx_flit_q;
+  logic      [NP-1:0] rx_hold_set_q;
 
   assign link_open = link_up_i && !fence_i;
 
@@ -95,7 +100,8 @@ module acb_fup
 
   always_ff @(posedge clk_i) begin
     if (rx_valid_i && link_open) begin
-      rx_flit_q <= rx_flit_i;
+      rx_flit_q     <= rx_flit_i;
+      rx_hold_set_q <= fence_hold_i;
     end
   end
 
@@ -185,6 +191,7 @@ module acb_fup
   logic     [MSG_VCS-1:0] queue_empty;
   acb_msg_t [MSG_VCS-1:0] queue_head;
   logic     [MSG_VCS-1:0] queue_pop;
+  logic     [     NP-1:0] req_hold_set;
 
   for (genvar vc = 0; vc < MSG_VCS; vc++) begin : g_queue
     localparam int unsigned CREDITS = (vc == VC_REQ) ? LINK_CREDITS_REQ
@@ -243,6 +250,32 @@ module acb_fup
       // verilator lint_on PINCONNECTEMPTY
     end
 
+    // hold set of each request, in banks beside the messages
+    if (vc == VC_REQ) begin : g_hold
+      logic [BANKS-1:0][NP-1:0] hold_head;
+
+      for (genvar bank = 0; bank < BANKS; bank++) begin : g_hold_bank
+        // verilator lint_off PINCONNECTEMPTY
+        acb_fifo #(
+            .T    (logic [NP-1:0]),
+            .DEPTH(BANK_DEPTH)
+        ) u_hold_bank (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .push_i (bank_push[bank]),
+            .data_i (rx_hold_set_q),
+            .full_o (),
+            .pop_i  (bank_pop[bank]),
+            .data_o (hold_head[bank]),
+            .empty_o(),
+            .count_o()
+        );
+        // verilator lint_on PINCONNECTEMPTY
+      end
+
+      assign req_hold_set = hold_head[read_sel_q];
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_sel_q <= '0;
@@ -276,7 +309,8 @@ module acb_fup
     snp_valid_o[snp_slice] = !queue_empty[VC_SNP] && !fence_i;
   end
 
-  assign req_msg_o = queue_head[VC_REQ];
+  assign req_msg_o      = queue_head[VC_REQ];
+  assign req_hold_set_o = req_hold_set;
   assign snp_msg_o = queue_head[VC_SNP];
   // a fenced peer's messages are drained and dropped
   assign queue_pop[VC_REQ] = ((req_valid_o & req_ready_i) != '0) || (fence_i && !queue_empty[VC_REQ]);

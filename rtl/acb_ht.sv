@@ -29,9 +29,10 @@ module acb_ht
     output logic [      TXN_W-1:0] expire_txn_o,
 
     // peer requests
-    input  logic     [NP-1:0] link_req_valid_i,
-    input  acb_msg_t [NP-1:0] link_req_msg_i,
-    output logic     [NP-1:0] link_req_ready_o,
+    input  logic     [NP-1:0]         link_req_valid_i,
+    input  acb_msg_t [NP-1:0]         link_req_msg_i,
+    input  logic     [NP-1:0][NP-1:0] link_req_hold_set_i,
+    output logic     [NP-1:0]         link_req_ready_o,
 
     // responses addressed to UNIT_HT: acks from the links, home-node answers from the lanes
     input  logic     [     NP-1:0]         link_rsp_valid_i,
@@ -436,6 +437,7 @@ module acb_ht
   // only the fields an entry keeps are read
   acb_msg_t               alloc_msg;
   // verilator lint_on UNUSEDSIGNAL
+  logic     [     NP-1:0] alloc_hold_set;
   logic     [INDEX_W-1:0] lookup_index;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_idle
@@ -446,24 +448,26 @@ module acb_ht
       .NUM_SOCKETS(NUM_SOCKETS),
       .ENTRIES    (ENTRIES)
   ) u_alloc (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ht_quota_i      (ht_quota_i),
-      .weight_i        (weight_i),
-      .link_req_valid_i(link_req_valid_i),
-      .link_req_msg_i  (link_req_msg_i),
-      .link_req_ready_o(link_req_ready_o),
-      .idle_i          (idle),
-      .free_valid_i    (take_free),
-      .free_peer_i     (release_peer),
-      .alloc_o         (alloc),
-      .alloc_index_o   (free_index),
-      .alloc_peer_o    (alloc_link),
-      .alloc_msg_o     (alloc_msg),
-      .within_floor_o  (within_floor),
-      .lookup_valid_o  (seq_lookup_valid_o),
-      .lookup_index_o  (lookup_index),
-      .lookup_addr_o   (seq_lookup_addr_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ht_quota_i         (ht_quota_i),
+      .weight_i           (weight_i),
+      .link_req_valid_i   (link_req_valid_i),
+      .link_req_msg_i     (link_req_msg_i),
+      .link_req_hold_set_i(link_req_hold_set_i),
+      .link_req_ready_o   (link_req_ready_o),
+      .idle_i             (idle),
+      .free_valid_i       (take_free),
+      .free_peer_i        (release_peer),
+      .alloc_o            (alloc),
+      .alloc_index_o      (free_index),
+      .alloc_peer_o       (alloc_link),
+      .alloc_msg_o        (alloc_msg),
+      .alloc_hold_set_o   (alloc_hold_set),
+      .within_floor_o     (within_floor),
+      .lookup_valid_o     (seq_lookup_valid_o),
+      .lookup_index_o     (lookup_index),
+      .lookup_addr_o      (seq_lookup_addr_o)
   );
 
   assign seq_lookup_id_o = seq_id(lookup_index);
@@ -570,6 +574,7 @@ module acb_ht
       .alloc_index_i     (free_index),
       .alloc_peer_i      (alloc_link),
       .alloc_msg_i       (alloc_msg),
+      .alloc_hold_set_i  (alloc_hold_set),
       .seq_result_valid_i(seq_result_valid_i),
       .seq_result_id_i   (seq_result_id_i),
       .seq_result_owner_i(seq_result_owner_i),

@@ -13,8 +13,9 @@ module acb_ht_alloc
 
     // one request per cycle, from a link whose peer may take an entry
     input  logic     [NP-1:0] link_req_valid_i,
-    input  acb_msg_t [NP-1:0] link_req_msg_i,
-    output logic     [NP-1:0] link_req_ready_o,
+    input  acb_msg_t [NP-1:0]         link_req_msg_i,
+    input  logic     [NP-1:0][NP-1:0] link_req_hold_set_i,
+    output logic     [NP-1:0]         link_req_ready_o,
 
     input logic [ENTRIES-1:0] idle_i,
     input logic               free_valid_i,
@@ -24,6 +25,7 @@ module acb_ht_alloc
     output logic [INDEX_W-1:0] alloc_index_o,
     output logic [ PEER_W-1:0] alloc_peer_o,
     output acb_msg_t           alloc_msg_o,
+    output logic     [ NP-1:0] alloc_hold_set_o,
 
     // peers holding no more entries than their floor, a cycle late
     output logic [NP-1:0] within_floor_o,
@@ -139,10 +141,12 @@ module acb_ht_alloc
   assign link_req_ready_o = grant & {NP{free_found}};
 
   always_comb begin
-    alloc_msg_o = '0;
+    alloc_msg_o      = '0;
+    alloc_hold_set_o = '0;
     for (int unsigned peer = 0; peer < NP; peer++) begin
       if (grant[peer]) begin
-        alloc_msg_o = link_req_msg_i[peer];
+        alloc_msg_o      = link_req_msg_i[peer];
+        alloc_hold_set_o = link_req_hold_set_i[peer];
       end
     end
   end

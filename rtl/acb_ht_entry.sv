@@ -23,6 +23,7 @@ module acb_ht_entry
     // verilator lint_off UNUSEDSIGNAL
     input acb_msg_t               alloc_msg_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic     [     NP-1:0] alloc_hold_set_i,
 
     // sequencer answers
     input logic                seq_result_valid_i,
@@ -509,7 +510,7 @@ module acb_ht_entry
     always_ff @(posedge clk_i) begin
       if (alloc_me) begin
         opcode_q[entry]      <= alloc_msg_i.opcode;
-        hold_set_q[entry]    <= fence_hold_i;
+        hold_set_q[entry]    <= alloc_hold_set_i;
         addr_q[entry]        <= alloc_msg_i.addr;
         peer_q[entry]        <= alloc_peer_i;
         req_socket_q[entry]  <= alloc_msg_i.src_socket;

@@ -37,6 +37,7 @@ module acb_slice
     // from the unpackers, per link
     input  logic      [NP-1:0] link_req_valid_i,
     input  acb_msg_t  [NP-1:0] link_req_msg_i,
+    input  logic      [NP-1:0][NP-1:0] link_req_hold_set_i,
     output logic      [NP-1:0] link_req_ready_o,
     input  logic      [NP-1:0] link_snp_valid_i,
     input  acb_msg_t  [NP-1:0] link_snp_msg_i,
@@ -422,6 +423,7 @@ module acb_slice
       .expire_txn_o       (expire_txn_o[0]),
       .link_req_valid_i   (link_req_valid_i),
       .link_req_msg_i     (link_req_msg_i),
+      .link_req_hold_set_i(link_req_hold_set_i),
       .link_req_ready_o   (link_req_ready_o),
       .link_rsp_valid_i   (ht_link_rsp_valid),
       .link_rsp_msg_i     (link_rsp_msg_i),

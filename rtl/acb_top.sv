@@ -135,6 +135,7 @@ module acb_top
   // unpacker to slices
   logic [NP-1:0][NUM_SLICES-1:0] fup_req_valid;
   acb_msg_t [NP-1:0] fup_req_msg;
+  logic [NP-1:0][NP-1:0] fup_req_hold_set;
   logic [NP-1:0][NUM_SLICES-1:0] fup_req_ready;
   logic [NP-1:0][NUM_SLICES-1:0] fup_snp_valid;
   acb_msg_t [NP-1:0] fup_snp_msg;
@@ -442,6 +443,7 @@ module acb_top
       .start_i      (ready),
       .link_up_i    (link_up_i[p]),
       .fence_i      (fenced[p]),
+      .fence_hold_i (held),
       .rx_valid_i   (link_rx_valid_i[p]),
       .rx_flit_i    (link_rx_flit_i[p]),
       .peer_credit_o(peer_credit[p]),
@@ -449,6 +451,7 @@ module acb_top
       .owe_taken_i  (owe_taken[p]),
       .req_valid_o  (fup_req_valid[p]),
       .req_msg_o    (fup_req_msg[p]),
+      .req_hold_set_o(fup_req_hold_set[p]),
       .req_ready_i  (fup_req_ready[p]),
       .snp_valid_o  (fup_snp_valid[p]),
       .snp_msg_o    (fup_snp_msg[p]),
@@ -580,6 +583,7 @@ module acb_top
       .poison_addr_o   (poison_addr[s]),
       .link_req_valid_i(link_req_valid_in),
       .link_req_msg_i  (fup_req_msg),
+      .link_req_hold_set_i(fup_req_hold_set),
       .link_req_ready_o(link_req_ready_out),
       .link_snp_valid_i(link_snp_valid_in),
       .link_snp_msg_i  (fup_snp_msg),

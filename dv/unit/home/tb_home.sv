@@ -96,6 +96,7 @@ module tb_home;
       .poison_addr_o   (),
       .link_req_valid_i(link_req_valid),
       .link_req_msg_i  (link_req_msg),
+      .link_req_hold_set_i('0),
       .link_req_ready_o(link_req_ready),
       .link_snp_valid_i(link_snp_in_valid),
       .link_snp_msg_i  (link_snp_in_msg),

@@ -182,6 +182,7 @@ module tb_link;
         .start_i      (start),
         .link_up_i    (link_up),
         .fence_i      (1'b0),
+        .fence_hold_i ('0),
         .rx_valid_i   (rx_valid[side]),
         .rx_flit_i    (rx_flit[side]),
         .peer_credit_o(peer_credit[side]),
