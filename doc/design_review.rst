@@ -761,9 +761,11 @@ alone. Findings without a fix are in the README's known-issues list.
        after a later fence and is held for it, past the remote-home limit.
      - serious, healthy home fenced
      - A peer request takes its hold set when its flit is received and keeps
-       it in the link's request FIFO. The reserve of victim-buffer records
-       for unheld victims is open.
-     - ``hold_request_fifo``, ``hold_victim_share`` (known issue)
+       it in the link's request FIFO. Held evictions take at most
+       ``SF_VB_HELD`` (24) victim-buffer records per slice, and an eviction
+       created while all are taken is not held, so the other 72 stay free for
+       victims that are not held.
+     - ``hold_request_fifo``, ``hold_victim_share``
    * - R7-3
      - With a full filter the snoop filter's ports sustain 0.56 operations per
        cycle against 0.65, and the rate table still held two-slice figures.

@@ -54,6 +54,7 @@ Parameter               Default    Range                          Notes
 ``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
 ``NUM_SLICES``          4          fixed                          address-interleaved slices
 ``SF_VB_DEPTH``         96         fixed                          victim-buffer records per slice
+``SF_VB_HELD``          24         fixed                          of these, records for held evictions
 ======================= ========== ============================== ==============================
 
 Ports
@@ -1566,8 +1567,16 @@ so the slice goes on taking HN snoops of other lines. When the hold ends, the
 snoop takes an engine entry again ahead of new HN snoops and reads the record
 afresh. Only when the queue of its slice is full does such a snoop wait in its
 engine entry. While a peer is held, an allocation in a full set displaces a
-record that lists a held peer only if every record of the set lists one, so
-held evictions do not fill the victim buffer.
+record that lists a held peer only if every record of the set lists one.
+
+An eviction whose record lists a held peer when it is created takes one of
+the ``SF_VB_HELD`` places of its slice and keeps it until its victim-buffer
+record is freed. An eviction created while every place is taken gets an empty
+hold set, so the rest of the victim buffer is left to victims that are not
+held. Such an eviction goes on as it would after every hold had ended. A
+fenced peer is not snooped, and a line whose record names a fenced peer as
+owner is poisoned. The fenced socket's software then gets less than Q ticks
+for these lines.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~

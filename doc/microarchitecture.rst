@@ -732,8 +732,11 @@ The snoop filter takes the hold bits as well. In a full set, an allocation
 whose pseudo-LRU victim lists a held peer takes the first way that lists
 none instead, and it takes the pseudo-LRU way only when every way lists a
 held peer. An eviction is held only for peers held at its creation, so only
-the evictions of such sets can be held, and held evictions do not fill the
-victim buffer.
+the evictions of such sets can be held. The victim buffer marks the records
+of held evictions and counts them up on insertion and down at ``VB_FREE``.
+While the count is at ``SF_VB_HELD``, an insertion over a held victim is not
+marked and the engine creates its eviction with an empty hold set, so held
+evictions never take more than a quarter of the buffer.
 
 Timers
 ~~~~~~

@@ -236,6 +236,8 @@ package acb_pkg;
   } acb_sf_op_e;
 
   localparam int unsigned SF_VB_DEPTH = 96;
+  // victim-buffer records that evictions held for a fenced peer may take per slice
+  localparam int unsigned SF_VB_HELD = SF_VB_DEPTH / 4;
   localparam int unsigned SF_ID_W = 10;
 
   // apb

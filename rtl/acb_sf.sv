@@ -38,7 +38,9 @@ module acb_sf
     output logic        [LINE_ADDR_W-1:0] evict_addr_o,
     output acb_sf_rec_t                   evict_rec_o,
     output logic        [       VB_W-1:0] evict_vb_index_o,
-    output logic        [   VB_DEPTH-1:0] vb_busy_o
+    output logic        [   VB_DEPTH-1:0] vb_busy_o,
+    // the displaced record lists a held peer and takes a place of the held share
+    output logic                          evict_held_o
 );
 
   `include "acb_assert.svh"
@@ -102,6 +104,9 @@ module acb_sf
   logic        [   PORTS-1:0][  PLRU_W-1:0] s3_plru;
   logic        [   PORTS-1:0]               s3_vb_we;
   logic        [   PORTS-1:0]               s3_vb_insert;
+  logic        [   PORTS-1:0]               s3_vb_held;
+  logic        [   PORTS-1:0]               s3_vb_write_held;
+  logic                                     vb_share_full;
   vb_entry_t   [   PORTS-1:0]               s3_vb_entry;
   logic        [   PORTS-1:0][VB_DEPTH-1:0] s3_vb_hit;
   logic        [   PORTS-1:0]               s3_retry;
@@ -305,6 +310,9 @@ module acb_sf
     end
   end
 
+  // past the share, a held victim's eviction goes on as if no peer were held
+  assign s3_vb_write_held = s3_vb_write & s3_vb_insert & s3_vb_held & {PORTS{!vb_share_full}};
+
   // the buffer compare of stage 0, one wide compare per entry
   logic        [PORTS-1:0][VB_DEPTH-1:0] req_vb_hit;
   logic        [PORTS-1:0]               vb_insert;
@@ -333,13 +341,15 @@ module acb_sf
       .write_valid_i (vb_entry_valid),
       .write_addr_i  (vb_entry_addr),
       .write_rec_i   (vb_entry_rec),
+      .write_held_i  (s3_vb_write_held),
       .lookup_addr_i (req_line),
       .lookup_hit_o  (req_vb_hit),
       .room_o        (vb_room),
       .free_index_o  (vb_free_index),
       .free_onehot_o (vb_free_onehot),
       .valid_o       (vb_valid),
-      .rec_o         (vb_rec)
+      .rec_o         (vb_rec),
+      .share_full_o  (vb_share_full)
   );
 
   // stages 1 to 3 of every port
@@ -393,6 +403,7 @@ module acb_sf
         .s3_plru_o         (s3_plru[port]),
         .s3_vb_we_o        (s3_vb_we[port]),
         .s3_vb_insert_o    (s3_vb_insert[port]),
+        .s3_vb_held_o      (s3_vb_held[port]),
         .s3_vb_entry_o     (s3_vb_entry[port]),
         .s3_vb_hit_o       (s3_vb_hit[port]),
         .rsp_id_o          (rsp_id_o[port]),
@@ -410,6 +421,7 @@ module acb_sf
   assign evict_rec_o      = s3_vb_entry[0].rec;
   assign evict_vb_index_o = vb_free_index;
   assign vb_busy_o        = vb_valid;
+  assign evict_held_o     = s3_vb_write_held[0];
 
 `ifndef SYNTHESIS
   // A bank is busy for at most three cycles in a row and then free for three, and a request

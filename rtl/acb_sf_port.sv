@@ -72,6 +72,7 @@ module acb_sf_port
     output logic [     PLRU_W-1:0] s3_plru_o,
     output logic                   s3_vb_we_o,
     output logic                   s3_vb_insert_o,
+    output logic                   s3_vb_held_o,
     output logic [ VB_ENTRY_W-1:0] s3_vb_entry_o,
     output logic [   VB_DEPTH-1:0] s3_vb_hit_o,
 
@@ -582,6 +583,7 @@ module acb_sf_port
       s3_plru_o      <= plru_touch(s2_plru, s2_touch_way);
       s3_vb_we_o     <= s2_vb_we;
       s3_vb_insert_o <= s2_vb_insert;
+      s3_vb_held_o   <= (s2_alloc_onehot & s2_way_held) != '0;
       s3_vb_hit_o    <= s2_vb_hit;
       s3_vb_entry_o  <= s2_vb_entry;
     end

@@ -18,6 +18,8 @@ module acb_sf_vb
     input logic        [PORTS-1:0]                  write_valid_i,
     input logic        [PORTS-1:0][LINE_ADDR_W-1:0] write_addr_i,
     input acb_sf_rec_t [PORTS-1:0]                  write_rec_i,
+    // an insertion whose record lists a held peer
+    input logic        [PORTS-1:0]                  write_held_i,
 
     // entries that hold each request's line once this cycle's writes are done
     input  logic [PORTS-1:0][LINE_ADDR_W-1:0] lookup_addr_i,
@@ -28,7 +30,10 @@ module acb_sf_vb
     output logic        [INDEX_W-1:0] free_index_o,
     output logic        [  DEPTH-1:0] free_onehot_o,
     output logic        [  DEPTH-1:0] valid_o,
-    output acb_sf_rec_t [  DEPTH-1:0] rec_o
+    output acb_sf_rec_t [  DEPTH-1:0] rec_o,
+
+    // records of held evictions fill their share, as of the writes of the last cycle
+    output logic share_full_o
 );
 
   `include "acb_assert.svh"
@@ -77,6 +82,52 @@ module acb_sf_vb
 
   assign valid_o = valid_q;
   assign rec_o   = rec_q;
+
+  // held records, counted up as they enter and down as their evictions free them
+  localparam int unsigned HELD_W = $clog2(DEPTH + 1);
+
+  logic [ DEPTH-1:0] held_q;
+  logic [ DEPTH-1:0] held_d;
+  logic [HELD_W-1:0] held_count_q;
+  logic [HELD_W-1:0] held_count_d;
+  logic              share_full_q;
+
+  always_comb begin
+    held_d       = held_q;
+    held_count_d = held_count_q;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        if (write_i[port] && write_target_i[port][entry]) begin
+          if (write_insert_i[port]) begin
+            held_d[entry] = write_held_i[port];
+          end else if (!write_valid_i[port]) begin
+            held_d[entry] = 1'b0;
+          end
+        end
+      end
+      if (write_i[port] && write_insert_i[port] && write_held_i[port]) begin
+        held_count_d = held_count_d + 1'b1;
+      end
+      if (write_i[port] && !write_insert_i[port] && !write_valid_i[port]
+          && ((write_target_i[port] & held_q) != '0)) begin
+        held_count_d = held_count_d - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      held_count_q <= '0;
+      share_full_q <= 1'b0;
+    end else begin
+      held_q       <= held_d;
+      held_count_q <= held_count_d;
+      share_full_q <= (held_count_d >= HELD_W'(SF_VB_HELD));
+    end
+  end
+
+  assign share_full_o = share_full_q;
 
   // The free entry is searched in the next state of the valid bits, one find-first per group of
   // 64, and the group is picked from registers in the cycle that uses it.
@@ -162,6 +213,11 @@ module acb_sf_vb
   `ACB_ASSERT(insert_into_free_entry,
               (write_i & write_insert_i) != '0 |-> room_o && !valid_q[free_index])
   `ACB_ASSERT(room_exact, started_q |-> room_o == (valid_q != '1))
+  `ACB_ASSERT(held_only_valid, (held_q & ~valid_q) == '0)
+  `ACB_ASSERT(held_count_exact, held_count_q == HELD_W'($countones(held_q)))
+  `ACB_ASSERT(held_within_share, held_count_q <= HELD_W'(SF_VB_HELD))
+  `ACB_ASSERT(held_insert_with_room,
+              (write_i & write_insert_i & write_held_i) != '0 |-> !share_full_q)
 `endif
 
 endmodule

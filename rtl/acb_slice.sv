@@ -323,6 +323,7 @@ module acb_slice
   logic        [LINE_ADDR_W-1:0]                  sf_evict_addr;
   acb_sf_rec_t                                    sf_evict_rec;
   logic        [       VB_W-1:0]                  sf_evict_vb_index;
+  logic                                           sf_evict_held;
 
   assign sf_req_valid[SF_PORT_HT]  = ht_sf_valid;
   assign sf_req_op[SF_PORT_HT]     = ht_sf_op;
@@ -365,6 +366,7 @@ module acb_slice
       .evict_addr_o    (sf_evict_addr),
       .evict_rec_o     (sf_evict_rec),
       .evict_vb_index_o(sf_evict_vb_index),
+      .evict_held_o    (sf_evict_held),
       .vb_busy_o       ()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -600,6 +602,7 @@ module acb_slice
       .sf_evict_addr_i    (sf_evict_addr),
       .sf_evict_rec_i     (sf_evict_rec),
       .sf_evict_vb_index_i(sf_evict_vb_index),
+      .sf_evict_held_i    (sf_evict_held),
       .seq_lookup_valid_o (seq_lookup_valid[1]),
       .seq_lookup_id_o    (seq_lookup_id[1]),
       .seq_lookup_addr_o  (seq_lookup_addr[1]),

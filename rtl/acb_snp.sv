@@ -113,6 +113,7 @@ module acb_snp
     input  acb_sf_rec_t                   sf_evict_rec_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [       VB_W-1:0] sf_evict_vb_index_i,
+    input  logic                          sf_evict_held_i,
 
     // sequencer: evictions use the second lookup port
     output logic                   seq_lookup_valid_o,
@@ -383,6 +384,7 @@ module acb_snp
       .sf_evict_valid_i       (sf_evict_valid_i),
       .sf_evict_addr_i        (sf_evict_addr_i),
       .sf_evict_vb_index_i    (sf_evict_vb_index_i),
+      .sf_evict_held_i        (sf_evict_held_i),
       .seq_lookup_valid_o     (seq_lookup_valid_o),
       .seq_lookup_id_o        (seq_lookup_id_o),
       .seq_lookup_addr_o      (seq_lookup_addr_o),

@@ -20,6 +20,8 @@ module acb_snp_evict
     input logic                   sf_evict_valid_i,
     input logic [LINE_ADDR_W-1:0] sf_evict_addr_i,
     input logic [       VB_W-1:0] sf_evict_vb_index_i,
+    // the victim takes a place of the held share, else its eviction is not held
+    input logic                   sf_evict_held_i,
 
     // sequencer
     output logic                   seq_lookup_valid_o,
@@ -311,7 +313,7 @@ module acb_snp_evict
         addr_q[evict]     <= sf_evict_addr_i;
         dirty_q[evict]    <= 1'b0;
         poison_q[evict]   <= 1'b0;
-        hold_set_q[evict] <= fence_hold_i;
+        hold_set_q[evict] <= sf_evict_held_i ? fence_hold_i : '0;
       end
       if ((state_q[evict] == EVICT_SF_WAIT) && sf_event) begin
         rec_q[evict] <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
