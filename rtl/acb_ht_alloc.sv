@@ -12,7 +12,7 @@ module acb_ht_alloc
     input logic       [NP-1:0][QOS_WEIGHT_W-1:0] weight_i,
 
     // one request per cycle, from a link whose peer may take an entry
-    input  logic     [NP-1:0] link_req_valid_i,
+    input  logic     [NP-1:0]         link_req_valid_i,
     input  acb_msg_t [NP-1:0]         link_req_msg_i,
     input  logic     [NP-1:0][NP-1:0] link_req_hold_set_i,
     output logic     [NP-1:0]         link_req_ready_o,
@@ -21,11 +21,11 @@ module acb_ht_alloc
     input logic               free_valid_i,
     input logic [ PEER_W-1:0] free_peer_i,
 
-    output logic               alloc_o,
-    output logic [INDEX_W-1:0] alloc_index_o,
-    output logic [ PEER_W-1:0] alloc_peer_o,
-    output acb_msg_t           alloc_msg_o,
-    output logic     [ NP-1:0] alloc_hold_set_o,
+    output logic                   alloc_o,
+    output logic     [INDEX_W-1:0] alloc_index_o,
+    output logic     [ PEER_W-1:0] alloc_peer_o,
+    output acb_msg_t               alloc_msg_o,
+    output logic     [     NP-1:0] alloc_hold_set_o,
 
     // peers holding no more entries than their floor, a cycle late
     output logic [NP-1:0] within_floor_o,
