@@ -750,10 +750,12 @@ alone. Findings without a fix are in the README's known-issues list.
        peer's read that the HN ordered behind it is timed on the HN and ends
        with an error.
      - serious, wrong error to a healthy peer
-     - Open. Proposed: once the queue is full, a new snoop goes on as if its
-       hold set were empty, with poison where the owner is fenced, and the
-       specification states the limit of 16.
-     - not yet covered
+     - A snoop that would be set aside while the 16 places of its slice's
+       queue are taken is not held. Its hold set is cleared, and so is that of
+       every held transaction of its line that it waits for, so the engine's
+       entries never wait for a hold. It goes on with poison where the owner
+       is fenced. The specification states the limit.
+     - ``hold_queue_full``
    * - R7-2
      - A hold keeps a victim-buffer record when every way of a set lists the
        held peer, and held requests keep their peer's home entries, so a

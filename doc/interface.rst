@@ -1565,18 +1565,24 @@ snoop that waits for a hold, its own or that of a transaction of its line that
 it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
 so the slice goes on taking HN snoops of other lines. When the hold ends, the
 snoop takes an engine entry again ahead of new HN snoops and reads the record
-afresh. Only when the queue of its slice is full does such a snoop wait in its
-engine entry. While a peer is held, an allocation in a full set displaces a
-record that lists a held peer only if every record of the set lists one.
+afresh. While a peer is held, an allocation in a full set displaces a record
+that lists a held peer only if every record of the set lists one.
 
-An eviction whose record lists a held peer when it is created takes one of
-the ``SF_VB_HELD`` places of its slice and keeps it until its victim-buffer
-record is freed. An eviction created while every place is taken gets an empty
-hold set, so the rest of the victim buffer is left to victims that are not
-held. Such an eviction goes on as it would after every hold had ended. A
-fenced peer is not snooped, and a line whose record names a fenced peer as
-owner is poisoned. The fenced socket's software then gets less than Q ticks
-for these lines.
+The queue and the victim buffer limit the work that a slice holds:
+
+* An on-die snoop that would be set aside while all 16 places of its slice's
+  queue are taken is not held. Its hold set is cleared, and so is the hold
+  set of every held transaction of its line that it waits for.
+* An eviction whose record lists a held peer when it is created takes one of
+  the ``SF_VB_HELD`` places of its slice and keeps it until its victim-buffer
+  record is freed. An eviction created while every place is taken gets an
+  empty hold set, so the rest of the victim buffer is left to victims that
+  are not held.
+
+A transaction whose hold set is cleared or left empty in this way goes on as
+it would after every hold had ended. A fenced peer is not snooped, and a line
+whose record names a fenced peer as owner is poisoned. The fenced socket's
+software then gets less than Q ticks for these lines.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~

@@ -725,8 +725,11 @@ peers are no longer held and whose matched transactions are not held is
 released into an output register, and the intake takes it ahead of the lanes
 into a free entry, where it starts again from ``DIE_MATCH`` with its hold set
 kept. It reads the record afresh, because an eviction or a writeback of the
-line may have run meanwhile. When the store is full, a held snoop stays in
-its entry as before.
+line may have run meanwhile. When the store is full, a snoop that asks to be
+set aside clears its hold set instead and goes on. If it waits for a held
+tracker entry or eviction of its line, the engine clears that transaction's
+hold set in the next cycle as well (``release_hold_i`` of the tracker and of
+the evictions), so the engine's entries never wait for a hold.
 
 The snoop filter takes the hold bits as well. In a full set, an allocation
 whose pseudo-LRU victim lists a held peer takes the first way that lists

@@ -109,6 +109,8 @@ module acb_ht_entry
     output logic [ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr_o,
     output logic [ENTRIES-1:0]                  entry_hold_o,
     output logic [ENTRIES-1:0]                  entry_held_o,
+    // held entries that an on-die snoop of their line found the hold store full for
+    input  logic [ENTRIES-1:0]                  release_hold_i,
     output logic [ENTRIES-1:0][         NP-1:0] entry_hold_set_o,
     output logic [ENTRIES-1:0]                  entry_wb_o,
     output logic [ENTRIES-1:0]                  entry_wb_data_o,
@@ -394,7 +396,8 @@ module acb_ht_entry
         // Only peers already held at the allocation keep the entry here, so every hold that
         // delays a request ends within the slack of its requester's remote-home limit.
         HT_HOLD: begin
-          if ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_hold_i) == '0) begin
+          if (release_hold_i[entry]
+              || ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_hold_i) == '0)) begin
             if (is_cacheable_read(opcode_q[entry])) begin
               state_d = (snoop_peers_q[entry] != '0) ? HT_SNOOP : HT_REPLY;
             end else begin
@@ -530,6 +533,9 @@ module acb_ht_entry
         ordered_q[entry]     <= alloc_msg_i.ordered && (alloc_msg_i.opcode == OP_WR_DEVICE);
         ord_src_q[entry]     <= alloc_msg_i.ord_src;
         ord_seq_q[entry]     <= alloc_msg_i.ord_seq;
+      end
+      if (release_hold_i[entry] && (state_q[entry] == HT_HOLD)) begin
+        hold_set_q[entry] <= '0;
       end
       if (hn_event) begin
         hn_txn_q[entry]   <= hn_msg.rtxn;

@@ -389,6 +389,7 @@ module acb_slice
   logic        [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr;
   logic        [ HT_ENTRIES-1:0]                  entry_hold;
   logic        [ HT_ENTRIES-1:0]                  entry_held;
+  logic        [ HT_ENTRIES-1:0]                  entry_release_hold;
   logic        [ HT_ENTRIES-1:0][         NP-1:0] entry_hold_set;
   logic        [ HT_ENTRIES-1:0]                  entry_wb;
   logic        [ HT_ENTRIES-1:0]                  entry_wb_data;
@@ -489,6 +490,7 @@ module acb_slice
       .entry_addr_o       (entry_addr),
       .entry_hold_o       (entry_hold),
       .entry_held_o       (entry_held),
+      .release_hold_i     (entry_release_hold),
       .entry_hold_set_o   (entry_hold_set),
       .entry_wb_o         (entry_wb),
       .entry_wb_data_o    (entry_wb_data),
@@ -548,6 +550,7 @@ module acb_slice
       .ht_addr_i          (entry_addr),
       .ht_hold_i          (entry_hold),
       .ht_held_i          (entry_held),
+      .ht_release_hold_o  (entry_release_hold),
       .ht_hold_set_i      (entry_hold_set),
       .ht_wb_i            (entry_wb),
       .ht_wb_data_i       (entry_wb_data),

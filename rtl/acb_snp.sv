@@ -50,6 +50,7 @@ module acb_snp
     input  logic [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] ht_addr_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_hold_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_held_i,
+    output logic [ HT_ENTRIES-1:0]                  ht_release_hold_o,
     input  logic [ HT_ENTRIES-1:0][         NP-1:0] ht_hold_set_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
@@ -162,6 +163,7 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_pending;
   logic        [   VB_DEPTH-1:0]                  evict_running;
   logic        [   VB_DEPTH-1:0]                  evict_held;
+  logic        [   VB_DEPTH-1:0]                  evict_release_hold;
   logic        [   VB_DEPTH-1:0]                  evict_answer;
   logic        [   VB_DEPTH-1:0][         NP-1:0] evict_peers;
   logic        [   VB_DEPTH-1:0]                  evict_dirty;
@@ -312,6 +314,7 @@ module acb_snp
       .ht_addr_i               (ht_addr_i),
       .ht_hold_i               (ht_hold_i),
       .ht_held_i               (ht_held_i),
+      .ht_release_hold_o       (ht_release_hold_o),
       .ht_hold_set_i           (ht_hold_set_i),
       .ht_wb_i                 (ht_wb_i),
       .ht_wb_data_i            (ht_wb_data_i),
@@ -330,6 +333,7 @@ module acb_snp
       .evict_pending_i         (evict_pending),
       .evict_running_i         (evict_running),
       .evict_held_i            (evict_held),
+      .evict_release_hold_o    (evict_release_hold),
       .evict_answer_i          (evict_answer),
       .evict_peers_i           (evict_peers),
       .evict_dirty_i           (evict_dirty),
@@ -385,6 +389,7 @@ module acb_snp
       .sf_evict_addr_i        (sf_evict_addr_i),
       .sf_evict_vb_index_i    (sf_evict_vb_index_i),
       .sf_evict_held_i        (sf_evict_held_i),
+      .release_hold_i         (evict_release_hold),
       .seq_lookup_valid_o     (seq_lookup_valid_o),
       .seq_lookup_id_o        (seq_lookup_id_o),
       .seq_lookup_addr_o      (seq_lookup_addr_o),

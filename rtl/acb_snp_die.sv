@@ -48,6 +48,7 @@ module acb_snp_die
     input  logic [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] ht_addr_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_hold_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_held_i,
+    output logic [ HT_ENTRIES-1:0]                  ht_release_hold_o,
     input  logic [ HT_ENTRIES-1:0][         NP-1:0] ht_hold_set_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
@@ -68,6 +69,7 @@ module acb_snp_die
     input  logic [   VB_DEPTH-1:0]                  evict_pending_i,
     input  logic [   VB_DEPTH-1:0]                  evict_running_i,
     input  logic [   VB_DEPTH-1:0]                  evict_held_i,
+    output logic [   VB_DEPTH-1:0]                  evict_release_hold_o,
     input  logic [   VB_DEPTH-1:0]                  evict_answer_i,
     input  logic [   VB_DEPTH-1:0][         NP-1:0] evict_peers_i,
     input  logic [   VB_DEPTH-1:0]                  evict_dirty_i,
@@ -155,6 +157,7 @@ module acb_snp_die
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
   logic        [DIE_ENTRIES-1:0]                  die_gathered_q;
   logic        [DIE_ENTRIES-1:0]                  die_want_push;
+  logic        [DIE_ENTRIES-1:0]                  die_overflow;
   logic        [DIE_ENTRIES-1:0]                  die_answer_held;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_wait_peers;
   logic        [DIE_ENTRIES-1:0][   VB_DEPTH-1:0] die_evict_match;
@@ -327,8 +330,7 @@ module acb_snp_die
     end
   end
 
-  // One snoop per cycle is set aside, and only while the store has room. A snoop that finds it
-  // full stays in its entry and waits there.
+  // one snoop per cycle is set aside, and only while the store has room
   logic push_found;
 
   acb_find_first #(
@@ -351,6 +353,35 @@ module acb_snp_die
   assign store_push_wait_peers_o  = die_wait_peers[push_die];
   assign store_push_ht_match_o    = die_match_q[push_die];
   assign store_push_evict_match_o = die_evict_match[push_die];
+
+  // A snoop that would be set aside while the store is full goes on without its hold. The held
+  // transactions of its line that it waits for lose theirs a cycle later, which keeps the wide
+  // match reductions off the next-state logic of the tracker and the evictions.
+  logic [HT_ENTRIES-1:0] ht_release_d;
+  logic [  VB_DEPTH-1:0] evict_release_d;
+
+  assign die_overflow = die_want_push & {DIE_ENTRIES{!store_room_i}};
+
+  always_comb begin
+    ht_release_d    = '0;
+    evict_release_d = '0;
+    for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
+      if (die_overflow[die]) begin
+        ht_release_d    = ht_release_d | (die_match_q[die] & ht_held_i);
+        evict_release_d = evict_release_d | (die_evict_match[die] & evict_held_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ht_release_hold_o    <= '0;
+      evict_release_hold_o <= '0;
+    end else begin
+      ht_release_hold_o    <= ht_release_d;
+      evict_release_hold_o <= evict_release_d;
+    end
+  end
 
   // entry state
   for (genvar own = 0; own < DIE_ENTRIES; own++) begin : g_die
@@ -471,7 +502,7 @@ module acb_snp_die
           state_d = DIE_WAIT;
         end
         DIE_WAIT: begin
-          if (evict_answer && !answer_held) begin
+          if (evict_answer && (!answer_held || !store_room_i)) begin
             state_d = DIE_RESP;
           end else if (evict_answer) begin
             if (push_grant[own]) begin
@@ -501,7 +532,7 @@ module acb_snp_die
         end
         // set aside while the hold runs, and looked up again afterwards
         DIE_HOLD: begin
-          if (hold_over) begin
+          if (hold_over || !store_room_i) begin
             state_d = (die_peers_q[own] != '0) ? OWN_GATHER : OWN_REC_REQ;
           end else if (push_grant[own]) begin
             state_d = OWN_IDLE;
@@ -555,6 +586,9 @@ module acb_snp_die
       end
       if (own_state_q[own] == DIE_MATCH) begin
         die_hold_set_q[own] <= die_hold_set_q[own] & ht_common;
+      end
+      if (die_overflow[own]) begin
+        die_hold_set_q[own] <= '0;
       end
       if ((own_state_q[own] == DIE_WAIT) && (state_d == DIE_RESP)) begin
         die_source_q[own] <= SOURCE_EVICT;

@@ -22,6 +22,8 @@ module acb_snp_evict
     input logic [       VB_W-1:0] sf_evict_vb_index_i,
     // the victim takes a place of the held share, else its eviction is not held
     input logic                   sf_evict_held_i,
+    // held evictions that an on-die snoop of their line found the store full for
+    input logic [   VB_DEPTH-1:0] release_hold_i,
 
     // sequencer
     output logic                   seq_lookup_valid_o,
@@ -205,8 +207,9 @@ module acb_snp_evict
       end
     end
 
-    assign held_now  = (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & hold_set_q[evict]) != '0;
-    assign hold_over = (rec_q[evict].present[NP-1:0] & hold_set_q[evict] & fence_hold_i) == '0;
+    assign held_now = (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & hold_set_q[evict]) != '0;
+    assign hold_over = release_hold_i[evict]
+                       || ((rec_q[evict].present[NP-1:0] & hold_set_q[evict] & fence_hold_i) == '0);
 
     always_comb begin
       state_d = state_q[evict];
@@ -317,6 +320,9 @@ module acb_snp_evict
       end
       if ((state_q[evict] == EVICT_SF_WAIT) && sf_event) begin
         rec_q[evict] <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;
+      end
+      if (release_hold_i[evict] && (state_q[evict] == EVICT_HOLD)) begin
+        hold_set_q[evict] <= '0;
       end
       if ((state_q[evict] == OWN_GATHER) && done_i[evict]) begin
         dirty_q[evict]  <= dirty_i[evict];
