@@ -510,9 +510,9 @@
       expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, d)), "home");
     endtask
 
-    // Held evictions fill the victim buffer of a slice: C's reads displace records that list only
-    // B, one in each of the slice's sets. A read whose victim lists no held peer must still go on
-    // at normal latency.
+    // C's reads displace records that list only B, one in each of as many sets of a slice as the
+    // victim buffer has records. A read whose victim lists no held peer must still go on at normal
+    // latency.
     task automatic hold_victim_share();
       lines_queue b_lines;
       lines_queue c_lines;
@@ -557,7 +557,7 @@
       timed_op(c, OP_LOAD, slice_set_line(a, SF_VB_DEPTH + 1, cfg.sf_ways), 3);
       fenced = op_worst;
       limit = 2 * unfenced + 256;
-      $display("[test] read over an unheld victim: %0d cycles without a fence, %0d after %0d held victims, limit %0d",
+      $display("[test] read over an unheld victim: %0d cycles without a fence, %0d after %0d victims that list B, limit %0d",
                unfenced, fenced, SF_VB_DEPTH, limit);
       if (fenced > limit) env.sb.fail($sformatf("read over an unheld victim took %0d cycles, limit %0d", fenced, limit));
       env.wait_cycles(TICK * (hold_ticks() + 2));
