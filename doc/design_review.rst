@@ -750,19 +750,24 @@ alone. Findings without a fix are in the README's known-issues list.
        peer's read that the HN ordered behind it is timed on the HN and ends
        with an error.
      - serious, wrong error to a healthy peer
-     - Open. Proposed: once the queue is full, a new snoop goes on as if its
-       hold set were empty, with poison where the owner is fenced, and the
-       specification states the limit of 16.
-     - not yet covered
+     - A snoop that would be set aside while the 16 places of its slice's
+       queue are taken is not held. Its hold set is cleared, and so is that of
+       every held transaction of its line that it waits for, so the engine's
+       entries never wait for a hold. It goes on with poison where the owner
+       is fenced. The specification states the limit.
+     - ``hold_queue_full``
    * - R7-2
      - A hold keeps a victim-buffer record when every way of a set lists the
        held peer, and held requests keep their peer's home entries, so a
        request waiting in the link's request FIFO behind them takes its entry
        after a later fence and is held for it, past the remote-home limit.
      - serious, healthy home fenced
-     - Open. Proposed: take a request's hold set when its flit is received,
-       and keep a reserve of victim-buffer records for unheld victims.
-     - not yet covered
+     - A peer request takes its hold set when its flit is received and keeps
+       it in the link's request FIFO. Held evictions take at most
+       ``SF_VB_HELD`` (24) victim-buffer records per slice, and an eviction
+       created while all are taken is not held, so the other 72 stay free for
+       victims that are not held.
+     - ``hold_request_fifo``, ``hold_victim_share``
    * - R7-3
      - With a full filter the snoop filter's ports sustain 0.56 operations per
        cycle against 0.65, and the rate table still held two-slice figures.

@@ -54,6 +54,7 @@ Parameter               Default    Range                          Notes
 ``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
 ``NUM_SLICES``          4          fixed                          address-interleaved slices
 ``SF_VB_DEPTH``         96         fixed                          victim-buffer records per slice
+``SF_VB_HELD``          24         fixed                          of these, records for held evictions
 ======================= ========== ============================== ==============================
 
 Ports
@@ -1512,13 +1513,15 @@ hold. The hold of p starts at the fence and ends at the Q-th tick after it,
 with ``Q = R - (F + T + 4*(S + 2*H)) - 1`` taken from the registers at the
 fence (Q is 379 at the reset values).
 
-A transaction arrives at the home when it takes its entry there: a peer
-request when it takes a home entry, an eviction when it is created, and an
-on-die snoop when the bridge takes it from its lane. The peers held at that
-moment are the transaction's hold set. An on-die snoop leaves out of its hold
-set every peer that is missing from the hold set of a home entry for the same
-line that is allocated when the snoop arrives, except an entry that the snoop
-waits for (a read past its HN grant or a WB_CLEAN past its lookup).
+A transaction arrives at the home when the home first sees it: a peer
+request when its flit is received from the link, an eviction when it is
+created, and an on-die snoop when the bridge takes it from its lane. The peers
+held at that moment are the transaction's hold set. A peer request keeps the
+set it was received with while it waits in the link's request FIFO for a home
+entry. An on-die snoop leaves out of its hold set every peer that is missing
+from the hold set of a home entry for the same line that is allocated when the
+snoop arrives, except an entry that the snoop waits for (a read past its HN
+grant or a WB_CLEAN past its lookup).
 
 After its snoop-filter lookup and before its first snoop or answer, a
 transaction waits while the record it read lists as present a peer of its
@@ -1531,8 +1534,9 @@ when the transaction is already held for another peer, and every wait for a
 hold ends within Q ticks of the arrival of the transaction that it delays. A
 peer request at the home thus waits at most ``F + T + 4*(S + 2*H)`` ticks for
 the work of the home (see "Timeout limits") and at most Q ticks for holds,
-also when it is parked behind held transactions or waits for a held on-die
-snoop, and the sum is below R. No requester times out on a held line.
+also when it is parked behind held transactions, waits in the link's request
+FIFO behind held requests of its peer or waits for a held on-die snoop, and
+the sum is below R. No requester times out on a held line.
 
 A fence seen at both ends at once, as on link-down, gives the fenced socket's
 software Q ticks for every line whose transactions arrive at the home after
@@ -1555,15 +1559,31 @@ an on-die snoop of its line is held or at its lookup, and its HN wait is timed
 afresh once the snoop goes on.
 
 Held work takes no resource that other traffic needs. A held peer request
-waits in its home entry, which counts against its own peer's quota. An on-die
+waits in its home entry, which counts against its own peer's quota, and later
+requests of that peer wait in the link's request FIFO with the hold sets they
+were received with. An on-die
 snoop that waits for a hold, its own or that of a transaction of its line that
 it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
 so the slice goes on taking HN snoops of other lines. When the hold ends, the
 snoop takes an engine entry again ahead of new HN snoops and reads the record
-afresh. Only when the queue of its slice is full does such a snoop wait in its
-engine entry. While a peer is held, an allocation in a full set displaces a
-record that lists a held peer only if every record of the set lists one, so
-held evictions do not fill the victim buffer.
+afresh. While a peer is held, an allocation in a full set displaces a record
+that lists a held peer only if every record of the set lists one.
+
+The queue and the victim buffer limit the work that a slice holds:
+
+* An on-die snoop that would be set aside while all 16 places of its slice's
+  queue are taken is not held. Its hold set is cleared, and so is the hold
+  set of every held transaction of its line that it waits for.
+* An eviction whose record lists a held peer when it is created takes one of
+  the ``SF_VB_HELD`` places of its slice and keeps it until its victim-buffer
+  record is freed. An eviction created while every place is taken gets an
+  empty hold set, so the rest of the victim buffer is left to victims that
+  are not held.
+
+A transaction whose hold set is cleared or left empty in this way goes on as
+it would after every hold had ended. A fenced peer is not snooped, and a line
+whose record names a fenced peer as owner is poisoned. The fenced socket's
+software then gets less than Q ticks for these lines.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~

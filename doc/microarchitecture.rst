@@ -688,8 +688,10 @@ Hold of fenced lines
 The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
 the home side's worst case. Every home entry, eviction and on-die snoop keeps
-a hold set, the hold bits copied when it is allocated, created or taken from
-the lane. An on-die snoop clears from its set, in the cycle after its intake,
+a hold set. An eviction and an on-die snoop copy the hold bits when they are
+created or taken from the lane. A peer request copies them when its flit is
+received. The unpacker keeps them beside each request, in banks that follow
+the request FIFO's banks, and the home entry takes them from the allocator. An on-die snoop clears from its set, in the cycle after its intake,
 every peer that a tracker entry of its line lacks, using the match vector it
 already keeps for that entry. Entries that the snoop waits for (those that
 drive ``entry_hold_o``) are left out, because they never wait for the snoop. A home entry, an on-die snoop or an eviction
@@ -726,15 +728,21 @@ peers are no longer held and whose matched transactions are not held is
 released into an output register, and the intake takes it ahead of the lanes
 into a free entry, where it starts again from ``DIE_MATCH`` with its hold set
 kept. It reads the record afresh, because an eviction or a writeback of the
-line may have run meanwhile. When the store is full, a held snoop stays in
-its entry as before.
+line may have run meanwhile. When the store is full, a snoop that asks to be
+set aside clears its hold set instead and goes on. If it waits for a held
+tracker entry or eviction of its line, the engine clears that transaction's
+hold set in the next cycle as well (``release_hold_i`` of the tracker and of
+the evictions), so the engine's entries never wait for a hold.
 
 The snoop filter takes the hold bits as well. In a full set, an allocation
 whose pseudo-LRU victim lists a held peer takes the first way that lists
 none instead, and it takes the pseudo-LRU way only when every way lists a
 held peer. An eviction is held only for peers held at its creation, so only
-the evictions of such sets can be held, and held evictions do not fill the
-victim buffer.
+the evictions of such sets can be held. The victim buffer marks the records
+of held evictions and counts them up on insertion and down at ``VB_FREE``.
+While the count is at ``SF_VB_HELD``, an insertion over a held victim is not
+marked and the engine creates its eviction with an empty hold set, so held
+evictions never take more than a quarter of the buffer.
 
 Timers
 ~~~~~~
