@@ -312,6 +312,16 @@ on-die snoop entries with their intake (``acb_snp_die``), the eviction entries
 they load toward the snoop filter, the HN and the line buffer
 (``acb_snp_sched``), and the hold store (``acb_snp_hold``).
 
+Each on-die snoop entry keeps a match vector over the home entries of its
+slice. At intake the snoop's line is compared with the line of every home
+entry, and from then on the vector follows the home entries' allocations and
+frees. An allocation reaches the vectors through a register, one cycle after
+the home tracker makes it. In that cycle the allocated entry's bit is taken
+from a compare of the registered address with the snoop's line, so the entry
+states, the hold store and the home tracker read the same vector as they
+would with a compare in the allocation cycle. A snoop and a request of one
+line therefore always see each other.
+
 Snoop filter and victim buffer
 ------------------------------
 

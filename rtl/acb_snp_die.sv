@@ -144,6 +144,7 @@ module acb_snp_die
   logic        [        OWN-1:0][LINE_ADDR_W-1:0] own_addr_q;
   acb_msg_t    [DIE_ENTRIES-1:0]                  die_msg_q;
   logic        [DIE_ENTRIES-1:0][ HT_ENTRIES-1:0] die_match_q;
+  logic        [DIE_ENTRIES-1:0][ HT_ENTRIES-1:0] die_match;
   source_e     [DIE_ENTRIES-1:0]                  die_source_q;
   logic        [DIE_ENTRIES-1:0][     LINE_W-1:0] die_line_q;
   logic        [DIE_ENTRIES-1:0]                  die_hit_q;
@@ -177,7 +178,7 @@ module acb_snp_die
     for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
       if ((own_state_q[die] != OWN_IDLE) && (own_state_q[die] != DIE_MATCH)
           && (own_state_q[die] != DIE_WAIT)) begin
-        ht_pin_o = ht_pin_o | (die_match_q[die] & ht_writeback_i);
+        ht_pin_o = ht_pin_o | (die_match[die] & ht_writeback_i);
       end
     end
   end
@@ -189,7 +190,7 @@ module acb_snp_die
     ht_snoop_held_o = store_ht_line_held_i;
     for (int unsigned die = 0; die < DIE_ENTRIES; die++) begin
       if (die_held_o[die]) begin
-        ht_snoop_held_o = ht_snoop_held_o | die_match_q[die];
+        ht_snoop_held_o = ht_snoop_held_o | die_match[die];
       end
     end
   end
@@ -319,12 +320,41 @@ module acb_snp_die
 
   always_comb begin
     for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
-      free_mask[entry] = ht_free_valid_i && (ht_free_index_i == HT_INDEX_W'(entry));
-      alloc_mask[entry] = ht_alloc_valid_i && (ht_alloc_index_i == HT_INDEX_W'(entry));
-      // an entry allocated in this cycle still shows its old line
-      intake_match[entry] = alloc_mask[entry] ? (ht_alloc_addr_i == intake_msg.addr)
-                                              : (ht_addr_i[entry] == intake_msg.addr);
+      free_mask[entry]    = ht_free_valid_i && (ht_free_index_i == HT_INDEX_W'(entry));
+      intake_match[entry] = (ht_addr_i[entry] == intake_msg.addr);
     end
+  end
+
+  // An allocation is registered and applied to the match vectors a cycle later, which takes the
+  // tracker's request path off the compare. The registered vectors miss the entry allocated in
+  // the cycle before, so its bit is taken from the registered address until then.
+  logic                   alloc_valid_q;
+  logic [ HT_INDEX_W-1:0] alloc_index_q;
+  logic [LINE_ADDR_W-1:0] alloc_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_index_q <= '0;
+    end else begin
+      alloc_valid_q <= ht_alloc_valid_i;
+      alloc_index_q <= ht_alloc_index_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_addr_q <= ht_alloc_addr_i;
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
+      alloc_mask[entry] = alloc_valid_q && (alloc_index_q == HT_INDEX_W'(entry));
+    end
+  end
+
+  for (genvar die = 0; die < DIE_ENTRIES; die++) begin : g_match
+    assign die_match[die] = (die_match_q[die] & ~alloc_mask)
+                            | (alloc_mask & {HT_ENTRIES{alloc_addr_q == die_addr_q[die]}});
   end
 
   // One snoop per cycle is set aside, and only while the store has room. A snoop that finds it
@@ -349,7 +379,7 @@ module acb_snp_die
   assign store_push_addr_o        = own_addr_q[push_die];
   assign store_push_hold_set_o    = die_hold_set_q[push_die];
   assign store_push_wait_peers_o  = die_wait_peers[push_die];
-  assign store_push_ht_match_o    = die_match_q[push_die];
+  assign store_push_ht_match_o    = die_match[push_die];
   assign store_push_evict_match_o = die_evict_match[push_die];
 
   // entry state
@@ -383,24 +413,24 @@ module acb_snp_die
 
     // live view of the tracker entries and evictions on the same line
     always_comb begin
-      hold_any = |(die_match_q[own] & ht_hold_i);
-      held_any = |(die_match_q[own] & ht_held_i);
+      hold_any = |(die_match[own] & ht_hold_i);
+      held_any = |(die_match[own] & ht_held_i);
       // A peer that a tracker entry of the line arrived without is not held for here, unless
       // this snoop waits for that entry rather than the entry for the snoop.
       for (int unsigned p = 0; p < NP; p++) begin
         ht_common[p] = 1'b1;
         for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
-          if (die_match_q[own][entry] && !ht_hold_i[entry] && !ht_hold_set_i[entry][p]) begin
+          if (die_match[own][entry] && !ht_hold_i[entry] && !ht_hold_set_i[entry][p]) begin
             ht_common[p] = 1'b0;
           end
         end
       end
-      wb_any   = |(die_match_q[own] & ht_wb_i);
-      wb_ready = |(die_match_q[own] & ht_wb_data_i);
+      wb_any   = |(die_match[own] & ht_wb_i);
+      wb_ready = |(die_match[own] & ht_wb_data_i);
       wb_index = '0;
       wb_peer  = '0;
       for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
-        if (die_match_q[own][entry] && ht_wb_i[entry]) begin
+        if (die_match[own][entry] && ht_wb_i[entry]) begin
           wb_index = wb_index | HT_INDEX_W'(entry);
           wb_peer  = wb_peer | ht_peer_i[entry];
         end
@@ -443,7 +473,7 @@ module acb_snp_die
     end
 
     assign proceed = !hold_any && !evict_running && (!wb_any || wb_ready)
-                     && ((die_match_q[own] & ht_rmw_i) == '0);
+                     && ((die_match[own] & ht_rmw_i) == '0);
     assign held_now = (sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & die_hold_set_q[own]) != '0;
     // an answer from an eviction's buffer waits on the record that eviction read
     assign answer_held = (answer_peers & fence_hold_i & die_hold_set_q[own]) != '0;
@@ -549,9 +579,7 @@ module acb_snp_die
         die_wb_q[own]       <= 1'b0;
         die_rec_q[own]      <= '0;
       end else begin
-        // a tracker entry allocated later is matched afresh, since its old line is gone
-        die_match_q[own] <= (die_match_q[own] & ~free_mask & ~alloc_mask)
-            | (alloc_mask & {HT_ENTRIES{ht_alloc_addr_i == own_addr_q[own]}});
+        die_match_q[own] <= die_match[own] & ~free_mask;
       end
       if (own_state_q[own] == DIE_MATCH) begin
         die_hold_set_q[own] <= die_hold_set_q[own] & ht_common;
