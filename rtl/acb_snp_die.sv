@@ -114,6 +114,7 @@ module acb_snp_die
 
   localparam int unsigned DIE_W = (DIE_ENTRIES > 1) ? $clog2(DIE_ENTRIES) : 1;
   localparam int unsigned EVICT_BASE = HT_ENTRIES + DIE_ENTRIES;
+  localparam int unsigned VB_PAD = 1 << VB_W;
 
   typedef enum logic [3:0] {
     OWN_IDLE,
@@ -231,8 +232,13 @@ module acb_snp_die
     end
   end
 
-  // answer of the picked entry
-  logic [DIE_W-1:0] resp_die;
+  // answer of the picked entry, with the eviction flags padded to the index range
+  logic [ DIE_W-1:0] resp_die;
+  logic [VB_PAD-1:0] evict_dirty_pad;
+  logic [VB_PAD-1:0] evict_poison_pad;
+
+  assign evict_dirty_pad = VB_PAD'(evict_dirty_i);
+  assign evict_poison_pad = VB_PAD'(evict_poison_i);
 
   assign resp_die = DIE_W'(pick_resp_i);
 
@@ -253,7 +259,7 @@ module acb_snp_die
     case (die_source_q[resp_die])
       SOURCE_OWN: resp_data_o = die_dirty[resp_die];
       SOURCE_WB, SOURCE_POISON: resp_data_o = 1'b1;
-      default: resp_data_o = evict_dirty_i[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
+      default: resp_data_o = evict_dirty_pad[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
     endcase
     resp_msg_o.data_follows = resp_data_o;
     resp_msg_o.dirty        = resp_data_o;
@@ -265,7 +271,8 @@ module acb_snp_die
     case (die_source_q[resp_die])
       SOURCE_POISON: resp_poison_o = 1'b1;
       SOURCE_OWN: resp_poison_o = die_poison[resp_die];
-      SOURCE_EVICT: resp_poison_o = evict_poison_i[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
+      SOURCE_EVICT:
+      resp_poison_o = evict_poison_pad[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
       default: resp_poison_o = 1'b0;
     endcase
   end

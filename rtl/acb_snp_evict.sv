@@ -125,8 +125,9 @@ module acb_snp_evict
   assign evict_hn_txn_o   = hn_txn_q;
 
   // evictions are created by the snoop filter and stamped in the sequencer at once
-  logic            lookup_valid_q;
-  logic [VB_W-1:0] lookup_index_q;
+  logic                                  lookup_valid_q;
+  logic [     VB_W-1:0]                  lookup_index_q;
+  logic [(1<<VB_W)-1:0][LINE_ADDR_W-1:0] lookup_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,7 +141,13 @@ module acb_snp_evict
 
   assign seq_lookup_valid_o = lookup_valid_q;
   assign seq_lookup_id_o    = SEQ_ID_W'(HT_ENTRIES) + SEQ_ID_W'(lookup_index_q);
-  assign seq_lookup_addr_o  = addr_q[lookup_index_q];
+  assign seq_lookup_addr_o  = lookup_addr[lookup_index_q];
+
+  // the index range is padded, so the read never passes the last eviction
+  always_comb begin
+    lookup_addr               = '0;
+    lookup_addr[VB_DEPTH-1:0] = addr_q;
+  end
 
   for (genvar evict = 0; evict < VB_DEPTH; evict++) begin : g_evict
     localparam int unsigned SLOT = HT_ENTRIES + DIE_ENTRIES + evict;

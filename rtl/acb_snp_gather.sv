@@ -95,13 +95,20 @@ module acb_snp_gather
   acb_msg_t    [   NP-1:0]              snoop_msg_q;
 
   // answers and beats a peer may send
-  logic [NP-1:0] answer_ok;
-  logic [NP-1:0] link_idle_q;
+  logic [          NP-1:0]         answer_ok;
+  logic [          NP-1:0]         link_idle_q;
+  logic [(1<<INDEX_W)-1:0][NP-1:0] pending_pad;
+
+  // padded to the index range, so an answer naming no slot reads zeros
+  always_comb begin
+    pending_pad            = '0;
+    pending_pad[SLOTS-1:0] = pending_q;
+  end
 
   always_comb begin
     for (int unsigned link = 0; link < NP; link++) begin
       answer_ok[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < SLOTS)
-          && pending_q[INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])][link];
+          && pending_pad[INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])][link];
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       data_wait_o[slot] = '0;

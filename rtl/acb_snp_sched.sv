@@ -166,10 +166,40 @@ module acb_snp_sched
   acb_sf_rec_t                   sf_rec;
   logic                          sf_release;
 
+  // fields of the picks, read through their one-hot grants
+  logic                          pick_sf_lookup;
+  logic        [LINE_ADDR_W-1:0] pick_sf_addr;
+  logic                          hn_req_dirty;
+  logic        [LINE_ADDR_W-1:0] hn_req_addr;
+  logic        [    AGENT_W-1:0] hn_data_agent;
+  logic        [      TXN_W-1:0] hn_data_txn;
+  logic                          hn_data_poison;
+
+  always_comb begin
+    pick_sf_lookup = |(lookup_i & grant_sf);
+    pick_sf_addr   = '0;
+    for (int unsigned own = 0; own < OWN; own++) begin
+      pick_sf_addr = pick_sf_addr | (own_addr_i[own] & {LINE_ADDR_W{grant_sf[own]}});
+    end
+    hn_req_dirty   = |(evict_dirty_i & grant_hn_req[OWN-1:DIE_ENTRIES]);
+    hn_data_poison = |(evict_poison_i & grant_hn_data[OWN-1:DIE_ENTRIES]);
+    hn_req_addr    = '0;
+    hn_data_agent  = '0;
+    hn_data_txn    = '0;
+    for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
+      hn_req_addr = hn_req_addr
+          | (evict_addr_i[evict] & {LINE_ADDR_W{grant_hn_req[DIE_ENTRIES+evict]}});
+      hn_data_agent = hn_data_agent
+          | (evict_hn_agent_i[evict] & {AGENT_W{grant_hn_data[DIE_ENTRIES+evict]}});
+      hn_data_txn = hn_data_txn
+          | (evict_hn_txn_i[evict] & {TXN_W{grant_hn_data[DIE_ENTRIES+evict]}});
+    end
+  end
+
   always_comb begin
     sf_op  = SF_OP_UPDATE;
     sf_rec = '0;
-    if (lookup_i[pick_sf]) begin
+    if (pick_sf_lookup) begin
       sf_op = SF_OP_LOOKUP;
     end else if (pick_sf >= OWN_W'(DIE_ENTRIES)) begin
       sf_op = SF_OP_VB_FREE;
@@ -197,7 +227,7 @@ module acb_snp_sched
 
   always_ff @(posedge clk_i) begin
     if (take_sf) begin
-      sf_addr_q <= own_addr_i[pick_sf];
+      sf_addr_q <= pick_sf_addr;
       sf_rec_q  <= sf_rec;
     end
   end
@@ -252,12 +282,10 @@ module acb_snp_sched
   assign die_rsp_msg_o   = resp_msg_q;
 
   // eviction writebacks
-  logic                hn_req_valid_q;
-  acb_msg_t            hn_req_msg_q;
-  logic     [VB_W-1:0] hn_req_evict;
+  logic     hn_req_valid_q;
+  acb_msg_t hn_req_msg_q;
 
-  assign hn_req_evict = VB_W'(pick_hn_req - OWN_W'(DIE_ENTRIES));
-  assign take_hn_req  = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
+  assign take_hn_req = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,11 +300,11 @@ module acb_snp_sched
   always_ff @(posedge clk_i) begin
     if (take_hn_req) begin
       hn_req_msg_q <= '0;
-      hn_req_msg_q.opcode <= evict_dirty_i[hn_req_evict] ? OP_WB_DIRTY : OP_WB_CLEAN;
-      hn_req_msg_q.dirty <= evict_dirty_i[hn_req_evict];
+      hn_req_msg_q.opcode <= hn_req_dirty ? OP_WB_DIRTY : OP_WB_CLEAN;
+      hn_req_msg_q.dirty <= hn_req_dirty;
       hn_req_msg_q.state <= ST_I;
       hn_req_msg_q.txn <= {UNIT_SNP, SLICE, TXN_INDEX_W'(DIE_BASE) + TXN_INDEX_W'(pick_hn_req)};
-      hn_req_msg_q.addr <= evict_addr_i[hn_req_evict];
+      hn_req_msg_q.addr <= hn_req_addr;
       hn_req_msg_q.src_socket <= socket_id_i;
       hn_req_msg_q.dst_socket <= socket_id_i;
     end
@@ -303,9 +331,9 @@ module acb_snp_sched
     end else if (take_hn_data) begin
       lb_read_valid_o  = 1'b1;
       lb_read_line_o   = LINE_W'(EVICT_BASE) + LINE_W'(hn_data_evict);
-      lb_read_agent_o  = evict_hn_agent_i[hn_data_evict];
-      lb_read_txn_o    = evict_hn_txn_i[hn_data_evict];
-      lb_read_poison_o = evict_poison_i[hn_data_evict];
+      lb_read_agent_o  = hn_data_agent;
+      lb_read_txn_o    = hn_data_txn;
+      lb_read_poison_o = hn_data_poison;
     end
   end
 
