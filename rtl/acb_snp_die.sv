@@ -332,9 +332,9 @@ module acb_snp_die
     end
   end
 
-  // An allocation is registered and applied to the match vectors a cycle later, which takes the
-  // tracker's request path off the compare. The registered vectors miss the entry allocated in
-  // the cycle before, so its bit is taken from the registered address until then.
+  // Allocations are registered before they reach the match vectors, which keeps the home
+  // tracker's request path off the compare. In the cycle after an allocation the new entry's bit
+  // is taken from the registered address, so the vectors read as if compared at once.
   logic                   alloc_valid_q;
   logic [ HT_INDEX_W-1:0] alloc_index_q;
   logic [LINE_ADDR_W-1:0] alloc_addr_q;
