@@ -67,6 +67,10 @@ class acb_link_model;
   acb_flit_t inject[$];
   longint injected;
 
+  // reads whose beat 1 a directed test sends ahead of beat 0, as a peer may
+  int beat_swaps;
+  longint beats_swapped;
+
   // throughput window
   bit window;
   longint window_cycles;
@@ -155,7 +159,7 @@ class acb_link_model;
   endtask
 
   function bit split_mode();
-    if (cfg.link_reorder > 0 || cfg.link_credit_hold > 0 || holds.size() != 0) return 1;
+    if (cfg.link_reorder > 0 || cfg.link_credit_hold > 0 || holds.size() != 0 || beat_swaps > 0) return 1;
     foreach (vc_queue[vc]) if (vc_queue[vc].size() != 0) return 1;
     return 0;
   endfunction
@@ -257,6 +261,7 @@ class acb_link_model;
     if (vc_queue[vc].size() == 0) return 0;
     head = vc_queue[vc][0];
     if (head.due > cycle) return 0;
+    if (vc == VC_DAT && beat_swaps > 0 && head.grant.valid) return swap_beats();
     foreach (holds[i]) begin
       if (holds[i].item == head) return 0;
       if (holds[i].item == null && vc != VC_DAT && head.msg.opcode == holds[i].opcode &&
@@ -266,6 +271,23 @@ class acb_link_model;
       end
     end
     return 1;
+  endfunction
+
+  // beat 0 with its GRANT waits until beat 1 of the same read is queued, which then goes first
+  function bit swap_beats();
+    acb_link_item head;
+    head = vc_queue[VC_DAT][0];
+    for (int i = 1; i < vc_queue[VC_DAT].size(); i++) begin
+      acb_link_item item;
+      item = vc_queue[VC_DAT][i];
+      if (item.tag.txn != head.tag.txn || item.tag.beat != 1'b1) continue;
+      vc_queue[VC_DAT].delete(i);
+      vc_queue[VC_DAT].push_front(item);
+      beat_swaps--;
+      beats_swapped++;
+      return item.due <= cycle;
+    end
+    return 0;
   endfunction
 
   // due beats first, then due messages of the VCs in random order, slots from the front

@@ -6,6 +6,13 @@ class acb_link_req;
   int rt_txn;
 endclass
 
+// a link message of a watched line
+class acb_link_seen;
+  int src;
+  int dst;
+  acb_msg_t msg;
+endclass
+
 // an ordered write accepted on die after an order grant, kept for the check against waiting records
 class acb_ord_accept;
   int src;
@@ -95,6 +102,10 @@ class acb_scoreboard;
 
   // peers a home may still list as owner, from the grants and answers on the links
   bit owner_grant[SOCKETS_MAX][longint];
+
+  // link messages of the lines a directed test watches, in the order the bridges send them
+  bit watched[longint];
+  acb_link_seen seen[longint][$];
 
   function new(acb_cfg cfg, acb_route_model route);
     this.cfg = cfg;
@@ -336,6 +347,14 @@ class acb_scoreboard;
     opcode = m.opcode;
     trace(m.addr, $sformatf("link %0d->%0d %s txn %h rtxn %h state %s", src, dst, opcode.name(), m.txn, m.rtxn,
                             state_name(m.state)));
+    if (watched.exists(longint'(m.addr))) begin
+      acb_link_seen item;
+      item = new();
+      item.src = src;
+      item.dst = dst;
+      item.msg = m;
+      seen[longint'(m.addr)].push_back(item);
+    end
     if (cut[src][dst]) return;
     if (m.src_socket != src || m.dst_socket != dst) begin
       fail($sformatf("link %0d->%0d: %s with src %0d dst %0d", src, dst, opcode.name(), m.src_socket,
