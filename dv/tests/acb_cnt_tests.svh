@@ -402,3 +402,184 @@
         end
       end
     endtask
+
+    // Requests for one home and slice are retried while the die holds its response credits, until
+    // each lane's queue holds four RETRYs and one more request waits at the lane's admission check.
+    // The home is then fenced, and each waiting request becomes a routing error at once.
+    task automatic r7_9();
+      int s;
+      int h;
+      int p;
+      int lanes;
+      int fillers;
+      int per_lane;
+      int open;
+      longint held_line;
+      longint burst[$];
+      longint behind[$];
+      longint cycle;
+      int sent_lane[longint];
+      int sent_txn[longint];
+      longint sent_cycle[longint];
+      int agent_of[longint];
+      longint line_of_txn[int];
+      int first_answer[longint];
+      bit monitor_on;
+      acb_link_hold request_hold;
+      logic [31:0] data;
+      logic [31:0] route_before;
+      s = 0;
+      h = 1;
+      p = peer_index(s, h);
+      lanes = n - 1;
+      fillers = cfg.die_credits * lanes;
+      per_lane = 8;
+      open = 0;
+
+      // first answer of every request, RETRY or COMP
+      monitor_on = 1;
+      cycle = 0;
+      fork
+        while (monitor_on) begin
+          @(posedge die_vif[s].clk);
+          cycle++;
+          for (int l = 0; l < lanes; l++) begin
+            if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1 && !die_vif[s].tx_msg[CH_REQ][l].granted) begin
+              longint la;
+              la = longint'(die_vif[s].tx_msg[CH_REQ][l].addr);
+              sent_lane[la] = l;
+              sent_cycle[la] = cycle;
+              sent_txn[la] = int'(die_vif[s].tx_msg[CH_REQ][l].txn);
+              line_of_txn[sent_txn[la]] = la;
+            end
+            for (int slot = 0; slot < DIE_RSP_SLOTS; slot++) begin
+              acb_msg_t m;
+              m = die_vif[s].rx_rsp_msg[l][slot];
+              if (die_vif[s].rx_rsp_valid[l][slot] !== 1'b1 || !(m.opcode inside {OP_RETRY, OP_COMP})) continue;
+              if (line_of_txn.exists(int'(m.txn)) && !first_answer.exists(line_of_txn[int'(m.txn)])) begin
+                first_answer[line_of_txn[int'(m.txn)]] = int'(m.opcode);
+              end
+            end
+          end
+        end
+      join_none
+
+      // one entry of home h per slice, taken in slice 0 by a read kept on the link
+      env.apb_write(s, REG_RT_QUOTA + 8 * p, 32'h0001_0000);
+      env.sb.cut_pair(s, h);
+      held_line = env.line_at(h, 0, 300);
+      request_hold = env.links[env.link_index(s, h)].hold(OP_RD_SHARED, held_line);
+      fork
+        begin
+          open++;
+          env.die[s].cd.error_request(2, OP_RD_SHARED, held_line);
+          open--;
+        end
+      join_none
+      for (int c = 0; c < 2000 && request_hold.item == null; c++) env.wait_cycles(1);
+      if (request_hold.item == null) $fatal(1, "read of %h never reached the link", held_line);
+
+      // the die takes no more responses, so every later answer stays in the bridge
+      env.die[s].port.hold_rx[CH_RSP] = 1;
+      for (int k = 0; k < fillers; k++) begin
+        fork
+          automatic int index = k;
+          env.die[s].cd.error_request(10 + index % 8, OP_RD_SHARED, line(s, 400 + index));
+        join_none
+      end
+      #1;
+      for (int c = 0; c < 300 && env.die[s].cd.active_ops != open; c++) env.wait_cycles(1);
+      if (env.die[s].cd.active_ops != open) env.sb.fail("error COMPs of the fillers did not arrive");
+      env.apb_write(s, REG_ERROR_INFO, 32'h8000_0000);
+      env.apb_read(s, REG_ROUTE_ERRS, route_before);
+
+      // all requests are queued at once, so each lane carries one of them per cycle
+      env.wait_cycles(1);
+      for (int k = 0; k < per_lane * lanes; k++) begin
+        burst.push_back(env.line_at(h, 0, 310 + k));
+        agent_of[burst[k]] = 20 + k;
+        fork
+          automatic longint la = burst[k];
+          automatic int agent = 20 + k;
+          begin
+            open++;
+            env.die[s].cd.error_request(agent, OP_RD_SHARED, la);
+            open--;
+          end
+        join_none
+      end
+      #1;
+      env.wait_cycles(200);
+      for (int l = 0; l < lanes; l++) begin
+        int carried;
+        carried = 0;
+        foreach (burst[i]) carried += sent_lane.exists(burst[i]) && sent_lane[burst[i]] == l;
+        if (carried != per_lane) env.sb.fail($sformatf("lane %0d carried %0d of the requests, %0d intended", l, carried,
+                                                        per_lane));
+      end
+      env.apb_read(s, REG_ERROR_COUNT, data);
+      if (data != 0) env.sb.fail($sformatf("ERROR_COUNT %0d with retried requests only", data));
+
+      // the home fences this socket first, so nothing it sends is answered
+      env.apb_write(h, 'h038, 32'(1) << peer_index(h, s));
+      env.apb_write(s, 'h038, 32'(1) << p);
+      env.apb_read(s, REG_ERROR_COUNT, data);
+      if (data != 32'(1 + lanes)) begin
+        env.sb.fail($sformatf("ERROR_COUNT %0d after the fence, expected the fence and %0d routing errors", data, lanes));
+      end
+      env.apb_read(s, REG_ERROR_INFO, data);
+      if (data != (32'h8000_0000 | (32'(p) << 8) | 32'd6)) env.sb.fail($sformatf("ERROR_INFO %h after the fence", data));
+      env.apb_read(s, REG_IRQ_STATUS, data);
+      if (data != 32'h21) env.sb.fail($sformatf("IRQ_STATUS %h after the fence, expected codes 1 and 6", data));
+      env.apb_read(s, REG_ROUTE_ERRS, data);
+      if (data != route_before) env.sb.fail($sformatf("ROUTE_ERRS %0d before any COMP could enter, expected %0d", data,
+                                                      route_before));
+      env.apb_read(s, REG_FENCES + 4 * p, data);
+      if (data != 1) env.sb.fail($sformatf("FENCES %0d of the fenced home", data));
+
+      // the routing errors of the waiting requests are not counted or logged again
+      env.apb_write(s, REG_ERROR_INFO, 32'h8000_0000);
+      env.wait_cycles(300);
+      env.apb_read(s, REG_ERROR_INFO, data);
+      if (data != 0) env.sb.fail($sformatf("ERROR_INFO %h after a clear while the COMPs wait", data));
+      env.apb_read(s, REG_ERROR_COUNT, data);
+      if (data != 0) env.sb.fail($sformatf("ERROR_COUNT %0d after a clear while the COMPs wait", data));
+      env.apb_read(s, REG_ROUTE_ERRS, data);
+      if (data != route_before) env.sb.fail($sformatf("ROUTE_ERRS %0d while the COMPs wait, expected %0d", data,
+                                                      route_before));
+
+      // the requests behind the waiting ones reach their checks once the die takes responses again
+      env.die[s].port.hold_rx[CH_RSP] = 0;
+      env.links[env.link_index(s, h)].release_hold(request_hold);
+      for (int c = 0; c < 20000 && open != 0; c += 16) env.wait_cycles(16);
+      if (open != 0) env.sb.fail($sformatf("%0d requests still open after the fence", open));
+      monitor_on = 0;
+
+      // per lane, four RETRYs, then the request at the check and those behind it end with COMP
+      for (int l = 0; l < lanes; l++) begin
+        longint lane_lines[$];
+        foreach (burst[i]) if (sent_lane.exists(burst[i]) && sent_lane[burst[i]] == l) lane_lines.push_back(burst[i]);
+        lane_lines.sort() with (sent_cycle[item]);
+        foreach (lane_lines[i]) begin
+          int want;
+          want = i < 4 ? int'(OP_RETRY) : int'(OP_COMP);
+          if (!first_answer.exists(lane_lines[i]) || first_answer[lane_lines[i]] != want) begin
+            env.sb.fail($sformatf("lane %0d request %0d (%h): first answer %s, expected %s", l, i, lane_lines[i],
+                                  first_answer.exists(lane_lines[i]) ? acb_opcode_e'(first_answer[lane_lines[i]]).name() : "none",
+                                  acb_opcode_e'(want).name()));
+          end
+          if (i > 4) behind.push_back(lane_lines[i]);
+        end
+      end
+      env.apb_read(s, REG_ROUTE_ERRS, data);
+      if (data != route_before + 32'((per_lane - 4) * lanes)) begin
+        env.sb.fail($sformatf("ROUTE_ERRS %0d, expected %0d", data, route_before + 32'((per_lane - 4) * lanes)));
+      end
+      env.apb_read(s, REG_ERROR_COUNT, data);
+      if (data != 32'((per_lane - 5) * lanes)) begin
+        env.sb.fail($sformatf("ERROR_COUNT %0d after the backlog, expected %0d", data, (per_lane - 5) * lanes));
+      end
+      check_route_log(s, "after the backlog", behind, sent_lane, sent_txn, agent_of, 0);
+      env.apb_write(s, REG_IRQ_STATUS, 32'h7F);
+      settle();
+    endtask

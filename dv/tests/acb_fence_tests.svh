@@ -35,6 +35,7 @@
         "hold_victim_share": hold_victim_share();
         "hold_queue_full": hold_queue_full();
         "written_beats": written_beats();
+        "r7_10": r7_10();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -917,6 +918,72 @@
           spend_injected(victim, offender, 1, 2);
           env.links[env.link_index(offender, victim)].inject.push_back(first);
         end
+        // a GRANT message without data never names a writeback
+        "grant_bare_write": begin
+          open_entry(victim, offender, OP_STORE, OP_WB_DIRTY, line(offender, 94), request_hold);
+          m.opcode = OP_GRANT;
+          m.state = ST_S;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 0);
+        end
+        // A GRANT without data is an answer of a waiting read, so beat 0 with a GRANT then names an
+        // entry that has had its GRANT. The read may end on die with that GRANT and no beats.
+        "grant_bare_read": begin
+          acb_beat_t b;
+          acb_flit_t bare;
+          longint la;
+          la = line(offender, 95);
+          env.die[victim].cd.bare_grant_ok[la] = 1;
+          open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, la, request_hold);
+          m.opcode = OP_GRANT;
+          m.state = ST_S;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          bare = '0;
+          bare.hdr.kind = FLIT_MSG;
+          bare.hdr.hdr_valid[0] = 1'b1;
+          bare.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 1);
+          env.links[env.link_index(offender, victim)].inject.push_back(bare);
+          env.wait_cycles(300);
+          expect_fence(victim, 0, "GRANT without data for a waiting read");
+          expect_counter(victim, REG_ERROR_COUNT, 0, "ERROR_COUNT after a GRANT without data for a waiting read");
+
+          b = new_beat(int'(m.txn), 6, 0, line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 0), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.hdr.grant.valid = 1'b1;
+          flit.hdr.grant.state = ST_S;
+          flit.hdr.grant.rtxn = m.rtxn;
+          flit.body = b.data;
+        end
+        // beat 1 ahead of beat 0 is taken, and a second beat 1 names no waiting entry
+        "beat1_repeat": begin
+          acb_beat_t b;
+          acb_flit_t first;
+          open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, line(offender, 96), request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 1,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 1), 0);
+          first = '0;
+          first.hdr.kind = FLIT_DATA;
+          first.hdr.tag = b.tag;
+          first.body = b.data;
+          spend_injected(victim, offender, 0, 2);
+          env.links[env.link_index(offender, victim)].inject.push_back(first);
+          env.wait_cycles(300);
+          expect_fence(victim, 0, "beat 1 ahead of beat 0");
+          expect_counter(victim, REG_ERROR_COUNT, 0, "ERROR_COUNT after beat 1 ahead of beat 0");
+          flit = first;
+        end
+        "beat1_first": begin
+          beat_order(victim, offender);
+          return;
+        end
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
@@ -936,10 +1003,41 @@
         env.links[env.link_index(victim, offender)].release_hold(request_hold);
         wait_ops(TICK * 8, "request of the fenced entry");
       end
+      if (kind == "grant_bare_read") begin
+        $display("[test] reads that ended on die with a GRANT without data: %0d", env.die[victim].cd.bare_grants);
+      end
 
       // traffic of the others
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
+    endtask
+
+    // Reads and stores whose beat 1 reaches the requester ahead of beat 0 and its GRANT. A healthy
+    // home sends beat 0 first and the data VC keeps its order, so the link model swaps the beats.
+    task automatic beat_order(int victim, int offender);
+      acb_link_model back;
+      longint lines[4];
+      int other;
+      back = env.links[env.link_index(offender, victim)];
+      other = peer(offender, 1) == victim ? peer(offender, 0) : peer(offender, 1);
+      foreach (lines[k]) begin
+        lines[k] = line(offender, 97 + k);
+        back.beat_swaps = 1;
+        op(victim, k % 2 != 0 ? OP_STORE : OP_LOAD, lines[k]);
+        expect_state(victim, lines[k], k % 2 != 0 ? ST_M : ST_E, "read with beat 1 first");
+        if (back.beat_swaps != 0) env.sb.fail($sformatf("read of %h: no beat 0 with a GRANT reached the link", lines[k]));
+        back.beat_swaps = 0;
+      end
+      if (back.beats_swapped != 4) env.sb.fail($sformatf("%0d of 4 reads had beat 1 first", back.beats_swapped));
+
+      // the lines are served on as usual
+      foreach (lines[k]) op(other, OP_LOAD, lines[k]);
+      foreach (lines[k]) op(offender, OP_STORE, lines[k]);
+      env.drain();
+      for (int s = 0; s < n; s++) begin
+        expect_fence(s, 0, "reads with beat 1 first");
+        expect_counter(s, REG_ERROR_COUNT, 0, "ERROR_COUNT after reads with beat 1 first");
+      end
     endtask
 
     // an HN that does not answer a peer's read in time

@@ -619,3 +619,112 @@
       expect_fence(c, 0, "C");
       expect_fence(a, 1 << index_of(a, b), "home");
     endtask
+
+    // An HN snoop of a line whose eviction is parked behind a peer read that waits at the HN. The
+    // snoop writes no record, so the read still finds B as owner. In the second round B is fenced
+    // first, and the snoop writes the record without B, so B's poison is taken once.
+    task automatic r7_10();
+      int a;
+      int b;
+      int c;
+      int d;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      // a hold of one tick
+      limit_h = 16;
+      limit_r = 140;
+      program_all_limits();
+      cfg.hn_snp_inv_pct = 0;
+      cfg.silent_drop_pct = 100;
+      parked_eviction(a, b, c, d, 60, 0);
+      parked_eviction(a, b, c, d, 62, 1);
+    endtask
+
+    task automatic parked_eviction(int a, int b, int c, int d, int set_index, bit fenced);
+      longint x;
+      acb_hold read;
+      acb_link_seen snoops[$];
+      string step;
+      int held;
+      int loads;
+      int p;
+      bit stored;
+      p = index_of(a, b);
+      step = fenced ? "fenced owner" : "healthy owner";
+      x = set_line(a, set_index, 0);
+      env.sb.watched[x] = 1;
+      op(b, OP_STORE, x);
+      expect_state(b, x, ST_M, {step, ": B stores"});
+      for (int k = 1; k < cfg.sf_ways; k++) op(d, OP_LOAD, set_line(a, set_index, k));
+
+      // C's read owns the line and waits at the HN
+      read = env.die[a].port.hold(CH_REQ, OP_RD_SHARED, x, 1, 1);
+      fork_op(c, OP_LOAD, x, 4);
+      for (int t = 0; t < 2000 && !read.caught; t++) env.wait_cycles(1);
+      if (!read.caught) $fatal(1, "%s: C's read of %h never reached the HN", step, x);
+
+      // D's reads of new lines of the set go on until every way holds one of D's records, so X's
+      // record is in the victim buffer and its eviction is parked behind C's read
+      loads = 0;
+      do begin
+        op(d, OP_LOAD, set_line(a, set_index, cfg.sf_ways + loads), 5);
+        loads++;
+        env.wait_cycles(400);
+        held = 0;
+        for (int k = 1; k < cfg.sf_ways + loads; k++) held += state(d, set_line(a, set_index, k)) != ST_I;
+      end while (held < cfg.sf_ways && loads < 3 * cfg.sf_ways);
+      if (held < cfg.sf_ways) $fatal(1, "%s: X's record was not displaced after %0d reads", step, loads);
+      $display("[test] %s: X's record displaced after %0d reads of new lines", step, loads);
+
+      if (fenced) begin
+        clear_log(a);
+        env.cut_link(a, b);
+        wait_fence(a, p, 256, step);
+      end
+
+      // the home's store snoops the bridge, which answers beside the read and the parked eviction
+      stored = 0;
+      fork
+        begin
+          op(a, OP_STORE, x, 6);
+          stored = 1;
+        end
+      join_none
+      for (int t = 0; t < 3000 && !stored; t++) env.wait_cycles(1);
+      if (!stored) env.sb.fail($sformatf("%s: the HN snoop of %h waited for the parked eviction or the read", step, x));
+      if (fenced) begin
+        expect_counter(a, REG_POISONED + 4 * p, 1, {step, ": POISONED after the HN snoop"});
+        expect_counter(a, REG_ERROR_COUNT, 2, {step, ": ERROR_COUNT after the HN snoop"});
+        expect_log(a, ERROR_LINK_DOWN, p, step);
+      end else begin
+        expect_state(b, x, ST_I, {step, ": B after the HN snoop"});
+      end
+
+      env.die[a].port.release_hold(read);
+      wait_ops(TICK * 8, {step, ": C's read"});
+      for (int t = 0; t < TICK * 8 && !stored; t += 16) env.wait_cycles(16);
+      env.wait_cycles(2000);
+      expect_state(c, x, ST_I, {step, ": C after the eviction"});
+
+      // the read took the record as the snoop found it, and the eviction the record the read wrote
+      for (int i = 0; i < env.sb.seen[x].size(); i++) begin
+        if (is_snoop(env.sb.seen[x][i].msg.opcode)) snoops.push_back(env.sb.seen[x][i]);
+      end
+      if (fenced) begin
+        expect_counter(a, REG_POISONED + 4 * p, 1, {step, ": POISONED after the read and the eviction"});
+        expect_counter(a, REG_ERROR_COUNT, 2, {step, ": ERROR_COUNT after the read and the eviction"});
+        if (snoops.size() != 1 || snoops[0].dst != c || snoops[0].msg.opcode != OP_SNP_INV) begin
+          env.sb.fail($sformatf("%s: %0d snoops of %h, expected SNP_INV to C only", step, snoops.size(), x));
+        end
+      end else if (snoops.size() != 3 || snoops[0].dst != b || snoops[0].msg.opcode != OP_SNP_UNIQUE ||
+                   snoops[1].dst != b || snoops[1].msg.opcode != OP_SNP_SHARED ||
+                   snoops[2].dst != c || snoops[2].msg.opcode != OP_SNP_INV) begin
+        env.sb.fail($sformatf("%s: %0d snoops of %h, expected SNP_UNIQUE and SNP_SHARED to B, then SNP_INV to C", step,
+                              snoops.size(), x));
+      end
+      foreach (snoops[i]) begin
+        $display("[test] %s: snoop %0d of %h: %s to s%0d", step, i, x, snoops[i].msg.opcode.name(), snoops[i].dst);
+      end
+    endtask
