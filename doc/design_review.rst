@@ -805,7 +805,9 @@ alone. Findings without a fix are in the README's known-issues list.
        healthy peer never sends it.
      - minor
      - Open. The idle-entry table is keyed by opcode and entry kind.
-     - ``protocol_error`` (partly)
+     - ``protocol_error`` (kinds grant_bare_write, grant_bare_read,
+       beat1_first and beat1_repeat). How a read answered by a GRANT
+       without data ends on die is not checked.
    * - R7-8
      - Quota reset values, ``BACK_INVALIDATIONS_p`` and ``ERROR_TXN`` kept
        two-slice figures and a 12-bit txn.
@@ -820,8 +822,8 @@ alone. Findings without a fix are in the README's known-issues list.
      - The retry section defines the arrival of a retried request only. A
        routing error occurs in the first cycle in which the admission check
        finds it, as the port counts and logs it.
-     - ``r3_8``, ``r5_4``. A home fenced while a request waits at the check
-       is not covered.
+     - ``r3_8``, ``r5_4``, ``r7_9`` for a home fenced while a request waits
+       at the check
    * - R7-10
      - The documents disagree on what an on-die snoop does to a record that a
        pending eviction has not read.
@@ -829,8 +831,9 @@ alone. Findings without a fix are in the README's known-issues list.
      - Stated once, under snoops from the home node: while an eviction of the
        line exists the snoop writes no record, unless it took a fenced
        owner's answer as poison, as the snoop engine does.
-     - ``dr4`` for an eviction that owns the line. A parked eviction is not
-       covered.
+     - ``dr4`` for an eviction that owns the line, ``r7_10`` for one parked
+       in the sequencer, with a healthy and a fenced owner. An eviction
+       waiting for its lookup is not covered.
    * - R7-11
      - With 96 victim-buffer records the snoop engine's single-stage arbiters
        cover 100 entries, past one find-first over 64 per stage.

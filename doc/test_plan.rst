@@ -202,7 +202,14 @@ r2_2, r2_3          the second review's fenced home and silent grantee cases
 protocol_error      a bad flit from one peer fences that peer only
                     (``+KIND`` opcode, class, credit or idle). The kinds
                     idle_rt, idle_ack, idle_snp and idle_beat pass the
-                    unpacker and are found by the entry lookup
+                    unpacker and are found by the entry lookup. The kinds
+                    grant_bare_write (a GRANT without data for a writeback),
+                    grant_bare_read (a GRANT without data for a waiting read,
+                    which is no error, then beat 0 with a GRANT, which is)
+                    and beat1_repeat (beat 1 ahead of beat 0, then beat 1
+                    again) check the idle-entry table. beat1_first has the
+                    link send the home's beat 1 of four reads and stores
+                    ahead of beat 0, which fences nobody
 reset_alone         one bridge reset alone, with accesses queued at its ports
                     for the first cycle after the sweep
 hn_timeout          the HN leaves one peer read unanswered, the home ends it
@@ -210,6 +217,21 @@ hn_timeout          the HN leaves one peer read unanswered, the home ends it
                     for peer 3, and the late answer is completed on die
 r3_8                two routing errors one cycle apart and in one cycle, and the
                     error log keeps the first error's address and transaction
+r7_9                review row R7-9, retried requests of one home and slice
+                    while the die holds its response credits, until each lane
+                    holds four RETRYs and one request at its admission check,
+                    then a fence of the home. Each waiting request counts as
+                    a routing error at the fence, before its COMP can enter
+                    its queue, is not counted or logged again after a clear,
+                    and ends with COMP ``RESP_ERR``. The requests behind it
+                    then count and log on their own, and ``ROUTE_ERRS``
+                    counts both once their COMPs enter
+r7_10               review row R7-10, an HN snoop of a line whose eviction is
+                    parked behind a peer read held at the HN. The snoop writes
+                    no record, so the read snoops the owner again and the
+                    eviction snoops the reader. With the owner fenced first,
+                    the snoop takes its answer as poison and writes the
+                    record without it, so ``POISONED_p`` counts 1
 hn_timeout_late     a peer read, a peer writeback and an eviction whose requests
                     the HN holds past the HN limit, each ended with code 4 and
                     peer 3 in the log and no fence, then completed on die when
@@ -292,6 +314,8 @@ runs dry on that VC while the others flow. Runs with either option print how
 many messages passed an older message of another VC, how many of them were
 requests passing a response, and the cycles in which a sender had no credit
 on some VC. A run with reordering fails when no message was reordered.
+A directed test can also have the model send a read's beat 1 ahead of its
+beat 0, which holds back the data VC until beat 1 has been taken.
 
 ======================== ==========================================================
 Plusarg                  Effect
