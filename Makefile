@@ -29,9 +29,17 @@ lint-%:
 	  -f $(MODELS_F) -f $(RTL_F) rtl/lint_waivers.vlt
 	slang --top acb_top $(PARAMS_$*) -f $(MODELS_F) -f $(RTL_F) -Wextra $(SLANG_WAIVERS) -Werror --quiet
 
-# proof of the equivalent mutant M56, run outside the tree
-equiv:
-	dv/mutants/equiv/m56.sh
+# eqy runs of the waived mutants against the original RTL
+EQUIV_MUTANTS := M05 M56
+
+equiv: $(addprefix equiv-,$(EQUIV_MUTANTS))
+
+equiv-%:
+	python3 dv/mutants/equiv/equiv.py $* --work $(abspath $(BUILD))/equiv/$*
+
+# k-induction of M56 on the original tracker with a shadow flag, kept beside its eqy run
+equiv-m56-kind:
+	dv/mutants/equiv/m56.sh $(abspath $(BUILD))/equiv/m56_kind kind
 
 # SymbiYosys proofs at small sizes, three at a time
 formal:
