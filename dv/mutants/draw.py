@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from the logic lines of the named units, half from control logic and half
 from datapath, and each gets the first fault of the fixed operator list that applies to it. Rows are
-only ever added: an earlier draw is never redrawn.
+only ever added: an earlier draw is never redrawn. With --since, only lines added to rtl/ after that
+revision are drawn, and a line whose text was removed elsewhere in the same diff counts as moved.
 """
 import argparse
 import pathlib
@@ -49,7 +50,27 @@ def fault(text):
     return None
 
 
-def candidates(files):
+def added_lines(revision):
+    """Lines added under rtl/ since the revision, less those moved from another place."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl/"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    removed, added, path, number = set(), set(), None, 0
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:]
+        elif text.startswith("--- "):
+            continue
+        elif text.startswith("@@"):
+            number = int(re.match(r"@@ -\S+ \+(\d+)", text).group(1))
+        elif text.startswith("+"):
+            added.add((path, number, " ".join(text[1:].split())))
+            number += 1
+        elif text.startswith("-"):
+            removed.add(" ".join(text[1:].split()))
+    return {(path, number) for path, number, text in added if text not in removed}
+
+
+def candidates(files, new=None):
     control, data = [], []
     for path in files:
         in_assert = False
@@ -62,7 +83,7 @@ def candidates(files):
                 continue
             if SKIP.match(text) or "ACB_ASSERT" in text or "rst_ni" in text:
                 continue
-            if fault(text) is None:
+            if fault(text) is None or (new is not None and (path, number) not in new):
                 continue
             (control if CONTROL.search(text) else data).append(f"{path}:{number}")
     return control, data
@@ -82,7 +103,9 @@ def main():
     parser.add_argument("--unit", action="append", required=True, help="name=test=file,file")
     parser.add_argument("--count", type=int, required=True, help="rows per unit")
     parser.add_argument("--seed", default="acrylic")
+    parser.add_argument("--since", help="draw only lines added after this revision")
     args = parser.parse_args()
+    new = added_lines(args.since) if args.since else None
 
     rows = TABLE.read_text().splitlines() if TABLE.exists() else ["id\tunit\tfile\tline\told\tnew\ttest"]
     taken = {tuple(r.split("\t")[2:4]) for r in rows[1:]}
@@ -90,7 +113,7 @@ def main():
     next_id = max([int(r.split("\t")[0][1:]) for r in rows[1:]], default=0) + 1
     for spec in args.unit:
         unit, test, files = spec.split("=")
-        control, data = candidates(files.split(","))
+        control, data = candidates(files.split(","), new)
         half = args.count // 2
         picks = shuf(control, half, args.seed + unit) + shuf(data, args.count - half, args.seed + unit + "d")
         for pick in picks:
