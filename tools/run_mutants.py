@@ -12,12 +12,12 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 
 
-def rows(units):
+def rows(units, ids):
     lines = TABLE.read_text().splitlines()
     header = lines[0].split("\t")
     for line in lines[1:]:
         row = dict(zip(header, line.split("\t")))
-        if not units or row["unit"] in units:
+        if (not units or row["unit"] in units) and (not ids or row["id"] in ids):
             yield row
 
 
@@ -58,11 +58,12 @@ def mutate(row, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="")
+    parser.add_argument("--ids", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
     build = ROOT / "build/mutants"
     build.mkdir(parents=True, exist_ok=True)
-    selected = list(rows(set(filter(None, args.units.split(",")))))
+    selected = list(rows(set(filter(None, args.units.split(","))), set(filter(None, args.ids.split(",")))))
     if not selected:
         sys.exit("no mutants selected")
     waivers = {}
