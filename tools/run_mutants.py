@@ -38,8 +38,10 @@ def mutate(row, build):
         number = moved[0]
     text[number] = text[number].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
-    build_check = subprocess.run(["poppy", "sim", "--lint-only", "-f", "rtl/models.f", "-f", "rtl/acb_top.f",
-                                  "--top", "acb_top"], cwd=copy, capture_output=True, text=True)
+    # Warnings count as errors here, as in make lint. The simulator otherwise only warns of a second
+    # continuous writer of a variable, which the language and the synthesis read refuse.
+    build_check = subprocess.run(["poppy", "sim", "--lint-only", "-Werror", "-f", "rtl/models.f", "-f",
+                                  "rtl/acb_top.f", "--top", "acb_top"], cwd=copy, capture_output=True, text=True)
     if build_check.returncode != 0:
         return "build error", build_check.stdout + build_check.stderr
     result = subprocess.run([sys.executable, "tools/run_tests.py", "--only", row["test"], "--suites",
