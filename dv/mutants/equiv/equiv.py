@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Prove one mutant of the mutant table equivalent to the original RTL with eqy."""
 import argparse
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -48,6 +50,18 @@ def copy_rtl(side, row=None):
     return side / "files.f"
 
 
+def end_session(session):
+    for entry in pathlib.Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+            if int(fields[3]) == session:
+                os.kill(int(entry.name), signal.SIGKILL)
+        except (OSError, IndexError, ValueError):
+            pass
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mutant")
@@ -70,14 +84,18 @@ def main():
     text = config.read_text().replace("@GOLD@", str(gold)).replace("@GATE@", str(gate))
     (work / "proof.eqy").write_text(text)
 
-    # eqy's own limit covers single partitions only, so the whole run is bounded here
+    # eqy's own limit covers single partitions only, so the whole run is bounded here. The solvers
+    # run in process groups of eqy's make, so every process of the session is ended, or they would
+    # go on running.
     command = ["eqy", "-f", "proof.eqy", "-d", "proof", "-j", str(args.jobs)]
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=args.timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout.decode(errors="replace") if expired.stdout else ""
+        output, _ = process.communicate(timeout=args.timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        end_session(process.pid)
+        output, _ = process.communicate()
         output += f"\nno answer within {args.timeout} s\n"
         code = -1
     (work / "equiv.log").write_text(output)
