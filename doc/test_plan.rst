@@ -850,14 +850,48 @@ lost.
 Equivalent mutants
 ------------------
 
-Mutant M56 sets an entry's hit flag at allocation instead of clearing it in
-the home tracker. It was proved equivalent by k-induction at depth 2 on the
-tracker built with two sockets and 32 entries (``make equiv``). The proof is
-run on the original tracker with a shadow flag, which is set at allocation and
-cleared at the entry's first snoop-filter answer, because the mutant's hit
-flag equals the original one exclusive-ORed with that flag. The hit flag is
-read only by the reply, and only together with the entry's present bits.
-The following assertions are proved for every entry.
+Two rows of the mutant table survive every test and are waived as equivalent
+(``dv/mutants/waivers.tsv``). Each is meant to rest on an eqy run that proves
+the block with the mutant equal to the original block. The mutant runner
+passes a waived row that survives its test, and no more than two rows may be
+waived. The eqy runs are make targets of their own and are not part of
+``make mutants``.
+
+====== ======================================== ============================== ============================
+Mutant Change                                   Block and build                Run
+====== ======================================== ============================== ============================
+M05    the owed-credit clamp of the unpacker    ``acb_fup``, two sockets, the  ``make equiv-M05``: SAT
+       compares with ``>=`` instead of ``>``     FIFOs below it as black boxes  induction at depth 5
+M56    the home tracker sets an entry's hit     ``acb_ht``, two sockets, 8     ``make equiv-M56``: PDR,
+       flag at allocation instead of clearing   entries (2 per slice)          does not pass yet
+       it
+====== ======================================== ============================== ============================
+
+M05 returns ``RETURN_MAX`` when the pending count equals ``RETURN_MAX`` under
+either comparison. The partition of ``owe_o`` holds the original's ``>`` and
+the mutant's ``>=``, so the pass is not vacuous. The same partition fails
+once the mutant's comparison is turned into ``<``.
+
+M56 is masked because the hit flag is read only by the reply, together with
+the entry's present bits, and those are zero from the allocation until the
+first snoop-filter answer writes both. The hit flag, the record, the entry
+state, the opcode and the free-entry pick are left unmatched, so that they
+fall into one partition. Matched, each would be cut into a free input, and
+the hit flag of an entry could then meet a record that no allocated entry can
+hold. The allocator's link arbiter and quotas stay matched, because each bit
+of ``alloc_addr_o`` would otherwise hold a copy of them.
+
+The eqy run of M56 does not pass yet. At
+16 entries the PDR run of a partition holding the entry state did not finish
+within its 1200 s limit. At 8 entries the other 44 partitions were proved in
+ten minutes, and the partition of the entry state had not finished when the
+run reached the 1800 s limit of ``equiv.py``. Until it passes, the waiver of
+M56 rests on the k-induction proof that is kept beside the eqy run
+(``make equiv-m56-kind``). It runs the original tracker with a shadow flag,
+set at allocation and cleared at the entry's first snoop-filter answer,
+because the mutant's hit flag equals the original one exclusive-ORed with
+that flag. It proves the following for every entry at two sockets and 32
+entries.
 
 * While the shadow flag is set, the present bits are zero, and the reply sees
   the same value with either hit flag.
@@ -866,10 +900,6 @@ The following assertions are proved for every entry.
   at the home node.
 * An allocation takes an idle entry, and the free-entry pick holds its choice
   as a one-hot vector that matches its index.
-
-The tracker is reset in the first cycle and its inputs are otherwise free.
-The job's ``pdr`` task proves the same assertions by property-directed
-reachability.
 
 Not yet built
 -------------
