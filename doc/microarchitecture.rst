@@ -866,7 +866,11 @@ operation per cycle per port as built. "Bench" figures were measured by the
 unit's own bench with every source offering work each cycle, and "top" figures
 by the ``throughput`` test (``make test``).
 
-============================ ====================================== ====== ============================ ====== ============================                             CREDIT_GRANT, four per read
+============================ ====================================== ====== ============================ ====== ===================================
+Unit                         Operation                              Needed Sustained                    Margin Obtained from
+============================ ====================================== ====== ============================ ====== ===================================
+response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench
+                             CREDIT_GRANT, four per read
 response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a
 bridge                       answers to back-invalidations, COMPs                                              slice's three ports
                              of eviction notices, four per read
@@ -882,7 +886,7 @@ requester tracker (slice)    allocation, link request, die          0.33   1    
 requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction
 requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction
                                                                            one GRANT per line
-requester tracker (bridge)   cycles an entry is held per read,      295    275 default, 349 full    1.07,  top, requester-entry monitor
+requester tracker (bridge)   cycles an entry is held per read,      295    275 default, 349 full        1.07,  top, requester-entry monitor
                              busy and reserved, 384 entries at 1.3         filter                       0.85
                              reads per cycle
 home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction
