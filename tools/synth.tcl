@@ -43,7 +43,11 @@ set_design_rules -same_polarity
 set_thread_count $env(SYNTH_THREADS)
 
 read_sdc $env(SYNTH_SDC)
-synthesize
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # results
 write_netlist $out/$top.v
