@@ -1,0 +1,105 @@
+# layout by the router under the stock flow, and equivalence of the routed netlists
+
+FLOW_HOME ?= /opt/orfs/flow
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := $(abspath pnr/config.mk)
+PNR_ROUTER = $(shell command -v laypnr)
+PNR_CORES ?= 4
+
+PNR_LIBS := $(SYNTH_LIBS)
+PNR_BLACKBOXES := fakeram7_2048x39 fakeregfile_128x64
+
+pnr_comma := ,
+pnr_space := $(subst x,,x x)
+
+.PHONY: pnr lec $(addprefix pnr-,$(PNR_UNITS)) $(addprefix lec-,$(PNR_UNITS))
+
+# one layout at a time; every unit is run and the target fails if any failed
+pnr:
+	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/summary.tsv; failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
+	done; \
+	printf 'unit\tWC setup\tWC hold\tBC setup\tBC hold\tDRC\tcell area\tcore area\tutil\tresult\n'; \
+	cat $(PNR_DIR)/summary.tsv 2>/dev/null; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed" >&2; false; }
+
+lec:
+	@failed=; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory lec-$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "lec: failed:$$failed" >&2; false; }
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	rm -rf $(PNR_DIR)/$*
+	$(call synth_run,$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_TOP_$*),$(PNR_DIR)/$*/synth/stages)
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
+	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
+	  PNR_UNIT=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
+	  PNR_UTILIZATION=$(PNR_UTILIZATION_$*) \
+	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; false; }
+	python3 pnr/check_layout.py --unit $* \
+	  --reports $(PNR_DIR)/$*/reports/asap7/$*/base --logs $(PNR_DIR)/$*/logs/asap7/$*/base \
+	  --results $(PNR_DIR)/$*/results/asap7/$*/base --summary $(PNR_DIR)/summary.tsv
+
+# The checker refuses links and inputs in its own folder, so it runs in the real
+# folder with every input one level below. Where the reference holds an x (a
+# read past the end of an array), the netlist may take any value there.
+$(addprefix lec-,$(PNR_UNITS)): lec-%:
+	rm -rf $(PNR_DIR)/$*/lec
+	mkdir -p $(PNR_DIR)/$*/lec/in
+	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/lec/in/routed.v
+	cp -r $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/lec/in/stages
+	gatesyn ref --top $(PNR_TOP_$*) $(addprefix -G ,$(PNR_PARAMS_$*)) \
+	  $(addprefix --lib ,$(PNR_LIBS)) $(addprefix --blackbox ,$(PNR_BLACKBOXES)) \
+	  --findings $(PNR_DIR)/$*/lec/in/ref.findings -o $(PNR_DIR)/$*/lec/in/ref.v \
+	  -f $(RTL_F) syn/macros_blackbox.v > $(PNR_DIR)/$*/lec/ref.log 2>&1
+	golden_x=free; grep -Eq '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/lec/in/ref.findings && golden_x=dont_care; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_TOP_$*)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP_$*)'"; \
+	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(PNR_LIBS)))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'check.log'"; \
+	  echo "budget_wall_s: 1800"; } > $(PNR_DIR)/$*/lec/job.yaml
+	cd $(realpath $(PNR_DIR))/$*/lec && eqcheck --config job.yaml > eqcheck.log 2>&1; \
+	  status=$$?; tail -5 eqcheck.log; \
+	  test $$status -eq 0 || { echo "lec-$*: the equivalence checker exited $$status" >&2; false; }
+
+# gate-level simulation of one synthesized unit, from unknown state
+GATE_DIR := $(BUILD)/gate
+GATE_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_SIM = poppy sim -nospecify -f rtl/models.f -f $(GATE_DIR)/gate.f --seed $(GATE_SEED)
+
+.PHONY: gate gate-netlist gate-test gate-reset
+
+gate: gate-test gate-reset
+
+gate-netlist:
+	rm -rf $(GATE_DIR)
+	$(call synth_run,$(GATE_DIR)/synth,$(GATE_PARAMS),$(GATE_TOP))
+	python3 syn/gate/wrap_netlist.py --rtl $(GATE_RTL) --module $(GATE_TOP) \
+	  --netlist $(GATE_DIR)/synth/$(GATE_TOP).v --out $(GATE_DIR)/wrap $(GATE_PARAMS)
+	{ grep -v '^$(GATE_RTL)$$' $(RTL_F); \
+	  echo $(abspath $(GATE_DIR))/wrap/$(GATE_TOP)_wrapper.sv; \
+	  echo $(abspath $(GATE_DIR))/wrap/$(GATE_TOP)_netlist.v; \
+	  for cell in $(GATE_CELLS); do echo $$cell; done; } > $(GATE_DIR)/gate.f
+
+gate-test: gate-netlist
+	$(GATE_SIM) -f $(GATE_TEST_LIST) --top $(GATE_TEST_TOP) > $(GATE_DIR)/test.log 2>&1; \
+	  status=$$?; tail -3 $(GATE_DIR)/test.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(GATE_DIR)/test.log
+
+gate-reset: gate-netlist
+	$(GATE_SIM) $(GATE_RESET_TB) --top $(GATE_RESET_TOP) > $(GATE_DIR)/reset.log 2>&1; \
+	  status=$$?; tail -3 $(GATE_DIR)/reset.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(GATE_DIR)/reset.log
