@@ -41,6 +41,9 @@ include formal/formal.mk
 
 include tools/flow.mk
 include tools/synth.mk
+include pnr/units.mk
+include syn/gate/gate.mk
+include tools/layout.mk
 -include model/model.mk
 
 clean:
