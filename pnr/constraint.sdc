@@ -16,6 +16,8 @@ set input_delay_min 40
 set output_delay_max 400
 set output_delay_min -20
 
+# rst_ni is timed like the data inputs, because in the bridge it comes from the
+# reset synchronizer and the flow buffers its tree
 set inputs [all_inputs -no_clocks]
 
 set_input_delay -max $input_delay_max -clock clk_i $inputs

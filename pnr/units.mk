@@ -1,6 +1,6 @@
-# units laid out on their own, each one layout at a time
+# units laid out on their own, one layout at a time
 
-PNR_UNITS := sf fpk
+PNR_UNITS := sf fpk ht regs
 
 # snoop-filter slice at 4096 entries of 4 ways, so every way of both banks is a ram macro
 PNR_TOP_sf := acb_sf
@@ -10,3 +10,12 @@ PNR_UTILIZATION_sf := 40
 PNR_TOP_fpk := acb_fpk
 PNR_PARAMS_fpk :=
 PNR_UTILIZATION_fpk := 50
+
+# home tracker of one slice at the least depth, 16 entries
+PNR_TOP_ht := acb_ht
+PNR_PARAMS_ht := HT_DEPTH=64
+PNR_UTILIZATION_ht := 50
+
+PNR_TOP_regs := acb_regs
+PNR_PARAMS_regs :=
+PNR_UTILIZATION_regs := 50
