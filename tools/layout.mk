@@ -76,15 +76,18 @@ $(addprefix lec-,$(PNR_UNITS)): lec-%:
 	  test $$status -eq 0 || { echo "lec-$*: the equivalence checker exited $$status" >&2; false; }
 
 # gate-level simulation of one synthesized unit, from unknown state
+# The cell models set a timescale and the RTL does not, so the simulator is given
+# the models' own as the default.
 GATE_DIR := $(BUILD)/gate
 GATE_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
-GATE_SIM = poppy sim -nospecify -f rtl/models.f -f $(GATE_DIR)/gate.f --seed $(GATE_SEED)
+GATE_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/gate/wrap_netlist.py syn/gate/gate.mk
+GATE_SIM = poppy sim -nospecify --timescale 1ns/10ps -f rtl/models.f -f $(GATE_DIR)/gate.f --seed $(GATE_SEED)
 
-.PHONY: gate gate-netlist gate-test gate-reset
+.PHONY: gate gate-test gate-reset
 
 gate: gate-test gate-reset
 
-gate-netlist:
+$(GATE_DIR)/gate.f: $(GATE_SOURCES)
 	rm -rf $(GATE_DIR)
 	$(call synth_run,$(GATE_DIR)/synth,$(GATE_PARAMS),$(GATE_TOP))
 	python3 syn/gate/wrap_netlist.py --rtl $(GATE_RTL) --module $(GATE_TOP) \
@@ -92,14 +95,15 @@ gate-netlist:
 	{ grep -v '^$(GATE_RTL)$$' $(RTL_F); \
 	  echo $(abspath $(GATE_DIR))/wrap/$(GATE_TOP)_wrapper.sv; \
 	  echo $(abspath $(GATE_DIR))/wrap/$(GATE_TOP)_netlist.v; \
-	  for cell in $(GATE_CELLS); do echo $$cell; done; } > $(GATE_DIR)/gate.f
+	  for cell in $(GATE_CELLS); do echo $$cell; done; } > $@.part
+	mv $@.part $@
 
-gate-test: gate-netlist
+gate-test: $(GATE_DIR)/gate.f
 	$(GATE_SIM) -f $(GATE_TEST_LIST) --top $(GATE_TEST_TOP) > $(GATE_DIR)/test.log 2>&1; \
 	  status=$$?; tail -3 $(GATE_DIR)/test.log; \
 	  test $$status -eq 0 && grep -q '^PASS' $(GATE_DIR)/test.log
 
-gate-reset: gate-netlist
+gate-reset: $(GATE_DIR)/gate.f
 	$(GATE_SIM) $(GATE_RESET_TB) --top $(GATE_RESET_TOP) > $(GATE_DIR)/reset.log 2>&1; \
 	  status=$$?; tail -3 $(GATE_DIR)/reset.log; \
 	  test $$status -eq 0 && grep -q '^PASS' $(GATE_DIR)/reset.log
