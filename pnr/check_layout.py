@@ -2,7 +2,9 @@
 """Check a finished layout and print its figures as one row.
 
 The layout passes when every signal net is routed, the router reports no DRC
-violation, and setup and hold slack are not negative at every corner.
+violation, setup and hold slack are not negative at every corner, and the
+constraints in force at sign-off hold the clock period and separate minimum and
+maximum delays on every port.
 """
 
 import argparse
@@ -12,6 +14,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CLOCK = "clk_i"
+PERIOD = 1875.0
 SIGNOFF_KEYS = ("nets", "unrouted", "instances", "core_area", "cell_area", "utilization")
 CRASH = re.compile(r"Segmentation fault|core dumped|Aborted|Traceback|terminate called|Signal \d+ received")
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[-+]?\d+)?|INF|-INF)"
@@ -76,6 +79,70 @@ def count_drc(reports, logs):
     return listed
 
 
+def netlist_ports(path, module):
+    if not path.is_file():
+        raise LayoutError(f"{path}: missing")
+    text = path.read_text()
+    match = re.search(rf"^module\s+{module}\b(.*?)^endmodule", text, re.MULTILINE | re.DOTALL)
+    if not match:
+        raise LayoutError(f"{path}: no module {module}")
+    ports = {"input": set(), "output": set()}
+    for direction, msb, lsb, names in re.findall(
+            r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", match.group(1), re.MULTILINE):
+        for name in names.replace(",", " ").split():
+            name = name.lstrip("\\")
+            if msb:
+                low, high = sorted((int(msb), int(lsb)))
+                ports[direction].update(f"{name}[{bit}]" for bit in range(low, high + 1))
+            else:
+                ports[direction].add(name)
+    if not ports["input"] or not ports["output"]:
+        raise LayoutError(f"{path}: no ports of {module}")
+    return ports
+
+
+def check_constraints(path, ports):
+    if not path.is_file():
+        raise LayoutError(f"{path}: missing")
+    statements = path.read_text().replace("\\\n", " ").splitlines()
+    delays = {(kind, bound): set() for kind in ("input", "output") for bound in ("min", "max")}
+    period = None
+    problems = []
+    for statement in statements:
+        words = statement.split()
+        if not words:
+            continue
+        if words[0] == "create_clock":
+            match = re.search(r"-period\s+" + NUMBER, statement)
+            if CLOCK in statement and match:
+                period = float(match.group(1))
+        elif words[0] in ("set_input_delay", "set_output_delay"):
+            kind = words[0].split("_")[1]
+            bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]
+            if len(bounds) != 1:
+                problems.append(f"{kind} delay without -min or -max: {statement.strip()[:80]}")
+            names = [braced or bare for braced, bare in
+                     re.findall(r"get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))", statement)]
+            if not names:
+                raise LayoutError(f"{path}: unparsed line: {statement.strip()}")
+            for bound in bounds:
+                for name in names:
+                    delays[(kind, bound)].update(name.split())
+        elif words[0] in ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay"):
+            problems.append(f"exception left at sign-off: {statement.strip()[:80]}")
+    if period is None:
+        raise LayoutError(f"{path}: no period of {CLOCK}")
+    if period != PERIOD:
+        problems.append(f"{CLOCK} period {period} ps, expected {PERIOD}")
+    for kind in ("input", "output"):
+        expected = ports[kind] - {CLOCK}
+        for bound in ("min", "max"):
+            missing = sorted(expected - delays[(kind, bound)])
+            if missing:
+                problems.append(f"{len(missing)} {kind}s without a {bound} delay, first {missing[0]}")
+    return problems
+
+
 def check_logs(log_dir):
     logs = sorted(log_dir.glob("*.log"))
     if not logs:
@@ -89,6 +156,7 @@ def check_logs(log_dir):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--top", required=True, help="module name of the unit")
     parser.add_argument("--reports", required=True, type=Path)
     parser.add_argument("--logs", required=True, type=Path)
     parser.add_argument("--results", required=True, type=Path)
@@ -99,13 +167,12 @@ def main():
         check_logs(args.logs)
         corners, figures = parse_signoff(args.reports / "6_signoff.rpt")
         drc = count_drc(args.reports, args.logs)
-        if not (args.results / "6_final.v").is_file():
-            raise LayoutError(f"{args.results}: no routed netlist")
+        ports = netlist_ports(args.results / "6_final.v", args.top)
+        failures = check_constraints(args.reports / "6_signoff.sdc", ports)
     except LayoutError as error:
         print(f"{args.unit}: {error}", file=sys.stderr)
         return 1
 
-    failures = []
     for name in CORNERS:
         for key in ("setup", "hold"):
             if corners[name][key] < 0:

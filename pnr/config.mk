@@ -1,11 +1,5 @@
 export PLATFORM = asap7
 
-# set per unit by the layout targets
-export DESIGN_NAME ?= $(PNR_TOP)
-export DESIGN_NICKNAME ?= $(PNR_UNIT)
-export SYNTH_NETLIST_FILES ?= $(PNR_NETLIST)
-export CORE_UTILIZATION ?= $(PNR_UTILIZATION)
-
 export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -24,7 +18,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export NUM_CORES ?= 4
+# The constraints leave the reset out of timing until placement has buffered its
+# net, and clock tree synthesis times recovery and removal from there on.
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 
 # figures per corner, routed nets and DRC for the report check
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

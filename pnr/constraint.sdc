@@ -16,8 +16,6 @@ set input_delay_min 40
 set output_delay_max 400
 set output_delay_min -20
 
-# rst_ni is timed like the data inputs, because in the bridge it comes from the
-# reset synchronizer and the flow buffers its tree
 set inputs [all_inputs -no_clocks]
 
 set_input_delay -max $input_delay_max -clock clk_i $inputs
@@ -28,3 +26,10 @@ set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 # port drive and load (fF)
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 [all_outputs]
+
+# reset
+# The reset reaches every flop on one unbuffered net until placement buffers it,
+# so only data pins are timed before then. The clock tree step lifts both
+# exceptions, and recovery and removal are timed from there to sign-off.
+set_false_path -from [get_ports rst_ni]
+set_false_path -to [all_registers -async_pins]

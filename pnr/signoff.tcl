@@ -1,5 +1,6 @@
 set signoff_file $::env(REPORTS_DIR)/6_signoff.rpt
 set paths_file $::env(REPORTS_DIR)/6_signoff_paths.rpt
+write_sdc -no_timestamp $::env(REPORTS_DIR)/6_signoff.sdc
 set channel [open $signoff_file w]
 close $channel
 set channel [open $paths_file w]
