@@ -4,7 +4,8 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_ROUTER = $(shell command -v laypnr)
-PNR_CORES ?= 4
+PNR_CORES ?= 2
+PNR_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/macros_blackbox.v syn/acb_top.sdc pnr/units.mk
 
 PNR_LIBS := $(SYNTH_LIBS)
 PNR_BLACKBOXES := fakeram7_2048x39 fakeregfile_128x64
@@ -31,16 +32,24 @@ lec:
 	done; \
 	test -z "$$failed" || { echo "lec: failed:$$failed" >&2; false; }
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	rm -rf $(PNR_DIR)/$*
+.PRECIOUS: $(PNR_DIR)/%/synth/done
+
+# a unit is synthesized again only when its RTL changes
+$(PNR_DIR)/%/synth/done: $(PNR_SOURCES)
+	rm -rf $(PNR_DIR)/$*/synth
 	$(call synth_run,$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_TOP_$*),$(PNR_DIR)/$*/synth/stages)
+	touch $@
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/%/synth/done
+	rm -rf $(addprefix $(PNR_DIR)/$*/,logs reports results objects flow.log lec)
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	  OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-	  PNR_UNIT=$* PNR_TOP=$(PNR_TOP_$*) PNR_NETLIST=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
-	  PNR_UTILIZATION=$(PNR_UTILIZATION_$*) \
+	  DESIGN_NAME=$(PNR_TOP_$*) DESIGN_NICKNAME=$* \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v) \
+	  CORE_UTILIZATION=$(PNR_UTILIZATION_$*) \
 	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/$*/flow.log; false; }
-	python3 pnr/check_layout.py --unit $* \
+	python3 pnr/check_layout.py --unit $* --top $(PNR_TOP_$*) \
 	  --reports $(PNR_DIR)/$*/reports/asap7/$*/base --logs $(PNR_DIR)/$*/logs/asap7/$*/base \
 	  --results $(PNR_DIR)/$*/results/asap7/$*/base --summary $(PNR_DIR)/summary.tsv
 
