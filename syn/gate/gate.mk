@@ -8,3 +8,8 @@ GATE_TEST_LIST := dv/unit/regs/regs.f
 GATE_RESET_TOP := tb_regs_reset
 GATE_RESET_TB := syn/gate/tb_regs_reset.sv
 GATE_SEED := 1
+
+# reset test of the whole top at its least build, from unknown state
+GATE_TOP_DIR := $(BUILD)/gate-top
+GATE_TOP_PARAMS := NUM_SOCKETS=2 HT_DEPTH=64 RT_DEPTH=64 SF_ENTRIES=1024 SF_WAYS=4
+GATE_TOP_RESET_TB := syn/gate/tb_top_reset.sv
