@@ -92,7 +92,7 @@ GATE_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) 
 GATE_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/gate/wrap_netlist.py syn/gate/gate.mk
 GATE_SIM = poppy sim -nospecify --timescale 1ns/10ps -f rtl/models.f -f $(GATE_DIR)/gate.f --seed $(GATE_SEED)
 
-.PHONY: gate gate-test gate-reset
+.PHONY: gate gate-test gate-reset gate-top-reset
 
 gate: gate-test gate-reset
 
@@ -116,3 +116,22 @@ gate-reset: $(GATE_DIR)/gate.f
 	$(GATE_SIM) $(GATE_RESET_TB) --top $(GATE_RESET_TOP) > $(GATE_DIR)/reset.log 2>&1; \
 	  status=$$?; tail -3 $(GATE_DIR)/reset.log; \
 	  test $$status -eq 0 && grep -q '^PASS' $(GATE_DIR)/reset.log
+
+# The top misses the clock by the synthesis estimate at this build, and its netlist
+# only serves the simulator here, so the slack check is left to the layout units.
+$(GATE_TOP_DIR)/gate.f: $(GATE_SOURCES) $(GATE_TOP_RESET_TB)
+	rm -rf $(GATE_TOP_DIR)
+	$(call synth_run,$(GATE_TOP_DIR)/synth,$(GATE_TOP_PARAMS),acb_top,,simulation)
+	python3 syn/gate/wrap_netlist.py --rtl rtl/acb_top.sv --module acb_top \
+	  --netlist $(GATE_TOP_DIR)/synth/acb_top.v --out $(GATE_TOP_DIR)/wrap $(GATE_TOP_PARAMS)
+	{ grep -v '^rtl/acb_top.sv$$' $(RTL_F); \
+	  echo $(abspath $(GATE_TOP_DIR))/wrap/acb_top_wrapper.sv; \
+	  echo $(abspath $(GATE_TOP_DIR))/wrap/acb_top_netlist.v; \
+	  for cell in $(GATE_CELLS); do echo $$cell; done; } > $@.part
+	mv $@.part $@
+
+gate-top-reset: $(GATE_TOP_DIR)/gate.f
+	poppy sim -nospecify --timescale 1ns/10ps -f rtl/models.f -f $< --seed $(GATE_SEED) \
+	  $(GATE_TOP_RESET_TB) --top tb_top_reset > $(GATE_TOP_DIR)/reset.log 2>&1; \
+	  status=$$?; tail -3 $(GATE_TOP_DIR)/reset.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(GATE_TOP_DIR)/reset.log
