@@ -92,7 +92,7 @@ GATE_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) 
 GATE_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/gate/wrap_netlist.py syn/gate/gate.mk
 GATE_SIM = poppy sim -nospecify --timescale 1ns/10ps -f rtl/models.f -f $(GATE_DIR)/gate.f --seed $(GATE_SEED)
 
-.PHONY: gate gate-test gate-reset gate-top-reset
+.PHONY: gate gate-test gate-reset gate-top-reset gate-top-test
 
 gate: gate-test gate-reset
 
@@ -135,3 +135,10 @@ gate-top-reset: $(GATE_TOP_DIR)/gate.f
 	  $(GATE_TOP_RESET_TB) --top tb_top_reset > $(GATE_TOP_DIR)/reset.log 2>&1; \
 	  status=$$?; tail -3 $(GATE_TOP_DIR)/reset.log; \
 	  test $$status -eq 0 && grep -q '^PASS' $(GATE_TOP_DIR)/reset.log
+
+# both bridges of the two-socket testbench run from the one netlist
+gate-top-test: $(GATE_TOP_DIR)/gate.f
+	poppy sim -nospecify --timescale 1ns/10ps -f rtl/models.f -f $< --seed $(GATE_SEED) \
+	  -f dv/tests/tb_top.f --top tb_top $(GATE_TOP_TEST_ARGS) > $(GATE_TOP_DIR)/test.log 2>&1; \
+	  status=$$?; tail -3 $(GATE_TOP_DIR)/test.log; \
+	  test $$status -eq 0 && grep -q '^PASS' $(GATE_TOP_DIR)/test.log
