@@ -50,6 +50,7 @@ module acb_ht_hn
   `include "acb_assert.svh"
 
   typedef struct packed {
+    logic [INDEX_W-1:0]     index;
     acb_opcode_e            opcode;
     logic [LINE_ADDR_W-1:0] addr;
     logic                   shared;
@@ -66,10 +67,6 @@ module acb_ht_hn
     logic [TXN_W-1:0]   txn;
   } data_view_t;
 
-  localparam int unsigned REQUEST_VIEW_W = $bits(request_view_t);
-  localparam int unsigned ANSWER_VIEW_W = $bits(answer_view_t);
-  localparam int unsigned DATA_VIEW_W = $bits(data_view_t);
-
   request_view_t [ENTRIES-1:0] request_view;
   answer_view_t  [ENTRIES-1:0] answer_view;
   data_view_t    [ENTRIES-1:0] data_entry_view;
@@ -77,6 +74,7 @@ module acb_ht_hn
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       request_view[entry] = '{
+          index: INDEX_W'(entry),
           opcode: opcode_i[entry],
           addr: addr_i[entry],
           shared: (rec_i[entry].present[NP-1:0] & ~(NP'(1) << peer_i[entry])) != '0
@@ -193,32 +191,33 @@ module acb_ht_hn
     end
   end
 
-  always_comb begin
-    req_pick = '0;
-    for (int unsigned peer = 0; peer < NP; peer++) begin
-      req_pick = req_pick | (peer_onehot[peer] & {ENTRIES{peer_grant[peer]}});
-    end
-  end
+  acb_onehot_mux #(
+      .T(logic [ENTRIES-1:0]),
+      .N(NP)
+  ) u_req_peer_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(peer_grant),
+      .data_i  (peer_onehot),
+      .data_o  (req_pick)
+  );
 
   assign peer_take = peer_grant & {NP{take_req}};
 
-  always_comb begin
-    logic [REQUEST_VIEW_W-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      bits = bits | (request_view[entry] & {REQUEST_VIEW_W{req_pick[entry]}});
-    end
-    req_view = request_view_t'(bits);
-  end
+  acb_onehot_mux #(
+      .T(request_view_t),
+      .N(ENTRIES)
+  ) u_req_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(req_pick),
+      .data_i  (request_view),
+      .data_o  (req_view)
+  );
 
   always_comb begin
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      index = index | ({INDEX_W{req_pick[entry]}} & INDEX_W'(entry));
-    end
     req_msg            = '0;
-    req_msg.txn        = {UNIT_HT, SLICE, TXN_INDEX_W'(index)};
+    req_msg.txn        = {UNIT_HT, SLICE, TXN_INDEX_W'(req_view.index)};
     req_msg.addr       = req_view.addr;
     req_msg.src_socket = socket_id_i;
     req_msg.dst_socket = socket_id_i;
@@ -303,13 +302,18 @@ module acb_ht_hn
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  acb_onehot_mux #(
+      .T(answer_view_t),
+      .N(ENTRIES)
+  ) u_ack_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(ack_pick),
+      .data_i  (answer_view),
+      .data_o  (ack_view)
+  );
+
   always_comb begin
-    logic [ANSWER_VIEW_W-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      bits = bits | (answer_view[entry] & {ANSWER_VIEW_W{ack_pick[entry]}});
-    end
-    ack_view           = answer_view_t'(bits);
     ack_msg            = '0;
     ack_msg.opcode     = OP_ACK;
     ack_msg.txn        = ack_view.txn;
@@ -360,14 +364,16 @@ module acb_ht_hn
       .onehot_o(data_pick)
   );
 
-  always_comb begin
-    logic [DATA_VIEW_W-1:0] bits;
-    bits = '0;
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      bits = bits | (data_entry_view[entry] & {DATA_VIEW_W{data_pick[entry]}});
-    end
-    data_view = data_view_t'(bits);
-  end
+  acb_onehot_mux #(
+      .T(data_view_t),
+      .N(ENTRIES)
+  ) u_data_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(data_pick),
+      .data_i  (data_entry_view),
+      .data_o  (data_view)
+  );
 
   assign take_data       = data_valid && lb_read_ready_i;
   assign lb_read_valid_o = take_data;

@@ -75,8 +75,6 @@ module acb_ht_reply
     logic [LINE_ADDR_W-1:0] addr;
   } view_t;
 
-  localparam int unsigned VIEW_W = $bits(view_t);
-
   view_t [ENTRIES-1:0] view;
 
   always_comb begin
@@ -124,14 +122,16 @@ module acb_ht_reply
         .onehot_o(pick)
     );
 
-    always_comb begin
-      logic [VIEW_W-1:0] bits;
-      bits = '0;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        bits = bits | (view[entry] & {VIEW_W{pick[entry]}});
-      end
-      picked = view_t'(bits);
-    end
+    acb_onehot_mux #(
+        .T(view_t),
+        .N(ENTRIES)
+    ) u_view_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(pick),
+        .data_i  (view),
+        .data_o  (picked)
+    );
 
     assign exclusive = (picked.hn_state == ST_E) || (picked.hn_state == ST_M);
 

@@ -95,30 +95,45 @@ module acb_ht_sched
   );
 
   // a job is always taken by the gather slot of the same index
-  always_comb begin
-    logic [    NP-1:0] peers;
+  typedef struct packed {
+    logic [NP-1:0]     peers;
     logic              shared;
     logic              owner_valid;
     logic [PEER_W-1:0] owner;
-    peers       = '0;
-    shared      = 1'b0;
-    owner_valid = 1'b0;
-    owner       = '0;
+  } job_view_t;
+
+  job_view_t [ENTRIES-1:0] job_view;
+  job_view_t               job;
+
+  always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      peers       = peers | (snoop_peers_i[entry] & {NP{pick_job_onehot[entry]}});
-      shared      = shared | (pick_job_onehot[entry] && (opcode_i[entry] == OP_RD_SHARED));
-      owner_valid = owner_valid | (pick_job_onehot[entry] && rec_i[entry].owner_valid);
-      owner       = owner | (rec_i[entry].owner & {PEER_W{pick_job_onehot[entry]}});
+      job_view[entry] = '{
+          peers: snoop_peers_i[entry],
+          shared: opcode_i[entry] == OP_RD_SHARED,
+          owner_valid: rec_i[entry].owner_valid,
+          owner: rec_i[entry].owner
+      };
     end
-    job_peers_o       = peers;
-    job_opcode_o      = shared ? OP_SNP_SHARED : OP_SNP_UNIQUE;
-    job_owner_valid_o = owner_valid;
-    job_owner_o       = owner;
   end
 
-  assign job_valid_o = pick_job_valid;
-  assign job_index_o = pick_job;
-  assign job_take_o  = pick_job_onehot & {ENTRIES{pick_job_valid}};
+  acb_onehot_mux #(
+      .T(job_view_t),
+      .N(ENTRIES)
+  ) u_job_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick_job_onehot),
+      .data_i  (job_view),
+      .data_o  (job)
+  );
+
+  assign job_peers_o       = job.peers;
+  assign job_opcode_o      = job.shared ? OP_SNP_SHARED : OP_SNP_UNIQUE;
+  assign job_owner_valid_o = job.owner_valid;
+  assign job_owner_o       = job.owner;
+  assign job_valid_o       = pick_job_valid;
+  assign job_index_o       = pick_job;
+  assign job_take_o        = pick_job_onehot & {ENTRIES{pick_job_valid}};
 
   // One ordered write at a time is shown to the commit buffer. The pick moves on while the
   // shown write is not in turn, and stays until it goes once it is.
@@ -150,8 +165,6 @@ module acb_ht_sched
   logic [INDEX_W-1:0] pick_release;
   logic [ENTRIES-1:0] pick_release_onehot;
   logic               take_release;
-  logic               release_round;
-  logic               release_free;
 
   acb_rr_pick #(
       .N(ENTRIES)
@@ -165,25 +178,44 @@ module acb_ht_sched
       .onehot_o(pick_release_onehot)
   );
 
+  typedef struct packed {
+    logic [PEER_W-1:0] peer;
+    logic              round;
+    logic              free;
+  } release_view_t;
+
+  release_view_t [ENTRIES-1:0] release_view;
+  release_view_t               released;
+
   // An entry whose HN wait timed out ends its round first and is freed once the HN has answered.
   always_comb begin
-    free_peer_o   = '0;
-    release_round = 1'b0;
-    release_free  = 1'b0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      free_peer_o = free_peer_o | (peer_i[entry] & {PEER_W{pick_release_onehot[entry]}});
-      release_round = release_round
-                      || (pick_release_onehot[entry] && (!late_i[entry] || late_round_i[entry]));
-      release_free = release_free || (pick_release_onehot[entry] && (state_i[entry] == HT_RELEASE));
+      release_view[entry] = '{
+          peer: peer_i[entry],
+          round: !late_i[entry] || late_round_i[entry],
+          free: state_i[entry] == HT_RELEASE
+      };
     end
   end
 
+  acb_onehot_mux #(
+      .T(release_view_t),
+      .N(ENTRIES)
+  ) u_release_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick_release_onehot),
+      .data_i  (release_view),
+      .data_o  (released)
+  );
+
   assign take_release        = pick_release_valid && seq_release_ready_i;
   assign release_take_o      = pick_release_onehot & {ENTRIES{take_release}};
-  assign seq_release_valid_o = take_release && release_round;
+  assign seq_release_valid_o = take_release && released.round;
   assign seq_release_id_o    = seq_id(pick_release);
-  assign free_valid_o        = take_release && release_free;
+  assign free_valid_o        = take_release && released.free;
   assign free_index_o        = pick_release;
+  assign free_peer_o         = released.peer;
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(ord_pick_wanted, pick_ord_valid |-> want_ord[pick_ord])
