@@ -77,7 +77,17 @@ module acb_ram_1r1w #(
       end
     end
 
-    assign rdata_o = rdata_row[read_row_q][WIDTH-1:0];
+    // rows padded to a power of two, so a row number past the last reads as zero
+    localparam int unsigned ROW_SLOTS = 1 << ROW_W;
+
+    logic [ROW_SLOTS-1:0][PAD_W-1:0] rdata_slot;
+
+    always_comb begin
+      rdata_slot           = '0;
+      rdata_slot[ROWS-1:0] = rdata_row;
+    end
+
+    assign rdata_o = rdata_slot[read_row_q][WIDTH-1:0];
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
