@@ -45,11 +45,24 @@ module acb_cnt_timer
   logic [N-1:0]                   pick_onehot;
   logic                           report;
 
+  // Classes past the last one never step and never expire, so the class index stays in range.
+  localparam int unsigned CLASS_SLOTS = 1 << CLASS_W;
+
+  logic [CLASS_SLOTS-1:0]                   class_step;
+  logic [CLASS_SLOTS-1:0][WAIT_COUNT_W-1:0] class_steps;
+
+  always_comb begin
+    class_step                    = '0;
+    class_steps                   = '1;
+    class_step[WAIT_CLASSES-1:0]  = step_i;
+    class_steps[WAIT_CLASSES-1:0] = steps_i;
+  end
+
   // step boundaries seen since the wait started, a few bits per entry
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
       expired[entry] = wait_i[entry] && !restart_i[entry] && !reported_q[entry]
-                       && (count_q[entry] >= steps_i[class_i[entry]]);
+                       && (count_q[entry] >= class_steps[class_i[entry]]);
     end
   end
 
@@ -63,7 +76,7 @@ module acb_cnt_timer
           count_q[entry]    <= '0;
           reported_q[entry] <= 1'b0;
         end else begin
-          if (step_i[class_i[entry]] && (count_q[entry] != '1)) begin
+          if (class_step[class_i[entry]] && (count_q[entry] != '1)) begin
             count_q[entry] <= count_q[entry] + 1'b1;
           end
           if (report && pick_onehot[entry]) begin
@@ -114,6 +127,10 @@ module acb_cnt_timer
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(report_once, report |-> !reported_q[pick_index])
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_class
+    `ACB_ASSERT(class_known, wait_i[entry] |-> (32'(class_i[entry]) < WAIT_CLASSES))
+  end
 
   // the fence that follows an expired wait on a peer ends that wait
   for (genvar entry = 0; entry < N; entry++) begin : g_check
