@@ -126,6 +126,25 @@ module acb_seq
     end
   end
 
+  // The released entry's link is read through copies padded to a power of two, so an index past
+  // the last entry reads as unlinked.
+  localparam int unsigned SLOTS = 1 << ID_W;
+
+  logic [SLOTS-1:0]           linked_pad;
+  logic [SLOTS-1:0][ID_W-1:0] next_pad;
+  logic                       release_linked;
+  logic [ ID_W-1:0]           release_next;
+
+  always_comb begin
+    linked_pad              = '0;
+    next_pad                = '0;
+    linked_pad[ENTRIES-1:0] = linked_q;
+    next_pad[ENTRIES-1:0]   = next_q;
+  end
+
+  assign release_linked = linked_pad[release_id_i];
+  assign release_next   = next_pad[release_id_i];
+
   // entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,8 +156,8 @@ module acb_seq
         valid_q[release_id_i]  <= 1'b0;
         owner_q[release_id_i]  <= 1'b0;
         linked_q[release_id_i] <= 1'b0;
-        if (linked_q[release_id_i]) begin
-          owner_q[next_q[release_id_i]] <= 1'b1;
+        if (release_linked) begin
+          owner_q[release_next] <= 1'b1;
         end
       end
       for (int unsigned port = 0; port < LOOKUPS; port++) begin
@@ -179,8 +198,8 @@ module acb_seq
       result_valid_q <= reduce_valid_q;
       result_owner_q <= ~hit;
       result_id_q    <= reduce_id_q;
-      wake_valid_q   <= release_valid_i && linked_q[release_id_i];
-      wake_id_q      <= next_q[release_id_i];
+      wake_valid_q   <= release_valid_i && release_linked;
+      wake_id_q      <= release_next;
     end
   end
 
