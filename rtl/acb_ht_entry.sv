@@ -215,11 +215,15 @@ module acb_ht_entry
   end
 
   // acks and write data a peer may send
-  logic [NP-1:0][ENTRIES-1:0] ack_wait;
-  logic [NP-1:0]              ack_ok;
-  logic [NP-1:0]              link_idle_q;
+  localparam int unsigned SLOTS = 1 << INDEX_W;
 
+  logic [NP-1:0][SLOTS-1:0] ack_wait;
+  logic [NP-1:0]            ack_ok;
+  logic [NP-1:0]            link_idle_q;
+
+  // the wait vector is padded to a power of two, so the ack's index never reads past its end
   always_comb begin
+    ack_wait = '0;
     for (int unsigned link = 0; link < NP; link++) begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         ack_wait[link][entry] = (state_q[entry] == HT_ACK_WAIT) && (peer_q[entry] == PEER_W'(link));
