@@ -290,56 +290,102 @@ module acb_ht
   acb_sf_op_e                    sf_op;
   acb_sf_rec_t                   sf_rec;
 
+  typedef struct packed {
+    ht_state_e              state;
+    acb_opcode_e            opcode;
+    acb_sf_rec_t            rec;
+    logic [PEER_W-1:0]      peer;
+    logic                   owned;
+    acb_state_e             grant_state;
+    logic [NP-1:0]          gone;
+    logic                   dirty;
+    acb_state_e             hn_state;
+    logic                   wb_send;
+    logic [LINE_ADDR_W-1:0] addr;
+  } sf_view_t;
+
+  sf_view_t [ENTRIES-1:0] sf_view;
+  sf_view_t               sf_entry;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      sf_view[entry] = '{
+          state: state_q[entry],
+          opcode: opcode_q[entry],
+          rec: rec_q[entry],
+          peer: peer_q[entry],
+          owned: owned_q[entry],
+          grant_state: grant_state_q[entry],
+          gone: gone_q[entry],
+          dirty: dirty_q[entry],
+          hn_state: hn_state_q[entry],
+          wb_send: wb_send_q[entry],
+          addr: addr_q[entry]
+      };
+    end
+  end
+
+  acb_onehot_mux #(
+      .T(sf_view_t),
+      .N(ENTRIES)
+  ) u_sf_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick_sf_onehot),
+      .data_i  (sf_view),
+      .data_o  (sf_entry)
+  );
+
   always_comb begin
     acb_sf_rec_t    old_rec;
     logic [NP-1:0]  requester;
     logic [NP-1:0]  present;
     logic [NP-1:0]  dropped;
-    old_rec   = rec_q[pick_sf];
-    requester = peer_bit(peer_q[pick_sf]);
+    old_rec   = sf_entry.rec;
+    requester = peer_bit(sf_entry.peer);
     present   = old_rec.present[NP-1:0];
     dropped   = fence_i & ~fence_hold_i;
     sf_rec    = old_rec;
     sf_op     = SF_OP_UPDATE;
-    if (state_q[pick_sf] == HT_SF_REQ) begin
-      sf_op = is_cacheable_read(opcode_q[pick_sf]) ? SF_OP_ALLOC : SF_OP_LOOKUP;
-    end else if (state_q[pick_sf] == HT_WB_READ) begin
+    if (sf_entry.state == HT_SF_REQ) begin
+      sf_op = is_cacheable_read(sf_entry.opcode) ? SF_OP_ALLOC : SF_OP_LOOKUP;
+    end else if (sf_entry.state == HT_WB_READ) begin
       sf_op = SF_OP_LOOKUP;
     end else begin
-      case (opcode_q[pick_sf])
+      case (sf_entry.opcode)
         // a fenced owner stays in the record until a transaction takes its answer as poison
         OP_RD_SHARED: begin
-          if (owned_q[pick_sf]) begin
+          if (sf_entry.owned) begin
             sf_rec.owner_valid = 1'b1;
-          end else if ((grant_state_q[pick_sf] == ST_E) || (grant_state_q[pick_sf] == ST_O)
-                       || (grant_state_q[pick_sf] == ST_M)) begin
+          end else if ((sf_entry.grant_state == ST_E) || (sf_entry.grant_state == ST_O)
+                       || (sf_entry.grant_state == ST_M)) begin
             sf_rec.owner_valid = 1'b1;
-            sf_rec.owner       = peer_q[pick_sf];
+            sf_rec.owner       = sf_entry.peer;
           end else begin
             sf_rec.owner_valid = 1'b0;
           end
           if (sf_rec.owner_valid) begin
             dropped = dropped & ~peer_bit(sf_rec.owner);
           end
-          sf_rec.present = present_vector(((present & ~gone_q[pick_sf]) | requester) & ~dropped);
-          sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
-                                ? ST_M : hn_state_q[pick_sf];
+          sf_rec.present = present_vector(((present & ~sf_entry.gone) | requester) & ~dropped);
+          sf_rec.bridge_state = (sf_entry.dirty && (sf_entry.hn_state == ST_E))
+                                ? ST_M : sf_entry.hn_state;
         end
         OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
           sf_rec.present = present_vector(requester);
           sf_rec.owner_valid = 1'b1;
-          sf_rec.owner = peer_q[pick_sf];
-          sf_rec.bridge_state = (dirty_q[pick_sf] && (hn_state_q[pick_sf] == ST_E))
-                                ? ST_M : hn_state_q[pick_sf];
+          sf_rec.owner = sf_entry.peer;
+          sf_rec.bridge_state = (sf_entry.dirty && (sf_entry.hn_state == ST_E))
+                                ? ST_M : sf_entry.hn_state;
         end
         default: begin
           if (old_rec.owner_valid) begin
             dropped = dropped & ~peer_bit(old_rec.owner);
           end
           sf_rec.present = present_vector(present & ~requester & ~dropped);
-          if (old_rec.owner_valid && (old_rec.owner == peer_q[pick_sf])) begin
+          if (old_rec.owner_valid && (old_rec.owner == sf_entry.peer)) begin
             sf_rec.owner_valid = 1'b0;
-            if (wb_send_q[pick_sf]) begin
+            if (sf_entry.wb_send) begin
               sf_rec.bridge_state = ((present & ~requester) != '0) ? ST_S : ST_I;
             end
           end
@@ -363,7 +409,7 @@ module acb_ht
   always_ff @(posedge clk_i) begin
     if (take_sf) begin
       sf_op_q    <= sf_op;
-      sf_addr_q  <= addr_q[pick_sf];
+      sf_addr_q  <= sf_entry.addr;
       sf_rec_q   <= sf_rec;
       sf_index_q <= pick_sf;
     end
