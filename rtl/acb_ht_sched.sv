@@ -153,10 +153,36 @@ module acb_ht_sched
       .onehot_o(pick_ord_onehot)
   );
 
+  typedef struct packed {
+    logic [PEER_W-1:0]    peer;
+    logic [ORD_SRC_W-1:0] src;
+    logic [ORD_SEQ_W-1:0] seq;
+  } ord_view_t;
+
+  ord_view_t [ENTRIES-1:0] ord_view;
+  ord_view_t               ord_check;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      ord_view[entry] = '{peer: peer_i[entry], src: ord_src_i[entry], seq: ord_seq_i[entry]};
+    end
+  end
+
+  acb_onehot_mux #(
+      .T(ord_view_t),
+      .N(ENTRIES)
+  ) u_ord_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick_ord_onehot),
+      .data_i  (ord_view),
+      .data_o  (ord_check)
+  );
+
   assign ord_check_valid_o = pick_ord_valid;
-  assign ord_check_peer_o  = peer_i[pick_ord];
-  assign ord_check_src_o   = ord_src_i[pick_ord];
-  assign ord_check_seq_o   = ord_seq_i[pick_ord];
+  assign ord_check_peer_o  = ord_check.peer;
+  assign ord_check_src_o   = ord_check.src;
+  assign ord_check_seq_o   = ord_check.seq;
   assign ord_go_o          = pick_ord_onehot & {ENTRIES{pick_ord_valid && ord_check_turn_i}};
   assign ord_issue_o       = pick_ord_valid && ((hn_req_take_i & pick_ord_onehot) != '0);
 
