@@ -54,6 +54,7 @@ Parameter               Default    Range                          Notes
 ``SF_WAYS``             16         4 to 16, power of two          snoop-filter ways
 ``NUM_SLICES``          4          fixed                          address-interleaved slices
 ``SF_VB_DEPTH``         96         fixed                          victim-buffer records per slice
+``SF_VB_HELD``          24         fixed                          of these, records for held evictions
 ======================= ========== ============================== ==============================
 
 Ports
@@ -717,7 +718,12 @@ engine.
 4. H gathers the answers and writes the record. After SNP_UNIQUE the record is
    freed and the bridge holds I. After SNP_SHARED a peer that answered I leaves
    present, the owner is kept only if it answered O, and ``bridge_state``
-   becomes O if it did, else S.
+   becomes O if it did, else S. If an eviction of the line exists at any time
+   while the snoop runs (waiting for its lookup, parked or running), the snoop
+   writes no record. The record stays in the victim buffer as the snoop found
+   it, and the eviction reads it once it owns the line. A snoop that took a
+   fenced owner's answer as poison writes the record all the same, without
+   that owner, so the owner's answer is taken once.
 5. H to HN: SNP_RESP, txn HNid, agent echoed, ``state`` the bridge's new state,
    with ``data_follows`` and ``dirty`` and beats tagged HNid when a peer gave
    dirty data.
@@ -780,8 +786,8 @@ When the eviction owns its line:
 5. The victim-buffer record is freed.
 
 If the record was emptied before the eviction owns its line (no present peer
-and the bridge I, after a writeback or an HN snoop), the eviction snoops
-nobody and still sends WB_CLEAN, which the HN completes with COMP.
+and the bridge I), the eviction snoops nobody and still sends WB_CLEAN, which
+the HN completes with COMP.
 
 Line order and rounds
 ~~~~~~~~~~~~~~~~~~~~~
@@ -855,14 +861,15 @@ until it is used. Records of one class are granted strictly in arrival order.
 A request with ``granted`` 1 and no reservation for its agent, home and slice
 is a protocol error.
 
-Each lane has a request pipeline of its own, so arrival is the cycle in which
-the admission check of its lane answers a request. Requests of one lane are
-recorded in the order the lane carried them, and requests answered in the same
-cycle are recorded lane 0 first. The order between requests sent on different
-lanes is otherwise free. Per cycle the bridge answers up to one RETRY or
-routing-error COMP per lane and sends up to one CREDIT_GRANT per slice, so up
-to four CREDIT_GRANTs leave the bridge in one cycle, for one home or several.
-These share the response lanes with every other response to the die.
+Each lane has a request pipeline of its own, and a retried request arrives in
+the cycle in which the admission check of its lane answers it with RETRY.
+Requests of one lane are recorded in the order the lane carried them, and
+requests answered in the same cycle are recorded lane 0 first. The order
+between requests sent on different lanes is otherwise free. Per cycle the
+bridge answers up to one RETRY or routing-error COMP per lane and sends up to
+one CREDIT_GRANT per slice, so up to four CREDIT_GRANTs leave the bridge in one
+cycle, for one home or several. These share the response lanes with every other
+response to the die.
 
 An agent that holds a retried request for a home and slice sends no other
 new request for that home and slice until its CREDIT_GRANT arrives. The rule
@@ -1019,7 +1026,7 @@ is pending                                      write was accepted. If that writ
 d = 0, write with no requester entry under the  Entry retry: a slot is reserved for the write (or the one its
 rules of retry and credit grant on die          order grant reserved is kept), and the bridge answers RETRY with
                                                 ``ordered`` 0 and records it with the other retried requests of
-                                                its home, in arrival order.
+                                                its class (its home and the slice of its line), in arrival order.
 d = 0, otherwise                                Accepted.
 =============================================== ================================================================
 
@@ -1067,20 +1074,21 @@ The commit buffer sends it once the recorded request is at distance 0 and
   the source's previous write is not pending.
 
 The slot is then reserved. For a write the grant also reserves a requester
-entry in its slice toward its home when a new request for that home would be
-given one in that cycle, that is when an entry is free under the rules of
-retry and credit grant on die and no retried request of that home waits. The
-resend with ``granted`` 1 is then accepted. Otherwise the grant reserves the
-slot only, and the resend is checked like a new write at distance 0 that
-already holds a slot: it fails the routing check if its home has been fenced
-meanwhile, is accepted if an entry is free for it, and is otherwise given an
-entry retry that keeps the slot, so the write joins the retried requests of
-its home in arrival order and is counted in their grant bound. Such a resend
-is not a protocol error although it carries ``granted`` 1, and it never takes
-an entry reserved by a CREDIT_GRANT with ``ordered`` 0 for its agent, home and
-slice, which stays with the request it was granted to. An order grant thus never takes an entry
-ahead of a retried request of its home, and a write is never kept waiting for
-the home's records to empty.
+entry of its class, its home and the slice of its line, when a new request of
+that class would be given one in that cycle, that is when the class has an
+entry free under the rules of retry and credit grant on die and no retried
+request of the class waits. The resend with ``granted`` 1 is then accepted.
+Otherwise the grant reserves the slot only, and the resend is checked like a
+new write at distance 0 that already holds a slot: it fails the routing check
+if its home has been fenced meanwhile, is accepted if an entry is free for it,
+and is otherwise given an entry retry that keeps the slot, so the write joins
+the retried requests of its class in arrival order and is counted in their
+grant bound. Such a resend is not a protocol error although it carries
+``granted`` 1, and it never takes an entry reserved by a CREDIT_GRANT with
+``ordered`` 0 for its agent, home and slice, which stays with the request it
+was granted to. An order grant thus never takes an entry ahead of a retried
+request of its class, and a write is never kept waiting for the records of its
+class to empty.
 When an accepted request advances the expected stamp to a recorded one, its
 grant goes out in the next cycles if these hold, without waiting for another
 event.
@@ -1222,9 +1230,9 @@ Every socket requests one line at once       Local requests at H go to the HN di
                                              rounds"). The order among peers is free, and the final holders follow the order taken.
 Request channel out of credits               Responses, snoop answers and beats still drain on their own channels and VCs, and in the
                                              header slots of data flits. Only the requests wait.
-Retries competing for a requester entry      Retried requesters of one home are granted in arrival order while they fit the 64
-                                             records, and in turn past them, each within the bound of "Retry and credit grant
-                                             on die". A resend on a grant that reserved an entry is always accepted.
+Retries competing for a requester entry      Retried requesters of one home and slice are granted in arrival order while they fit
+                                             the 64 records, and in turn past them, each within the bound of "Retry and credit
+                                             grant on die". A resend on a grant that reserved an entry is always accepted.
 Peer requests competing for home entries     Each peer has its floor. Above it the shared pool goes by weighted rounds up to the
                                              peer's cap, so peers that keep the pool busy share it as w_p / sum(w) (see "Partitions
                                              and weights"). A peer's own requests are taken in link order.
@@ -1237,8 +1245,9 @@ CLEAN_UNIQUE after R lost its copy           H finds R no longer present and ans
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
 Ordered write meets other requests to its    The sequencer orders them as for an unordered write. Stamp order binds only the
 line                                         writes and fences of one source, and the order between sources is free.
-HN snoop meets a parked eviction             Order free. If the snoop goes first, the record is emptied and the eviction later sends
-                                             only WB_CLEAN. Otherwise it is handled as an eviction that owns the line.
+HN snoop meets a parked eviction             Order free. If the snoop goes first, it leaves the record to the eviction (see "Snoops from
+                                             the home node"), and the eviction later snoops the peers that the record lists. Otherwise it
+                                             is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
 
 Containment
@@ -1490,13 +1499,6 @@ follows the usual tables, so the poison reaches the requester or memory. Each
 such line counts once in POISONED_p and is logged with code 7. The record is
 then written without p, so the line is poisoned once.
 
-This holds also for an on-die snoop that meets an eviction of its line that
-has not yet read its record, which otherwise leaves the record to that
-eviction. When it has taken p's answer as poison, it writes the record
-without p as owner all the same, so a peer read, a later on-die snoop or the
-eviction does not take p's answer again, and the eviction's writeback carries
-no poison for p.
-
 Lines held by a fenced socket
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1511,13 +1513,15 @@ hold. The hold of p starts at the fence and ends at the Q-th tick after it,
 with ``Q = R - (F + T + 4*(S + 2*H)) - 1`` taken from the registers at the
 fence (Q is 379 at the reset values).
 
-A transaction arrives at the home when it takes its entry there: a peer
-request when it takes a home entry, an eviction when it is created, and an
-on-die snoop when the bridge takes it from its lane. The peers held at that
-moment are the transaction's hold set. An on-die snoop leaves out of its hold
-set every peer that is missing from the hold set of a home entry for the same
-line that is allocated when the snoop arrives, except an entry that the snoop
-waits for (a read past its HN grant or a WB_CLEAN past its lookup).
+A transaction arrives at the home when the home first sees it: a peer
+request when its flit is received from the link, an eviction when it is
+created, and an on-die snoop when the bridge takes it from its lane. The peers
+held at that moment are the transaction's hold set. A peer request keeps the
+set it was received with while it waits in the link's request FIFO for a home
+entry. An on-die snoop leaves out of its hold set every peer that is missing
+from the hold set of a home entry for the same line that is allocated when the
+snoop arrives, except an entry that the snoop waits for (a read past its HN
+grant or a WB_CLEAN past its lookup).
 
 After its snoop-filter lookup and before its first snoop or answer, a
 transaction waits while the record it read lists as present a peer of its
@@ -1530,8 +1534,9 @@ when the transaction is already held for another peer, and every wait for a
 hold ends within Q ticks of the arrival of the transaction that it delays. A
 peer request at the home thus waits at most ``F + T + 4*(S + 2*H)`` ticks for
 the work of the home (see "Timeout limits") and at most Q ticks for holds,
-also when it is parked behind held transactions or waits for a held on-die
-snoop, and the sum is below R. No requester times out on a held line.
+also when it is parked behind held transactions, waits in the link's request
+FIFO behind held requests of its peer or waits for a held on-die snoop, and
+the sum is below R. No requester times out on a held line.
 
 A fence seen at both ends at once, as on link-down, gives the fenced socket's
 software Q ticks for every line whose transactions arrive at the home after
@@ -1554,15 +1559,31 @@ an on-die snoop of its line is held or at its lookup, and its HN wait is timed
 afresh once the snoop goes on.
 
 Held work takes no resource that other traffic needs. A held peer request
-waits in its home entry, which counts against its own peer's quota. An on-die
+waits in its home entry, which counts against its own peer's quota, and later
+requests of that peer wait in the link's request FIFO with the hold sets they
+were received with. An on-die
 snoop that waits for a hold, its own or that of a transaction of its line that
 it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
 so the slice goes on taking HN snoops of other lines. When the hold ends, the
 snoop takes an engine entry again ahead of new HN snoops and reads the record
-afresh. Only when the queue of its slice is full does such a snoop wait in its
-engine entry. While a peer is held, an allocation in a full set displaces a
-record that lists a held peer only if every record of the set lists one, so
-held evictions do not fill the victim buffer.
+afresh. While a peer is held, an allocation in a full set displaces a record
+that lists a held peer only if every record of the set lists one.
+
+The queue and the victim buffer limit the work that a slice holds:
+
+* An on-die snoop that would be set aside while all 16 places of its slice's
+  queue are taken is not held. Its hold set is cleared, and so is the hold
+  set of every held transaction of its line that it waits for.
+* An eviction whose record lists a held peer when it is created takes one of
+  the ``SF_VB_HELD`` places of its slice and keeps it until its victim-buffer
+  record is freed. An eviction created while every place is taken gets an
+  empty hold set, so the rest of the victim buffer is left to victims that
+  are not held.
+
+A transaction whose hold set is cleared or left empty in this way goes on as
+it would after every hold had ended. A fenced peer is not snooped, and a line
+whose record names a fenced peer as owner is poisoned. The fenced socket's
+software then gets less than Q ticks for these lines.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
@@ -1726,31 +1747,38 @@ fields and ERROR_COUNT. An error in the same cycle as the clear is logged and
 counted. Among errors of one cycle the lowest code is logged, and among equal
 codes the lowest peer.
 
-A routing error of a CD request occurs in the cycle the request arrives at the
-admission check of its lane (see "Retry and credit grant on die"), so every
-lane can have one in the same cycle, and each of them counts in that cycle. Of
-routing errors that occur together, the one on the lowest lane is logged. Of
-ordered writes and fences, only two kinds are routing errors: a write that
-fails the routing check (a write to a fenced home included, unless it holds an
-entry reserved by its grant), which occurs when the commit buffer accepts it,
-and a request at distance 32 or more from the expected stamp (repeated and
-stale stamps included), which occurs when the buffer answers it. Either is
-logged ahead of the routing errors of the lanes in the same cycle.
+A routing error of a CD request occurs in the first cycle in which the
+admission check of its lane finds it. This is the cycle in which the request
+reaches the check, unless the request was already waiting there and its home
+was fenced meanwhile. Every lane can have one in the same cycle, and each of
+them counts in that cycle. Of routing errors that occur together, the one on
+the lowest lane is logged. Of ordered writes and fences, only two kinds are
+routing errors: a write that fails the routing check (a write to a fenced home
+included, unless it holds an entry reserved by its grant), which occurs when
+the commit buffer accepts it, and a request at distance 32 or more from the
+expected stamp (repeated and stale stamps included), which occurs when the
+buffer answers it. Either is logged ahead of the routing errors of the lanes in
+the same cycle.
 
 The COMP ``RESP_ERR`` of a routing error can leave later than the error is
 counted. A CD request with a routing error stays at the admission check of its
 lane, and the lane stalls behind it, until its COMP enters the lane's response
 queue. The backlog is therefore at most one routing error per lane. The COMPs
 of routing errors enter the response queues one per cycle, oldest error first
-and lane 0 first among errors of one cycle. None enters in a cycle in which an
-ordered write or fence has a routing error, and the COMP of a lane whose
-response queue is full waits. ``ROUTE_ERRS`` counts a routing error when its
-COMP enters the queue, and an ordered request's routing error when it occurs.
-A request counted as a routing error ends with this COMP even if its home is
-unfenced while it waits. A clear of ERROR_INFO leaves the backlog alone: its
-errors were counted and offered to the log when they occurred, and they are
-neither counted nor logged again. After a clear, the log takes the first error
-that occurs in or after the cycle of the clear.
+and lane 0 first among errors of one cycle, and the COMP of a lane whose
+response queue is full waits. None enters in a cycle in which an ordered write
+or FENCE has a routing error. In the cycle after an ordered routing error has
+kept back a COMP that could enter, ordered writes and FENCEs wait at admission,
+so the two take turns. While the response queues of its lane and of the lanes
+with older errors have room, the COMP of a routing error enters its queue at
+most 2*NP-1 cycles after the error occurs (five cycles at four sockets).
+``ROUTE_ERRS`` counts a routing error when its COMP enters the queue, and an
+ordered request's routing error when it occurs. A request counted as a routing
+error ends with this COMP even if its home is unfenced while it waits. A clear
+of ERROR_INFO leaves the backlog alone: its errors were counted and offered to
+the log when they occurred, and they are neither counted nor logged again.
+After a clear, the log takes the first error that occurs in or after the cycle
+of the clear.
 
 An ordered write or FENCE that ends with COMP ``RESP_ERR`` for any other
 reason (an error COMP from the HN, a home fenced after the write was accepted

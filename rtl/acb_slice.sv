@@ -37,6 +37,7 @@ module acb_slice
     // from the unpackers, per link
     input  logic      [NP-1:0] link_req_valid_i,
     input  acb_msg_t  [NP-1:0] link_req_msg_i,
+    input  logic      [NP-1:0][NP-1:0] link_req_hold_set_i,
     output logic      [NP-1:0] link_req_ready_o,
     input  logic      [NP-1:0] link_snp_valid_i,
     input  acb_msg_t  [NP-1:0] link_snp_msg_i,
@@ -322,6 +323,7 @@ module acb_slice
   logic        [LINE_ADDR_W-1:0]                  sf_evict_addr;
   acb_sf_rec_t                                    sf_evict_rec;
   logic        [       VB_W-1:0]                  sf_evict_vb_index;
+  logic                                           sf_evict_held;
 
   assign sf_req_valid[SF_PORT_HT]  = ht_sf_valid;
   assign sf_req_op[SF_PORT_HT]     = ht_sf_op;
@@ -364,6 +366,7 @@ module acb_slice
       .evict_addr_o    (sf_evict_addr),
       .evict_rec_o     (sf_evict_rec),
       .evict_vb_index_o(sf_evict_vb_index),
+      .evict_held_o    (sf_evict_held),
       .vb_busy_o       ()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -386,6 +389,7 @@ module acb_slice
   logic        [ HT_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_addr;
   logic        [ HT_ENTRIES-1:0]                  entry_hold;
   logic        [ HT_ENTRIES-1:0]                  entry_held;
+  logic        [ HT_ENTRIES-1:0]                  entry_release_hold;
   logic        [ HT_ENTRIES-1:0][         NP-1:0] entry_hold_set;
   logic        [ HT_ENTRIES-1:0]                  entry_wb;
   logic        [ HT_ENTRIES-1:0]                  entry_wb_data;
@@ -422,6 +426,7 @@ module acb_slice
       .expire_txn_o       (expire_txn_o[0]),
       .link_req_valid_i   (link_req_valid_i),
       .link_req_msg_i     (link_req_msg_i),
+      .link_req_hold_set_i(link_req_hold_set_i),
       .link_req_ready_o   (link_req_ready_o),
       .link_rsp_valid_i   (ht_link_rsp_valid),
       .link_rsp_msg_i     (link_rsp_msg_i),
@@ -485,6 +490,7 @@ module acb_slice
       .entry_addr_o       (entry_addr),
       .entry_hold_o       (entry_hold),
       .entry_held_o       (entry_held),
+      .release_hold_i     (entry_release_hold),
       .entry_hold_set_o   (entry_hold_set),
       .entry_wb_o         (entry_wb),
       .entry_wb_data_o    (entry_wb_data),
@@ -544,6 +550,7 @@ module acb_slice
       .ht_addr_i          (entry_addr),
       .ht_hold_i          (entry_hold),
       .ht_held_i          (entry_held),
+      .ht_release_hold_o  (entry_release_hold),
       .ht_hold_set_i      (entry_hold_set),
       .ht_wb_i            (entry_wb),
       .ht_wb_data_i       (entry_wb_data),
@@ -598,6 +605,7 @@ module acb_slice
       .sf_evict_addr_i    (sf_evict_addr),
       .sf_evict_rec_i     (sf_evict_rec),
       .sf_evict_vb_index_i(sf_evict_vb_index),
+      .sf_evict_held_i    (sf_evict_held),
       .seq_lookup_valid_o (seq_lookup_valid[1]),
       .seq_lookup_id_o    (seq_lookup_id[1]),
       .seq_lookup_addr_o  (seq_lookup_addr[1]),

@@ -32,6 +32,8 @@ rtl/acb_odp_grant.sv
 rtl/acb_odp_ord.sv
 rtl/acb_icb.sv
 rtl/acb_icb_home.sv
+rtl/acb_odp_alloc.sv
+rtl/acb_odp_reject.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv
@@ -50,6 +52,9 @@ rtl/acb_ht_entry.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp_hold.sv
+rtl/acb_snp_die.sv
+rtl/acb_snp_evict.sv
+rtl/acb_snp_sched.sv
 rtl/acb_snp.sv
 rtl/acb_rt_pkg.sv
 rtl/acb_rt_alloc.sv
