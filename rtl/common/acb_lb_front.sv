@@ -40,8 +40,6 @@ module acb_lb_front #(
   `include "acb_assert.svh"
 
   localparam int unsigned PORTS = LINK_PORTS + DIE_PORTS;
-  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
-  localparam int unsigned READER_W = (READERS > 1) ? $clog2(READERS) : 1;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned ROWS = (SLOTS + BANKS - 1) / BANKS;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -53,21 +51,24 @@ module acb_lb_front #(
   typedef logic [WORD_W-1:0] word_t;
 
   // Slot s sits in bank s mod BANKS, row s / BANKS. Without a power-of-two bank count both
-  // come from constant tables, so no divider is built.
-  function automatic logic [SLOTS-1:0][BANK_W-1:0] bank_table();
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+  // come from constant tables, so no divider is built. The tables span every slot number, so
+  // a number past the last slot reads a defined entry.
+  localparam int unsigned SLOT_SPAN = 1 << SLOT_W;
+
+  function automatic logic [SLOT_SPAN-1:0][BANK_W-1:0] bank_table();
+    for (int unsigned slot = 0; slot < SLOT_SPAN; slot++) begin
       bank_table[slot] = BANK_W'(slot % BANKS);
     end
   endfunction
 
-  function automatic logic [SLOTS-1:0][ROW_W-1:0] row_table();
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+  function automatic logic [SLOT_SPAN-1:0][ROW_W-1:0] row_table();
+    for (int unsigned slot = 0; slot < SLOT_SPAN; slot++) begin
       row_table[slot] = ROW_W'(slot / BANKS);
     end
   endfunction
 
-  localparam logic [SLOTS-1:0][BANK_W-1:0] BANK_OF = bank_table();
-  localparam logic [SLOTS-1:0][ROW_W-1:0] ROW_OF = row_table();
+  localparam logic [SLOT_SPAN-1:0][BANK_W-1:0] BANK_OF = bank_table();
+  localparam logic [SLOT_SPAN-1:0][ROW_W-1:0] ROW_OF = row_table();
 
   function automatic bank_t bank_of(input slot_t slot);
     return BANKS_POW2 ? bank_t'(slot) : BANK_OF[slot];
@@ -97,14 +98,25 @@ module acb_lb_front #(
   end
 
   // one write and one read per bank
-  logic  [  BANKS-1:0][   PORTS-1:0] write_request;
-  logic  [  BANKS-1:0][   PORTS-1:0] write_grant;
-  logic  [  BANKS-1:0][  PORT_W-1:0] write_port;
-  logic  [  BANKS-1:0][ READERS-1:0] read_request;
-  logic  [  BANKS-1:0][ READERS-1:0] read_grant;
-  logic  [  BANKS-1:0][READER_W-1:0] read_reader;
-  word_t [  BANKS-1:0]               bank_word;
-  bank_t [READERS-1:0]               read_bank_q;
+  logic  [  BANKS-1:0][  PORTS-1:0] write_request;
+  logic  [  BANKS-1:0][  PORTS-1:0] write_grant;
+  logic  [  BANKS-1:0][READERS-1:0] read_request;
+  logic  [  BANKS-1:0][READERS-1:0] read_grant;
+  word_t [  BANKS-1:0]              bank_word;
+  bank_t [READERS-1:0]              read_bank_q;
+
+  typedef struct packed {
+    slot_t slot;
+    word_t word;
+  } beat_t;
+
+  beat_t [PORTS-1:0] port_beat;
+
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      port_beat[port] = '{slot: port_slot[port], word: port_word[port]};
+    end
+  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     always_comb begin
@@ -117,6 +129,8 @@ module acb_lb_front #(
       end
     end
 
+    // the one-hot grants select the beat and slot
+    // verilator lint_off PINCONNECTEMPTY
     acb_rr_arb #(
         .N(PORTS)
     ) u_write_arb (
@@ -124,7 +138,7 @@ module acb_lb_front #(
         .rst_ni       (rst_ni),
         .req_i        (write_request[bank]),
         .grant_o      (write_grant[bank]),
-        .grant_index_o(write_port[bank]),
+        .grant_index_o(),
         .advance_i    (1'b1)
     );
 
@@ -135,12 +149,38 @@ module acb_lb_front #(
         .rst_ni       (rst_ni),
         .req_i        (read_request[bank]),
         .grant_o      (read_grant[bank]),
-        .grant_index_o(read_reader[bank]),
+        .grant_index_o(),
         .advance_i    (1'b1)
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    beat_t write_beat;
+    slot_t read_slot;
+
+    acb_onehot_mux #(
+        .T(beat_t),
+        .N(PORTS)
+    ) u_write_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(write_grant[bank]),
+        .data_i  (port_beat),
+        .data_o  (write_beat)
+    );
+
+    acb_onehot_mux #(
+        .T(slot_t),
+        .N(READERS)
+    ) u_read_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(read_grant[bank]),
+        .data_i  (read_slot_i),
+        .data_o  (read_slot)
     );
 
     assign written_valid_o[bank] = |write_request[bank];
-    assign written_slot_o[bank]  = port_slot[write_port[bank]];
+    assign written_slot_o[bank]  = write_beat.slot;
 
     acb_ram_1r1w #(
         .DEPTH(ROWS),
@@ -148,10 +188,10 @@ module acb_lb_front #(
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (written_valid_o[bank]),
-        .waddr_i(row_of(written_slot_o[bank])),
-        .wdata_i(port_word[write_port[bank]]),
+        .waddr_i(row_of(write_beat.slot)),
+        .wdata_i(write_beat.word),
         .re_i   (|read_request[bank]),
-        .raddr_i(row_of(read_slot_i[read_reader[bank]])),
+        .raddr_i(row_of(read_slot)),
         .rdata_o(bank_word[bank])
     );
   end
@@ -177,9 +217,16 @@ module acb_lb_front #(
     end
   end
 
+  // banks padded to a power of two, read as zero past the last
+  localparam int unsigned BANK_SPAN = 1 << BANK_W;
+
+  word_t [BANK_SPAN-1:0] bank_word_pad;
+
   always_comb begin
+    bank_word_pad            = '0;
+    bank_word_pad[BANKS-1:0] = bank_word;
     for (int unsigned reader = 0; reader < READERS; reader++) begin
-      read_word_o[reader] = bank_word[read_bank_q[reader]];
+      read_word_o[reader] = bank_word_pad[read_bank_q[reader]];
     end
   end
 
