@@ -101,27 +101,63 @@ module acb_rt_home
     endcase
   endfunction
 
+  // Answers and beats read their entry by the index they carry. The fields read are padded
+  // to a power of two, so an index past the last entry reads an entry that waits on nothing.
+  localparam int unsigned SPAN = 1 << INDEX_W;
+
+  typedef struct packed {
+    logic                      grant_wait;
+    logic                      comp_wait;
+    logic                      wr_go_wait;
+    logic                      data_wait;
+    logic [PEER_W-1:0]         peer;
+    logic [BEATS_PER_LINE-1:0] beat_in;
+    logic                      answered;
+    logic                      data_follows;
+  } wait_view_t;
+
+  wait_view_t [SPAN-1:0] wait_view;
+
+  always_comb begin
+    wait_view = '0;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      wait_view[entry] = '{
+          grant_wait: grant_wait[entry],
+          comp_wait: comp_wait[entry],
+          wr_go_wait: wr_go_wait[entry],
+          data_wait: data_wait[entry],
+          peer: request_i[entry].peer,
+          beat_in: beat_in_i[entry],
+          answered: answered_i[entry],
+          data_follows: answer_i[entry].data_follows
+      };
+    end
+  end
+
   // an answer or beat must name an entry waiting on the home of its link
   always_comb begin
     for (int unsigned link = 0; link < NP; link++) begin
-      automatic logic [INDEX_W-1:0] answer_index;
-      automatic logic [INDEX_W-1:0] beat_index;
+      // an answer and a beat each read only their own fields
+      // verilator lint_off UNUSEDSIGNAL
+      automatic wait_view_t answer_entry;
+      automatic wait_view_t beat_entry;
+      // verilator lint_on UNUSEDSIGNAL
       home_txn_o[link] = acb_txn_t'(link_rsp_msg_i[link].txn);
       link_beat_txn_o[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
-      answer_index = INDEX_W'(home_txn_o[link].index);
-      beat_index = INDEX_W'(link_beat_txn_o[link].index);
+      answer_entry = wait_view[INDEX_W'(home_txn_o[link].index)];
+      beat_entry = wait_view[INDEX_W'(link_beat_txn_o[link].index)];
       answer_ok[link] = (32'(home_txn_o[link].index) < N) && answer_waits(
         link_rsp_msg_i[link].opcode,
-        grant_wait[answer_index],
-        comp_wait[answer_index],
-        wr_go_wait[answer_index]
-      ) && (request_i[answer_index].peer == PEER_W'(link));
+        answer_entry.grant_wait,
+        answer_entry.comp_wait,
+        answer_entry.wr_go_wait
+      ) && (answer_entry.peer == PEER_W'(link));
       // beat 0 brings the GRANT, and no beat follows a COMP
-      beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && data_wait[beat_index]
-                      && (request_i[beat_index].peer == PEER_W'(link))
-                      && !beat_in_i[beat_index][link_dat_beat_i[link].tag.beat]
-                      && (link_dat_grant_tag_i[link].valid ? grant_wait[beat_index]
-                          : (!answered_i[beat_index] || answer_i[beat_index].data_follows));
+      beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && beat_entry.data_wait
+                      && (beat_entry.peer == PEER_W'(link))
+                      && !beat_entry.beat_in[link_dat_beat_i[link].tag.beat]
+                      && (link_dat_grant_tag_i[link].valid ? beat_entry.grant_wait
+                          : (!beat_entry.answered || beat_entry.data_follows));
       beat_grant[link] = link_dat_valid_i[link] && link_dat_ready_i[link] && beat_ok_o[link]
                          && link_dat_grant_tag_i[link].valid;
       grant_clash[link] = beat_grant[link] && link_rsp_valid_i[link] && answer_ok[link]

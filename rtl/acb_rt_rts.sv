@@ -464,6 +464,16 @@ module acb_rt_rts
     end
   end
 
+  // requester entries padded to a power of two, so any index reads defined beats
+  localparam int unsigned ENTRY_SPAN = 1 << INDEX_W;
+
+  logic [ENTRY_SPAN-1:0][BEATS_PER_LINE-1:0] rt_beat_in;
+
+  always_comb begin
+    rt_beat_in              = '0;
+    rt_beat_in[ENTRIES-1:0] = rt_beat_in_i;
+  end
+
   // entry state
   always_comb begin
     for (int unsigned entry = 0; entry < RTS; entry++) begin
@@ -473,7 +483,7 @@ module acb_rt_rts
       for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
         beat_ready[entry][beat] = data_known[entry] && !beat_sent_q[entry][beat]
           && (answer_q[entry].data_follows ? beat_in_q[entry][beat]
-              : writeback_hit_q[entry] && rt_beat_in_i[writeback_index_q[entry]][beat]);
+              : writeback_hit_q[entry] && rt_beat_in[writeback_index_q[entry]][beat]);
       end
       want_rsp[entry] = data_known[entry] && !rsp_sent_q[entry];
       want_dat[entry] = |beat_ready[entry];
