@@ -92,12 +92,32 @@ module acb_odp_grant
       assign record_pop[p][s] = grant_onehot[s][p];
     end
 
+    logic [     NP-1:0][AGENT_W-1:0] slice_agent;
+    logic [AGENT_W-1:0]              grant_agent;
+
+    always_comb begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        slice_agent[p] = head_agent[p][s];
+      end
+    end
+
+    acb_onehot_mux #(
+        .T(logic [AGENT_W-1:0]),
+        .N(NP)
+    ) u_agent_mux (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(grant_won),
+        .data_i  (slice_agent),
+        .data_o  (grant_agent)
+    );
+
     always_comb begin
       grant_msg[s]            = '0;
       grant_msg[s].opcode     = OP_CREDIT_GRANT;
       grant_msg[s].resp       = RESP_OK;
       grant_msg[s].state      = ST_I;
-      grant_msg[s].agent      = head_agent[grant_peer[s]][s];
+      grant_msg[s].agent      = grant_agent;
       grant_msg[s].txn        = TXN_W'({UNIT_HT, SLICE_W'(s), TXN_INDEX_W'(0)});
       grant_msg[s].src_socket = socket_id_i;
       grant_msg[s].dst_socket = socket_of(socket_id_i, PEER_W'(grant_peer[s]), SOCKETS);
