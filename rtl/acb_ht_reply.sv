@@ -58,16 +58,13 @@ module acb_ht_reply
     return (opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE) || (opcode == OP_CLEAN_UNIQUE);
   endfunction
 
+  // The reply of every entry is decided ahead of the select, so the picked fields drive the
+  // message, the take and the granted state without further logic.
   typedef struct packed {
-    logic                   wr_go;
-    logic                   error;
     acb_opcode_e            opcode;
-    acb_state_e             hn_state;
-    logic                   dirty;
-    logic                   owned;
-    logic                   others;
-    logic                   kept;
-    logic                   record_m;
+    acb_resp_e              resp;
+    acb_state_e             state;
+    logic                   data;
     logic                   poison;
     logic [SOCKET_W-1:0]    req_socket;
     logic [AGENT_W-1:0]     req_agent;
@@ -78,23 +75,55 @@ module acb_ht_reply
   view_t [ENTRIES-1:0] view;
 
   always_comb begin
+    logic others;
+    logic kept;
+    logic exclusive;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      others = (rec_i[entry].present[NP-1:0] & ~peer_bit(peer_i[entry]) & ~gone_i[entry]) != '0;
+      kept = hit_i[entry] && ((rec_i[entry].present[NP-1:0] & peer_bit(peer_i[entry])) != '0);
+      exclusive = (hn_state_i[entry] == ST_E) || (hn_state_i[entry] == ST_M);
       view[entry] = '{
-          wr_go: wr_go_i[entry],
-          error: error_i[entry],
-          opcode: opcode_i[entry],
-          hn_state: hn_state_i[entry],
-          dirty: dirty_i[entry],
-          owned: owned_i[entry],
-          others: (rec_i[entry].present[NP-1:0] & ~peer_bit(peer_i[entry]) & ~gone_i[entry]) != '0,
-          kept: hit_i[entry] && ((rec_i[entry].present[NP-1:0] & peer_bit(peer_i[entry])) != '0),
-          record_m: rec_i[entry].bridge_state == ST_M,
+          opcode: OP_COMP,
+          resp: RESP_OK,
+          state: ST_I,
+          data: 1'b0,
           poison: poison_i[entry],
           req_socket: req_socket_i[entry],
           req_agent: req_agent_i[entry],
           req_txn: req_txn_i[entry],
           addr: addr_i[entry]
       };
+      if (wr_go_i[entry]) begin
+        view[entry].opcode = OP_WR_GO;
+      end else if (error_i[entry]) begin
+        view[entry].resp = RESP_ERR;
+      end else if (is_cacheable_read(opcode_i[entry]) || (opcode_i[entry] == OP_RD_DEVICE)) begin
+        view[entry].opcode = OP_GRANT;
+        view[entry].data   = 1'b1;
+        case (opcode_i[entry])
+          OP_RD_SHARED: begin
+            view[entry].state = ST_S;
+            if (dirty_i[entry] && !owned_i[entry]) begin
+              // The owner gave its dirty data up in a crossing writeback, so the reader must
+              // take the ownership over or the data would be lost with its next clean drop.
+              view[entry].state = (!others && exclusive) ? ST_M : ST_O;
+            end else if (!others && exclusive) begin
+              view[entry].state = hn_state_i[entry];
+            end
+          end
+          OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+            view[entry].state = (dirty_i[entry] || (hn_state_i[entry] == ST_M)
+                                 || (rec_i[entry].bridge_state == ST_M)) ? ST_M : ST_E;
+            if ((opcode_i[entry] == OP_CLEAN_UNIQUE) && kept) begin
+              view[entry].opcode = OP_COMP;
+              view[entry].data   = 1'b0;
+            end
+          end
+          default: begin
+            view[entry].state = ST_I;
+          end
+        endcase
+      end
     end
   end
 
@@ -104,7 +133,6 @@ module acb_ht_reply
     logic     [ENTRIES-1:0] pick;
     logic                   take;
     logic                   data;
-    logic                   exclusive;
     logic                   valid_q;
     acb_msg_t               msg_q;
     acb_msg_t               msg;
@@ -133,52 +161,21 @@ module acb_ht_reply
         .data_o  (picked)
     );
 
-    assign exclusive = (picked.hn_state == ST_E) || (picked.hn_state == ST_M);
-
     always_comb begin
-      msg            = '0;
-      msg.txn        = picked.req_txn;
-      msg.rtxn       = {UNIT_HT, SLICE, TXN_INDEX_W'(pick_index)};
-      msg.agent      = picked.req_agent;
-      msg.addr       = picked.addr;
-      msg.src_socket = socket_id_i;
-      msg.dst_socket = picked.req_socket;
-      msg.state      = ST_I;
-      msg.opcode     = OP_COMP;
-      data           = 1'b0;
-      if (picked.wr_go) begin
-        msg.opcode = OP_WR_GO;
-      end else if (picked.error) begin
-        msg.resp = RESP_ERR;
-      end else if (is_cacheable_read(picked.opcode) || (picked.opcode == OP_RD_DEVICE)) begin
-        msg.opcode       = OP_GRANT;
-        msg.data_follows = 1'b1;
-        data             = 1'b1;
-        case (picked.opcode)
-          OP_RD_SHARED: begin
-            msg.state = ST_S;
-            if (picked.dirty && !picked.owned) begin
-              // The owner gave its dirty data up in a crossing writeback, so the reader must
-              // take the ownership over or the data would be lost with its next clean drop.
-              msg.state = (!picked.others && exclusive) ? ST_M : ST_O;
-            end else if (!picked.others && exclusive) begin
-              msg.state = picked.hn_state;
-            end
-          end
-          OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
-            msg.state = (picked.dirty || (picked.hn_state == ST_M) || picked.record_m) ? ST_M : ST_E;
-            if ((picked.opcode == OP_CLEAN_UNIQUE) && picked.kept) begin
-              msg.opcode       = OP_COMP;
-              msg.data_follows = 1'b0;
-              data             = 1'b0;
-            end
-          end
-          default: begin
-            msg.state = ST_I;
-          end
-        endcase
-      end
+      msg              = '0;
+      msg.txn          = picked.req_txn;
+      msg.rtxn         = {UNIT_HT, SLICE, TXN_INDEX_W'(pick_index)};
+      msg.agent        = picked.req_agent;
+      msg.addr         = picked.addr;
+      msg.src_socket   = socket_id_i;
+      msg.dst_socket   = picked.req_socket;
+      msg.state        = picked.state;
+      msg.opcode       = picked.opcode;
+      msg.resp         = picked.resp;
+      msg.data_follows = picked.data;
     end
+
+    assign data = picked.data;
 
     // A GRANT with data leaves with its beat 0 and takes no response slot.
     assign take = pick_valid
