@@ -812,7 +812,10 @@ one held pick per cycle. A group reloads in the cycle its pick is taken and
 leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
-over the registered one-hot pick, with no index decode on the path. The
+over the registered one-hot pick, with no index decode on the path. The home
+tracker's reply picker decides the reply of every entry (opcode, response,
+granted state and whether data follows) ahead of its select, so the selected
+fields drive the take and the granted state with no logic after the select. The
 four schedulers of the snoop engine's own entries (100 per slice, the on-die
 snoops and the victim buffer's records) are grouped pickers of two groups, so
 an own entry waits for at most 192 picks of others. The remote-snoop entries
@@ -847,6 +850,14 @@ arbitration off the path into the entries. A tracker acts only on beats it has
 seen, so the line is never read before it is written. The home entry pool
 counts a freed entry one cycle after its release, which keeps the release
 scheduler off the path into the pool's registered permission.
+
+An array read by an index that can pass its last entry (the entry index of a
+received ``txn``, or a row, bank or class number of a count that is not a power
+of two) is padded to a power of two, or is read through the one-hot select of
+its pick. The padding holds values that are never acted on (an entry that
+waits on nothing, a class that never steps), so no logic depends on a value the
+RTL leaves undefined. ``make elab`` reports every
+read that can pass the end of its array.
 
 Rates
 -----
