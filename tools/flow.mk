@@ -14,6 +14,8 @@ elab:
 	  --ours syn/macros_blackbox.v --empty-blackboxes -f $(RTL_F) -D SYNTHESIS \
 	  --lists $(BUILD)/elab/ 2>&1 | tee $(BUILD)/elab/elab.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+	@! grep -q 'SV-276' $(BUILD)/elab/elab.log || \
+	  { echo "elab: a read can pass the end of its array (SV-276 above)" >&2; false; }
 
 # mutants of the units whose own tests pass
 MUTANT_UNITS := common,link,sf,odp,ht,snp,rt,seq,regs,qos,icb,cnt
