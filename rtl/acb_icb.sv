@@ -235,6 +235,16 @@ module acb_icb
   assign distance     = req_seq_i - expect_q[src];
   assign req_write    = !req_fence_i && !req_error_i;
   assign req_class    = req_write ? CLASS_W'(req_peer_i) : CLASS_W'(NP);
+
+  // classes padded to a power of two, so a peer number past the last never finds a slot
+  localparam int unsigned CLASS_SPAN = 1 << CLASS_W;
+
+  logic [CLASS_SPAN-1:0] slot_can_pad;
+
+  always_comb begin
+    slot_can_pad              = '0;
+    slot_can_pad[CLASSES-1:0] = slot_can;
+  end
   assign use_reserved = reserved_q[src] && req_granted_i;
   assign other_home   = (outstanding_q[src] != '0) && (home_q[src] != req_peer_i);
 
@@ -244,7 +254,7 @@ module acb_icb
 
   // An order grant takes the slot pool first, so a request that needs a new slot in that
   // cycle holds for a cycle instead of being retried.
-  assign slot_free    = slot_can[req_class] && !grant_valid_o;
+  assign slot_free    = slot_can_pad[req_class] && !grant_valid_o;
 
   always_comb begin
     req_accept_o      = 1'b0;
@@ -266,7 +276,7 @@ module acb_icb
         end else begin
           req_hold_o = 1'b1;
         end
-      end else if (!slot_can[req_class]) begin
+      end else if (!slot_can_pad[req_class]) begin
         req_order_retry_o = 1'b1;
       end else if (!slot_free) begin
         req_hold_o = 1'b1;
