@@ -103,6 +103,31 @@ module acb_cnt_timer
   assign report = pick_valid && ((expired & pick_onehot) != '0);
   assign expire_entry_o = pick_onehot & {N{report}};
 
+  typedef struct packed {
+    logic [NP-1:0]          peers;
+    logic [LINE_ADDR_W-1:0] addr;
+  } expiry_t;
+
+  expiry_t [N-1:0] expiry;
+  expiry_t         picked;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      expiry[entry] = '{peers: peers_i[entry], addr: addr_i[entry]};
+    end
+  end
+
+  acb_onehot_mux #(
+      .T(expiry_t),
+      .N(N)
+  ) u_expiry_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick_onehot),
+      .data_i  (expiry),
+      .data_o  (picked)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expire_valid_o <= 1'b0;
@@ -110,17 +135,9 @@ module acb_cnt_timer
       expire_addr_o  <= '0;
       expire_txn_o   <= '0;
     end else begin
-      logic [NP-1:0]          peers;
-      logic [LINE_ADDR_W-1:0] addr;
-      peers = '0;
-      addr  = '0;
-      for (int unsigned entry = 0; entry < N; entry++) begin
-        peers = peers | (peers_i[entry] & {NP{pick_onehot[entry]}});
-        addr  = addr | (addr_i[entry] & {LINE_ADDR_W{pick_onehot[entry]}});
-      end
       expire_valid_o <= report;
-      expire_peers_o <= peers;
-      expire_addr_o  <= addr;
+      expire_peers_o <= picked.peers;
+      expire_addr_o  <= picked.addr;
       expire_txn_o   <= {UNIT, SLICE, TXN_INDEX_W'(pick_index)};
     end
   end
