@@ -45,11 +45,24 @@ module acb_cnt_timer
   logic [N-1:0]                   pick_onehot;
   logic                           report;
 
+  // Classes past the last one never step and never expire, so the class index stays in range.
+  localparam int unsigned CLASS_SLOTS = 1 << CLASS_W;
+
+  logic [CLASS_SLOTS-1:0]                   class_step;
+  logic [CLASS_SLOTS-1:0][WAIT_COUNT_W-1:0] class_steps;
+
+  always_comb begin
+    class_step                    = '0;
+    class_steps                   = '1;
+    class_step[WAIT_CLASSES-1:0]  = step_i;
+    class_steps[WAIT_CLASSES-1:0] = steps_i;
+  end
+
   // step boundaries seen since the wait started, a few bits per entry
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
       expired[entry] = wait_i[entry] && !restart_i[entry] && !reported_q[entry]
-                       && (count_q[entry] >= steps_i[class_i[entry]]);
+                       && (count_q[entry] >= class_steps[class_i[entry]]);
     end
   end
 
@@ -63,7 +76,7 @@ module acb_cnt_timer
           count_q[entry]    <= '0;
           reported_q[entry] <= 1'b0;
         end else begin
-          if (step_i[class_i[entry]] && (count_q[entry] != '1)) begin
+          if (class_step[class_i[entry]] && (count_q[entry] != '1)) begin
             count_q[entry] <= count_q[entry] + 1'b1;
           end
           if (report && pick_onehot[entry]) begin
@@ -90,6 +103,31 @@ module acb_cnt_timer
   assign report = pick_valid && ((expired & pick_onehot) != '0);
   assign expire_entry_o = pick_onehot & {N{report}};
 
+  typedef struct packed {
+    logic [NP-1:0]          peers;
+    logic [LINE_ADDR_W-1:0] addr;
+  } expiry_t;
+
+  expiry_t [N-1:0] expiry;
+  expiry_t         picked;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      expiry[entry] = '{peers: peers_i[entry], addr: addr_i[entry]};
+    end
+  end
+
+  acb_onehot_mux #(
+      .T(expiry_t),
+      .N(N)
+  ) u_expiry_mux (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(pick_onehot),
+      .data_i  (expiry),
+      .data_o  (picked)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expire_valid_o <= 1'b0;
@@ -97,23 +135,19 @@ module acb_cnt_timer
       expire_addr_o  <= '0;
       expire_txn_o   <= '0;
     end else begin
-      logic [NP-1:0]          peers;
-      logic [LINE_ADDR_W-1:0] addr;
-      peers = '0;
-      addr  = '0;
-      for (int unsigned entry = 0; entry < N; entry++) begin
-        peers = peers | (peers_i[entry] & {NP{pick_onehot[entry]}});
-        addr  = addr | (addr_i[entry] & {LINE_ADDR_W{pick_onehot[entry]}});
-      end
       expire_valid_o <= report;
-      expire_peers_o <= peers;
-      expire_addr_o  <= addr;
+      expire_peers_o <= picked.peers;
+      expire_addr_o  <= picked.addr;
       expire_txn_o   <= {UNIT, SLICE, TXN_INDEX_W'(pick_index)};
     end
   end
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(report_once, report |-> !reported_q[pick_index])
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_class
+    `ACB_ASSERT(class_known, wait_i[entry] |-> (32'(class_i[entry]) < WAIT_CLASSES))
+  end
 
   // the fence that follows an expired wait on a peer ends that wait
   for (genvar entry = 0; entry < N; entry++) begin : g_check
