@@ -245,6 +245,7 @@ class acb_env;
   // lines socket s may hold toward home h, every home for h < 0
   function void mark_held(int s, int h, bit isolated = 0);
     bit moving[longint];
+    bit owned[longint];
     foreach (die[s].cd.busy[la]) moving[la] = 1;
     foreach (die[s].cd.wb_value[la]) moving[la] = 1;
     foreach (die[s].cd.wb_open[la]) moving[la] = 1;
@@ -253,8 +254,9 @@ class acb_env;
     foreach (die[s].cd.snooped_at[la]) if (die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) moving[la] = 1;
 
     foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
-    foreach (sb.owner_grant[owner, la]) begin
-      if (owner == s && (h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
+    owned = sb.owner_grant[s];
+    foreach (owned[la]) begin
+      if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
     end
     foreach (die[s].cd.state[la]) begin
       acb_state_e st;
