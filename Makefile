@@ -42,6 +42,7 @@ include formal/formal.mk
 include tools/flow.mk
 include tools/synth.mk
 -include model/model.mk
+-include dv/cov/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

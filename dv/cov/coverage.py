@@ -1,0 +1,322 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of rtl/ over the ci suite, built and run with Verilator."""
+import argparse
+import collections
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+RTL_LISTS = ["rtl/models.f", "rtl/acb_top.f"]
+EXCLUDED_DIRS = ("rtl/common/models/",)
+SHORT = {"NUM_SOCKETS": "n", "HT_DEPTH": "h", "RT_DEPTH": "r", "SF_ENTRIES": "sf", "SF_WAYS": "w"}
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+Run = collections.namedtuple("Run", "name build seed plusargs random_start")
+Build = collections.namedtuple("Build", "name top lists params")
+
+
+def short(params):
+    parts = []
+    for word in params:
+        key, _, value = word[2:].partition("=")
+        parts.append(SHORT.get(key, key.lower()) + value)
+    return "_".join(parts)
+
+
+def read_unit_list(path, suites, builds, runs):
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = shlex.split(line)
+        if len(words) < 5:
+            sys.exit(f"{path}:{number}: expected name suite top filelists seed [args]")
+        name, suite, top, lists, seed, *extra = words
+        if suite not in suites:
+            continue
+        params = sorted(word for word in extra if word.startswith("-G"))
+        plusargs = [word for word in extra if not word.startswith("-G")]
+        build = Build(f"{top}_{short(params)}" if params else top, top, tuple(lists.split(",")), tuple(params))
+        builds.setdefault(build.name, build)
+        runs.append(Run(name, build.name, seed, plusargs, False))
+
+
+def read_top_list(path, suites, builds, runs):
+    names = {"extended": "ext"}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        cells = [cell.strip() for cell in line.split("|")]
+        if len(cells) != 6:
+            sys.exit(f"{path}:{number}: expected six cells")
+        name, params, plusargs, seed, suite, start = cells
+        if names.get(suite, suite) not in suites:
+            continue
+        params = params.split()
+        plusargs = [] if plusargs == "-" else plusargs.split()
+        build = Build(f"tb_top_{short(params)}", "tb_top", ("dv/tests/tb_top.f",), tuple(params))
+        builds.setdefault(build.name, build)
+        runs.append(Run(f"top_{name}_{short(params)}_s{seed}", build.name, seed,
+                        plusargs + [f"+TEST={name}", f"+SEED={seed}"], start == "random"))
+
+
+def build_one(build, folder, make_jobs, log, reuse):
+    folder.mkdir(parents=True, exist_ok=True)
+    binary = folder / "obj" / f"V{build.top}"
+    if reuse and binary.exists():
+        log(f"{'reused':14s} {build.name}")
+        return True, 0.0
+    command = ["verilator"] + VERILATOR_FLAGS + ["--top-module", build.top, "--Mdir", str(folder / "obj"),
+                                                 "-j", str(make_jobs)]
+    command += list(build.params)
+    for item in RTL_LISTS + list(build.lists):
+        command += ["-f", item]
+    start = time.time()
+    with open(folder / "build.log", "w") as out:
+        out.write(" ".join(command) + "\n")
+        out.flush()
+        code = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+    seconds = time.time() - start
+    ok = code == 0 and binary.exists()
+    log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({seconds:.0f} s)")
+    return ok, seconds
+
+
+def run_one(run, build, folder, timeout, log):
+    folder.mkdir(parents=True, exist_ok=True)
+    data = folder / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    command = [str(folder.parent.parent / "builds" / build.name / "obj" / f"V{build.top}")]
+    command += run.plusargs + [f"+verilator+seed+{run.seed}", f"+verilator+coverage+file+{data}"]
+    if run.random_start:
+        command.append("+verilator+rand+reset+2")
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout.decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    seconds = time.time() - start
+    (folder / "sim.log").write_text(" ".join(command) + "\n" + output)
+    ok = code == 0 and data.exists() and any(line.startswith("PASS") for line in output.splitlines())
+    log(f"{'pass' if ok else 'FAIL':14s} {run.name} ({seconds:.0f} s)")
+    if not ok:
+        log("\n".join("    " + line for line in output.strip().splitlines()[-10:]))
+    return ok, seconds
+
+
+def read_points(path):
+    """Points of a Verilator coverage file as (fields, count)."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for line in path.read_text(errors="replace").splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_set(text):
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    rules = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        where, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path}:{number}: an exclusion needs its reason")
+        file, _, lines = where.partition(":")
+        first, _, last = lines.partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            sys.exit(f"{path}:{number}: expected FILE:LINE or FILE:FIRST-LAST")
+        rules.append((file, int(first), int(last or first), reason.strip()))
+    return rules
+
+
+def excluded(rules, file, line):
+    return any(file == rule[0] and rule[1] <= line <= rule[2] for rule in rules)
+
+
+def summarize(points, rules, report):
+    lines = {}
+    branches = {}
+    bins = {}
+    for fields, count in points:
+        kind = fields.get("t", "")
+        file = fields.get("f", "")
+        if kind == "covergroup":
+            key = (fields.get("page", "").partition("/")[2], fields.get("h", "").partition(".")[2])
+            bins[key] = bins.get(key, 0) + count
+            continue
+        if not file.startswith("rtl/") or file.startswith(EXCLUDED_DIRS):
+            continue
+
+        # instances and parameter sets of one module fold into one point
+        if kind == "branch":
+            line = int(fields.get("l", "0"))
+            if excluded(rules, file, line):
+                continue
+            key = (file, line, fields.get("n", ""), fields.get("o", ""))
+            branches[key] = branches.get(key, 0) + count
+        if kind in ("line", "branch"):
+            for line in line_set(fields.get("S", "")):
+                if not excluded(rules, file, line):
+                    lines[(file, line)] = lines.get((file, line), 0) + count
+
+    line_hit = sum(1 for count in lines.values() if count)
+    branch_hit = sum(1 for count in branches.values() if count)
+    bin_hit = sum(1 for count in bins.values() if count)
+    with open(report, "w") as out:
+        out.write("uncovered lines\n")
+        for file, line in sorted(key for key, count in lines.items() if not count):
+            out.write(f"  {file}:{line}\n")
+        out.write("uncovered branches\n")
+        for file, line, column, outcome in sorted(key for key, count in branches.items() if not count):
+            out.write(f"  {file}:{line} column {column} {outcome}\n")
+        out.write("cover bins\n")
+        for (group, name), count in sorted(bins.items()):
+            out.write(f"  {count:10d} {group} {name}\n")
+    return (line_hit, len(lines)), (branch_hit, len(branches)), (bin_hit, len(bins)), bins
+
+
+def percent(pair):
+    return 100.0 * pair[0] / pair[1] if pair[1] else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/test_list.txt")
+    parser.add_argument("--top-list", default="dv/tests/test_list.txt")
+    parser.add_argument("--suites", default="ci")
+    parser.add_argument("--build", default="build/cov")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--only", default="", help="comma-separated run names")
+    parser.add_argument("--exclusions", default="dv/cov/exclusions")
+    parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--print", action="store_true")
+    parser.add_argument("--report-only", action="store_true", help="merge the runs already in the build folder")
+    parser.add_argument("--reuse", action="store_true", help="keep builds whose binary exists")
+    args = parser.parse_args()
+
+    suites = args.suites.split(",")
+    builds, runs = {}, []
+    read_unit_list(ROOT / args.list, suites, builds, runs)
+    read_top_list(ROOT / args.top_list, suites, builds, runs)
+    if args.only:
+        runs = [run for run in runs if run.name in args.only.split(",")]
+    if not runs:
+        sys.exit("no runs selected")
+    builds = {name: build for name, build in builds.items() if any(run.build == name for run in runs)}
+    if args.print:
+        for run in runs:
+            print(run.name, run.build)
+        print(f"{len(runs)} runs on {len(builds)} builds")
+        return 0
+
+    folder = (ROOT / args.build).resolve()
+    lock = threading.Lock()
+
+    def log(text):
+        with lock:
+            print(text, flush=True)
+
+    failures = []
+    build_seconds = {}
+    run_seconds = {}
+    start = time.time()
+    if not args.report_only:
+        # at most two builds at once, because each can take several GB, and runs start as their build lands
+        make_jobs = max(1, min(4, args.jobs) // 2) if len(builds) > 1 else min(4, args.jobs)
+        build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs))
+        run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+        order = sorted(builds.values(), key=lambda b: -sum(1 for run in runs if run.build == b.name))
+        built = {build_pool.submit(build_one, b, folder / "builds" / b.name, make_jobs, log, args.reuse): b for b in order}
+        pending = []
+        for future in concurrent.futures.as_completed(built):
+            build = built[future]
+            ok, build_seconds[build.name] = future.result()
+            for run in runs:
+                if run.build != build.name:
+                    continue
+                if not ok:
+                    failures.append(f"{run.name} (build {build.name} failed)")
+                    continue
+                pending.append((run, run_pool.submit(run_one, run, build, folder / "runs" / run.name, args.timeout,
+                                                     log)))
+        for run, future in pending:
+            ok, run_seconds[run.name] = future.result()
+            if not ok:
+                failures.append(run.name)
+        build_pool.shutdown()
+        run_pool.shutdown()
+
+    data = [folder / "runs" / run.name / "coverage.dat" for run in runs]
+    missing = [path for path in data if not path.exists()]
+    for path in missing:
+        if args.report_only:
+            failures.append(f"{path.parent.name} (no coverage data)")
+    data = [path for path in data if path.exists()]
+    if not data:
+        print("no coverage data")
+        return 1
+    merged = folder / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data], check=True,
+                   stdout=subprocess.DEVNULL)
+
+    rules = read_exclusions(ROOT / args.exclusions) if (ROOT / args.exclusions).exists() else []
+    report = folder / "coverage.txt"
+    lines, branches, bins, counts = summarize(read_points(merged), rules, report)
+    never = sorted(key for key, count in counts.items() if not count)
+
+    if build_seconds:
+        print(f"builds: {len(build_seconds)}, {sum(build_seconds.values()):.0f} s of build time")
+    if run_seconds:
+        print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s of simulation time")
+    print(f"wall time: {time.time() - start:.0f} s")
+    print(f"line coverage of rtl/: {percent(lines):.1f}% ({lines[0]} of {lines[1]})")
+    print(f"branch coverage of rtl/: {percent(branches):.1f}% ({branches[0]} of {branches[1]})")
+    print(f"cover bins hit: {bins[0]} of {bins[1]}")
+    for group, name in never:
+        print(f"  bin never hit: {group} {name}")
+    print(f"details in {report}")
+    for name in failures:
+        print(f"FAIL {name}")
+
+    ok = not failures and not never and percent(lines) >= args.min and percent(branches) >= args.min
+    print("coverage target met" if ok else f"coverage target missed (at least {args.min:.0f}% of lines and branches, "
+          "every bin hit, every run passing)")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
