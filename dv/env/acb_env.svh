@@ -2,6 +2,7 @@ class acb_env;
   acb_cfg cfg;
   acb_scoreboard sb;
   acb_route_model route;
+  acb_coverage cov;
   acb_die die[];
   acb_apb_master apb[];
   acb_link_model links[];
@@ -28,12 +29,16 @@ class acb_env;
     np = cfg.num_sockets - 1;
     route = new(cfg.num_sockets);
     sb = new(cfg, route);
+    cov = new(cfg, route);
+    cov.die_vif = die_vif;
     die = new[cfg.num_sockets];
     apb = new[cfg.num_sockets];
     links = new[cfg.num_sockets * np];
     for (int s = 0; s < cfg.num_sockets; s++) begin
       die[s] = new(s, die_vif[s], cfg, sb, route);
+      die[s].port.cov = cov;
       apb[s] = new(die_vif[s], s);
+      apb[s].cov = cov;
       apb[s].idle();
       die_vif[s].rst_n = 1'b0;
     end
@@ -45,6 +50,7 @@ class acb_env;
       src = k / np;
       dst = (src + 1 + k % np) % cfg.num_sockets;
       links[k] = new(link_vif[k], die_vif[src], die_vif[dst], cfg, sb, src, dst);
+      links[k].cov = cov;
     end
     for (int k = 0; k < cfg.num_sockets * np; k++) begin
       int src;
@@ -360,6 +366,16 @@ class acb_env;
     if (quiet < 200) begin
       report_stuck();
       sb.fail("drain did not reach an idle system");
+    end
+  endtask
+
+  // the error log of every ready socket, read once more for the cover points
+  task automatic read_logs();
+    logic [31:0] data;
+    foreach (die[s]) begin
+      if (!die[s].port.ready) continue;
+      apb_read(s, 'h040, data);
+      apb_read(s, 'h04C, data);
     end
   endtask
 
