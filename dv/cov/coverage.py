@@ -17,7 +17,7 @@ RTL_LISTS = ["rtl/models.f", "rtl/acb_top.f"]
 EXCLUDED_DIRS = ("rtl/common/models/",)
 SHORT = {"NUM_SOCKETS": "n", "HT_DEPTH": "h", "RT_DEPTH": "r", "SF_ENTRIES": "sf", "SF_WAYS": "w"}
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
 
@@ -76,16 +76,23 @@ def build_one(build, folder, make_jobs, log, reuse):
     if reuse and binary.exists():
         log(f"{'reused':14s} {build.name}")
         return True, 0.0
-    command = ["verilator"] + VERILATOR_FLAGS + ["--top-module", build.top, "--Mdir", str(folder / "obj"),
-                                                 "-j", str(make_jobs)]
+    command = ["verilator"] + VERILATOR_FLAGS + ["--top-module", build.top, "--Mdir", str(folder / "obj")]
     command += list(build.params)
     for item in RTL_LISTS + list(build.lists):
         command += ["-f", item]
+
+    # the C++ is compiled after Verilator has exited, because both at once ran the machine out of memory
+    compile_command = ["make", "-C", str(folder / "obj"), "-f", f"V{build.top}.mk", "-j", str(make_jobs),
+                       f"V{build.top}"]
     start = time.time()
     with open(folder / "build.log", "w") as out:
-        out.write(" ".join(command) + "\n")
-        out.flush()
-        code = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+        code = 0
+        for step in (command, compile_command):
+            out.write(" ".join(step) + "\n")
+            out.flush()
+            code = subprocess.run(step, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+            if code != 0:
+                break
     seconds = time.time() - start
     ok = code == 0 and binary.exists()
     log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({seconds:.0f} s)")
