@@ -240,7 +240,11 @@ def main():
     read_unit_list(ROOT / args.list, suites, builds, runs)
     read_top_list(ROOT / args.top_list, suites, builds, runs)
     if args.only:
-        runs = [run for run in runs if run.name in args.only.split(",")]
+        chosen = args.only.split(",")
+        unknown = sorted(set(chosen) - {run.name for run in runs})
+        if unknown:
+            sys.exit(f"no such run: {', '.join(unknown)}")
+        runs = sorted((run for run in runs if run.name in chosen), key=lambda run: chosen.index(run.name))
     if not runs:
         sys.exit("no runs selected")
     builds = {name: build for name, build in builds.items() if any(run.build == name for run in runs)}
