@@ -750,19 +750,24 @@ alone. Findings without a fix are in the README's known-issues list.
        peer's read that the HN ordered behind it is timed on the HN and ends
        with an error.
      - serious, wrong error to a healthy peer
-     - Open. Proposed: once the queue is full, a new snoop goes on as if its
-       hold set were empty, with poison where the owner is fenced, and the
-       specification states the limit of 16.
-     - not yet covered
+     - A snoop that would be set aside while the 16 places of its slice's
+       queue are taken is not held. Its hold set is cleared, and so is that of
+       every held transaction of its line that it waits for, so the engine's
+       entries never wait for a hold. It goes on with poison where the owner
+       is fenced. The specification states the limit.
+     - ``hold_queue_full``
    * - R7-2
      - A hold keeps a victim-buffer record when every way of a set lists the
        held peer, and held requests keep their peer's home entries, so a
        request waiting in the link's request FIFO behind them takes its entry
        after a later fence and is held for it, past the remote-home limit.
      - serious, healthy home fenced
-     - Open. Proposed: take a request's hold set when its flit is received,
-       and keep a reserve of victim-buffer records for unheld victims.
-     - not yet covered
+     - A peer request takes its hold set when its flit is received and keeps
+       it in the link's request FIFO. Held evictions take at most
+       ``SF_VB_HELD`` (24) victim-buffer records per slice, and an eviction
+       created while all are taken is not held, so the other 72 stay free for
+       victims that are not held.
+     - ``hold_request_fifo``, ``hold_victim_share``
    * - R7-3
      - With a full filter the snoop filter's ports sustain 0.56 operations per
        cycle against 0.65, and the rate table still held two-slice figures.
@@ -775,8 +780,11 @@ alone. Findings without a fix are in the README's known-issues list.
        another lane's routing-error COMP out of its queue without bound,
        because ordered routing errors are taken first.
      - serious, hang
-     - Open. Proposed: alternate the priority or count two per cycle.
-     - not yet covered
+     - After an ordered routing error has passed over a COMP that could
+       enter, the ordered requests wait for a cycle, so the two take turns.
+       The specification bounds the wait at 2*NP-1 cycles while the response
+       queues have room.
+     - ``odp`` bench (error stream), assertion ``lanes_after_ordered``
    * - R7-5
      - A fifth RETRY of a lane whose response queue of four is full had no
        stated outcome, and the text said a retry never stalls the pipeline.
@@ -788,8 +796,9 @@ alone. Findings without a fix are in the README's known-issues list.
      - The order grant's reservation and the recording of ordered writes
        still say "its home" where the class is the home and slice.
      - minor
-     - Open, wording.
-     - not yet covered
+     - The specification and microarchitecture name the class, the home and
+       the slice of the write's line.
+     - ``ordered_slices``, ``odp`` bench (ordered writes)
    * - R7-7
      - A GRANT without data on the link was allowed by the format but never
        sent by the flows, and beat 1 before beat 0 was allowed though a
@@ -808,14 +817,20 @@ alone. Findings without a fix are in the README's known-issues list.
      - The error log and the retry section define a routing error's arrival
        differently.
      - minor
-     - Open, wording.
-     - not yet covered
+     - The retry section defines the arrival of a retried request only. A
+       routing error occurs in the first cycle in which the admission check
+       finds it, as the port counts and logs it.
+     - ``r3_8``, ``r5_4``. A home fenced while a request waits at the check
+       is not covered.
    * - R7-10
      - The documents disagree on what an on-die snoop does to a record that a
        pending eviction has not read.
      - minor
-     - Open, wording.
-     - not yet covered
+     - Stated once, under snoops from the home node: while an eviction of the
+       line exists the snoop writes no record, unless it took a fenced
+       owner's answer as poison, as the snoop engine does.
+     - ``dr4`` for an eviction that owns the line. A parked eviction is not
+       covered.
    * - R7-11
      - With 96 victim-buffer records the snoop engine's single-stage arbiters
        cover 100 entries, past one find-first over 64 per stage.

@@ -83,12 +83,14 @@ beats to the slice in their ``txn``.
 On-die port
 -----------
 
-The port (``acb_odp``) holds the request pipelines, admission and quotas. Its
+The port (``acb_odp``) holds the request pipelines and admission. Its
 inbound lanes (``acb_odp_in``, with ``acb_odp_rsp_in`` for the response
-slots), the retried-requester records and credit grants (``acb_odp_grant``
-over one ``acb_odp_retry`` per class), the commit buffer's side of the port
-(``acb_odp_ord``) and the outbound channels (``acb_odp_out``) are modules of
-their own.
+slots), the forward arbiters, quotas and reservations of the slices
+(``acb_odp_alloc``), the retried-requester records and credit grants
+(``acb_odp_grant`` over one ``acb_odp_retry`` per class), the commit buffer's
+side of the port (``acb_odp_ord``), the routing-error COMPs and their log
+entries (``acb_odp_reject``) and the outbound channels (``acb_odp_out``) are
+modules of their own.
 
 Each lane's inbound requests pass a pipeline of their own, with three routing
 stages (range compare, resolve, check) and the admission check. At admission a
@@ -104,7 +106,10 @@ of the first of them. A flag per lane marks the error at the check as counted,
 so it is neither counted again nor forwarded while it waits. Its COMP is taken
 one per cycle for ``ROUTE_ERRS``. An age matrix of the lanes keeps the COMPs in
 arrival order, lowest lane first within a cycle, and an older error whose lane
-FIFO is full holds back the younger ones.
+FIFO is full holds back the younger ones. An ordered routing error takes the
+cycle first, but a flag set when it passed over a COMP that could be taken
+keeps the ordered requests from the commit buffer in the next cycle, so the
+two alternate.
 
 Retried requesters are kept per class, a home and slice, in a queue of 64
 agents, which takes one push per lane per cycle in lane order. Past that, they
@@ -193,26 +198,26 @@ address for the register log.
 
 The port presents one ordered request per cycle to the buffer, the lanes with
 an ordered request at admission in round robin. A lane is presented only while
-its local FIFO and its home's record queue have room, because every outcome
-but acceptance pushes a RETRY or a COMP. A write that could take a requester
-entry but loses its slice to another lane in that cycle is not presented, so
-it holds instead of getting an entry retry. A forwarded write carries its slot
-in ``txn`` and its link number in ``ord_seq``. An entry retry is recorded with
-the retried requests of its home, like any other retry.
+its local FIFO and the record queue of its class have room, because every
+outcome but acceptance pushes a RETRY or a COMP. A write that could take a
+requester entry but loses its slice to another lane in that cycle is not
+presented, so it holds instead of getting an entry retry. A forwarded write
+carries its slot in ``txn`` and its link number in ``ord_seq``. An entry retry
+is recorded with the retried requests of its class, like any other retry.
 
 An order grant for a write reserves a requester entry only when a new request
-for its home would get one in that cycle, that is when an entry is free and no
-retried request of the home waits, so a write never passes a request recorded
-before it. Such a grant takes the slice's allocation before the credit grants,
-and a credit grant waits a cycle when an order grant takes its slice. Otherwise
-the grant reserves the slot alone, and the buffer marks the source. The port
-admits a resend of a marked source like a new request, so it draws on no
-reserved entry of the slice and is not taken for ``granted`` 1 without a
-reservation. If no entry is free by then, the resend gets an entry retry, keeps
-its slot and is recorded behind the home's retried requests, so the write
-neither passes them nor waits for the records to empty. Like credit grants,
-order grants wait while an order RETRY is still queued toward the die. Order
-grants and held COMPs have a FIFO and a response source each.
+of its class would get one in that cycle, that is when the class has an entry
+free and no retried request of the class waits, so a write never passes a
+request recorded before it. Such a grant takes the slice's allocation before
+the credit grants, and a credit grant waits a cycle when an order grant takes
+its slice. Otherwise the grant reserves the slot alone, and the buffer marks
+the source. The port admits a resend of a marked source like a new request, so
+it draws on no reserved entry of the slice and is not taken for ``granted`` 1
+without a reservation. If no entry is free by then, the resend gets an entry
+retry, keeps its slot and is recorded behind the retried requests of its class,
+so the write neither passes them nor waits for the records to empty. Like
+credit grants, order grants wait while an order RETRY is still queued toward
+the die. Order grants and held COMPs have a FIFO and a response source each.
 
 The requester tracker keeps ``ordered``, ``ord_src`` and the link number per
 entry, copies them into the link request and marks its WR_GO and COMP with
@@ -305,6 +310,22 @@ Parked transactions are never considered, because they have sent nothing
 yet. A read that a snoop passed reads the snoop filter only after its HN grant, so
 it acts on the record the snoop left. A writeback or eviction that a snoop
 answered from its buffer still runs, and the HN drops its data as stale.
+
+The snoop engine (``acb_snp``) contains the gather (``acb_snp_gather``), the
+on-die snoop entries with their intake (``acb_snp_die``), the eviction entries
+(``acb_snp_evict``), the four schedulers of the own entries with the registers
+they load toward the snoop filter, the HN and the line buffer
+(``acb_snp_sched``), and the hold store (``acb_snp_hold``).
+
+Each on-die snoop entry keeps a match vector over the home entries of its
+slice. At intake the snoop's line is compared with the line of every home
+entry, and from then on the vector follows the home entries' allocations and
+frees. An allocation reaches the vectors through a register, one cycle after
+the home tracker makes it. In that cycle the allocated entry's bit is taken
+from a compare of the registered address with the snoop's line, so the entry
+states, the hold store and the home tracker read the same vector as they
+would with a compare in the allocation cycle. A snoop and a request of one
+line therefore always see each other.
 
 Snoop filter and victim buffer
 ------------------------------
@@ -654,12 +675,12 @@ slots reports one line per slice and cycle to the containment unit, which
 counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
 
-An on-die snoop that meets an eviction of its line before the eviction has
-read its record leaves the record alone, but not when it has reported
-poison: the owner would then be taken again by a read ahead of the eviction,
-a later snoop or the eviction itself. Its record write lands in the victim
-buffer, which keeps the record for the eviction, and the eviction reads it
-once it owns the line.
+An on-die snoop that meets an eviction of its line at any time while it runs
+(the eviction waiting for its lookup, parked or running) leaves the record
+alone, but not when it has reported poison: the owner would then be taken again
+by a read ahead of the eviction, a later snoop or the eviction itself. Its
+record write lands in the victim buffer, which keeps the record for the
+eviction, and the eviction reads it once it owns the line.
 
 Record writes drop fenced peers from the presence bits once their hold has
 ended. While the hold runs, a record write keeps the fenced peer's presence
@@ -677,8 +698,10 @@ Hold of fenced lines
 The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
 the home side's worst case. Every home entry, eviction and on-die snoop keeps
-a hold set, the hold bits copied when it is allocated, created or taken from
-the lane. An on-die snoop clears from its set, in the cycle after its intake,
+a hold set. An eviction and an on-die snoop copy the hold bits when they are
+created or taken from the lane. A peer request copies them when its flit is
+received. The unpacker keeps them beside each request, in banks that follow
+the request FIFO's banks, and the home entry takes them from the allocator. An on-die snoop clears from its set, in the cycle after its intake,
 every peer that a tracker entry of its line lacks, using the match vector it
 already keeps for that entry. Entries that the snoop waits for (those that
 drive ``entry_hold_o``) are left out, because they never wait for the snoop. A home entry, an on-die snoop or an eviction
@@ -715,15 +738,21 @@ peers are no longer held and whose matched transactions are not held is
 released into an output register, and the intake takes it ahead of the lanes
 into a free entry, where it starts again from ``DIE_MATCH`` with its hold set
 kept. It reads the record afresh, because an eviction or a writeback of the
-line may have run meanwhile. When the store is full, a held snoop stays in
-its entry as before.
+line may have run meanwhile. When the store is full, a snoop that asks to be
+set aside clears its hold set instead and goes on. If it waits for a held
+tracker entry or eviction of its line, the engine clears that transaction's
+hold set in the next cycle as well (``release_hold_i`` of the tracker and of
+the evictions), so the engine's entries never wait for a hold.
 
 The snoop filter takes the hold bits as well. In a full set, an allocation
 whose pseudo-LRU victim lists a held peer takes the first way that lists
 none instead, and it takes the pseudo-LRU way only when every way lists a
 held peer. An eviction is held only for peers held at its creation, so only
-the evictions of such sets can be held, and held evictions do not fill the
-victim buffer.
+the evictions of such sets can be held. The victim buffer marks the records
+of held evictions and counts them up on insertion and down at ``VB_FREE``.
+While the count is at ``SF_VB_HELD``, an insertion over a held victim is not
+marked and the engine creates its eviction with an empty hold set, so held
+evictions never take more than a quarter of the buffer.
 
 Timers
 ~~~~~~

@@ -32,6 +32,8 @@ rtl/acb_odp_grant.sv
 rtl/acb_odp_ord.sv
 rtl/acb_icb.sv
 rtl/acb_icb_home.sv
+rtl/acb_odp_alloc.sv
+rtl/acb_odp_reject.sv
 rtl/acb_odp.sv
 rtl/acb_fup.sv
 rtl/acb_fpk.sv
@@ -40,13 +42,19 @@ rtl/acb_sf_vb.sv
 rtl/acb_sf_port.sv
 rtl/acb_sf.sv
 rtl/acb_seq.sv
+rtl/acb_ht_pkg.sv
 rtl/acb_ht_alloc.sv
 rtl/acb_ht_lb.sv
 rtl/acb_ht_hn.sv
 rtl/acb_ht_reply.sv
+rtl/acb_ht_sched.sv
+rtl/acb_ht_entry.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp_hold.sv
+rtl/acb_snp_die.sv
+rtl/acb_snp_evict.sv
+rtl/acb_snp_sched.sv
 rtl/acb_snp.sv
 rtl/acb_rt_pkg.sv
 rtl/acb_rt_alloc.sv
