@@ -130,10 +130,12 @@ def read_points(path):
     """Points of a Verilator coverage file as (fields, count)."""
     points = []
     pattern = re.compile(r"^C '(.*)' (\d+)$")
-    for line in path.read_text(errors="replace").splitlines():
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
         match = pattern.match(line)
         if not match:
-            continue
+            sys.exit(f"{path}:{number}: not a coverage point")
         fields = {}
         for item in match.group(1).split("\x01")[1:]:
             key, _, value = item.partition("\x02")
@@ -153,6 +155,8 @@ def line_set(text):
 
 
 def read_exclusions(path):
+    if not path.exists():
+        sys.exit(f"{path}: no such exclusion list")
     rules = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
@@ -165,23 +169,44 @@ def read_exclusions(path):
         first, _, last = lines.partition("-")
         if not first.isdigit() or (last and not last.isdigit()):
             sys.exit(f"{path}:{number}: expected FILE:LINE or FILE:FIRST-LAST")
+        if not (ROOT / file).is_file():
+            sys.exit(f"{path}:{number}: no such file {file}")
         rules.append((file, int(first), int(last or first), reason.strip()))
     return rules
 
 
-def excluded(rules, file, line):
-    return any(file == rule[0] and rule[1] <= line <= rule[2] for rule in rules)
+def excluded(rules, file, line, used):
+    for rule in rules:
+        if file == rule[0] and rule[1] <= line <= rule[2]:
+            used.add(rule)
+            return True
+    return False
+
+
+def ranges(numbers):
+    groups = []
+    for number in sorted(numbers):
+        if groups and number == groups[-1][1] + 1:
+            groups[-1][1] = number
+        else:
+            groups.append([number, number])
+    return [f"{first}" if first == last else f"{first}-{last}" for first, last in groups]
 
 
 def summarize(points, rules, report):
     lines = {}
     branches = {}
     bins = {}
+    used = set()
     for fields, count in points:
         kind = fields.get("t", "")
         file = fields.get("f", "")
-        if kind == "covergroup":
-            key = (fields.get("page", "").partition("/")[2], fields.get("h", "").partition(".")[2])
+
+        # covergroup bins carry no type, only their page; ignore, illegal and default bins need no hit
+        if fields.get("page", "").startswith("v_covergroup/"):
+            if fields.get("bin_type"):
+                continue
+            key = (fields["page"].partition("/")[2], fields.get("h", ""))
             bins[key] = bins.get(key, 0) + count
             continue
         if not file.startswith("rtl/") or file.startswith(EXCLUDED_DIRS):
@@ -190,29 +215,34 @@ def summarize(points, rules, report):
         # instances and parameter sets of one module fold into one point
         if kind == "branch":
             line = int(fields.get("l", "0"))
-            if excluded(rules, file, line):
+            if excluded(rules, file, line, used):
                 continue
             key = (file, line, fields.get("n", ""), fields.get("o", ""))
             branches[key] = branches.get(key, 0) + count
         if kind in ("line", "branch"):
             for line in line_set(fields.get("S", "")):
-                if not excluded(rules, file, line):
+                if not excluded(rules, file, line, used):
                     lines[(file, line)] = lines.get((file, line), 0) + count
 
     line_hit = sum(1 for count in lines.values() if count)
     branch_hit = sum(1 for count in branches.values() if count)
     bin_hit = sum(1 for count in bins.values() if count)
+    missed = collections.defaultdict(list)
+    for (file, line), count in lines.items():
+        if not count:
+            missed[file].append(line)
     with open(report, "w") as out:
         out.write("uncovered lines\n")
-        for file, line in sorted(key for key, count in lines.items() if not count):
-            out.write(f"  {file}:{line}\n")
+        for file in sorted(missed):
+            out.write(f"  {file}: {', '.join(ranges(missed[file]))}\n")
         out.write("uncovered branches\n")
         for file, line, column, outcome in sorted(key for key, count in branches.items() if not count):
             out.write(f"  {file}:{line} column {column} {outcome}\n")
         out.write("cover bins\n")
         for (group, name), count in sorted(bins.items()):
             out.write(f"  {count:10d} {group} {name}\n")
-    return (line_hit, len(lines)), (branch_hit, len(branches)), (bin_hit, len(bins)), bins
+    stale = [rule for rule in rules if rule not in used]
+    return (line_hit, len(lines)), (branch_hit, len(branches)), (bin_hit, len(bins)), bins, stale
 
 
 def percent(pair):
@@ -261,6 +291,9 @@ def main():
         with lock:
             print(text, flush=True)
 
+    names_of = collections.defaultdict(set)
+    for run in runs:
+        names_of[run.build].add(run.name)
     failures = []
     build_seconds = {}
     run_seconds = {}
@@ -304,11 +337,20 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data], check=True,
                    stdout=subprocess.DEVNULL)
 
-    rules = read_exclusions(ROOT / args.exclusions) if (ROOT / args.exclusions).exists() else []
+    rules = read_exclusions(ROOT / args.exclusions)
     report = folder / "coverage.txt"
-    lines, branches, bins, counts = summarize(read_points(merged), rules, report)
+    lines, branches, bins, counts, stale = summarize(read_points(merged), rules, report)
     never = sorted(key for key, count in counts.items() if not count)
 
+    # an exclusion that matches no point has lost its line
+    for file, first, last, _ in stale:
+        failures.append(f"exclusion {file}:{first}-{last} matches no coverage point")
+    if not bins[1]:
+        failures.append("no covergroup bins in the coverage data")
+
+    for name in sorted(build_seconds):
+        mine = [seconds for run, seconds in run_seconds.items() if run in names_of[name]]
+        print(f"{name}: build {build_seconds[name]:.0f} s, {len(mine)} runs, {sum(mine):.0f} s of simulation")
     if build_seconds:
         print(f"builds: {len(build_seconds)}, {sum(build_seconds.values()):.0f} s of build time")
     if run_seconds:
