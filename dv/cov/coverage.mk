@@ -1,6 +1,6 @@
 # line, branch and cover-point coverage of the ci suite under Verilator
 
-COV_JOBS ?= 4
+COV_JOBS ?= 3
 
 .PHONY: coverage
 

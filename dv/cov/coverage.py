@@ -255,7 +255,8 @@ def main():
     parser.add_argument("--top-list", default="dv/tests/test_list.txt")
     parser.add_argument("--suites", default="ci")
     parser.add_argument("--build", default="build/cov")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3, help="runs at once")
+    parser.add_argument("--compile-jobs", type=int, default=2, help="C++ compile jobs of each build")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="comma-separated run names")
     parser.add_argument("--exclusions", default="dv/cov/exclusions")
@@ -299,30 +300,57 @@ def main():
     run_seconds = {}
     start = time.time()
     if not args.report_only:
-        # at most two builds at once, because each can take several GB, and runs start as their build lands
-        make_jobs = max(1, min(4, args.jobs) // 2) if len(builds) > 1 else min(4, args.jobs)
+        # at most two builds at once, because each can take several GB
         build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs))
-        run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-        order = sorted(builds.values(), key=lambda b: -sum(1 for run in runs if run.build == b.name))
-        built = {build_pool.submit(build_one, b, folder / "builds" / b.name, make_jobs, log, args.reuse): b for b in order}
-        pending = []
+        count = collections.Counter(run.build for run in runs)
+        order = sorted(builds.values(), key=lambda b: (b.top != "tb_top" or count[b.name] < 20, -count[b.name]))
+        built = {build_pool.submit(build_one, b, folder / "builds" / b.name, args.compile_jobs, log, args.reuse): b
+                 for b in order}
+
+        # runs start as their build lands, taken from each landed build in turn, so that one large
+        # parameter set does not hold back the others
+        ready = collections.OrderedDict()
+        waiting = threading.Condition()
+        landed = []
+
+        def take():
+            with waiting:
+                while True:
+                    for name in list(ready):
+                        queue = ready.pop(name)
+                        run = queue.pop(0)
+                        if queue:
+                            ready[name] = queue
+                        return run
+                    if len(landed) == len(built):
+                        return None
+                    waiting.wait()
+
+        def worker():
+            while (run := take()) is not None:
+                ok, seconds = run_one(run, builds[run.build], folder / "runs" / run.name, args.timeout, log)
+                with waiting:
+                    run_seconds[run.name] = seconds
+                    if not ok:
+                        failures.append(run.name)
+
+        workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
+        for thread in workers:
+            thread.start()
         for future in concurrent.futures.as_completed(built):
             build = built[future]
             ok, build_seconds[build.name] = future.result()
-            for run in runs:
-                if run.build != build.name:
-                    continue
-                if not ok:
-                    failures.append(f"{run.name} (build {build.name} failed)")
-                    continue
-                pending.append((run, run_pool.submit(run_one, run, build, folder / "runs" / run.name, args.timeout,
-                                                     log)))
-        for run, future in pending:
-            ok, run_seconds[run.name] = future.result()
-            if not ok:
-                failures.append(run.name)
+            with waiting:
+                mine = [run for run in runs if run.build == build.name]
+                if ok:
+                    ready[build.name] = mine
+                else:
+                    failures.extend(f"{run.name} (build {build.name} failed)" for run in mine)
+                landed.append(build.name)
+                waiting.notify_all()
+        for thread in workers:
+            thread.join()
         build_pool.shutdown()
-        run_pool.shutdown()
 
     data = [folder / "runs" / run.name / "coverage.dat" for run in runs]
     missing = [path for path in data if not path.exists()]
