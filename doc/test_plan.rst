@@ -759,9 +759,11 @@ Verilator's branch points are the arms of ``if`` and ``case`` statements.
 
 Lines that no test can reach are listed in ``dv/cov/exclusions``, one line or
 range per row as ``FILE:LINE`` or ``FILE:FIRST-LAST`` followed by the reason.
-A row without a reason fails the target. The report
-``BUILD/cov/coverage.txt`` lists every uncovered line and branch and the count
-of every bin.
+A row without a reason fails the target, and so does a row whose file is
+missing or whose lines hold no coverage point, because its lines have moved.
+The report ``BUILD/cov/coverage.txt`` lists the uncovered lines of each file
+as ranges, every uncovered branch and the count of every bin. The target also prints the
+build time and the simulation time of each parameter set.
 
 Cover bins
 ~~~~~~~~~~
