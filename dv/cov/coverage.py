@@ -144,6 +144,16 @@ def read_points(path):
     return points
 
 
+def rtl_files():
+    files = []
+    for name in RTL_LISTS:
+        for line in (ROOT / name).read_text().splitlines():
+            line = line.split("//", 1)[0].strip()
+            if line.startswith("rtl/") and not line.startswith(EXCLUDED_DIRS):
+                files.append(line)
+    return files
+
+
 def line_set(text):
     lines = set()
     for part in text.split(","):
@@ -242,7 +252,8 @@ def summarize(points, rules, report):
         for (group, name), count in sorted(bins.items()):
             out.write(f"  {count:10d} {group} {name}\n")
     stale = [rule for rule in rules if rule not in used]
-    return (line_hit, len(lines)), (branch_hit, len(branches)), (bin_hit, len(bins)), bins, stale
+    seen = {file for file, _ in lines}
+    return (line_hit, len(lines)), (branch_hit, len(branches)), (bin_hit, len(bins)), bins, stale, seen
 
 
 def percent(pair):
@@ -367,7 +378,7 @@ def main():
 
     rules = read_exclusions(ROOT / args.exclusions)
     report = folder / "coverage.txt"
-    lines, branches, bins, counts, stale = summarize(read_points(merged), rules, report)
+    lines, branches, bins, counts, stale, seen = summarize(read_points(merged), rules, report)
     never = sorted(key for key, count in counts.items() if not count)
 
     # an exclusion that matches no point has lost its line
@@ -375,6 +386,11 @@ def main():
         failures.append(f"exclusion {file}:{first}-{last} matches no coverage point")
     if not bins[1]:
         failures.append("no covergroup bins in the coverage data")
+
+    # packages hold no statements, every other file of the list must show up in the data
+    for file in rtl_files():
+        if file not in seen and not file.endswith("_pkg.sv"):
+            failures.append(f"{file} has no coverage points in the data")
 
     for name in sorted(build_seconds):
         mine = [seconds for run, seconds in run_seconds.items() if run in names_of[name]]
