@@ -212,11 +212,11 @@ def summarize(points, rules, report):
         kind = fields.get("t", "")
         file = fields.get("f", "")
 
-        # covergroup bins carry no type, only their page; ignore, illegal and default bins need no hit
-        if fields.get("page", "").startswith("v_covergroup/"):
+        # ignore, illegal and default bins need no hit
+        if kind == "covergroup":
             if fields.get("bin_type"):
                 continue
-            key = (fields["page"].partition("/")[2], fields.get("h", ""))
+            key = (fields.get("page", "").partition("/")[2], fields.get("h", ""))
             bins[key] = bins.get(key, 0) + count
             continue
         if not file.startswith("rtl/") or file.startswith(EXCLUDED_DIRS):
