@@ -755,6 +755,8 @@ target fails when either figure is below 90%, when a covergroup bin is never
 hit, or when a run does not build, does not end with its ``PASS`` line or
 leaves no coverage data. Instances and parameter sets of one module count as
 one module, so a line is covered when any instance in any run reaches it.
+Data without a top-level run fails as well, because only the top level
+elaborates every module.
 Verilator's branch points are the arms of ``if`` and ``case`` statements and of
 the conditional operator.
 
