@@ -39,6 +39,13 @@ module tb_odp;
   localparam int unsigned STREAM_ERRORS = 8;
   // cycles from a routing error's arrival until its COMP enters the response queue
   localparam int unsigned ROUTE_ERR_WAIT = 2 * NP - 1;
+  // cycles a write behind a pending predecessor may keep its lane
+  localparam int unsigned SEND_WAIT = 16;
+  localparam int unsigned HOLD_TRIALS = 4;
+  localparam int unsigned HOLD_STREAM = 40;
+  // cycles until an ordered write at a full class is answered, and until the reads behind it leave
+  localparam int unsigned FULL_CLASS_WAIT = 32;
+  localparam int unsigned FULL_CLASS_READS = 3;
 
   typedef enum int {
     CH_REQ = 0,
@@ -472,6 +479,30 @@ module tb_odp;
     end
   end
 
+  // lane 0 held by an ordered write behind a pending predecessor
+  logic                         hold_on;
+  logic        [ORD_SRC_W-1:0]  hold_src;
+  logic                         hold_seen;
+  logic                         hold_left;
+  int unsigned                  hold_arrival;
+  int unsigned                  hold_cycles;
+  // resends after an order grant, which are not counted with the credit grants
+  int unsigned                  ord_regrants;
+
+  always @(negedge clk) begin
+    if (rst_n && hold_on && !hold_left && u_odp.check_valid[0] && u_odp.check_ordered[0]
+        && (u_odp.check_msg[0].ord_src == hold_src) && (u_odp.check_msg[0].ord_seq == 8'd1)) begin
+      if (!hold_seen) begin
+        hold_seen    = 1'b1;
+        hold_arrival = cycle;
+      end
+      if (u_odp.advance[0]) begin
+        hold_left   = 1'b1;
+        hold_cycles = cycle - hold_arrival;
+      end
+    end
+  end
+
   // retries and grants per home and slice
   int unsigned                  retried_class     [NP] [NUM_SLICES];
   int unsigned                  granted_class     [NP] [NUM_SLICES];
@@ -713,7 +744,9 @@ module tb_odp;
                 || msg.agent != pending_req[txn].agent) begin
               fail($sformatf("rt %0d: txn %0d altered", s, txn));
             end
-            if (msg.granted) begin
+            if (msg.granted && ord_on && msg.ordered && ord_regrants != 0) begin
+              ord_regrants--;
+            end else if (msg.granted) begin
               granted_forwarded++;
             end
             pending_req.delete(txn);
@@ -869,7 +902,7 @@ module tb_odp;
             OP_COMP: begin
               int txn;
               txn = int'(msg.txn);
-              if (ord_on && msg.ordered) begin
+              if (ord_on && msg.ordered && !(pending_req.exists(txn) && pending_error[txn])) begin
                 ord_comps.push_back(msg);
               end else if (msg.resp != RESP_ERR || !pending_req.exists(txn) || !pending_error[txn]) begin
                 fail($sformatf("unexpected COMP for txn %0d", txn));
@@ -1374,13 +1407,13 @@ module tb_odp;
   endtask
 
   // an ordered write of source 5 to the device range of socket 3 (peer 1)
-  function automatic acb_msg_t make_ordered(int stamp, logic granted = 1'b0);
+  function automatic acb_msg_t make_ordered(int stamp, logic granted = 1'b0, int source = 5);
     acb_msg_t msg;
     msg         = '0;
     msg.opcode  = OP_WR_DEVICE;
     msg.ordered = 1'b1;
     msg.granted = granted;
-    msg.ord_src = ORD_SRC_W'(5);
+    msg.ord_src = ORD_SRC_W'(source);
     msg.ord_seq = ORD_SEQ_W'(stamp);
     msg.addr    = {PAGE_W'(34'h2000 + 34'(stamp)), 6'd0};
     msg.agent   = AGENT_W'(7);
@@ -1657,6 +1690,181 @@ module tb_odp;
     end
   endtask
 
+  // Completes an accepted write of the given source by returning its COMP for the newest slot.
+  task automatic complete_ordered(int source);
+    acb_msg_t comp;
+    comp         = '0;
+    comp.opcode  = OP_COMP;
+    comp.resp    = RESP_OK;
+    comp.ordered = 1'b1;
+    comp.ord_src = ORD_SRC_W'(source);
+    comp.txn     = TXN_W'(ord_slots[$]);
+    ord_comp_out.push_back(comp);
+  endtask
+
+  // A write behind a pending predecessor while lane 1 carries ordered routing errors and lane 2
+  // routing errors of its own, so presentation to the commit buffer comes round only now and then.
+  // The write must still leave its lane within SEND_WAIT cycles of reaching the check.
+  task automatic run_ordered_hold();
+    int unsigned longest;
+    acb_msg_t    grant;
+    ord_on      = 1'b1;
+    fast_credit = 1'b1;
+    longest     = 0;
+    for (int unsigned trial = 0; trial < HOLD_TRIALS; trial++) begin
+      int unsigned source;
+      int unsigned slots_before;
+      int unsigned comps_before;
+      source       = 6 + trial;
+      slots_before = ord_slots.size();
+      comps_before = ord_comps.size();
+
+      for (int k = 0; k < HOLD_STREAM; k++) begin
+        acb_msg_t msg;
+        msg      = make_ordered(128, 1'b0, 20);
+        msg.addr = {PAGE_W'(34'h0800 + 34'($urandom % 256)), 6'($urandom)};
+        lane_queue[1].push_back(msg);
+        msg      = make_read(0);
+        msg.addr = {PAGE_W'(34'h0800 + 34'($urandom % 256)), 6'($urandom)};
+        lane_queue[2].push_back(msg);
+        requests_sent += 2;
+      end
+      repeat (8 + trial) @(negedge clk);
+
+      hold_src  = ORD_SRC_W'(source);
+      hold_seen = 1'b0;
+      hold_left = 1'b0;
+      hold_on   = 1'b1;
+      lane_queue[0].push_back(make_ordered(0, 1'b0, source));
+      lane_queue[0].push_back(make_ordered(1, 1'b0, source));
+      requests_sent += 2;
+      for (int k = 0; k < 200 && !(hold_left && ord_waiting.exists(1)); k++) begin
+        @(negedge clk);
+      end
+      hold_on = 1'b0;
+      if (ord_slots.size() != slots_before + 1 || !hold_left || !ord_waiting.exists(1)) begin
+        fail($sformatf("held write %0d: stamp 0 not accepted or stamp 1 not order-retried", trial));
+      end else begin
+        $display("odp: held write %0d left its lane after %0d cycles", trial, hold_cycles);
+        if (hold_cycles > longest) begin
+          longest = hold_cycles;
+        end
+      end
+
+      // the predecessor completes without entering a link, then the write is granted
+      complete_ordered(source);
+      wait_for(ord_grants, 1, "order grant of a held write");
+      if (ord_grants.size() != 0) begin
+        grant = ord_grants.pop_front();
+        if (int'(grant.ord_src) != source || grant.ord_seq != 8'd1) begin
+          fail($sformatf("held write %0d: order grant names source %0d stamp %0d", trial,
+                         grant.ord_src, grant.ord_seq));
+        end
+      end
+      ord_waiting.delete(1);
+      ord_regrants++;
+      resend.push_back(make_ordered(1, 1'b1, source));
+      for (int k = 0; k < 200 && ord_slots.size() < slots_before + 2; k++) begin
+        @(negedge clk);
+      end
+      if (ord_slots.size() == slots_before + 2) begin
+        complete_ordered(source);
+      end else begin
+        fail($sformatf("held write %0d: granted resend never accepted", trial));
+      end
+      wait_for(ord_comps, comps_before + 2, "completions of a held write");
+      wait_drained();
+    end
+    fast_credit = 1'b0;
+    ord_on      = 1'b0;
+    $display("odp: a write behind a pending predecessor kept its lane at most %0d cycles", longest);
+    if (longest > SEND_WAIT) begin
+      fail($sformatf("held write: kept its lane %0d cycles, bound %0d", longest, SEND_WAIT));
+    end
+  endtask
+
+  // Every requester entry of a class held and more retried requesters than its records, then an
+  // ordered write of that class at the expected stamp. The write gets an entry retry at once, and
+  // reads to other homes behind it on its lane are forwarded while the class stays full.
+  task automatic run_ordered_full_class();
+    int unsigned source;
+    int unsigned slice;
+    int unsigned forwarded_before;
+    int unsigned retries_before;
+    int unsigned slots_before;
+    int unsigned comps_before;
+    int unsigned sent_at;
+    int unsigned retry_at;
+    int unsigned reads_at;
+    source = 12;
+    slice  = int'(slice_of(make_ordered(0, 1'b0, source).addr));
+    ord_on = 1'b1;
+
+    rt_hold_all = 1'b1;
+    idle_cycles = 0;
+    queue_reads(RETRY_RECORDS / NP + 8, 0, slice);
+    while (class_records(1, slice) <= RETRY_RECORDS && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (!spill_seen[1][slice]) begin
+      fail("full class: the record queue never overflowed");
+    end
+
+    forwarded_before = forwarded;
+    retries_before   = ord_entry_retries;
+    slots_before     = ord_slots.size();
+    comps_before     = ord_comps.size();
+    lane_queue[0].push_back(make_ordered(0, 1'b0, source));
+    for (int k = 0; k < FULL_CLASS_READS; k++) begin
+      lane_queue[0].push_back(make_read(1 + k % 2));
+    end
+    requests_sent += 1 + FULL_CLASS_READS;
+    sent_at  = cycle;
+    retry_at = 0;
+    reads_at = 0;
+    for (int k = 0; k < 4 * FULL_CLASS_WAIT && reads_at == 0; k++) begin
+      @(negedge clk);
+      if (retry_at == 0 && ord_entry_retries != retries_before) begin
+        retry_at = cycle;
+      end
+      if (forwarded == forwarded_before + FULL_CLASS_READS) begin
+        reads_at = cycle;
+      end
+    end
+    if (retry_at == 0 || retry_at - sent_at > FULL_CLASS_WAIT) begin
+      fail($sformatf("full class: the ordered write got no entry retry within %0d cycles",
+                     FULL_CLASS_WAIT));
+    end
+    if (reads_at == 0 || reads_at - sent_at > 2 * FULL_CLASS_WAIT) begin
+      fail($sformatf("full class: %0d of %0d reads behind the write forwarded within %0d cycles",
+                     forwarded - forwarded_before, FULL_CLASS_READS, 2 * FULL_CLASS_WAIT));
+    end
+
+    // entries freed, the write granted among the counted requesters and accepted
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    idle_cycles = 0;
+    while (ord_slots.size() == slots_before && idle_cycles < 400) begin
+      @(negedge clk);
+    end
+    rt_release = 1'b0;
+    if (ord_slots.size() == slots_before + 1) begin
+      complete_ordered(source);
+      wait_for(ord_comps, comps_before + 1, "completion of the write at a full class");
+      if (ord_comps.size() == comps_before + 1
+          && (int'(ord_comps[$].ord_src) != source || ord_comps[$].resp != RESP_OK)) begin
+        fail("full class: the write completed with the wrong source or response");
+      end
+    end else begin
+      fail("full class: the write was never accepted");
+    end
+    wait_drained();
+    ord_on = 1'b0;
+    $display("odp: ordered write at a full class retried after %0d cycles, reads behind it after %0d",
+             retry_at - sent_at, reads_at - sent_at);
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1696,8 +1904,10 @@ module tb_odp;
     spilled_grants = 0;
     ord_on         = 1'b0;
     stream_on      = 1'b0;
+    hold_on        = 1'b0;
     fenced         = '0;
     ord_entry_retries = 0;
+    ord_regrants      = 0;
     for (int p = 0; p < NP; p++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         spill_seen[p][s]    = 1'b0;
@@ -1860,6 +2070,8 @@ module tb_odp;
 
     run_route_error_stream();
     run_ordered();
+    run_ordered_hold();
+    run_ordered_full_class();
 
     apb_check(12'h330, 32'(route_errors));
     if (route_arrivals != route_errors) begin
