@@ -34,6 +34,14 @@ module acb_icb
     output logic [   SLOT_W-1:0] req_slot_o,
     output logic [ORD_SEQ_W-1:0] req_number_o,
 
+    // writes at every admission check, retried once their predecessor is late without being shown
+    input  logic [NP-1:0]                wait_valid_i,
+    input  logic [NP-1:0][ORD_SRC_W-1:0] wait_src_i,
+    input  logic [NP-1:0][ORD_SEQ_W-1:0] wait_seq_i,
+    input  logic [NP-1:0][   PEER_W-1:0] wait_peer_i,
+    input  logic [NP-1:0][  SLICE_W-1:0] wait_slice_i,
+    output logic [NP-1:0]                wait_retry_o,
+
     // order grants, and the sources whose reservation holds a slot only
     input  logic [NUM_SLICES-1:0][NP-1:0] can_alloc_i,
     input  logic                          grant_room_i,
@@ -290,6 +298,20 @@ module acb_icb
   end
 
   assign record_push = req_order_retry_o;
+
+  // Every outcome of a write whose source is late is an order retry, unless its stamp is too far
+  // off, so it needs no turn at the buffer and leaves its lane SEND_WAIT cycles after the
+  // predecessor's acceptance.
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      logic [ORD_SEQ_W-1:0] wait_distance;
+      wait_distance = wait_seq_i[l] - expect_q[wait_src_i[l]];
+      wait_retry_o[l] = wait_valid_i[l] && pending[wait_src_i[l]]
+                     && (32'(unsent_age_q[wait_src_i[l]]) == SEND_WAIT)
+                     && (32'(wait_distance) < WINDOW);
+    end
+  end
+
   assign accept_slot = use_reserved ? reserved_slot_q[src] : new_slot;
   assign req_slot_o  = accept_slot;
   always_comb begin
@@ -413,6 +435,11 @@ module acb_icb
       if (record_push) begin
         record_q[src][req_seq_i[WINDOW_W-1:0]] <= 1'b1;
       end
+      for (int unsigned l = 0; l < NP; l++) begin
+        if (wait_retry_o[l]) begin
+          record_q[wait_src_i[l]][wait_seq_i[l][WINDOW_W-1:0]] <= 1'b1;
+        end
+      end
 
       if (req_entry_retry_o) begin
         reserved_q[src]  <= 1'b1;
@@ -469,6 +496,12 @@ module acb_icb
       record_kind_q[src][req_seq_i[WINDOW_W-1:0]] <= req_fence_i ? KIND_FENCE :
                                                      req_error_i ? KIND_ERROR :
                                                      {req_slice_i, 1'b0};
+    end
+    for (int unsigned l = 0; l < NP; l++) begin
+      if (wait_retry_o[l]) begin
+        record_peer_q[wait_src_i[l]][wait_seq_i[l][WINDOW_W-1:0]] <= wait_peer_i[l];
+        record_kind_q[wait_src_i[l]][wait_seq_i[l][WINDOW_W-1:0]] <= {wait_slice_i[l], 1'b0};
+      end
     end
     if (req_accept_o && req_write) begin
       home_q[src] <= req_peer_i;

@@ -167,6 +167,9 @@ module acb_odp
   logic                                               ord_err_now;
   logic     [         NP-1:0]                         ord_done;
   logic     [         NP-1:0]                         ord_entry_retry_lane;
+  logic     [         NP-1:0]                         ord_pick;
+  logic     [         NP-1:0]                         wait_valid;
+  logic     [         NP-1:0]                         wait_retry;
   acb_msg_t [         NP-1:0]                         lane_msg;
 
   // order grants
@@ -338,7 +341,7 @@ module acb_odp
     end
 
     // retry or routing error toward the requester
-    assign local_push[l] = retry[l] || reject[l]
+    assign local_push[l] = retry[l] || reject[l] || wait_retry[l]
                         || (ord_lane[l] && ord_present && (ord_order_retry || ord_entry_retry || ord_stale));
 
     always_comb begin
@@ -357,9 +360,9 @@ module acb_odp
         local_msg[l].resp       = RESP_OK;
         local_msg[l].src_socket = socket_id_i;
         local_msg[l].dst_socket = check_home[l];
-        if (check_ordered[l] && ord_order_retry) begin
+        if (check_ordered[l] && (ord_order_retry || wait_retry[l])) begin
           local_msg[l].ordered = 1'b1;
-          if (ord_fence || ord_error) begin
+          if (!wait_retry[l] && (ord_fence || ord_error)) begin
             local_msg[l].dst_socket = socket_id_i;
           end
         end
@@ -376,8 +379,11 @@ module acb_odp
     end
 
     assign ord_entry_retry_lane[l] = ord_lane[l] && ord_present && ord_entry_retry;
-    assign ord_done[l] = ord_lane[l] && ord_present
-                      && ((ord_accept && !ord_forward) || ord_order_retry || ord_entry_retry || ord_stale);
+    assign ord_done[l] = wait_retry[l] || (ord_lane[l] && ord_present
+                      && ((ord_accept && !ord_forward) || ord_order_retry || ord_entry_retry || ord_stale));
+
+    assign wait_valid[l] = check_ordered[l] && (check_msg[l].opcode == OP_WR_DEVICE) && !check_error[l]
+                        && !local_full[l];
 
     // verilator lint_off PINCONNECTEMPTY
     acb_fifo #(
@@ -483,7 +489,8 @@ module acb_odp
   // ordered requests, one lane per cycle in turn
   always_comb begin
     for (int unsigned l = 0; l < NP; l++) begin
-      ord_request[l] = check_ordered[l] && !local_full[l] && !record_full[l] && !ord_hold;
+      ord_request[l] = check_ordered[l] && !local_full[l] && !ord_hold
+                    && !(record_full[l] && (check_msg[l].opcode == OP_WR_DEVICE) && !check_error[l]);
     end
   end
 
@@ -494,11 +501,14 @@ module acb_odp
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (ord_request),
-      .grant_o      (ord_lane),
+      .grant_o      (ord_pick),
       .grant_index_o(),
       .advance_i    (1'b1)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // A lane whose write is order-retried without a turn is not shown in the same cycle.
+  assign ord_lane = ord_pick & ~wait_retry;
 
   always_comb begin
     ord_msg        = '0;
@@ -554,6 +564,11 @@ module acb_odp
       .req_slot_o         (ord_slot),
       .req_number_o       (ord_number),
       .slot_only_o        (ord_slot_only),
+      .wait_valid_i       (wait_valid),
+      .wait_msg_i         (check_msg),
+      .wait_peer_i        (check_peer),
+      .wait_slice_i       (check_slice),
+      .wait_retry_o       (wait_retry),
       .can_alloc_i        (icb_can_alloc),
       .grant_valid_o      (ord_grant_valid),
       .grant_write_o      (ord_grant_write),

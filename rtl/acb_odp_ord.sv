@@ -35,6 +35,13 @@ module acb_odp_ord
     output logic     [SLOT_W-1:0] req_slot_o,
     output logic  [ORD_SEQ_W-1:0] req_number_o,
     output logic [ORD_SOURCES-1:0] slot_only_o,
+
+    // writes at every admission check, order-retried without a turn once their source is late
+    input  logic     [NP-1:0]                wait_valid_i,
+    input  acb_msg_t [NP-1:0]                wait_msg_i,
+    input  logic     [NP-1:0][   PEER_W-1:0] wait_peer_i,
+    input  logic     [NP-1:0][  SLICE_W-1:0] wait_slice_i,
+    output logic     [NP-1:0]                wait_retry_o,
     input  logic [NUM_SLICES-1:0][NP-1:0] can_alloc_i,
 
     // order grants
@@ -90,6 +97,15 @@ module acb_odp_ord
   logic     [   ORD_SRC_W-1:0] lookup_src;
   logic     [   ORD_SEQ_W-1:0] lookup_seq;
   acb_msg_t                    release_raw;
+  logic     [NP-1:0][ORD_SRC_W-1:0] wait_src;
+  logic     [NP-1:0][ORD_SEQ_W-1:0] wait_seq;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NP; l++) begin
+      wait_src[l] = wait_msg_i[l].ord_src;
+      wait_seq[l] = wait_msg_i[l].ord_seq;
+    end
+  end
 
   acb_icb #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -118,6 +134,12 @@ module acb_odp_ord
       // verilator lint_on PINCONNECTEMPTY
       .req_slot_o       (req_slot_o),
       .req_number_o     (req_number_o),
+      .wait_valid_i     (wait_valid_i),
+      .wait_src_i       (wait_src),
+      .wait_seq_i       (wait_seq),
+      .wait_peer_i      (wait_peer_i),
+      .wait_slice_i     (wait_slice_i),
+      .wait_retry_o     (wait_retry_o),
       .can_alloc_i      (can_alloc_i),
       .grant_room_i     (!ord_grant_full && (ord_retry_held_q == '0)),
       .grant_valid_o    (grant_valid_o),
@@ -160,6 +182,7 @@ module acb_odp_ord
       logic [RETRY_HELD_W-1:0] count;
       count = ord_retry_held_q + RETRY_HELD_W'(req_valid_i && req_order_retry_o);
       for (int unsigned l = 0; l < NP; l++) begin
+        count = count + RETRY_HELD_W'(wait_retry_o[l]);
         count = count - RETRY_HELD_W'(local_pop_i[l] && (local_head_i[l].opcode == OP_RETRY)
                                       && local_head_i[l].ordered);
       end
