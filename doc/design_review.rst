@@ -838,3 +838,59 @@ alone. Findings without a fix are in the README's known-issues list.
      - The engine's own-entry schedulers use the grouped picker, with the
        bound (G + 1) x 64.
      - ``sf_evict``, ``dr4``, ``four_rounds``, assertions of the picker
+
+Review of the containment fixes
+-------------------------------
+
+The specification and microarchitecture after the containment fixes and the
+turns of ordered and lane routing errors were reviewed from the documents
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-3
+     - Home h is silent, so the requester entries of class (h, s) stay taken
+       and its 64 records fill. The microarchitecture showed an ordered write
+       to h at distance 0 to the commit buffer only while the record queue of
+       its class had room, so the write and the requests to healthy homes
+       behind it on its lane would wait until h is fenced.
+     - moderate
+     - The port already showed the write and counted its agent past the
+       records. The documents now state the rule once: only a write can get
+       an entry retry, it is recorded or counted like any retried request,
+       and a FENCE has no class. The port no longer holds a FENCE or a write
+       with a routing error for its agent's count.
+     - ``odp`` bench (ordered write at a full class)
+   * - R8-5
+     - The microarchitecture logged a routing error in its arrival cycle,
+       while the interface says it occurs in the first cycle in which the
+       admission check finds it.
+     - minor
+     - The microarchitecture uses the interface wording, which is what the
+       port does.
+     - ``odp`` bench (routing-error log)
+   * - R8-6
+     - W1 is accepted and W2 of the same source reaches lane 0 a cycle later.
+       Ordered requests on the other lanes and routing-error COMPs that take
+       turns with them delay W2's turn at the commit buffer, so W2 kept its
+       lane 17 cycles or more against the stated 16.
+     - minor
+     - Each lane shows its write to the buffer, which gives the order retry
+       in the cycle the source has waited 16 cycles, without waiting for the
+       lane's turn. The bound of 16 cycles stays and excludes cycles with the
+       lane's response queue full.
+     - ``odp`` bench (held write), ``ordered_after_flit``
+   * - R8-7
+     - The rate table of the microarchitecture had lost its header and the
+       row of the response lanes toward the die, so it did not render.
+     - minor
+     - Restored, with 5.2 messages per cycle toward the die against six
+       slots, 5.99 measured.
+     - reStructuredText parse of the documents

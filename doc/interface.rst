@@ -1034,6 +1034,13 @@ The COMP of a stamp 32 or more ahead is on ``die_rsp_valid_o`` at most 32
 cycles after its request was on ``die_req_valid_i``, not counting cycles in
 which the bridge holds no response credit on some lane.
 
+Only a write can get an entry retry, and only then does an ordered request
+join the retried requests of a class. Such a write is recorded with its class
+like any other retried request, or counted per agent when the 64 records of
+the class are full, so a full record queue never keeps it at admission. A
+FENCE, a write with a routing error and a request at distance 32 or more have
+no class.
+
 The previous write of a source is the last write it had accepted toward a
 home; a FENCE and a write ended by the routing check are not previous writes.
 That write is pending until it has entered the link or no write of the source
@@ -1049,7 +1056,7 @@ reaches the bridge while its predecessor is pending may therefore be held and
 accepted or get an order retry, and either outcome is correct. It is never
 accepted before the flit of its predecessor has been transferred, unless no
 write of its source is outstanding, and it never holds its lane longer than
-16 cycles.
+16 cycles, not counting cycles in which its lane's response queue is full.
 
 A RETRY carries the request's ``ord_src`` and ``ord_seq`` in either case.
 After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and

@@ -96,34 +96,36 @@ Each lane's inbound requests pass a pipeline of their own, with three routing
 stages (range compare, resolve, check) and the admission check. At admission a
 request is forwarded to the requester tracker of its slice, retried, or ended
 with a routing error. A slice takes one request per cycle, so lanes that
-forward to the same slice in one cycle are served in round robin and the
-others hold for a cycle. A resend that holds a reservation needs no quota. Other
+forward to the same slice in one cycle are served in round robin and the others
+hold for a cycle. A resend that holds a reservation needs no quota. Other
 requests allocate from the slice's quota only when no credit grant takes it in
 the same cycle, because the quota pool takes one allocation per cycle. A
-routing error is passed to the register log in its arrival cycle, as a count
-of the errors arriving in that cycle together with the address, txn and agent
-of the first of them. A flag per lane marks the error at the check as counted,
-so it is neither counted again nor forwarded while it waits. Its COMP is taken
-one per cycle for ``ROUTE_ERRS``. An age matrix of the lanes keeps the COMPs in
-arrival order, lowest lane first within a cycle, and an older error whose lane
-FIFO is full holds back the younger ones. An ordered routing error takes the
-cycle first, but a flag set when it passed over a COMP that could be taken
-keeps the ordered requests from the commit buffer in the next cycle, so the
-two alternate.
+routing error is passed to the register log in the first cycle in which the
+admission check finds it, as a count of the errors found in that cycle together
+with the address, txn and agent of the first of them. A flag per lane marks the
+error at the check as counted, so it is neither counted again nor forwarded
+while it waits. Its COMP is taken one per cycle for ``ROUTE_ERRS``. An age
+matrix of the lanes keeps the COMPs in arrival order, lowest lane first within
+a cycle, and an older error whose lane FIFO is full holds back the younger
+ones. An ordered routing error takes the cycle first, but a flag set when it
+passed over a COMP that could be taken keeps the ordered requests from the
+commit buffer in the next cycle, so the two alternate.
 
 Retried requesters are kept per class, a home and slice, in a queue of 64
 agents, which takes one push per lane per cycle in lane order. Past that, they
-are counted per agent and the counted agents are served in round robin. Once a
-requester is counted, every later one of its class is counted too until all
-counts are zero, so the queue cannot refill ahead of a counted requester. A
-counted agent is therefore served before 128 pops of its class (64 records and
-64 turns of agents), which an assertion checks per agent. A spilled grant takes
-two cycles, because the head is registered. Each slice sends at most one credit
-grant per cycle, chosen in round robin among the homes whose class in that
-slice has a record and may allocate. The choice is made every cycle from the
-quota's registered allocation flag, so a class is granted as soon as it may
-allocate, whether an entry freed or the cap or round changed. The port
-therefore sends up to four grants per cycle, one per slice.
+are counted per agent and the counted agents are served in round robin. A count
+is eight bits wide, and a retry of an agent whose count has reached 250 holds
+at the admission check until grants lower it. Once a requester is counted,
+every later one of its class is counted too until all counts are zero, so the
+queue cannot refill ahead of a counted requester. A counted agent is therefore
+served before 128 pops of its class (64 records and 64 turns of agents), which
+an assertion checks per agent. A spilled grant takes two cycles, because the
+head is registered. Each slice sends at most one credit grant per cycle, chosen
+in round robin among the homes whose class in that slice has a record and may
+allocate. The choice is made every cycle from the quota's registered allocation
+flag, so a class is granted as soon as it may allocate, whether an entry freed
+or the cap or round changed. The port therefore sends up to four grants per
+cycle, one per slice.
 
 Retries and routing errors wait in a four-deep FIFO per lane and grants in a
 two-deep FIFO per slice. Both are sources of the outbound response channel,
@@ -165,20 +167,24 @@ and a home part (``acb_icb_home``) shared by the home trackers of every slice.
 
 The requester part keeps per source the expected stamp, a reserved slot and
 whether that reservation holds the slot alone, the count and home of its
-outstanding writes, whether its last accepted write is still pending and
-for how many cycles it has waited (counting to 16), and its link numbers per
-home. A write behind a pending predecessor holds its lane while that count is
-below 16 and then gets an order retry. The predecessor stops being pending when
-a link reports it transferred or when the source's count of outstanding writes
-falls to zero. The flag is cleared only by the link reports, and a count of
-zero masks it. Its order grant is offered only once the predecessor is no
-longer pending, so a granted resend never holds. Order-retry records are kept
-per source and stamp position (32 per source) as a valid bit, the home and a
-kind that also carries the slice, in flop arrays of at most 4096 bits. The
-record of each source's expected stamp is read directly, so an order grant can
-be chosen in the cycle after its predecessor is accepted. Grants go to the
-sources in round robin, one per cycle, and take the slot pool before the port's
-own requests.
+outstanding writes, whether its last accepted write is still pending and for
+how many cycles it has waited (counting to 16), and its link numbers per home.
+A write behind a pending predecessor holds its lane while that count is below
+16 and then gets an order retry. Every lane shows the source and stamp of the
+write at its admission check to the buffer, which gives the order retry to each
+lane whose source has reached 16 without waiting for the lane's turn, so
+round-robin presentation and the turns with routing-error COMPs do not lengthen
+the hold. The retry is taken only while the lane's FIFO has room. The
+predecessor stops being pending when a link reports it transferred or when the
+source's count of outstanding writes falls to zero. The flag is cleared only by
+the link reports, and a count of zero masks it. Its order grant is offered only
+once the predecessor is no longer pending, so a granted resend never holds.
+Order-retry records are kept per source and stamp position (32 per source) as a
+valid bit, the home and a kind that also carries the slice, in flop arrays of
+at most 4096 bits. The record of each source's expected stamp is read directly,
+so an order grant can be chosen in the cycle after its predecessor is accepted.
+Grants go to the sources in round robin, one per cycle, and take the slot pool
+before the port's own requests.
 
 The 128 slots hold the CD's txn, agent and stamp. Because a source's requests
 are accepted in stamp order, its slots form a list in stamp order, and only the
@@ -198,12 +204,16 @@ address for the register log.
 
 The port presents one ordered request per cycle to the buffer, the lanes with
 an ordered request at admission in round robin. A lane is presented only while
-its local FIFO and the record queue of its class have room, because every
-outcome but acceptance pushes a RETRY or a COMP. A write that could take a
-requester entry but loses its slice to another lane in that cycle is not
-presented, so it holds instead of getting an entry retry. A forwarded write
-carries its slot in ``txn`` and its link number in ``ord_seq``. An entry retry
-is recorded with the retried requests of its class, like any other retry.
+its local FIFO has room, because every outcome but acceptance pushes a RETRY or
+a COMP. A write without a routing error also waits while its agent's count in
+its class is at the limit above, because its entry retry is recorded with the
+retried requests of the class. A full record queue does not hold it, since the
+entry retry is then counted per agent. A FENCE has no class and never waits for
+one. A write that could take a requester entry but loses its slice to another
+lane in that cycle is not presented, so it holds instead of getting an entry
+retry. A forwarded write carries its slot in ``txn`` and its link number in
+``ord_seq``. An entry retry is recorded with the retried requests of its class,
+like any other retry.
 
 An order grant for a write reserves a requester entry only when a new request
 of its class would get one in that cycle, that is when the class has an entry
@@ -866,7 +876,11 @@ operation per cycle per port as built. "Bench" figures were measured by the
 unit's own bench with every source offering work each cycle, and "top" figures
 by the ``throughput`` test (``make test``).
 
-============================ ====================================== ====== ============================ ====== ============================                             CREDIT_GRANT, four per read
+============================ ====================================== ====== ============================ ====== ===================================
+Unit                         Operation                              Needed Sustained                    Margin Obtained from
+============================ ====================================== ====== ============================ ====== ===================================
+response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench
+                             CREDIT_GRANT, four per read
 response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a
 bridge                       answers to back-invalidations, COMPs                                              slice's three ports
                              of eviction notices, four per read
@@ -882,7 +896,7 @@ requester tracker (slice)    allocation, link request, die          0.33   1    
 requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction
 requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction
                                                                            one GRANT per line
-requester tracker (bridge)   cycles an entry is held per read,      295    275 default, 349 full    1.07,  top, requester-entry monitor
+requester tracker (bridge)   cycles an entry is held per read,      295    275 default, 349 full        1.07,  top, requester-entry monitor
                              busy and reserved, 384 entries at 1.3         filter                       0.85
                              reads per cycle
 home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction

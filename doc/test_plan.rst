@@ -41,7 +41,11 @@ odp         routing ranges and interleave table, routing errors, steering, retry
             bound beside a stream of ordered ones, credits in both directions,
             register reset values and refused writes, die data credits freed
             only at the bank writes of a bank model that is slow in alternate
-            phases, with no staging FIFO past 32 beats
+            phases, with no staging FIFO past 32 beats, an ordered write behind
+            a pending predecessor leaving its lane within 16 cycles while
+            ordered and lane routing errors take the other lanes' turns, and
+            an ordered write to a class past its 64 records retried at once
+            with the reads to other homes behind it forwarded
 rt          requester flows, acknowledgement order, writeback answers to snoops,
             line serialization, snoop-entry backpressure, reset in mid-traffic,
             writes refused by their home or fenced after WR_GO (ordered and
