@@ -34,6 +34,7 @@
         "hold_request_fifo": hold_request_fifo();
         "hold_victim_share": hold_victim_share();
         "hold_queue_full": hold_queue_full();
+        "hold_second_fence": hold_second_fence();
         "written_beats": written_beats();
         default: $fatal(1, "unknown test %s", name);
       endcase

@@ -510,6 +510,74 @@
       expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, d)), "home");
     endtask
 
+    // As above, but the home's store of the line follows D's fence while C's read still waits in the
+    // request FIFO, so its on-die snoop arrives held for D before the read takes its entry. The read
+    // must not wait for D's hold, and the home must stay healthy at C.
+    task automatic hold_second_fence();
+      longint held[4];
+      longint x;
+      longint fenced_at;
+      longint second_at;
+      longint issued_at;
+      longint took;
+      int a;
+      int b;
+      int c;
+      int d;
+      int s;
+      limit_s = 2;
+      limit_h = 3;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 100;
+      program_all_limits();
+      cfg.watchdog = 400000;
+      cfg.hn_exclusive_pct = 0;
+      cfg.hn_snp_inv_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      x = line(a, 99);
+      s = int'(slice_of(x));
+      set_quota(a, c, REG_HT_QUOTA, 1, $size(held));
+      foreach (held[k]) begin
+        held[k] = env.line_at(a, s, 560 + k);
+        op(b, OP_LOAD, held[k]);
+      end
+      op(d, OP_LOAD, x);
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+
+      foreach (held[k]) fork_op(c, OP_LOAD, held[k], 2 + k);
+      env.wait_cycles(300);
+      fork
+        begin
+          issued_at = fence_now;
+          op(c, OP_LOAD, x, 7);
+          took = fence_now - issued_at;
+        end
+        begin
+          while (fence_now - fenced_at < TICK * (hold_ticks() - 5)) env.wait_cycles(16);
+          fence_at_home(a, d);
+          second_at = fence_now;
+          env.wait_cycles(300);
+          fork_op(a, OP_STORE, x, 8);
+        end
+      join
+      wait_ops(TICK * (hold_ticks() + 8), "held reads and the home's store");
+      $display("[test] read behind the held entries ended %0d cycles after its issue, %0d after the second fence",
+               took, issued_at + took - second_at);
+      if (took > TICK * hold_ticks() + HOLD_SERVICE) begin
+        env.sb.fail($sformatf("C's read took %0d cycles, past the hold of %0d ticks that began before it", took,
+                              hold_ticks()));
+      end
+      expect_fence(c, 0, "C");
+      expect_counter(c, REG_TIMEOUTS + 4 * index_of(c, a), 0, "TIMEOUTS of the home at C");
+      expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, d)), "home");
+    endtask
+
     // C's reads displace records that list only B, one in each of as many sets of a slice as the
     // victim buffer has records. A read whose victim lists no held peer must still go on at normal
     // latency.
