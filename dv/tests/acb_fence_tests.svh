@@ -35,6 +35,7 @@
         "hold_victim_share": hold_victim_share();
         "hold_queue_full": hold_queue_full();
         "hold_second_fence": hold_second_fence();
+        "hold_victim_records": hold_victim_records();
         "written_beats": written_beats();
         default: $fatal(1, "unknown test %s", name);
       endcase

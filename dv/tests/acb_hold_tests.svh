@@ -634,6 +634,113 @@
       expect_fence(a, 1 << index_of(a, b), "home");
     endtask
 
+    // Sixteen evictions of B's lines reach the HN before B's fence, and the home's stores of their
+    // lines then snoop on the eviction's record after the fence. The held share fills with evictions
+    // of records that list B, and C's reads fill the rest of the victim buffer with evictions kept
+    // at the HN. A read over an unheld victim must still find a record at normal latency.
+    task automatic hold_victim_records();
+      acb_hold waiting[$];
+      acb_hold writebacks[$];
+      lines_queue b_lines;
+      lines_queue d_lines;
+      longint evicted[$];
+      longint fenced_at;
+      longint probe_at;
+      int a;
+      int b;
+      int c;
+      int d;
+      int unfenced;
+      int fenced;
+      int limit;
+      limit_s = 2;
+      limit_h = 64;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 583;
+      program_all_limits();
+      cfg.cache_lines = 1 << 20;
+      cfg.hn_exclusive_pct = 0;
+      cfg.watchdog = 400000;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      if (2 * cfg.sf_entries / (8 * cfg.sf_ways) < 106) $fatal(1, "the test needs 106 sets in a slice");
+      for (int set_index = 0; set_index < 40; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) b_lines.push_back(slice_set_line(a, set_index, k));
+      end
+      for (int set_index = 40; set_index < 106; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) d_lines.push_back(slice_set_line(a, set_index, k));
+      end
+      load_all(b, b_lines);
+      load_all(d, d_lines);
+
+      op_worst = 0;
+      timed_op(d, OP_LOAD, slice_set_line(a, 105, cfg.sf_ways), 2);
+      unfenced = op_worst;
+
+      // C's reads evict one of B's lines in each of sets 0 to 15, and the HN keeps their writebacks
+      for (int set_index = 0; set_index < 16; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) waiting.push_back(env.die[a].port.hold(CH_REQ, OP_WB_CLEAN, slice_set_line(a, set_index, k), 1, 1));
+      end
+      for (int set_index = 0; set_index < 16; set_index++) start_read(c, slice_set_line(a, set_index, cfg.sf_ways), 8 + set_index);
+      for (int t = 0; t < 40000 && (reads_open != 0 || caught(waiting) < 16); t += 16) env.wait_cycles(16);
+      foreach (waiting[i]) begin
+        if (waiting[i].caught) writebacks.push_back(waiting[i]);
+        else env.die[a].port.release_hold(waiting[i]);
+      end
+      if (writebacks.size() != 16) begin
+        env.sb.fail($sformatf("%0d of 16 evictions reached the HN before the fence", writebacks.size()));
+        foreach (writebacks[i]) env.die[a].port.release_hold(writebacks[i]);
+        return;
+      end
+      foreach (writebacks[i]) evicted.push_back(writebacks[i].la);
+
+      // the home's stores snoop the evicted lines after the fence, then the writebacks go on to the HN
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+      foreach (evicted[i]) fork_op(a, OP_STORE, evicted[i], 8 + i);
+      env.wait_cycles(1000);
+      foreach (writebacks[i]) env.die[a].port.release_hold(writebacks[i]);
+
+      // 24 victims that list B take the held share, while the home's stores may still wait
+      for (int first = 16; first < 40; first += 12) begin
+        for (int set_index = first; set_index < first + 12; set_index++) start_read(c, slice_set_line(a, set_index, cfg.sf_ways), 8 + set_index - first);
+        wait_reads(4000, "reads over held victims");
+      end
+
+      // 64 victims that list only D, whose writebacks the HN keeps, take most of the rest
+      waiting.delete();
+      for (int set_index = 40; set_index < 104; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) waiting.push_back(env.die[a].port.hold(CH_REQ, OP_WB_CLEAN, slice_set_line(a, set_index, k), 1, 1));
+      end
+      for (int first = 40; first < 104; first += 16) begin
+        for (int set_index = first; set_index < first + 16; set_index++) start_read(c, slice_set_line(a, set_index, cfg.sf_ways), 8 + set_index - first);
+        for (int t = 0; t < 4000 && reads_open != 0; t += 16) env.wait_cycles(16);
+      end
+      env.wait_cycles(2000);
+
+      probe_at = fence_now;
+      op_worst = 0;
+      timed_op(d, OP_LOAD, slice_set_line(a, 104, cfg.sf_ways), 3);
+      fenced = op_worst;
+      limit = 2 * unfenced + 256;
+      $display("[test] read over an unheld victim: %0d cycles without a fence, %0d with the victim buffer taken, limit %0d, %0d reads of C open",
+               unfenced, fenced, limit, reads_open);
+      if (probe_at - fenced_at >= TICK * (hold_ticks() - 1)) env.sb.fail("the read over an unheld victim was issued after the hold");
+      if (fenced > limit) env.sb.fail($sformatf("read over an unheld victim took %0d cycles during the hold, limit %0d", fenced, limit));
+
+      foreach (waiting[i]) env.die[a].port.release_hold(waiting[i]);
+      for (int t = 0; t < TICK * (hold_ticks() + 8) && reads_open != 0; t += 16) env.wait_cycles(16);
+      if (reads_open != 0) env.sb.fail($sformatf("%0d reads of C still open", reads_open));
+      wait_ops(TICK * (hold_ticks() + 8), "stores of the evicted lines");
+      expect_fence(c, 0, "C");
+      expect_fence(d, 0, "D");
+      expect_fence(a, 1 << index_of(a, b), "home");
+    endtask
+
     // Twenty HN snoops of B's lines in one slice are held, more than the hold queue and the
     // engine's on-die entries take. An HN snoop of another line of the slice and D's read ordered
     // behind it at the HN must go on at normal latency.
