@@ -111,6 +111,8 @@ module acb_ht_entry
     output logic [ENTRIES-1:0]                  entry_held_o,
     // held entries that an on-die snoop of their line found the hold store full for
     input  logic [ENTRIES-1:0]                  release_hold_i,
+    // peers each entry keeps, narrowed by later transactions of its line
+    input  logic [ENTRIES-1:0][         NP-1:0] hold_keep_i,
     output logic [ENTRIES-1:0][         NP-1:0] entry_hold_set_o,
     output logic [ENTRIES-1:0]                  entry_wb_o,
     output logic [ENTRIES-1:0]                  entry_wb_data_o,
@@ -381,7 +383,8 @@ module acb_ht_entry
           if (sf_event && sf_rsp_retry_i) begin
             state_d = HT_SF_REQ;
           end else if (sf_event && sf_rsp_hit_i && (opcode_q[entry] != OP_WB_DIRTY)
-                       && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & hold_set_q[entry]) != '0))
+                       && ((sf_rsp_rec_i.present[NP-1:0] & fence_hold_i & hold_set_q[entry]
+                            & hold_keep_i[entry]) != '0))
               begin
             state_d = HT_HOLD;
           end else if (sf_event && is_cacheable_read(opcode_q[entry])) begin
@@ -397,7 +400,8 @@ module acb_ht_entry
         // delays a request ends within the slack of its requester's remote-home limit.
         HT_HOLD: begin
           if (release_hold_i[entry]
-              || ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & fence_hold_i) == '0)) begin
+              || ((rec_q[entry].present[NP-1:0] & hold_set_q[entry] & hold_keep_i[entry]
+                   & fence_hold_i) == '0)) begin
             if (is_cacheable_read(opcode_q[entry])) begin
               state_d = (snoop_peers_q[entry] != '0) ? HT_SNOOP : HT_REPLY;
             end else begin
@@ -511,6 +515,7 @@ module acb_ht_entry
     end
 
     always_ff @(posedge clk_i) begin
+      hold_set_q[entry] <= hold_set_q[entry] & hold_keep_i[entry];
       if (alloc_me) begin
         opcode_q[entry]      <= alloc_msg_i.opcode;
         hold_set_q[entry]    <= alloc_hold_set_i;

@@ -391,6 +391,7 @@ module acb_slice
   logic        [ HT_ENTRIES-1:0]                  entry_held;
   logic        [ HT_ENTRIES-1:0]                  entry_release_hold;
   logic        [ HT_ENTRIES-1:0][         NP-1:0] entry_hold_set;
+  logic        [ HT_ENTRIES-1:0][         NP-1:0] entry_hold_keep;
   logic        [ HT_ENTRIES-1:0]                  entry_wb;
   logic        [ HT_ENTRIES-1:0]                  entry_wb_data;
   logic        [ HT_ENTRIES-1:0][     PEER_W-1:0] entry_peer;
@@ -491,6 +492,7 @@ module acb_slice
       .entry_hold_o       (entry_hold),
       .entry_held_o       (entry_held),
       .release_hold_i     (entry_release_hold),
+      .hold_keep_i        (entry_hold_keep),
       .entry_hold_set_o   (entry_hold_set),
       .entry_wb_o         (entry_wb),
       .entry_wb_data_o    (entry_wb_data),
@@ -552,6 +554,7 @@ module acb_slice
       .ht_held_i          (entry_held),
       .ht_release_hold_o  (entry_release_hold),
       .ht_hold_set_i      (entry_hold_set),
+      .ht_hold_keep_o     (entry_hold_keep),
       .ht_wb_i            (entry_wb),
       .ht_wb_data_i       (entry_wb_data),
       .ht_peer_i          (entry_peer),

@@ -52,6 +52,7 @@ module acb_snp
     input  logic [ HT_ENTRIES-1:0]                  ht_held_i,
     output logic [ HT_ENTRIES-1:0]                  ht_release_hold_o,
     input  logic [ HT_ENTRIES-1:0][         NP-1:0] ht_hold_set_i,
+    output logic [ HT_ENTRIES-1:0][         NP-1:0] ht_hold_keep_o,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_i,
     input  logic [ HT_ENTRIES-1:0]                  ht_wb_data_i,
     input  logic [ HT_ENTRIES-1:0][     PEER_W-1:0] ht_peer_i,
@@ -110,7 +111,7 @@ module acb_snp
     input  logic                          sf_evict_valid_i,
     input  logic        [LINE_ADDR_W-1:0] sf_evict_addr_i,
     // verilator lint_off UNUSEDSIGNAL
-    // an eviction reads its record again once it owns the line
+    // only the presence bits are read, as an eviction reads its record again once it owns the line
     input  acb_sf_rec_t                   sf_evict_rec_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [       VB_W-1:0] sf_evict_vb_index_i,
@@ -164,6 +165,10 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_running;
   logic        [   VB_DEPTH-1:0]                  evict_held;
   logic        [   VB_DEPTH-1:0]                  evict_release_hold;
+  logic        [   VB_DEPTH-1:0][         NP-1:0] evict_hold_set;
+  logic        [   VB_DEPTH-1:0][         NP-1:0] evict_keep;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_keep;
+  logic        [         NP-1:0]                  created_hold_set;
   logic        [   VB_DEPTH-1:0]                  evict_answer;
   logic        [   VB_DEPTH-1:0][         NP-1:0] evict_peers;
   logic        [   VB_DEPTH-1:0]                  evict_dirty;
@@ -213,8 +218,47 @@ module acb_snp
   logic        [         NP-1:0]                  store_pop_hold_set;
   logic        [ HT_ENTRIES-1:0]                  store_ht_line_held;
   logic        [   VB_DEPTH-1:0]                  store_evict_line_held;
+  logic                                           new_alloc_valid;
+  logic        [LINE_ADDR_W-1:0]                  new_alloc_addr;
+  logic        [         NP-1:0]                  new_alloc_set;
+  logic                                           new_evict_valid;
+  logic        [LINE_ADDR_W-1:0]                  new_evict_addr;
+  logic        [         NP-1:0]                  new_evict_set;
 
   assign slot_addr = {evict_addr, die_addr, ht_addr_i};
+
+  // a victim outside the held share gets no hold set, so its eviction is never held
+  assign created_hold_set = sf_evict_held_i ? (fence_hold_i & sf_evict_rec_i.present[NP-1:0]) : '0;
+
+  acb_snp_prune #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .HT_ENTRIES (HT_ENTRIES),
+      .DIE_ENTRIES(DIE_ENTRIES),
+      .VB_DEPTH   (VB_DEPTH)
+  ) u_prune (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ht_alloc_valid_i(ht_alloc_valid_i),
+      .ht_alloc_index_i(ht_alloc_index_i),
+      .ht_alloc_addr_i (ht_alloc_addr_i),
+      .evict_created_i (sf_evict_valid_i),
+      .evict_index_i   (sf_evict_vb_index_i),
+      .evict_line_i    (sf_evict_addr_i),
+      .evict_hold_set_i(created_hold_set),
+      .ht_addr_i       (ht_addr_i),
+      .ht_hold_set_i   (ht_hold_set_i),
+      .evict_addr_i    (evict_addr),
+      .die_addr_i      (die_addr),
+      .ht_keep_o       (ht_hold_keep_o),
+      .evict_keep_o    (evict_keep),
+      .die_keep_o      (die_keep),
+      .alloc_valid_o   (new_alloc_valid),
+      .alloc_addr_o    (new_alloc_addr),
+      .alloc_hold_set_o(new_alloc_set),
+      .evict_valid_o   (new_evict_valid),
+      .evict_addr_o    (new_evict_addr),
+      .evict_hold_set_o(new_evict_set)
+  );
 
   acb_snp_gather #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -333,6 +377,7 @@ module acb_snp
       .evict_pending_i         (evict_pending),
       .evict_running_i         (evict_running),
       .evict_held_i            (evict_held),
+      .evict_hold_set_i        (evict_hold_set),
       .evict_release_hold_o    (evict_release_hold),
       .evict_answer_i          (evict_answer),
       .evict_peers_i           (evict_peers),
@@ -341,6 +386,7 @@ module acb_snp
       .die_addr_o              (die_addr),
       .die_snooping_o          (die_snooping),
       .die_held_o              (die_held),
+      .die_keep_i              (die_keep),
       .start_o                 (start[DIE_BASE+:DIE_ENTRIES]),
       .start_peers_o           (start_peers[DIE_BASE+:DIE_ENTRIES]),
       .start_opcode_o          (start_opcode[DIE_BASE+:DIE_ENTRIES]),
@@ -388,8 +434,9 @@ module acb_snp
       .sf_evict_valid_i       (sf_evict_valid_i),
       .sf_evict_addr_i        (sf_evict_addr_i),
       .sf_evict_vb_index_i    (sf_evict_vb_index_i),
-      .sf_evict_held_i        (sf_evict_held_i),
+      .sf_evict_hold_set_i    (created_hold_set),
       .release_hold_i         (evict_release_hold),
+      .hold_keep_i            (evict_keep),
       .seq_lookup_valid_o     (seq_lookup_valid_o),
       .seq_lookup_id_o        (seq_lookup_id_o),
       .seq_lookup_addr_o      (seq_lookup_addr_o),
@@ -436,6 +483,7 @@ module acb_snp
       .evict_pending_o        (evict_pending),
       .evict_running_o        (evict_running),
       .evict_held_o           (evict_held),
+      .evict_hold_set_o       (evict_hold_set),
       .evict_answer_o         (evict_answer),
       .evict_peers_o          (evict_peers),
       .evict_dirty_o          (evict_dirty),
@@ -539,6 +587,12 @@ module acb_snp
       .evict_index_i     (sf_evict_vb_index_i),
       .evict_addr_i      (sf_evict_addr_i),
       .evict_held_i      (evict_held),
+      .new_alloc_valid_i (new_alloc_valid),
+      .new_alloc_addr_i  (new_alloc_addr),
+      .new_alloc_set_i   (new_alloc_set),
+      .new_evict_valid_i (new_evict_valid),
+      .new_evict_addr_i  (new_evict_addr),
+      .new_evict_set_i   (new_evict_set),
       .ht_line_held_o    (store_ht_line_held),
       .evict_line_held_o (store_evict_line_held)
   );

@@ -69,6 +69,7 @@ module acb_snp_die
     input  logic [   VB_DEPTH-1:0]                  evict_pending_i,
     input  logic [   VB_DEPTH-1:0]                  evict_running_i,
     input  logic [   VB_DEPTH-1:0]                  evict_held_i,
+    input  logic [   VB_DEPTH-1:0][         NP-1:0] evict_hold_set_i,
     output logic [   VB_DEPTH-1:0]                  evict_release_hold_o,
     input  logic [   VB_DEPTH-1:0]                  evict_answer_i,
     input  logic [   VB_DEPTH-1:0][         NP-1:0] evict_peers_i,
@@ -77,6 +78,8 @@ module acb_snp_die
     output logic [DIE_ENTRIES-1:0][LINE_ADDR_W-1:0] die_addr_o,
     output logic [DIE_ENTRIES-1:0]                  die_snooping_o,
     output logic [DIE_ENTRIES-1:0]                  die_held_o,
+    // peers each snoop keeps, narrowed by later transactions of its line
+    input  logic [DIE_ENTRIES-1:0][         NP-1:0] die_keep_i,
 
     // gather slots of the entries
     output logic        [DIE_ENTRIES-1:0]             start_o,
@@ -441,6 +444,7 @@ module acb_snp_die
     logic                        held_now;
     logic                        hold_over;
     logic       [        NP-1:0] ht_common;
+    logic       [        NP-1:0] evict_common;
     logic                        wb_any;
     logic                        wb_ready;
     logic                        wb_owner;
@@ -453,8 +457,8 @@ module acb_snp_die
     always_comb begin
       hold_any = |(die_match[own] & ht_hold_i);
       held_any = |(die_match[own] & ht_held_i);
-      // A peer that a tracker entry of the line arrived without is not held for here, unless
-      // this snoop waits for that entry rather than the entry for the snoop.
+      // A peer that a tracker entry or an eviction of the line arrived without is not held for
+      // here, unless this snoop waits for that tracker entry rather than the entry for the snoop.
       for (int unsigned p = 0; p < NP; p++) begin
         ht_common[p] = 1'b1;
         for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
@@ -477,12 +481,16 @@ module acb_snp_die
       evict_answer   = 1'b0;
       evict_pending  = 1'b0;
       evict_held_any = 1'b0;
+      evict_common   = '1;
       answer_peers   = '0;
       evict_index    = '0;
       die_evict_match[own] = '0;
       for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
         if (own_addr_q[DIE_ENTRIES+evict] == own_addr_q[own]) begin
           die_evict_match[own][evict] = evict_live_i[evict];
+          if (evict_live_i[evict]) begin
+            evict_common = evict_common & evict_hold_set_i[evict];
+          end
           if (evict_pending_i[evict]) begin
             evict_pending = 1'b1;
           end
@@ -618,9 +626,8 @@ module acb_snp_die
         die_rec_q[own]      <= '0;
       end else begin
         die_match_q[own] <= die_match[own] & ~free_mask;
-      end
-      if (own_state_q[own] == DIE_MATCH) begin
-        die_hold_set_q[own] <= die_hold_set_q[own] & ht_common;
+        die_hold_set_q[own] <= die_hold_set_q[own] & die_keep_i[own]
+                               & ((own_state_q[own] == DIE_MATCH) ? (ht_common & evict_common) : '1);
       end
       if (die_overflow[own]) begin
         die_hold_set_q[own] <= '0;

@@ -17,13 +17,15 @@ module acb_snp_evict
     input logic [NP-1:0] fence_hold_i,
 
     // evictions created by the snoop filter
-    input logic                   sf_evict_valid_i,
-    input logic [LINE_ADDR_W-1:0] sf_evict_addr_i,
-    input logic [       VB_W-1:0] sf_evict_vb_index_i,
-    // the victim takes a place of the held share, else its eviction is not held
-    input logic                   sf_evict_held_i,
+    input logic                           sf_evict_valid_i,
+    input logic [LINE_ADDR_W-1:0]         sf_evict_addr_i,
+    input logic [       VB_W-1:0]         sf_evict_vb_index_i,
+    // held peers the victim lists if it takes a place of the held share, else none
+    input logic [         NP-1:0]         sf_evict_hold_set_i,
     // held evictions that an on-die snoop of their line found the store full for
-    input logic [   VB_DEPTH-1:0] release_hold_i,
+    input logic [   VB_DEPTH-1:0]         release_hold_i,
+    // peers each eviction keeps, narrowed by later transactions of its line
+    input logic [   VB_DEPTH-1:0][NP-1:0] hold_keep_i,
 
     // sequencer
     output logic                   seq_lookup_valid_o,
@@ -84,6 +86,7 @@ module acb_snp_evict
     output logic [VB_DEPTH-1:0]                  evict_pending_o,
     output logic [VB_DEPTH-1:0]                  evict_running_o,
     output logic [VB_DEPTH-1:0]                  evict_held_o,
+    output logic [VB_DEPTH-1:0][         NP-1:0] evict_hold_set_o,
     output logic [VB_DEPTH-1:0]                  evict_answer_o,
     output logic [VB_DEPTH-1:0][         NP-1:0] evict_peers_o,
     output logic [VB_DEPTH-1:0]                  evict_dirty_o,
@@ -127,6 +130,7 @@ module acb_snp_evict
   assign evict_poison_o   = poison_q;
   assign evict_hn_agent_o = hn_agent_q;
   assign evict_hn_txn_o   = hn_txn_q;
+  assign evict_hold_set_o = hold_set_q;
 
   // evictions are created by the snoop filter and stamped in the sequencer at once
   logic                                  lookup_valid_q;
@@ -319,11 +323,12 @@ module acb_snp_evict
     end
 
     always_ff @(posedge clk_i) begin
+      hold_set_q[evict] <= hold_set_q[evict] & hold_keep_i[evict];
       if (created) begin
         addr_q[evict]     <= sf_evict_addr_i;
         dirty_q[evict]    <= 1'b0;
         poison_q[evict]   <= 1'b0;
-        hold_set_q[evict] <= sf_evict_held_i ? fence_hold_i : '0;
+        hold_set_q[evict] <= sf_evict_hold_set_i;
       end
       if ((state_q[evict] == EVICT_SF_WAIT) && sf_event) begin
         rec_q[evict] <= sf_rsp_hit_i ? sf_rsp_rec_i : '0;

@@ -46,6 +46,14 @@ module acb_snp_hold
     input logic [LINE_ADDR_W-1:0] evict_addr_i,
     input logic [   VB_DEPTH-1:0] evict_held_i,
 
+    // new home entries and evictions, a cycle after they are made, with their hold sets
+    input logic                   new_alloc_valid_i,
+    input logic [LINE_ADDR_W-1:0] new_alloc_addr_i,
+    input logic [         NP-1:0] new_alloc_set_i,
+    input logic                   new_evict_valid_i,
+    input logic [LINE_ADDR_W-1:0] new_evict_addr_i,
+    input logic [         NP-1:0] new_evict_set_i,
+
     // lines with a snoop set aside
     output logic [HT_ENTRIES-1:0] ht_line_held_o,
     output logic [  VB_DEPTH-1:0] evict_line_held_o
@@ -114,6 +122,30 @@ module acb_snp_hold
     end
   end
 
+  // A snoop keeps only the peers that every new transaction of its line also holds for, and
+  // one pushed in this cycle is narrowed on its way in.
+  logic [DEPTH-1:0][NP-1:0] slot_keep;
+  logic [   NP-1:0]         push_keep;
+
+  always_comb begin
+    push_keep = '1;
+    if (new_alloc_valid_i && (new_alloc_addr_i == push_addr_i)) begin
+      push_keep = push_keep & new_alloc_set_i;
+    end
+    if (new_evict_valid_i && (new_evict_addr_i == push_addr_i)) begin
+      push_keep = push_keep & new_evict_set_i;
+    end
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      slot_keep[slot] = '1;
+      if (new_alloc_valid_i && (new_alloc_addr_i == addr_q[slot])) begin
+        slot_keep[slot] = slot_keep[slot] & new_alloc_set_i;
+      end
+      if (new_evict_valid_i && (new_evict_addr_i == addr_q[slot])) begin
+        slot_keep[slot] = slot_keep[slot] & new_evict_set_i;
+      end
+    end
+  end
+
   // A snoop is released once its own peers are no longer held and no transaction of its line
   // is held. The check is registered, so a release may come a cycle late.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,13 +176,15 @@ module acb_snp_hold
         txn_q[slot]         <= push_txn_i;
         agent_q[slot]       <= push_agent_i;
         addr_q[slot]        <= push_addr_i;
-        hold_set_q[slot]    <= push_hold_set_i;
-        wait_peers_q[slot]  <= push_wait_peers_i;
+        hold_set_q[slot]    <= push_hold_set_i & push_keep;
+        wait_peers_q[slot]  <= push_wait_peers_i & push_keep;
         ht_match_q[slot]    <= (push_ht_match_i & ~ht_free_mask & ~ht_alloc_mask)
                                | (ht_alloc_mask & {HT_ENTRIES{ht_alloc_addr_i == push_addr_i}});
         evict_match_q[slot] <= (push_evict_match_i & ~evict_mask)
                                | (evict_mask & {VB_DEPTH{evict_addr_i == push_addr_i}});
       end else begin
+        hold_set_q[slot]    <= hold_set_q[slot] & slot_keep[slot];
+        wait_peers_q[slot]  <= wait_peers_q[slot] & slot_keep[slot];
         ht_match_q[slot]    <= (ht_match_q[slot] & ~ht_free_mask & ~ht_alloc_mask)
                                | (ht_alloc_mask & {HT_ENTRIES{ht_alloc_addr_i == addr_q[slot]}});
         evict_match_q[slot] <= (evict_match_q[slot] & ~evict_mask)

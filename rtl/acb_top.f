@@ -52,6 +52,7 @@ rtl/acb_ht_entry.sv
 rtl/acb_ht.sv
 rtl/acb_snp_gather.sv
 rtl/acb_snp_hold.sv
+rtl/acb_snp_prune.sv
 rtl/acb_snp_die.sv
 rtl/acb_snp_evict.sv
 rtl/acb_snp_sched.sv
