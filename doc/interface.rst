@@ -709,7 +709,9 @@ engine.
    and never otherwise. None of these waits depends on the HN. A writeback
    that meets a running snoop of its line reads the record again after the
    snoop has written it. An eviction that owns its line waits while an on-die
-   snoop of the line has read the record and not yet written it.
+   snoop of the line is at or past its record read. The wait ends when the
+   snoop has written the record, or when it goes on to its answer without
+   writing one.
 2. H reads the record, in a way or in the victim buffer.
 3. H snoops peers. SNP_UNIQUE sends SNP_UNIQUE to every present peer. SNP_SHARED
    sends SNP_SHARED to the owner if there is one. A peer whose writeback owns
@@ -718,12 +720,14 @@ engine.
 4. H gathers the answers and writes the record. After SNP_UNIQUE the record is
    freed and the bridge holds I. After SNP_SHARED a peer that answered I leaves
    present, the owner is kept only if it answered O, and ``bridge_state``
-   becomes O if it did, else S. If an eviction of the line exists at any time
-   while the snoop runs (waiting for its lookup, parked or running), the snoop
-   writes no record. The record stays in the victim buffer as the snoop found
-   it, and the eviction reads it once it owns the line. A snoop that took a
-   fenced owner's answer as poison writes the record all the same, without
-   that owner, so the owner's answer is taken once.
+   becomes O if it did, else S. The snoop writes no record if an eviction of
+   the line (waiting for its lookup, parked or running) has existed in any
+   cycle from the snoop's arrival up to the cycle before its record write
+   goes to the snoop filter. The record then stays in the victim buffer as the
+   snoop found it, and the eviction reads it once it owns the line. An
+   eviction created later reads the record as the snoop wrote it. A snoop
+   that took a fenced owner's answer as poison writes the record all the
+   same, without that owner, so the owner's answer is taken once.
 5. H to HN: SNP_RESP, txn HNid, agent echoed, ``state`` the bridge's new state,
    with ``data_follows`` and ``dirty`` and beats tagged HNid when a peer gave
    dirty data.
@@ -1518,10 +1522,21 @@ request when its flit is received from the link, an eviction when it is
 created, and an on-die snoop when the bridge takes it from its lane. The peers
 held at that moment are the transaction's hold set. A peer request keeps the
 set it was received with while it waits in the link's request FIFO for a home
-entry. An on-die snoop leaves out of its hold set every peer that is missing
-from the hold set of a home entry for the same line that is allocated when the
-snoop arrives, except an entry that the snoop waits for (a read past its HN
-grant or a WB_CLEAN past its lookup).
+entry. An eviction is the exception. Its hold set is the held peers that its
+victim lists if the victim takes a place of the held share (see below), and
+empty otherwise.
+
+A hold set never grows after arrival. A transaction of a line loses from its
+set every peer that is missing from the set of a transaction of the same line
+that may wait for it:
+
+* When a home entry is allocated or an eviction is created, it narrows the
+  sets of the on-die snoops of its line and of the home entries and evictions
+  of its line that are ahead of it in the sequencer.
+* When an on-die snoop arrives, its set is narrowed by every eviction of its
+  line and every home entry of its line that is allocated then, except an
+  entry that the snoop waits for (a read past its HN grant or a WB_CLEAN past
+  its lookup).
 
 After its snoop-filter lookup and before its first snoop or answer, a
 transaction waits while the record it read lists as present a peer of its
@@ -1577,8 +1592,9 @@ The queue and the victim buffer limit the work that a slice holds:
 * An eviction whose record lists a held peer when it is created takes one of
   the ``SF_VB_HELD`` places of its slice and keeps it until its victim-buffer
   record is freed. An eviction created while every place is taken gets an
-  empty hold set, so the rest of the victim buffer is left to victims that
-  are not held.
+  empty hold set. An eviction with an empty set is never held, and by the
+  narrowing above no transaction that it waits for is held either, so the
+  records outside the share are left to victims that are not held.
 
 A transaction whose hold set is cleared or left empty in this way goes on as
 it would after every hold had ended. A fenced peer is not snooped, and a line

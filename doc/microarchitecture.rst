@@ -315,7 +315,8 @@ The snoop engine (``acb_snp``) contains the gather (``acb_snp_gather``), the
 on-die snoop entries with their intake (``acb_snp_die``), the eviction entries
 (``acb_snp_evict``), the four schedulers of the own entries with the registers
 they load toward the snoop filter, the HN and the line buffer
-(``acb_snp_sched``), and the hold store (``acb_snp_hold``).
+(``acb_snp_sched``), the hold store (``acb_snp_hold``) and the narrowing of
+hold sets (``acb_snp_prune``).
 
 Each on-die snoop entry keeps a match vector over the home entries of its
 slice. At intake the snoop's line is compared with the line of every home
@@ -675,9 +676,10 @@ slots reports one line per slice and cycle to the containment unit, which
 counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
 
-An on-die snoop that meets an eviction of its line at any time while it runs
-(the eviction waiting for its lookup, parked or running) leaves the record
-alone, but not when it has reported poison: the owner would then be taken again
+An on-die snoop that has met an eviction of its line in any cycle from its
+intake until the cycle before its record write is taken by the scheduler (the
+eviction waiting for its lookup, parked or running) leaves the record alone,
+but not when it has reported poison: the owner would then be taken again
 by a read ahead of the eviction, a later snoop or the eviction itself. Its
 record write lands in the victim buffer, which keeps the record for the
 eviction, and the eviction reads it once it owns the line.
@@ -698,13 +700,31 @@ Hold of fenced lines
 The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
 the home side's worst case. Every home entry, eviction and on-die snoop keeps
-a hold set. An eviction and an on-die snoop copy the hold bits when they are
-created or taken from the lane. A peer request copies them when its flit is
-received. The unpacker keeps them beside each request, in banks that follow
-the request FIFO's banks, and the home entry takes them from the allocator. An on-die snoop clears from its set, in the cycle after its intake,
+a hold set. An on-die snoop copies the hold bits when it is taken from the
+lane, and an eviction over a marked victim (see below) takes the hold bits
+that the victim's presence bits list. A peer request copies them when its
+flit is received. The unpacker keeps them beside each request, in banks that
+follow the request FIFO's banks, and the home entry takes them from the allocator. An on-die snoop clears from its set, in the cycle after its intake,
 every peer that a tracker entry of its line lacks, using the match vector it
 already keeps for that entry. Entries that the snoop waits for (those that
-drive ``entry_hold_o``) are left out, because they never wait for the snoop. A home entry, an on-die snoop or an eviction
+drive ``entry_hold_o``) are left out, because they never wait for the snoop.
+In the same cycle it clears every peer that a live eviction of its line
+lacks, through the address compares it keeps for the evictions.
+
+A new home entry or eviction narrows the sets of the transactions of its line
+that are already at the home (``acb_snp_prune``). The allocation and the
+creation are registered, and a cycle later their lines are compared with
+those of the tracker entries, the evictions, the on-die entries and the hold
+store. Each match keeps only the peers of the new transaction's set. A new
+home entry's set is read from the tracker entry, which has taken it by then.
+An eviction created in the allocation cycle looks up behind the new entry in
+the sequencer, so the new entry leaves it alone. A tracker entry's lookup and
+hold exit in the cycle of the narrowing read the narrowed set, so a held
+entry's set and state change together. A snoop pushed into the hold store in
+that cycle is narrowed on its way in, and a snoop in the store's output
+register is narrowed again in its ``DIE_MATCH``.
+
+A home entry, an on-die snoop or an eviction
 whose snoop-filter lookup finds a peer of its set present and still held
 moves to a hold state (``HT_HOLD``, ``DIE_HOLD`` or ``EVICT_HOLD``) with the
 record it read, and it resumes where it would have gone once none of those
@@ -747,12 +767,13 @@ the evictions), so the engine's entries never wait for a hold.
 The snoop filter takes the hold bits as well. In a full set, an allocation
 whose pseudo-LRU victim lists a held peer takes the first way that lists
 none instead, and it takes the pseudo-LRU way only when every way lists a
-held peer. An eviction is held only for peers held at its creation, so only
-the evictions of such sets can be held. The victim buffer marks the records
-of held evictions and counts them up on insertion and down at ``VB_FREE``.
-While the count is at ``SF_VB_HELD``, an insertion over a held victim is not
-marked and the engine creates its eviction with an empty hold set, so held
-evictions never take more than a quarter of the buffer.
+held peer. The victim buffer marks the records of held evictions and counts
+them up on insertion and down at ``VB_FREE``. While the count is at
+``SF_VB_HELD``, an insertion over a held victim is not marked. Only an
+eviction over a marked victim gets a hold set, so only those evictions can be
+held. Any other eviction has an empty set and clears, through the narrowing,
+the sets of every transaction of its line that it may wait for. Held work
+therefore never keeps more than a quarter of the buffer.
 
 Timers
 ~~~~~~
