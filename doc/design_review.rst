@@ -838,3 +838,65 @@ alone. Findings without a fix are in the README's known-issues list.
      - The engine's own-entry schedulers use the grouped picker, with the
        bound (G + 1) x 64.
      - ``sf_evict``, ``dr4``, ``four_rounds``, assertions of the picker
+
+Review of the containment fixes
+-------------------------------
+
+The containment changes after the four-slice review (hold sets taken when a
+request is received, the held share of the victim buffer, the hold store's
+overflow and on-die snoops beside an eviction) were reviewed from the
+documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - B is fenced and C's reads of B's lines take C's home entries of the
+       slice, so C's read of X waits in the request FIFO with hold set {B}.
+       D, which X's record lists, is fenced late in B's hold, and the HN's
+       snoop of X arrives held for D before the read takes its entry. Only
+       allocated entries narrowed a snoop's set, so the read keeps its HN
+       request back until D's hold ends, about 2Q after it arrived, and C
+       fences the healthy home. A peer request or eviction that takes its
+       place in the sequencer ahead of the read fails the same way.
+     - serious, healthy home fenced
+     - A new home entry or eviction narrows the hold sets of the on-die
+       snoops of its line, and of the home entries and evictions ahead of it
+       in the sequencer, to the peers of its own set. An arriving on-die
+       snoop is narrowed by the evictions of its line as by its home
+       entries. A transaction therefore waits only for peers fenced before
+       it arrived, and Q is unchanged.
+     - ``hold_second_fence``
+   * - R8-2
+     - An eviction at the HN whose record lists B, created before B's fence
+       or past the held share, meets an on-die snoop of its line that waits
+       on that record and is set aside, and the HN orders the eviction behind
+       the snoop. With the share taken, 16 such evictions per slice and
+       evictions waiting at the HN fill the victim buffer, and a read over
+       an unheld victim is retried until the hold ends. The documents also
+       gave an eviction over an unmarked victim the hold bits.
+     - moderate, held work takes shared records
+     - An eviction gets a hold set only when its victim takes a place of the
+       share, and the set is the held peers that the victim lists. Through
+       the narrowing of R8-1 an eviction with an empty set clears the sets of
+       the transactions of its line that it may wait for, and an on-die
+       snoop beside it arrives with an empty set.
+     - ``hold_victim_records``
+   * - R8-4
+     - An eviction waited while an on-die snoop had read the record and not
+       written it, but a snoop beside an eviction writes no record. The
+       no-write rule named an eviction at any time in the snoop's run, also
+       one created after the record write.
+     - minor
+     - The wait ends when the snoop has written the record or goes on to
+       its answer without one. The snoop writes no record if an eviction of
+       the line has existed in any cycle up to the one before its record
+       write goes to the snoop filter, as the snoop engine does.
+     - Wording. ``dr4`` and ``hold_evict_poison_once`` run snoops beside
+       evictions.

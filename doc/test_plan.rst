@@ -214,6 +214,17 @@ hn_timeout_late     a peer read, a peer writeback and an eviction whose requests
                     the HN holds past the HN limit, each ended with code 4 and
                     peer 3 in the log and no fence, then completed on die when
                     the HN lets the request go
+hold_second_fence   review row R8-1. A read waits in its link's request FIFO
+                    behind held reads of its peer, a second peer is fenced
+                    late in the first hold, and the HN's snoop of the read's
+                    line arrives held for it. The read must end within the
+                    first hold and its requester must not fence the home
+hold_victim_records review row R8-2. Sixteen evictions wait at the HN behind
+                    on-die snoops of their lines that arrived after the fence,
+                    the held share is taken, and evictions kept at the HN take
+                    most of the rest of the victim buffer. A read over an
+                    unheld victim must end within twice its unfenced latency
+                    plus 256 cycles
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
