@@ -34,6 +34,8 @@
         "hold_request_fifo": hold_request_fifo();
         "hold_victim_share": hold_victim_share();
         "hold_queue_full": hold_queue_full();
+        "hold_second_fence": hold_second_fence();
+        "hold_victim_records": hold_victim_records();
         "written_beats": written_beats();
         "r7_10": r7_10();
         default: $fatal(1, "unknown test %s", name);

@@ -510,6 +510,74 @@
       expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, d)), "home");
     endtask
 
+    // As above, but the home's store of the line follows D's fence while C's read still waits in the
+    // request FIFO, so its on-die snoop arrives held for D before the read takes its entry. The read
+    // must not wait for D's hold, and the home must stay healthy at C.
+    task automatic hold_second_fence();
+      longint held[4];
+      longint x;
+      longint fenced_at;
+      longint second_at;
+      longint issued_at;
+      longint took;
+      int a;
+      int b;
+      int c;
+      int d;
+      int s;
+      limit_s = 2;
+      limit_h = 3;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 100;
+      program_all_limits();
+      cfg.watchdog = 400000;
+      cfg.hn_exclusive_pct = 0;
+      cfg.hn_snp_inv_pct = 0;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      x = line(a, 99);
+      s = int'(slice_of(x));
+      set_quota(a, c, REG_HT_QUOTA, 1, $size(held));
+      foreach (held[k]) begin
+        held[k] = env.line_at(a, s, 560 + k);
+        op(b, OP_LOAD, held[k]);
+      end
+      op(d, OP_LOAD, x);
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+
+      foreach (held[k]) fork_op(c, OP_LOAD, held[k], 2 + k);
+      env.wait_cycles(300);
+      fork
+        begin
+          issued_at = fence_now;
+          op(c, OP_LOAD, x, 7);
+          took = fence_now - issued_at;
+        end
+        begin
+          while (fence_now - fenced_at < TICK * (hold_ticks() - 5)) env.wait_cycles(16);
+          fence_at_home(a, d);
+          second_at = fence_now;
+          env.wait_cycles(300);
+          fork_op(a, OP_STORE, x, 8);
+        end
+      join
+      wait_ops(TICK * (hold_ticks() + 8), "held reads and the home's store");
+      $display("[test] read behind the held entries ended %0d cycles after its issue, %0d after the second fence",
+               took, issued_at + took - second_at);
+      if (took > TICK * hold_ticks() + HOLD_SERVICE) begin
+        env.sb.fail($sformatf("C's read took %0d cycles, past the hold of %0d ticks that began before it", took,
+                              hold_ticks()));
+      end
+      expect_fence(c, 0, "C");
+      expect_counter(c, REG_TIMEOUTS + 4 * index_of(c, a), 0, "TIMEOUTS of the home at C");
+      expect_fence(a, (1 << index_of(a, b)) | (1 << index_of(a, d)), "home");
+    endtask
+
     // C's reads displace records that list only B, one in each of as many sets of a slice as the
     // victim buffer has records. A read whose victim lists no held peer must still go on at normal
     // latency.
@@ -563,6 +631,113 @@
       env.wait_cycles(TICK * (hold_ticks() + 2));
       expect_fence(c, 0, "C");
       if (d != c) expect_fence(d, 0, "D");
+      expect_fence(a, 1 << index_of(a, b), "home");
+    endtask
+
+    // Sixteen evictions of B's lines reach the HN before B's fence, and the home's stores of their
+    // lines then snoop on the eviction's record after the fence. The held share fills with evictions
+    // of records that list B, and C's reads fill the rest of the victim buffer with evictions kept
+    // at the HN. A read over an unheld victim must still find a record at normal latency.
+    task automatic hold_victim_records();
+      acb_hold waiting[$];
+      acb_hold writebacks[$];
+      lines_queue b_lines;
+      lines_queue d_lines;
+      longint evicted[$];
+      longint fenced_at;
+      longint probe_at;
+      int a;
+      int b;
+      int c;
+      int d;
+      int unfenced;
+      int fenced;
+      int limit;
+      limit_s = 2;
+      limit_h = 64;
+      limit_f = 1;
+      limit_t = 1;
+      limit_r = 583;
+      program_all_limits();
+      cfg.cache_lines = 1 << 20;
+      cfg.hn_exclusive_pct = 0;
+      cfg.watchdog = 400000;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = 3;
+      if (2 * cfg.sf_entries / (8 * cfg.sf_ways) < 106) $fatal(1, "the test needs 106 sets in a slice");
+      for (int set_index = 0; set_index < 40; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) b_lines.push_back(slice_set_line(a, set_index, k));
+      end
+      for (int set_index = 40; set_index < 106; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) d_lines.push_back(slice_set_line(a, set_index, k));
+      end
+      load_all(b, b_lines);
+      load_all(d, d_lines);
+
+      op_worst = 0;
+      timed_op(d, OP_LOAD, slice_set_line(a, 105, cfg.sf_ways), 2);
+      unfenced = op_worst;
+
+      // C's reads evict one of B's lines in each of sets 0 to 15, and the HN keeps their writebacks
+      for (int set_index = 0; set_index < 16; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) waiting.push_back(env.die[a].port.hold(CH_REQ, OP_WB_CLEAN, slice_set_line(a, set_index, k), 1, 1));
+      end
+      for (int set_index = 0; set_index < 16; set_index++) start_read(c, slice_set_line(a, set_index, cfg.sf_ways), 8 + set_index);
+      for (int t = 0; t < 40000 && (reads_open != 0 || caught(waiting) < 16); t += 16) env.wait_cycles(16);
+      foreach (waiting[i]) begin
+        if (waiting[i].caught) writebacks.push_back(waiting[i]);
+        else env.die[a].port.release_hold(waiting[i]);
+      end
+      if (writebacks.size() != 16) begin
+        env.sb.fail($sformatf("%0d of 16 evictions reached the HN before the fence", writebacks.size()));
+        foreach (writebacks[i]) env.die[a].port.release_hold(writebacks[i]);
+        return;
+      end
+      foreach (writebacks[i]) evicted.push_back(writebacks[i].la);
+
+      // the home's stores snoop the evicted lines after the fence, then the writebacks go on to the HN
+      env.cut_link(a, b);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, b), 256, "home");
+      foreach (evicted[i]) fork_op(a, OP_STORE, evicted[i], 8 + i);
+      env.wait_cycles(1000);
+      foreach (writebacks[i]) env.die[a].port.release_hold(writebacks[i]);
+
+      // 24 victims that list B take the held share, while the home's stores may still wait
+      for (int first = 16; first < 40; first += 12) begin
+        for (int set_index = first; set_index < first + 12; set_index++) start_read(c, slice_set_line(a, set_index, cfg.sf_ways), 8 + set_index - first);
+        wait_reads(4000, "reads over held victims");
+      end
+
+      // 64 victims that list only D, whose writebacks the HN keeps, take most of the rest
+      waiting.delete();
+      for (int set_index = 40; set_index < 104; set_index++) begin
+        for (int k = 0; k < cfg.sf_ways; k++) waiting.push_back(env.die[a].port.hold(CH_REQ, OP_WB_CLEAN, slice_set_line(a, set_index, k), 1, 1));
+      end
+      for (int first = 40; first < 104; first += 16) begin
+        for (int set_index = first; set_index < first + 16; set_index++) start_read(c, slice_set_line(a, set_index, cfg.sf_ways), 8 + set_index - first);
+        for (int t = 0; t < 4000 && reads_open != 0; t += 16) env.wait_cycles(16);
+      end
+      env.wait_cycles(2000);
+
+      probe_at = fence_now;
+      op_worst = 0;
+      timed_op(d, OP_LOAD, slice_set_line(a, 104, cfg.sf_ways), 3);
+      fenced = op_worst;
+      limit = 2 * unfenced + 256;
+      $display("[test] read over an unheld victim: %0d cycles without a fence, %0d with the victim buffer taken, limit %0d, %0d reads of C open",
+               unfenced, fenced, limit, reads_open);
+      if (probe_at - fenced_at >= TICK * (hold_ticks() - 1)) env.sb.fail("the read over an unheld victim was issued after the hold");
+      if (fenced > limit) env.sb.fail($sformatf("read over an unheld victim took %0d cycles during the hold, limit %0d", fenced, limit));
+
+      foreach (waiting[i]) env.die[a].port.release_hold(waiting[i]);
+      for (int t = 0; t < TICK * (hold_ticks() + 8) && reads_open != 0; t += 16) env.wait_cycles(16);
+      if (reads_open != 0) env.sb.fail($sformatf("%0d reads of C still open", reads_open));
+      wait_ops(TICK * (hold_ticks() + 8), "stores of the evicted lines");
+      expect_fence(c, 0, "C");
+      expect_fence(d, 0, "D");
       expect_fence(a, 1 << index_of(a, b), "home");
     endtask
 
