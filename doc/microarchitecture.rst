@@ -181,11 +181,8 @@ the link reports, and a count of zero masks it. Its order grant is offered only
 once the predecessor is no longer pending, so a granted resend never holds.
 Order-retry records are kept per source and stamp position (32 per source) as a
 valid bit, the home and a kind that also carries the slice, in flop arrays of
-at most 4096 bits. The record at each source's expected stamp is copied into
-flops of its own. An acceptance loads the copy from the next stamp position,
-and otherwise every write to the expected position also writes the copy, so an
-order grant can be chosen in the cycle after its predecessor is accepted without
-a read of the window on its path.
+at most 4096 bits. The record of each source's expected stamp is read directly,
+so an order grant can be chosen in the cycle after its predecessor is accepted.
 Grants go to the sources in round robin, one per cycle, and take the slot pool
 before the port's own requests.
 
