@@ -117,9 +117,6 @@ module acb_icb
   logic       [  SOURCES-1:0][   WINDOW-1:0]                record_q;
   logic       [  SOURCES-1:0][   WINDOW-1:0][   PEER_W-1:0] record_peer_q;
   logic       [  SOURCES-1:0][   WINDOW-1:0][     KIND_W-1:0] record_kind_q;
-  logic       [  SOURCES-1:0]                               head_record_q;
-  logic       [  SOURCES-1:0][   PEER_W-1:0]                head_peer_q;
-  logic       [  SOURCES-1:0][     KIND_W-1:0]                head_kind_q;
 
   // slots
   logic       [    DEPTH-1:0][ORD_SRC_W-1:0]                slot_src_q;
@@ -339,13 +336,15 @@ module acb_icb
   // order grants, sources in turn
   always_comb begin
     for (int unsigned s = 0; s < SOURCES; s++) begin
-      logic [ PEER_W-1:0] peer;
-      logic [ KIND_W-1:0] kind;
-      logic [SLICE_W-1:0] slice;
-      logic               allowed;
-      logic               entry;
-      peer    = head_peer_q[s];
-      kind    = head_kind_q[s];
+      logic [WINDOW_W-1:0] index;
+      logic [  PEER_W-1:0] peer;
+      logic [  KIND_W-1:0] kind;
+      logic [ SLICE_W-1:0] slice;
+      logic                allowed;
+      logic                entry;
+      index   = expect_q[s][WINDOW_W-1:0];
+      peer    = record_peer_q[s][index];
+      kind    = record_kind_q[s][index];
       slice   = kind[KIND_W-1:1];
       allowed = 1'b0;
       entry   = 1'b0;
@@ -360,7 +359,7 @@ module acb_icb
           end
         end
       end
-      grant_candidate[s] = head_record_q[s] && !reserved_q[s] && allowed && grant_room_i;
+      grant_candidate[s] = record_q[s][index] && !reserved_q[s] && allowed && grant_room_i;
       grant_entry[s]     = entry;
     end
   end
@@ -380,13 +379,13 @@ module acb_icb
 
   assign grant_valid_o = (grant_candidate != '0);
   assign grant_index = expect_q[grant_src][WINDOW_W-1:0];
-  assign grant_kind = head_kind_q[grant_src];
+  assign grant_kind = record_kind_q[grant_src][grant_index];
   assign grant_write_o = !grant_kind[0];
-  assign grant_class   = grant_write_o ? CLASS_W'(head_peer_q[grant_src]) : CLASS_W'(NP);
+  assign grant_class   = grant_write_o ? CLASS_W'(record_peer_q[grant_src][grant_index]) : CLASS_W'(NP);
   assign grant_agent_o = agent_q[grant_src];
   assign grant_src_o = grant_src;
   assign grant_seq_o = expect_q[grant_src];
-  assign grant_peer_o = head_peer_q[grant_src];
+  assign grant_peer_o = record_peer_q[grant_src][grant_index];
   assign grant_slice_o = grant_write_o ? grant_kind[KIND_W-1:1] : '0;
   assign grant_entry_o = grant_write_o && grant_entry[grant_src];
   assign slot_only_o = slot_only_q;
@@ -490,56 +489,6 @@ module acb_icb
         end
       end
     end
-  end
-
-  // The record at each source's expected stamp is kept in registers of its own, which takes the
-  // window read off the order grant. An accepted request moves the copy to the next stamp, whose
-  // record this cycle cannot write, and otherwise the copy follows the writes to its stamp.
-  logic [SOURCES-1:0]             head_record_d;
-  logic [SOURCES-1:0][PEER_W-1:0] head_peer_d;
-  logic [SOURCES-1:0][KIND_W-1:0] head_kind_d;
-
-  always_comb begin
-    for (int unsigned s = 0; s < SOURCES; s++) begin
-      logic [WINDOW_W-1:0] index;
-      logic [WINDOW_W-1:0] next_index;
-      logic                here;
-      index            = expect_q[s][WINDOW_W-1:0];
-      next_index       = index + 1'b1;
-      here             = (32'(src) == s);
-      head_record_d[s] = head_record_q[s];
-      head_peer_d[s]   = head_peer_q[s];
-      head_kind_d[s]   = head_kind_q[s];
-      if (req_accept_o && here) begin
-        head_record_d[s] = record_q[s][next_index];
-        head_peer_d[s]   = record_peer_q[s][next_index];
-        head_kind_d[s]   = record_kind_q[s][next_index];
-      end else begin
-        if (grant_valid_o && (32'(grant_src) == s)) begin
-          head_record_d[s] = 1'b0;
-        end
-        if (record_push && here && (req_seq_i[WINDOW_W-1:0] == index)) begin
-          head_record_d[s] = 1'b1;
-          head_peer_d[s] = req_peer_i;
-          head_kind_d[s]   = req_fence_i ? KIND_FENCE :
-                             req_error_i ? KIND_ERROR :
-                             {req_slice_i, 1'b0};
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_record_q <= '0;
-    end else begin
-      head_record_q <= head_record_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    head_peer_q <= head_peer_d;
-    head_kind_q <= head_kind_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -734,13 +683,6 @@ module acb_icb
   `ACB_ASSERT(reserved_write_after_send,
               req_valid_i && (distance == '0) && use_reserved && req_write |-> !pending[src])
   `ACB_ASSERT(slot_only_is_reserved, (slot_only_q & ~reserved_q) == '0)
-
-  for (genvar s = 0; s < SOURCES; s++) begin : g_head_check
-    `ACB_ASSERT(head_record_copied, head_record_q[s] == record_q[s][expect_q[s][WINDOW_W-1:0]])
-    `ACB_ASSERT(head_fields_copied,
-                head_record_q[s] |-> head_peer_q[s] == record_peer_q[s][expect_q[s][WINDOW_W-1:0]]
-                && head_kind_q[s] == record_kind_q[s][expect_q[s][WINDOW_W-1:0]])
-  end
 `endif
 
 endmodule
