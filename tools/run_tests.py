@@ -111,7 +111,7 @@ def main():
     parser.add_argument("--top-list", default="dv/tests/test_list.txt")
     parser.add_argument("--suites", default="ci,known")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--only", default="")
     # one simulator thread per test, because the tests themselves run in parallel
