@@ -93,7 +93,7 @@ First review
      - The filter is swept before credits are advertised, ``rst_status_o``
        tells the die agents to end their transactions, and on-die snoops that
        find no record are answered with poison until recovery-done is set.
-     - ``dr10``, ``reset_first_cycle``; a reset of one bridge alone by ``reset_alone`` and ``dr10_peer`` (known issue: a poisoned line later read without poison)
+     - ``dr10``, ``reset_first_cycle``; a reset of one bridge alone by ``reset_alone`` and ``dr10_peer``
    * - DR11
      - With message slots only in message flits, each pair of reads costs two
        data flits and one message flit per direction, so 67% of slots carry
