@@ -726,6 +726,19 @@ without a fix, were closed with a rule and a test that failed before the fix.
      - serious, starvation
      - An entry keeps the group it had when it began to wait.
      - ``make formal`` (``group_swing``), ``common`` bench
+   * - K11
+     - A GRANT message without data that names a waiting read on the link
+       was taken as the read's answer and passed to the die as a GRANT
+       without data, so the caching agent got a granted state and no line.
+       No flow sends that form.
+     - moderate, containment
+     - The link carries a GRANT only in the tag of a read's beat 0. A GRANT
+       message, with ``data_follows`` 0 or 1, is a class error of the
+       unpacker, which fences the peer and logs code 2, and the read ends
+       with COMP ``RESP_ERR`` as a read of a fenced home. The requester
+       tracker no longer takes a GRANT message.
+     - ``protocol_error`` (kind grant_bare_read, with and without
+       ``+DATA_FOLLOWS``), ``link`` bench (error cases 11 and 12)
 
 Review of the four-slice specification
 --------------------------------------
@@ -804,10 +817,10 @@ alone. Findings without a fix are in the README's known-issues list.
        sent by the flows, and beat 1 before beat 0 was allowed though a
        healthy peer never sends it.
      - minor
-     - Open. The idle-entry table is keyed by opcode and entry kind.
+     - The idle-entry table is keyed by opcode and entry kind. The GRANT
+       without data is closed under K11.
      - ``protocol_error`` (kinds grant_bare_write, grant_bare_read,
-       beat1_first and beat1_repeat). How a read answered by a GRANT
-       without data ends on die is not checked.
+       beat1_first and beat1_repeat)
    * - R7-8
      - Quota reset values, ``BACK_INVALIDATIONS_p`` and ``ERROR_TXN`` kept
        two-slice figures and a 12-bit txn.

@@ -340,9 +340,9 @@ two messages in the header slots. Its ``body_valid`` is zero. A message flit
 carries up to four messages, two in the header and two in the body, and its
 ``tag`` and ``grant`` are zero. Any message of any VC may use any slot.
 
-A read's GRANT that is followed by data never takes a message slot on the
-link. It rides in ``grant`` (``acb_grant_tag_t``) of the data flit that carries
-beat 0 of the read's line, and the flit of beat 1 has ``grant`` zero.
+A read's GRANT never takes a message slot on the link. It rides in ``grant``
+(``acb_grant_tag_t``) of the data flit that carries beat 0 of the read's line,
+and the flit of beat 1 has ``grant`` zero.
 
 ============ ======== ===========================================================================
 Field        Bits     Meaning
@@ -355,13 +355,17 @@ Field        Bits     Meaning
 
 The tag stands for a GRANT message with ``data_follows`` 1, ``txn`` equal to
 ``tag.txn``, ``agent`` equal to ``tag.agent``, ``dirty`` 0 and the sockets of
-the link. Its fields are zero when ``valid`` is 0. A GRANT without data (for
-example an upgrade) is still a message, with ``data_follows`` 0. A GRANT
-message with ``data_follows`` 1 is never sent on a link. The GRANT in a beat
-uses the data credit of its beat and no response credit.
+the link. Its fields are zero when ``valid`` is 0. The GRANT in a beat uses
+the data credit of its beat and no response credit.
 
-The requester takes the GRANT as its slice takes beat 0 from the data staging
-FIFO, with the same effect as a GRANT message arriving in that cycle. Beat 1
+The tag is the only form of GRANT on a link. A home grants a read only
+together with its data, and a CLEAN_UNIQUE whose requester still holds the
+line completes with COMP and its state. A GRANT message on the response VC,
+with ``data_follows`` 0 or 1, is therefore never sent, and a receiver treats
+it as a protocol error of the sending peer (see "Protocol errors").
+
+The requester takes the GRANT in the cycle in which its slice takes beat 0
+from the data staging FIFO. Beat 1
 may reach the requester before or after beat 0, and it is kept in the line
 buffer until the GRANT is in. The home sends beat 0 of a line before beat 1,
 and the data VC keeps the send order, so the GRANT is not delayed behind its
@@ -423,8 +427,8 @@ Within a VC the packer chooses among sources. Requests come from the requester
 side of each slice and snoops from the home side of each slice, and the four
 slices are served in round robin. Responses and beats come from both sides of
 every slice. On link p, the home side's responses and beats serve peer p's
-requests (COMP, WR_GO, the beats of p's reads with their GRANTs, and GRANT
-without data). The requester side's serve this socket (ACK, SNP_RESP, and the
+requests (COMP, WR_GO, and the beats of p's reads with their GRANTs). The
+requester side's serve this socket (ACK, SNP_RESP, and the
 beats of its writes and snoop answers). The packer serves these eight sources
 by weighted round robin in the order slice 0 home side, slice 0 requester
 side, slice 1 home side, and so on to slice 3 requester side. A home-side
@@ -1387,9 +1391,10 @@ opcode      a valid slot holds an opcode outside the opcode table, or a         
 class       a valid slot holds RETRY, CREDIT_GRANT or FENCE, which never         unpacker
             travel on a link
 class       a response names a unit that does not take it from a link.          unpacker
-            GRANT, COMP and WR_GO must name ``UNIT_RT``, ACK ``UNIT_HT`` and
+            COMP and WR_GO must name ``UNIT_RT``, ACK ``UNIT_HT`` and
             SNP_RESP ``UNIT_SNP``
-class       a valid slot holds a GRANT with ``data_follows`` 1                   unpacker
+class       a valid slot holds a GRANT, with ``data_follows`` 0 or 1, whatever  unpacker
+            entry it names
 class       a beat names ``UNIT_RTS``, or a data flit has ``body_valid`` set     unpacker
 class       a data flit's ``grant.valid`` is 1 for a beat other than beat 0 of   unpacker
             read data (``beat`` 0, ``tag.txn`` naming ``UNIT_RT``), or 0 for
@@ -1409,19 +1414,16 @@ the unit's number of entries names no entry.
 ===================== ============================================================================
 Message               Waiting entry
 ===================== ============================================================================
-GRANT                 A requester entry of a read (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE,
-                      RD_DEVICE) whose request went to home p and that has had no GRANT and no
-                      COMP.
 COMP                  A requester entry whose request went to home p and that has had no COMP.
                       A read must also have had no GRANT, and a write (WR_DEVICE, WB_DIRTY)
                       must have had its WR_GO.
 WR_GO                 A requester entry of a write whose request went to home p and that has
                       had no WR_GO.
-read beat 0           A requester entry of a read whose request went to home p and that has had
-                      no GRANT, no COMP and no beat 0. Beat 0 carries the read's GRANT.
+read beat 0           A requester entry of a read (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE,
+                      RD_DEVICE) whose request went to home p and that has had no GRANT, no
+                      COMP and no beat 0. Beat 0 carries the read's GRANT.
 read beat 1           A requester entry of a read whose request went to home p and that has had
-                      no beat 1 and no answer without data (COMP, or GRANT with
-                      ``data_follows`` 0).
+                      no beat 1 and no COMP.
 ACK                   A home entry of peer p that waits for the ACK of its GRANT or COMP.
 write beat            A home entry of peer p that waits for the data of its WR_GO.
 SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
@@ -1430,13 +1432,13 @@ snoop beat            A gather slot or snoop-engine entry that snooped p and eit
                       answer from p yet or had an answer from p that announced data.
 ===================== ============================================================================
 
-A message is taken only by the entry kinds listed for it, so a GRANT never
-names a write or WB_CLEAN, a WR_GO never names a read or WB_CLEAN, and a
+A message or beat is taken only by the entry kinds listed for it, so a GRANT
+never names a write or WB_CLEAN, a WR_GO never names a read or WB_CLEAN, and a
 WB_CLEAN waits for its COMP alone. A requester entry takes each beat number
 once, and a repeated beat names no waiting entry.
 
-A GRANT or COMP message and beat 0 with a GRANT that name the same entry in
-one cycle are both checked against the entry as it was before that cycle, and
+A COMP and beat 0 with a GRANT that name the same entry in one cycle are
+both checked against the entry as it was before that cycle, and
 the beat is then reported as naming an idle entry.
 
 When a flit fails a check of the unpacker, its messages and its beat are
@@ -1447,6 +1449,15 @@ dropped without effect on any entry, and the fence comes before its credit
 can be returned. A beat for an idle entry is not written and stays at the
 head of the data staging FIFO until the fence drops it. A healthy peer never
 fails these checks, at any load.
+
+A GRANT message is refused in this way in any slot of any flit, so it never
+reaches the requester tracker and answers no entry. It is counted and logged
+like any other protocol error, with code 2. The read it names ends as a
+requester entry of the fenced home (see "Effects of a fence"). If the read
+had not taken beat 0 with its GRANT before the fence, it ends with COMP
+``RESP_ERR`` on die. Otherwise it completes on die with its GRANT and both
+beats, and a beat that had not arrived is poisoned. The die never receives a
+GRANT without data.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~
@@ -1813,8 +1824,8 @@ CREDIT_GRANT, a FENCE after a failed write) is not a routing error:
 Code Name          Event and logged fields
 ==== ============= ========================================================================================================
 1    ROUTE         A CD request ended by the routing check. Address, ``txn`` and ``agent`` are those of the request, peer is 0.
-2    PROTOCOL      A flit from link p with a protocol error (unknown opcode, message of the wrong class, credit overflow).
-                   Peer is p, the other fields are 0.
+2    PROTOCOL      A flit from link p with a protocol error (unknown opcode, message of the wrong class such as a GRANT
+                   message, credit overflow). Peer is p, the other fields are 0.
 3    REFUSED       An APB write refused for its value (ROUTE_SHIFT, ROUTE_INTLV, quota or timeout registers). ERROR_ADDR_LO
                    holds the register offset, the other fields are 0.
 4    TIMEOUT       A timed-out wait. Peer is the peer waited on, or 3 for a wait on the HN. Address is the line, and

@@ -519,8 +519,8 @@ one cycle of latency.
 
 The unpacker checks each flit in its input register. It decodes the opcode of
 every valid slot, checks that a response or beat names a unit that takes it
-from a link and that a GRANT slot announces no data, checks that the GRANT
-tag is set exactly on beat 0 of read data, and compares the messages of each
+from a link and that no slot holds a GRANT, checks that the GRANT tag is set
+exactly on beat 0 of read data, and compares the messages of each
 VC with the credits the peer still holds. That count rises when the packer puts owed credits into a flit
 and falls with every message or beat the unpacker accepts. An overflow is
 therefore seen in the flit that causes it, before any buffer fills, and the
@@ -536,11 +536,11 @@ engine each look up the entry of a response in the cycle the slice takes it.
 A response for an entry that does not wait for it from that link changes no
 state, and the result is registered. Requester beats are checked in the
 requester tracker. Beat 0 passes only while its entry still waits for its
-answer, and beat 1 only while the entry has had no answer without data. The tracker takes the
+answer, and beat 1 only while the entry has had no COMP. The tracker takes the
 GRANT of beat 0 in the cycle the bank accepts the beat, as one more answer
 source per link beside the link's response, so an entry's answer is chosen from
-2(NUM_SOCKETS-1) sources. A GRANT message and a GRANT tag for the same entry in
-one cycle are a protocol error, and the message is taken. Home-side beats are
+2(NUM_SOCKETS-1) sources. A COMP and a GRANT tag for the same entry in one
+cycle are a protocol error, and the COMP is taken. Home-side beats are
 checked in the slice against the waiting entries that the home tracker and the
 gather export. A rejected beat is not offered to its bank and stays at the head
 of the staging FIFO until the fence drains it. The registered results of the
@@ -558,10 +558,12 @@ beat entering the queue in that cycle. Otherwise it sends nothing for a cycle,
 and the messages leave with the beat in the next, because the beat then is at
 the head and its credit is held. A message flit carries up to four messages.
 
-The home tracker's reply to a read with data sends no message. Its GRANT
-fields go with the line-buffer read of the line, and the reader puts them
-beside beat 0 in its output queue, from which they travel as the beat's GRANT
-tag through the packer's data queue into the flit.
+The home tracker never sends a GRANT as a message. Its GRANT fields go with
+the line-buffer read of the line, and the reader puts them beside beat 0 in
+its output queue, from which they travel as the beat's GRANT tag through the
+packer's data queue into the flit. Concurrent assertions check that no GRANT
+message leaves the packer or the unpacker, and that the requester tracker
+gives the die no GRANT without data.
 
 Under uniform reads a link direction carries, per read it serves, two data
 flits with the GRANT in the first, and per read its socket issues, a request

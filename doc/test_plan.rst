@@ -46,11 +46,12 @@ odp         routing ranges and interleave table, routing errors, steering, retry
             ordered and lane routing errors take the other lanes' turns, and
             an ordered write to a class past its 64 records retried at once
             with the reads to other homes behind it forwarded
-rt          requester flows, acknowledgement order, writeback answers to snoops,
-            line serialization, snoop-entry backpressure, reset in mid-traffic,
-            writes refused by their home or fenced after WR_GO (ordered and
-            unordered WR_DEVICE, WB_DIRTY) with the CD's beats late, the COMP
-            sent only after both beats
+rt          requester flows with each read's GRANT in the tag of its beat 0 and
+            beat 1 before or after beat 0, acknowledgement order, writeback
+            answers to snoops, line serialization, snoop-entry backpressure, reset
+            in mid-traffic, writes refused by their home or fenced after WR_GO
+            (ordered and unordered WR_DEVICE, WB_DIRTY) with the CD's beats late,
+            the COMP sent only after both beats
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued
@@ -207,11 +208,12 @@ protocol_error      a bad flit from one peer fences that peer only
                     (``+KIND`` opcode, class, credit or idle). The kinds
                     idle_rt, idle_ack, idle_snp and idle_beat pass the
                     unpacker and are found by the entry lookup. The kinds
-                    grant_bare_write (a GRANT without data for a writeback),
-                    grant_bare_read (a GRANT without data for a waiting read,
-                    which is no error, then beat 0 with a GRANT, which is)
-                    and beat1_repeat (beat 1 ahead of beat 0, then beat 1
-                    again) check the idle-entry table. beat1_first has the
+                    grant_bare_write and grant_bare_read send a GRANT message
+                    for a writeback and for a waiting read (with
+                    ``data_follows`` 1 under ``+DATA_FOLLOWS``), which the
+                    unpacker refuses, and the read must end on die with COMP
+                    ``RESP_ERR``. beat1_repeat (beat 1 ahead of beat 0, then
+                    beat 1 again) checks the idle-entry table. beat1_first has the
                     link send the home's beat 1 of four reads and stores
                     ahead of beat 0, which fences nobody
 reset_alone         one bridge reset alone, with accesses queued at its ports

@@ -533,6 +533,8 @@ module acb_fpk
 
     `ACB_ASSERT(report_ordered_write, ord_sent_valid_o[slot] |-> accept && out_slot_ordered)
     `ACB_ASSERT(ordered_write_reported, accept && out_slot_ordered |-> ord_sent_valid_o[slot])
+    `ACB_ASSERT(no_grant_in_slot,
+                accept && out_slot_valid |-> out_slot_msg[slot].opcode != OP_GRANT)
   end
 `endif
 

@@ -67,14 +67,12 @@ module acb_fup
   };
 
   // opcodes a peer may send, and the unit a response must name
-  // A GRANT followed by data rides in the flit of its beat 0, never in a slot.
-  function automatic logic link_class_ok(input acb_opcode_e opcode, input acb_unit_e unit,
-                                         input logic data_follows);
+  // A GRANT travels only in the tag of its read's beat 0, so a GRANT in a slot is refused.
+  function automatic logic link_class_ok(input acb_opcode_e opcode, input acb_unit_e unit);
     case (opcode)
       OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE, OP_WR_DEVICE, OP_WB_DIRTY,
       OP_WB_CLEAN, OP_SNP_SHARED, OP_SNP_UNIQUE, OP_SNP_INV:
       return 1'b1;
-      OP_GRANT: return (unit == UNIT_RT) && !data_follows;
       OP_COMP, OP_WR_GO: return unit == UNIT_RT;
       OP_ACK: return unit == UNIT_HT;
       OP_SNP_RESP: return unit == UNIT_SNP;
@@ -140,8 +138,7 @@ module acb_fup
     end
     for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
       slot_good[slot] = slot_valid[slot] &&
-          link_class_ok(slot_msg[slot].opcode, txn_unpack(slot_msg[slot].txn).unit,
-                        slot_msg[slot].data_follows) &&
+          link_class_ok(slot_msg[slot].opcode, txn_unpack(slot_msg[slot].txn).unit) &&
           (32'(slot_msg[slot].src_socket) < NUM_SOCKETS) &&
           (32'(slot_msg[slot].dst_socket) < NUM_SOCKETS);
       slot_bad[slot] = slot_valid[slot] && !slot_good[slot];
@@ -447,6 +444,7 @@ module acb_fup
   `ACB_ASSERT(snp_onehot, $onehot0(snp_valid_o))
   `ACB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
   `ACB_ASSERT(dat_onehot, $onehot0(dat_valid_o))
+  `ACB_ASSERT(rsp_no_grant, rsp_valid_o != '0 |-> rsp_msg_o.opcode != OP_GRANT)
   `ACB_ASSERT(req_held, (req_valid_o & ~req_ready_i) != '0 |=> fence_i || ($stable(req_valid_o)
                         && $stable(req_msg_o)))
   `ACB_ASSERT(snp_held, (snp_valid_o & ~snp_ready_i) != '0 |=> fence_i || ($stable(snp_valid_o)

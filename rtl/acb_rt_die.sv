@@ -44,6 +44,8 @@ module acb_rt_die
     output logic                       die_dat_beat_o
 );
 
+  `include "acb_assert.svh"
+
   // fill levels of the common fifo are not needed here
   // verilator lint_off PINCONNECTEMPTY
 
@@ -280,5 +282,10 @@ module acb_rt_die
   end
 
   // verilator lint_on PINCONNECTEMPTY
+
+`ifndef SYNTHESIS
+  `ACB_ASSERT(die_grant_with_data,
+              die_rsp_valid_o && (die_rsp_msg_o.opcode == OP_GRANT) |-> die_rsp_msg_o.data_follows)
+`endif
 
 endmodule

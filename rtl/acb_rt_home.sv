@@ -92,9 +92,9 @@ module acb_rt_home
     end
   end
 
-  function automatic logic answer_waits(acb_opcode_e opcode, logic grant, logic comp, logic wr_go);
+  // a read's GRANT comes only with its beat 0, never as a message
+  function automatic logic answer_waits(acb_opcode_e opcode, logic comp, logic wr_go);
     case (opcode)
-      OP_GRANT: return grant;
       OP_COMP:  return comp;
       OP_WR_GO: return wr_go;
       default:  return 1'b0;
@@ -146,12 +146,9 @@ module acb_rt_home
       link_beat_txn_o[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
       answer_entry = wait_view[INDEX_W'(home_txn_o[link].index)];
       beat_entry = wait_view[INDEX_W'(link_beat_txn_o[link].index)];
-      answer_ok[link] = (32'(home_txn_o[link].index) < N) && answer_waits(
-        link_rsp_msg_i[link].opcode,
-        answer_entry.grant_wait,
-        answer_entry.comp_wait,
-        answer_entry.wr_go_wait
-      ) && (answer_entry.peer == PEER_W'(link));
+      answer_ok[link] = (32'(home_txn_o[link].index) < N) &&
+          answer_waits(link_rsp_msg_i[link].opcode, answer_entry.comp_wait,
+                       answer_entry.wr_go_wait) && (answer_entry.peer == PEER_W'(link));
       // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && beat_entry.data_wait
                       && (beat_entry.peer == PEER_W'(link))

@@ -23,10 +23,6 @@ class acb_caching_domain;
   int valid_count;
   int filling;
 
-  // lines whose read may end on die with a GRANT without data, which the specification leaves open
-  bit bare_grant_ok[longint];
-  int bare_grants;
-
   acb_ord_source sources[int];
   acb_slot retry_wait[int][$];
   int pending_grants[int];
@@ -369,12 +365,6 @@ class acb_caching_domain;
     if (expect_err) sb.fail($sformatf("s%0d CD: %s of %h did not end with an error", socket, opcode.name(), la));
     case (opcode)
       OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE: begin
-        if (r.opcode == OP_GRANT && !r.data_follows && bare_grant_ok.exists(la)) begin
-          bare_grants++;
-          status = 3;
-          die.free_id(id);
-          return;
-        end
         if (r.opcode == OP_GRANT) begin
           if (!r.data_follows) sb.fail($sformatf("s%0d CD: GRANT of %h without data_follows", socket, la));
           die.get_line(slot, id, agent, 1, rdata, rpoison, byte_en);

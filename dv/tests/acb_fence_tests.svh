@@ -802,6 +802,7 @@
       acb_flit_t flit;
       acb_msg_t m;
       acb_link_hold request_hold;
+      longint la;
       int victim;
       int offender;
       int p;
@@ -845,8 +846,6 @@
         end
         // answers and a beat that pass the unpacker's checks and name an idle entry of slice 0
         "idle_rt": begin
-          m.opcode = OP_GRANT;
-          m.state = ST_S;
           m.txn = TXN_W'((int'(UNIT_RT) << (TXN_W - 2)) | 5);
           flit.hdr.hdr_valid[0] = 1'b1;
           flit.hdr.hdr_msg[0] = m;
@@ -920,7 +919,7 @@
           spend_injected(victim, offender, 1, 2);
           env.links[env.link_index(offender, victim)].inject.push_back(first);
         end
-        // a GRANT message without data never names a writeback
+        // a GRANT message is refused whatever it names
         "grant_bare_write": begin
           open_entry(victim, offender, OP_STORE, OP_WB_DIRTY, line(offender, 94), request_hold);
           m.opcode = OP_GRANT;
@@ -932,37 +931,29 @@
           flit.hdr.hdr_msg[0] = m;
           spend_injected(victim, offender, 1, 0);
         end
-        // A GRANT without data is an answer of a waiting read, so beat 0 with a GRANT then names an
-        // entry that has had its GRANT. The read may end on die with that GRANT and no beats.
+        // A GRANT travels only with beat 0, so the unpacker refuses a GRANT message with or without
+        // data_follows. The read it names must end with COMP RESP_ERR, as a read of a fenced home.
         "grant_bare_read": begin
-          acb_beat_t b;
-          acb_flit_t bare;
-          longint la;
           la = line(offender, 95);
-          env.die[victim].cd.bare_grant_ok[la] = 1;
-          open_entry(victim, offender, OP_LOAD, OP_RD_SHARED, la, request_hold);
+          request_hold = env.links[env.link_index(victim, offender)].hold(OP_RD_SHARED, la);
+          ops_open++;
+          fork
+            begin
+              env.die[victim].cd.error_request(6, OP_RD_SHARED, la);
+              ops_open--;
+            end
+          join_none
+          for (int t = 0; t < 2000 && request_hold.item == null; t++) env.wait_cycles(1);
+          if (request_hold.item == null) $fatal(1, "RD_SHARED of %h never reached the link", la);
           m.opcode = OP_GRANT;
           m.state = ST_S;
+          m.data_follows = $test$plusargs("DATA_FOLLOWS");
           m.addr = request_hold.la;
           m.txn = request_hold.item.msg.txn;
           m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
-          bare = '0;
-          bare.hdr.kind = FLIT_MSG;
-          bare.hdr.hdr_valid[0] = 1'b1;
-          bare.hdr.hdr_msg[0] = m;
-          spend_injected(victim, offender, 1, 1);
-          env.links[env.link_index(offender, victim)].inject.push_back(bare);
-          env.wait_cycles(300);
-          expect_fence(victim, 0, "GRANT without data for a waiting read");
-          expect_counter(victim, REG_ERROR_COUNT, 0, "ERROR_COUNT after a GRANT without data for a waiting read");
-
-          b = new_beat(int'(m.txn), 6, 0, line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 0), 0);
-          flit.hdr.kind = FLIT_DATA;
-          flit.hdr.tag = b.tag;
-          flit.hdr.grant.valid = 1'b1;
-          flit.hdr.grant.state = ST_S;
-          flit.hdr.grant.rtxn = m.rtxn;
-          flit.body = b.data;
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 0);
         end
         // beat 1 ahead of beat 0 is taken, and a second beat 1 names no waiting entry
         "beat1_repeat": begin
@@ -1004,9 +995,6 @@
       if (request_hold != null) begin
         env.links[env.link_index(victim, offender)].release_hold(request_hold);
         wait_ops(TICK * 8, "request of the fenced entry");
-      end
-      if (kind == "grant_bare_read") begin
-        $display("[test] reads that ended on die with a GRANT without data: %0d", env.die[victim].cd.bare_grants);
       end
 
       // traffic of the others

@@ -288,11 +288,10 @@ module tb_link;
         endcase
       end
       default: begin
-        case ($urandom % 5)
-          0: return OP_GRANT;
-          1: return OP_COMP;
-          2: return OP_WR_GO;
-          3: return OP_ACK;
+        case ($urandom % 4)
+          0: return OP_COMP;
+          1: return OP_WR_GO;
+          2: return OP_ACK;
           default: return OP_SNP_RESP;
         endcase
       end
@@ -731,10 +730,10 @@ module tb_link;
 
   // case 0: unknown opcode, case 1: messages in a data flit body, case 2: more requests than
   // credits, case 3: more beats than credits, case 4: a request beside a CREDIT_GRANT, case 5: a
-  // GRANT for a home entry, case 6: a beat for a requester snoop entry, case 7: credits returned
+  // COMP for a home entry, case 6: a beat for a requester snoop entry, case 7: credits returned
   // beyond the buffers, case 8: a tracker reports a message for an idle entry, case 9: read data
   // beat 0 without its GRANT, case 10: a GRANT with beat 1, case 11: a GRANT message announcing
-  // data
+  // data, case 12: a GRANT message without data for a requester entry
   // A dropped message or beat that reached a slice would fail the scoreboard, which holds nothing
   // from side 1 at this point.
   task automatic inject_error_flit(input int error_case);
@@ -754,7 +753,7 @@ module tb_link;
       end
       5: begin
         flit.hdr.body_valid = 2'b10;
-        msg.opcode = OP_GRANT;
+        msg.opcode = OP_COMP;
         msg.txn[TXN_W-1-:2] = UNIT_HT;
         flit.body[MSG_W+:MSG_W] = msg;
         line[1].push_back('{flit: flit, due: cycle});
@@ -799,6 +798,14 @@ module tb_link;
         msg.data_follows = 1'b1;
         msg.txn[TXN_W-1-:2] = UNIT_RT;
         flit.hdr.hdr_msg[1] = msg;
+        line[1].push_back('{flit: flit, due: cycle});
+      end
+      12: begin
+        flit.hdr.body_valid = 2'b01;
+        msg.opcode = OP_GRANT;
+        msg.state = ST_S;
+        msg.txn[TXN_W-1-:2] = UNIT_RT;
+        flit.body[0+:MSG_W] = msg;
         line[1].push_back('{flit: flit, due: cycle});
       end
       0: begin
@@ -1017,7 +1024,7 @@ module tb_link;
     if (grant_flits < 1000) fail("too few GRANT tags on the link");
     // malformed traffic into side 0 must raise a protocol error
     expect_errors = 1'b1;
-    for (int error_case = 4; error_case <= 11; error_case++) inject_error_flit(error_case);
+    for (int error_case = 4; error_case <= 12; error_case++) inject_error_flit(error_case);
     inject_error_flit(0);
     inject_error_flit(1);
     inject_error_flit(2);

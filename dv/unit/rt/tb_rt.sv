@@ -41,6 +41,7 @@ module tb_rt #(
   acb_msg_t  [    NP-1:0]      link_rsp_msg_in;
   logic      [    NP-1:0]      link_dat_valid_in;
   acb_beat_t [    NP-1:0]      link_dat_beat_in;
+  acb_grant_tag_t [NP-1:0]     link_dat_grant_in;
   logic      [    NP-1:0]      link_dat_ready_in;
   logic      [    NP-1:0]      die_rsp_valid_in;
   acb_msg_t  [    NP-1:0]      die_rsp_msg_in;
@@ -106,7 +107,7 @@ module tb_rt #(
       .link_rsp_msg_i  (link_rsp_msg_in),
       .link_dat_valid_i(link_dat_valid_in),
       .link_dat_beat_i (link_dat_beat_in),
-      .link_dat_grant_tag_i('0),
+      .link_dat_grant_tag_i(link_dat_grant_in),
       .link_dat_ready_o(link_dat_ready_in),
       .die_rsp_valid_i (die_rsp_valid_in),
       .die_rsp_msg_i   (die_rsp_msg_in),
@@ -143,6 +144,7 @@ module tb_rt #(
   logic        [PEER_W-1:0] request_peer_queue[ $];
   acb_msg_t                 home_rsp_queue    [NP] [$];
   acb_beat_t                home_dat_queue    [NP] [$];
+  acb_grant_tag_t           home_grant_queue  [NP] [$];
   acb_msg_t                 cd_rsp_queue      [NP] [$];
   acb_beat_t                cd_dat_queue      [NP] [$];
   acb_msg_t                 snoop_queue       [NP] [$];
@@ -217,6 +219,7 @@ module tb_rt #(
       link_rsp_msg_in   <= '0;
       link_dat_valid_in <= '0;
       link_dat_beat_in  <= '0;
+      link_dat_grant_in <= '0;
       die_rsp_valid_in  <= '0;
       die_rsp_msg_in    <= '0;
       die_dat_valid_in  <= '0;
@@ -257,6 +260,7 @@ module tb_rt #(
           if (home_dat_queue[port].size() > 0) begin
             link_dat_valid_in[port] <= 1'b1;
             link_dat_beat_in[port]  <= home_dat_queue[port].pop_front();
+            link_dat_grant_in[port] <= home_grant_queue[port].pop_front();
           end
         end
         if (cd_rsp_queue[port].size() > 0) begin
@@ -367,7 +371,7 @@ module tb_rt #(
 
   task automatic send_beats(bit to_link, int unsigned port, logic [TXN_W-1:0] txn,
                             logic [AGENT_W-1:0] agent, data_t data0, data_t data1, bit swap,
-                            logic [BEAT_BYTES-1:0] byte_en);
+                            logic [BEAT_BYTES-1:0] byte_en, acb_grant_tag_t grant = '0);
     acb_beat_t beat[2];
     for (int index = 0; index < 2; index++) begin
       beat[index]             = '0;
@@ -380,10 +384,20 @@ module tb_rt #(
     for (int index = 0; index < 2; index++) begin
       if (to_link) begin
         home_dat_queue[port].push_back(beat[swap?1-index : index]);
+        home_grant_queue[port].push_back((swap ? 1 - index : index) == 0 ? grant : '0);
       end else begin
         cd_dat_queue[(port+index)%NP].push_back(beat[swap?1-index : index]);
       end
     end
+  endtask
+
+  // read data from the home, beat 0 carrying the GRANT
+  task automatic send_read(int unsigned link, logic [TXN_W-1:0] txn, logic [TXN_W-1:0] rtxn,
+                           acb_state_e state, logic [AGENT_W-1:0] agent, data_t data0,
+                           data_t data1, bit swap);
+    acb_grant_tag_t grant;
+    grant = '{valid: 1'b1, state: state, resp: RESP_OK, rtxn: rtxn};
+    send_beats(1'b1, link, txn, agent, data0, data1, swap, '1, grant);
   endtask
 
   task automatic send_cd(acb_opcode_e opcode, logic [TXN_W-1:0] txn, acb_state_e state,
@@ -522,15 +536,7 @@ module tb_rt #(
     rt_txn = msg.txn;
 
     if (with_data) begin
-      if (coin()) begin
-        send_beats(1'b1, link, rt_txn, agent, data0, data1, coin(), '1);
-        repeat ($urandom_range(4)) @(posedge clk);
-        send_home(link, OP_GRANT, rt_txn, ht_txn, grant_state, RESP_OK, 1'b1);
-      end else begin
-        send_home(link, OP_GRANT, rt_txn, ht_txn, grant_state, RESP_OK, 1'b1);
-        repeat ($urandom_range(4)) @(posedge clk);
-        send_beats(1'b1, link, rt_txn, agent, data0, data1, coin(), '1);
-      end
+      send_read(link, rt_txn, ht_txn, grant_state, agent, data0, data1, coin());
     end else begin
       send_home(link, OP_COMP, rt_txn, ht_txn, grant_state, resp, 1'b0);
     end
@@ -1045,8 +1051,7 @@ module tb_rt #(
     check(msg.state == ST_I && !msg.data_follows, "snoop past a read: no data");
     check(die_rsp_seen.size() == 0, "snoop past a read: read answered early");
 
-    send_home(0, OP_GRANT, rt_txn, ht_txn, ST_M, RESP_OK, 1'b1);
-    send_beats(1'b1, 0, rt_txn, 6'd9, data0, data1, 1'b0, '1);
+    send_read(0, rt_txn, ht_txn, ST_M, 6'd9, data0, data1, 1'b0);
     get_msg(CH_DIE_RSP, 0, msg);
     check(msg.opcode == OP_GRANT && msg.txn == cd_txn, "snoop past a read: grant");
     check_line(1'b0, 0, cd_txn, data0, data1, "snoop past a read: data");
@@ -1082,8 +1087,8 @@ module tb_rt #(
       if (index == 0) begin
         expect_quiet(CH_LINK_REQ, 1 % NP, 100, "same line: second request before the first freed");
       end
-      send_home(1 % NP, OP_GRANT, rt_txn[index], ht_txn[index], ST_S, RESP_OK, 1'b1);
-      send_beats(1'b1, 1 % NP, rt_txn[index], AGENT_W'(index + 1), data0, data1, 1'b0, '1);
+      send_read(1 % NP, rt_txn[index], ht_txn[index], ST_S, AGENT_W'(index + 1), data0, data1,
+                1'b0);
       get_msg(CH_DIE_RSP, 0, msg);
       check(msg.txn == cd_txn[index], "same line: grants out of order");
       check_line(1'b0, 0, cd_txn[index], data0, data1, "same line: data");
@@ -1349,12 +1354,8 @@ module tb_rt #(
             begin
               repeat (delay) @(posedge clk);
               if (fork_epoch == epoch) begin
-                send_beats(1'b1, f.link, f.rt_txn, f.agent, f.data0, f.data1, coin(), '1);
-              end
-              repeat ($urandom_range(3)) @(posedge clk);
-              if (fork_epoch == epoch) begin
-                send_home(f.link, OP_GRANT, f.rt_txn, f.ht_txn,
-                          (f.opcode == OP_RD_DEVICE) ? ST_I : ST_S, RESP_OK, 1'b1);
+                send_read(f.link, f.rt_txn, f.ht_txn, (f.opcode == OP_RD_DEVICE) ? ST_I : ST_S,
+                          f.agent, f.data0, f.data1, coin());
               end
             end
           join_none
@@ -1593,6 +1594,7 @@ module tb_rt #(
     for (int port = 0; port < NP; port++) begin
       home_rsp_queue[port].delete();
       home_dat_queue[port].delete();
+      home_grant_queue[port].delete();
       cd_rsp_queue[port].delete();
       cd_dat_queue[port].delete();
       snoop_queue[port].delete();
