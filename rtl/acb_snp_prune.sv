@@ -41,6 +41,8 @@ module acb_snp_prune
     output logic [         NP-1:0] evict_hold_set_o
 );
 
+  `include "acb_assert.svh"
+
   // events registered, so the compares start from flops
   logic                   alloc_valid_q;
   logic [ HT_INDEX_W-1:0] alloc_index_q;
@@ -70,14 +72,20 @@ module acb_snp_prune
   end
 
   // the new entry has taken its set by now
-  always_comb begin
-    alloc_set = '0;
-    for (int unsigned entry = 0; entry < HT_ENTRIES; entry++) begin
-      if (alloc_index_q == HT_INDEX_W'(entry)) begin
-        alloc_set = ht_hold_set_i[entry];
-      end
-    end
-  end
+  logic [HT_ENTRIES-1:0] alloc_select;
+
+  assign alloc_select = HT_ENTRIES'(1) << alloc_index_q;
+
+  acb_onehot_mux #(
+      .T(logic [NP-1:0]),
+      .N(HT_ENTRIES)
+  ) u_alloc_set (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(alloc_select),
+      .data_i  (ht_hold_set_i),
+      .data_o  (alloc_set)
+  );
 
   // An eviction created in the allocation cycle looks up behind the new entry, so that entry never
   // waits for it and leaves its set alone.
@@ -118,5 +126,60 @@ module acb_snp_prune
   assign evict_valid_o    = evict_valid_q;
   assign evict_addr_o     = evict_addr_q;
   assign evict_hold_set_o = evict_set_q;
+
+`ifndef SYNTHESIS
+  // events
+  `ACB_ASSERT(alloc_out, ht_alloc_valid_i |=> alloc_valid_o)
+  `ACB_ASSERT(alloc_addr_out, ht_alloc_valid_i |=> alloc_addr_o == $past(ht_alloc_addr_i))
+  `ACB_ASSERT(evict_out, evict_created_i |=> evict_valid_o && evict_addr_o == $past(evict_line_i))
+  `ACB_ASSERT(evict_set_out, evict_created_i |=> evict_hold_set_o == $past(evict_hold_set_i))
+  `ACB_ASSERT(alloc_names_entry, alloc_valid_q |-> $onehot(alloc_select))
+  `ACB_ASSERT(evict_names_record, evict_valid_q |-> 32'(evict_index_q) < VB_DEPTH)
+
+  // keep masks
+  for (genvar entry = 0; entry < HT_ENTRIES; entry++) begin : g_ht_check
+    logic alloc_line;
+    logic evict_line;
+
+    assign alloc_line = alloc_valid_q && (ht_addr_i[entry] == alloc_addr_q);
+    assign evict_line = evict_valid_q && (ht_addr_i[entry] == evict_addr_q);
+
+    `ACB_ASSERT(other_line_kept, !alloc_line && !evict_line |-> ht_keep_o[entry] == '1)
+    `ACB_ASSERT(
+        narrowed_to_event_sets,
+        ((alloc_line ? alloc_set : '1) & (evict_line ? evict_set_q : '1) & ~ht_keep_o[entry]) == '0)
+    `ACB_ASSERT(new_entry_on_line,
+                alloc_valid_q && alloc_select[entry] |-> ht_addr_i[entry] == alloc_addr_q)
+  end
+
+  for (genvar evict = 0; evict < VB_DEPTH; evict++) begin : g_evict_check
+    logic alloc_line;
+    logic evict_line;
+
+    assign alloc_line = alloc_valid_q && (evict_addr_i[evict] == alloc_addr_q);
+    assign evict_line = evict_valid_q && (evict_addr_i[evict] == evict_addr_q);
+
+    `ACB_ASSERT(other_line_kept, !alloc_line && !evict_line |-> evict_keep_o[evict] == '1)
+    `ACB_ASSERT(narrowed_to_event_sets,
+                ((alloc_line ? alloc_set : '1) & (evict_line ? evict_set_q : '1)
+                 & ~evict_keep_o[evict]) == '0)
+    `ACB_ASSERT(new_evict_keeps_own_set,
+                evict_valid_q && (evict_index_q == VB_W'(evict))
+                |-> (evict_set_q & ~evict_keep_o[evict]) == '0)
+  end
+
+  for (genvar die = 0; die < DIE_ENTRIES; die++) begin : g_die_check
+    logic alloc_line;
+    logic evict_line;
+
+    assign alloc_line = alloc_valid_q && (die_addr_i[die] == alloc_addr_q);
+    assign evict_line = evict_valid_q && (die_addr_i[die] == evict_addr_q);
+
+    `ACB_ASSERT(other_line_kept, !alloc_line && !evict_line |-> die_keep_o[die] == '1)
+    `ACB_ASSERT(
+        narrowed_to_event_sets,
+        ((alloc_line ? alloc_set : '1) & (evict_line ? evict_set_q : '1) & ~die_keep_o[die]) == '0)
+  end
+`endif
 
 endmodule
