@@ -62,7 +62,6 @@ module acb_snp_gather
   `include "acb_assert.svh"
 
   localparam int unsigned INDEX_W = $clog2(SLOTS);
-  localparam int unsigned OPCODE_W = $bits(acb_opcode_e);
 
   logic        [SLOTS-1:0]              active_q;
   logic        [SLOTS-1:0][     NP-1:0] send_q;
@@ -86,6 +85,12 @@ module acb_snp_gather
 
 
   // snoop issue, per link
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] addr;
+    acb_opcode_e            opcode;
+  } send_view_t;
+
+  send_view_t  [SLOTS-1:0]              send_view;
   logic        [   NP-1:0][  SLOTS-1:0] want_send;
   logic        [   NP-1:0]              pick_send_valid;
   logic        [   NP-1:0][INDEX_W-1:0] pick_send;
@@ -128,6 +133,12 @@ module acb_snp_gather
 
   assign link_idle_o = link_idle_q;
 
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      send_view[slot] = '{addr: slot_addr_i[slot], opcode: opcode_q[slot]};
+    end
+  end
+
   for (genvar link = 0; link < NP; link++) begin : g_link
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_want
       assign want_send[link][slot] = send_q[slot][link];
@@ -158,28 +169,25 @@ module acb_snp_gather
       end
     end
 
-    logic [LINE_ADDR_W-1:0] send_addr;
-    acb_opcode_e            send_opcode;
+    send_view_t send;
 
-    always_comb begin
-      logic [LINE_ADDR_W-1:0] addr;
-      logic [   OPCODE_W-1:0] opcode;
-      addr   = '0;
-      opcode = '0;
-      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        addr   = addr | (slot_addr_i[slot] & {LINE_ADDR_W{pick_send_onehot[link][slot]}});
-        opcode = opcode | (opcode_q[slot] & {OPCODE_W{pick_send_onehot[link][slot]}});
-      end
-      send_addr   = addr;
-      send_opcode = acb_opcode_e'(opcode);
-    end
+    acb_onehot_mux #(
+        .T(send_view_t),
+        .N(SLOTS)
+    ) u_send_read (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .select_i(pick_send_onehot[link]),
+        .data_i  (send_view),
+        .data_o  (send)
+    );
 
     always_ff @(posedge clk_i) begin
       if (take_send[link]) begin
         snoop_msg_q[link]            <= '0;
-        snoop_msg_q[link].opcode     <= send_opcode;
+        snoop_msg_q[link].opcode     <= send.opcode;
         snoop_msg_q[link].txn        <= {UNIT_SNP, SLICE, TXN_INDEX_W'(pick_send[link])};
-        snoop_msg_q[link].addr       <= send_addr;
+        snoop_msg_q[link].addr       <= send.addr;
         snoop_msg_q[link].src_socket <= socket_id_i;
         snoop_msg_q[link].dst_socket <= socket_of(socket_id_i, PEER_W'(link), 3'(NUM_SOCKETS));
       end
@@ -438,18 +446,27 @@ module acb_snp_gather
 
   assign report_take = report_onehot & {SLOTS{report_valid}};
 
-  always_comb begin
-    logic [LINE_ADDR_W-1:0] addr;
-    logic [     PEER_W-1:0] peer;
-    addr = '0;
-    peer = '0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      addr = addr | (slot_addr_i[slot] & {LINE_ADDR_W{report_onehot[slot]}});
-      peer = peer | (owner_q[slot] & {PEER_W{report_onehot[slot]}});
-    end
-    report_addr_d = addr;
-    report_peer_d = peer;
-  end
+  acb_onehot_mux #(
+      .T(logic [LINE_ADDR_W-1:0]),
+      .N(SLOTS)
+  ) u_report_addr (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(report_onehot),
+      .data_i  (slot_addr_i),
+      .data_o  (report_addr_d)
+  );
+
+  acb_onehot_mux #(
+      .T(logic [PEER_W-1:0]),
+      .N(SLOTS)
+  ) u_report_peer (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(report_onehot),
+      .data_i  (owner_q),
+      .data_o  (report_peer_d)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -167,34 +167,91 @@ module acb_snp_sched
   logic                          sf_release;
 
   // fields of the picks, read through their one-hot grants
-  logic                          pick_sf_lookup;
-  logic        [LINE_ADDR_W-1:0] pick_sf_addr;
-  logic                          hn_req_dirty;
-  logic        [LINE_ADDR_W-1:0] hn_req_addr;
-  logic        [    AGENT_W-1:0] hn_data_agent;
-  logic        [      TXN_W-1:0] hn_data_txn;
-  logic                          hn_data_poison;
+  typedef struct packed {
+    logic                   lookup;
+    logic [LINE_ADDR_W-1:0] addr;
+  } sf_view_t;
+
+  typedef struct packed {
+    logic                   dirty;
+    logic [LINE_ADDR_W-1:0] addr;
+  } hn_req_view_t;
+
+  typedef struct packed {
+    logic               poison;
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn;
+  } hn_data_view_t;
+
+  sf_view_t      [     OWN-1:0] sf_view;
+  hn_req_view_t  [VB_DEPTH-1:0] hn_req_view;
+  hn_data_view_t [VB_DEPTH-1:0] hn_data_view;
+  sf_view_t                     sf_picked;
+  hn_req_view_t                 hn_req_picked;
+  hn_data_view_t                hn_data_picked;
 
   always_comb begin
-    pick_sf_lookup = |(lookup_i & grant_sf);
-    pick_sf_addr   = '0;
     for (int unsigned own = 0; own < OWN; own++) begin
-      pick_sf_addr = pick_sf_addr | (own_addr_i[own] & {LINE_ADDR_W{grant_sf[own]}});
+      sf_view[own] = '{lookup: lookup_i[own], addr: own_addr_i[own]};
     end
-    hn_req_dirty   = |(evict_dirty_i & grant_hn_req[OWN-1:DIE_ENTRIES]);
-    hn_data_poison = |(evict_poison_i & grant_hn_data[OWN-1:DIE_ENTRIES]);
-    hn_req_addr    = '0;
-    hn_data_agent  = '0;
-    hn_data_txn    = '0;
     for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
-      hn_req_addr = hn_req_addr
-          | (evict_addr_i[evict] & {LINE_ADDR_W{grant_hn_req[DIE_ENTRIES+evict]}});
-      hn_data_agent = hn_data_agent
-          | (evict_hn_agent_i[evict] & {AGENT_W{grant_hn_data[DIE_ENTRIES+evict]}});
-      hn_data_txn = hn_data_txn
-          | (evict_hn_txn_i[evict] & {TXN_W{grant_hn_data[DIE_ENTRIES+evict]}});
+      hn_req_view[evict] = '{dirty: evict_dirty_i[evict], addr: evict_addr_i[evict]};
+      hn_data_view[evict] = '{
+          poison: evict_poison_i[evict],
+          agent: evict_hn_agent_i[evict],
+          txn: evict_hn_txn_i[evict]
+      };
     end
   end
+
+  acb_onehot_mux #(
+      .T(sf_view_t),
+      .N(OWN)
+  ) u_sf_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(grant_sf),
+      .data_i  (sf_view),
+      .data_o  (sf_picked)
+  );
+
+  acb_onehot_mux #(
+      .T(hn_req_view_t),
+      .N(VB_DEPTH)
+  ) u_hn_req_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(grant_hn_req[OWN-1:DIE_ENTRIES]),
+      .data_i  (hn_req_view),
+      .data_o  (hn_req_picked)
+  );
+
+  acb_onehot_mux #(
+      .T(hn_data_view_t),
+      .N(VB_DEPTH)
+  ) u_hn_data_read (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(grant_hn_data[OWN-1:DIE_ENTRIES]),
+      .data_i  (hn_data_view),
+      .data_o  (hn_data_picked)
+  );
+
+  logic                   pick_sf_lookup;
+  logic [LINE_ADDR_W-1:0] pick_sf_addr;
+  logic                   hn_req_dirty;
+  logic [LINE_ADDR_W-1:0] hn_req_addr;
+  logic [    AGENT_W-1:0] hn_data_agent;
+  logic [      TXN_W-1:0] hn_data_txn;
+  logic                   hn_data_poison;
+
+  assign pick_sf_lookup = sf_picked.lookup;
+  assign pick_sf_addr   = sf_picked.addr;
+  assign hn_req_dirty   = hn_req_picked.dirty;
+  assign hn_req_addr    = hn_req_picked.addr;
+  assign hn_data_agent  = hn_data_picked.agent;
+  assign hn_data_txn    = hn_data_picked.txn;
+  assign hn_data_poison = hn_data_picked.poison;
 
   always_comb begin
     sf_op  = SF_OP_UPDATE;

@@ -21,6 +21,7 @@ module acb_wrr_arb #(
   logic [ INDEX_W-1:0] holder_q;
   logic [WEIGHT_W-1:0] used_q;
   logic [WEIGHT_W-1:0] used;
+  logic [WEIGHT_W-1:0] granted;
   logic [WEIGHT_W-1:0] weight;
   logic                masked_found;
   logic [ INDEX_W-1:0] masked_index;
@@ -52,17 +53,21 @@ module acb_wrr_arb #(
   assign grant_index_o = masked_found ? masked_index : plain_index;
 
   // weight of the grant, 0 counts as 1
-  always_comb begin
-    logic [WEIGHT_W-1:0] granted;
-    granted = '0;
-    for (int unsigned index = 0; index < N; index++) begin
-      granted = granted | (weight_i[index] & {WEIGHT_W{grant_o[index]}});
-    end
-    weight = (granted == '0) ? WEIGHT_W'(1) : granted;
-  end
+  acb_onehot_mux #(
+      .T(logic [WEIGHT_W-1:0]),
+      .N(N)
+  ) u_weight (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .select_i(grant_o),
+      .data_i  (weight_i),
+      .data_o  (granted)
+  );
+
+  assign weight = (granted == '0) ? WEIGHT_W'(1) : granted;
 
   // grants used by the current holder, counting this one
-  assign used = (grant_index_o == holder_q) ? used_q + 1'b1 : WEIGHT_W'(1);
+  assign used   = (grant_index_o == holder_q) ? used_q + 1'b1 : WEIGHT_W'(1);
 
   // the pointer stays on the holder until its weight is used up
   always_ff @(posedge clk_i or negedge rst_ni) begin
