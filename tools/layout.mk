@@ -54,8 +54,12 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/%/synth/done
 	  --results $(PNR_DIR)/$*/results/asap7/$*/base --summary $(PNR_DIR)/summary.tsv
 
 # The checker refuses links and inputs in its own folder, so it runs in the real
-# folder with every input one level below. Where the reference holds an x (a
-# read past the end of an array), the netlist may take any value there.
+# folder with every input one level below. An x of the reference is compared as
+# it is unless LEC_GOLDEN_X=dont_care is given, which lets the netlist take any
+# value there and is named in the verdict line. The findings' x lines are shown
+# either way.
+LEC_GOLDEN_X ?= free
+
 $(addprefix lec-,$(PNR_UNITS)): lec-%:
 	rm -rf $(PNR_DIR)/$*/lec
 	mkdir -p $(PNR_DIR)/$*/lec/in
@@ -65,7 +69,7 @@ $(addprefix lec-,$(PNR_UNITS)): lec-%:
 	  $(addprefix --lib ,$(PNR_LIBS)) $(addprefix --blackbox ,$(PNR_BLACKBOXES)) \
 	  --findings $(PNR_DIR)/$*/lec/in/ref.findings -o $(PNR_DIR)/$*/lec/in/ref.v \
 	  -f $(RTL_F) syn/macros_blackbox.v > $(PNR_DIR)/$*/lec/ref.log 2>&1
-	golden_x=free; grep -Eq '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/lec/in/ref.findings && golden_x=dont_care; \
+	grep -E '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/lec/in/ref.findings || true
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
@@ -73,7 +77,7 @@ $(addprefix lec-,$(PNR_UNITS)): lec-%:
 	  echo "verilog_design2_top: '$(PNR_TOP_$*)'"; \
 	  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(PNR_LIBS)))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: $$golden_x"; \
+	  echo "golden_x: $(LEC_GOLDEN_X)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
