@@ -248,7 +248,12 @@ keeps ``ordered``, ``ord_src`` and ``ord_seq`` per entry and shows one ordered
 write that waits for the HN to the home part per cycle, picked in round robin.
 The pick moves on while the shown write is not in turn, and once it is, the
 write joins the HN request arbitration and stays shown until it goes. The
-tracker then pulses its issue port and the expected number advances.
+tracker then pulses its issue port and the expected number advances. The turn
+is registered with the entry it was given to, so the write joins the
+arbitration in the cycle after the home part answered, and the answer never
+reaches the issue port in the same cycle. A write whose pick moved or lost its
+want in between finds no turn. A slice thus issues at most one ordered write
+in three cycles (see "Rates").
 
 Sequencer
 ---------
@@ -527,8 +532,11 @@ therefore seen in the flit that causes it, before any buffer fills, and the
 message FIFO banks and the staging FIFO never overflow (concurrent assertions
 check both). A flit that fails a check is dropped whole, and the error goes to
 containment in the same cycle, which fences the peer in the next. The packer
-compares each received credit return with its own count and does not count a
-return that would pass the receiver's buffer size.
+registers the credit field of each received flit itself, in the same cycle as
+the unpacker's input register, and compares the return with its count before
+that cycle's sends. A healthy peer can never pass that count, and the error
+comes from registers alone. A return that would pass the receiver's buffer
+size is not counted.
 
 Responses and beats that pass the unpacker are checked against the entry they
 name. The requester tracker, the home tracker and the gather of the snoop
@@ -965,6 +973,11 @@ unpacker (link)              responses to the slices                0.86   1, on
 unpacker (link)              requests, snoops to the slices         0.43   1 each                       2.33   construction
                                                                     each
 ============================ ====================================== ====== ============================ ====== ===================================
+
+The home tracker's row counts unordered requests to the HN. Ordered writes
+wait for their turn at the home part, which is registered, so a slice issues
+at most one in three cycles, the 0.33 per slice that the row needs. Ordered
+writes have no figure of their own in the data-slot target.
 
 The snoop-filter rows come from the bench's run of reads with evictions
 (``eviction_rate``). The home port allocates over a victim and updates the

@@ -26,7 +26,9 @@ module acb_fpk
     output logic [FLIT_SLOTS-1:0]                ord_sent_valid_o,
     output logic [FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src_o,
 
-    input  acb_credit_ret_t peer_credit_i,
+    // the received flit's credit field, registered here beside the unpacker's input register
+    input  logic            rx_valid_i,
+    input  acb_credit_ret_t rx_credit_i,
     input  acb_credit_ret_t owe_i,
     output acb_credit_ret_t owe_taken_o,
     // the peer returned more credits than its buffers hold
@@ -292,21 +294,33 @@ module acb_fpk
   end
 
   // credit counters for the peer receive buffers
+  // The check is against the count before this cycle's sends, which a healthy peer can never
+  // pass, so the error comes from registers alone and no port reaches it.
+  acb_credit_ret_t             peer_credit_q;
   credit_count_t [NUM_VCS-1:0] credit_q;
   logic [NUM_VCS-1:0][CREDIT_RET_W-1:0] credit_return;
   logic [NUM_VCS-1:0][TAKE_W-1:0] credit_used;
   logic [CREDIT_SUM_W-1:0] credit_sum[NUM_VCS];
   logic [NUM_VCS-1:0] credit_over;
 
-  assign credit_return[VC_REQ] = peer_credit_i.req;
-  assign credit_return[VC_SNP] = peer_credit_i.snp;
-  assign credit_return[VC_RSP] = peer_credit_i.rsp;
-  assign credit_return[VC_DAT] = peer_credit_i.dat;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_credit_q <= '0;
+    end else begin
+      peer_credit_q <= (rx_valid_i && link_open) ? rx_credit_i : '0;
+    end
+  end
+
+  assign credit_return[VC_REQ] = peer_credit_q.req;
+  assign credit_return[VC_SNP] = peer_credit_q.snp;
+  assign credit_return[VC_RSP] = peer_credit_q.rsp;
+  assign credit_return[VC_DAT] = peer_credit_q.dat;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_credit
     assign credit_sum[vc] = CREDIT_SUM_W'(credit_q[vc]) + CREDIT_SUM_W'(credit_return[vc])
                             - CREDIT_SUM_W'(credit_used[vc]);
-    assign credit_over[vc] = credit_sum[vc] > CREDIT_SUM_W'(CREDIT_LIMIT[vc]);
+    assign credit_over[vc] = CREDIT_SUM_W'(credit_q[vc]) + CREDIT_SUM_W'(credit_return[vc])
+                             > CREDIT_SUM_W'(CREDIT_LIMIT[vc]);
 
     // an excess return is not counted
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,8 +18,6 @@ module acb_fup
     input logic      rx_valid_i,
     input acb_flit_t rx_flit_i,
 
-    // credits the peer returned for our own sends, to the packer of this link
-    output acb_credit_ret_t peer_credit_o,
     // credits this receiver owes the peer, carried by the packer of this link
     output acb_credit_ret_t owe_o,
     input  acb_credit_ret_t owe_taken_i,
@@ -104,8 +102,6 @@ module acb_fup
       rx_hold_set_q <= fence_hold_i;
     end
   end
-
-  assign peer_credit_o = rx_valid_q ? rx_flit_q.hdr.credit : '0;
 
   // slot decode
   acb_msg_t  [FLIT_SLOTS-1:0] slot_msg;

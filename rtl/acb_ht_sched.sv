@@ -179,11 +179,23 @@ module acb_ht_sched
       .data_o  (ord_check)
   );
 
+  // The turn is registered with the entry it was given to, so the check never reaches the
+  // issue in one cycle. A pick that moved or dropped its want meanwhile finds no turn.
+  logic [ENTRIES-1:0] turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= pick_ord_onehot & {ENTRIES{pick_ord_valid && ord_check_turn_i && !ord_issue_o}};
+    end
+  end
+
   assign ord_check_valid_o = pick_ord_valid;
   assign ord_check_peer_o  = ord_check.peer;
   assign ord_check_src_o   = ord_check.src;
   assign ord_check_seq_o   = ord_check.seq;
-  assign ord_go_o          = pick_ord_onehot & {ENTRIES{pick_ord_valid && ord_check_turn_i}};
+  assign ord_go_o          = pick_ord_onehot & turn_q & {ENTRIES{pick_ord_valid}};
   assign ord_issue_o       = pick_ord_valid && ((hn_req_take_i & pick_ord_onehot) != '0);
 
   // release and free, after any pending engine release
@@ -246,6 +258,7 @@ module acb_ht_sched
 `ifndef SYNTHESIS
   `ACB_ASSERT(ord_pick_wanted, pick_ord_valid |-> want_ord[pick_ord])
   `ACB_ASSERT(ord_issue_in_turn, (hn_req_take_i & want_ord & ~ord_go_o) == '0)
+  `ACB_ASSERT(ord_go_in_turn, (ord_go_o != '0) |-> ord_check_turn_i)
 `endif
 
 endmodule

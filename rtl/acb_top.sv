@@ -146,7 +146,6 @@ module acb_top
   acb_beat_t [NP-1:0] fup_dat_beat;
   acb_grant_tag_t [NP-1:0] fup_dat_grant_tag;
   logic [NP-1:0][NUM_SLICES-1:0] fup_dat_ready;
-  acb_credit_ret_t [NP-1:0] peer_credit;
   acb_credit_ret_t [NP-1:0] owe;
   acb_credit_ret_t [NP-1:0] owe_taken;
   logic [NP-1:0] proto_err;
@@ -446,7 +445,6 @@ module acb_top
       .fence_hold_i (held),
       .rx_valid_i   (link_rx_valid_i[p]),
       .rx_flit_i    (link_rx_flit_i[p]),
-      .peer_credit_o(peer_credit[p]),
       .owe_o        (owe[p]),
       .owe_taken_i  (owe_taken[p]),
       .req_valid_o  (fup_req_valid[p]),
@@ -484,7 +482,8 @@ module acb_top
       .tx_ready_i      (link_tx_ready_i[p]),
       .ord_sent_valid_o(ord_sent_valid[p]),
       .ord_sent_src_o  (ord_sent_src[p]),
-      .peer_credit_i   (peer_credit[p]),
+      .rx_valid_i      (link_rx_valid_i[p]),
+      .rx_credit_i     (link_rx_flit_i[p].hdr.credit),
       .owe_i           (owe[p]),
       .owe_taken_o     (owe_taken[p]),
       .credit_err_o    (credit_err[p]),

@@ -87,7 +87,6 @@ module tb_link;
   logic                                        tx_ready      [SIDES];
   logic                                        rx_valid      [SIDES];
   acb_flit_t                                   rx_flit       [SIDES];
-  acb_credit_ret_t                             peer_credit   [SIDES];
   acb_credit_ret_t                             owe           [SIDES];
   acb_credit_ret_t                             owe_taken     [SIDES];
   logic                                        stat_flit     [SIDES];
@@ -153,7 +152,8 @@ module tb_link;
         .tx_ready_i      (tx_ready[side]),
         .ord_sent_valid_o(ord_sent_valid[side]),
         .ord_sent_src_o  (ord_sent_src[side]),
-        .peer_credit_i   (peer_credit[side]),
+        .rx_valid_i      (rx_valid[side]),
+        .rx_credit_i     (rx_flit[side].hdr.credit),
         .owe_i           (owe[side]),
         .owe_taken_o     (owe_taken[side]),
         .credit_err_o    (credit_err[side]),
@@ -185,7 +185,6 @@ module tb_link;
         .fence_hold_i ('0),
         .rx_valid_i   (rx_valid[side]),
         .rx_flit_i    (rx_flit[side]),
-        .peer_credit_o(peer_credit[side]),
         .owe_o        (owe[side]),
         .owe_taken_i  (owe_taken[side]),
         .req_valid_o  (out_req_valid[side]),
