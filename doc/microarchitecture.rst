@@ -851,7 +851,13 @@ one held pick per cycle. A group reloads in the cycle its pick is taken and
 leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
-over the registered one-hot pick, with no index decode on the path. The home
+over the registered one-hot pick, with no index decode on the path. In the
+home tracker this select takes two stages. The member stage reads each
+group's held pick straight from its register, and the group stage chooses
+among the groups' results by the group grant (and by the peer grant for
+requests to the HN, or the turn of the two groups at the snoop-filter port).
+A scheduler of one group passes the member stage on ungated, so only its valid
+and take wait for the want of the held entry. The home
 tracker's reply picker decides the reply of every entry (opcode, response,
 granted state and whether data follows) ahead of its select, so the selected
 fields drive the take and the granted state with no logic after the select. The

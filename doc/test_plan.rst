@@ -24,7 +24,8 @@ Test        What it checks
 common      FIFOs (flop and RAM), credit counters, credit return, round-robin and
             weighted arbiters, find-first, reset synchronizer and RAM wrappers
             against reference models in the testbench, the two-group picker's
-            run limit and turns within each group
+            run limit and turns within each group, and the two-stage select
+            of a picked entry's word
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, no protocol error at full
@@ -811,10 +812,12 @@ Module             Property                                 Kind         Sizes  
                    most (N - 1) x (2^W - 1) grants to                    (4, 1), (2, 4)
                    others
 ``acb_rr_pick``    an entry that keeps wanting sees at most full, PDR    (N, group) = (3, 4), (4, 2), ``formal-rr_pick``
-                   (G + 1) x S takes of others                           (5, 2), (6, 2)
+                   (G + 1) x S takes of others, and the two              (5, 2), (6, 2)
+                   select stages reach the picked entry
 ``acb_group_pick`` an entry that keeps wanting and stays in full, PDR    (N, P) = (2, 1), (3, 2),     ``formal-group_pick``
                    its group sees at most ((G + 1) x S + 1)              (4, 2)
-                   x (P + 1) takes of others
+                   x (P + 1) takes of others, and the two
+                   select stages reach the picked entry
 ``acb_credit_*``   credits at the sender, messages and      full, PDR    (INIT, RET_W, FREE_W, delay) ``formal-credit``
                    returns in flight, messages in the                    = (4, 1, 1, 1),
                    receiver's buffer and credits owed add                (4, 1, 1, 3), (5, 2, 2, 3),

@@ -22,6 +22,9 @@ module fv_group_pick #(
   logic               valid;
   logic [INDEX_W-1:0] index;
   logic [      N-1:0] onehot;
+  logic [1:0][     N-1:0] held;
+  logic [1:0][GROUPS-1:0] group;
+  logic [      N-1:0] staged;
 
   always_ff @(posedge clk_i) reset_q <= 1'b0;
   assign rst_ni = !reset_q;
@@ -37,8 +40,20 @@ module fv_group_pick #(
       .take_i  (take_i),
       .valid_o (valid),
       .index_o (index),
-      .onehot_o(onehot)
+      .onehot_o(onehot),
+      .held_o  (held),
+      .group_o (group)
   );
+
+  // the entry that the two select stages reach
+  always_comb begin
+    staged = '0;
+    for (int unsigned set = 0; set < 2; set++) begin
+      for (int unsigned entry = 0; entry < N; entry++) begin
+        staged[entry] = staged[entry] | (held[set][entry] && group[set][entry/SIZE]);
+      end
+    end
+  end
 
   // takes of others while an entry keeps wanting, whatever its group does
   logic [N-1:0][WAIT_W-1:0] waits_q;
@@ -74,6 +89,7 @@ module fv_group_pick #(
       end
       assert (!valid || ((onehot != '0) && ((onehot & (onehot - 1'b1)) == '0)));
       assert (!valid || (want_i[index] && onehot[index]));
+      assert (!valid || (staged == onehot));
     end
   end
 

@@ -6,12 +6,13 @@ timeout 300
 abc pdr
 
 [script]
-read_slang -I common group_pick.sv acb_group_pick.sv acb_rr_pick.sv acb_rr_arb.sv acb_find_first.sv --top fv_group_pick -G N=2 -G PASS_LIMIT=1 -G STABLE=0
+read_slang -I common group_pick.sv acb_group_pick.sv acb_rr_pick_staged.sv acb_rr_pick.sv acb_rr_arb.sv acb_find_first.sv --top fv_group_pick -G N=2 -G PASS_LIMIT=1 -G STABLE=0
 prep -top fv_group_pick
 
 [files]
 group_pick.sv
 ../rtl/common/acb_group_pick.sv
+../rtl/common/acb_rr_pick_staged.sv
 ../rtl/common/acb_rr_pick.sv
 ../rtl/common/acb_rr_arb.sv
 ../rtl/common/acb_find_first.sv

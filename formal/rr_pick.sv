@@ -18,11 +18,14 @@ module fv_rr_pick #(
   logic               valid;
   logic [INDEX_W-1:0] index;
   logic [      N-1:0] onehot;
+  logic [      N-1:0] held;
+  logic [ GROUPS-1:0] group;
+  logic [      N-1:0] staged;
 
   always_ff @(posedge clk_i) reset_q <= 1'b0;
   assign rst_ni = !reset_q;
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N    (N),
       .GROUP(GROUP)
   ) u_dut (
@@ -32,8 +35,17 @@ module fv_rr_pick #(
       .take_i  (take_i),
       .valid_o (valid),
       .index_o (index),
-      .onehot_o(onehot)
+      .onehot_o(onehot),
+      .held_o  (held),
+      .group_o (group)
   );
+
+  // the entry that the two select stages reach
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      staged[entry] = held[entry] && group[entry/SIZE];
+    end
+  end
 
   // takes of others while an entry keeps wanting
   logic [N-1:0][WAIT_W-1:0] waits_q;
@@ -56,6 +68,7 @@ module fv_rr_pick #(
       end
       assert (!valid || ((onehot != '0) && ((onehot & (onehot - 1'b1)) == '0)));
       assert (!valid || (want_i[index] && onehot[index]));
+      assert (!valid || (staged == onehot));
     end
   end
 

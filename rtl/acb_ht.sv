@@ -10,7 +10,8 @@ module acb_ht
     localparam int unsigned NP = NUM_SOCKETS - 1,
     localparam int unsigned ENTRIES = HT_DEPTH / NUM_SLICES,
     localparam int unsigned INDEX_W = $clog2(ENTRIES),
-    localparam int unsigned BANKS = 3
+    localparam int unsigned BANKS = 3,
+    localparam int unsigned GROUPS = (ENTRIES + 63) / 64
 ) (
     input logic                                            clk_i,
     input logic                                            rst_ni,
@@ -195,6 +196,8 @@ module acb_ht
   logic                                       pick_sf_valid;
   logic        [INDEX_W-1:0]                  pick_sf;
   logic        [ENTRIES-1:0]                  pick_sf_onehot;
+  logic        [        1:0][    ENTRIES-1:0] pick_sf_held;
+  logic        [        1:0][     GROUPS-1:0] pick_sf_group;
   logic                                       take_sf;
   logic        [ENTRIES-1:0]                  hn_req_take;
   logic        [ENTRIES-1:0]                  ack_take;
@@ -240,7 +243,9 @@ module acb_ht
       .take_i  (take_sf),
       .valid_o (pick_sf_valid),
       .index_o (pick_sf),
-      .onehot_o(pick_sf_onehot)
+      .onehot_o(pick_sf_onehot),
+      .held_o  (pick_sf_held),
+      .group_o (pick_sf_group)
   );
 
   // requests, acknowledgements and write data to the home node
@@ -328,15 +333,17 @@ module acb_ht
     end
   end
 
-  acb_onehot_mux #(
-      .T(sf_view_t),
-      .N(ENTRIES)
+  acb_staged_mux #(
+      .T   (sf_view_t),
+      .N   (ENTRIES),
+      .SETS(2)
   ) u_sf_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(pick_sf_onehot),
-      .data_i  (sf_view),
-      .data_o  (sf_entry)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (pick_sf_held),
+      .group_i(pick_sf_group),
+      .data_i (sf_view),
+      .data_o (sf_entry)
   );
 
   always_comb begin

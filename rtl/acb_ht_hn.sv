@@ -6,7 +6,8 @@ module acb_ht_hn
     parameter logic [SLICE_W-1:0] SLICE = '0,
     parameter int unsigned LINE_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,
-    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+    localparam int unsigned INDEX_W = $clog2(ENTRIES),
+    localparam int unsigned GROUPS = (ENTRIES + 63) / 64
 ) (
     input logic                                  clk_i,
     // disable iff in the assertions samples the async reset
@@ -87,6 +88,9 @@ module acb_ht_hn
   // requests, round robin per peer and weighted among the peers
   logic          [     NP-1:0]              peer_valid;
   logic          [     NP-1:0][ENTRIES-1:0] peer_onehot;
+  logic          [     NP-1:0][ENTRIES-1:0] peer_held;
+  logic          [     NP-1:0][ GROUPS-1:0] peer_group;
+  logic          [     NP-1:0][ GROUPS-1:0] req_group;
   logic          [     NP-1:0]              peer_grant;
   logic          [     NP-1:0]              peer_take;
   logic          [ENTRIES-1:0]              req_pick;
@@ -98,7 +102,7 @@ module acb_ht_hn
 
   // verilator lint_off PINCONNECTEMPTY
   for (genvar peer = 0; peer < NP; peer++) begin : g_peer
-    acb_rr_pick #(
+    acb_rr_pick_staged #(
         .N(ENTRIES)
     ) u_req_pick (
         .clk_i   (clk_i),
@@ -107,8 +111,12 @@ module acb_ht_hn
         .take_i  (peer_take[peer]),
         .valid_o (peer_valid[peer]),
         .index_o (),
-        .onehot_o(peer_onehot[peer])
+        .onehot_o(peer_onehot[peer]),
+        .held_o  (peer_held[peer]),
+        .group_o (peer_group[peer])
     );
+
+    assign req_group[peer] = peer_group[peer] & {GROUPS{peer_grant[peer]}};
   end
   // verilator lint_on PINCONNECTEMPTY
 
@@ -204,15 +212,18 @@ module acb_ht_hn
 
   assign peer_take = peer_grant & {NP{take_req}};
 
-  acb_onehot_mux #(
-      .T(request_view_t),
-      .N(ENTRIES)
+  // the held pick of each peer first, then the peer and its group
+  acb_staged_mux #(
+      .T   (request_view_t),
+      .N   (ENTRIES),
+      .SETS(NP)
   ) u_req_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(req_pick),
-      .data_i  (request_view),
-      .data_o  (req_view)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (peer_held),
+      .group_i(req_group),
+      .data_i (request_view),
+      .data_o (req_view)
   );
 
   always_comb begin
@@ -282,6 +293,8 @@ module acb_ht_hn
   // acknowledgements
   logic                   ack_valid;
   logic     [ENTRIES-1:0] ack_pick;
+  logic     [ENTRIES-1:0] ack_held_pick;
+  logic     [ GROUPS-1:0] ack_group;
   logic                   take_ack;
   logic                   ack_valid_q;
   acb_msg_t               ack_msg_q;
@@ -289,7 +302,7 @@ module acb_ht_hn
   answer_view_t           ack_view;
 
   // verilator lint_off PINCONNECTEMPTY
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(ENTRIES)
   ) u_ack_pick (
       .clk_i   (clk_i),
@@ -298,19 +311,22 @@ module acb_ht_hn
       .take_i  (take_ack),
       .valid_o (ack_valid),
       .index_o (),
-      .onehot_o(ack_pick)
+      .onehot_o(ack_pick),
+      .held_o  (ack_held_pick),
+      .group_o (ack_group)
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(answer_view_t),
       .N(ENTRIES)
   ) u_ack_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(ack_pick),
-      .data_i  (answer_view),
-      .data_o  (ack_view)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (ack_held_pick),
+      .group_i(ack_group),
+      .data_i (answer_view),
+      .data_o (ack_view)
   );
 
   always_comb begin
@@ -349,10 +365,12 @@ module acb_ht_hn
   logic                   data_valid;
   logic     [INDEX_W-1:0] data_index;
   logic     [ENTRIES-1:0] data_pick;
+  logic     [ENTRIES-1:0] data_held_pick;
+  logic     [ GROUPS-1:0] data_group;
   logic                   take_data;
   data_view_t             data_view;
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(ENTRIES)
   ) u_data_pick (
       .clk_i   (clk_i),
@@ -361,18 +379,21 @@ module acb_ht_hn
       .take_i  (take_data),
       .valid_o (data_valid),
       .index_o (data_index),
-      .onehot_o(data_pick)
+      .onehot_o(data_pick),
+      .held_o  (data_held_pick),
+      .group_o (data_group)
   );
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(data_view_t),
       .N(ENTRIES)
   ) u_data_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(data_pick),
-      .data_i  (data_entry_view),
-      .data_o  (data_view)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (data_held_pick),
+      .group_i(data_group),
+      .data_i (data_entry_view),
+      .data_o (data_view)
   );
 
   assign take_data       = data_valid && lb_read_ready_i;

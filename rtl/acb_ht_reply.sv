@@ -6,7 +6,8 @@ module acb_ht_reply
     parameter logic [SLICE_W-1:0] SLICE = '0,
     parameter int unsigned LINE_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,
-    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+    localparam int unsigned INDEX_W = $clog2(ENTRIES),
+    localparam int unsigned GROUPS = (ENTRIES + 63) / 64
 ) (
     input logic                clk_i,
     // disable iff in the assertions samples the async reset
@@ -131,6 +132,8 @@ module acb_ht_reply
     logic                   pick_valid;
     logic     [INDEX_W-1:0] pick_index;
     logic     [ENTRIES-1:0] pick;
+    logic     [ENTRIES-1:0] held;
+    logic     [ GROUPS-1:0] group;
     logic                   take;
     logic                   data;
     logic                   valid_q;
@@ -138,7 +141,7 @@ module acb_ht_reply
     acb_msg_t               msg;
     view_t                  picked;
 
-    acb_rr_pick #(
+    acb_rr_pick_staged #(
         .N(ENTRIES)
     ) u_pick (
         .clk_i   (clk_i),
@@ -147,18 +150,21 @@ module acb_ht_reply
         .take_i  (take),
         .valid_o (pick_valid),
         .index_o (pick_index),
-        .onehot_o(pick)
+        .onehot_o(pick),
+        .held_o  (held),
+        .group_o (group)
     );
 
-    acb_onehot_mux #(
+    acb_staged_mux #(
         .T(view_t),
         .N(ENTRIES)
     ) u_view_mux (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .select_i(pick),
-        .data_i  (view),
-        .data_o  (picked)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .held_i (held),
+        .group_i(group),
+        .data_i (view),
+        .data_o (picked)
     );
 
     always_comb begin

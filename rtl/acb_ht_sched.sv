@@ -6,7 +6,8 @@ module acb_ht_sched
     parameter int unsigned ENTRIES = 24,
     parameter int unsigned SEQ_ID_W = 8,
     localparam int unsigned NP = NUM_SOCKETS - 1,
-    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+    localparam int unsigned INDEX_W = $clog2(ENTRIES),
+    localparam int unsigned GROUPS = (ENTRIES + 63) / 64
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -81,8 +82,10 @@ module acb_ht_sched
   logic               pick_job_valid;
   logic [INDEX_W-1:0] pick_job;
   logic [ENTRIES-1:0] pick_job_onehot;
+  logic [ENTRIES-1:0] job_held;
+  logic [ GROUPS-1:0] job_group;
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(ENTRIES)
   ) u_job_pick (
       .clk_i   (clk_i),
@@ -91,7 +94,9 @@ module acb_ht_sched
       .take_i  (pick_job_valid),
       .valid_o (pick_job_valid),
       .index_o (pick_job),
-      .onehot_o(pick_job_onehot)
+      .onehot_o(pick_job_onehot),
+      .held_o  (job_held),
+      .group_o (job_group)
   );
 
   // a job is always taken by the gather slot of the same index
@@ -116,15 +121,16 @@ module acb_ht_sched
     end
   end
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(job_view_t),
       .N(ENTRIES)
   ) u_job_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(pick_job_onehot),
-      .data_i  (job_view),
-      .data_o  (job)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (job_held),
+      .group_i(job_group),
+      .data_i (job_view),
+      .data_o (job)
   );
 
   assign job_peers_o       = job.peers;
@@ -140,8 +146,10 @@ module acb_ht_sched
   logic               pick_ord_valid;
   logic [INDEX_W-1:0] pick_ord;
   logic [ENTRIES-1:0] pick_ord_onehot;
+  logic [ENTRIES-1:0] ord_held;
+  logic [ GROUPS-1:0] ord_group;
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(ENTRIES)
   ) u_ord_pick (
       .clk_i   (clk_i),
@@ -150,7 +158,9 @@ module acb_ht_sched
       .take_i  (pick_ord_valid && (!ord_check_turn_i || ord_issue_o)),
       .valid_o (pick_ord_valid),
       .index_o (pick_ord),
-      .onehot_o(pick_ord_onehot)
+      .onehot_o(pick_ord_onehot),
+      .held_o  (ord_held),
+      .group_o (ord_group)
   );
 
   typedef struct packed {
@@ -168,15 +178,16 @@ module acb_ht_sched
     end
   end
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(ord_view_t),
       .N(ENTRIES)
   ) u_ord_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(pick_ord_onehot),
-      .data_i  (ord_view),
-      .data_o  (ord_check)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (ord_held),
+      .group_i(ord_group),
+      .data_i (ord_view),
+      .data_o (ord_check)
   );
 
   // The turn is registered with the entry it was given to, so the check never reaches the
@@ -202,9 +213,11 @@ module acb_ht_sched
   logic               pick_release_valid;
   logic [INDEX_W-1:0] pick_release;
   logic [ENTRIES-1:0] pick_release_onehot;
+  logic [ENTRIES-1:0] release_held;
+  logic [ GROUPS-1:0] release_group;
   logic               take_release;
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(ENTRIES)
   ) u_release_pick (
       .clk_i   (clk_i),
@@ -213,7 +226,9 @@ module acb_ht_sched
       .take_i  (take_release),
       .valid_o (pick_release_valid),
       .index_o (pick_release),
-      .onehot_o(pick_release_onehot)
+      .onehot_o(pick_release_onehot),
+      .held_o  (release_held),
+      .group_o (release_group)
   );
 
   typedef struct packed {
@@ -236,15 +251,16 @@ module acb_ht_sched
     end
   end
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(release_view_t),
       .N(ENTRIES)
   ) u_release_mux (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(pick_release_onehot),
-      .data_i  (release_view),
-      .data_o  (released)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (release_held),
+      .group_i(release_group),
+      .data_i (release_view),
+      .data_o (released)
   );
 
   assign take_release        = pick_release_valid && seq_release_ready_i;

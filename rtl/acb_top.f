@@ -10,6 +10,8 @@ rtl/common/acb_wrr_arb.sv
 rtl/common/acb_find_first.sv
 rtl/common/acb_find_first_pipe.sv
 rtl/common/acb_onehot_mux.sv
+rtl/common/acb_staged_mux.sv
+rtl/common/acb_rr_pick_staged.sv
 rtl/common/acb_rr_pick.sv
 rtl/common/acb_group_pick.sv
 rtl/common/acb_rst_sync.sv

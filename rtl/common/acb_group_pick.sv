@@ -1,20 +1,26 @@
 module acb_group_pick #(
     parameter int unsigned N = 192,
     parameter int unsigned PASS_LIMIT = 8,
-    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
+    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1,
+    localparam int unsigned GROUP = 64,
+    localparam int unsigned SIZE = (N < GROUP) ? N : GROUP,
+    localparam int unsigned GROUPS = (N + SIZE - 1) / SIZE
 ) (
-    input  logic               clk_i,
+    input  logic                           clk_i,
     // disable iff in the assertions samples the async reset
     // verilator lint_off SYNCASYNCNET
-    input  logic               rst_ni,
+    input  logic                           rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic [      N-1:0] want_i,
+    input  logic [      N-1:0]             want_i,
     // entries of the first group, picked ahead of the others
-    input  logic [      N-1:0] first_i,
-    input  logic               take_i,
-    output logic               valid_o,
-    output logic [INDEX_W-1:0] index_o,
-    output logic [      N-1:0] onehot_o
+    input  logic [      N-1:0]             first_i,
+    input  logic                           take_i,
+    output logic                           valid_o,
+    output logic [INDEX_W-1:0]             index_o,
+    output logic [      N-1:0]             onehot_o,
+    // held picks of the first and second group's pickers and the group offered in each
+    output logic [        1:0][     N-1:0] held_o,
+    output logic [        1:0][GROUPS-1:0] group_o
 );
 
   `include "acb_assert.svh"
@@ -32,6 +38,8 @@ module acb_group_pick #(
   logic [      N-1:0] second_onehot;
   logic               second_turn;
   logic [ PASS_W-1:0] passed_q;
+  logic [ GROUPS-1:0] first_group;
+  logic [ GROUPS-1:0] second_group;
 
   // An entry keeps the group it had when it began to wait. Each group's picker keeps its own
   // pointer, so an entry whose group moved while it waited could be passed in both pickers.
@@ -47,8 +55,9 @@ module acb_group_pick #(
     end
   end
 
-  acb_rr_pick #(
-      .N(N)
+  acb_rr_pick_staged #(
+      .N    (N),
+      .GROUP(GROUP)
   ) u_first (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -56,11 +65,14 @@ module acb_group_pick #(
       .take_i  (take_i && !second_turn),
       .valid_o (first_valid),
       .index_o (first_index),
-      .onehot_o(first_onehot)
+      .onehot_o(first_onehot),
+      .held_o  (held_o[0]),
+      .group_o (first_group)
   );
 
-  acb_rr_pick #(
-      .N(N)
+  acb_rr_pick_staged #(
+      .N    (N),
+      .GROUP(GROUP)
   ) u_second (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -68,7 +80,9 @@ module acb_group_pick #(
       .take_i  (take_i && second_turn),
       .valid_o (second_valid),
       .index_o (second_index),
-      .onehot_o(second_onehot)
+      .onehot_o(second_onehot),
+      .held_o  (held_o[1]),
+      .group_o (second_group)
   );
 
   // the second group gets a turn after PASS_LIMIT picks of the first in a row
@@ -84,16 +98,15 @@ module acb_group_pick #(
     end
   end
 
-  assign valid_o  = first_valid || second_valid;
-  assign index_o  = second_turn ? second_index : first_index;
+  assign valid_o = first_valid || second_valid;
+  assign index_o = second_turn ? second_index : first_index;
   assign onehot_o = second_turn ? second_onehot : first_onehot;
+  assign group_o[0] = second_turn ? '0 : first_group;
+  assign group_o[1] = second_turn ? second_group : '0;
 
 `ifndef SYNTHESIS
   // each group's own picker bounds its wait in picks of the group, and the second group's picks
   // come at least once in PASS_LIMIT + 1
-  localparam int unsigned GROUP = 64;
-  localparam int unsigned SIZE = (N < GROUP) ? N : GROUP;
-  localparam int unsigned GROUPS = (N + SIZE - 1) / SIZE;
   localparam int unsigned WAIT_BOUND = ((GROUPS + 1) * SIZE + 1) * (PASS_LIMIT + 1);
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 

@@ -74,7 +74,7 @@ source.insert(end, (here / "m56_reset.sv").read_text())
 tracker.write_text("".join(source))
 
 # the free-entry pick holds its choice as both a one-hot vector and an index
-pick = work / "rtl/common/acb_rr_pick.sv"
+pick = work / "rtl/common/acb_rr_pick_staged.sv"
 source = pick.read_text().splitlines(keepends=True)
 place = next(i for i, text in enumerate(source) if "assign held_index[group]" in text)
 source.insert(place, (here / "m56_pick.sv").read_text())

@@ -778,6 +778,8 @@ module tb_common;
   logic               group_valid;
   logic [        3:0] group_index;
   logic [GROUP_N-1:0] group_onehot;
+  logic [        1:0][GROUP_N-1:0] group_held;
+  logic [        1:0][        0:0] group_grant;
   int unsigned        group_run;
   int unsigned        group_picks      [2];
   int unsigned        group_waits      [GROUP_N];
@@ -793,7 +795,9 @@ module tb_common;
       .take_i  (group_valid),
       .valid_o (group_valid),
       .index_o (group_index),
-      .onehot_o(group_onehot)
+      .onehot_o(group_onehot),
+      .held_o  (group_held),
+      .group_o (group_grant)
   );
 
   assign group_want  = '1;
@@ -894,6 +898,85 @@ module tb_common;
     end
   end
 
+  // Two-stage selects, read against the word of the picked index: the grouped picker's two
+  // pickers, and a picker of three groups whose entries drop their want at random.
+  localparam int unsigned STAGED_N = 12;
+  localparam int unsigned STAGED_GROUP = 4;
+
+  logic      [  GROUP_N-1:0] group_words;
+  logic                      group_word;
+  logic      [ STAGED_N-1:0] staged_want;
+  logic                      staged_valid;
+  logic      [          3:0] staged_index;
+  logic      [ STAGED_N-1:0] staged_onehot;
+  logic      [ STAGED_N-1:0] staged_held;
+  logic      [          2:0] staged_grant;
+  mux_word_t [ STAGED_N-1:0] staged_data;
+  mux_word_t                 staged_out;
+  int unsigned               staged_checks;
+
+  assign group_words = GROUP_N'(16'h5a3c);
+
+  acb_staged_mux #(
+      .T   (logic),
+      .N   (GROUP_N),
+      .SETS(2)
+  ) u_group_mux (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .held_i (group_held),
+      .group_i(group_grant),
+      .data_i (group_words),
+      .data_o (group_word)
+  );
+
+  acb_rr_pick_staged #(
+      .N    (STAGED_N),
+      .GROUP(STAGED_GROUP)
+  ) u_staged_pick (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .want_i  (staged_want),
+      .take_i  (staged_valid && ($urandom % 2 == 0)),
+      .valid_o (staged_valid),
+      .index_o (staged_index),
+      .onehot_o(staged_onehot),
+      .held_o  (staged_held),
+      .group_o (staged_grant)
+  );
+
+  acb_staged_mux #(
+      .T    (mux_word_t),
+      .N    (STAGED_N),
+      .GROUP(STAGED_GROUP)
+  ) u_staged_mux (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .held_i (staged_held),
+      .group_i(staged_grant),
+      .data_i (staged_data),
+      .data_o (staged_out)
+  );
+
+  always @(negedge clk) begin
+    for (int index = 0; index < STAGED_N; index++) begin
+      if ($urandom % 8 == 0) staged_want[index] <= !staged_want[index];
+      staged_data[index] <= mux_word_t'($urandom);
+    end
+    if (!rst_n) staged_want <= '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && group_valid && (group_word !== group_words[group_index])) begin
+      fail("grouped picker's two-stage read");
+    end
+    if (rst_n && staged_valid) begin
+      if (staged_onehot != (STAGED_N'(1) << staged_index)) fail("staged pick index");
+      if (staged_out !== staged_data[staged_index]) fail("two-stage read");
+      staged_checks++;
+    end
+  end
+
   // reset synchronizer: released on the second edge
   initial begin
     wrr_weight = {4'd0, 4'd3, 4'd2, 4'd1};
@@ -932,6 +1015,7 @@ module tb_common;
     if (ram_fills == 0) fail("ram fifo never filled");
     if (sp_reads < 1000) fail("too few single port ram reads checked");
     if (mux_checks < CYCLES / 2) fail("too few one-hot mux reads checked");
+    if (staged_checks < CYCLES / 4) fail("too few two-stage reads checked");
     for (int variant = 0; variant < FRONT_VARIANTS; variant++) begin
       $display("front %0d: %0d writes, %0d reads checked, %0d collisions",
                variant, front_writes[variant], front_reads[variant], front_collisions[variant]);
