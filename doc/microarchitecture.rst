@@ -181,8 +181,15 @@ the link reports, and a count of zero masks it. Its order grant is offered only
 once the predecessor is no longer pending, so a granted resend never holds.
 Order-retry records are kept per source and stamp position (32 per source) as a
 valid bit, the home and a kind that also carries the slice, in flop arrays of
-at most 4096 bits. The record of each source's expected stamp is read directly,
-so an order grant can be chosen in the cycle after its predecessor is accepted.
+at most 4096 bits. The record at each source's expected stamp is also kept in
+flops of its own, which the order grant reads instead of the window. Every
+write of a record (an order retry at the lane's turn, one given without a turn,
+the clearing by an order grant and reset) also writes the copy when it falls on
+the stamp that will be expected in the next cycle. An acceptance loads the copy
+from the next stamp position together with any write to that position in the
+same cycle, so an order grant can still be chosen in the cycle after its
+predecessor is accepted. An assertion compares the copy with the record every
+cycle.
 Grants go to the sources in round robin, one per cycle, and take the slot pool
 before the port's own requests.
 

@@ -19,7 +19,7 @@ module acb_icb
     input  logic                 req_fence_i,
     input  logic                 req_error_i,
     input  logic [   PEER_W-1:0] req_peer_i,
-    input  logic [SLICE_W-1:0]   req_slice_i,
+    input  logic [  SLICE_W-1:0] req_slice_i,
     input  logic [  AGENT_W-1:0] req_agent_i,
     input  logic [ORD_SRC_W-1:0] req_src_i,
     input  logic [ORD_SEQ_W-1:0] req_seq_i,
@@ -51,7 +51,7 @@ module acb_icb
     output logic [ ORD_SRC_W-1:0]         grant_src_o,
     output logic [ ORD_SEQ_W-1:0]         grant_seq_o,
     output logic [    PEER_W-1:0]         grant_peer_o,
-    output logic [SLICE_W-1:0]            grant_slice_o,
+    output logic [   SLICE_W-1:0]         grant_slice_o,
     output logic                          grant_entry_o,
     output logic [   SOURCES-1:0]         slot_only_o,
 
@@ -97,87 +97,95 @@ module acb_icb
   localparam int unsigned SEND_WAIT_W = $clog2(SEND_WAIT + 1);
 
   // source state
-  logic       [  SOURCES-1:0][ORD_SEQ_W-1:0]                expect_q;
-  logic       [  SOURCES-1:0][  AGENT_W-1:0]                agent_q;
-  logic       [  SOURCES-1:0]                               reserved_q;
-  logic       [  SOURCES-1:0][   SLOT_W-1:0]                reserved_slot_q;
-  logic       [  SOURCES-1:0]                               slot_only_q;
-  logic       [  SOURCES-1:0][    OUT_W-1:0]                outstanding_q;
-  logic       [  SOURCES-1:0][   PEER_W-1:0]                home_q;
-  logic       [  SOURCES-1:0]                               unsent_q;
-  logic       [  SOURCES-1:0]                               pending;
-  logic       [  SOURCES-1:0][SEND_WAIT_W-1:0]              unsent_age_q;
-  logic       [  SOURCES-1:0]                               listed_q;
-  logic       [  SOURCES-1:0][   SLOT_W-1:0]                first_q;
-  logic       [  SOURCES-1:0][   SLOT_W-1:0]                last_q;
-  logic       [  SOURCES-1:0]                               failed_q;
-  logic       [  SOURCES-1:0][       NP-1:0][ORD_SEQ_W-1:0] number_q;
+  logic       [  SOURCES-1:0][  ORD_SEQ_W-1:0]                expect_q;
+  logic       [  SOURCES-1:0][    AGENT_W-1:0]                agent_q;
+  logic       [  SOURCES-1:0]                                 reserved_q;
+  logic       [  SOURCES-1:0][     SLOT_W-1:0]                reserved_slot_q;
+  logic       [  SOURCES-1:0]                                 slot_only_q;
+  logic       [  SOURCES-1:0][      OUT_W-1:0]                outstanding_q;
+  logic       [  SOURCES-1:0][     PEER_W-1:0]                home_q;
+  logic       [  SOURCES-1:0]                                 unsent_q;
+  logic       [  SOURCES-1:0]                                 pending;
+  logic       [  SOURCES-1:0][SEND_WAIT_W-1:0]                unsent_age_q;
+  logic       [  SOURCES-1:0]                                 listed_q;
+  logic       [  SOURCES-1:0][     SLOT_W-1:0]                first_q;
+  logic       [  SOURCES-1:0][     SLOT_W-1:0]                last_q;
+  logic       [  SOURCES-1:0]                                 failed_q;
+  logic       [  SOURCES-1:0][         NP-1:0][ORD_SEQ_W-1:0] number_q;
 
   // order retry records, by source and stamp
-  logic       [  SOURCES-1:0][   WINDOW-1:0]                record_q;
-  logic       [  SOURCES-1:0][   WINDOW-1:0][   PEER_W-1:0] record_peer_q;
-  logic       [  SOURCES-1:0][   WINDOW-1:0][     KIND_W-1:0] record_kind_q;
+  logic       [  SOURCES-1:0][     WINDOW-1:0]                record_q;
+  logic       [  SOURCES-1:0][     WINDOW-1:0][   PEER_W-1:0] record_peer_q;
+  logic       [  SOURCES-1:0][     WINDOW-1:0][   KIND_W-1:0] record_kind_q;
+
+  // copy of the record at each source's expected stamp
+  logic       [  SOURCES-1:0]                                 head_record_q;
+  logic       [  SOURCES-1:0][     PEER_W-1:0]                head_peer_q;
+  logic       [  SOURCES-1:0][     KIND_W-1:0]                head_kind_q;
+  logic       [  SOURCES-1:0]                                 head_record_d;
+  logic       [  SOURCES-1:0][     PEER_W-1:0]                head_peer_d;
+  logic       [  SOURCES-1:0][     KIND_W-1:0]                head_kind_d;
 
   // slots
-  logic       [    DEPTH-1:0][ORD_SRC_W-1:0]                slot_src_q;
-  logic       [    DEPTH-1:0][ORD_SEQ_W-1:0]                slot_seq_q;
-  logic       [    DEPTH-1:0][    TXN_W-1:0]                slot_txn_q;
-  logic       [    DEPTH-1:0][  AGENT_W-1:0]                slot_agent_q;
-  logic       [    DEPTH-1:0][  CLASS_W-1:0]                slot_class_q;
-  logic       [    DEPTH-1:0][   SLOT_W-1:0]                slot_next_q;
-  logic       [    DEPTH-1:0]                               slot_fence_q;
-  logic       [    DEPTH-1:0]                               slot_done_q;
-  logic       [    DEPTH-1:0]                               slot_error_q;
-  logic       [    DEPTH-1:0]                               slot_route_q;
-  logic       [    DEPTH-1:0]                               slot_first_q;
+  logic       [    DEPTH-1:0][  ORD_SRC_W-1:0]                slot_src_q;
+  logic       [    DEPTH-1:0][  ORD_SEQ_W-1:0]                slot_seq_q;
+  logic       [    DEPTH-1:0][      TXN_W-1:0]                slot_txn_q;
+  logic       [    DEPTH-1:0][    AGENT_W-1:0]                slot_agent_q;
+  logic       [    DEPTH-1:0][    CLASS_W-1:0]                slot_class_q;
+  logic       [    DEPTH-1:0][     SLOT_W-1:0]                slot_next_q;
+  logic       [    DEPTH-1:0]                                 slot_fence_q;
+  logic       [    DEPTH-1:0]                                 slot_done_q;
+  logic       [    DEPTH-1:0]                                 slot_error_q;
+  logic       [    DEPTH-1:0]                                 slot_route_q;
+  logic       [    DEPTH-1:0]                                 slot_first_q;
 
   // request decision
-  logic       [ORD_SRC_W-1:0]                               src;
-  logic       [ORD_SEQ_W-1:0]                               distance;
-  logic       [  CLASS_W-1:0]                               req_class;
-  logic                                                     req_write;
-  logic                                                     slot_free;
-  logic                                                     use_reserved;
-  logic                                                     other_home;
-  logic                                                     send_late;
-  logic                                                     record_push;
-  logic                                                     take_slot;
-  logic       [   SLOT_W-1:0]                               new_slot;
-  logic       [   SLOT_W-1:0]                               accept_slot;
+  logic       [ORD_SRC_W-1:0]                                 src;
+  logic       [ORD_SEQ_W-1:0]                                 distance;
+  logic       [  CLASS_W-1:0]                                 req_class;
+  logic                                                       req_write;
+  logic                                                       slot_free;
+  logic                                                       use_reserved;
+  logic                                                       other_home;
+  logic                                                       send_late;
+  logic                                                       record_push;
+  logic                                                       take_slot;
+  logic       [   SLOT_W-1:0]                                 new_slot;
+  logic       [   SLOT_W-1:0]                                 accept_slot;
 
   // slot pool
-  acb_quota_t [  CLASSES-1:0]                               slot_quota;
-  logic       [  CLASSES-1:0]                               slot_can;
+  acb_quota_t [  CLASSES-1:0]                                 slot_quota;
+  logic       [  CLASSES-1:0]                                 slot_can;
   // verilator lint_off UNUSEDSIGNAL
-  logic       [  CLASSES-1:0][QOS_CNT_W-1:0]                slot_used;
+  logic       [  CLASSES-1:0][  QOS_CNT_W-1:0]                slot_used;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                     alloc_valid;
-  logic       [  CLASS_W-1:0]                               alloc_class;
-  logic       [  CLASSES-1:0][          0:0]                free_count;
-  logic       [     SLOT_W:0]                               fresh_q;
-  logic                                                     free_empty;
-  logic       [   SLOT_W-1:0]                               free_head;
+  logic                                                       alloc_valid;
+  logic       [  CLASS_W-1:0]                                 alloc_class;
+  logic       [  CLASSES-1:0][            0:0]                free_count;
+  logic       [     SLOT_W:0]                                 fresh_q;
+  logic                                                       free_empty;
+  logic       [   SLOT_W-1:0]                                 free_head;
 
   // order grants
-  logic       [  SOURCES-1:0]                               grant_candidate;
-  logic       [  SOURCES-1:0]                               grant_entry;
-  logic       [ORD_SRC_W-1:0]                               grant_src;
-  logic       [ WINDOW_W-1:0]                               grant_index;
-  logic       [     KIND_W-1:0]                               grant_kind;
-  logic       [  CLASS_W-1:0]                               grant_class;
+  logic       [  SOURCES-1:0]                                 grant_candidate;
+  logic       [  SOURCES-1:0]                                 grant_entry;
+  logic       [ORD_SRC_W-1:0]                                 grant_src;
+  logic       [ WINDOW_W-1:0]                                 grant_index;
+  logic       [   KIND_W-1:0]                                 grant_kind;
+  logic       [  CLASS_W-1:0]                                 grant_class;
 
   // release
-  logic       [    DEPTH-1:0]                               ready_slot;
-  logic       [          1:0]                               half_found;
-  logic       [          1:0][   SLOT_W-2:0]                half_index;
-  logic                                                     release_last_q;
-  logic                                                     release_go;
-  logic       [   SLOT_W-1:0]                               release_slot;
-  logic       [ORD_SRC_W-1:0]                               release_src;
-  logic                                                     release_ends;
-  acb_msg_t                                                 release_msg;
-  logic                                                     rel_full;
-  logic                                                     rel_empty;
+  logic       [    DEPTH-1:0]                                 ready_slot;
+  logic       [          1:0]                                 half_found;
+  logic       [          1:0][     SLOT_W-2:0]                half_index;
+  logic                                                       release_last_q;
+  logic                                                       release_go;
+  logic       [   SLOT_W-1:0]                                 release_slot;
+  logic       [ORD_SRC_W-1:0]                                 release_src;
+  logic                                                       release_ends;
+  acb_msg_t                                                   release_msg;
+  logic                                                       rel_full;
+  logic                                                       rel_empty;
 
   // record kind: a write keeps its slice in the upper bits
   localparam logic [KIND_W-1:0] KIND_FENCE = {SLICE_W'(0), 1'b1};
@@ -239,10 +247,10 @@ module acb_icb
   end
 
   // request decision
-  assign src          = req_src_i;
-  assign distance     = req_seq_i - expect_q[src];
-  assign req_write    = !req_fence_i && !req_error_i;
-  assign req_class    = req_write ? CLASS_W'(req_peer_i) : CLASS_W'(NP);
+  assign src       = req_src_i;
+  assign distance  = req_seq_i - expect_q[src];
+  assign req_write = !req_fence_i && !req_error_i;
+  assign req_class = req_write ? CLASS_W'(req_peer_i) : CLASS_W'(NP);
 
   // classes padded to a power of two, so a peer number past the last never finds a slot
   localparam int unsigned CLASS_SPAN = 1 << CLASS_W;
@@ -336,15 +344,13 @@ module acb_icb
   // order grants, sources in turn
   always_comb begin
     for (int unsigned s = 0; s < SOURCES; s++) begin
-      logic [WINDOW_W-1:0] index;
-      logic [  PEER_W-1:0] peer;
-      logic [  KIND_W-1:0] kind;
-      logic [ SLICE_W-1:0] slice;
-      logic                allowed;
-      logic                entry;
-      index   = expect_q[s][WINDOW_W-1:0];
-      peer    = record_peer_q[s][index];
-      kind    = record_kind_q[s][index];
+      logic [ PEER_W-1:0] peer;
+      logic [ KIND_W-1:0] kind;
+      logic [SLICE_W-1:0] slice;
+      logic               allowed;
+      logic               entry;
+      peer    = head_peer_q[s];
+      kind    = head_kind_q[s];
       slice   = kind[KIND_W-1:1];
       allowed = 1'b0;
       entry   = 1'b0;
@@ -355,11 +361,11 @@ module acb_icb
           if (32'(peer) == p) begin
             allowed = slot_can[p] && !pending[s]
                    && ((outstanding_q[s] == '0) || (home_q[s] == peer));
-            entry   = can_alloc_i[slice][p];
+            entry = can_alloc_i[slice][p];
           end
         end
       end
-      grant_candidate[s] = record_q[s][index] && !reserved_q[s] && allowed && grant_room_i;
+      grant_candidate[s] = head_record_q[s] && !reserved_q[s] && allowed && grant_room_i;
       grant_entry[s]     = entry;
     end
   end
@@ -379,13 +385,13 @@ module acb_icb
 
   assign grant_valid_o = (grant_candidate != '0);
   assign grant_index = expect_q[grant_src][WINDOW_W-1:0];
-  assign grant_kind = record_kind_q[grant_src][grant_index];
+  assign grant_kind = head_kind_q[grant_src];
   assign grant_write_o = !grant_kind[0];
-  assign grant_class   = grant_write_o ? CLASS_W'(record_peer_q[grant_src][grant_index]) : CLASS_W'(NP);
+  assign grant_class = grant_write_o ? CLASS_W'(head_peer_q[grant_src]) : CLASS_W'(NP);
   assign grant_agent_o = agent_q[grant_src];
   assign grant_src_o = grant_src;
   assign grant_seq_o = expect_q[grant_src];
-  assign grant_peer_o = record_peer_q[grant_src][grant_index];
+  assign grant_peer_o = head_peer_q[grant_src];
   assign grant_slice_o = grant_write_o ? grant_kind[KIND_W-1:1] : '0;
   assign grant_entry_o = grant_write_o && grant_entry[grant_src];
   assign slot_only_o = slot_only_q;
@@ -489,6 +495,62 @@ module acb_icb
         end
       end
     end
+  end
+
+  // The copy takes every write of the record at the stamp that is expected after this cycle, in
+  // the same order as the record itself, so the order grant needs no read of the window. Both
+  // stamps that can be expected next are prepared, and the late acceptance only picks one.
+  always_comb begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      logic [1:0]             record;
+      logic [1:0][PEER_W-1:0] peer;
+      logic [1:0][KIND_W-1:0] kind;
+      logic                   moves;
+      for (int unsigned step = 0; step < 2; step++) begin
+        logic [WINDOW_W-1:0] index;
+        index        = expect_q[s][WINDOW_W-1:0] + WINDOW_W'(step);
+        record[step] = record_q[s][index];
+        peer[step]   = record_peer_q[s][index];
+        kind[step]   = record_kind_q[s][index];
+
+        if ((step == 0) && grant_valid_o && (32'(grant_src) == s)) begin
+          record[step] = 1'b0;
+        end
+
+        if (record_push && (32'(src) == s) && (req_seq_i[WINDOW_W-1:0] == index)) begin
+          record[step] = 1'b1;
+          peer[step]   = req_peer_i;
+          kind[step]   = req_fence_i ? KIND_FENCE : req_error_i ? KIND_ERROR : {req_slice_i, 1'b0};
+        end
+
+        for (int unsigned l = 0; l < NP; l++) begin
+          if (wait_retry_o[l] && (32'(wait_src_i[l]) == s)
+              && (wait_seq_i[l][WINDOW_W-1:0] == index)) begin
+            record[step] = 1'b1;
+            peer[step]   = wait_peer_i[l];
+            kind[step]   = {wait_slice_i[l], 1'b0};
+          end
+        end
+      end
+
+      moves            = req_accept_o && (32'(src) == s);
+      head_record_d[s] = record[moves];
+      head_peer_d[s]   = peer[moves];
+      head_kind_d[s]   = kind[moves];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_record_q <= '0;
+    end else begin
+      head_record_q <= head_record_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_peer_q <= head_peer_d;
+    head_kind_q <= head_kind_d;
   end
 
   always_ff @(posedge clk_i) begin
@@ -652,10 +714,10 @@ module acb_icb
   assign rel_route_err_o = release_go && slot_route_q[release_slot] && !slot_fence_q[release_slot];
 
   // slot contents
-  assign lookup_txn_o   = slot_txn_q[lookup_slot_i];
-  assign lookup_agent_o = slot_agent_q[lookup_slot_i];
-  assign lookup_src_o   = slot_src_q[lookup_slot_i];
-  assign lookup_seq_o   = slot_seq_q[lookup_slot_i];
+  assign lookup_txn_o    = slot_txn_q[lookup_slot_i];
+  assign lookup_agent_o  = slot_agent_q[lookup_slot_i];
+  assign lookup_src_o    = slot_src_q[lookup_slot_i];
+  assign lookup_seq_o    = slot_seq_q[lookup_slot_i];
 
 `ifndef SYNTHESIS
   // next stamp to leave per source
@@ -683,6 +745,14 @@ module acb_icb
   `ACB_ASSERT(reserved_write_after_send,
               req_valid_i && (distance == '0) && use_reserved && req_write |-> !pending[src])
   `ACB_ASSERT(slot_only_is_reserved, (slot_only_q & ~reserved_q) == '0)
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_head_copy
+    `ACB_ASSERT(head_copy_equal,
+                head_record_q[s] == record_q[s][expect_q[s][WINDOW_W-1:0]]
+                && (!head_record_q[s]
+                    || (head_peer_q[s] == record_peer_q[s][expect_q[s][WINDOW_W-1:0]]
+                        && head_kind_q[s] == record_kind_q[s][expect_q[s][WINDOW_W-1:0]])))
+  end
 `endif
 
 endmodule
