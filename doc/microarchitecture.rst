@@ -97,9 +97,12 @@ stages (range compare, resolve, check) and the admission check. At admission a
 request is forwarded to the requester tracker of its slice, retried, or ended
 with a routing error. A slice takes one request per cycle, so lanes that
 forward to the same slice in one cycle are served in round robin and the others
-hold for a cycle. A resend that holds a reservation needs no quota. Other
-requests allocate from the slice's quota only when no credit grant takes it in
-the same cycle, because the quota pool takes one allocation per cycle. A
+hold for a cycle. The forward is registered in the port and reaches the
+requester tracker in the next cycle. The slice's quota counts it at admission,
+so the tracker has a free entry when it arrives. A resend that holds a
+reservation needs no quota. Other requests allocate from the slice's quota
+only when no credit grant takes it in the same cycle, because the quota pool
+takes one allocation per cycle. A
 routing error is passed to the register log in the first cycle in which the
 admission check finds it, as a count of the errors found in that cycle together
 with the address, txn and agent of the first of them. A flag per lane marks the
@@ -984,6 +987,10 @@ monitor of the requester tracker's states during the ``throughput`` runs. At
 the default size an entry is busy 255 cycles per read and idle 20 more while it
 is reserved for a CREDIT_GRANT, 275 in all against the 295 that 384 entries
 allow.
+
+The register between the port's forward and the requester tracker adds a cycle
+of latency to every request but changes no rate of the table, because the
+register takes one request per slice in every cycle.
 
 Three rows fall short of a margin of 1.1. At the default size a requester entry
 is held 275 cycles per read against the 295 that the target allows, a margin

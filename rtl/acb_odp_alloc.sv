@@ -84,6 +84,9 @@ module acb_odp_alloc
   logic     [NUM_SLICES-1:0][         NP-1:0][QOS_CNT_W-1:0] reserved_q;
   logic     [NUM_SLICES-1:0][         NP-1:0]                reserved_any;
   logic     [NUM_SLICES-1:0][         NP-1:0]                icb_can_alloc;
+  logic     [NUM_SLICES-1:0]                                 req_valid_q;
+  acb_msg_t [NUM_SLICES-1:0]                                 req_msg_q;
+  logic     [NUM_SLICES-1:0][     PEER_W-1:0]                req_peer_q;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_req_slice
     // A resend with a reservation may always go. Other lanes allocate only when no credit
@@ -129,15 +132,29 @@ module acb_odp_alloc
       end
     end
 
-    // to the requester tracker
-    assign req_valid_o[s] = forward_any[s];
-    assign req_peer_o[s]  = forward_peer[s];
-
-    always_comb begin
-      req_msg_o[s]            = forward_msg[s];
-      req_msg_o[s].src_socket = socket_id_i;
-      req_msg_o[s].dst_socket = socket_of(socket_id_i, forward_peer[s], SOCKETS);
+    // The forward reaches the requester tracker a cycle after it is counted here, which takes the
+    // arbiter off the tracker's allocation and line lookup. The count only runs ahead of the
+    // tracker's own, so the entry is free when the request arrives.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_valid_q[s] <= 1'b0;
+      end else begin
+        req_valid_q[s] <= forward_any[s];
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (forward_any[s]) begin
+        req_peer_q[s]           <= forward_peer[s];
+        req_msg_q[s]            <= forward_msg[s];
+        req_msg_q[s].src_socket <= socket_id_i;
+        req_msg_q[s].dst_socket <= socket_of(socket_id_i, forward_peer[s], SOCKETS);
+      end
+    end
+
+    assign req_valid_o[s] = req_valid_q[s];
+    assign req_msg_o[s] = req_msg_q[s];
+    assign req_peer_o[s] = req_peer_q[s];
 
     // quota, with order grants first and credit grants next
     assign ord_grant_alloc[s] = ord_grant_valid_i && ord_grant_write_i && ord_grant_entry_i
