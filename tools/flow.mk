@@ -21,4 +21,4 @@ elab:
 MUTANT_UNITS := common,link,sf,odp,ht,snp,rt,seq,regs,qos,icb,cnt
 
 mutants:
-	python3 tools/run_mutants.py --jobs $(JOBS) --units $(MUTANT_UNITS)
+	python3 tools/run_mutants.py --jobs $(JOBS) --units $(MUTANT_UNITS) --build $(abspath $(BUILD))/mutants

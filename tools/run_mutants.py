@@ -57,13 +57,22 @@ def mutate(row, build):
     return ("killed" if result.returncode != 0 else "SURVIVED"), output
 
 
+def prove(row, build):
+    """A waived row stands only on a passing equivalence run of its own."""
+    result = subprocess.run([sys.executable, "dv/mutants/equiv/equiv.py", row["id"], "--work",
+                             str(build / ("equiv_" + row["id"])), "--jobs", "1"],
+                            cwd=ROOT, capture_output=True, text=True)
+    return result.returncode == 0, result.stdout + result.stderr
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", default="")
     parser.add_argument("--ids", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()
-    build = ROOT / "build/mutants"
+    build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     selected = list(rows(set(filter(None, args.units.split(","))), set(filter(None, args.ids.split(",")))))
     if not selected:
@@ -77,11 +86,21 @@ def main():
         sys.exit("more than two waived mutants")
     survivors = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # equivalence runs start first, as each takes longer than one test
+        proofs = {row["id"]: pool.submit(prove, row, build) for row in selected if row["id"] in waivers}
         for row, (state, _) in zip(selected, pool.map(lambda r: mutate(r, build), selected)):
-            if state == "SURVIVED" and row["id"] in waivers:
-                state = "survived, waived: " + waivers[row["id"]]
+            if row["id"] in proofs:
+                proved, log = proofs[row["id"]].result()
+                if state == "killed":
+                    state = "killed, waiver not needed"
+                elif state == "SURVIVED" and proved:
+                    state = "survived, proved equivalent, waived: " + waivers[row["id"]]
+                else:
+                    state += ", waived but NOT PROVED equivalent"
+                if not proved:
+                    print("\n".join("    " + line for line in log.strip().splitlines()[-6:]))
             print(f"{row['id']} {row['unit']:6s} {row['file']}:{row['line']} {state}", flush=True)
-            if state != "killed" and not state.startswith("survived, waived"):
+            if not state.startswith("killed") and not state.startswith("survived, proved"):
                 survivors += 1
     print(f"{len(selected) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
