@@ -866,20 +866,21 @@ Equivalent mutants
 ------------------
 
 Two rows of the mutant table survive every test and are waived as equivalent
-(``dv/mutants/waivers.tsv``). Each is meant to rest on an eqy run that proves
-the block with the mutant equal to the original block. The mutant runner
-passes a waived row that survives its test, and no more than two rows may be
-waived. The eqy runs are make targets of their own and are not part of
-``make mutants``.
+(``dv/mutants/waivers.tsv``), and no more than two rows may be waived. Each
+waived row has an eqy run that proves the block with the mutant equal to the
+original block. The mutant runner starts these runs beside the tests, and a
+waived row passes only if it survives its test and its own run passes in the
+same ``make mutants``. A run that fails, reaches its limit of 1800 s or cannot
+start fails the row. Each run is also a make target of its own.
 
 ====== ======================================== ============================== ============================
 Mutant Change                                   Block and build                Run
 ====== ======================================== ============================== ============================
 M05    the owed-credit clamp of the unpacker    ``acb_fup``, two sockets, the  ``make equiv-M05``: SAT
        compares with ``>=`` instead of ``>``     FIFOs below it as black boxes  induction at depth 5
-M56    the home tracker sets an entry's hit     ``acb_ht``, two sockets, 8     ``make equiv-M56``: PDR,
-       flag at allocation instead of clearing   entries (2 per slice)          does not pass yet
-       it
+M56    the home tracker sets an entry's hit     ``acb_ht``, two sockets, 8     ``make equiv-M56``: SAT
+       flag at allocation instead of clearing   entries (2 per slice)          induction at depth 5, PDR
+       it                                                                      on the hit flag's partitions
 ====== ======================================== ============================== ============================
 
 M05 returns ``RETURN_MAX`` when the pending count equals ``RETURN_MAX`` under
@@ -889,32 +890,23 @@ once the mutant's comparison is turned into ``<``.
 
 M56 is masked because the hit flag is read only by the reply, together with
 the entry's present bits, and those are zero from the allocation until the
-first snoop-filter answer writes both. The hit flag, the record, the entry
-state, the opcode and the free-entry pick are left unmatched, so that they
-fall into one partition. Matched, each would be cut into a free input, and
-the hit flag of an entry could then meet a record that no allocated entry can
-hold. The allocator's link arbiter and quotas stay matched, because each bit
-of ``alloc_addr_o`` would otherwise hold a copy of them.
+first snoop-filter answer writes both. The hit flag is the only unmatched
+net. Three partitions read it: the reply's kept term and two fields of the
+reply view. Each is amended with the original's logic for the entry state and
+its next state, the record, the opcode, the peer, the allocation and the
+free-entry pick, and for the scheduler views built from the state. Cut into
+free inputs instead, these would let the hit flag meet a record that no
+allocated entry can hold. The amended nets stay matched and are proved equal
+in partitions of their own. PDR proves each of the three partitions (about 300
+cells and 22 flip-flops) in under a minute, and the SAT strategy proves the
+other 510. The partition of the kept term fails once the mutant also inverts
+the hit flag written by the snoop-filter answer, so the pass is not vacuous.
 
-The eqy run of M56 does not pass yet. At
-16 entries the PDR run of a partition holding the entry state did not finish
-within its 1200 s limit. At 8 entries the other 44 partitions were proved in
-ten minutes, and the partition of the entry state had not finished when the
-run reached the 1800 s limit of ``equiv.py``. Until it passes, the waiver of
-M56 rests on the k-induction proof that is kept beside the eqy run
-(``make equiv-m56-kind``). It runs the original tracker with a shadow flag,
-set at allocation and cleared at the entry's first snoop-filter answer,
-because the mutant's hit flag equals the original one exclusive-ORed with
-that flag. It proves the following for every entry at two sockets and 32
-entries.
-
-* While the shadow flag is set, the present bits are zero, and the reply sees
-  the same value with either hit flag.
-* While the shadow flag is set, the entry is in none of the states that follow
-  a hit (HOLD, WB_HOLD, WB_READ, WB_READ_WAIT), and a dirty writeback is not
-  at the home node.
-* An allocation takes an idle entry, and the free-entry pick holds its choice
-  as a one-hot vector that matches its index.
+An older proof of M56 is kept as ``make equiv-m56-kind``. It runs the original
+tracker at 32 entries with a shadow flag, set at allocation and cleared at the
+entry's first snoop-filter answer, and proves by k-induction at depth 2 that
+the present bits are zero while the flag is set. It is not part of
+``make mutants``.
 
 Not yet built
 -------------

@@ -1,7 +1,8 @@
-# The flag, the record, the entry state and the free-entry pick are left unmatched so that they fall
-# into one partition. Matched, each would be cut into a free input, and the hit flag of an entry
-# could then meet a record that no allocated entry can hold. The allocator's link arbiter and
-# quotas stay matched, because each bit of alloc_addr_o would otherwise hold a copy of them.
+# Aliases stay one net, so that an amended register also reaches the partitions that read it
+# under another name.
+[options]
+insbuf off
+
 [gold]
 read_slang -DSYNTHESIS -G NUM_SOCKETS=2 -G HT_DEPTH=8 --top acb_ht -f @GOLD@
 prep -flatten -top acb_ht
@@ -16,37 +17,48 @@ opt_clean
 
 [match *]
 gold-nomatch hit_q
-gold-nomatch rec_q
-gold-nomatch state_q
-gold-nomatch opcode_q
-gold-nomatch idle
-gold-nomatch alloc*
-gold-nomatch free*
-gold-nomatch u_alloc.alloc_o
-gold-nomatch u_alloc.alloc_index_o
-gold-nomatch u_alloc.free*
-gold-nomatch u_alloc.idle_i
-gold-nomatch u_alloc.u_free_pick.*
 gold-nomatch u_entry.hit_*
-gold-nomatch u_entry.rec_*
-gold-nomatch u_entry.state_*
-gold-nomatch u_entry.opcode_*
-gold-nomatch u_entry.alloc*
-gold-nomatch u_entry.g_entry*
-gold-nomatch u_sched.state_i
-gold-nomatch u_sched.rec_i
-gold-nomatch u_sched.opcode_i
-gold-nomatch u_sched.free*
 gold-nomatch u_reply.hit_i
-gold-nomatch u_reply.rec_i
-gold-nomatch u_reply.opcode_i
-gold-nomatch u_hn.rec_i
-gold-nomatch u_hn.opcode_i
 
-# one partition, because the entry state it holds would otherwise be proved again in each
+# The partitions that read the hit flag take the original's entry state and next state, record,
+# opcode, peer and free-entry pick, and the views built from the state. Cut into free inputs,
+# these would let the hit flag meet a record that no allocated entry can hold. The amended nets
+# stay matched and are proved in partitions of their own.
 [partition *]
-merge *
+amend state_q
+amend rec_q
+amend opcode_q
+amend peer_q
+amend u_entry.state_q
+amend u_entry.rec_q
+amend u_entry.opcode_q
+amend u_entry.peer_q
+amend /^u_entry\.g_entry\[[0-9]+\]\.(alloc_me|state_d)$/
+amend u_entry.alloc_i
+amend u_entry.alloc_index_i
+amend alloc
+amend idle
+amend u_alloc.alloc_o
+amend u_alloc.alloc_index_o
+amend u_alloc.free_found
+amend u_alloc.idle_i
+amend u_alloc.u_free_pick.*
+amend entry_held_o
+amend entry_hold_o
+amend reply_wr_go
+amend /^want_.*$/
+amend /^u_hn\.u_data_pick\.(want_i|want_pad|g_group\[0\]\.want)$/
+amend /^u_hn\.(data_want_i|ack_want_i|req_want_i)$/
+amend /^u_sched\.u_job_pick\.(want_i|want_pad|g_group\[0\]\.want)$/
+amend /^u_sched\.u_(job|release|ord)_mux\.data_i$/
+amend /^u_sched\.(job_view|release_view|ord_view|want_job|want_release|want_ord)$/
 
+[strategy sat]
+use sat
+depth 5
+timeout 120
+
+# the three partitions that hold the hit flag
 [strategy pdr]
 use sby
 engine abc pdr
