@@ -921,6 +921,10 @@ module tb_odp;
               if (!pending_req.exists(txn) || pending_error[txn]) begin
                 fail($sformatf("unexpected RETRY for txn %0d", txn));
               end else if (ord_on && msg.ordered) begin
+                if ((pending_req[txn].opcode == OP_WR_DEVICE) && (msg.dst_socket != pending_home[txn])) begin
+                  fail($sformatf("order retry of write txn %0d names socket %0d, expected its home %0d",
+                                 txn, msg.dst_socket, pending_home[txn]));
+                end
                 ord_waiting[int'(msg.ord_seq)] = pending_req[txn];
                 pending_req.delete(txn);
                 pending_home.delete(txn);
