@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
 """Run the simulation test list in parallel and print one summary line."""
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -65,7 +65,7 @@ def parse(list_file, suites):
 
 
 # default-size builds take several GB each, and more than three at once page the machine to a crawl
-LARGE = threading.Semaphore(3)
+LARGE_LIMIT = 3
 
 
 def large(test):
@@ -73,11 +73,101 @@ def large(test):
     return "-GSF_ENTRIES=262144" in extra or ("-GHT_DEPTH=384" in extra and "-GRT_DEPTH=384" in extra)
 
 
-def run(test, build, timeout, threads, cache):
-    if large(test):
-        with LARGE:
-            return run_one(test, build, timeout, threads, cache)
-    return run_one(test, build, timeout, threads, cache)
+def design_key(test):
+    """Runs that differ only in seed and plusargs share one compiled design."""
+    _, _, top, lists, _, extra = test
+    return (top, tuple(lists), tuple(word for word in extra if word.startswith("-G")))
+
+
+def read_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines()[1:]:
+            cells = line.split("\t")
+            times[cells[0]] = float(cells[1])
+    return times
+
+
+def write_times(path, times):
+    rows = sorted(times.items(), key=lambda item: (-item[1], item[0]))
+    path.write_text("id\tcpu_seconds\n" + "".join(f"{name}\t{seconds:.0f}\n" for name, seconds in rows))
+
+
+class JobServer:
+    """Slots of a calling make -j, so that tests share the machine with the steps beside them."""
+
+    def __init__(self):
+        self.implicit = threading.Lock()
+        self.read_fd = self.write_fd = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth="):
+                auth = word.split("=", 1)[1]
+                try:
+                    if auth.startswith("fifo:"):
+                        self.read_fd = os.open(auth[5:], os.O_RDONLY)
+                        self.write_fd = os.open(auth[5:], os.O_WRONLY)
+                    else:
+                        read_fd, write_fd = (int(number) for number in auth.split(","))
+                        os.fstat(read_fd)
+                        os.fstat(write_fd)
+                        self.read_fd, self.write_fd = read_fd, write_fd
+                except (OSError, ValueError):
+                    # make closes its pipe to recipe lines not marked recursive, which then go by --jobs
+                    self.read_fd = self.write_fd = None
+
+    def acquire(self):
+        # the slot make gave this command is taken first, and without a calling make slots are free
+        if self.implicit.acquire(blocking=False):
+            return None
+        return os.read(self.read_fd, 1) if self.read_fd is not None else b""
+
+    def release(self, token):
+        if token is None:
+            self.implicit.release()
+        elif token:
+            os.write(self.write_fd, token)
+
+
+class Scheduler:
+    """Hands out the longest waiting test within the large-build limit."""
+
+    def __init__(self, tests, times):
+        # tests without a recorded time go first, large ones ahead, as they may be new long runs
+        def priority(test):
+            known = test[0] in times
+            return (known, not large(test), -times.get(test[0], 0.0))
+        self.pending = sorted(tests, key=priority)
+        self.lock = threading.Condition()
+        self.large_running = 0
+        self.compiling = set()
+        self.compiled = set()
+
+    def take(self):
+        with self.lock:
+            while True:
+                if not self.pending:
+                    return None
+                allowed = [t for t in self.pending if not (large(t) and self.large_running >= LARGE_LIMIT)]
+                if allowed:
+                    break
+                self.lock.wait()
+            # a design being compiled by another run is left for later, so it is not compiled twice
+            ready = [t for t in allowed if design_key(t) in self.compiled or design_key(t) not in self.compiling]
+            test = (ready or allowed)[0]
+            self.pending.remove(test)
+            if large(test):
+                self.large_running += 1
+            if design_key(test) not in self.compiled:
+                self.compiling.add(design_key(test))
+            return test
+
+    def done(self, test):
+        with self.lock:
+            if large(test):
+                self.large_running -= 1
+            self.compiling.discard(design_key(test))
+            self.compiled.add(design_key(test))
+            self.lock.notify_all()
 
 
 def run_one(test, build, timeout, threads, cache):
@@ -92,17 +182,34 @@ def run_one(test, build, timeout, threads, cache):
         command += ["--cache", str(cache)]
     command += extra
     start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+    process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    output = process.stdout.read()
+    # wait4 gives the CPU time of this run alone, which the load of other runs does not inflate
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = code = os.waitstatus_to_exitcode(status)
+    process.stdout.close()
+    if expired.is_set():
         output += f"\nwall-clock limit of {timeout} s reached\n"
         code = -1
+    if code < 0 and not expired.is_set():
+        output += f"\nended by signal {-code}\n"
     (folder / "sim.log").write_text(" ".join(command) + "\n" + output)
     passed = code == 0 and any(line.startswith("PASS") for line in output.splitlines())
-    return name, suite, passed, time.time() - start, output
+    cpu = usage.ru_utime + usage.ru_stime
+    return name, suite, passed, time.time() - start, cpu, usage.ru_maxrss // 1024, start, output
 
 
 def main():
@@ -119,6 +226,9 @@ def main():
     parser.add_argument("--print", action="store_true")
     # runs of one parameter set share their compiled design through the simulator's cache
     parser.add_argument("--cache", default="")
+    # CPU seconds per test from an earlier run, longest started first
+    parser.add_argument("--times", default="dv/test_times.tsv")
+    parser.add_argument("--record-times", action="store_true")
     args = parser.parse_args()
 
     tests = parse(ROOT / args.list, args.suites.split(","))
@@ -132,30 +242,75 @@ def main():
             print(test[0], test[1])
         return 0
     build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
     cache = ROOT / args.cache if args.cache else None
     if cache:
         cache.mkdir(parents=True, exist_ok=True)
-    # the long default-size runs start first, so they do not finish last
-    tests.sort(key=lambda t: not large(t))
+    scheduler = Scheduler(tests, read_times(ROOT / args.times))
     failed, known_failed, passed = [], [], []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, suite, ok, seconds, output in pool.map(lambda t: run(t, build, args.timeout, args.threads, cache), tests):
-            figures = [line for line in output.splitlines() if line.startswith("DATA_SLOT_FIGURE") or line.startswith("FIGURE")]
-            for figure in figures:
-                print(f"  {name}: {figure}")
-            if ok:
-                passed.append(name)
-                state = "unexpected pass (known issue)" if suite == "known" else "pass"
-            elif suite == "known":
-                known_failed.append(name)
-                state = "fail (known issue)"
-            else:
-                failed.append(name)
-                state = "FAIL"
-            print(f"{state:30s} {name} ({seconds:.0f} s)", flush=True)
-            if not ok and suite != "known":
-                tail = output.strip().splitlines()[-15:]
-                print("\n".join("    " + line for line in tail))
+    measured = {}
+    report = threading.Lock()
+    suite_start = time.time()
+    profile = open(build / "profile.tsv", "w")
+    profile.write("id\tstart_s\twall_s\tcpu_s\trss_mb\tfirst_of_design\n")
+
+    jobserver = JobServer()
+
+    def worker():
+        token = held = False
+        while True:
+            if not held and scheduler.pending:
+                token, held = jobserver.acquire(), True
+            test = scheduler.take()
+            if test is None:
+                break
+            first = design_key(test) not in scheduler.compiled
+            try:
+                name, suite, ok, seconds, cpu, rss, start, output = run_one(test, build, args.timeout,
+                                                                            args.threads, cache)
+            except Exception as error:
+                # a run that could not start fails like one that did
+                name, suite, ok, seconds, cpu, rss, start, output = (test[0], test[1], False, 0.0, 0.0, 0,
+                                                                     time.time(), f"runner: {error!r}")
+            scheduler.done(test)
+            with report:
+                measured[name] = cpu
+                profile.write(f"{name}\t{start - suite_start:.0f}\t{seconds:.0f}\t{cpu:.0f}\t{rss}\t{int(first)}\n")
+                profile.flush()
+                figures = [line for line in output.splitlines()
+                           if line.startswith("DATA_SLOT_FIGURE") or line.startswith("FIGURE")]
+                for figure in figures:
+                    print(f"  {name}: {figure}")
+                if ok:
+                    passed.append(name)
+                    state = "unexpected pass (known issue)" if suite == "known" else "pass"
+                elif suite == "known":
+                    known_failed.append(name)
+                    state = "fail (known issue)"
+                else:
+                    failed.append(name)
+                    state = "FAIL"
+                print(f"{state:30s} {name} ({seconds:.0f} s)", flush=True)
+                if not ok and suite != "known":
+                    tail = output.strip().splitlines()[-15:]
+                    print("\n".join("    " + line for line in tail))
+            # once nothing waits, the slot goes back to make for the steps beside the tests
+            if held and not scheduler.pending:
+                jobserver.release(token)
+                held = False
+        if held:
+            jobserver.release(token)
+
+    workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    profile.close()
+    if args.record_times:
+        times = read_times(ROOT / args.times)
+        times.update(measured)
+        write_times(ROOT / args.times, times)
     print(f"known issues failing: {len(known_failed)} {' '.join(known_failed)}")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
