@@ -132,10 +132,16 @@ class Scheduler:
     """Hands out the longest waiting test within the large-build limit."""
 
     def __init__(self, tests, times):
-        # tests without a recorded time go first, large ones ahead, as they may be new long runs
+        # a large test without a recorded time may be a new long run and goes first, a small one
+        # is placed as if it took the median time
+        recorded = sorted(times.values())
+        median = recorded[len(recorded) // 2] if recorded else 0.0
+
         def priority(test):
-            known = test[0] in times
-            return (known, not large(test), -times.get(test[0], 0.0))
+            if test[0] in times:
+                return -times[test[0]]
+            return -float("inf") if large(test) else -median
+
         self.pending = sorted(tests, key=priority)
         self.lock = threading.Condition()
         self.large_running = 0
