@@ -148,7 +148,8 @@ class Scheduler:
         self.compiling = set()
         self.compiled = set()
 
-    def take(self):
+    def take(self, idle=None):
+        """The next test, or None when the queue is empty. idle() is called before waiting for a large slot."""
         with self.lock:
             while True:
                 if not self.pending:
@@ -156,6 +157,8 @@ class Scheduler:
                 allowed = [t for t in self.pending if not (large(t) and self.large_running >= LARGE_LIMIT)]
                 if allowed:
                     break
+                if idle:
+                    idle()
                 self.lock.wait()
             # a design being compiled by another run is left for later, so it is not compiled twice
             ready = [t for t in allowed if design_key(t) in self.compiled or design_key(t) not in self.compiling]
@@ -264,12 +267,23 @@ def main():
 
     def worker():
         token = held = False
+
+        # A worker left waiting for a large slot gives its slot back to make meanwhile. The next large
+        # test is taken by the worker whose large test ended, which still holds its own slot.
+        def idle():
+            nonlocal held
+            if held:
+                jobserver.release(token)
+                held = False
+
         while True:
             if not held and scheduler.pending:
                 token, held = jobserver.acquire(), True
-            test = scheduler.take()
+            test = scheduler.take(idle)
             if test is None:
                 break
+            if not held:
+                token, held = jobserver.acquire(), True
             first = design_key(test) not in scheduler.compiled
             try:
                 name, suite, ok, seconds, cpu, rss, start, output = run_one(test, build, args.timeout,
