@@ -160,8 +160,10 @@ class Scheduler:
                 if idle:
                     idle()
                 self.lock.wait()
-            # a design being compiled by another run is left for later, so it is not compiled twice
-            ready = [t for t in allowed if design_key(t) in self.compiled or design_key(t) not in self.compiling]
+            # A small design being compiled by another run is left for later, so it is not compiled
+            # twice. Large runs compile on their own and are never held back.
+            ready = [t for t in allowed
+                     if large(t) or design_key(t) in self.compiled or design_key(t) not in self.compiling]
             test = (ready or allowed)[0]
             self.pending.remove(test)
             if large(test):
@@ -187,7 +189,9 @@ def run_one(test, build, timeout, threads, cache):
     for item in lists:
         command += ["-f", str(ROOT / item)]
     command += ["--top", top, "--seed", seed, "--threads", str(threads)]
-    if cache:
+    # A cached default-size design failed to load and the simulator then ran it more slowly than a
+    # fresh compile (tools README), so large runs do not use the cache.
+    if cache and not large(test):
         command += ["--cache", str(cache)]
     command += extra
     start = time.time()
@@ -284,7 +288,7 @@ def main():
                 break
             if not held:
                 token, held = jobserver.acquire(), True
-            first = design_key(test) not in scheduler.compiled
+            first = large(test) or design_key(test) not in scheduler.compiled
             try:
                 name, suite, ok, seconds, cpu, rss, start, output = run_one(test, build, args.timeout,
                                                                             args.threads, cache)
