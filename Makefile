@@ -15,9 +15,28 @@ RTL_F := rtl/acb_top.f
 SLANG_WAIVERS := -Wno-useless-cast
 MODELS_F := rtl/models.f
 
-.PHONY: all lint test elab model synth equiv formal clean
+.PHONY: all ci test-head-start lint test elab model synth equiv formal clean
 
 all: lint test elab
+
+# CI lints first and alone, because each of the four lint builds takes about 5 GB. The other steps
+# then share the slots of one make. The test runner starts the longest tests first and hands its
+# slots back once its queue is empty, so that elab, formal and the mutants take the cores of the
+# test tail.
+CI_STEPS := test elab formal mutants
+
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory -k -j$(JOBS) FORMAL_JOBS= CI_HEAD_START=1 $(CI_STEPS)
+
+# The other steps wait a few seconds, because make would otherwise hand them the free slots before
+# the test runner has started.
+ifdef CI_HEAD_START
+$(filter-out test,$(CI_STEPS)): | test-head-start
+endif
+
+test-head-start:
+	sleep 10
 
 # the four builds are linted side by side
 lint:
@@ -42,8 +61,10 @@ equiv-m56-kind:
 	dv/mutants/equiv/m56.sh $(abspath $(BUILD))/equiv/m56_kind kind
 
 # SymbiYosys proofs at small sizes, three at a time
+FORMAL_JOBS ?= -j3
+
 formal:
-	$(MAKE) --no-print-directory -j3 -k $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
+	$(MAKE) --no-print-directory $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
 
 include formal/formal.mk
 
