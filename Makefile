@@ -23,7 +23,9 @@ all: lint test elab
 # then share the slots of one make. The test runner starts the longest tests first and hands its
 # slots back once its queue is empty, so that elab, formal and the mutants take the cores of the
 # test tail.
-CI_STEPS := test elab formal mutants
+# Line and branch coverage joins the CI steps by setting CI_COVERAGE to its target name.
+CI_COVERAGE ?=
+CI_STEPS := test elab $(CI_COVERAGE) formal mutants
 
 ci:
 	$(MAKE) --no-print-directory lint
