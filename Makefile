@@ -32,9 +32,10 @@ ci:
 	$(MAKE) --no-print-directory -k -j$(JOBS) FORMAL_JOBS= CI_HEAD_START=1 $(CI_STEPS)
 
 # The other steps wait a few seconds, because make would otherwise hand them the free slots before
-# the test runner has started.
+# the test runner has started. The coverage step is left out here, so that make refuses it while
+# its target is missing rather than taking the wait for its rule.
 ifdef CI_HEAD_START
-$(filter-out test,$(CI_STEPS)): | test-head-start
+$(filter-out test $(CI_COVERAGE),$(CI_STEPS)): | test-head-start
 endif
 
 test-head-start:
