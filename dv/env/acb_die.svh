@@ -54,8 +54,10 @@ class acb_die;
   endfunction
 
   function void send(int ch, acb_msg_t m);
-    sb.trace(m.addr, $sformatf("s%0d die -> %s txn %h rtxn %h state %s data %0d", socket, m.opcode.name(), m.txn,
-                               m.rtxn, state_name(m.state), m.data_follows));
+    if (sb.traced(m.addr)) begin
+      sb.trace(m.addr, $sformatf("s%0d die -> %s txn %h rtxn %h state %s data %0d", socket, m.opcode.name(), m.txn,
+                                 m.rtxn, state_name(m.state), m.data_follows));
+    end
     port.send(ch, m);
   endfunction
 
@@ -76,8 +78,10 @@ class acb_die;
   function void receive(int ch, acb_msg_t m);
     acb_opcode_e opcode;
     opcode = m.opcode;
-    sb.trace(m.addr, $sformatf("s%0d die <- %s txn %h rtxn %h state %s data %0d", socket, opcode.name(), m.txn, m.rtxn,
-                               state_name(m.state), m.data_follows));
+    if (sb.traced(m.addr)) begin
+      sb.trace(m.addr, $sformatf("s%0d die <- %s txn %h rtxn %h state %s data %0d", socket, opcode.name(), m.txn,
+                                 m.rtxn, state_name(m.state), m.data_follows));
+    end
     case (ch)
       CH_REQ: begin
         if (!is_request(opcode) || opcode == OP_CLEAN_UNIQUE || opcode == OP_FENCE) begin

@@ -136,7 +136,7 @@ class acb_die_port;
       h = holds[i];
       if (h.inbound || !h.selects(ch, m)) continue;
       h.catch_msg(m);
-      sb.trace(m.addr, $sformatf("s%0d port holds %s txn %h", socket, m.opcode.name(), m.txn));
+      if (sb.traced(m.addr)) sb.trace(m.addr, $sformatf("s%0d port holds %s txn %h", socket, m.opcode.name(), m.txn));
       return;
     end
     tx_queue[ch].push_back(m);
@@ -147,7 +147,7 @@ class acb_die_port;
     foreach (holds[i]) begin
       if (!holds[i].inbound || !holds[i].selects(ch, m)) continue;
       holds[i].catch_msg(m);
-      sb.trace(m.addr, $sformatf("s%0d port holds inbound %s txn %h", socket, m.opcode.name(), m.txn));
+      if (sb.traced(m.addr)) sb.trace(m.addr, $sformatf("s%0d port holds inbound %s txn %h", socket, m.opcode.name(), m.txn));
       return 1;
     end
     return 0;
@@ -189,7 +189,7 @@ class acb_die_port;
       end
     end
     if (!h.caught) return;
-    sb.trace(h.la, $sformatf("s%0d port releases %s txn %h", socket, h.msg.opcode.name(), h.txn));
+    if (sb.traced(h.la)) sb.trace(h.la, $sformatf("s%0d port releases %s txn %h", socket, h.msg.opcode.name(), h.txn));
     if (h.inbound && h.ch == CH_REQ) begin
       die.hn.receive_request(h.msg);
       return;

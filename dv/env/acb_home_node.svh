@@ -38,7 +38,7 @@ class acb_home_node;
   endfunction
 
   function void set_dir(longint la, acb_state_e state);
-    sb.trace(la, $sformatf("s%0d HN bridge state -> %s", socket, state_name(state)));
+    if (sb.traced(la)) sb.trace(la, $sformatf("s%0d HN bridge state -> %s", socket, state_name(state)));
     if (state == ST_I) bridge_state.delete(la);
     else bridge_state[la] = state;
   endfunction

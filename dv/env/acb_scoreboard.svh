@@ -117,8 +117,13 @@ class acb_scoreboard;
 
   longint trace_line = -1;
 
+  // callers test traced() first, so that no text is formatted for the other lines
+  function bit traced(longint la);
+    return la == trace_line;
+  endfunction
+
   function void trace(longint la, string text);
-    if (la == trace_line) $display("[trace %0t] %h %s", $time, la, text);
+    if (traced(la)) $display("[trace %0t] %h %s", $time, la, text);
   endfunction
 
   function void fail(string text);
@@ -164,17 +169,19 @@ class acb_scoreboard;
     string text;
     if (state == ST_I) cd_state[socket].delete(la);
     else cd_state[socket][la] = state;
-    trace(la, $sformatf("s%0d CD -> %s", socket, state_name(state)));
-    text = "";
+    if (traced(la)) trace(la, $sformatf("s%0d CD -> %s", socket, state_name(state)));
     for (int s = 0; s < num_sockets; s++) begin
       acb_state_e st;
       st = broken[s] ? ST_I : state_of(s, la);
-      text = {text, $sformatf(" s%0d=%s", s, state_name(st))};
       if (st != ST_I) holders++;
       if (st inside {ST_M, ST_E}) writers++;
       if (st inside {ST_M, ST_E, ST_O}) owners++;
     end
     if ((writers > 0 && holders > 1) || owners > 1) begin
+      text = "";
+      for (int s = 0; s < num_sockets; s++) begin
+        text = {text, $sformatf(" s%0d=%s", s, state_name(broken[s] ? ST_I : state_of(s, la)))};
+      end
       fail($sformatf("line %h: more than one writer or a writer beside readers:%s", la, text));
     end
   endfunction
@@ -345,8 +352,10 @@ class acb_scoreboard;
     acb_opcode_e opcode;
     acb_link_req r;
     opcode = m.opcode;
-    trace(m.addr, $sformatf("link %0d->%0d %s txn %h rtxn %h state %s", src, dst, opcode.name(), m.txn, m.rtxn,
-                            state_name(m.state)));
+    if (traced(m.addr)) begin
+      trace(m.addr, $sformatf("link %0d->%0d %s txn %h rtxn %h state %s", src, dst, opcode.name(), m.txn, m.rtxn,
+                              state_name(m.state)));
+    end
     if (watched.exists(longint'(m.addr))) begin
       acb_link_seen item;
       item = new();
