@@ -3,10 +3,14 @@
 SIM_RUN := python3 tools/run_tests.py
 
 test:
-	$(SIM_RUN) --jobs $(JOBS) --suites ci,known --cache $(BUILD)/sim_cache
+	$(SIM_RUN) --jobs $(JOBS) --suites ci,known --build $(BUILD)/test --cache $(BUILD)/sim_cache
+
+# rewrites the time table that orders the runs, from one run of the CI suites
+test-times:
+	$(SIM_RUN) --jobs $(JOBS) --suites ci,known --build $(BUILD)/test --cache $(BUILD)/sim_cache --record-times
 
 test-ext:
-	$(SIM_RUN) --jobs $(JOBS) --suites ext --cache $(BUILD)/sim_cache
+	$(SIM_RUN) --jobs $(JOBS) --suites ext --build $(BUILD)/test-ext --cache $(BUILD)/sim_cache
 
 elab:
 	@mkdir -p $(BUILD)/elab

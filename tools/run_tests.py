@@ -331,6 +331,13 @@ def main():
     for thread in workers:
         thread.join()
     profile.close()
+
+    # a test that a worker lost on a runner fault fails like one that ran
+    reported = set(passed + failed + known_failed)
+    lost = [test[0] for test in tests if test[0] not in reported]
+    for name in lost:
+        print(f"{'FAIL':30s} {name} (not run)")
+    failed += lost
     if args.record_times:
         times = read_times(ROOT / args.times)
         times.update(measured)
