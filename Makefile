@@ -15,21 +15,25 @@ RTL_F := rtl/acb_top.f
 SLANG_WAIVERS := -Wno-useless-cast
 MODELS_F := rtl/models.f
 
-.PHONY: all ci test-head-start lint test elab model synth equiv formal clean
+.PHONY: all ci test-head-start lint test test-times test-ext elab model synth equiv formal clean
 
 all: lint test elab
 
-# CI lints first and alone, because each of the four lint builds takes about 5 GB. The other steps
-# then share the slots of one make. The test runner starts the longest tests first and hands its
-# slots back once its queue is empty, so that elab, formal and the mutants take the cores of the
-# test tail.
-# Line and branch coverage joins the CI steps by setting CI_COVERAGE to its target name.
+# CI runs in three makes. Lint and the proofs go first, side by side, because each of the four lint
+# builds takes about 5 GB and leaves no room for the default-size tests. The tests follow with the
+# elaboration check, which takes the slots that the test runner gives back once its queue is empty.
+# The mutants come last, because their runner starts its own jobs outside make's slots. Every make
+# runs even when an earlier one failed, and CI fails if any did.
+# Line and branch coverage joins the tests by setting CI_COVERAGE to its target name.
 CI_COVERAGE ?=
-CI_STEPS := test elab $(CI_COVERAGE) formal mutants
+CI_STEPS := test elab $(CI_COVERAGE)
 
 ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory -k -j$(JOBS) FORMAL_JOBS= CI_HEAD_START=1 $(CI_STEPS)
+	@code=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) LINT_JOBS= FORMAL_JOBS= lint formal || code=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) CI_HEAD_START=1 $(CI_STEPS) || code=1; \
+	$(MAKE) --no-print-directory mutants || code=1; \
+	exit $$code
 
 # The other steps wait a few seconds, because make would otherwise hand them the free slots before
 # the test runner has started. The coverage step is left out here, so that make refuses it while
@@ -42,8 +46,10 @@ test-head-start:
 	sleep 10
 
 # the four builds are linted side by side
+LINT_JOBS ?= -j4
+
 lint:
-	$(MAKE) --no-print-directory -j4 $(addprefix lint-,$(BUILDS))
+	$(MAKE) --no-print-directory $(LINT_JOBS) $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
