@@ -305,6 +305,9 @@ def main():
                            if line.startswith("DATA_SLOT_FIGURE") or line.startswith("FIGURE")]
                 for figure in figures:
                     print(f"  {name}: {figure}")
+                # the simulator's fallback after an internal fault runs several times slower
+                if "poppy: note: starting anew" in output:
+                    print(f"  {name}: simulator fell back to its slower mode (tools README)")
                 if ok:
                     passed.append(name)
                     state = "unexpected pass (known issue)" if suite == "known" else "pass"
