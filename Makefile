@@ -19,11 +19,11 @@ MODELS_F := rtl/models.f
 
 all: lint test elab
 
-# CI runs in three makes. Lint and the proofs go first, side by side, because each of the four lint
-# builds takes about 5 GB and leaves no room for the default-size tests. The tests follow with the
-# elaboration check, which takes the slots that the test runner gives back once its queue is empty.
-# The mutants come last, because their runner starts its own jobs outside make's slots. Every make
-# runs even when an earlier one failed, and CI fails if any did.
+# CI runs in three makes. Lint and the proofs go first, side by side, because the four lint builds
+# (up to 2.3 GB each) beside three default-size tests (4.7 GB each) would fill the memory. The tests
+# follow with the elaboration check, which takes the slots that the test runner gives back once its
+# queue is empty. The mutants come last, because their runner starts its own jobs outside make's
+# slots. Every make runs even when an earlier one failed, and CI fails if any did.
 # Line and branch coverage joins the tests by setting CI_COVERAGE to its target name.
 CI_COVERAGE ?=
 CI_STEPS := test elab $(CI_COVERAGE)
