@@ -15,13 +15,41 @@ RTL_F := rtl/acb_top.f
 SLANG_WAIVERS := -Wno-useless-cast
 MODELS_F := rtl/models.f
 
-.PHONY: all lint test elab model synth equiv formal clean
+.PHONY: all ci test-head-start lint test test-times test-ext elab model synth equiv formal clean
 
 all: lint test elab
 
+# CI runs in three makes. Lint and the proofs go first, side by side, because the four lint builds
+# (up to 2.3 GB each) beside three default-size tests (4.7 GB each) would fill the memory. The tests
+# follow with the elaboration check, which takes the slots that the test runner gives back once its
+# queue is empty. The mutants come last, because their runner starts its own jobs outside make's
+# slots. Every make runs even when an earlier one failed, and CI fails if any did.
+# Line and branch coverage joins the tests by setting CI_COVERAGE to its target name.
+CI_COVERAGE ?=
+CI_STEPS := test elab $(CI_COVERAGE)
+
+ci:
+	@code=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) LINT_JOBS= FORMAL_JOBS= lint formal || code=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) CI_HEAD_START=1 $(CI_STEPS) || code=1; \
+	$(MAKE) --no-print-directory mutants || code=1; \
+	exit $$code
+
+# The other steps wait a few seconds, because make would otherwise hand them the free slots before
+# the test runner has started. The coverage step is left out here, so that make refuses it while
+# its target is missing rather than taking the wait for its rule.
+ifdef CI_HEAD_START
+$(filter-out test $(CI_COVERAGE),$(CI_STEPS)): | test-head-start
+endif
+
+test-head-start:
+	sleep 10
+
 # the four builds are linted side by side
+LINT_JOBS ?= -j4
+
 lint:
-	$(MAKE) --no-print-directory -j4 $(addprefix lint-,$(BUILDS))
+	$(MAKE) --no-print-directory $(LINT_JOBS) $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -42,8 +70,10 @@ equiv-m56-kind:
 	dv/mutants/equiv/m56.sh $(abspath $(BUILD))/equiv/m56_kind kind
 
 # SymbiYosys proofs at small sizes, three at a time
+FORMAL_JOBS ?= -j3
+
 formal:
-	$(MAKE) --no-print-directory -j3 -k $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
+	$(MAKE) --no-print-directory $(FORMAL_JOBS) -k $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
 
 include formal/formal.mk
 
