@@ -214,6 +214,17 @@ protocol_error      a bad flit from one peer fences that peer only
                     again) check the idle-entry table. beat1_first has the
                     link send the home's beat 1 of four reads and stores
                     ahead of beat 0, which fences nobody
+grant_message       a home peer answers a waiting read of another socket with
+                    a GRANT message (``+DATA_FOLLOWS`` 0 or 1, with the two
+                    beats sent after the fence for 1). The peer is fenced with
+                    code 2, ERROR_COUNT 1, FENCES_p 1 and TIMEOUTS_p 0, the
+                    read ends on die with COMP ``RESP_ERR`` and no GRANT or
+                    beat, and the other sockets' traffic completes with no
+                    fence or error of theirs
+bad_flit            unpacker checks no other test reaches (``+KIND``
+                    rts_beat, body_valid or socket_range), each fencing the
+                    sender with code 2 and one count while the other sockets
+                    run on
 reset_alone         one bridge reset alone, with accesses queued at its ports
                     for the first cycle after the sweep
 hn_timeout          the HN leaves one peer read unanswered, the home ends it

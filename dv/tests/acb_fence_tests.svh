@@ -38,6 +38,8 @@
         "hold_victim_records": hold_victim_records();
         "written_beats": written_beats();
         "r7_10": r7_10();
+        "grant_message": grant_message();
+        "bad_flit": bad_flit();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
