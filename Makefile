@@ -53,6 +53,7 @@ include pnr/units.mk
 include syn/gate/gate.mk
 include tools/layout.mk
 -include model/model.mk
+-include dv/cov/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -782,6 +782,82 @@ victim buffer full, allocation retried                 sf
 data flit carrying two header messages                 dr11, throughput
 ====================================================== ======================
 
+Coverage
+--------
+
+``make coverage`` builds the top level and the unit benches with Verilator,
+once per parameter set, with line and branch coverage of ``rtl/`` and the
+testbench's covergroups. It runs every row of the ci suite of both test lists,
+merges the coverage data and prints the line and branch figures over
+``rtl/``, where the RAM models in ``rtl/common/models`` are not counted. The
+target fails when either figure is below 90%, when a covergroup bin is never
+hit, or when a run does not build, does not end with its ``PASS`` line or
+leaves no coverage data. Instances and parameter sets of one module count as
+one module, so a line is covered when any instance in any run reaches it.
+Data without a top-level run fails as well, because only the top level
+elaborates every module.
+Verilator's branch points are the arms of ``if`` and ``case`` statements and of
+the conditional operator.
+
+Lines that no test can reach are listed in ``dv/cov/exclusions``, one line or
+range per row as ``FILE:LINE`` or ``FILE:FIRST-LAST`` followed by the reason.
+A row without a reason fails the target, and so does a row whose file is
+missing or whose lines hold no coverage point, because its lines have moved.
+The report ``BUILD/cov/coverage.txt`` lists the uncovered lines of each file
+as ranges, every uncovered branch and the count of every bin. The target also prints the
+build time and the simulation time of each parameter set.
+
+Cover bins
+~~~~~~~~~~
+
+The top-level bins are sampled by the coverage class ``acb_coverage``, which
+the die ports, the link models and the APB masters feed. The allocation bins
+of the snoop filter are sampled by the model of the ``sf`` bench.
+
+======================== ================================================ ============================================
+Covergroup               Bins                                             Tests that hit them
+======================== ================================================ ============================================
+``message_cg``           every opcode and the data beats at every unit    read_shared, writeback, device_rw, ordered,
+                         that takes them: the requester, home, snoop      remote_snoop, hn_snoop, sf_evict,
+                         engine and requester snoop entries from the die  random_mixed, retry
+                         and from the links, and the HN and CD on die.
+                         A response is placed by the unit its ``txn``
+                         names, a beat by the unit of ``tag.txn``.
+``snoop_state_cg``       SNP_SHARED, SNP_UNIQUE and SNP_INV, each crossed remote_snoop, sf_evict, random_mixed,
+                         with the CD's state of the line (I, S, E, O, M)  one_line
+                         as the snoop reaches the CD
+``retry_limit_cg``       RETRY and CREDIT_GRANT crossed with the limit    rt_floor (pool), rt_cap (cap), retry and
+                         that refused the request: shared pool empty      rt_cap (records), r3_6 (records full)
+                         above the floor, cap, records waiting ahead, and
+                         64 records waiting. A CREDIT_GRANT takes the
+                         limit of the RETRY it answers.
+``fence_cg``             fence for a protocol error, a timeout, link-down protocol_error, silent_peer, silent_peer
+                         and a write to ``FENCE``                         with ``+LINK_DOWN``, fence_sw
+``timeout_cg``           timed-out wait on a snoop answer, on the ACK or  silent_peer, dr9, hn_timeout,
+                         write data of a home entry, on the HN and on a   hn_timeout_late
+                         remote home
+``protocol_error_cg``    each ``+KIND`` of the protocol_error test        protocol_error
+``reset_cg``             each socket reset alone or with the whole        reset_alone, dr10_peer, reset_all,
+                         system, with die transactions open               reset_first_cycle
+``die_in_cg``            every lane crossed with every slice, die to      random_mixed at four sockets
+                         bridge
+``die_out_cg``           every lane crossed with every slice, bridge to   random_mixed at four sockets
+                         die
+``link_in_cg``           every link port crossed with every slice, and    random_mixed at four sockets
+                         every VC
+``alloc_cg`` (sf bench)  allocation into a free way, with an eviction,    sf
+                         and retried with the victim buffer full
+======================== ================================================ ============================================
+
+The requester-entry limits are judged from the die port. A request holds its
+class from the cycle it leaves the die until its RETRY, GRANT or COMP, so the
+count includes requests still on their way to the admission check, and a
+limit can be judged a few requests early. The quotas are taken from the
+``RT_QUOTA_p`` writes the APB master makes, and the fence causes and timeout
+classes from the ``ERROR_INFO`` and ``ERROR_TXN`` reads, which each test also
+makes once for every ready socket after its drain. The wait class of a
+timeout on a peer follows the unit of the logged ``txn``.
+
 Formal proofs
 -------------
 

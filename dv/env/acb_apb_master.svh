@@ -2,6 +2,7 @@ class acb_apb_master;
   virtual acb_die_if vif;
   int socket;
   semaphore busy;
+  acb_coverage cov;
 
   function new(virtual acb_die_if vif, int socket);
     this.vif = vif;
@@ -37,6 +38,7 @@ class acb_apb_master;
     end
     rdata = vif.prdata;
     err = vif.pslverr;
+    if (cov != null) cov.apb_access(socket, write, addr, wdata, rdata, err);
     @(negedge vif.clk);
     idle();
     busy.put();

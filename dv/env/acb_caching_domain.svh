@@ -266,6 +266,10 @@ class acb_caching_domain;
     return retry_held.exists(key) && retry_held[key] > 0;
   endfunction
 
+  function void park_retry(int key, acb_slot slot);
+    retry_wait[key].push_back(slot);
+  endfunction
+
   function void receive_credit_grant(acb_msg_t m);
     acb_txn_t txn;
     int key;

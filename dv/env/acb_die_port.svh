@@ -37,6 +37,7 @@ class acb_die_port;
   acb_cfg cfg;
   acb_scoreboard sb;
   acb_die die;
+  acb_coverage cov;
   int socket;
   int lanes;
 
@@ -268,6 +269,10 @@ class acb_die_port;
       return;
     end
     rx_room[ch][l]--;
+    if (cov != null) begin
+      cov.bridge_message(socket, ch, l, msg, ch == CH_DAT && die.slots.exists(int'(beat.tag.txn)) &&
+                         die.slots[int'(beat.tag.txn)].owner == OWNER_HN);
+    end
     item = new();
     item.lane = l;
     item.msg = msg;
@@ -287,6 +292,7 @@ class acb_die_port;
 
     // reset entry and exit
     if (status && !in_reset) begin
+      if (cov != null) cov.bridge_reset(socket, die.slots.size() != 0);
       in_reset = 1;
       ready = 0;
       clear();
@@ -344,6 +350,11 @@ class acb_die_port;
         if (chance(cfg.die_rx_stall_pct)) break;
         item = rx_queue[ch].pop_front();
         rx_owed[ch][item.lane]++;
+        if (ch == CH_SNP && cov != null) begin
+          longint la;
+          la = longint'(item.msg.addr);
+          cov.cd_snoop(item.msg, die.cd.state.exists(la) ? die.cd.state[la] : ST_I);
+        end
         if (ch == CH_DAT) die.receive_beat(item.beat);
         else die.receive(ch, item.msg);
       end
@@ -399,6 +410,7 @@ class acb_die_port;
         vif.tx_rsp_valid[l][first + i] = 1'b1;
         vif.tx_rsp_msg[l][first + i] = picked[l][i];
         note_sent(CH_RSP, picked[l][i]);
+        if (cov != null) cov.die_message(socket, CH_RSP, l, picked[l][i]);
       end
       if (picked[l].size() == DIE_RSP_SLOTS) rsp_pairs_sent++;
     end
@@ -433,11 +445,15 @@ class acb_die_port;
             vif.tx_msg[ch][l] = m;
             tx_credit[ch][l]--;
             note_sent(ch, m);
+            if (cov != null) cov.die_message(socket, ch, l, m);
           end
         end
         if (tx_beats.size() != 0 && tx_credit[CH_DAT][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
+          acb_beat_t b;
+          b = tx_beats.pop_front();
           dat_valid[l] = 1'b1;
-          vif.tx_dat_beat[l] = tx_beats.pop_front();
+          vif.tx_dat_beat[l] = b;
+          if (cov != null) cov.die_beat(socket, l, b);
           tx_credit[CH_DAT][l]--;
           sent[CH_DAT]++;
         end

@@ -2,6 +2,7 @@ class acb_env;
   acb_cfg cfg;
   acb_scoreboard sb;
   acb_route_model route;
+  acb_coverage cov;
   acb_die die[];
   acb_apb_master apb[];
   acb_link_model links[];
@@ -28,12 +29,16 @@ class acb_env;
     np = cfg.num_sockets - 1;
     route = new(cfg.num_sockets);
     sb = new(cfg, route);
+    cov = new(cfg, route);
+    cov.die_vif = die_vif;
     die = new[cfg.num_sockets];
     apb = new[cfg.num_sockets];
     links = new[cfg.num_sockets * np];
     for (int s = 0; s < cfg.num_sockets; s++) begin
       die[s] = new(s, die_vif[s], cfg, sb, route);
+      die[s].port.cov = cov;
       apb[s] = new(die_vif[s], s);
+      apb[s].cov = cov;
       apb[s].idle();
       die_vif[s].rst_n = 1'b0;
     end
@@ -45,6 +50,7 @@ class acb_env;
       src = k / np;
       dst = (src + 1 + k % np) % cfg.num_sockets;
       links[k] = new(link_vif[k], die_vif[src], die_vif[dst], cfg, sb, src, dst);
+      links[k].cov = cov;
     end
     for (int k = 0; k < cfg.num_sockets * np; k++) begin
       int src;
@@ -245,6 +251,7 @@ class acb_env;
   // lines socket s may hold toward home h, every home for h < 0
   function void mark_held(int s, int h, bit isolated = 0);
     bit moving[longint];
+    bit owned[longint];
     foreach (die[s].cd.busy[la]) moving[la] = 1;
     foreach (die[s].cd.wb_value[la]) moving[la] = 1;
     foreach (die[s].cd.wb_open[la]) moving[la] = 1;
@@ -253,8 +260,9 @@ class acb_env;
     foreach (die[s].cd.snooped_at[la]) if (die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) moving[la] = 1;
 
     foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
-    foreach (sb.owner_grant[owner, la]) begin
-      if (owner == s && (h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
+    owned = sb.owner_grant[s];
+    foreach (owned[la]) begin
+      if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
     end
     foreach (die[s].cd.state[la]) begin
       acb_state_e st;
@@ -358,6 +366,16 @@ class acb_env;
     if (quiet < 200) begin
       report_stuck();
       sb.fail("drain did not reach an idle system");
+    end
+  endtask
+
+  // the error log of every ready socket, read once more for the cover points
+  task automatic read_logs();
+    logic [31:0] data;
+    foreach (die[s]) begin
+      if (!die[s].port.ready) continue;
+      apb_read(s, 'h040, data);
+      apb_read(s, 'h04C, data);
     end
   endtask
 

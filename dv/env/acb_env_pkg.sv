@@ -4,6 +4,7 @@ package acb_env_pkg;
   `include "acb_env_cfg.svh"
   `include "acb_env_util.svh"
   `include "acb_route_model.svh"
+  `include "acb_coverage.svh"
   `include "acb_ord_ref.svh"
   `include "acb_scoreboard.svh"
   `include "acb_die_port.svh"

@@ -236,7 +236,7 @@ class acb_ord_source;
       die.cd.pending_grants[key]--;
       return;
     end
-    die.cd.retry_wait[key].push_back(slot);
+    die.cd.park_retry(key, slot);
     slot.msgs.get(g);
   endtask
 endclass

@@ -187,6 +187,7 @@
       int k;
       int hk;
       acb_ord_write w;
+      acb_ord_write queue[$];
       k = env.sb.ord.key(socket, src);
       w = null;
       for (int i = 0; i < env.sb.ord.issued[k].size(); i++) begin
@@ -199,17 +200,27 @@
       w.expect_err = 1;
       env.sb.ord.error_since_fence[k] = 1;
       hk = env.sb.ord.home_key(socket, src, w.home);
-      for (int i = 0; i < env.sb.ord.hn_queue[hk].size(); i++) begin
-        if (env.sb.ord.hn_queue[hk][i] == w) begin
-          env.sb.ord.hn_queue[hk].delete(i);
-          break;
+
+      // edit copies, because a queue inside another object's associative array is read-only to some simulators
+      if (env.sb.ord.hn_queue.exists(hk)) begin
+        queue = env.sb.ord.hn_queue[hk];
+        for (int i = 0; i < queue.size(); i++) begin
+          if (queue[i] == w) begin
+            queue.delete(i);
+            break;
+          end
         end
+        env.sb.ord.hn_queue[hk] = queue;
       end
-      for (int i = 0; i < env.sb.ord.link_queue[hk].size(); i++) begin
-        if (env.sb.ord.link_queue[hk][i] == w) begin
-          env.sb.ord.link_queue[hk].delete(i);
-          break;
+      if (env.sb.ord.link_queue.exists(hk)) begin
+        queue = env.sb.ord.link_queue[hk];
+        for (int i = 0; i < queue.size(); i++) begin
+          if (queue[i] == w) begin
+            queue.delete(i);
+            break;
+          end
         end
+        env.sb.ord.link_queue[hk] = queue;
       end
     endfunction
 

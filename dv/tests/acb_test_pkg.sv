@@ -94,6 +94,7 @@ package acb_test_pkg;
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
+      env.read_logs();
       env.finish();
     endtask
 

@@ -1,4 +1,5 @@
 +incdir+dv/env
++incdir+dv/tests
 dv/env/acb_die_if.sv
 dv/env/acb_link_if.sv
 dv/env/acb_env_pkg.sv

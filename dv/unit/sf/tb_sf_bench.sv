@@ -28,6 +28,17 @@ module tb_sf_bench
   // for at most one older request of every other port
   localparam int unsigned WAIT_LIMIT = 2 + PORTS + 3 * ((PORTS - 1) / 3);
   localparam int unsigned HOT_SETS = 5;
+
+  // allocation outcomes as the model sees them
+  covergroup alloc_cg with function sample(int outcome);
+    cp_outcome: coverpoint outcome {
+      bins free_way = {0};
+      bins eviction = {1};
+      bins victim_buffer_full = {2};
+    }
+  endgroup
+
+  alloc_cg alloc_cov = new();
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
   localparam int unsigned RATE_OPS = 4000;
   localparam int unsigned EVICT_SETS = (SETS < 16) ? SETS - 1 : 16;
@@ -321,8 +332,10 @@ module tb_sf_bench
           model_rec[item.addr] = empty;
           model_vb[item.addr]  = -1;
           set_fill[key]++;
+          alloc_cov.sample(0);
         end else if (vb_count() == VB_DEPTH) begin
           count_retry++;
+          alloc_cov.sample(2);
           if (rsp_retry[port] !== 1'b1 || rsp_hit[port] !== 1'b0 || evict_valid !== 1'b0) begin
             fail($sformatf(
                  "alloc %h with the victim buffer full: hit %b retry %b evict %b",
@@ -334,6 +347,7 @@ module tb_sf_bench
           end
         end else begin
           count_evict++;
+          alloc_cov.sample(1);
           victim = evict_addr;
           if (rsp_hit[port] !== 1'b0 || rsp_retry[port] !== 1'b0 || evict_valid !== 1'b1 ||
               rsp_rec[port] !== empty) begin
