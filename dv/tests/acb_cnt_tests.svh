@@ -562,11 +562,14 @@
         lane_lines.sort() with (sent_cycle[item]);
         foreach (lane_lines[i]) begin
           int want;
+          acb_opcode_e seen_op;
+          acb_opcode_e want_op;
           want = i < 4 ? int'(OP_RETRY) : int'(OP_COMP);
           if (!first_answer.exists(lane_lines[i]) || first_answer[lane_lines[i]] != want) begin
+            want_op = acb_opcode_e'(want);
+            seen_op = acb_opcode_e'(first_answer.exists(lane_lines[i]) ? first_answer[lane_lines[i]] : 0);
             env.sb.fail($sformatf("lane %0d request %0d (%h): first answer %s, expected %s", l, i, lane_lines[i],
-                                  first_answer.exists(lane_lines[i]) ? acb_opcode_e'(first_answer[lane_lines[i]]).name() : "none",
-                                  acb_opcode_e'(want).name()));
+                                  first_answer.exists(lane_lines[i]) ? seen_op.name() : "none", want_op.name()));
           end
           if (i > 4) behind.push_back(lane_lines[i]);
         end
