@@ -2,7 +2,9 @@ class acb_apb_master;
   virtual acb_die_if vif;
   int socket;
   semaphore busy;
+`ifdef ACB_COVERAGE
   acb_coverage cov;
+`endif
 
   function new(virtual acb_die_if vif, int socket);
     this.vif = vif;
@@ -38,7 +40,9 @@ class acb_apb_master;
     end
     rdata = vif.prdata;
     err = vif.pslverr;
+`ifdef ACB_COVERAGE
     if (cov != null) cov.apb_access(socket, write, addr, wdata, rdata, err);
+`endif
     @(negedge vif.clk);
     idle();
     busy.put();

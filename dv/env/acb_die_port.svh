@@ -37,7 +37,9 @@ class acb_die_port;
   acb_cfg cfg;
   acb_scoreboard sb;
   acb_die die;
+`ifdef ACB_COVERAGE
   acb_coverage cov;
+`endif
   int socket;
   int lanes;
 
@@ -269,10 +271,12 @@ class acb_die_port;
       return;
     end
     rx_room[ch][l]--;
+`ifdef ACB_COVERAGE
     if (cov != null) begin
       cov.bridge_message(socket, ch, l, msg, ch == CH_DAT && die.slots.exists(int'(beat.tag.txn)) &&
                          die.slots[int'(beat.tag.txn)].owner == OWNER_HN);
     end
+`endif
     item = new();
     item.lane = l;
     item.msg = msg;
@@ -292,7 +296,9 @@ class acb_die_port;
 
     // reset entry and exit
     if (status && !in_reset) begin
+`ifdef ACB_COVERAGE
       if (cov != null) cov.bridge_reset(socket, die.slots.size() != 0);
+`endif
       in_reset = 1;
       ready = 0;
       clear();
@@ -350,11 +356,13 @@ class acb_die_port;
         if (chance(cfg.die_rx_stall_pct)) break;
         item = rx_queue[ch].pop_front();
         rx_owed[ch][item.lane]++;
+`ifdef ACB_COVERAGE
         if (ch == CH_SNP && cov != null) begin
           longint la;
           la = longint'(item.msg.addr);
           cov.cd_snoop(item.msg, die.cd.state.exists(la) ? die.cd.state[la] : ST_I);
         end
+`endif
         if (ch == CH_DAT) die.receive_beat(item.beat);
         else die.receive(ch, item.msg);
       end
@@ -410,7 +418,9 @@ class acb_die_port;
         vif.tx_rsp_valid[l][first + i] = 1'b1;
         vif.tx_rsp_msg[l][first + i] = picked[l][i];
         note_sent(CH_RSP, picked[l][i]);
+`ifdef ACB_COVERAGE
         if (cov != null) cov.die_message(socket, CH_RSP, l, picked[l][i]);
+`endif
       end
       if (picked[l].size() == DIE_RSP_SLOTS) rsp_pairs_sent++;
     end
@@ -445,7 +455,9 @@ class acb_die_port;
             vif.tx_msg[ch][l] = m;
             tx_credit[ch][l]--;
             note_sent(ch, m);
+`ifdef ACB_COVERAGE
             if (cov != null) cov.die_message(socket, ch, l, m);
+`endif
           end
         end
         if (tx_beats.size() != 0 && tx_credit[CH_DAT][l] > 0 && !chance(cfg.die_tx_stall_pct)) begin
@@ -453,7 +465,9 @@ class acb_die_port;
           b = tx_beats.pop_front();
           dat_valid[l] = 1'b1;
           vif.tx_dat_beat[l] = b;
+`ifdef ACB_COVERAGE
           if (cov != null) cov.die_beat(socket, l, b);
+`endif
           tx_credit[CH_DAT][l]--;
           sent[CH_DAT]++;
         end

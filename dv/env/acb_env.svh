@@ -2,7 +2,9 @@ class acb_env;
   acb_cfg cfg;
   acb_scoreboard sb;
   acb_route_model route;
+`ifdef ACB_COVERAGE
   acb_coverage cov;
+`endif
   acb_die die[];
   acb_apb_master apb[];
   acb_link_model links[];
@@ -29,16 +31,20 @@ class acb_env;
     np = cfg.num_sockets - 1;
     route = new(cfg.num_sockets);
     sb = new(cfg, route);
+`ifdef ACB_COVERAGE
     cov = new(cfg, route);
     cov.die_vif = die_vif;
+`endif
     die = new[cfg.num_sockets];
     apb = new[cfg.num_sockets];
     links = new[cfg.num_sockets * np];
     for (int s = 0; s < cfg.num_sockets; s++) begin
       die[s] = new(s, die_vif[s], cfg, sb, route);
-      die[s].port.cov = cov;
       apb[s] = new(die_vif[s], s);
+`ifdef ACB_COVERAGE
+      die[s].port.cov = cov;
       apb[s].cov = cov;
+`endif
       apb[s].idle();
       die_vif[s].rst_n = 1'b0;
     end
@@ -50,7 +56,9 @@ class acb_env;
       src = k / np;
       dst = (src + 1 + k % np) % cfg.num_sockets;
       links[k] = new(link_vif[k], die_vif[src], die_vif[dst], cfg, sb, src, dst);
+`ifdef ACB_COVERAGE
       links[k].cov = cov;
+`endif
     end
     for (int k = 0; k < cfg.num_sockets * np; k++) begin
       int src;
@@ -251,7 +259,9 @@ class acb_env;
   // lines socket s may hold toward home h, every home for h < 0
   function void mark_held(int s, int h, bit isolated = 0);
     bit moving[longint];
+`ifdef VERILATOR
     bit owned[longint];
+`endif
     foreach (die[s].cd.busy[la]) moving[la] = 1;
     foreach (die[s].cd.wb_value[la]) moving[la] = 1;
     foreach (die[s].cd.wb_open[la]) moving[la] = 1;
@@ -260,10 +270,17 @@ class acb_env;
     foreach (die[s].cd.snooped_at[la]) if (die[s].port.cycle - die[s].cd.snooped_at[la] < 1000) moving[la] = 1;
 
     foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
-    owned = sb.owner_grant[s];
+`ifdef VERILATOR
+    // Verilator iterates a copy of the socket's row
+    if (sb.owner_grant.exists(s)) owned = sb.owner_grant[s];
     foreach (owned[la]) begin
       if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
     end
+`else
+    foreach (sb.owner_grant[owner, la]) begin
+      if (owner == s && (h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
+    end
+`endif
     foreach (die[s].cd.state[la]) begin
       acb_state_e st;
       st = die[s].cd.state[la];
@@ -369,6 +386,7 @@ class acb_env;
     end
   endtask
 
+`ifdef ACB_COVERAGE
   // the error log of every ready socket, read once more for the cover points
   task automatic read_logs();
     logic [31:0] data;
@@ -378,6 +396,7 @@ class acb_env;
       apb_read(s, 'h04C, data);
     end
   endtask
+`endif
 
   function void link_report();
     longint passed;

@@ -4,7 +4,9 @@ package acb_env_pkg;
   `include "acb_env_cfg.svh"
   `include "acb_env_util.svh"
   `include "acb_route_model.svh"
+`ifdef ACB_COVERAGE
   `include "acb_coverage.svh"
+`endif
   `include "acb_ord_ref.svh"
   `include "acb_scoreboard.svh"
   `include "acb_die_port.svh"

@@ -33,7 +33,9 @@ class acb_link_model;
   virtual acb_die_if dst_die;
   acb_cfg cfg;
   acb_scoreboard sb;
+`ifdef ACB_COVERAGE
   acb_coverage cov;
+`endif
   acb_link_model reverse;
   int src;
   int dst;
@@ -414,7 +416,9 @@ class acb_link_model;
 
   function void observe(acb_msg_t m);
     sb.link_msg(src, dst, m);
+`ifdef ACB_COVERAGE
     if (cov != null) cov.link_message(src, dst, m);
+`endif
     if (window && m.opcode == OP_SNP_INV) back_invalidations++;
   endfunction
 
@@ -456,7 +460,9 @@ class acb_link_model;
     end else begin
       if (flit.hdr.body_valid != '0) sb.fail($sformatf("link %0d->%0d: data flit with body slots valid", src, dst));
       spend(VC_DAT, "beat");
+`ifdef ACB_COVERAGE
       if (cov != null) cov.link_beat(src, dst, flit.hdr.tag);
+`endif
       // a read's GRANT rides with its beat 0 and is checked as the message it stands for
       if (flit.hdr.grant.valid) observe(sb.beat_grant_msg(src, dst, flit.hdr.tag, flit.hdr.grant));
       total_data_flits++;

@@ -996,7 +996,9 @@
       wait_fence(victim, p, 256, "protocol error");
       expect_fence(victim, 1 << p, "protocol error");
       expect_log(victim, ERROR_PROTOCOL, p, "protocol error");
+`ifdef ACB_COVERAGE
       env.cov.protocol_error(kind);
+`endif
       expect_log_fields(victim, 0, 0, "protocol error");
       expect_counter(victim, REG_ERROR_COUNT, 1, "ERROR_COUNT after one bad flit");
       expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the offender");

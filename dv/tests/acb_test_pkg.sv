@@ -94,7 +94,9 @@ package acb_test_pkg;
         default: $fatal(1, "unknown test %s", name);
       endcase
       env.drain();
+`ifdef ACB_COVERAGE
       env.read_logs();
+`endif
       env.finish();
     endtask
 

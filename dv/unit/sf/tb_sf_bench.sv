@@ -29,6 +29,7 @@ module tb_sf_bench
   localparam int unsigned WAIT_LIMIT = 2 + PORTS + 3 * ((PORTS - 1) / 3);
   localparam int unsigned HOT_SETS = 5;
 
+`ifdef ACB_COVERAGE
   // allocation outcomes as the model sees them
   covergroup alloc_cg with function sample(int outcome);
     cp_outcome: coverpoint outcome {
@@ -39,6 +40,7 @@ module tb_sf_bench
   endgroup
 
   alloc_cg alloc_cov = new();
+`endif
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
   localparam int unsigned RATE_OPS = 4000;
   localparam int unsigned EVICT_SETS = (SETS < 16) ? SETS - 1 : 16;
@@ -332,10 +334,14 @@ module tb_sf_bench
           model_rec[item.addr] = empty;
           model_vb[item.addr]  = -1;
           set_fill[key]++;
+`ifdef ACB_COVERAGE
           alloc_cov.sample(0);
+`endif
         end else if (vb_count() == VB_DEPTH) begin
           count_retry++;
+`ifdef ACB_COVERAGE
           alloc_cov.sample(2);
+`endif
           if (rsp_retry[port] !== 1'b1 || rsp_hit[port] !== 1'b0 || evict_valid !== 1'b0) begin
             fail($sformatf(
                  "alloc %h with the victim buffer full: hit %b retry %b evict %b",
@@ -347,7 +353,9 @@ module tb_sf_bench
           end
         end else begin
           count_evict++;
+`ifdef ACB_COVERAGE
           alloc_cov.sample(1);
+`endif
           victim = evict_addr;
           if (rsp_hit[port] !== 1'b0 || rsp_retry[port] !== 1'b0 || evict_valid !== 1'b1 ||
               rsp_rec[port] !== empty) begin
