@@ -1,6 +1,6 @@
 # line, branch and cover-point coverage of the ci suite under Verilator
 
-COV_JOBS ?= 3
+COV_JOBS ?= $(JOBS)
 
 .PHONY: coverage
 

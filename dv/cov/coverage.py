@@ -17,9 +17,20 @@ RTL_LISTS = ["rtl/models.f", "rtl/acb_top.f"]
 EXCLUDED_DIRS = ("rtl/common/models/",)
 SHORT = {"NUM_SOCKETS": "n", "HT_DEPTH": "h", "RT_DEPTH": "r", "SF_ENTRIES": "sf", "SF_WAYS": "w"}
 VERILATOR_FLAGS = [
-    "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--cc", "--exe", "--main", "--timing", "--coverage-line", "--coverage-user", "+define+ACB_COVERAGE",
+    "--x-initial", "unique", "--x-assign", "fast", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--output-split", "50000", "--output-split-cfuncs", "5000",
 ]
+
+# The top level is built without its concurrent assertions, which make up most of its C++, and at
+# -O0, because the C++ compile and not the run is the long step. The simulator's runs check them.
+TOP_FLAGS = ["--no-assert"]
+UNIT_FLAGS = ["--assert"]
+TOP_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+UNIT_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# least sizes at four sockets, the one top-level set that elaborates every module and generate branch
+TOP_SET = ("-GHT_DEPTH=64", "-GNUM_SOCKETS=4", "-GRT_DEPTH=64", "-GSF_ENTRIES=1024", "-GSF_WAYS=4")
 
 Run = collections.namedtuple("Run", "name build seed plusargs random_start")
 Build = collections.namedtuple("Build", "name top lists params")
@@ -51,7 +62,7 @@ def read_unit_list(path, suites, builds, runs):
         runs.append(Run(name, build.name, seed, plusargs, False))
 
 
-def read_top_list(path, suites, builds, runs):
+def read_top_list(path, suites, builds, runs, sets, skipped):
     names = {"extended": "ext"}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("#") or not line.strip():
@@ -64,6 +75,9 @@ def read_top_list(path, suites, builds, runs):
             continue
         params = params.split()
         plusargs = [] if plusargs == "-" else plusargs.split()
+        if sets and tuple(sorted(params)) not in sets:
+            skipped.append(f"top_{name}_{short(sorted(params))}_s{seed}")
+            continue
         build = Build(f"tb_top_{short(params)}", "tb_top", ("dv/tests/tb_top.f",), tuple(params))
         builds.setdefault(build.name, build)
         runs.append(Run(f"top_{name}_{short(params)}_s{seed}", build.name, seed,
@@ -76,14 +90,16 @@ def build_one(build, folder, make_jobs, log, reuse):
     if reuse and binary.exists():
         log(f"{'reused':14s} {build.name}")
         return True, 0.0
-    command = ["verilator"] + VERILATOR_FLAGS + ["--top-module", build.top, "--Mdir", str(folder / "obj")]
+    top = build.top == "tb_top"
+    command = ["verilator"] + VERILATOR_FLAGS + (TOP_FLAGS if top else UNIT_FLAGS)
+    command += ["--top-module", build.top, "--Mdir", str(folder / "obj")]
     command += list(build.params)
     for item in RTL_LISTS + list(build.lists):
         command += ["-f", item]
 
     # the C++ is compiled after Verilator has exited, because both at once ran the machine out of memory
-    compile_command = ["make", "-C", str(folder / "obj"), "-f", f"V{build.top}.mk", "-j", str(make_jobs),
-                       f"V{build.top}"]
+    compile_command = ["make", "-C", str(folder / "obj"), "-f", f"V{build.top}.mk", "-j", str(make_jobs)]
+    compile_command += (TOP_OPT if top else UNIT_OPT) + [f"V{build.top}"]
     start = time.time()
     with open(folder / "build.log", "w") as out:
         code = 0
@@ -267,7 +283,8 @@ def main():
     parser.add_argument("--suites", default="ci")
     parser.add_argument("--build", default="build/cov")
     parser.add_argument("--jobs", type=int, default=3, help="runs at once")
-    parser.add_argument("--compile-jobs", type=int, default=2, help="C++ compile jobs of each build")
+    parser.add_argument("--compile-jobs", type=int, default=3, help="C++ compile jobs of a top-level build")
+    parser.add_argument("--all-sets", action="store_true", help="top-level runs at every parameter set of the list")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="comma-separated run names")
     parser.add_argument("--exclusions", default="dv/cov/exclusions")
@@ -280,7 +297,8 @@ def main():
     suites = args.suites.split(",")
     builds, runs = {}, []
     read_unit_list(ROOT / args.list, suites, builds, runs)
-    read_top_list(ROOT / args.top_list, suites, builds, runs)
+    skipped = []
+    read_top_list(ROOT / args.top_list, suites, builds, runs, None if args.all_sets else {TOP_SET}, skipped)
     if args.only:
         chosen = args.only.split(",")
         unknown = sorted(set(chosen) - {run.name for run in runs})
@@ -294,6 +312,8 @@ def main():
         for run in runs:
             print(run.name, run.build)
         print(f"{len(runs)} runs on {len(builds)} builds")
+        for name in skipped:
+            print(name, "not run (parameter set)")
         return 0
 
     folder = (ROOT / args.build).resolve()
@@ -311,12 +331,16 @@ def main():
     run_seconds = {}
     start = time.time()
     if not args.report_only:
-        # at most two builds at once, because each can take several GB
-        build_pool = concurrent.futures.ThreadPoolExecutor(max_workers=min(2, args.jobs))
+        # top-level builds in one lane and unit benches in the other, one C++ job for each unit bench,
+        # so that at most compile-jobs + 1 compilers run at once
+        top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
+        unit_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
         count = collections.Counter(run.build for run in runs)
-        order = sorted(builds.values(), key=lambda b: (b.top != "tb_top" or count[b.name] < 20, -count[b.name]))
-        built = {build_pool.submit(build_one, b, folder / "builds" / b.name, args.compile_jobs, log, args.reuse): b
-                 for b in order}
+        order = sorted(builds.values(), key=lambda b: -count[b.name])
+        built = {}
+        for b in order:
+            pool, jobs = (top_pool, args.compile_jobs) if b.top == "tb_top" else (unit_pool, 1)
+            built[pool.submit(build_one, b, folder / "builds" / b.name, jobs, log, args.reuse)] = b
 
         # runs start as their build lands, taken from each landed build in turn, so that one large
         # parameter set does not hold back the others
@@ -361,7 +385,8 @@ def main():
                 waiting.notify_all()
         for thread in workers:
             thread.join()
-        build_pool.shutdown()
+        top_pool.shutdown()
+        unit_pool.shutdown()
 
     data = [folder / "runs" / run.name / "coverage.dat" for run in runs]
     missing = [path for path in data if not path.exists()]
@@ -379,6 +404,11 @@ def main():
     rules = read_exclusions(ROOT / args.exclusions)
     report = folder / "coverage.txt"
     lines, branches, bins, counts, stale, seen = summarize(read_points(merged), rules, report)
+    if skipped:
+        with open(report, "a") as out:
+            out.write("top-level runs of the list at other parameter sets, not run\n")
+            for name in skipped:
+                out.write(f"  {name}\n")
     never = sorted(key for key, count in counts.items() if not count)
 
     # an exclusion that matches no point has lost its line
@@ -401,6 +431,8 @@ def main():
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s of simulation time")
     print(f"wall time: {time.time() - start:.0f} s")
+    if skipped:
+        print(f"top-level runs not made: {len(skipped)} at other parameter sets than {' '.join(TOP_SET)}")
     print(f"line coverage of rtl/: {percent(lines):.1f}% ({lines[0]} of {lines[1]})")
     print(f"branch coverage of rtl/: {percent(branches):.1f}% ({branches[0]} of {branches[1]})")
     print(f"cover bins hit: {bins[0]} of {bins[1]}")
