@@ -29,8 +29,10 @@ UNIT_FLAGS = ["--assert"]
 TOP_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 UNIT_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
-# least sizes at four sockets, the one top-level set that elaborates every module and generate branch
-TOP_SET = ("-GHT_DEPTH=64", "-GNUM_SOCKETS=4", "-GRT_DEPTH=64", "-GSF_ENTRIES=1024", "-GSF_WAYS=4")
+# The top level runs at the least sizes of each socket count. Four sockets elaborate every module
+# and generate branch, and the ci rows at two and three sockets hit cover points of their own.
+LEAST = ("-GHT_DEPTH=64", "-GRT_DEPTH=64", "-GSF_ENTRIES=1024", "-GSF_WAYS=4")
+TOP_SETS = {tuple(sorted(LEAST + (f"-GNUM_SOCKETS={count}",))) for count in (2, 3, 4)}
 
 Run = collections.namedtuple("Run", "name build seed plusargs random_start")
 Build = collections.namedtuple("Build", "name top lists params")
@@ -76,7 +78,7 @@ def read_top_list(path, suites, builds, runs, sets, skipped):
         params = params.split()
         plusargs = [] if plusargs == "-" else plusargs.split()
         if sets and tuple(sorted(params)) not in sets:
-            skipped.append(f"top_{name}_{short(sorted(params))}_s{seed}")
+            skipped.append(f"top_{name}_{short(params)}_s{seed}")
             continue
         build = Build(f"tb_top_{short(params)}", "tb_top", ("dv/tests/tb_top.f",), tuple(params))
         builds.setdefault(build.name, build)
@@ -298,7 +300,7 @@ def main():
     builds, runs = {}, []
     read_unit_list(ROOT / args.list, suites, builds, runs)
     skipped = []
-    read_top_list(ROOT / args.top_list, suites, builds, runs, None if args.all_sets else {TOP_SET}, skipped)
+    read_top_list(ROOT / args.top_list, suites, builds, runs, None if args.all_sets else TOP_SETS, skipped)
     if args.only:
         chosen = args.only.split(",")
         unknown = sorted(set(chosen) - {run.name for run in runs})
@@ -432,7 +434,7 @@ def main():
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s of simulation time")
     print(f"wall time: {time.time() - start:.0f} s")
     if skipped:
-        print(f"top-level runs not made: {len(skipped)} at other parameter sets than {' '.join(TOP_SET)}")
+        print(f"top-level runs not made: {len(skipped)} at sizes other than {' '.join(LEAST)}")
     print(f"line coverage of rtl/: {percent(lines):.1f}% ({lines[0]} of {lines[1]})")
     print(f"branch coverage of rtl/: {percent(branches):.1f}% ({branches[0]} of {branches[1]})")
     print(f"cover bins hit: {bins[0]} of {bins[1]}")
