@@ -164,6 +164,10 @@ class acb_coverage;
       bins grant_write = {8};
       bins wr_go_read = {9};
       bins beat_repeat = {10};
+      bins grant_bare_write = {11};
+      bins grant_bare_read = {12};
+      bins beat1_repeat = {13};
+      bins beat1_first = {14};
     }
   endgroup
 
@@ -466,7 +470,11 @@ class acb_coverage;
       "grant_write": protocol_error_cg.sample(8);
       "wr_go_read": protocol_error_cg.sample(9);
       "beat_repeat": protocol_error_cg.sample(10);
-      default: ;
+      "grant_bare_write": protocol_error_cg.sample(11);
+      "grant_bare_read": protocol_error_cg.sample(12);
+      "beat1_repeat": protocol_error_cg.sample(13);
+      "beat1_first": protocol_error_cg.sample(14);
+      default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction
 

@@ -271,7 +271,7 @@ class acb_env;
 
     foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
 `ifdef VERILATOR
-    // Verilator iterates a copy of the socket's row
+    // a copy of the socket's row for Verilator
     if (sb.owner_grant.exists(s)) owned = sb.owner_grant[s];
     foreach (owned[la]) begin
       if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
