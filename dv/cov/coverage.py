@@ -22,8 +22,8 @@ VERILATOR_FLAGS = [
     "--output-split", "50000", "--output-split-cfuncs", "5000",
 ]
 
-# The top level is built without its concurrent assertions, which make up most of its C++, and at
-# -O0, because the C++ compile and not the run is the long step. The simulator's runs check them.
+# The top level is built without its concurrent assertions and its C++ is compiled at -O0, to cut a
+# compile that took more than an hour. The simulator's runs of make test check the assertions.
 TOP_FLAGS = ["--no-assert"]
 UNIT_FLAGS = ["--assert"]
 TOP_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
