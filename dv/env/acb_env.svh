@@ -272,7 +272,7 @@ class acb_env;
     foreach (moving[la]) if (h < 0 || route.home(la) == h) sb.mark_lost(la);
 `ifdef VERILATOR
     // a copy of the socket's row for Verilator
-    if (sb.owner_grant.exists(s)) owned = sb.owner_grant[s];
+    owned = sb.owner_grant[s];
     foreach (owned[la]) begin
       if ((h < 0 || route.home(la) == h) && route.home(la) != s && !moving.exists(la)) sb.mark_lost(la);
     end
