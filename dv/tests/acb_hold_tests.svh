@@ -47,14 +47,36 @@
       env.links[env.link_index(offender, victim)].credits[VC_DAT] -= beats;
     endfunction
 
+    // whether a line shares the slice, bank and set of one of the given lines
+    function bit shares_set(longint la, lines_queue lines);
+      int set_bits;
+      longint mask;
+      set_bits = $clog2(cfg.sf_entries / (8 * cfg.sf_ways));
+      mask = (longint'(1) << (set_bits + 1)) - 1;
+      foreach (lines[i]) begin
+        if (slice_of(la[LINE_ADDR_W-1:0]) == slice_of(lines[i][LINE_ADDR_W-1:0]) &&
+            ((la >> 2) & mask) == ((lines[i] >> 2) & mask)) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // a line of the slice outside the sets of the given lines
+    function longint line_apart(int home, int slice, int index, lines_queue taken);
+      longint la;
+      do la = env.line_at(home, slice, index); while (shares_set(la, taken));
+      return la;
+    endfunction
+
     // peer reads and HN snoops of fresh lines of one slice, each timed
-    task automatic slice_traffic(int home, int slice, int base, output int worst);
+    task automatic slice_traffic(int home, int slice, int base, lines_queue avoid, output int worst);
       longint snooped[4];
       longint fresh[8];
       for (int k = 0; k < 4; k++) begin
-        snooped[k] = env.line_at(home, slice, base + k);
-        fresh[k] = env.line_at(home, slice, base + 8 + k);
-        fresh[4 + k] = env.line_at(home, slice, base + 16 + k);
+        snooped[k] = line_apart(home, slice, base + k, avoid);
+        fresh[k] = line_apart(home, slice, base + 8 + k, avoid);
+        fresh[4 + k] = line_apart(home, slice, base + 16 + k, avoid);
         op(peer(home, 1), OP_LOAD, snooped[k], 2);
       end
       op_worst = 0;
@@ -70,7 +92,8 @@
 
     // Held lines of one slice and unrelated traffic of the same slice, which must not wait for the
     // hold. Sixteen on-die snoops and four peer reads of B's lines are held, and reads of sets where
-    // one record does not list B displace that record.
+    // one record does not list B displace that record. Every other line of the test is kept out of
+    // those sets, because a record of C there would be as valid a victim as D's.
     task automatic hold_other_lines();
       longint held[$];
       longint mixed[$];
@@ -91,15 +114,15 @@
       c = 2;
       d = 3;
       s = int'(slice_of(set_line(a, 50, 0)));
+      for (int set_index = 50; set_index < 54; set_index++) mixed.push_back(set_line(a, set_index, cfg.sf_ways - 1));
       for (int k = 0; k < 20; k++) begin
-        held.push_back(env.line_at(a, s, 500 + k));
+        held.push_back(line_apart(a, s, 500 + k, mixed));
         op(b, OP_LOAD, held[k]);
       end
       for (int set_index = 50; set_index < 54; set_index++) begin
         for (int k = 0; k < cfg.sf_ways; k++) op(k < cfg.sf_ways - 1 ? b : d, OP_LOAD, set_line(a, set_index, k));
-        mixed.push_back(set_line(a, set_index, cfg.sf_ways - 1));
       end
-      slice_traffic(a, s, 600, unfenced);
+      slice_traffic(a, s, 600, mixed, unfenced);
       $display("[test] worst unrelated operation of slice %0d without a fence: %0d cycles", s, unfenced);
 
       env.cut_link(a, b);
@@ -108,7 +131,7 @@
       for (int k = 0; k < 16; k++) fork_op(a, OP_STORE, held[k], 8 + k);
       for (int k = 16; k < 20; k++) fork_op(c, OP_LOAD, held[k], 8 + k);
       env.wait_cycles(TICK);
-      slice_traffic(a, s, 700, fenced);
+      slice_traffic(a, s, 700, mixed, fenced);
 
       // a new line in each mixed set evicts D's record, whose eviction is not held
       for (int set_index = 50; set_index < 54; set_index++) begin
