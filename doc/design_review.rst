@@ -738,7 +738,8 @@ without a fix, were closed with a rule and a test that failed before the fix.
        with COMP ``RESP_ERR`` as a read of a fenced home. The requester
        tracker no longer takes a GRANT message.
      - ``protocol_error`` (kind grant_bare_read, with and without
-       ``+DATA_FOLLOWS``), ``link`` bench (error cases 11 and 12)
+       ``+DATA_FOLLOWS``), ``grant_message`` (three and four sockets, with
+       and without ``data_follows``), ``link`` bench (error cases 11 and 12)
 
 Review of the four-slice specification
 --------------------------------------
