@@ -46,6 +46,9 @@ module tb_odp;
   // cycles until an ordered write at a full class is answered, and until the reads behind it leave
   localparam int unsigned FULL_CLASS_WAIT = 32;
   localparam int unsigned FULL_CLASS_READS = 3;
+  localparam int unsigned AGENT_COUNT_LIMIT = 250;
+  localparam int unsigned COUNTED_READS = 175;
+  localparam int unsigned FENCE_WAIT = 64;
 
   typedef enum int {
     CH_REQ = 0,
@@ -649,6 +652,9 @@ module tb_odp;
     return count;
   endfunction
 
+  // resends kept off lanes that hold reads at admission
+  logic resend_lane_zero;
+
   // die request driver
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -656,7 +662,7 @@ module tb_odp;
     end else begin
       // resends first, at most one per lane
       for (int l = 0; l < NP; l++) begin
-        if (resend.size() != 0 && $urandom % 2 == 0) begin
+        if (resend.size() != 0 && $urandom % 2 == 0 && (l == 0 || !resend_lane_zero)) begin
           lane_queue[l].push_back(resend.pop_front());
         end
       end
@@ -1869,6 +1875,103 @@ module tb_odp;
              retry_at - sent_at, reads_at - sent_at);
   endtask
 
+  // One agent's count in a class at its limit, so its reads hold at admission, then a FENCE of that
+  // agent whose address falls in the class. The FENCE has no class and completes while the
+  // entries stay held.
+  task automatic run_fence_counted_agent();
+    int unsigned source;
+    int unsigned slice;
+    int unsigned agent;
+    int unsigned forwarded_before;
+    int unsigned comps_before;
+    int unsigned held;
+    int unsigned sent_at;
+    int unsigned comp_at;
+    acb_msg_t    msg;
+    source = 14;
+    agent  = 9;
+    slice  = int'(slice_of(make_read(0).addr));
+    ord_on = 1'b1;
+
+    // entries of the class held, its records filled past the limit
+    rt_hold_all      = 1'b1;
+    fast_credit      = 1'b1;
+    idle_cycles      = 0;
+    forwarded_before = forwarded;
+    for (int k = 0; k < COUNTED_READS; k++) begin
+      for (int l = 1; l < NP; l++) begin
+        msg       = make_read(0, slice);
+        msg.agent = AGENT_W'(agent);
+        lane_queue[l].push_back(msg);
+        requests_sent++;
+      end
+    end
+    while (class_records(1, slice) < RETRY_RECORDS + AGENT_COUNT_LIMIT && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    repeat (40) @(negedge clk);
+    held = (NP - 1) * COUNTED_READS - (forwarded - forwarded_before) - class_records(1, slice);
+    if (held == 0) begin
+      fail("counted agent: every read was retried, the count never reached its limit");
+    end
+
+    comps_before = ord_comps.size();
+    msg          = make_read(0, slice);
+    msg.opcode   = OP_FENCE;
+    msg.ordered  = 1'b1;
+    msg.ord_src  = ORD_SRC_W'(source);
+    msg.ord_seq  = 8'd0;
+    msg.agent    = AGENT_W'(agent);
+    lane_queue[0].push_back(msg);
+    requests_sent++;
+    sent_at = cycle;
+    comp_at = 0;
+    for (int k = 0; k < 4 * FENCE_WAIT && comp_at == 0; k++) begin
+      @(negedge clk);
+      if (ord_comps.size() != comps_before) begin
+        comp_at = cycle;
+      end
+    end
+    if (comp_at == 0 || comp_at - sent_at > FENCE_WAIT) begin
+      fail($sformatf("counted agent: no COMP for the FENCE within %0d cycles", FENCE_WAIT));
+    end else if (int'(ord_comps[$].ord_src) != source || ord_comps[$].ord_seq != 8'd0
+                 || ord_comps[$].resp != RESP_OK || ord_comps[$].agent != AGENT_W'(agent)) begin
+      fail("counted agent: the FENCE completed with the wrong source, stamp, response or agent");
+    end
+    if (class_records(1, slice) + held + (forwarded - forwarded_before)
+        != (NP - 1) * COUNTED_READS) begin
+      fail("counted agent: the held reads moved while the entries stayed held");
+    end
+
+    // the FENCE leaves the scoreboard here, as it never reaches a tracker
+    begin
+      int fences[$];
+      foreach (pending_req[txn]) begin
+        if (pending_req[txn].opcode == OP_FENCE && int'(pending_req[txn].ord_src) == source) begin
+          fences.push_back(txn);
+        end
+      end
+      foreach (fences[i]) begin
+        pending_req.delete(fences[i]);
+        pending_home.delete(fences[i]);
+        pending_error.delete(fences[i]);
+      end
+    end
+
+    // Entries freed, every counted read granted. A resend behind a held read would keep its
+    // reservation, and with every entry reserved the count never falls, so resends use lane 0.
+    resend_lane_zero = 1'b1;
+    rt_release       = 1'b1;
+    rt_hold_all      = 1'b0;
+    wait_drained();
+    resend_lane_zero = 1'b0;
+    rt_release       = 1'b0;
+    fast_credit = 1'b0;
+    ord_on      = 1'b0;
+    $display("odp: FENCE of a counted agent completed after %0d cycles, %0d reads held", comp_at - sent_at,
+             held);
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -1909,6 +2012,7 @@ module tb_odp;
     ord_on         = 1'b0;
     stream_on      = 1'b0;
     hold_on        = 1'b0;
+    resend_lane_zero = 1'b0;
     fenced         = '0;
     ord_entry_retries = 0;
     ord_regrants      = 0;
@@ -2076,6 +2180,7 @@ module tb_odp;
     run_ordered();
     run_ordered_hold();
     run_ordered_full_class();
+    run_fence_counted_agent();
 
     apb_check(12'h330, 32'(route_errors));
     if (route_arrivals != route_errors) begin
