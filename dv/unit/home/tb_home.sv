@@ -60,6 +60,8 @@ module tb_home;
   logic                     ord_check_turn;
   logic                     ord_issue;
   logic       [NP-1:0]      fence;
+  logic       [NP-1:0]      fence_hold;
+  logic       [NP-1:0][NP-1:0] link_req_hold_set;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
@@ -84,7 +86,7 @@ module tb_home;
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .fence_i         (fence),
-      .fence_hold_i    ('0),
+      .fence_hold_i    (fence_hold),
       .step_i          ('0),
       .steps_i         ('1),
       .expire_valid_o  (),
@@ -96,7 +98,7 @@ module tb_home;
       .poison_addr_o   (),
       .link_req_valid_i(link_req_valid),
       .link_req_msg_i  (link_req_msg),
-      .link_req_hold_set_i('0),
+      .link_req_hold_set_i(link_req_hold_set),
       .link_req_ready_o(link_req_ready),
       .link_snp_valid_i(link_snp_in_valid),
       .link_snp_msg_i  (link_snp_in_msg),
@@ -661,6 +663,10 @@ module tb_home;
   localparam int unsigned WRR_READS = 4;
   // twice the floor, so the backlogged peer is above it
   localparam int unsigned FLOOR_READS = 8;
+  // a line whose set holds no other record, and five lines of another empty set
+  localparam logic [LINE_ADDR_W-1:0] LINE_HELD = 40'h03c;
+  localparam logic [LINE_ADDR_W-1:0] EVICT_BASE = 40'h038;
+  localparam int unsigned HELD_WAIT = 300;
 
   initial begin
     acb_msg_t  hn_request;
@@ -675,6 +681,8 @@ module tb_home;
     last_progress     = 0;
     recovery_done     = 1'b0;
     fence             = '0;
+    fence_hold        = '0;
+    link_req_hold_set = '0;
     link_req_valid    = '0;
     link_req_msg      = '0;
     link_snp_in_valid = '0;
@@ -1124,6 +1132,11 @@ module tb_home;
     end
     $display("tb_home: a read within its peer's floor passed the backlog above another floor");
 
+    // peer 0 shares a line before its fence, for the hold below
+    if (slice_of(LINE_HELD) != 1'b0 || slice_of(EVICT_BASE) != 1'b0) fail("hold lines not in slice 0");
+    home_read(0, OP_RD_SHARED, 81, LINE_HELD, ST_S, 81, hn_request);
+    finish_read(0, 81, LINE_HELD, ST_S, 81);
+
     // ordered writes of one source, the later one waiting for its number when its peer is fenced
     begin
       acb_msg_t    write;
@@ -1205,6 +1218,67 @@ module tb_home;
       finish_read(2, 54, LINE_X, ST_E, 54);
     end
     $display("tb_home: fence ended the ordered writes waiting for data or their number");
+
+    // A read of peer 1 held for the fenced peer 0, which the record lists. An eviction of another
+    // line leaves its set alone, and a read of its line by peer 2 with an empty set ends the wait.
+    begin
+      acb_msg_t    evict_snoop;
+      int unsigned start;
+
+      @(negedge clk);
+      fence_hold[0]        = 1'b1;
+      link_req_hold_set[1] = 3'b001;
+      home_read(1, OP_RD_SHARED, 82, LINE_HELD, ST_S, 82, hn_request);
+      link_req_hold_set[1] = '0;
+      repeat (100) @(posedge clk);
+      if (peer_rsp_q[1].size() != 0) fail("read passed the hold of a peer its record lists");
+      last_progress = cycle;
+
+      // eviction of another line
+      for (int unsigned line = 0; line < 5; line++) begin
+        home_read(2, OP_RD_SHARED, 83 + line, EVICT_BASE + LINE_ADDR_W'(line << 8), ST_S, 83 + line,
+                  hn_request);
+        finish_read(2, 83 + line, EVICT_BASE + LINE_ADDR_W'(line << 8), ST_S, 83 + line);
+      end
+      wait_peer_snp(2, evict_snoop);
+      if (evict_snoop.opcode != OP_SNP_INV || evict_snoop.addr[7:0] != EVICT_BASE[7:0]) begin
+        fail("eviction of the full set did not back-invalidate one of its lines");
+      end
+      msg       = make_msg(OP_SNP_RESP, evict_snoop.txn, evict_snoop.addr);
+      msg.state = ST_I;
+      send_link_rsp(2, msg);
+      wait_hn_req(msg);
+      expect_msg("eviction writeback beside the held read", msg, OP_WB_CLEAN, evict_snoop.addr);
+      send_die_rsp(1, make_msg(OP_COMP, msg.txn, evict_snoop.addr));
+      repeat (100) @(posedge clk);
+      if (peer_rsp_q[1].size() != 0) fail("an eviction of another line ended the hold of a read");
+      last_progress = cycle;
+
+      // peer 2 reads the line with an empty set while peer 0 stays held
+      send_link_req(2, make_msg(OP_RD_SHARED, rt_txn(88), LINE_HELD));
+      start = cycle;
+      while (peer_rsp_q[1].size() == 0 && cycle - start < HELD_WAIT) @(posedge clk);
+      if (peer_rsp_q[1].size() == 0) begin
+        fail("a read with an empty set of the same line did not end the hold of the older read");
+      end
+      finish_read(1, 82, LINE_HELD, ST_S, 82);
+      wait_hn_req(hn_request);
+      expect_msg("read of the line after the held one", hn_request, OP_RD_SHARED, LINE_HELD);
+      grant              = make_msg(OP_GRANT, hn_request.txn, LINE_HELD);
+      grant.rtxn         = 12'h0a8;
+      grant.state        = ST_S;
+      grant.data_follows = 1'b1;
+      fork
+        send_die_rsp(0, grant);
+        send_die_line(1, hn_request.txn, 88);
+      join
+      wait_hn_rsp(msg);
+      expect_msg("ack of the later read", msg, OP_ACK, LINE_HELD);
+      finish_read(2, 88, LINE_HELD, ST_S, 88);
+      @(negedge clk);
+      fence_hold[0] = 1'b0;
+    end
+    $display("tb_home: held read kept its set past another line's eviction, narrowed by a read of its line");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
