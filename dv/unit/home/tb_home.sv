@@ -666,6 +666,7 @@ module tb_home;
   // a line whose set holds no other record, and five lines of another empty set
   localparam logic [LINE_ADDR_W-1:0] LINE_HELD = 40'h03c;
   localparam logic [LINE_ADDR_W-1:0] EVICT_BASE = 40'h038;
+  localparam logic [LINE_ADDR_W-1:0] LINE_SNOOPED = 40'h034;
   localparam int unsigned HELD_WAIT = 300;
 
   initial begin
@@ -1133,9 +1134,13 @@ module tb_home;
     $display("tb_home: a read within its peer's floor passed the backlog above another floor");
 
     // peer 0 shares a line before its fence, for the hold below
-    if (slice_of(LINE_HELD) != 1'b0 || slice_of(EVICT_BASE) != 1'b0) fail("hold lines not in slice 0");
+    if (slice_of(LINE_HELD) != 1'b0 || slice_of(EVICT_BASE) != 1'b0 || slice_of(LINE_SNOOPED) != 1'b0) begin
+      fail("hold lines not in slice 0");
+    end
     home_read(0, OP_RD_SHARED, 81, LINE_HELD, ST_S, 81, hn_request);
     finish_read(0, 81, LINE_HELD, ST_S, 81);
+    home_read(0, OP_RD_SHARED, 89, LINE_SNOOPED, ST_S, 89, hn_request);
+    finish_read(0, 89, LINE_SNOOPED, ST_S, 89);
 
     // ordered writes of one source, the later one waiting for its number when its peer is fenced
     begin
@@ -1219,8 +1224,9 @@ module tb_home;
     end
     $display("tb_home: fence ended the ordered writes waiting for data or their number");
 
-    // A read of peer 1 held for the fenced peer 0, which the record lists. An eviction of another
-    // line leaves its set alone, and a read of its line by peer 2 with an empty set ends the wait.
+    // A read of peer 1 and an on-die snoop, each held for the fenced peer 0, which their records
+    // list. An eviction of another line leaves both sets alone, and a read of the read's line by
+    // peer 2 with an empty set ends the read's wait.
     begin
       acb_msg_t    evict_snoop;
       int unsigned start;
@@ -1232,6 +1238,9 @@ module tb_home;
       link_req_hold_set[1] = '0;
       repeat (100) @(posedge clk);
       if (peer_rsp_q[1].size() != 0) fail("read passed the hold of a peer its record lists");
+      send_die_snp(make_msg(OP_SNP_SHARED, 12'h07b, LINE_SNOOPED));
+      repeat (100) @(posedge clk);
+      if (hn_rsp_q.size() != 0) fail("on-die snoop passed the hold of a peer its record lists");
       last_progress = cycle;
 
       // eviction of another line
@@ -1252,6 +1261,7 @@ module tb_home;
       send_die_rsp(1, make_msg(OP_COMP, msg.txn, evict_snoop.addr));
       repeat (100) @(posedge clk);
       if (peer_rsp_q[1].size() != 0) fail("an eviction of another line ended the hold of a read");
+      if (hn_rsp_q.size() != 0) fail("an eviction of another line ended the hold of an on-die snoop");
       last_progress = cycle;
 
       // peer 2 reads the line with an empty set while peer 0 stays held
@@ -1275,8 +1285,17 @@ module tb_home;
       wait_hn_rsp(msg);
       expect_msg("ack of the later read", msg, OP_ACK, LINE_HELD);
       finish_read(2, 88, LINE_HELD, ST_S, 88);
+      if (hn_rsp_q.size() != 0) fail("the on-die snoop left before the hold ended");
+
+      // hold ends, the snoop is answered without snooping the fenced peer
       @(negedge clk);
       fence_hold[0] = 1'b0;
+      wait_hn_rsp(msg);
+      expect_msg("answer of the snoop after the hold", msg, OP_SNP_RESP, LINE_SNOOPED);
+      if (msg.txn != 12'h07b) fail("answer of the held snoop names another txn");
+      if (msg.data_follows) begin
+        for (int unsigned count = 0; count < 2; count++) wait_hn_dat(beat);
+      end
     end
     $display("tb_home: held read kept its set past another line's eviction, narrowed by a read of its line");
 
