@@ -225,6 +225,15 @@ module tb_home;
     end
   end
 
+  // timing of evictions and snoops set aside, to place snoops against evictions
+  int unsigned evict_seen_at;
+  int unsigned push_seen_at;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_snp.u_hold.new_evict_valid_i) evict_seen_at <= cycle;
+    if (rst_n && dut.u_snp.u_hold.push_valid_i) push_seen_at <= cycle;
+  end
+
   // watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -668,6 +677,9 @@ module tb_home;
   localparam logic [LINE_ADDR_W-1:0] EVICT_BASE = 40'h038;
   localparam logic [LINE_ADDR_W-1:0] LINE_SNOOPED = 40'h034;
   localparam int unsigned HELD_WAIT = 300;
+  // lines 0x004 to 0x01c, each alone in its set, snooped while evictions of other lines are made
+  localparam logic [LINE_ADDR_W-1:0] SWEEP_BASE = 40'h004;
+  localparam int unsigned SWEEP_TRIALS = 7;
 
   initial begin
     acb_msg_t  hn_request;
@@ -1141,6 +1153,11 @@ module tb_home;
     finish_read(0, 81, LINE_HELD, ST_S, 81);
     home_read(0, OP_RD_SHARED, 89, LINE_SNOOPED, ST_S, 89, hn_request);
     finish_read(0, 89, LINE_SNOOPED, ST_S, 89);
+    for (int unsigned trial = 0; trial < SWEEP_TRIALS; trial++) begin
+      home_read(0, OP_RD_SHARED, 90 + trial, SWEEP_BASE + LINE_ADDR_W'(4 * trial), ST_S, 90 + trial,
+                hn_request);
+      finish_read(0, 90 + trial, SWEEP_BASE + LINE_ADDR_W'(4 * trial), ST_S, 90 + trial);
+    end
 
     // ordered writes of one source, the later one waiting for its number when its peer is fenced
     begin
@@ -1228,8 +1245,13 @@ module tb_home;
     // list. An eviction of another line leaves both sets alone, and a read of the read's line by
     // peer 2 with an empty set ends the read's wait.
     begin
-      acb_msg_t    evict_snoop;
-      int unsigned start;
+      acb_msg_t                  evict_snoop;
+      int unsigned               start;
+      int                        offset;
+      int                        evict_delay;
+      int                        push_delay;
+      logic [SWEEP_TRIALS:0]     answered;
+      int unsigned               data_answers;
 
       @(negedge clk);
       fence_hold[0]        = 1'b1;
@@ -1287,15 +1309,72 @@ module tb_home;
       finish_read(2, 88, LINE_HELD, ST_S, 88);
       if (hn_rsp_q.size() != 0) fail("the on-die snoop left before the hold ended");
 
-      // hold ends, the snoop is answered without snooping the fenced peer
+      // More held snoops, each set aside near the cycle in which an eviction of another line is
+      // made. The first trial measures both delays, the others step the snoop across the eviction.
+      offset = 0;
+      for (int unsigned trial = 0; trial < SWEEP_TRIALS; trial++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        int unsigned            sent_at;
+        line = EVICT_BASE + LINE_ADDR_W'((5 + trial) << 8);
+        if (trial != 0) offset = evict_delay - push_delay + int'(trial) - SWEEP_TRIALS / 2 - 1;
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            @(posedge clk);
+            sent_at = cycle;
+            home_read(2, OP_RD_SHARED, 100 + trial, line, ST_S, 100 + trial, hn_request);
+          end
+          begin
+            int unsigned snoop_at;
+            if (offset > 0) repeat (offset) @(posedge clk);
+            @(posedge clk);
+            snoop_at = cycle;
+            send_die_snp(make_msg(OP_SNP_SHARED, 12'h0c0 + TXN_W'(trial),
+                                  SWEEP_BASE + LINE_ADDR_W'(4 * trial)));
+            while (push_seen_at < snoop_at && cycle - snoop_at < 100) @(posedge clk);
+            if (trial == 0) push_delay = int'(push_seen_at) - int'(snoop_at);
+          end
+        join
+        finish_read(2, 100 + trial, line, ST_S, 100 + trial);
+        wait_peer_snp(2, evict_snoop);
+        if (evict_snoop.opcode != OP_SNP_INV || evict_snoop.addr[7:0] != EVICT_BASE[7:0]) begin
+          fail("a read of the full set did not back-invalidate one of its lines");
+        end
+        if (trial == 0) evict_delay = int'(evict_seen_at) - int'(sent_at);
+        $display("tb_home: snoop %0d set aside %0d cycles after the eviction", trial,
+                 int'(push_seen_at) - int'(evict_seen_at));
+        msg       = make_msg(OP_SNP_RESP, evict_snoop.txn, evict_snoop.addr);
+        msg.state = ST_I;
+        send_link_rsp(2, msg);
+        wait_hn_req(msg);
+        expect_msg("eviction writeback beside a held snoop", msg, OP_WB_CLEAN, evict_snoop.addr);
+        send_die_rsp(1, make_msg(OP_COMP, msg.txn, evict_snoop.addr));
+        repeat (20) @(posedge clk);
+        if (hn_rsp_q.size() != 0) begin
+          fail($sformatf("an eviction of another line ended the hold of an on-die snoop sent %0d cycles after the read",
+                         offset));
+        end
+        last_progress = cycle;
+      end
+
+      // hold ends, the snoops are answered without snooping the fenced peer
       @(negedge clk);
       fence_hold[0] = 1'b0;
-      wait_hn_rsp(msg);
-      expect_msg("answer of the snoop after the hold", msg, OP_SNP_RESP, LINE_SNOOPED);
-      if (msg.txn != 12'h07b) fail("answer of the held snoop names another txn");
-      if (msg.data_follows) begin
-        for (int unsigned count = 0; count < 2; count++) wait_hn_dat(beat);
+      answered      = '0;
+      data_answers  = 0;
+      for (int unsigned count = 0; count < SWEEP_TRIALS + 1; count++) begin
+        wait_hn_rsp(msg);
+        if (msg.opcode != OP_SNP_RESP) fail("a held snoop was answered with another opcode");
+        if (msg.txn == 12'h07b && msg.addr == LINE_SNOOPED) begin
+          answered[SWEEP_TRIALS] = 1'b1;
+        end else if (msg.txn >= 12'h0c0 && msg.txn < 12'h0c0 + SWEEP_TRIALS
+                     && msg.addr == SWEEP_BASE + LINE_ADDR_W'(4 * (msg.txn - 12'h0c0))) begin
+          answered[msg.txn-12'h0c0] = 1'b1;
+        end
+        if (msg.data_follows) data_answers++;
       end
+      if (answered != '1) fail("held snoops answered with the wrong txns or lines");
+      for (int unsigned count = 0; count < 2 * data_answers; count++) wait_hn_dat(beat);
     end
     $display("tb_home: held read kept its set past another line's eviction, narrowed by a read of its line");
 
