@@ -228,9 +228,13 @@ module tb_home;
   // timing of evictions and snoops set aside, to place snoops against evictions
   int unsigned evict_seen_at;
   int unsigned push_seen_at;
+  logic [LINE_ADDR_W-1:0] evict_seen_addr;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_snp.u_hold.new_evict_valid_i) evict_seen_at <= cycle;
+    if (rst_n && dut.u_snp.u_hold.new_evict_valid_i) begin
+      evict_seen_at   <= cycle;
+      evict_seen_addr <= dut.u_snp.u_hold.new_evict_addr_i;
+    end
     if (rst_n && dut.u_snp.u_hold.push_valid_i) push_seen_at <= cycle;
   end
 
@@ -406,6 +410,56 @@ module tb_home;
       if (cycle - start > 500) fail($sformatf("no snoop to peer %0d", link));
     end
     msg = peer_snp_q[link].pop_front();
+    last_progress = cycle;
+  endtask
+
+  function automatic logic [LINE_ADDR_W-1:0] spare_line(int unsigned set_number, int unsigned way);
+    return LINE_ADDR_W'(SPARE_LOW[set_number]) + LINE_ADDR_W'((way + 1) << 8);
+  endfunction
+
+  // Answers peer snoops with I and writebacks with COMP, and keeps the on-die snoop answers, until
+  // the given snoop has been answered and nothing else moved for a while.
+  logic [LINE_ADDR_W-1:0] snoop_answers[logic [TXN_W-1:0]];
+  logic                   writebacks[logic [LINE_ADDR_W-1:0]];
+
+  task automatic serve_home(logic [TXN_W-1:0] txn, int unsigned limit, output logic answered);
+    int unsigned start;
+    int unsigned quiet;
+    acb_msg_t    msg;
+    start = cycle;
+    quiet = 0;
+    while (!(snoop_answers.exists(txn) && quiet > 50) && cycle - start < limit) begin
+      quiet++;
+      if (hn_req_q.size() != 0) begin
+        msg = hn_req_q.pop_front();
+        if (msg.opcode != OP_WB_CLEAN) fail($sformatf("unexpected %s to the home node", msg.opcode.name()));
+        writebacks[msg.addr] = 1'b1;
+        send_die_rsp(1, make_msg(OP_COMP, msg.txn, msg.addr));
+        quiet = 0;
+      end
+      for (int unsigned link = 0; link < NP; link++) begin
+        if (peer_snp_q[link].size() != 0) begin
+          acb_msg_t answer;
+          msg          = peer_snp_q[link].pop_front();
+          answer       = make_msg(OP_SNP_RESP, msg.txn, msg.addr);
+          answer.state = ST_I;
+          send_link_rsp(link, answer);
+          quiet = 0;
+        end
+      end
+      if (hn_rsp_q.size() != 0) begin
+        msg = hn_rsp_q.pop_front();
+        if (msg.opcode != OP_SNP_RESP) fail($sformatf("unexpected %s to the home node", msg.opcode.name()));
+        snoop_answers[msg.txn] = msg.addr;
+        quiet = 0;
+      end
+      if (hn_dat_q.size() != 0) begin
+        void'(hn_dat_q.pop_front());
+        quiet = 0;
+      end
+      @(posedge clk);
+    end
+    answered = snoop_answers.exists(txn);
     last_progress = cycle;
   endtask
 
@@ -680,6 +734,15 @@ module tb_home;
   // lines 0x004 to 0x01c, each alone in its set, snooped while evictions of other lines are made
   localparam logic [LINE_ADDR_W-1:0] SWEEP_BASE = 40'h004;
   localparam int unsigned SWEEP_TRIALS = 7;
+  // Sets with no record yet. The first SF_VB_HELD fill the held share of the victim buffer, the
+  // others take one trial each of a snoop beside an eviction of its own line.
+  localparam int unsigned EMPTY_TRIALS = 9;
+  localparam int unsigned SPARE_SETS = SF_VB_HELD + EMPTY_TRIALS;
+  localparam int unsigned EMPTY_OFFSET = 8;
+  localparam int unsigned SPARE_LOW[33] = '{
+      'h80, 'h84, 'h88, 'h8c, 'h90, 'h94, 'h98, 'h9c, 'hac, 'hb4, 'hb8, 'hbc, 'hc4, 'hc8, 'hcc,
+      'hd4, 'hd8, 'hdc, 'he4, 'he8, 'hec, 'hf4, 'hf8, 'hfc, 'h20, 'h24, 'h28, 'h2c, 'h30, 'h70,
+      'h74, 'h78, 'h7c};
 
   initial begin
     acb_msg_t  hn_request;
@@ -1153,6 +1216,14 @@ module tb_home;
     finish_read(0, 81, LINE_HELD, ST_S, 81);
     home_read(0, OP_RD_SHARED, 89, LINE_SNOOPED, ST_S, 89, hn_request);
     finish_read(0, 89, LINE_SNOOPED, ST_S, 89);
+    for (int unsigned set_number = 0; set_number < SPARE_SETS; set_number++) begin
+      for (int unsigned way = 0; way < 4; way++) begin
+        home_read(0, OP_RD_SHARED, 200 + 4 * set_number + way, spare_line(set_number, way), ST_S,
+                  200 + 4 * set_number + way, hn_request);
+        finish_read(0, 200 + 4 * set_number + way, spare_line(set_number, way), ST_S,
+                    200 + 4 * set_number + way);
+      end
+    end
     for (int unsigned trial = 0; trial < SWEEP_TRIALS; trial++) begin
       home_read(0, OP_RD_SHARED, 90 + trial, SWEEP_BASE + LINE_ADDR_W'(4 * trial), ST_S, 90 + trial,
                 hn_request);
@@ -1250,8 +1321,9 @@ module tb_home;
       int                        offset;
       int                        evict_delay;
       int                        push_delay;
+      logic                      drained;
+      int unsigned               held_snoops[$];
       logic [SWEEP_TRIALS:0]     answered;
-      int unsigned               data_answers;
 
       @(negedge clk);
       fence_hold[0]        = 1'b1;
@@ -1357,24 +1429,85 @@ module tb_home;
         last_progress = cycle;
       end
 
+      // Every way of a set lists the held peer, so a read of a new line displaces a record of
+      // the held peer, and those evictions fill the held share.
+      for (int unsigned set_number = 0; set_number < SF_VB_HELD; set_number++) begin
+        home_read(2, OP_RD_SHARED, 330 + set_number, spare_line(set_number, 4), ST_S, 330 + set_number,
+                  hn_request);
+        finish_read(2, 330 + set_number, spare_line(set_number, 4), ST_S, 330 + set_number);
+      end
+      repeat (50) @(posedge clk);
+      if (hn_req_q.size() != 0 || peer_snp_q[1].size() != 0 || peer_snp_q[2].size() != 0) begin
+        fail("an eviction over a record of the held peer went on during the hold");
+      end
+
+      // A new line in a set whose ways all list the held peer, and an on-die snoop of way 0 sent at
+      // steps around the read. The eviction has an empty set now that the share is full. Where
+      // it displaces way 0, the snoop must not wait for the hold, and otherwise it must.
+      for (int unsigned trial = 0; trial < EMPTY_TRIALS; trial++) begin
+        int unsigned            set_number;
+        logic [LINE_ADDR_W-1:0] line;
+        logic                   answered_now;
+        logic                   evicted;
+        set_number = SF_VB_HELD + trial;
+        line       = spare_line(set_number, 0);
+        offset     = EMPTY_OFFSET + int'(trial) - EMPTY_TRIALS / 2;
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            @(posedge clk);
+            home_read(2, OP_RD_SHARED, 400 + trial, spare_line(set_number, 4), ST_S, 400 + trial,
+                      hn_request);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk);
+            @(posedge clk);
+            send_die_snp(make_msg(OP_SNP_SHARED, 12'h0d0 + TXN_W'(trial), line));
+          end
+        join
+        finish_read(2, 400 + trial, spare_line(set_number, 4), ST_S, 400 + trial);
+        serve_home(12'h0d0 + TXN_W'(trial), HELD_WAIT, answered_now);
+        evicted = writebacks.exists(line);
+        $display("tb_home: snoop %0d sent %0d cycles after the read, line evicted %b, answered %b, set aside %0d cycles after the eviction",
+                 trial, offset, evicted, answered_now, int'(push_seen_at) - int'(evict_seen_at));
+        if (evicted && !answered_now) begin
+          fail($sformatf("snoop %0d waited for the hold although an eviction of its line had an empty set",
+                         trial));
+        end else if (!evicted && answered_now) begin
+          fail($sformatf("snoop %0d of a line that lists the held peer left during the hold", trial));
+        end else if (evicted && snoop_answers[12'h0d0+TXN_W'(trial)] != line) begin
+          fail($sformatf("snoop %0d answered for another line", trial));
+        end
+        if (!evicted) held_snoops.push_back(trial);
+      end
+
       // hold ends, the snoops are answered without snooping the fenced peer
       @(negedge clk);
       fence_hold[0] = 1'b0;
       answered      = '0;
-      data_answers  = 0;
-      for (int unsigned count = 0; count < SWEEP_TRIALS + 1; count++) begin
-        wait_hn_rsp(msg);
-        if (msg.opcode != OP_SNP_RESP) fail("a held snoop was answered with another opcode");
-        if (msg.txn == 12'h07b && msg.addr == LINE_SNOOPED) begin
-          answered[SWEEP_TRIALS] = 1'b1;
-        end else if (msg.txn >= 12'h0c0 && msg.txn < 12'h0c0 + SWEEP_TRIALS
-                     && msg.addr == SWEEP_BASE + LINE_ADDR_W'(4 * (msg.txn - 12'h0c0))) begin
-          answered[msg.txn-12'h0c0] = 1'b1;
+      for (int unsigned count = 0; count <= SWEEP_TRIALS; count++) begin
+        logic [TXN_W-1:0] txn;
+        logic             seen;
+        txn = (count == SWEEP_TRIALS) ? 12'h07b : 12'h0c0 + TXN_W'(count);
+        serve_home(txn, 2 * HELD_WAIT, seen);
+        if (seen && snoop_answers[txn] == ((count == SWEEP_TRIALS) ? LINE_SNOOPED
+                                           : SWEEP_BASE + LINE_ADDR_W'(4 * count))) begin
+          answered[count] = 1'b1;
         end
-        if (msg.data_follows) data_answers++;
       end
       if (answered != '1) fail("held snoops answered with the wrong txns or lines");
-      for (int unsigned count = 0; count < 2 * data_answers; count++) wait_hn_dat(beat);
+      foreach (held_snoops[k]) begin
+        logic [TXN_W-1:0] txn;
+        logic             seen;
+        txn = 12'h0d0 + TXN_W'(held_snoops[k]);
+        serve_home(txn, 2 * HELD_WAIT, seen);
+        if (!seen || snoop_answers[txn] != spare_line(SF_VB_HELD + held_snoops[k], 0)) begin
+          fail($sformatf("snoop %0d not answered for its line after the hold", held_snoops[k]));
+        end
+      end
+
+      // writebacks of the held evictions
+      serve_home(12'h07b, 300, drained);
     end
     $display("tb_home: held read kept its set past another line's eviction, narrowed by a read of its line");
 
