@@ -60,6 +60,8 @@ module tb_home;
   logic                     ord_check_turn;
   logic                     ord_issue;
   logic       [NP-1:0]      fence;
+  logic       [NP-1:0]      fence_hold;
+  logic       [NP-1:0][NP-1:0] link_req_hold_set;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
@@ -84,7 +86,7 @@ module tb_home;
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .fence_i         (fence),
-      .fence_hold_i    ('0),
+      .fence_hold_i    (fence_hold),
       .step_i          ('0),
       .steps_i         ('1),
       .expire_valid_o  (),
@@ -96,7 +98,7 @@ module tb_home;
       .poison_addr_o   (),
       .link_req_valid_i(link_req_valid),
       .link_req_msg_i  (link_req_msg),
-      .link_req_hold_set_i('0),
+      .link_req_hold_set_i(link_req_hold_set),
       .link_req_ready_o(link_req_ready),
       .link_snp_valid_i(link_snp_in_valid),
       .link_snp_msg_i  (link_snp_in_msg),
@@ -221,6 +223,19 @@ module tb_home;
         if (link_snp_out_valid[link]) peer_snp_q[link].push_back(link_snp_out_msg[link]);
       end
     end
+  end
+
+  // timing of evictions and snoops set aside, to place snoops against evictions
+  int unsigned evict_seen_at;
+  int unsigned push_seen_at;
+  logic [LINE_ADDR_W-1:0] evict_seen_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_snp.u_hold.new_evict_valid_i) begin
+      evict_seen_at   <= cycle;
+      evict_seen_addr <= dut.u_snp.u_hold.new_evict_addr_i;
+    end
+    if (rst_n && dut.u_snp.u_hold.push_valid_i) push_seen_at <= cycle;
   end
 
   // watchdog
@@ -395,6 +410,56 @@ module tb_home;
       if (cycle - start > 500) fail($sformatf("no snoop to peer %0d", link));
     end
     msg = peer_snp_q[link].pop_front();
+    last_progress = cycle;
+  endtask
+
+  function automatic logic [LINE_ADDR_W-1:0] spare_line(int unsigned set_number, int unsigned way);
+    return LINE_ADDR_W'(SPARE_LOW[set_number]) + LINE_ADDR_W'((way + 1) << 8);
+  endfunction
+
+  // Answers peer snoops with I and writebacks with COMP, and keeps the on-die snoop answers, until
+  // the given snoop has been answered and nothing else moved for a while.
+  logic [LINE_ADDR_W-1:0] snoop_answers[logic [TXN_W-1:0]];
+  logic                   writebacks[logic [LINE_ADDR_W-1:0]];
+
+  task automatic serve_home(logic [TXN_W-1:0] txn, int unsigned limit, output logic answered);
+    int unsigned start;
+    int unsigned quiet;
+    acb_msg_t    msg;
+    start = cycle;
+    quiet = 0;
+    while (!(snoop_answers.exists(txn) && quiet > 50) && cycle - start < limit) begin
+      quiet++;
+      if (hn_req_q.size() != 0) begin
+        msg = hn_req_q.pop_front();
+        if (msg.opcode != OP_WB_CLEAN) fail($sformatf("unexpected %s to the home node", msg.opcode.name()));
+        writebacks[msg.addr] = 1'b1;
+        send_die_rsp(1, make_msg(OP_COMP, msg.txn, msg.addr));
+        quiet = 0;
+      end
+      for (int unsigned link = 0; link < NP; link++) begin
+        if (peer_snp_q[link].size() != 0) begin
+          acb_msg_t answer;
+          msg          = peer_snp_q[link].pop_front();
+          answer       = make_msg(OP_SNP_RESP, msg.txn, msg.addr);
+          answer.state = ST_I;
+          send_link_rsp(link, answer);
+          quiet = 0;
+        end
+      end
+      if (hn_rsp_q.size() != 0) begin
+        msg = hn_rsp_q.pop_front();
+        if (msg.opcode != OP_SNP_RESP) fail($sformatf("unexpected %s to the home node", msg.opcode.name()));
+        snoop_answers[msg.txn] = msg.addr;
+        quiet = 0;
+      end
+      if (hn_dat_q.size() != 0) begin
+        void'(hn_dat_q.pop_front());
+        quiet = 0;
+      end
+      @(posedge clk);
+    end
+    answered = snoop_answers.exists(txn);
     last_progress = cycle;
   endtask
 
@@ -661,6 +726,23 @@ module tb_home;
   localparam int unsigned WRR_READS = 4;
   // twice the floor, so the backlogged peer is above it
   localparam int unsigned FLOOR_READS = 8;
+  // a line whose set holds no other record, and five lines of another empty set
+  localparam logic [LINE_ADDR_W-1:0] LINE_HELD = 40'h03c;
+  localparam logic [LINE_ADDR_W-1:0] EVICT_BASE = 40'h038;
+  localparam logic [LINE_ADDR_W-1:0] LINE_SNOOPED = 40'h034;
+  localparam int unsigned HELD_WAIT = 300;
+  // lines 0x004 to 0x01c, each alone in its set, snooped while evictions of other lines are made
+  localparam logic [LINE_ADDR_W-1:0] SWEEP_BASE = 40'h004;
+  localparam int unsigned SWEEP_TRIALS = 7;
+  // Sets with no record yet. The first SF_VB_HELD fill the held share of the victim buffer, the
+  // others take one trial each of a snoop beside an eviction of its own line.
+  localparam int unsigned EMPTY_TRIALS = 9;
+  localparam int unsigned SPARE_SETS = SF_VB_HELD + EMPTY_TRIALS;
+  localparam int unsigned EMPTY_OFFSET = 8;
+  localparam int unsigned SPARE_LOW[33] = '{
+      'h80, 'h84, 'h88, 'h8c, 'h90, 'h94, 'h98, 'h9c, 'hac, 'hb4, 'hb8, 'hbc, 'hc4, 'hc8, 'hcc,
+      'hd4, 'hd8, 'hdc, 'he4, 'he8, 'hec, 'hf4, 'hf8, 'hfc, 'h20, 'h24, 'h28, 'h2c, 'h30, 'h70,
+      'h74, 'h78, 'h7c};
 
   initial begin
     acb_msg_t  hn_request;
@@ -675,6 +757,8 @@ module tb_home;
     last_progress     = 0;
     recovery_done     = 1'b0;
     fence             = '0;
+    fence_hold        = '0;
+    link_req_hold_set = '0;
     link_req_valid    = '0;
     link_req_msg      = '0;
     link_snp_in_valid = '0;
@@ -1124,6 +1208,28 @@ module tb_home;
     end
     $display("tb_home: a read within its peer's floor passed the backlog above another floor");
 
+    // peer 0 shares a line before its fence, for the hold below
+    if (slice_of(LINE_HELD) != 1'b0 || slice_of(EVICT_BASE) != 1'b0 || slice_of(LINE_SNOOPED) != 1'b0) begin
+      fail("hold lines not in slice 0");
+    end
+    home_read(0, OP_RD_SHARED, 81, LINE_HELD, ST_S, 81, hn_request);
+    finish_read(0, 81, LINE_HELD, ST_S, 81);
+    home_read(0, OP_RD_SHARED, 89, LINE_SNOOPED, ST_S, 89, hn_request);
+    finish_read(0, 89, LINE_SNOOPED, ST_S, 89);
+    for (int unsigned set_number = 0; set_number < SPARE_SETS; set_number++) begin
+      for (int unsigned way = 0; way < 4; way++) begin
+        home_read(0, OP_RD_SHARED, 200 + 4 * set_number + way, spare_line(set_number, way), ST_S,
+                  200 + 4 * set_number + way, hn_request);
+        finish_read(0, 200 + 4 * set_number + way, spare_line(set_number, way), ST_S,
+                    200 + 4 * set_number + way);
+      end
+    end
+    for (int unsigned trial = 0; trial < SWEEP_TRIALS; trial++) begin
+      home_read(0, OP_RD_SHARED, 90 + trial, SWEEP_BASE + LINE_ADDR_W'(4 * trial), ST_S, 90 + trial,
+                hn_request);
+      finish_read(0, 90 + trial, SWEEP_BASE + LINE_ADDR_W'(4 * trial), ST_S, 90 + trial);
+    end
+
     // ordered writes of one source, the later one waiting for its number when its peer is fenced
     begin
       acb_msg_t    write;
@@ -1205,6 +1311,205 @@ module tb_home;
       finish_read(2, 54, LINE_X, ST_E, 54);
     end
     $display("tb_home: fence ended the ordered writes waiting for data or their number");
+
+    // A read of peer 1 and an on-die snoop, each held for the fenced peer 0, which their records
+    // list. An eviction of another line leaves both sets alone, and a read of the read's line by
+    // peer 2 with an empty set ends the read's wait.
+    begin
+      acb_msg_t                  evict_snoop;
+      int unsigned               start;
+      int                        offset;
+      int                        evict_delay;
+      int                        push_delay;
+      logic                      drained;
+      int unsigned               held_snoops[$];
+      logic [SWEEP_TRIALS:0]     answered;
+
+      @(negedge clk);
+      fence_hold[0]        = 1'b1;
+      link_req_hold_set[1] = 3'b001;
+      home_read(1, OP_RD_SHARED, 82, LINE_HELD, ST_S, 82, hn_request);
+      link_req_hold_set[1] = '0;
+      repeat (100) @(posedge clk);
+      if (peer_rsp_q[1].size() != 0) fail("read passed the hold of a peer its record lists");
+      send_die_snp(make_msg(OP_SNP_SHARED, 12'h07b, LINE_SNOOPED));
+      repeat (100) @(posedge clk);
+      if (hn_rsp_q.size() != 0) fail("on-die snoop passed the hold of a peer its record lists");
+      last_progress = cycle;
+
+      // eviction of another line
+      for (int unsigned line = 0; line < 5; line++) begin
+        home_read(2, OP_RD_SHARED, 83 + line, EVICT_BASE + LINE_ADDR_W'(line << 8), ST_S, 83 + line,
+                  hn_request);
+        finish_read(2, 83 + line, EVICT_BASE + LINE_ADDR_W'(line << 8), ST_S, 83 + line);
+      end
+      wait_peer_snp(2, evict_snoop);
+      if (evict_snoop.opcode != OP_SNP_INV || evict_snoop.addr[7:0] != EVICT_BASE[7:0]) begin
+        fail("eviction of the full set did not back-invalidate one of its lines");
+      end
+      msg       = make_msg(OP_SNP_RESP, evict_snoop.txn, evict_snoop.addr);
+      msg.state = ST_I;
+      send_link_rsp(2, msg);
+      wait_hn_req(msg);
+      expect_msg("eviction writeback beside the held read", msg, OP_WB_CLEAN, evict_snoop.addr);
+      send_die_rsp(1, make_msg(OP_COMP, msg.txn, evict_snoop.addr));
+      repeat (100) @(posedge clk);
+      if (peer_rsp_q[1].size() != 0) fail("an eviction of another line ended the hold of a read");
+      if (hn_rsp_q.size() != 0) fail("an eviction of another line ended the hold of an on-die snoop");
+      last_progress = cycle;
+
+      // peer 2 reads the line with an empty set while peer 0 stays held
+      send_link_req(2, make_msg(OP_RD_SHARED, rt_txn(88), LINE_HELD));
+      start = cycle;
+      while (peer_rsp_q[1].size() == 0 && cycle - start < HELD_WAIT) @(posedge clk);
+      if (peer_rsp_q[1].size() == 0) begin
+        fail("a read with an empty set of the same line did not end the hold of the older read");
+      end
+      finish_read(1, 82, LINE_HELD, ST_S, 82);
+      wait_hn_req(hn_request);
+      expect_msg("read of the line after the held one", hn_request, OP_RD_SHARED, LINE_HELD);
+      grant              = make_msg(OP_GRANT, hn_request.txn, LINE_HELD);
+      grant.rtxn         = 12'h0a8;
+      grant.state        = ST_S;
+      grant.data_follows = 1'b1;
+      fork
+        send_die_rsp(0, grant);
+        send_die_line(1, hn_request.txn, 88);
+      join
+      wait_hn_rsp(msg);
+      expect_msg("ack of the later read", msg, OP_ACK, LINE_HELD);
+      finish_read(2, 88, LINE_HELD, ST_S, 88);
+      if (hn_rsp_q.size() != 0) fail("the on-die snoop left before the hold ended");
+
+      // More held snoops, each set aside near the cycle in which an eviction of another line is
+      // made. The first trial measures both delays, the others step the snoop across the eviction.
+      offset = 0;
+      for (int unsigned trial = 0; trial < SWEEP_TRIALS; trial++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        int unsigned            sent_at;
+        line = EVICT_BASE + LINE_ADDR_W'((5 + trial) << 8);
+        if (trial != 0) offset = evict_delay - push_delay + int'(trial) - SWEEP_TRIALS / 2 - 1;
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            @(posedge clk);
+            sent_at = cycle;
+            home_read(2, OP_RD_SHARED, 100 + trial, line, ST_S, 100 + trial, hn_request);
+          end
+          begin
+            int unsigned snoop_at;
+            if (offset > 0) repeat (offset) @(posedge clk);
+            @(posedge clk);
+            snoop_at = cycle;
+            send_die_snp(make_msg(OP_SNP_SHARED, 12'h0c0 + TXN_W'(trial),
+                                  SWEEP_BASE + LINE_ADDR_W'(4 * trial)));
+            while (push_seen_at < snoop_at && cycle - snoop_at < 100) @(posedge clk);
+            if (trial == 0) push_delay = int'(push_seen_at) - int'(snoop_at);
+          end
+        join
+        finish_read(2, 100 + trial, line, ST_S, 100 + trial);
+        wait_peer_snp(2, evict_snoop);
+        if (evict_snoop.opcode != OP_SNP_INV || evict_snoop.addr[7:0] != EVICT_BASE[7:0]) begin
+          fail("a read of the full set did not back-invalidate one of its lines");
+        end
+        if (trial == 0) evict_delay = int'(evict_seen_at) - int'(sent_at);
+        $display("tb_home: snoop %0d set aside %0d cycles after the eviction", trial,
+                 int'(push_seen_at) - int'(evict_seen_at));
+        msg       = make_msg(OP_SNP_RESP, evict_snoop.txn, evict_snoop.addr);
+        msg.state = ST_I;
+        send_link_rsp(2, msg);
+        wait_hn_req(msg);
+        expect_msg("eviction writeback beside a held snoop", msg, OP_WB_CLEAN, evict_snoop.addr);
+        send_die_rsp(1, make_msg(OP_COMP, msg.txn, evict_snoop.addr));
+        repeat (20) @(posedge clk);
+        if (hn_rsp_q.size() != 0) begin
+          fail($sformatf("an eviction of another line ended the hold of an on-die snoop sent %0d cycles after the read",
+                         offset));
+        end
+        last_progress = cycle;
+      end
+
+      // Every way of a set lists the held peer, so a read of a new line displaces a record of
+      // the held peer, and those evictions fill the held share.
+      for (int unsigned set_number = 0; set_number < SF_VB_HELD; set_number++) begin
+        home_read(2, OP_RD_SHARED, 330 + set_number, spare_line(set_number, 4), ST_S, 330 + set_number,
+                  hn_request);
+        finish_read(2, 330 + set_number, spare_line(set_number, 4), ST_S, 330 + set_number);
+      end
+      repeat (50) @(posedge clk);
+      if (hn_req_q.size() != 0 || peer_snp_q[1].size() != 0 || peer_snp_q[2].size() != 0) begin
+        fail("an eviction over a record of the held peer went on during the hold");
+      end
+
+      // A new line in a set whose ways all list the held peer, and an on-die snoop of way 0 sent at
+      // steps around the read. The eviction has an empty set now that the share is full. Where
+      // it displaces way 0, the snoop must not wait for the hold, and otherwise it must.
+      for (int unsigned trial = 0; trial < EMPTY_TRIALS; trial++) begin
+        int unsigned            set_number;
+        logic [LINE_ADDR_W-1:0] line;
+        logic                   answered_now;
+        logic                   evicted;
+        set_number = SF_VB_HELD + trial;
+        line       = spare_line(set_number, 0);
+        offset     = EMPTY_OFFSET + int'(trial) - EMPTY_TRIALS / 2;
+        fork
+          begin
+            if (offset < 0) repeat (-offset) @(posedge clk);
+            @(posedge clk);
+            home_read(2, OP_RD_SHARED, 400 + trial, spare_line(set_number, 4), ST_S, 400 + trial,
+                      hn_request);
+          end
+          begin
+            if (offset > 0) repeat (offset) @(posedge clk);
+            @(posedge clk);
+            send_die_snp(make_msg(OP_SNP_SHARED, 12'h0d0 + TXN_W'(trial), line));
+          end
+        join
+        finish_read(2, 400 + trial, spare_line(set_number, 4), ST_S, 400 + trial);
+        serve_home(12'h0d0 + TXN_W'(trial), HELD_WAIT, answered_now);
+        evicted = writebacks.exists(line);
+        $display("tb_home: snoop %0d sent %0d cycles after the read, line evicted %b, answered %b, set aside %0d cycles after the eviction",
+                 trial, offset, evicted, answered_now, int'(push_seen_at) - int'(evict_seen_at));
+        if (evicted && !answered_now) begin
+          fail($sformatf("snoop %0d waited for the hold although an eviction of its line had an empty set",
+                         trial));
+        end else if (!evicted && answered_now) begin
+          fail($sformatf("snoop %0d of a line that lists the held peer left during the hold", trial));
+        end else if (evicted && snoop_answers[12'h0d0+TXN_W'(trial)] != line) begin
+          fail($sformatf("snoop %0d answered for another line", trial));
+        end
+        if (!evicted) held_snoops.push_back(trial);
+      end
+
+      // hold ends, the snoops are answered without snooping the fenced peer
+      @(negedge clk);
+      fence_hold[0] = 1'b0;
+      answered      = '0;
+      for (int unsigned count = 0; count <= SWEEP_TRIALS; count++) begin
+        logic [TXN_W-1:0] txn;
+        logic             seen;
+        txn = (count == SWEEP_TRIALS) ? 12'h07b : 12'h0c0 + TXN_W'(count);
+        serve_home(txn, 2 * HELD_WAIT, seen);
+        if (seen && snoop_answers[txn] == ((count == SWEEP_TRIALS) ? LINE_SNOOPED
+                                           : SWEEP_BASE + LINE_ADDR_W'(4 * count))) begin
+          answered[count] = 1'b1;
+        end
+      end
+      if (answered != '1) fail("held snoops answered with the wrong txns or lines");
+      foreach (held_snoops[k]) begin
+        logic [TXN_W-1:0] txn;
+        logic             seen;
+        txn = 12'h0d0 + TXN_W'(held_snoops[k]);
+        serve_home(txn, 2 * HELD_WAIT, seen);
+        if (!seen || snoop_answers[txn] != spare_line(SF_VB_HELD + held_snoops[k], 0)) begin
+          fail($sformatf("snoop %0d not answered for its line after the hold", held_snoops[k]));
+        end
+      end
+
+      // writebacks of the held evictions
+      serve_home(12'h07b, 300, drained);
+    end
+    $display("tb_home: held read kept its set past another line's eviction, narrowed by a read of its line");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
