@@ -957,3 +957,110 @@ were reviewed from the documents alone.
      - Restored, with 5.2 messages per cycle toward the die against six
        slots, 5.99 measured.
      - reStructuredText parse of the documents
+
+Review of the GRANT tag and the registered turns
+------------------------------------------------
+
+The specification and microarchitecture were reviewed from the documents
+alone after four changes: a GRANT travels on a link only as the tag of beat 0,
+the packer checks credit returns against its count before the cycle's sends,
+the home tracker registers the order turn, and the on-die port registers its
+forward into the requester tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - B's CLEAN_UNIQUE of X at A gets COMP, and B goes silent with its link
+       up. The timed waits named only the ACK after a GRANT, so A's entry
+       could wait untimed, C's read of X would park behind it, and C's
+       remote-home wait would fence A, which is healthy.
+     - serious, wrong error
+     - See the test named here. The ACK wait after the COMP of a
+       CLEAN_UNIQUE is timed like the one after a GRANT, and it starts when
+       beat 0 with the GRANT tag, or the COMP, is handed to the packer.
+     - ``fence_silent_upgrade``
+   * - R9-2
+     - The rule for a GRANT message said that the read it names ends with an
+       error, though the GRANT can name a read of a healthy home, a
+       CLEAN_UNIQUE that already had its COMP, a write or no entry.
+     - serious, wrong error
+     - A GRANT message changes no entry. The requester entries of the fenced
+       home end as the fence describes, and every other entry goes on, which
+       is what the unpacker does.
+     - ``grant_message``, ``protocol_error`` (kind grant_bare_read)
+   * - R9-3
+     - A faulty home answers C's RD_UNIQUE with COMP ``RESP_OK``. The
+       idle-entry check took it, and the caching agent got a completion and
+       no line. A COMP beside beat 1 in one cycle was not covered by the
+       same-cycle rule.
+     - serious, containment
+     - A COMP takes a read only before any GRANT or beat, and a COMP with
+       ``RESP_OK`` takes only a CLEAN_UNIQUE. The same-cycle rule covers
+       beat 1.
+     - ``protocol_error`` (kinds comp_ok_read and comp_beat1)
+   * - R9-4
+     - The GRANT tag's ``resp`` is always ``RESP_OK``, but no outcome is
+       given for ``RESP_ERR`` or for a state the home never grants.
+     - minor
+     - Open. The tag's fields are passed on as sent.
+     - none
+   * - R9-5
+     - "A CLEAN_UNIQUE whose requester still holds the line" is not a
+       condition the home can see.
+     - minor
+     - The condition is that the record still lists the requester as
+       present.
+     - Wording. ``upgrade``
+   * - R9-6
+     - The packer's check compared a credit return with its count before
+       the cycle's sends, while the protocol-error table spoke of the count
+       the return would raise, so a faulty peer's return could be an error
+       for one and not for the other.
+     - minor
+     - The table gives the count at the start of the cycle in which the flit
+       is in the input register, without that cycle's sends, as the packer
+       does. No return of a healthy peer can be for a message sent in that
+       cycle.
+     - ``protocol_error`` (kind credit), ``link`` bench
+   * - R9-7
+     - The registered order turn did not say when the pick of ordered
+       writes may move, so a write in turn could seem to lose its turn on
+       every visit and starve.
+     - serious, hang
+     - The pick moves only while the write it shows is not in turn and stays
+       on a write in turn until it is issued or loses its want. The turn is
+       kept one cycle for its entry alone. Assertions check that a write
+       issues only in turn and that a turn is given only to a write in turn.
+     - ``ordered``, ``ordered_mixed``, ``home`` bench
+   * - R9-8
+     - The note that a slice issues one ordered write in three cycles, "the
+       0.33 that the row needs", proves no rate and caps one source's stream
+       to one home below the link's rate.
+     - minor
+     - The note states the bound as a cap. The requirements give ordered
+       writes no rate target, and the bound was not measured.
+     - Wording
+   * - R9-9
+     - The registered forward into the requester tracker holds every read's
+       entry a cycle longer, so the requester row's measured 275 and 349
+       cycles per read are stale.
+     - minor
+     - Stated in the rate table. The default-size data-slot run shows whether
+       the target still holds.
+     - ``throughput``
+   * - R9-10
+     - The register copy of the commit buffer's record at the expected stamp
+       and the home tracker's two-stage select were changed without a row.
+     - minor
+     - Listed here. An assertion compares the copy with the record every
+       cycle, and the select is checked by the picker proofs and the common
+       bench.
+     - ``icb`` bench, ``make formal`` (icb, rr_pick, group_pick), ``common``
+       bench

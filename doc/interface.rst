@@ -359,8 +359,8 @@ the link. Its fields are zero when ``valid`` is 0. The GRANT in a beat uses
 the data credit of its beat and no response credit.
 
 The tag is the only form of GRANT on a link. A home grants a read only
-together with its data, and a CLEAN_UNIQUE whose requester still holds the
-line completes with COMP and its state. A GRANT message on the response VC,
+together with its data, and a CLEAN_UNIQUE whose requester the record still
+lists as present completes with COMP and its state. A GRANT message on the response VC,
 with ``data_follows`` 0 or 1, is therefore never sent, and a receiver treats
 it as a protocol error of the sending peer (see "Protocol errors").
 
@@ -1402,8 +1402,10 @@ class       a data flit's ``grant.valid`` is 1 for a beat other than beat 0 of  
 credit      a flit carries more messages of one VC, or more beats, than the     unpacker
             peer holds credits for. A credit counts as the peer's from the
             cycle in which the packer puts it into a flit
-credit      a flit header returns credits that would raise this bridge's count  packer
-            of a VC above the value in "Link credits"
+credit      a flit header returns credits that, added to this bridge's count of   packer
+            a VC at the start of the cycle in which the flit is in the input
+            register, exceed the value in "Link credits". Messages sent in that
+            cycle are not subtracted, because no return can be for them
 idle entry  a response or beat names no entry that waits for it from peer p     tracker
             (table below)
 =========== =================================================================== ==========
@@ -1452,12 +1454,10 @@ fails these checks, at any load.
 
 A GRANT message is refused in this way in any slot of any flit, so it never
 reaches the requester tracker and answers no entry. It is counted and logged
-like any other protocol error, with code 2. The read it names ends as a
-requester entry of the fenced home (see "Effects of a fence"). If the read
-had not taken beat 0 with its GRANT before the fence, it ends with COMP
-``RESP_ERR`` on die. Otherwise it completes on die with its GRANT and both
-beats, and a beat that had not arrived is poisoned. The die never receives a
-GRANT without data.
+like any other protocol error, with code 2. It changes no entry, whatever
+entry it names. The requester entries whose requests went to the fenced home
+then end as "Effects of a fence" describes, and every other entry goes on. The
+die never receives a GRANT without data.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~

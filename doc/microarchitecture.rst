@@ -261,9 +261,15 @@ write joins the HN request arbitration and stays shown until it goes. The
 tracker then pulses its issue port and the expected number advances. The turn
 is registered with the entry it was given to, so the write joins the
 arbitration in the cycle after the home part answered, and the answer never
-reaches the issue port in the same cycle. A write whose pick moved or lost its
-want in between finds no turn. A slice thus issues at most one ordered write
-in three cycles (see "Rates").
+reaches the issue port in the same cycle. The pick of ordered writes moves on
+only while the write it shows is not in turn, and it stays on a write that is
+in turn until the write is issued or loses its want (a fence of its peer), so
+a write in turn is never passed over. A turn is kept for one cycle and only for
+the entry it was given to, so a pick that lost its want finds no turn. Per
+slice, a write is shown in one cycle, answered in turn, joins the arbitration
+in the next and is issued when the HN arbitration takes it, and the pick moves
+to the next write in the cycle after the issue, so a slice issues at most one
+ordered write in three cycles (see "Rates").
 
 Sequencer
 ---------
@@ -994,8 +1000,10 @@ unpacker (link)              requests, snoops to the slices         0.43   1 eac
 
 The home tracker's row counts unordered requests to the HN. Ordered writes
 wait for their turn at the home part, which is registered, so a slice issues
-at most one in three cycles, the 0.33 per slice that the row needs. Ordered
-writes have no figure of their own in the data-slot target.
+at most one in three cycles, and one source's stream of ordered writes to one
+home is held to about one write in three cycles where the link would carry
+one in two. The requirements give ordered writes no rate target, and this
+bound was not measured.
 
 The snoop-filter rows come from the bench's run of reads with evictions
 (``eviction_rate``). The home port allocates over a victim and updates the
@@ -1010,8 +1018,12 @@ is reserved for a CREDIT_GRANT, 275 in all against the 295 that 384 entries
 allow.
 
 The register between the port's forward and the requester tracker adds a cycle
-of latency to every request but changes no rate of the table, because the
-register takes one request per slice in every cycle.
+of latency to every request, and the register takes one request per slice in
+every cycle. A read holds its requester entry one cycle longer, because the
+quota counts it from admission, so the requester row's 275 and 349 cycles per
+read were measured before this register and are one cycle short now (``make
+test``, ``top_throughput`` is the run that shows whether the target still
+holds).
 
 Three rows fall short of a margin of 1.1. At the default size a requester entry
 is held 275 cycles per read against the 295 that the target allows, a margin
