@@ -67,6 +67,8 @@ def parse(list_file, suites):
 # default-size builds take several GB each, and more than three at once page the machine to a crawl
 LARGE_LIMIT = 3
 
+FALLBACK_NOTE = "poppy: note: starting anew"
+
 
 def large(test):
     extra = test[5]
@@ -195,34 +197,60 @@ def run_one(test, build, timeout, threads, cache):
         command += ["--cache", str(cache)]
     command += extra
     start = time.time()
+    output = ""
+    for attempt in range(2):
+        code, expired, fallback, usage, text = attempt_run(command, timeout - (time.time() - start),
+                                                          restart=attempt == 0)
+        output += text
+        if not fallback:
+            break
+        # the simulator's slower mode after an internal fault takes several times as long, so the
+        # run is stopped at the note and started once more from the beginning
+        output += "\nrunner: stopped at the simulator's fallback note and started again\n"
+    if expired:
+        output += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    if code < 0 and not expired:
+        output += f"\nended by signal {-code}\n"
+    (folder / "sim.log").write_text(" ".join(command) + "\n" + output)
+    passed = code == 0 and any(line.startswith("PASS") for line in output.splitlines())
+    cpu = usage.ru_utime + usage.ru_stime
+    return name, suite, passed, time.time() - start, cpu, usage.ru_maxrss // 1024, start, output
+
+
+def attempt_run(command, timeout, restart):
+    """One run of the simulator. With restart, a fallback note stops it at once."""
     process = subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                errors="replace", start_new_session=True)
     expired = threading.Event()
 
     def stop():
         expired.set()
+        kill()
+
+    def kill():
         try:
             os.killpg(process.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
 
-    timer = threading.Timer(timeout, stop)
+    timer = threading.Timer(max(timeout, 1), stop)
     timer.start()
-    output = process.stdout.read()
+    lines = []
+    fallback = False
+    for line in process.stdout:
+        lines.append(line)
+        if restart and FALLBACK_NOTE in line:
+            fallback = True
+            kill()
+            break
+    lines.append(process.stdout.read())
     # wait4 gives the CPU time of this run alone, which the load of other runs does not inflate
     _, status, usage = os.wait4(process.pid, 0)
     timer.cancel()
-    process.returncode = code = os.waitstatus_to_exitcode(status)
     process.stdout.close()
-    if expired.is_set():
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    if code < 0 and not expired.is_set():
-        output += f"\nended by signal {-code}\n"
-    (folder / "sim.log").write_text(" ".join(command) + "\n" + output)
-    passed = code == 0 and any(line.startswith("PASS") for line in output.splitlines())
-    cpu = usage.ru_utime + usage.ru_stime
-    return name, suite, passed, time.time() - start, cpu, usage.ru_maxrss // 1024, start, output
+    code = os.waitstatus_to_exitcode(status)
+    return code, expired.is_set(), fallback and not expired.is_set(), usage, "".join(lines)
 
 
 def main():
@@ -306,8 +334,10 @@ def main():
                 for figure in figures:
                     print(f"  {name}: {figure}")
                 # the simulator's fallback after an internal fault runs several times slower
-                if "poppy: note: starting anew" in output:
-                    print(f"  {name}: simulator fell back to its slower mode (tools README)")
+                if FALLBACK_NOTE in output:
+                    restarted = "runner: stopped at the simulator's fallback note" in output
+                    print(f"  {name}: simulator fell back to its slower mode (tools README)"
+                          + (", run started again" if restarted else ""))
                 if ok:
                     passed.append(name)
                     state = "unexpected pass (known issue)" if suite == "known" else "pass"
