@@ -24,7 +24,8 @@ module acb_rt_home
     input  logic           [NP-1:0] link_rsp_valid_i,
     input  acb_msg_t       [NP-1:0] link_rsp_msg_i,
     // verilator lint_off UNUSEDSIGNAL
-    // beat data, die answers but their ids and requests but their peers are read elsewhere
+    // beat data, die answers but their ids, and requests but their peers and opcodes, are
+    // read elsewhere
     input  acb_beat_t      [NP-1:0] link_dat_beat_i,
     input  acb_msg_t       [NP-1:0] die_rsp_msg_i,
     input  request_t       [ N-1:0] request_i,
@@ -69,12 +70,13 @@ module acb_rt_home
   // entries waiting on their home, per opcode
   logic     [ N-1:0]               grant_wait;
   logic     [ N-1:0]               comp_wait;
+  logic     [ N-1:0]               comp_ok_wait;
   logic     [ N-1:0]               wr_go_wait;
   logic     [ N-1:0]               data_wait;
   acb_txn_t [NP-1:0]               ack_txn;
   logic     [NP-1:0]               answer_ok;
   logic     [NP-1:0]               beat_grant;
-  logic     [NP-1:0]               grant_clash;
+  logic     [NP-1:0]               beat_clash;
   logic     [NP-1:0]               link_idle_q;
   logic     [ N-1:0][SOURCE_W-1:0] home_source;
 
@@ -86,16 +88,20 @@ module acb_rt_home
       automatic logic clean = kind_i[entry] == KIND_CLEAN;
       grant_wait[entry] = sent && read && !answered_i[entry];
       wr_go_wait[entry] = sent && write && !wr_go_i[entry];
-      comp_wait[entry] = grant_wait[entry]
+      comp_wait[entry] = (grant_wait[entry] && (beat_in_i[entry] == '0))
                          || (sent && ((write && wr_go_i[entry]) || clean) && !comp_i[entry]);
+      comp_ok_wait[entry] = comp_wait[entry]
+                            && (!read || (request_i[entry].opcode == OP_CLEAN_UNIQUE));
       data_wait[entry] = sent && read;
     end
   end
 
-  // a read's GRANT comes only with its beat 0, never as a message
-  function automatic logic answer_waits(acb_opcode_e opcode, logic comp, logic wr_go);
+  // A read's GRANT comes only with its beat 0, never as a message. A read other than a
+  // CLEAN_UNIQUE takes only an error COMP, because any other would complete it without data.
+  function automatic logic answer_waits(acb_opcode_e opcode, acb_resp_e resp, logic comp,
+                                        logic comp_ok, logic wr_go);
     case (opcode)
-      OP_COMP:  return comp;
+      OP_COMP:  return (resp == RESP_ERR) ? comp : comp_ok;
       OP_WR_GO: return wr_go;
       default:  return 1'b0;
     endcase
@@ -108,6 +114,7 @@ module acb_rt_home
   typedef struct packed {
     logic                      grant_wait;
     logic                      comp_wait;
+    logic                      comp_ok_wait;
     logic                      wr_go_wait;
     logic                      data_wait;
     logic [PEER_W-1:0]         peer;
@@ -124,6 +131,7 @@ module acb_rt_home
       wait_view[entry] = '{
           grant_wait: grant_wait[entry],
           comp_wait: comp_wait[entry],
+          comp_ok_wait: comp_ok_wait[entry],
           wr_go_wait: wr_go_wait[entry],
           data_wait: data_wait[entry],
           peer: request_i[entry].peer,
@@ -147,7 +155,8 @@ module acb_rt_home
       answer_entry = wait_view[INDEX_W'(home_txn_o[link].index)];
       beat_entry = wait_view[INDEX_W'(link_beat_txn_o[link].index)];
       answer_ok[link] = (32'(home_txn_o[link].index) < N) &&
-          answer_waits(link_rsp_msg_i[link].opcode, answer_entry.comp_wait,
+          answer_waits(link_rsp_msg_i[link].opcode, link_rsp_msg_i[link].resp,
+                       answer_entry.comp_wait, answer_entry.comp_ok_wait,
                        answer_entry.wr_go_wait) && (answer_entry.peer == PEER_W'(link));
       // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && beat_entry.data_wait
@@ -157,8 +166,10 @@ module acb_rt_home
                           : (!beat_entry.answered || beat_entry.data_follows));
       beat_grant[link] = link_dat_valid_i[link] && link_dat_ready_i[link] && beat_ok_o[link]
                          && link_dat_grant_tag_i[link].valid;
-      grant_clash[link] = beat_grant[link] && link_rsp_valid_i[link] && answer_ok[link]
-                          && (home_txn_o[link].index == link_beat_txn_o[link].index);
+      // a COMP passes the check of its entry beside either beat of the same cycle
+      beat_clash[link] = link_dat_valid_i[link] && link_dat_ready_i[link] && beat_ok_o[link]
+                         && link_rsp_valid_i[link] && answer_ok[link]
+                         && (home_txn_o[link].index == link_beat_txn_o[link].index);
     end
   end
 
@@ -167,7 +178,7 @@ module acb_rt_home
       link_idle_q <= '0;
     end else begin
       link_idle_q <= (link_rsp_valid_i & ~answer_ok) | (link_dat_valid_i & ~beat_ok_o)
-                     | grant_clash;
+                     | beat_clash;
     end
   end
 

@@ -168,6 +168,8 @@ class acb_coverage;
       bins grant_bare_read = {12};
       bins beat1_repeat = {13};
       bins beat1_first = {14};
+      bins comp_ok_read = {15};
+      bins comp_beat1 = {16};
     }
   endgroup
 
@@ -474,6 +476,8 @@ class acb_coverage;
       "grant_bare_read": protocol_error_cg.sample(12);
       "beat1_repeat": protocol_error_cg.sample(13);
       "beat1_first": protocol_error_cg.sample(14);
+      "comp_ok_read": protocol_error_cg.sample(15);
+      "comp_beat1": protocol_error_cg.sample(16);
       default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction

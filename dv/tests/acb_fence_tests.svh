@@ -19,6 +19,7 @@
         "dr10_peer": dr10_peer();
         "r2_2": r2_2();
         "r2_3": r2_3();
+        "fence_silent_ack": fence_silent_ack();
         "protocol_error": protocol_error();
         "reset_alone": reset_alone();
         "reset_first_cycle": reset_first_cycle();
@@ -654,6 +655,66 @@
       env.wait_cycles(200);
     endtask
 
+    // An upgrade whose COMP is never acknowledged, with every link up. The home times out the
+    // grantee, and a read parked behind the upgrade completes without fencing the home.
+    task automatic fence_silent_ack();
+      longint x;
+      longint caught_at;
+      longint took;
+      int home;
+      int grantee;
+      int reader;
+      int p;
+      acb_hold hold;
+      acb_link_hold upgrade;
+      program_all_limits();
+      home = 0;
+      grantee = 1;
+      reader = 2;
+      p = index_of(home, grantee);
+      x = line(home, 84);
+      cfg.rd_unique_upgrade_pct = 0;
+      op(reader, OP_LOAD, x);
+      op(grantee, OP_LOAD, x);
+      expect_state(grantee, x, ST_S, "shared copy before the upgrade");
+      clear_log(home);
+
+      upgrade = env.links[env.link_index(grantee, home)].hold(OP_CLEAN_UNIQUE, x);
+      hold = env.die[grantee].port.hold(CH_RSP, OP_ACK, x);
+      fork
+        op(grantee, OP_STORE, x);
+      join_none
+      for (int t = 0; t < 2000 && upgrade.item == null; t++) env.wait_cycles(1);
+      if (upgrade.item == null) $fatal(1, "CLEAN_UNIQUE of %h never reached the link", x);
+      env.links[env.link_index(grantee, home)].release_hold(upgrade);
+      while (!hold.caught) env.wait_cycles(1);
+      caught_at = env.die[home].port.cycle;
+      if (env.die[grantee].cd.state_of(x) != ST_M) env.sb.fail("upgrade did not complete with its COMP");
+      env.sb.broken[grantee] = 1;
+      env.mark_held(grantee, home, 1);
+      env.sb.cut_pair(home, grantee);
+
+      op(reader, OP_LOAD, x);
+      took = env.fence_seen[home][p] - caught_at;
+      if (!env.fence_bits[home][p]) begin
+        env.sb.fail("home did not fence the grantee of the unacknowledged upgrade");
+      end else if (took > expiry_cycles(limit_s, 0)) begin
+        env.sb.fail($sformatf("grantee fenced %0d cycles after its COMP, limit %0d", took, expiry_cycles(limit_s, 0)));
+      end
+      $display("[test] grantee fenced %0d cycles after its COMP reached the die", took);
+      if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read after an unacknowledged upgrade not poisoned");
+      expect_fence(home, 1 << p, "home");
+      expect_log(home, ERROR_TIMEOUT, p, "home");
+      expect_reg(home, REG_ERROR_ADDR_LO, x[31:0], "ERROR_ADDR_LO of the timed-out ACK");
+      expect_reg(home, REG_ERROR_ADDR_HI, 32'(x[39:32]), "ERROR_ADDR_HI of the timed-out ACK");
+      expect_counter(home, REG_TIMEOUTS + 4 * p, 1, "TIMEOUTS of the grantee");
+      expect_counter(home, REG_FENCES + 4 * p, 1, "FENCES of the grantee");
+      expect_fence(reader, 0, "reader");
+      for (int s = 0; s < n; s++) if (s != home && s != grantee) expect_fence(s, 0, "sockets other than the home");
+      env.die[grantee].port.release_hold(hold);
+      env.wait_cycles(200);
+    endtask
+
     // second fence during a hold, with a hold close to the remote-home limit
     task automatic r4_3();
       longint x;
@@ -936,17 +997,7 @@
         // A GRANT travels only with beat 0, so the unpacker refuses a GRANT message with or without
         // data_follows. The read it names must end with COMP RESP_ERR, as a read of a fenced home.
         "grant_bare_read": begin
-          la = line(offender, 95);
-          request_hold = env.links[env.link_index(victim, offender)].hold(OP_RD_SHARED, la);
-          ops_open++;
-          fork
-            begin
-              env.die[victim].cd.error_request(6, OP_RD_SHARED, la);
-              ops_open--;
-            end
-          join_none
-          for (int t = 0; t < 2000 && request_hold.item == null; t++) env.wait_cycles(1);
-          if (request_hold.item == null) $fatal(1, "RD_SHARED of %h never reached the link", la);
+          open_error_read(victim, offender, OP_RD_SHARED, line(offender, 95), request_hold);
           m.opcode = OP_GRANT;
           m.state = ST_S;
           m.data_follows = $test$plusargs("DATA_FOLLOWS");
@@ -956,6 +1007,58 @@
           flit.hdr.hdr_valid[0] = 1'b1;
           flit.hdr.hdr_msg[0] = m;
           spend_injected(victim, offender, 1, 0);
+        end
+        // A healthy home answers a read with COMP RESP_OK only for a CLEAN_UNIQUE that is still
+        // present, so the COMP names no waiting entry. The read ends as a read of a fenced home.
+        "comp_ok_read": begin
+          string name;
+          acb_opcode_e opcode;
+          if (!$value$plusargs("OP=%s", name)) name = "RD_SHARED";
+          case (name)
+            "RD_SHARED": opcode = OP_RD_SHARED;
+            "RD_UNIQUE": opcode = OP_RD_UNIQUE;
+            "RD_DEVICE": opcode = OP_RD_DEVICE;
+            default: $fatal(1, "comp_ok_read: unknown opcode %s", name);
+          endcase
+          if (opcode == OP_RD_DEVICE) begin
+            add_device_home(offender);
+            la = device_line(offender, 95);
+          end else begin
+            la = line(offender, 95);
+          end
+          open_error_read(victim, offender, opcode, la, request_hold);
+          m.opcode = OP_COMP;
+          m.resp = RESP_OK;
+          m.state = ST_M;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 0);
+        end
+        // A beat reaches the requester tracker a cycle after a message of the same flit, so beat 1
+        // goes a flit ahead of the COMP and both name the read in one cycle.
+        "comp_beat1": begin
+          acb_beat_t b;
+          acb_flit_t first;
+          open_error_read(victim, offender, OP_RD_SHARED, line(offender, 98), request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 1,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 1), 0);
+          first = '0;
+          first.hdr.kind = FLIT_DATA;
+          first.hdr.tag = b.tag;
+          first.body = b.data;
+          m.opcode = OP_COMP;
+          m.resp = RESP_ERR;
+          m.state = ST_I;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 1);
+          env.links[env.link_index(offender, victim)].inject.push_back(first);
         end
         // beat 1 ahead of beat 0 is taken, and a second beat 1 names no waiting entry
         "beat1_repeat": begin
@@ -1005,6 +1108,37 @@
       // traffic of the others
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
+    endtask
+
+    // a read of the victim that waits on the link for the injected answer and must end in error
+    task automatic open_error_read(int victim, int offender, acb_opcode_e opcode, longint la,
+                                   output acb_link_hold request_hold);
+      request_hold = env.links[env.link_index(victim, offender)].hold(opcode, la);
+      ops_open++;
+      fork
+        begin
+          env.die[victim].cd.error_request(6, opcode, la);
+          ops_open--;
+        end
+      join_none
+      for (int t = 0; t < 2000 && request_hold.item == null; t++) env.wait_cycles(1);
+      if (request_hold.item == null) $fatal(1, "%s of %h never reached the link", opcode.name(), la);
+    endtask
+
+    // device pages of one home, routed in every socket but left out of the traffic
+    task automatic add_device_home(int home);
+      longint base;
+      int i;
+      base = 64'h0300_0000 + 64'h100 * home;
+      for (i = 0; i < ROUTE_RANGES && env.route.range_valid[i]; i++);
+      if (i == ROUTE_RANGES) $fatal(1, "no free routing range for the device pages of s%0d", home);
+      env.route.set_range(i, base, base + 15, home, 1);
+      for (int s = 0; s < n; s++) begin
+        env.apb_write(s, 'h100 + 16 * i, base[31:0]);
+        env.apb_write(s, 'h104 + 16 * i, 32'(base + 15));
+        env.apb_write(s, 'h108 + 16 * i, 32'h0);
+        env.apb_write(s, 'h10C + 16 * i, {26'd0, 2'(home), 2'd0, 1'b1, 1'b1});
+      end
     endtask
 
     // Reads and stores whose beat 1 reaches the requester ahead of beat 0 and its GRANT. A healthy
