@@ -740,6 +740,32 @@ without a fix, were closed with a rule and a test that failed before the fix.
      - ``protocol_error`` (kind grant_bare_read, with and without
        ``+DATA_FOLLOWS``), ``grant_message`` (three and four sockets, with
        and without ``data_follows``), ``link`` bench (error cases 11 and 12)
+   * - K12
+     - A faulty home sends COMP ``RESP_OK`` for a waiting RD_SHARED,
+       RD_UNIQUE or RD_DEVICE. The COMP passed the idle-entry check and went
+       to the die, so the caching agent got a completion and no line. A COMP
+       beside beat 1 of the same read in one cycle also passed, and the read
+       then ended with the COMP.
+     - serious, containment
+     - A read takes a COMP only before its GRANT and its first beat, and a
+       read other than a CLEAN_UNIQUE only a COMP with ``RESP_ERR``. The
+       requester tracker refuses any other COMP as an idle-entry error, so
+       the home is fenced with code 2 and the read ends with COMP
+       ``RESP_ERR`` as a read of a fenced home. The same-cycle rule covers
+       both beats.
+     - ``protocol_error`` (kinds comp_ok_read for RD_SHARED, RD_UNIQUE and
+       RD_DEVICE, and comp_beat1)
+   * - K13
+     - With the GRANT in the tag of beat 0, the ACK wait had no defined start,
+       and the wait for the ACK after the COMP of a CLEAN_UNIQUE was not
+       listed. Were it untimed, a grantee that went silent with its link up
+       would park later reads of the line until their requesters fenced the
+       healthy home.
+     - serious, healthy home fenced
+     - The home tracker already times that wait with limit S. The
+       specification lists it and starts an ACK wait when beat 0 with the
+       GRANT, or the COMP, is handed to the packer.
+     - ``fence_silent_ack``
 
 Review of the four-slice specification
 --------------------------------------

@@ -1288,7 +1288,8 @@ Wait                                          Party       Limit   On expiry
 ============================================= =========== ======= ==================================================
 a snooped peer's SNP_RESP and its beats, for  each peer   S       every snooped peer that has not answered in full
 a home entry, an eviction or an on-die snoop  snooped                   is fenced
-a peer's ACK after its GRANT                  the peer    S       the peer is fenced
+a peer's ACK after its GRANT or after the     the peer    S       the peer is fenced
+COMP of a CLEAN_UNIQUE
 a peer's write data after its WR_GO           the peer    S       the peer is fenced
 the HN's answer to a request or writeback of  the HN      H       the transaction ends with an error, see below
 a home entry or an eviction (GRANT, WR_GO,
@@ -1299,8 +1300,9 @@ COMP of a write)
 ============================================= =========== ======= ==================================================
 
 A snoop wait starts when the snoop is handed to the packer and ends when the
-answer and any beats it announces are in. An ACK or write-data wait starts
-when the GRANT or WR_GO is handed to the packer. An HN wait starts when the
+answer and any beats it announces are in. An ACK wait starts when beat 0
+with the GRANT, or the COMP of a CLEAN_UNIQUE, is handed to the packer, and a
+write-data wait starts when the WR_GO is. An HN wait starts when the
 request or writeback leaves on die. A requester entry's wait starts when its
 request is handed to the packer and restarts when a WR_GO arrives, so a write
 is timed once up to its WR_GO and once up to its COMP. Handing to the packer
@@ -1415,8 +1417,9 @@ the unit's number of entries names no entry.
 Message               Waiting entry
 ===================== ============================================================================
 COMP                  A requester entry whose request went to home p and that has had no COMP.
-                      A read must also have had no GRANT, and a write (WR_DEVICE, WB_DIRTY)
-                      must have had its WR_GO.
+                      A read must also have had no GRANT and no beat, and a write (WR_DEVICE,
+                      WB_DIRTY) must have had its WR_GO. A read other than a CLEAN_UNIQUE
+                      takes only a COMP with ``RESP_ERR``.
 WR_GO                 A requester entry of a write whose request went to home p and that has
                       had no WR_GO.
 read beat 0           A requester entry of a read (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE,
@@ -1437,9 +1440,9 @@ never names a write or WB_CLEAN, a WR_GO never names a read or WB_CLEAN, and a
 WB_CLEAN waits for its COMP alone. A requester entry takes each beat number
 once, and a repeated beat names no waiting entry.
 
-A COMP and beat 0 with a GRANT that name the same entry in one cycle are
-both checked against the entry as it was before that cycle, and
-the beat is then reported as naming an idle entry.
+A COMP and a beat (beat 0 with its GRANT, or beat 1) that name the same
+entry in one cycle are both checked against the entry as it was before that
+cycle, and the beat is then reported as naming an idle entry.
 
 When a flit fails a check of the unpacker, its messages and its beat are
 dropped and return no credit, and the credits in its header are still counted.
@@ -1458,6 +1461,15 @@ had not taken beat 0 with its GRANT before the fence, it ends with COMP
 ``RESP_ERR`` on die. Otherwise it completes on die with its GRANT and both
 beats, and a beat that had not arrived is poisoned. The die never receives a
 GRANT without data.
+
+A COMP that would end a read without data is refused by the idle-entry
+check in the same way. This is a COMP with ``RESP_OK`` for a read other than
+a CLEAN_UNIQUE, or any COMP for a read that has taken a beat. The COMP is
+dropped, the peer is fenced and logged with code 2, and the read ends as a
+requester entry of the fenced home, so a read without its GRANT ends with COMP
+``RESP_ERR`` on die. A healthy home sends COMP ``RESP_OK`` to a read only for
+a CLEAN_UNIQUE whose requester is still present, and never sends a COMP after
+a beat.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~

@@ -205,6 +205,11 @@ fence_modified      a peer fenced by a ``FENCE`` write while it holds a line
                     Modified, poison to every later reader
 dr10_peer           one bridge reset alone while its peers run (DR10)
 r2_2, r2_3          the second review's fenced home and silent grantee cases
+fence_silent_ack    a peer's CLEAN_UNIQUE gets its COMP and the ACK is never
+                    sent, with every link up. The home fences the peer for a
+                    timeout within the latest expiry of limit S, a read of
+                    the line parked behind the upgrade completes with
+                    poisoned data and no error, and no other fence is set
 protocol_error      a bad flit from one peer fences that peer only
                     (``+KIND`` opcode, class, credit or idle). The kinds
                     idle_rt, idle_ack, idle_snp and idle_beat pass the
@@ -216,7 +221,12 @@ protocol_error      a bad flit from one peer fences that peer only
                     ``RESP_ERR``. beat1_repeat (beat 1 ahead of beat 0, then
                     beat 1 again) checks the idle-entry table. beat1_first has the
                     link send the home's beat 1 of four reads and stores
-                    ahead of beat 0, which fences nobody
+                    ahead of beat 0, which fences nobody. comp_ok_read
+                    answers a waiting RD_SHARED, RD_UNIQUE or RD_DEVICE
+                    (``+OP``) with COMP ``RESP_OK`` state M, and comp_beat1
+                    sends a COMP ``RESP_ERR`` and beat 1 of a waiting read in
+                    one flit. Each fences the home with code 2, and the read
+                    ends on die with COMP ``RESP_ERR``
 grant_message       a home peer answers a waiting read of another socket with
                     a GRANT message (``+DATA_FOLLOWS`` 0 or 1, with the two
                     beats sent after the fence for 1). The peer is fenced with
