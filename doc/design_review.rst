@@ -1008,10 +1008,9 @@ forward into the requester tracker.
        could wait untimed, C's read of X would park behind it, and C's
        remote-home wait would fence A, which is healthy.
      - serious, wrong error
-     - See the test named here. The ACK wait after the COMP of a
-       CLEAN_UNIQUE is timed like the one after a GRANT, and it starts when
-       beat 0 with the GRANT tag, or the COMP, is handed to the packer.
-     - ``fence_silent_upgrade``
+     - The home tracker already times that wait. The specification lists it
+       and gives its start (closed under K13).
+     - ``fence_silent_ack``
    * - R9-2
      - The rule for a GRANT message said that the read it names ends with an
        error, though the GRANT can name a read of a healthy home, a
@@ -1029,7 +1028,7 @@ forward into the requester tracker.
      - serious, containment
      - A COMP takes a read only before any GRANT or beat, and a COMP with
        ``RESP_OK`` takes only a CLEAN_UNIQUE. The same-cycle rule covers
-       beat 1.
+       beat 1 (closed under K12).
      - ``protocol_error`` (kinds comp_ok_read and comp_beat1)
    * - R9-4
      - The GRANT tag's ``resp`` is always ``RESP_OK``, but no outcome is
