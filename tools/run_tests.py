@@ -64,8 +64,8 @@ def parse(list_file, suites):
     return tests
 
 
-# default-size builds take several GB each, and more than three at once page the machine to a crawl
-LARGE_LIMIT = 3
+# default-size builds take about 5 GB each, and three of them beside five small runs page the machine
+LARGE_LIMIT = 2
 
 FALLBACK_NOTE = "poppy: note: starting anew"
 
