@@ -20,7 +20,7 @@ MODELS_F := rtl/models.f
 all: lint test elab
 
 # CI runs in three makes. Lint and the proofs go first, side by side, because the four lint builds
-# (up to 2.3 GB each) beside three default-size tests (4.7 GB each) would fill the memory. The tests
+# (up to 2.3 GB each) beside two default-size tests (4.7 GB each) would fill the memory. The tests
 # follow with the elaboration check, which takes the slots that the test runner gives back once its
 # queue is empty. The mutants come last, because their runner starts its own jobs outside make's
 # slots. Every make runs even when an earlier one failed, and CI fails if any did.
