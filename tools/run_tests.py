@@ -191,6 +191,9 @@ def run_one(test, build, timeout, threads, cache):
     for item in lists:
         command += ["-f", str(ROOT / item)]
     command += ["--top", top, "--seed", seed, "--threads", str(threads)]
+    # the build takes a thread per core by default, so eight parallel runs put eight times as many
+    # threads as cores on the machine, and that is when the fallback note below was seen most
+    command += ["--build-threads", "1"]
     # A cached default-size design failed to load and the simulator then ran it more slowly than a
     # fresh compile (tools README), so large runs do not use the cache.
     if cache and not large(test):
