@@ -149,6 +149,7 @@ module acb_icb
   logic                                                       other_home;
   logic                                                       send_late;
   logic                                                       record_push;
+  logic       [   KIND_W-1:0]                                 push_kind;
   logic                                                       take_slot;
   logic       [   SLOT_W-1:0]                                 new_slot;
   logic       [   SLOT_W-1:0]                                 accept_slot;
@@ -190,6 +191,10 @@ module acb_icb
   // record kind: a write keeps its slice in the upper bits
   localparam logic [KIND_W-1:0] KIND_FENCE = {SLICE_W'(0), 1'b1};
   localparam logic [KIND_W-1:0] KIND_ERROR = {SLICE_W'(1), 1'b1};
+
+  assign push_kind = req_fence_i ? KIND_FENCE :
+                     req_error_i ? KIND_ERROR :
+                     {req_slice_i, 1'b0};
 
   // slot quotas: a floor per home, fences and routing errors in the shared pool
   for (genvar c = 0; c < CLASSES; c++) begin : g_quota
@@ -520,7 +525,7 @@ module acb_icb
         if (record_push && (32'(src) == s) && (req_seq_i[WINDOW_W-1:0] == index)) begin
           record[step] = 1'b1;
           peer[step]   = req_peer_i;
-          kind[step]   = req_fence_i ? KIND_FENCE : req_error_i ? KIND_ERROR : {req_slice_i, 1'b0};
+          kind[step]   = push_kind;
         end
 
         for (int unsigned l = 0; l < NP; l++) begin
@@ -565,9 +570,7 @@ module acb_icb
     end
     if (record_push) begin
       record_peer_q[src][req_seq_i[WINDOW_W-1:0]] <= req_peer_i;
-      record_kind_q[src][req_seq_i[WINDOW_W-1:0]] <= req_fence_i ? KIND_FENCE :
-                                                     req_error_i ? KIND_ERROR :
-                                                     {req_slice_i, 1'b0};
+      record_kind_q[src][req_seq_i[WINDOW_W-1:0]] <= push_kind;
     end
     for (int unsigned l = 0; l < NP; l++) begin
       if (wait_retry_o[l]) begin
