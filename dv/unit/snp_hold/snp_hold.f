@@ -1,0 +1,1 @@
+dv/unit/snp_hold/tb_snp_hold.sv
