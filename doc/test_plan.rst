@@ -4,12 +4,12 @@ Test plan
 Verification of the bridge has three layers. Unit testbenches cover the blocks
 whose behaviour is hard to reach from the ports: the common blocks, the flit
 path, the snoop filter, the on-die port with its registers, the requester
-tracker and one slice. The top-level environment joins two to four bridges
-through a link model, drives each socket's die from a home-node model and a
-caching-domain model, and checks every load against a reference model that
-keeps each line's state in every socket and the global order of writes. The
-protocol models check the message protocol and the home-side pipeline before
-simulation.
+tracker, the hold store of the snoop engine and one slice. The top-level
+environment joins two to four bridges through a link model, drives each
+socket's die from a home-node model and a caching-domain model, and checks
+every load against a reference model that keeps each line's state in every
+socket and the global order of writes. The protocol models check the message
+protocol and the home-side pipeline before simulation.
 
 Every test is self-checking, ends with a line ``PASS <name>`` and has a cycle
 watchdog. Expected values come from the reference model or from the testbench's
@@ -60,6 +60,12 @@ home        one slice: home reads, dirty forwarding, writebacks, home-node snoop
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line
+snp_hold    hold store of the snoop engine: release once the peers a snoop
+            waits for are no longer held and no matched tracker entry or
+            eviction is held, narrowing by later allocations and evictions of
+            the line only, narrowing on the way in of a snoop set aside in the
+            cycle in which a new tracker entry or eviction of its line reaches
+            the store, a full store and a stalled output
 qos         one entry pool: floors always granted, caps never passed, pool shares
             w_p / sum(w) within 1% with all classes asking, with one idle, and
             with one capped
