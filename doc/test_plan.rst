@@ -78,6 +78,29 @@ cnt         fence causes and their logs, timeouts, poison, the hold after a
             fence, step boundaries, and a limit written in the middle of a step
 =========== ====================================================================
 
+A snoop set aside in the cycle in which a new eviction of its line reaches the
+hold store is narrowed on its way in. A snoop set aside from ``DIE_WAIT`` meets
+such an eviction when the eviction is created in its ``DIE_MATCH`` cycle, but
+it waits for no peer of its own, and its set is narrowed again in its next
+``DIE_MATCH`` while the eviction is live. The peers a snoop waits for change
+only for a snoop in ``DIE_HOLD`` that waits behind the pushes of lower entries.
+Its lookup answer makes its line the most recently used of the set, so at four
+ways an allocation evicts that line no earlier than the third cycle after the
+answer, and three snoops of lines with held tracker entries, taken on
+consecutive cycles into the lower entries, keep the held snoop back until
+then. Each lower entry can take a new snoop every third cycle, so a filter
+with more ways, which puts more accesses between the answer and the eviction,
+needs only more such snoops. When the eviction's victim fell outside
+the held share, its set is empty, and without the narrowing the snoop would
+wait in the store for the whole hold. The slice and top-level benches do not line these up, so the case
+is tested in ``snp_hold`` only. The cover run ``make formal-snp_hold_reach``
+shows that the snoop engine reaches it. Its harness has two sockets with the
+peer fenced and held, tracker entries that keep their lines and holds, at most
+one HN snoop per line outstanding, and a snoop filter that answers three
+cycles after each request and evicts a line no earlier than the third cycle
+after that line's answer. The cover is reached at step 18 in about 4 minutes.
+The run is not part of ``make formal``.
+
 Top-level tests
 ---------------
 
