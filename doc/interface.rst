@@ -348,7 +348,7 @@ and the flit of beat 1 has ``grant`` zero.
 Field        Bits     Meaning
 ============ ======== ===========================================================================
 ``valid``    18       the flit carries the GRANT of the read named by ``tag.txn``
-``state``    17:15    ``state`` of the GRANT
+``state``    17:15    ``state`` of the GRANT, a state its read can be granted (table below)
 ``resp``     14:13    ``resp`` of the GRANT, always ``RESP_OK``
 ``rtxn``     12:0     ``rtxn`` of the GRANT, the home entry HTid
 ============ ======== ===========================================================================
@@ -357,6 +357,21 @@ The tag stands for a GRANT message with ``data_follows`` 1, ``txn`` equal to
 ``tag.txn``, ``agent`` equal to ``tag.agent``, ``dirty`` 0 and the sockets of
 the link. Its fields are zero when ``valid`` is 0. The GRANT in a beat uses
 the data credit of its beat and no response credit.
+
+A home grants each read only the states below, which follow from the grant
+rules under "Home side, cacheable reads" and from the RD_DEVICE flow. A tag
+whose ``resp`` is not ``RESP_OK``, or whose ``state`` is not listed for its
+read, is a protocol error (see "Protocol errors"). The encodings 5 to 7 of
+``state`` are listed for no read.
+
+================ ==============================
+Read             States its GRANT can carry
+================ ==============================
+RD_SHARED        S, E, O, M
+RD_UNIQUE        E, M
+CLEAN_UNIQUE     E, M
+RD_DEVICE        I
+================ ==============================
 
 The tag is the only form of GRANT on a link. A home grants a read only
 together with its data, and a CLEAN_UNIQUE whose requester the record still
@@ -1410,6 +1425,9 @@ credit      a flit header returns credits that, added to this bridge's count of 
             cycle are not subtracted, because no return can be for them
 idle entry  a response or beat names no entry that waits for it from peer p     tracker
             (table below)
+idle entry  beat 0 of a read carries a GRANT tag with a ``resp`` or ``state``    tracker
+            that the table under "Flit format" does not allow for the read
+            the beat names
 =========== =================================================================== ==========
 
 The following entries wait for a message from peer p. An index at or above
@@ -1470,6 +1488,14 @@ requester entry of the fenced home, so a read without its GRANT ends with COMP
 ``RESP_ERR`` on die. A healthy home sends COMP ``RESP_OK`` to a read only for
 a CLEAN_UNIQUE whose requester is still present, and never sends a COMP after
 a beat.
+
+A beat 0 whose GRANT tag fails its check is refused as a beat for an idle
+entry. The beat is not written and its GRANT is not taken, and it stays at the
+head of the data staging FIFO until the fence drops it. The peer is fenced and
+logged with code 2, and the read ends as a requester entry of the fenced home
+that has had no GRANT. The die receives COMP ``RESP_ERR`` for the read and
+never the tag's ``resp`` or ``state``, even when beat 1 came first. Every other
+entry goes on.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~
