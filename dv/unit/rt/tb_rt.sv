@@ -391,6 +391,15 @@ module tb_rt #(
     end
   endtask
 
+  // a state a healthy home can grant the read
+  function automatic acb_state_e random_grant_state(acb_opcode_e opcode);
+    case (opcode)
+      OP_RD_DEVICE: return ST_I;
+      OP_RD_SHARED: return coin() ? ST_S : ST_E;
+      default: return coin() ? ST_E : ST_M;
+    endcase
+  endfunction
+
   // read data from the home, beat 0 carrying the GRANT
   task automatic send_read(int unsigned link, logic [TXN_W-1:0] txn, logic [TXN_W-1:0] rtxn,
                            acb_state_e state, logic [AGENT_W-1:0] agent, data_t data0,
@@ -1354,8 +1363,8 @@ module tb_rt #(
             begin
               repeat (delay) @(posedge clk);
               if (fork_epoch == epoch) begin
-                send_read(f.link, f.rt_txn, f.ht_txn, (f.opcode == OP_RD_DEVICE) ? ST_I : ST_S,
-                          f.agent, f.data0, f.data1, coin());
+                send_read(f.link, f.rt_txn, f.ht_txn, random_grant_state(f.opcode), f.agent,
+                          f.data0, f.data1, coin());
               end
             end
           join_none
