@@ -614,11 +614,18 @@ module acb_rt
   `ACB_ASSERT(ack_only_when_needed, (ack_arrive & ~needs_ack) == '0)
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_check
+    state_set_t granted;
+
+    assign granted = grant_states(request_q[entry].opcode);
+
     `ACB_ASSERT(beat_for_busy, (beat_arrive[entry] != '0) |-> busy_q[entry])
     `ACB_ASSERT(beat_once, (beat_arrive[entry] & beat_in_q[entry]) == '0)
     `ACB_ASSERT(fenced_owner_ends, fence_end[entry] |=> !busy_q[entry] || answered_q[entry]
                                    || comp_q[entry])
     `ACB_ASSERT(beat_sent_once, (beat_take[entry] & beat_sent_q[entry]) == '0)
+    `ACB_ASSERT(grant_taken_granted,
+                home_arrive[entry] && (home_msg[entry].opcode == OP_GRANT)
+                |-> (home_msg[entry].resp == RESP_OK) && granted[home_msg[entry].state])
     `ACB_ASSERT(write_beat_for_open_entry,
                 (beat_arrive[entry] != '0) && (kind_q[entry] == KIND_WRITE)
                 |-> busy_q[entry] && !cd_rsp_q[entry])

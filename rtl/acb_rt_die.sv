@@ -284,8 +284,15 @@ module acb_rt_die
   // verilator lint_on PINCONNECTEMPTY
 
 `ifndef SYNTHESIS
+  state_set_t picked_granted;
+
+  assign picked_granted = grant_states(rsp_picked.request.opcode);
+
   `ACB_ASSERT(die_grant_with_data,
               die_rsp_valid_o && (die_rsp_msg_o.opcode == OP_GRANT) |-> die_rsp_msg_o.data_follows)
+  `ACB_ASSERT(die_grant_granted,
+              die_rsp_push_o && (die_rsp_msg.opcode == OP_GRANT)
+              |-> (die_rsp_msg.resp == RESP_OK) && picked_granted[die_rsp_msg.state])
 `endif
 
 endmodule

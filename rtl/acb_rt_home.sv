@@ -68,17 +68,18 @@ module acb_rt_home
   localparam int unsigned SOURCE_W = $clog2(SOURCES);
 
   // entries waiting on their home, per opcode
-  logic     [ N-1:0]               grant_wait;
-  logic     [ N-1:0]               comp_wait;
-  logic     [ N-1:0]               comp_ok_wait;
-  logic     [ N-1:0]               wr_go_wait;
-  logic     [ N-1:0]               data_wait;
-  acb_txn_t [NP-1:0]               ack_txn;
-  logic     [NP-1:0]               answer_ok;
-  logic     [NP-1:0]               beat_grant;
-  logic     [NP-1:0]               beat_clash;
-  logic     [NP-1:0]               link_idle_q;
-  logic     [ N-1:0][SOURCE_W-1:0] home_source;
+  logic       [ N-1:0]               grant_wait;
+  logic       [ N-1:0]               comp_wait;
+  logic       [ N-1:0]               comp_ok_wait;
+  logic       [ N-1:0]               wr_go_wait;
+  logic       [ N-1:0]               data_wait;
+  state_set_t [ N-1:0]               granted;
+  acb_txn_t   [NP-1:0]               ack_txn;
+  logic       [NP-1:0]               answer_ok;
+  logic       [NP-1:0]               beat_grant;
+  logic       [NP-1:0]               beat_clash;
+  logic       [NP-1:0]               link_idle_q;
+  logic       [ N-1:0][SOURCE_W-1:0] home_source;
 
   always_comb begin
     for (int unsigned entry = 0; entry < N; entry++) begin
@@ -93,6 +94,7 @@ module acb_rt_home
       comp_ok_wait[entry] = comp_wait[entry]
                             && (!read || (request_i[entry].opcode == OP_CLEAN_UNIQUE));
       data_wait[entry] = sent && read;
+      granted[entry] = grant_states(request_i[entry].opcode);
     end
   end
 
@@ -117,6 +119,7 @@ module acb_rt_home
     logic                      comp_ok_wait;
     logic                      wr_go_wait;
     logic                      data_wait;
+    state_set_t                granted;
     logic [PEER_W-1:0]         peer;
     logic [BEATS_PER_LINE-1:0] beat_in;
     logic                      answered;
@@ -134,6 +137,7 @@ module acb_rt_home
           comp_ok_wait: comp_ok_wait[entry],
           wr_go_wait: wr_go_wait[entry],
           data_wait: data_wait[entry],
+          granted: granted[entry],
           peer: request_i[entry].peer,
           beat_in: beat_in_i[entry],
           answered: answered_i[entry],
@@ -150,6 +154,7 @@ module acb_rt_home
       automatic wait_view_t answer_entry;
       automatic wait_view_t beat_entry;
       // verilator lint_on UNUSEDSIGNAL
+      automatic logic tag_ok;
       home_txn_o[link] = acb_txn_t'(link_rsp_msg_i[link].txn);
       link_beat_txn_o[link] = acb_txn_t'(link_dat_beat_i[link].tag.txn);
       answer_entry = wait_view[INDEX_W'(home_txn_o[link].index)];
@@ -158,11 +163,16 @@ module acb_rt_home
           answer_waits(link_rsp_msg_i[link].opcode, link_rsp_msg_i[link].resp,
                        answer_entry.comp_wait, answer_entry.comp_ok_wait,
                        answer_entry.wr_go_wait) && (answer_entry.peer == PEER_W'(link));
+      // A GRANT tag with RESP_ERR, or with a state its read is never granted, leaves beat 0
+      // untaken like a beat for an idle entry, so the state never reaches the die.
+      tag_ok = (link_dat_grant_tag_i[link].resp == RESP_OK)
+               && beat_entry.granted[link_dat_grant_tag_i[link].state];
+
       // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && beat_entry.data_wait
                       && (beat_entry.peer == PEER_W'(link))
                       && !beat_entry.beat_in[link_dat_beat_i[link].tag.beat]
-                      && (link_dat_grant_tag_i[link].valid ? beat_entry.grant_wait
+                      && (link_dat_grant_tag_i[link].valid ? (beat_entry.grant_wait && tag_ok)
                           : (!beat_entry.answered || beat_entry.data_follows));
       beat_grant[link] = link_dat_valid_i[link] && link_dat_ready_i[link] && beat_ok_o[link]
                          && link_dat_grant_tag_i[link].valid;

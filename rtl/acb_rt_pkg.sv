@@ -32,6 +32,29 @@ package acb_rt_pkg;
     logic       data_follows;
   } answer_t;
 
+  typedef logic [(1 << $bits(acb_state_e))-1:0] state_set_t;
+
+  // states a home grants each read with its data
+  function automatic state_set_t grant_states(acb_opcode_e opcode);
+    state_set_t states;
+    states = '0;
+    case (opcode)
+      OP_RD_SHARED: begin
+        states[ST_S] = 1'b1;
+        states[ST_E] = 1'b1;
+        states[ST_O] = 1'b1;
+        states[ST_M] = 1'b1;
+      end
+      OP_RD_UNIQUE, OP_CLEAN_UNIQUE: begin
+        states[ST_E] = 1'b1;
+        states[ST_M] = 1'b1;
+      end
+      OP_RD_DEVICE: states[ST_I] = 1'b1;
+      default: states = '0;
+    endcase
+    return states;
+  endfunction
+
   function automatic kind_e kind_of(acb_opcode_e opcode, logic ordered);
     if (ordered && (opcode != OP_WR_DEVICE)) begin
       return KIND_ERROR;
