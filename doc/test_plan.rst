@@ -225,8 +225,15 @@ protocol_error      a bad flit from one peer fences that peer only
                     answers a waiting RD_SHARED, RD_UNIQUE or RD_DEVICE
                     (``+OP``) with COMP ``RESP_OK`` state M, and comp_beat1
                     sends a COMP ``RESP_ERR`` and beat 1 of a waiting read in
-                    one flit. Each fences the home with code 2, and the read
-                    ends on die with COMP ``RESP_ERR``
+                    one flit. grant_tag_err sends beat 0 of a waiting read
+                    with a GRANT tag of ``resp`` ``RESP_ERR`` and a state the
+                    read can be granted, and grant_tag_state one with
+                    ``RESP_OK`` and a state the read is never granted
+                    (``+STATE``, a letter or an encoding), for the read of
+                    ``+OP`` (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE or
+                    RD_DEVICE). Under ``+BEAT1_FIRST`` beat 1 of the read is
+                    taken first. Each fences the home with code 2, and the
+                    read ends on die with COMP ``RESP_ERR`` and no GRANT
 grant_message       a home peer answers a waiting read of another socket with
                     a GRANT message (``+DATA_FOLLOWS`` 0 or 1, with the two
                     beats sent after the fence for 1). The peer is fenced with

@@ -170,6 +170,8 @@ class acb_coverage;
       bins beat1_first = {14};
       bins comp_ok_read = {15};
       bins comp_beat1 = {16};
+      bins grant_tag_err = {17};
+      bins grant_tag_state = {18};
     }
   endgroup
 
@@ -478,6 +480,8 @@ class acb_coverage;
       "beat1_first": protocol_error_cg.sample(14);
       "comp_ok_read": protocol_error_cg.sample(15);
       "comp_beat1": protocol_error_cg.sample(16);
+      "grant_tag_err": protocol_error_cg.sample(17);
+      "grant_tag_state": protocol_error_cg.sample(18);
       default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction

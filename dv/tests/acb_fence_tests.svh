@@ -1011,22 +1011,10 @@
         // A healthy home answers a read with COMP RESP_OK only for a CLEAN_UNIQUE that is still
         // present, so the COMP names no waiting entry. The read ends as a read of a fenced home.
         "comp_ok_read": begin
-          string name;
           acb_opcode_e opcode;
-          if (!$value$plusargs("OP=%s", name)) name = "RD_SHARED";
-          case (name)
-            "RD_SHARED": opcode = OP_RD_SHARED;
-            "RD_UNIQUE": opcode = OP_RD_UNIQUE;
-            "RD_DEVICE": opcode = OP_RD_DEVICE;
-            default: $fatal(1, "comp_ok_read: unknown opcode %s", name);
-          endcase
-          if (opcode == OP_RD_DEVICE) begin
-            add_device_home(offender);
-            la = device_line(offender, 95);
-          end else begin
-            la = line(offender, 95);
-          end
-          open_error_read(victim, offender, opcode, la, request_hold);
+          opcode = read_plusarg(kind);
+          if (opcode == OP_CLEAN_UNIQUE) $fatal(1, "comp_ok_read: a CLEAN_UNIQUE takes COMP RESP_OK");
+          open_read_of(victim, offender, opcode, 95, request_hold);
           m.opcode = OP_COMP;
           m.resp = RESP_OK;
           m.state = ST_M;
@@ -1036,6 +1024,47 @@
           flit.hdr.hdr_valid[0] = 1'b1;
           flit.hdr.hdr_msg[0] = m;
           spend_injected(victim, offender, 1, 0);
+        end
+        // Beat 0 of the read, its GRANT tag with RESP_ERR or with a state the read is never granted,
+        // after a healthy beat 1 under +BEAT1_FIRST. The read ends as a read of a fenced home.
+        "grant_tag_err", "grant_tag_state": begin
+          acb_beat_t b;
+          acb_flit_t first;
+          bit beat1_first;
+          acb_opcode_e opcode;
+          acb_state_e state;
+          logic [7:0] granted;
+          opcode = read_plusarg(kind);
+          state = state_plusarg(kind, opcode);
+          granted = granted_states(opcode);
+          if (granted[state] != (kind == "grant_tag_err")) begin
+            $fatal(1, "%s: %s with a GRANT of state %0d", kind, opcode.name(), state);
+          end
+          open_read_of(victim, offender, opcode, 99, request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 0,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 0), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.hdr.grant.valid = 1'b1;
+          flit.hdr.grant.state = state;
+          flit.hdr.grant.resp = kind == "grant_tag_err" ? RESP_ERR : RESP_OK;
+          flit.hdr.grant.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.body = b.data;
+
+          beat1_first = $test$plusargs("BEAT1_FIRST");
+          if (beat1_first) begin
+            b = new_beat(int'(request_hold.item.msg.txn), 6, 1,
+                         line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 1), 0);
+            first = '0;
+            first.hdr.kind = FLIT_DATA;
+            first.hdr.tag = b.tag;
+            first.body = b.data;
+            spend_injected(victim, offender, 0, 1);
+            env.links[env.link_index(offender, victim)].inject.push_back(first);
+            env.wait_cycles(300);
+            expect_fence(victim, 0, "beat 1 ahead of beat 0");
+          end
+          spend_injected(victim, offender, 0, 1);
         end
         // A beat reaches the requester tracker a cycle after a message of the same flit, so beat 1
         // goes a flit ahead of the COMP and both name the read in one cycle.
@@ -1123,6 +1152,68 @@
       join_none
       for (int t = 0; t < 2000 && request_hold.item == null; t++) env.wait_cycles(1);
       if (request_hold.item == null) $fatal(1, "%s of %h never reached the link", opcode.name(), la);
+    endtask
+
+    // read opcode of a protocol-error kind, RD_SHARED unless +OP names another
+    function automatic acb_opcode_e read_plusarg(string kind);
+      string name;
+      if (!$value$plusargs("OP=%s", name)) name = "RD_SHARED";
+      case (name)
+        "RD_SHARED": return OP_RD_SHARED;
+        "RD_UNIQUE": return OP_RD_UNIQUE;
+        "CLEAN_UNIQUE": return OP_CLEAN_UNIQUE;
+        "RD_DEVICE": return OP_RD_DEVICE;
+        default: $fatal(1, "%s: unknown opcode %s", kind, name);
+      endcase
+      return OP_NOP;
+    endfunction
+
+    // states a home grants each read, from the specification's table of granted states
+    function automatic logic [7:0] granted_states(acb_opcode_e opcode);
+      case (opcode)
+        OP_RD_SHARED: return (8'd1 << ST_S) | (8'd1 << ST_E) | (8'd1 << ST_O) | (8'd1 << ST_M);
+        OP_RD_UNIQUE, OP_CLEAN_UNIQUE: return (8'd1 << ST_E) | (8'd1 << ST_M);
+        OP_RD_DEVICE: return 8'd1 << ST_I;
+        default: return 8'd0;
+      endcase
+    endfunction
+
+    // GRANT tag state of a protocol-error kind, given by +STATE as a letter or an encoding
+    function automatic acb_state_e state_plusarg(string kind, acb_opcode_e opcode);
+      string name;
+      int value;
+      if (!$value$plusargs("STATE=%s", name)) begin
+        // a granted state for the RESP_ERR tag, else one the read is never granted
+        if (kind == "grant_tag_err") name = opcode == OP_RD_DEVICE ? "I" : "E";
+        else name = opcode == OP_RD_SHARED ? "I" : "S";
+      end
+      case (name)
+        "I": return ST_I;
+        "S": return ST_S;
+        "E": return ST_E;
+        "O": return ST_O;
+        "M": return ST_M;
+        default: begin
+          value = name.atoi();
+          if (value < 0 || value > 7 || name != $sformatf("%0d", value)) begin
+            $fatal(1, "%s: unknown state %s", kind, name);
+          end
+          return acb_state_e'(3'(value));
+        end
+      endcase
+    endfunction
+
+    // a read of the offender's lines, device pages for RD_DEVICE
+    task automatic open_read_of(int victim, int offender, acb_opcode_e opcode, int index,
+                                output acb_link_hold request_hold);
+      longint la;
+      if (opcode == OP_RD_DEVICE) begin
+        add_device_home(offender);
+        la = device_line(offender, index);
+      end else begin
+        la = line(offender, index);
+      end
+      open_error_read(victim, offender, opcode, la, request_hold);
     endtask
 
     // device pages of one home, routed in every socket but left out of the traffic
