@@ -1034,8 +1034,12 @@ forward into the requester tracker.
      - The GRANT tag's ``resp`` is always ``RESP_OK``, but no outcome is
        given for ``RESP_ERR`` or for a state the home never grants.
      - minor
-     - Open. The tag's fields are passed on as sent.
-     - none
+     - The specification lists the states each read can be granted, and any
+       other tag is an idle-entry protocol error. The requester tracker
+       leaves such a beat 0 untaken, so the home is fenced with code 2 and
+       the read ends with COMP ``RESP_ERR`` on die. Assertions check that no
+       such GRANT is taken by an entry or sent to the die.
+     - ``protocol_error`` (kinds grant_tag_err and grant_tag_state)
    * - R9-5
      - "A CLEAN_UNIQUE whose requester still holds the line" is not a
        condition the home can see.
