@@ -1039,7 +1039,8 @@ forward into the requester tracker.
        leaves such a beat 0 untaken, so the home is fenced with code 2 and
        the read ends with COMP ``RESP_ERR`` on die. Assertions check that no
        such GRANT is taken by an entry or sent to the die.
-     - ``protocol_error`` (kinds grant_tag_err and grant_tag_state)
+     - ``protocol_error`` (kinds grant_tag_err and grant_tag_state),
+       ``rt`` bench
    * - R9-5
      - "A CLEAN_UNIQUE whose requester still holds the line" is not a
        condition the home can see.

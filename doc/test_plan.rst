@@ -52,7 +52,11 @@ rt          requester flows with each read's GRANT in the tag of its beat 0 and
             answers to snoops, line serialization, snoop-entry backpressure, reset
             in mid-traffic, writes refused by their home or fenced after WR_GO
             (ordered and unordered WR_DEVICE, WB_DIRTY) with the CD's beats late,
-            the COMP sent only after both beats
+            the COMP sent only after both beats, and beat 0 of a read with a
+            GRANT tag of ``RESP_ERR`` or a state never granted, which stays at
+            the port, is reported as naming an idle entry and ends the read
+            with COMP ``RESP_ERR`` at the fence. An idle-entry report anywhere
+            else fails the bench
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued

@@ -67,6 +67,9 @@ module tb_rt #(
   logic                        die_dat_ready;
   logic      [    NP-1:0]      die_dat_written;
   logic      [    NP-1:0]      fence;
+  logic      [    NP-1:0]      link_idle;
+  bit                          idle_expected;
+  int unsigned                 idle_reports;
   int unsigned                 die_beats_in;
   int unsigned                 die_beats_written;
 
@@ -109,6 +112,7 @@ module tb_rt #(
       .link_dat_beat_i (link_dat_beat_in),
       .link_dat_grant_tag_i(link_dat_grant_in),
       .link_dat_ready_o(link_dat_ready_in),
+      .link_idle_o     (link_idle),
       .die_rsp_valid_i (die_rsp_valid_in),
       .die_rsp_msg_i   (die_rsp_msg_in),
       .die_dat_valid_i (die_dat_valid_in),
@@ -322,6 +326,21 @@ module tb_rt #(
       if (die_dat_valid && die_dat_ready) begin
         die_dat_seen.push_back(die_dat_beat);
         last_progress = cycle;
+      end
+    end
+  end
+
+  // a healthy home never names an idle entry
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < NP; port++) begin
+        if (link_idle[port]) begin
+          idle_reports++;
+          if (!idle_expected) begin
+            errors++;
+            $error("tb_rt: link %0d reported an idle entry (cycle %0d)", port, cycle);
+          end
+        end
       end
     end
   end
@@ -681,6 +700,7 @@ module tb_rt #(
     logic      [TXN_W-1:0] cd_txn;
     logic      [TXN_W-1:0] rt_txn;
     logic      [TXN_W-1:0] ht_txn;
+    int unsigned           reports;
 
     cd_txn = new_cd_txn();
     ht_txn = new_ht_txn();
@@ -690,10 +710,14 @@ module tb_rt #(
     rt_txn = msg.rtxn;
     get_msg(CH_LINK_REQ, 0, msg);
 
-    // COMP before the WR_GO
+    // COMP before the WR_GO, which names no waiting entry
+    idle_expected = 1'b1;
+    reports       = idle_reports;
     send_home(0, OP_COMP, rt_txn, ht_txn, ST_I, RESP_ERR, 1'b0);
     expect_quiet(CH_DIE_RSP, 0, 50, "refused write: COMP taken before the home's WR_GO");
     check(free_entries == N - 1, "refused write: entry freed by a COMP before the WR_GO");
+    check(idle_reports == reports + 1, "refused write: COMP before the WR_GO not reported once");
+    idle_expected = 1'b0;
 
     send_home(0, OP_WR_GO, rt_txn, ht_txn, ST_I, RESP_OK, 1'b0);
     expect_quiet(CH_DIE_RSP, 0, 50, "refused write: COMP before the beats");
@@ -762,6 +786,63 @@ module tb_rt #(
     rst_n = 1'b0;
     fence <= '0;
     repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
+  // Beat 0 whose GRANT tag has RESP_ERR or a state the read is never granted names no waiting
+  // entry. It stays at the port, nothing reaches the die, and the fence ends the read in error.
+  task automatic test_grant_refused(acb_opcode_e opcode, acb_state_e state, acb_resp_e resp,
+                                    bit beat1_first);
+    acb_msg_t                   msg;
+    acb_grant_tag_t             grant;
+    logic      [     TXN_W-1:0] cd_txn;
+    logic      [     TXN_W-1:0] rt_txn;
+    logic      [   AGENT_W-1:0] agent;
+    int unsigned                link;
+    int unsigned                reports;
+    string                      what;
+
+    link   = $urandom_range(NP - 1);
+    cd_txn = new_cd_txn();
+    agent  = AGENT_W'($urandom);
+    what   = $sformatf("%s granted state %0d resp %0d link %0d%s", opcode.name(), state, resp, link,
+                       beat1_first ? " after beat 1" : "");
+
+    send_request(opcode, slice_addr(1900 + link), link, agent, cd_txn);
+    get_msg(CH_LINK_REQ, link, msg);
+    rt_txn = msg.txn;
+
+    idle_expected = 1'b1;
+    reports       = idle_reports;
+    grant         = '{valid: 1'b1, state: state, resp: resp, rtxn: new_ht_txn()};
+    send_beats(1'b1, link, rt_txn, agent, random_data(), random_data(), beat1_first, '1, grant);
+    expect_quiet(CH_DIE_RSP, 0, 100, {what, ": answer before the fence"});
+    check(idle_reports != reports, {what, ": beat 0 not reported"});
+    check(link_dat_valid_in[link] && !link_dat_ready_in[link]
+          && (link_dat_beat_in[link].tag.beat == 1'b0), {what, ": beat 0 taken"});
+
+    @(posedge clk);
+    fence <= NP'(1) << link;
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn, {what, ": COMP"});
+    check(msg.resp == RESP_ERR, {what, ": COMP resp"});
+    repeat (20) @(posedge clk);
+    check(die_dat_seen.size() == 0, {what, ": beat on die"});
+    wait_idle();
+
+    // the unpacker would drop the beat at the fence, and reset clears the held one here
+    rst_n = 1'b0;
+    fence <= '0;
+    home_dat_queue[link].delete();
+    home_grant_queue[link].delete();
+    repeat (5) @(posedge clk);
+    idle_expected = 1'b0;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
     for (int port = 0; port < NP; port++) begin
@@ -1675,6 +1756,12 @@ module tb_rt #(
       test_write_fenced(OP_WR_DEVICE, 1'b0, home_wr_go != 0);
       test_write_fenced(OP_WB_DIRTY, 1'b0, home_wr_go != 0);
     end
+    test_grant_refused(OP_RD_SHARED, ST_I, RESP_OK, 1'b0);
+    test_grant_refused(OP_RD_UNIQUE, ST_S, RESP_OK, 1'b1);
+    test_grant_refused(OP_CLEAN_UNIQUE, ST_O, RESP_OK, 1'b0);
+    test_grant_refused(OP_RD_DEVICE, ST_E, RESP_OK, 1'b1);
+    test_grant_refused(OP_RD_UNIQUE, ST_M, RESP_ERR, 1'b0);
+    test_grant_refused(OP_RD_SHARED, acb_state_e'(3'd6), RESP_OK, 1'b0);
 
     repeat (20) @(posedge clk);
     if (errors != 0) begin
