@@ -238,8 +238,10 @@ bad_flit            unpacker checks no other test reaches (``+KIND``
                     rts_beat, body_valid or socket_range), each fencing the
                     sender with code 2 and one count while the other sockets
                     run on
-reset_alone         one bridge reset alone, with accesses queued at its ports
-                    for the first cycle after the sweep
+reset_alone         one bridge reset alone in mid-traffic, with accesses queued
+                    at its ports for the first cycle after the sweep. The rows
+                    reset every socket (``+SOCKET``) at two, three and four
+                    sockets
 hn_timeout          the HN leaves one peer read unanswered, the home ends it
                     with COMP ``RESP_ERR`` within the HN limit and logs code 4
                     for peer 3, and the late answer is completed on die
