@@ -242,6 +242,14 @@ reset_alone         one bridge reset alone in mid-traffic, with accesses queued
                     at its ports for the first cycle after the sweep. The rows
                     reset every socket (``+SOCKET``) at two, three and four
                     sockets
+write_data_timeout  a peer's writeback gets its WR_GO from the home and the
+                    CD's beats are kept at the writer's port. The home fences
+                    the writer within the latest expiry of limit S and logs
+                    code 4 with the line and the home entry named by the
+                    WR_GO's ``rtxn``. Nothing reaches the HN, the late beats
+                    are dropped, and a later read of the line is held for the
+                    writer and poisoned (code 7, ``POISONED_p`` 1) while the
+                    other sockets' traffic completes
 hn_timeout          the HN leaves one peer read unanswered, the home ends it
                     with COMP ``RESP_ERR`` within the HN limit and logs code 4
                     for peer 3, and the late answer is completed on die
@@ -874,9 +882,9 @@ Covergroup               Bins                                             Tests 
                          limit of the RETRY it answers.
 ``fence_cg``             fence for a protocol error, a timeout, link-down protocol_error, silent_peer, silent_peer
                          and a write to ``FENCE``                         with ``+LINK_DOWN``, fence_sw
-``timeout_cg``           timed-out wait on a snoop answer, on the ACK or  silent_peer, dr9, hn_timeout,
-                         write data of a home entry, on the HN and on a   hn_timeout_late
-                         remote home
+``timeout_cg``           timed-out wait on a snoop answer, on the ACK or  silent_peer, dr9, r2_3,
+                         write data of a home entry, on the HN and on a   write_data_timeout, hn_timeout,
+                         remote home                                      hn_timeout_late, dr10_peer
 ``protocol_error_cg``    each ``+KIND`` of the protocol_error test        protocol_error
 ``reset_cg``             each socket reset alone or with the whole        reset_alone, dr10_peer, reset_all,
                          system, with die transactions open               reset_first_cycle

@@ -19,6 +19,7 @@
         "dr10_peer": dr10_peer();
         "r2_2": r2_2();
         "r2_3": r2_3();
+        "write_data_timeout": write_data_timeout();
         "fence_silent_ack": fence_silent_ack();
         "protocol_error": protocol_error();
         "reset_alone": reset_alone();
@@ -653,6 +654,120 @@
       expect_counter(home, REG_POISONED + 4 * index_of(home, grantee), 1, "POISONED of the grantee");
       env.die[grantee].port.release_hold(hold);
       env.wait_cycles(200);
+    endtask
+
+    // writeback data that never follows the home's WR_GO
+    task automatic write_data_timeout();
+      longint x;
+      longint wr_go_at;
+      longint fenced_at;
+      longint took;
+      logic [TXN_W-1:0] home_entry;
+      bit seen;
+      int home;
+      int writer;
+      int reader;
+      int agent;
+      int p;
+      acb_hold to_hn;
+      program_all_limits();
+      home = 0;
+      writer = 1;
+      reader = n - 1;
+      agent = 7;
+      p = index_of(home, writer);
+      x = line(home, 110);
+      op(writer, OP_STORE, x);
+      expect_state(writer, x, ST_M, "writer stores");
+      for (int s = 0; s < n; s++) clear_log(s);
+
+      // the CD's beats are kept at the writer's die port, so its bridge has nothing to send
+      to_hn = env.die[home].port.hold(CH_REQ, OP_WB_DIRTY, x, 0, 1);
+      env.die[writer].port.keep_agent = agent;
+      fork
+        wait_wr_go(home, writer, x, 4000, home_entry, seen);
+        fork_op(writer, OP_EVICT, x, agent);
+      join
+      if (!seen) begin
+        env.sb.fail("the home sent no WR_GO for the writeback");
+        return;
+      end
+      wr_go_at = env.die[home].port.cycle;
+      env.sb.broken[writer] = 1;
+      env.mark_held(writer, home, 1);
+      env.sb.cut_pair(home, writer);
+
+      // the home times the data out on S and fences the writer
+      wait_fence(home, p, expiry_cycles(limit_s, 0) + 256, "home");
+      fenced_at = fence_now;
+      took = env.fence_seen[home][p] - wr_go_at;
+      $display("[test] writer fenced %0d cycles after the home's WR_GO left", took);
+      if (took + 32 <= earliest_expiry(limit_s, 0) || took > expiry_cycles(limit_s, 0)) begin
+        env.sb.fail($sformatf("writer fenced %0d cycles after the WR_GO, write-data wait %0d to %0d", took,
+                              earliest_expiry(limit_s, 0), expiry_cycles(limit_s, 0)));
+      end
+      if (env.die[writer].port.kept_beats.size() != 2) begin
+        env.sb.fail($sformatf("%0d beats of the writeback kept at the writer's port", env.die[writer].port.kept_beats.size()));
+      end
+      expect_fence(home, 1 << p, "home");
+      expect_log(home, ERROR_TIMEOUT, p, "home");
+      expect_log_fields(home, x, 32'(home_entry), "write-data timeout");
+      expect_counter(home, REG_ERROR_COUNT, 1, "ERROR_COUNT after the write-data timeout");
+      expect_counter(home, REG_TIMEOUTS + 4 * p, 1, "TIMEOUTS of the writer");
+      expect_counter(home, REG_FENCES + 4 * p, 1, "FENCES of the writer");
+      for (int s = 0; s < n; s++) if (s != home) expect_fence(s, 0, "sockets other than the home");
+      clear_log(home);
+
+      // late beats are dropped at the home, and the writer's own fence ends the writeback
+      env.die[writer].port.keep_agent = -1;
+      foreach (env.die[writer].port.kept_beats[i]) env.die[writer].port.tx_beats.push_back(env.die[writer].port.kept_beats[i]);
+      env.die[writer].port.kept_beats.delete();
+      env.wait_cycles(200);
+      env.apb_write(writer, REG_FENCE, 1 << index_of(writer, home));
+      wait_ops(TICK * 4, "writeback of the fenced writer");
+      if (to_hn.caught) env.sb.fail("writeback of a timed-out write reached the HN");
+      env.die[home].port.release_hold(to_hn);
+
+      // the record still names the writer as owner
+      env.sb.mark_poisoned(x);
+      op(reader, OP_LOAD, x);
+      check_hold(fence_now - fenced_at, "read of the fenced writer's line");
+      if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of the line of a timed-out writeback not poisoned");
+      expect_log(home, ERROR_POISON, p, "poisoned line");
+      expect_log_fields(home, x, 0, "poisoned line");
+      expect_counter(home, REG_POISONED + 4 * p, 1, "POISONED of the writer");
+      env.random_lines(16);
+      traffic_except(writer, 20);
+      for (int s = 0; s < n; s++) if (s != writer) expect_only(s, writer, "after traffic");
+    endtask
+
+    // the first WR_GO of a line on the link from the home to the writer
+    task automatic wait_wr_go(int home, int writer, longint la, int limit, output logic [TXN_W-1:0] rtxn,
+                              output bit seen);
+      int k;
+      k = env.link_index(home, writer);
+      seen = 0;
+      rtxn = '0;
+      for (int t = 0; t < limit && !seen; t++) begin
+        acb_flit_t f;
+        @(posedge die_vif[0].clk);
+        if (link_vif[k].up !== 1'b1 || link_vif[k].tx_valid !== 1'b1 || link_vif[k].tx_ready !== 1'b1) continue;
+        f = link_vif[k].tx_flit;
+        for (int i = 0; i < FLIT_SLOTS; i++) begin
+          acb_msg_t m;
+          if (i < HDR_SLOTS) begin
+            if (!f.hdr.hdr_valid[i]) continue;
+            m = f.hdr.hdr_msg[i];
+          end else begin
+            if (f.hdr.kind != FLIT_MSG || !f.hdr.body_valid[i-HDR_SLOTS]) continue;
+            m = f.body[MSG_W*(i-HDR_SLOTS)+:MSG_W];
+          end
+          if (m.opcode == OP_WR_GO && longint'(m.addr) == la) begin
+            rtxn = m.rtxn;
+            seen = 1;
+          end
+        end
+      end
     endtask
 
     // An upgrade whose COMP is never acknowledged, with every link up. The home times out the
