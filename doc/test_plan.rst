@@ -225,8 +225,17 @@ protocol_error      a bad flit from one peer fences that peer only
                     answers a waiting RD_SHARED, RD_UNIQUE or RD_DEVICE
                     (``+OP``) with COMP ``RESP_OK`` state M, and comp_beat1
                     sends a COMP ``RESP_ERR`` and beat 1 of a waiting read in
-                    one flit. Each fences the home with code 2, and the read
-                    ends on die with COMP ``RESP_ERR``
+                    one flit. grant_beat1 sends beat 1 of a waiting read with
+                    ``grant.valid`` 1, and grant_missing sends its beat 0
+                    without the GRANT tag, both of which the unpacker
+                    refuses. Each fences the home with code 2, and the read
+                    ends on die with COMP ``RESP_ERR``. credit_messages has
+                    the victim allow the offender one home entry of slice 0,
+                    holds the first of 62 injected reads at the HN so that
+                    the others wait in the request FIFO, and then sends a
+                    message flit with one read more than the credits the
+                    victim counts for the offender (three). The victim must
+                    return exactly one request credit during the fill
 grant_message       a home peer answers a waiting read of another socket with
                     a GRANT message (``+DATA_FOLLOWS`` 0 or 1, with the two
                     beats sent after the fence for 1). The peer is fenced with

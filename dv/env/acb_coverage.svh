@@ -170,6 +170,9 @@ class acb_coverage;
       bins beat1_first = {14};
       bins comp_ok_read = {15};
       bins comp_beat1 = {16};
+      bins grant_beat1 = {17};
+      bins grant_missing = {18};
+      bins credit_messages = {19};
     }
   endgroup
 
@@ -478,6 +481,9 @@ class acb_coverage;
       "beat1_first": protocol_error_cg.sample(14);
       "comp_ok_read": protocol_error_cg.sample(15);
       "comp_beat1": protocol_error_cg.sample(16);
+      "grant_beat1": protocol_error_cg.sample(17);
+      "grant_missing": protocol_error_cg.sample(18);
+      "credit_messages": protocol_error_cg.sample(19);
       default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction

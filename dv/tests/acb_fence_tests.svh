@@ -980,6 +980,7 @@
       acb_flit_t flit;
       acb_msg_t m;
       acb_link_hold request_hold;
+      acb_hold hn_hold;
       longint la;
       int victim;
       int offender;
@@ -1197,6 +1198,31 @@
           beat_order(victim, offender);
           return;
         end
+        // the GRANT tag rides only with beat 0 of read data, so beat 1 of a waiting read may not carry it
+        "grant_beat1": begin
+          acb_beat_t b;
+          open_error_read(victim, offender, OP_RD_SHARED, line(offender, 102), request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 1,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 1), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.hdr.grant.valid = 1'b1;
+          flit.hdr.grant.state = ST_S;
+          flit.hdr.grant.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.body = b.data;
+          spend_injected(victim, offender, 0, 1);
+        end
+        "grant_missing": begin
+          acb_beat_t b;
+          open_error_read(victim, offender, OP_RD_SHARED, line(offender, 103), request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 0,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 0), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.body = b.data;
+          spend_injected(victim, offender, 0, 1);
+        end
+        "credit_messages": fill_request_fifo(victim, offender, flit, hn_hold);
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
@@ -1205,6 +1231,7 @@
       env.sb.cut_pair(victim, offender);
       env.links[env.link_index(offender, victim)].inject.push_back(flit);
       wait_fence(victim, p, 256, "protocol error");
+      if (hn_hold != null) env.die[victim].port.release_hold(hn_hold);
       expect_fence(victim, 1 << p, "protocol error");
       expect_log(victim, ERROR_PROTOCOL, p, "protocol error");
 `ifdef ACB_COVERAGE
@@ -1224,6 +1251,84 @@
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
     endtask
+
+    // A flit of requests that fits the credits the victim counts for the offender leaves it one
+    // credit short of a second flit. The offender may keep one home entry of slice 0, held at the
+    // HN, so the other requests stay in the link's request FIFO and hold their credits.
+    task automatic fill_request_fifo(int victim, int offender, output acb_flit_t flit, output acb_hold hn_hold);
+      acb_link_model link;
+      acb_flit_t fill[$];
+      longint first;
+      longint la;
+      int k;
+      int count;
+      int returned;
+      int msgs;
+      link = env.links[env.link_index(offender, victim)];
+      k = env.link_index(victim, offender);
+      if (link.credits[VC_REQ] != LINK_CREDITS_REQ) begin
+        env.sb.fail("request credits of the idle link not full before the fill");
+      end
+      set_quota(victim, offender, REG_HT_QUOTA, 0, 1);
+      first = env.line_at(victim, 0, 700);
+      hn_hold = env.die[victim].port.hold(CH_REQ, OP_RD_SHARED, first, 1, 1);
+
+      // one request for the entry and LINK_CREDITS_REQ - 3 behind it
+      msgs = LINK_CREDITS_REQ - 2;
+      for (int i = 0; i < msgs; i++) begin
+        if (i % FLIT_SLOTS == 0) begin
+          fill.push_back('0);
+          fill[$].hdr.kind = FLIT_MSG;
+        end
+        la = i == 0 ? first : env.line_at(victim, 0, 700 + i);
+        put_slot(fill[$], i % FLIT_SLOTS, fill_request(victim, offender, i, la));
+      end
+      link.credits[VC_REQ] -= msgs;
+      returned = 0;
+      foreach (fill[i]) link.inject.push_back(fill[i]);
+      for (int t = 0; t < 400; t++) begin
+        @(posedge die_vif[0].clk);
+        if (link_vif[k].up === 1'b1 && link_vif[k].tx_valid === 1'b1 && link_vif[k].tx_ready === 1'b1) begin
+          acb_flit_t f;
+          f = link_vif[k].tx_flit;
+          returned += int'(f.hdr.credit.req);
+        end
+      end
+      if (link.inject.size() != 0) env.sb.fail($sformatf("%0d flits of the fill not yet injected", link.inject.size()));
+      if (!hn_hold.caught) env.sb.fail("the first request of the fill never reached the HN");
+
+      // a credit counts as the offender's once the victim has put it into a flit
+      count = LINK_CREDITS_REQ - msgs + returned;
+      $display("[test] s%0d counts %0d request credits of s%0d after a fill of %0d requests, %0d returned", victim,
+               count, offender, msgs, returned);
+      if (returned != 1) env.sb.fail($sformatf("%0d request credits returned for a fill with one home entry", returned));
+      if (count < 1 || count >= FLIT_SLOTS) count = FLIT_SLOTS - 1;
+      flit = '0;
+      flit.hdr.kind = FLIT_MSG;
+      for (int i = 0; i <= count; i++) begin
+        la = env.line_at(victim, 0, 770 + i);
+        put_slot(flit, i, fill_request(victim, offender, msgs + i, la));
+      end
+    endtask
+
+    function automatic acb_msg_t fill_request(int victim, int offender, int index, longint la);
+      acb_msg_t m;
+      m = new_msg(OP_RD_SHARED, (int'(UNIT_RT) << (TXN_W - 2)) | ((index / 16 % 4) << (TXN_W - 4)) | (index % 16),
+                  la, 1);
+      m.src_socket = SOCKET_W'(offender);
+      m.dst_socket = SOCKET_W'(victim);
+      return m;
+    endfunction
+
+    function automatic void put_slot(ref acb_flit_t flit, input int slot, input acb_msg_t m);
+      if (slot < HDR_SLOTS) begin
+        flit.hdr.hdr_valid[slot] = 1'b1;
+        flit.hdr.hdr_msg[slot] = m;
+      end else begin
+        flit.hdr.body_valid[slot-HDR_SLOTS] = 1'b1;
+        flit.body[MSG_W*(slot-HDR_SLOTS)+:MSG_W] = m;
+      end
+    endfunction
 
     // a read of the victim that waits on the link for the injected answer and must end in error
     task automatic open_error_read(int victim, int offender, acb_opcode_e opcode, longint la,
