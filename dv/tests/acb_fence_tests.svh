@@ -1198,7 +1198,7 @@
           beat_order(victim, offender);
           return;
         end
-        // the GRANT tag rides only with beat 0 of read data, so beat 1 of a waiting read may not carry it
+        // beat 0 of read data carries the GRANT tag, and no other beat does
         "grant_beat1": begin
           acb_beat_t b;
           open_error_read(victim, offender, OP_RD_SHARED, line(offender, 102), request_hold);
@@ -1252,9 +1252,9 @@
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
     endtask
 
-    // A flit of requests that fits the credits the victim counts for the offender leaves it one
-    // credit short of a second flit. The offender may keep one home entry of slice 0, held at the
-    // HN, so the other requests stay in the link's request FIFO and hold their credits.
+    // The offender may keep one home entry of slice 0, whose read is held at the HN, so the rest of
+    // the fill waits in the link's request FIFO with its credits. Each flit of the fill fits the
+    // credits the victim counts, and the last flit carries one request more than are left.
     task automatic fill_request_fifo(int victim, int offender, output acb_flit_t flit, output acb_hold hn_hold);
       acb_link_model link;
       acb_flit_t fill[$];
