@@ -172,6 +172,9 @@ class acb_coverage;
       bins comp_beat1 = {16};
       bins grant_tag_err = {17};
       bins grant_tag_state = {18};
+      bins grant_beat1 = {19};
+      bins grant_missing = {20};
+      bins credit_messages = {21};
     }
   endgroup
 
@@ -482,6 +485,9 @@ class acb_coverage;
       "comp_beat1": protocol_error_cg.sample(16);
       "grant_tag_err": protocol_error_cg.sample(17);
       "grant_tag_state": protocol_error_cg.sample(18);
+      "grant_beat1": protocol_error_cg.sample(19);
+      "grant_missing": protocol_error_cg.sample(20);
+      "credit_messages": protocol_error_cg.sample(21);
       default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction

@@ -19,6 +19,7 @@
         "dr10_peer": dr10_peer();
         "r2_2": r2_2();
         "r2_3": r2_3();
+        "write_data_timeout": write_data_timeout();
         "fence_silent_ack": fence_silent_ack();
         "protocol_error": protocol_error();
         "reset_alone": reset_alone();
@@ -655,6 +656,120 @@
       env.wait_cycles(200);
     endtask
 
+    // writeback data that never follows the home's WR_GO
+    task automatic write_data_timeout();
+      longint x;
+      longint wr_go_at;
+      longint fenced_at;
+      longint took;
+      logic [TXN_W-1:0] home_entry;
+      bit seen;
+      int home;
+      int writer;
+      int reader;
+      int agent;
+      int p;
+      acb_hold to_hn;
+      program_all_limits();
+      home = 0;
+      writer = 1;
+      reader = n - 1;
+      agent = 7;
+      p = index_of(home, writer);
+      x = line(home, 110);
+      op(writer, OP_STORE, x);
+      expect_state(writer, x, ST_M, "writer stores");
+      for (int s = 0; s < n; s++) clear_log(s);
+
+      // the CD's beats are kept at the writer's die port, so its bridge has nothing to send
+      to_hn = env.die[home].port.hold(CH_REQ, OP_WB_DIRTY, x, 0, 1);
+      env.die[writer].port.keep_agent = agent;
+      fork
+        wait_wr_go(home, writer, x, 4000, home_entry, seen);
+        fork_op(writer, OP_EVICT, x, agent);
+      join
+      if (!seen) begin
+        env.sb.fail("the home sent no WR_GO for the writeback");
+        return;
+      end
+      wr_go_at = env.die[home].port.cycle;
+      env.sb.broken[writer] = 1;
+      env.mark_held(writer, home, 1);
+      env.sb.cut_pair(home, writer);
+
+      // the home times the data out on S and fences the writer
+      wait_fence(home, p, expiry_cycles(limit_s, 0) + 256, "home");
+      fenced_at = fence_now;
+      took = env.fence_seen[home][p] - wr_go_at;
+      $display("[test] writer fenced %0d cycles after the home's WR_GO left", took);
+      if (took + 32 <= earliest_expiry(limit_s, 0) || took > expiry_cycles(limit_s, 0)) begin
+        env.sb.fail($sformatf("writer fenced %0d cycles after the WR_GO, write-data wait %0d to %0d", took,
+                              earliest_expiry(limit_s, 0), expiry_cycles(limit_s, 0)));
+      end
+      if (env.die[writer].port.kept_beats.size() != 2) begin
+        env.sb.fail($sformatf("%0d beats of the writeback kept at the writer's port", env.die[writer].port.kept_beats.size()));
+      end
+      expect_fence(home, 1 << p, "home");
+      expect_log(home, ERROR_TIMEOUT, p, "home");
+      expect_log_fields(home, x, 32'(home_entry), "write-data timeout");
+      expect_counter(home, REG_ERROR_COUNT, 1, "ERROR_COUNT after the write-data timeout");
+      expect_counter(home, REG_TIMEOUTS + 4 * p, 1, "TIMEOUTS of the writer");
+      expect_counter(home, REG_FENCES + 4 * p, 1, "FENCES of the writer");
+      for (int s = 0; s < n; s++) if (s != home) expect_fence(s, 0, "sockets other than the home");
+      clear_log(home);
+
+      // late beats are dropped at the home, and the writer's own fence ends the writeback
+      env.die[writer].port.keep_agent = -1;
+      foreach (env.die[writer].port.kept_beats[i]) env.die[writer].port.tx_beats.push_back(env.die[writer].port.kept_beats[i]);
+      env.die[writer].port.kept_beats.delete();
+      env.wait_cycles(200);
+      env.apb_write(writer, REG_FENCE, 1 << index_of(writer, home));
+      wait_ops(TICK * 4, "writeback of the fenced writer");
+      if (to_hn.caught) env.sb.fail("writeback of a timed-out write reached the HN");
+      env.die[home].port.release_hold(to_hn);
+
+      // the record still names the writer as owner
+      env.sb.mark_poisoned(x);
+      op(reader, OP_LOAD, x);
+      check_hold(fence_now - fenced_at, "read of the fenced writer's line");
+      if (!env.die[reader].cd.poison.exists(x)) env.sb.fail("read of the line of a timed-out writeback not poisoned");
+      expect_log(home, ERROR_POISON, p, "poisoned line");
+      expect_log_fields(home, x, 0, "poisoned line");
+      expect_counter(home, REG_POISONED + 4 * p, 1, "POISONED of the writer");
+      env.random_lines(16);
+      traffic_except(writer, 20);
+      for (int s = 0; s < n; s++) if (s != writer) expect_only(s, writer, "after traffic");
+    endtask
+
+    // the first WR_GO of a line on the link from the home to the writer
+    task automatic wait_wr_go(int home, int writer, longint la, int limit, output logic [TXN_W-1:0] rtxn,
+                              output bit seen);
+      int k;
+      k = env.link_index(home, writer);
+      seen = 0;
+      rtxn = '0;
+      for (int t = 0; t < limit && !seen; t++) begin
+        acb_flit_t f;
+        @(posedge die_vif[0].clk);
+        if (link_vif[k].up !== 1'b1 || link_vif[k].tx_valid !== 1'b1 || link_vif[k].tx_ready !== 1'b1) continue;
+        f = link_vif[k].tx_flit;
+        for (int i = 0; i < FLIT_SLOTS; i++) begin
+          acb_msg_t m;
+          if (i < HDR_SLOTS) begin
+            if (!f.hdr.hdr_valid[i]) continue;
+            m = f.hdr.hdr_msg[i];
+          end else begin
+            if (f.hdr.kind != FLIT_MSG || !f.hdr.body_valid[i-HDR_SLOTS]) continue;
+            m = f.body[MSG_W*(i-HDR_SLOTS)+:MSG_W];
+          end
+          if (m.opcode == OP_WR_GO && longint'(m.addr) == la) begin
+            rtxn = m.rtxn;
+            seen = 1;
+          end
+        end
+      end
+    endtask
+
     // An upgrade whose COMP is never acknowledged, with every link up. The home times out the
     // grantee, and a read parked behind the upgrade completes without fencing the home.
     task automatic fence_silent_ack();
@@ -865,6 +980,7 @@
       acb_flit_t flit;
       acb_msg_t m;
       acb_link_hold request_hold;
+      acb_hold hn_hold;
       longint la;
       int victim;
       int offender;
@@ -1111,6 +1227,31 @@
           beat_order(victim, offender);
           return;
         end
+        // beat 0 of read data carries the GRANT tag, and no other beat does
+        "grant_beat1": begin
+          acb_beat_t b;
+          open_error_read(victim, offender, OP_RD_SHARED, line(offender, 102), request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 1,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 1), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.hdr.grant.valid = 1'b1;
+          flit.hdr.grant.state = ST_S;
+          flit.hdr.grant.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.body = b.data;
+          spend_injected(victim, offender, 0, 1);
+        end
+        "grant_missing": begin
+          acb_beat_t b;
+          open_error_read(victim, offender, OP_RD_SHARED, line(offender, 103), request_hold);
+          b = new_beat(int'(request_hold.item.msg.txn), 6, 0,
+                       line_beat(request_hold.la, env.sb.latest_of(request_hold.la), 0), 0);
+          flit.hdr.kind = FLIT_DATA;
+          flit.hdr.tag = b.tag;
+          flit.body = b.data;
+          spend_injected(victim, offender, 0, 1);
+        end
+        "credit_messages": fill_request_fifo(victim, offender, flit, hn_hold);
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
@@ -1119,6 +1260,7 @@
       env.sb.cut_pair(victim, offender);
       env.links[env.link_index(offender, victim)].inject.push_back(flit);
       wait_fence(victim, p, 256, "protocol error");
+      if (hn_hold != null) env.die[victim].port.release_hold(hn_hold);
       expect_fence(victim, 1 << p, "protocol error");
       expect_log(victim, ERROR_PROTOCOL, p, "protocol error");
 `ifdef ACB_COVERAGE
@@ -1138,6 +1280,84 @@
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
     endtask
+
+    // The offender may keep one home entry of slice 0, whose read is held at the HN, so the rest of
+    // the fill waits in the link's request FIFO with its credits. Each flit of the fill fits the
+    // credits the victim counts, and the last flit carries one request more than are left.
+    task automatic fill_request_fifo(int victim, int offender, output acb_flit_t flit, output acb_hold hn_hold);
+      acb_link_model link;
+      acb_flit_t fill[$];
+      longint first;
+      longint la;
+      int k;
+      int count;
+      int returned;
+      int msgs;
+      link = env.links[env.link_index(offender, victim)];
+      k = env.link_index(victim, offender);
+      if (link.credits[VC_REQ] != LINK_CREDITS_REQ) begin
+        env.sb.fail("request credits of the idle link not full before the fill");
+      end
+      set_quota(victim, offender, REG_HT_QUOTA, 0, 1);
+      first = env.line_at(victim, 0, 700);
+      hn_hold = env.die[victim].port.hold(CH_REQ, OP_RD_SHARED, first, 1, 1);
+
+      // one request for the entry and LINK_CREDITS_REQ - 3 behind it
+      msgs = LINK_CREDITS_REQ - 2;
+      for (int i = 0; i < msgs; i++) begin
+        if (i % FLIT_SLOTS == 0) begin
+          fill.push_back('0);
+          fill[$].hdr.kind = FLIT_MSG;
+        end
+        la = i == 0 ? first : env.line_at(victim, 0, 700 + i);
+        put_slot(fill[$], i % FLIT_SLOTS, fill_request(victim, offender, i, la));
+      end
+      link.credits[VC_REQ] -= msgs;
+      returned = 0;
+      foreach (fill[i]) link.inject.push_back(fill[i]);
+      for (int t = 0; t < 400; t++) begin
+        @(posedge die_vif[0].clk);
+        if (link_vif[k].up === 1'b1 && link_vif[k].tx_valid === 1'b1 && link_vif[k].tx_ready === 1'b1) begin
+          acb_flit_t f;
+          f = link_vif[k].tx_flit;
+          returned += int'(f.hdr.credit.req);
+        end
+      end
+      if (link.inject.size() != 0) env.sb.fail($sformatf("%0d flits of the fill not yet injected", link.inject.size()));
+      if (!hn_hold.caught) env.sb.fail("the first request of the fill never reached the HN");
+
+      // a credit counts as the offender's once the victim has put it into a flit
+      count = LINK_CREDITS_REQ - msgs + returned;
+      $display("[test] s%0d counts %0d request credits of s%0d after a fill of %0d requests, %0d returned", victim,
+               count, offender, msgs, returned);
+      if (returned != 1) env.sb.fail($sformatf("%0d request credits returned for a fill with one home entry", returned));
+      if (count < 1 || count >= FLIT_SLOTS) count = FLIT_SLOTS - 1;
+      flit = '0;
+      flit.hdr.kind = FLIT_MSG;
+      for (int i = 0; i <= count; i++) begin
+        la = env.line_at(victim, 0, 770 + i);
+        put_slot(flit, i, fill_request(victim, offender, msgs + i, la));
+      end
+    endtask
+
+    function automatic acb_msg_t fill_request(int victim, int offender, int index, longint la);
+      acb_msg_t m;
+      m = new_msg(OP_RD_SHARED, (int'(UNIT_RT) << (TXN_W - 2)) | ((index / 16 % 4) << (TXN_W - 4)) | (index % 16),
+                  la, 1);
+      m.src_socket = SOCKET_W'(offender);
+      m.dst_socket = SOCKET_W'(victim);
+      return m;
+    endfunction
+
+    function automatic void put_slot(ref acb_flit_t flit, input int slot, input acb_msg_t m);
+      if (slot < HDR_SLOTS) begin
+        flit.hdr.hdr_valid[slot] = 1'b1;
+        flit.hdr.hdr_msg[slot] = m;
+      end else begin
+        flit.hdr.body_valid[slot-HDR_SLOTS] = 1'b1;
+        flit.body[MSG_W*(slot-HDR_SLOTS)+:MSG_W] = m;
+      end
+    endfunction
 
     // a read of the victim that waits on the link for the injected answer and must end in error
     task automatic open_error_read(int victim, int offender, acb_opcode_e opcode, longint la,
