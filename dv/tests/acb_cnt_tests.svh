@@ -418,12 +418,8 @@
       longint burst[$];
       longint behind[$];
       longint cycle;
-      int sent_lane[longint];
-      int sent_txn[longint];
-      longint sent_cycle[longint];
       int agent_of[longint];
-      longint line_of_txn[int];
-      int first_answer[longint];
+      acb_request_log requests = new();
       bit monitor_on;
       acb_link_hold request_hold;
       logic [31:0] data;
@@ -447,17 +443,17 @@
             if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1 && !die_vif[s].tx_msg[CH_REQ][l].granted) begin
               longint la;
               la = longint'(die_vif[s].tx_msg[CH_REQ][l].addr);
-              sent_lane[la] = l;
-              sent_cycle[la] = cycle;
-              sent_txn[la] = int'(die_vif[s].tx_msg[CH_REQ][l].txn);
-              line_of_txn[sent_txn[la]] = la;
+              requests.sent_lane[la] = l;
+              requests.sent_cycle[la] = cycle;
+              requests.sent_txn[la] = int'(die_vif[s].tx_msg[CH_REQ][l].txn);
+              requests.line_of_txn[requests.sent_txn[la]] = la;
             end
             for (int slot = 0; slot < DIE_RSP_SLOTS; slot++) begin
               acb_msg_t m;
               m = die_vif[s].rx_rsp_msg[l][slot];
               if (die_vif[s].rx_rsp_valid[l][slot] !== 1'b1 || !(m.opcode inside {OP_RETRY, OP_COMP})) continue;
-              if (line_of_txn.exists(int'(m.txn)) && !first_answer.exists(line_of_txn[int'(m.txn)])) begin
-                first_answer[line_of_txn[int'(m.txn)]] = int'(m.opcode);
+              if (requests.line_of_txn.exists(int'(m.txn)) && !requests.first_answer.exists(requests.line_of_txn[int'(m.txn)])) begin
+                requests.first_answer[requests.line_of_txn[int'(m.txn)]] = int'(m.opcode);
               end
             end
           end
@@ -513,7 +509,7 @@
       for (int l = 0; l < lanes; l++) begin
         int carried;
         carried = 0;
-        foreach (burst[i]) carried += sent_lane.exists(burst[i]) && sent_lane[burst[i]] == l;
+        foreach (burst[i]) carried += requests.sent_lane.exists(burst[i]) && requests.sent_lane[burst[i]] == l;
         if (carried != per_lane) env.sb.fail($sformatf("lane %0d carried %0d of the requests, %0d intended", l, carried,
                                                         per_lane));
       end
@@ -558,18 +554,18 @@
       // per lane, four RETRYs, then the request at the check and those behind it end with COMP
       for (int l = 0; l < lanes; l++) begin
         longint lane_lines[$];
-        foreach (burst[i]) if (sent_lane.exists(burst[i]) && sent_lane[burst[i]] == l) lane_lines.push_back(burst[i]);
-        lane_lines.sort() with (sent_cycle[item]);
+        foreach (burst[i]) if (requests.sent_lane.exists(burst[i]) && requests.sent_lane[burst[i]] == l) lane_lines.push_back(burst[i]);
+        lane_lines.sort() with (requests.sent_cycle[item]);
         foreach (lane_lines[i]) begin
           int want;
           acb_opcode_e seen_op;
           acb_opcode_e want_op;
           want = i < 4 ? int'(OP_RETRY) : int'(OP_COMP);
-          if (!first_answer.exists(lane_lines[i]) || first_answer[lane_lines[i]] != want) begin
+          if (!requests.first_answer.exists(lane_lines[i]) || requests.first_answer[lane_lines[i]] != want) begin
             want_op = acb_opcode_e'(want);
-            seen_op = acb_opcode_e'(first_answer.exists(lane_lines[i]) ? first_answer[lane_lines[i]] : 0);
+            seen_op = acb_opcode_e'(requests.first_answer.exists(lane_lines[i]) ? requests.first_answer[lane_lines[i]] : 0);
             env.sb.fail($sformatf("lane %0d request %0d (%h): first answer %s, expected %s", l, i, lane_lines[i],
-                                  first_answer.exists(lane_lines[i]) ? seen_op.name() : "none", want_op.name()));
+                                  requests.first_answer.exists(lane_lines[i]) ? seen_op.name() : "none", want_op.name()));
           end
           if (i > 4) behind.push_back(lane_lines[i]);
         end
@@ -582,7 +578,7 @@
       if (data != 32'((per_lane - 5) * lanes)) begin
         env.sb.fail($sformatf("ERROR_COUNT %0d after the backlog, expected %0d", data, (per_lane - 5) * lanes));
       end
-      check_route_log(s, "after the backlog", behind, sent_lane, sent_txn, agent_of, 0);
+      check_route_log(s, "after the backlog", behind, requests.sent_lane, requests.sent_txn, agent_of, 0);
       env.apb_write(s, REG_IRQ_STATUS, 32'h7F);
       settle();
     endtask

@@ -2,6 +2,16 @@ package acb_test_pkg;
   import acb_pkg::*;
   import acb_env_pkg::*;
 
+  // Requests seen leaving the die and the first answer of each. The arrays sit in an object because
+  // Verilator refuses writes to a task's automatic associative arrays from a forked process.
+  class acb_request_log;
+    int sent_lane[longint];
+    int sent_txn[longint];
+    longint sent_cycle[longint];
+    longint line_of_txn[int];
+    int first_answer[longint];
+  endclass
+
   class acb_test;
     string name;
     acb_cfg cfg;
