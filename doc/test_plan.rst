@@ -1025,14 +1025,16 @@ entry's first snoop-filter answer, and proves by k-induction at depth 2 that
 the present bits are zero while the flag is set. It is not part of
 ``make mutants``.
 
-Not yet built
--------------
+Cases without a directed test
+-----------------------------
 
-The following cases are written into the specification and wait for their units.
-Each gets a directed test when its unit is built.
+The following case is written into the specification and has no directed test
+of its own. The on-die port's bench grants an ordered write once its
+predecessor has ended, but with the entries toward its home held.
 
 * An ordered write retried only for its order receives its grant once its
   predecessor is accepted, even when no entry toward its home is in use
   (commit buffer).
-* Ordered device writes interleaved with ordinary traffic to the same page
-  (commit buffer).
+
+Ordered device writes interleaved with ordinary traffic to the same page are
+run by ``ordered_page``.
