@@ -2,8 +2,8 @@ package acb_test_pkg;
   import acb_pkg::*;
   import acb_env_pkg::*;
 
-  // Requests seen leaving the die and the first answer of each. The arrays sit in an object because
-  // Verilator refuses writes to a task's automatic associative arrays from a forked process.
+  // requests seen leaving the die and the first answer of each, kept in an object because the
+  // coverage build refuses writes to a task's automatic associative arrays from a forked process
   class acb_request_log;
     int sent_lane[longint];
     int sent_txn[longint];
