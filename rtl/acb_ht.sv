@@ -711,8 +711,11 @@ module acb_ht
 
 `ifndef SYNTHESIS
   for (genvar link = 0; link < NP; link++) begin : g_check_link
+    // the unpacker drops a waiting request in the cycle its peer is fenced
     `ACB_ASSERT(req_held,
-                link_req_valid_i[link] && !link_req_ready_o[link] |=> link_req_valid_i[link])
+                link_req_valid_i[link] && !link_req_ready_o[link]
+                |=> fence_i[link] || (link_req_valid_i[link] && $stable(link_req_msg_i[link])))
+    `ACB_ASSERT(req_none_fenced, fence_i[link] |-> !link_req_valid_i[link])
     `ACB_ASSERT(reply_held,
                 link_rsp_valid_o[link] && !link_rsp_ready_i[link]
                 |=> link_rsp_valid_o[link] && $stable(
