@@ -677,6 +677,18 @@ it, so no slice waits on a fenced link. The on-die port answers a new request
 homed at a fenced peer with a routing error. A resend that holds a
 reservation still takes its entry, because the reservation must be used up.
 
+A message or beat that the unpacker offers to a slice and that is not taken
+is offered again, unchanged, in the next cycle, except in the first cycle of
+the fence of its peer. In that cycle the unpacker lowers every valid of the
+link, and the waiting message is dropped. A peer's request can therefore leave
+the home tracker's request port untaken only in the cycle its fence bit is set.
+The home tracker's allocator grants an entry from the requests of the current
+cycle alone, so a dropped request takes no entry, no sequencer lookup and no
+count. The only state it reached in the cycle before is the weighted round of
+the home pool, which then counted the peer as asking, as it was. Concurrent
+assertions in the home tracker check the rule and that a fenced link offers no
+request.
+
 Each tracker reacts to the fence bits on its own. A requester entry that owns
 its line and still expects its home's answer takes a made-up COMP with
 ``RESP_ERR``. A write passes that COMP to the CD only once both of the CD's
