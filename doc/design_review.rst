@@ -1094,3 +1094,36 @@ forward into the requester tracker.
        bench.
      - ``icb`` bench, ``make formal`` (icb, rr_pick, group_pick), ``common``
        bench
+
+Findings of the top-level tests
+-------------------------------
+
+Faults that the top-level tests found after the reviews are listed with their
+fix. The tests named first failed before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A has capped B at one home entry of slice 0, B's read in it is held at
+       the HN, and 61 more reads of B wait in the request FIFO of link B. B is
+       fenced, by a flit of four reads against the three request credits A
+       counts for it or by a ``FENCE`` write. The unpacker drops the waiting
+       read in the cycle of the fence, as the specification requires, and the
+       home tracker's ``req_held`` assertion fails because it allowed no
+       request to leave untaken.
+     - minor, assertion
+     - The microarchitecture states that a request leaves untaken only in
+       the first cycle of its peer's fence. ``req_held`` allows exactly that,
+       and a second assertion checks that a fenced link offers no request.
+       The allocator grants only from the requests of the current cycle, so
+       the dropped read takes no entry and is not counted. No logic was
+       changed.
+     - ``protocol_error`` (kind credit_messages, seeds 154 and 155),
+       ``protocol_error`` (kind credit), ``fence_sw``, ``home`` bench
