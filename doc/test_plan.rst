@@ -60,7 +60,8 @@ rt          requester flows with each read's GRANT in the tag of its beat 0 and
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued
-            ahead of another peer's backlog above its floor
+            ahead of another peer's backlog above its floor, and a request
+            waiting at its peer's cap dropped at the fence without an entry
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line

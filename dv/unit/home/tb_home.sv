@@ -1514,6 +1514,39 @@ module tb_home;
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
 
+    // a request that waits for an entry when its peer is fenced is dropped and takes none
+    begin
+      acb_msg_t               dropped;
+      logic [LINE_ADDR_W-1:0] line;
+
+      line = 40'h9400;
+      while (slice_of(line) != 1'b0) line++;
+      dropped            = make_msg(OP_RD_SHARED, rt_txn(90), line);
+      dropped.src_socket = peer_socket(2);
+      dropped.dst_socket = OWN_SOCKET;
+
+      @(negedge clk);
+      quota[2].floor = '0;
+      quota[2].cap   = '0;
+      repeat (2) @(negedge clk);
+      link_req_valid[2] = 1'b1;
+      link_req_msg[2]   = dropped;
+      repeat (10) begin
+        @(posedge clk);
+        if (link_req_ready[2]) fail("request taken beyond its peer's cap");
+      end
+
+      // the unpacker lowers the valid in the first cycle of the fence
+      @(negedge clk);
+      fence[2]          = 1'b1;
+      link_req_valid[2] = 1'b0;
+      repeat (20) begin
+        @(posedge clk);
+        if (dut.ht_alloc_valid) fail("entry allocated after a request was dropped at its fence");
+      end
+    end
+    $display("tb_home: a request waiting at its peer's fence was dropped");
+
     // nothing else may come out
     repeat (50) @(posedge clk);
     if (hn_req_q.size() != 0 || hn_rsp_q.size() != 0 || hn_dat_q.size() != 0) begin
