@@ -774,13 +774,16 @@ module tb_icb;
     end
   end
 
-  // ends the cycle and clears the single-cycle inputs
+  // Ends the cycle. The single-cycle inputs are cleared just after the rising edge, so that a task
+  // driving them at the next falling edge is their only assignment in that time step.
   task automatic tick(int cycles = 1);
     repeat (cycles) begin
-      @(negedge clk);
+      @(posedge clk);
+      #1;
       req_valid  <= 1'b0;
       comp_valid <= 1'b0;
       sent_valid <= '0;
+      @(negedge clk);
     end
   endtask
 
