@@ -841,10 +841,10 @@ Lines that no test can reach are listed in ``dv/cov/exclusions``, one line or
 range per row as ``FILE:LINE`` or ``FILE:FIRST-LAST`` followed by the reason.
 A row without a reason fails the target, and so does a row whose file is
 missing or whose lines hold no coverage point, because its lines have moved.
-The report ``BUILD/cov/coverage.txt`` lists the uncovered lines of each file
-as ranges, every uncovered branch, the count of every bin and the top-level
-rows not run. The target also prints the build time and the simulation time
-of each build.
+The report ``BUILD/cov/coverage.txt`` gives the line and branch figures of
+each file, lists the uncovered lines of each file as ranges, every uncovered
+branch, the count of every bin and the top-level rows not run. The target
+also prints the build time and the simulation time of each build.
 
 Cover bins
 ~~~~~~~~~~

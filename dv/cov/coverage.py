@@ -260,6 +260,14 @@ def summarize(points, rules, report):
         if not count:
             missed[file].append(line)
     with open(report, "w") as out:
+        out.write("lines and branches covered per file\n")
+        for file in sorted({file for file, _ in lines}):
+            mine = [count for (name, _), count in lines.items() if name == file]
+            forks = [count for (name, *_), count in branches.items() if name == file]
+            line_pair = (sum(1 for count in mine if count), len(mine))
+            branch_pair = (sum(1 for count in forks if count), len(forks))
+            out.write(f"  {file}: lines {line_pair[0]} of {line_pair[1]} ({percent(line_pair):.1f}%), "
+                      f"branches {branch_pair[0]} of {branch_pair[1]} ({percent(branch_pair):.1f}%)\n")
         out.write("uncovered lines\n")
         for file in sorted(missed):
             out.write(f"  {file}: {', '.join(ranges(missed[file]))}\n")
