@@ -388,6 +388,9 @@ module tb_odp;
     end
     // ordered requests carry a stamp 128 away from the expected one, so they end at once
     error = (home == OWN) || ((msg.ordered || (msg.opcode == OP_FENCE)) && !ord_on);
+    if (msg.ordered && !(msg.opcode inside {OP_WR_DEVICE, OP_FENCE})) begin
+      error = 1'b1;
+    end
     // a request to a fenced home fails the routing check, unless it resends with a reservation
     if ((home != OWN) && fenced[peer_index(home)] && !msg.granted) begin
       error = 1'b1;
@@ -574,6 +577,8 @@ module tb_odp;
       msg.opcode  = OP_WR_DEVICE;
       msg.ordered = 1'b1;
       msg.ord_seq = 8'd128;
+    end else if (kind < 8 && msg.opcode != OP_WR_DEVICE) begin
+      msg.ordered = 1'b1;
     end
     pick = $urandom % 5;
     unique case (pick)
