@@ -517,6 +517,8 @@ module tb_odp;
   acb_msg_t                     ord_waiting       [int];
   int unsigned                  ord_slots         [         $];
   acb_msg_t                     ord_comps         [         $];
+  acb_msg_t                     ord_wr_gos        [         $];
+  int unsigned                  ord_cd_txns       [         $];
   acb_msg_t                     ord_comp_out      [         $];
   acb_msg_t                     ord_grants        [         $];
   int unsigned                  ord_entry_retries;
@@ -729,6 +731,7 @@ module tb_odp;
                 txn = t;
               end
             end
+            ord_cd_txns.push_back(txn);
           end
           if (!pending_req.exists(txn)) begin
             fail($sformatf("rt %0d: unknown txn %0d", s, txn));
@@ -1034,6 +1037,13 @@ module tb_odp;
                     rate_last_grant = cycle;
                   end
                 end
+              end
+            end
+            OP_WR_GO: begin
+              if (ord_on && msg.ordered) begin
+                ord_wr_gos.push_back(msg);
+              end else begin
+                fail($sformatf("unexpected WR_GO for txn %0d", msg.txn));
               end
             end
             default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
@@ -1448,6 +1458,7 @@ module tb_odp;
   task automatic run_ordered();
     acb_msg_t grant;
     acb_msg_t comp;
+    acb_msg_t wr_go;
     ord_on = 1'b1;
     lane_queue[0].push_back(make_ordered(1));
     lane_queue[0].push_back(make_ordered(0));
@@ -1503,17 +1514,44 @@ module tb_odp;
     end
     rt_release = 1'b0;
     if (ord_slots.size() == 2) begin
+      wr_go         = '0;
+      wr_go.opcode  = OP_WR_GO;
+      wr_go.ordered = 1'b1;
+      wr_go.txn     = TXN_W'(ord_slots[1]);
+      wr_go.rtxn    = TXN_W'(77);
+      ord_comp_out.push_back(wr_go);
       comp.resp = RESP_OK;
       comp.txn  = TXN_W'(ord_slots[1]);
       ord_comp_out.push_back(comp);
     end else begin
       fail("ordered writes: stamp 1 never accepted");
     end
+
+    // the die sees the CD's txn, agent and stamp again
+    wait_for(ord_wr_gos, 1, "WR_GO of stamp 1");
+    if (ord_cd_txns.size() != 2) begin
+      fail($sformatf("ordered writes: %0d writes accepted, expected 2", ord_cd_txns.size()));
+    end else if (ord_wr_gos.size() == 1) begin
+      wr_go = ord_wr_gos.pop_front();
+      if (int'(wr_go.txn) != ord_cd_txns[1] || wr_go.agent != AGENT_W'(7)
+          || wr_go.ord_src != ORD_SRC_W'(5) || wr_go.ord_seq != ORD_SEQ_W'(1)
+          || wr_go.rtxn != TXN_W'(77)) begin
+        fail($sformatf("ordered writes: WR_GO txn %0d agent %0d source %0d stamp %0d rtxn %0d",
+                       wr_go.txn, wr_go.agent, wr_go.ord_src, wr_go.ord_seq, wr_go.rtxn));
+      end
+    end
     wait_for(ord_comps, 2, "completions of stamps 0 and 1");
     if (ord_comps.size() == 2 && (ord_comps[0].ord_seq != 0 || ord_comps[0].resp != RESP_ERR
                                   || ord_comps[1].ord_seq != 1 || ord_comps[1].resp != RESP_OK))
     begin
       fail("ordered writes: completions out of order or with the wrong response");
+    end
+    foreach (ord_comps[k]) begin
+      if (ord_cd_txns.size() == 2 && (int'(ord_comps[k].txn) != ord_cd_txns[k]
+                                       || ord_comps[k].agent != AGENT_W'(7))) begin
+        fail($sformatf("ordered writes: COMP of stamp %0d carries txn %0d agent %0d", k,
+                       ord_comps[k].txn, ord_comps[k].agent));
+      end
     end
     wait_drained();
     ord_on = 1'b0;
