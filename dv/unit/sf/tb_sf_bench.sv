@@ -91,6 +91,8 @@ module tb_sf_bench
   acb_sf_rec_t                             evict_rec;
   logic        [    VB_W-1:0]              evict_vb_index;
   logic        [VB_DEPTH-1:0]              vb_busy;
+  logic                                    evict_held;
+  logic        [PEERS_MAX-1:0]             hold;
 
   acb_sf #(
       .SF_ENTRIES(SF_ENTRIES),
@@ -100,7 +102,7 @@ module tb_sf_bench
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .sweep_done_o    (sweep_done),
-      .hold_i          ('0),
+      .hold_i          (hold),
       .req_valid_i     (req_valid),
       .req_ready_o     (req_ready),
       .req_op_i        (req_op),
@@ -116,7 +118,8 @@ module tb_sf_bench
       .evict_addr_o    (evict_addr),
       .evict_rec_o     (evict_rec),
       .evict_vb_index_o(evict_vb_index),
-      .vb_busy_o       (vb_busy)
+      .vb_busy_o       (vb_busy),
+      .evict_held_o    (evict_held)
   );
 
   // model of every line with a record, where it is and how full each set is
@@ -124,6 +127,7 @@ module tb_sf_bench
   int                         model_vb        [line_t];
   int unsigned                set_fill        [int unsigned];
   logic        [VB_DEPTH-1:0] vb_used;
+  logic        [VB_DEPTH-1:0] vb_held;
   int unsigned                freeing         [line_t];
   int unsigned                updating        [line_t];
   expect_t                    expected        [ PORTS]       [$];
@@ -150,6 +154,8 @@ module tb_sf_bench
   int unsigned                count_stall;
   int unsigned                count_vb_free;
   int unsigned                count_vb_kept;
+  int unsigned                count_held_evict;
+  int unsigned                count_share_full;
   int unsigned                count_parallel;
   int unsigned                count_collision;
   int unsigned                count_cross_set;
@@ -231,9 +237,25 @@ module tb_sf_bench
     end
   endfunction
 
+  function automatic logic lists_held(acb_sf_rec_t rec);
+    return (rec.present & hold) != '0;
+  endfunction
+
+  // a line of the set, in a way, whose record lists no held peer
+  function automatic logic unheld_way(int unsigned key, output line_t found);
+    foreach (model_rec[line]) begin
+      if (set_key(line) == key && model_vb[line] < 0 && !lists_held(model_rec[line])) begin
+        found = line;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void model_remove(line_t addr);
     if (model_vb[addr] >= 0) begin
       vb_used[model_vb[addr]] = 1'b0;
+      vb_held[model_vb[addr]] = 1'b0;
     end else begin
       set_fill[set_key(addr)]--;
     end
@@ -246,6 +268,8 @@ module tb_sf_bench
     expect_t     item;
     acb_sf_rec_t empty;
     line_t       victim;
+    line_t       spared;
+    logic        held;
     int unsigned key;
     plru_event_t event_seen;
 
@@ -378,9 +402,23 @@ module tb_sf_bench
             fail($sformatf("alloc %h evicted %h, the line used last", item.addr, victim));
           end else if (vb_used[evict_vb_index]) begin
             fail($sformatf("eviction of %h into busy entry %0d", victim, evict_vb_index));
+          end else if (lists_held(model_rec[victim]) && unheld_way(key, spared)) begin
+            fail($sformatf("alloc %h evicted %h, which lists a held peer, while %h lists none",
+                           item.addr, victim, spared));
           end else begin
+            held = lists_held(model_rec[victim]) && $countones(vb_held) < SF_VB_HELD;
+            if (evict_held !== held) begin
+              fail($sformatf("eviction of %h: held %b, expected %b with %0d held records buffered",
+                             victim, evict_held, held, $countones(vb_held)));
+            end
+            if (held) begin
+              count_held_evict++;
+            end else if (lists_held(model_rec[victim])) begin
+              count_share_full++;
+            end
             model_vb[victim] = int'(evict_vb_index);
             vb_used[evict_vb_index] = 1'b1;
+            vb_held[evict_vb_index] = held;
             model_rec[item.addr] = empty;
             model_vb[item.addr] = -1;
           end
@@ -448,6 +486,9 @@ module tb_sf_bench
       end
       if (evict_valid === 1'b1 && rsp_valid[TRACKER] !== 1'b1) begin
         fail("eviction without a response");
+      end
+      if (evict_held === 1'b1 && evict_valid !== 1'b1) begin
+        fail("held eviction without an eviction");
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
         check_response(port);
@@ -601,6 +642,7 @@ module tb_sf_bench
       expected[port].delete();
     end
     vb_used = '0;
+    vb_held = '0;
     waited = 0;
     last_progress = cycle;
     while (sweep_done !== 1'b1) begin
@@ -714,6 +756,67 @@ module tb_sf_bench
     issue(TRACKER, SF_OP_LOOKUP, addr);
     issue(ENGINE, SF_OP_LOOKUP, addr);
     drain();
+  endtask
+
+  // fill a set with records of which only those at the unheld positions list no held peer
+  task automatic fill_held_set(input int unsigned round, input int unsigned unheld,
+                               output line_t lines[$]);
+    acb_sf_rec_t rec;
+    lines.delete();
+    for (int unsigned way = 0; way < SF_WAYS + 1; way++) begin
+      lines.push_back(make_line(round % BANKS, (round / BANKS + 1) % SETS, random_tag()));
+    end
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      issue(TRACKER, SF_OP_ALLOC, lines[way]);
+      rec = random_rec();
+      rec.present[0] = 1'b1;
+      rec.present[1] = (way != unheld);
+      issue(TRACKER, SF_OP_UPDATE, lines[way], rec);
+    end
+    issue(ENGINE, SF_OP_LOOKUP, lines[$urandom_range(SF_WAYS-1, 0)]);
+  endtask
+
+  // With peer 1 held, a full set gives up its one record without peer 1 wherever it sits. Sets
+  // where every record lists peer 1 then fill the held share of the buffer and go past it, and a
+  // freed share is taken again.
+  task automatic held_victims();
+    line_t lines[$];
+    int unsigned round;
+
+    drain();
+    hold = PEERS_MAX'(2);
+    round = 0;
+    for (int unsigned pass = 0; pass < 2 * SF_WAYS; pass++) begin
+      fill_held_set(round, pass % SF_WAYS, lines);
+      issue(TRACKER, SF_OP_ALLOC, lines[SF_WAYS]);
+      drain();
+      if (!model_vb.exists(lines[pass % SF_WAYS]) || model_vb[lines[pass % SF_WAYS]] < 0) begin
+        fail($sformatf("held peer: the only record without it (way %0d) stayed", pass % SF_WAYS));
+      end else begin
+        issue(ENGINE, SF_OP_VB_FREE, lines[pass % SF_WAYS]);
+      end
+      round++;
+    end
+
+    for (int unsigned pass = 0; pass < SF_VB_HELD + 2; pass++) begin
+      fill_held_set(round, SF_WAYS, lines);
+      issue(TRACKER, SF_OP_ALLOC, lines[SF_WAYS]);
+      round++;
+    end
+    drain();
+    if ($countones(vb_held) != SF_VB_HELD || count_share_full != 2) begin
+      fail($sformatf("held share: %0d held records buffered, %0d held victims past the share",
+                     $countones(vb_held), count_share_full));
+    end
+    free_victim_buffer();
+    fill_held_set(round, SF_WAYS, lines);
+    issue(TRACKER, SF_OP_ALLOC, lines[SF_WAYS]);
+    drain();
+    if ($countones(vb_held) != 1) begin
+      fail("held share not taken again after the buffer was freed");
+    end
+    free_victim_buffer();
+    hold = '0;
   endtask
 
   task automatic free_victim_buffer();
@@ -1349,6 +1452,8 @@ module tb_sf_bench
     plru_watch = 1'b0;
     plru_key = 0;
     vb_used = '0;
+    vb_held = '0;
+    hold = '0;
     waiting = '0;
     max_wait = 0;
     req_valid = '0;
@@ -1369,6 +1474,8 @@ module tb_sf_bench
     count_stall = 0;
     count_vb_free = 0;
     count_vb_kept = 0;
+    count_held_evict = 0;
+    count_share_full = 0;
     count_parallel = 0;
     count_collision = 0;
     count_cross_set = 0;
@@ -1428,6 +1535,8 @@ module tb_sf_bench
       issue(index % PORTS, SF_OP_LOOKUP, old_lines[index]);
     end
     drain();
+    held_victims();
+    reset_and_sweep();
 
     rate("lookups", 0);
     rate("updates", 100);
@@ -1442,8 +1551,11 @@ module tb_sf_bench
         NAME, count_parallel, count_collision, count_stall, max_wait);
     $display("%s: %0d operations on one set from different ports within the pipeline", NAME,
              count_cross_set);
+    $display("%s: %0d held evictions, %0d held victims past the held share", NAME,
+             count_held_evict, count_share_full);
     if (count_evict == 0 || count_retry == 0 || count_vb_free == 0 || count_vb_kept == 0 ||
-        count_stall == 0 || count_parallel == 0 || count_collision == 0 || count_cross_set == 0) begin
+        count_stall == 0 || count_parallel == 0 || count_collision == 0 || count_cross_set == 0 ||
+        count_held_evict == 0 || count_share_full == 0) begin
       fail("stream did not reach every case");
     end
     done_o = 1'b1;
