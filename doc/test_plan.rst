@@ -35,8 +35,10 @@ link        two packer and unpacker pairs back to back through a delay line:
             (also after the link held it) and never by a fenced packer
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
-            hazards, sweep after reset, fixed latency, and at four ways every
-            victim of one set against a tree pseudo-LRU model
+            hazards, sweep after reset, fixed latency, at four ways every
+            victim of one set against a tree pseudo-LRU model, and with a peer
+            held the record without it displaced first and the held share of
+            the victim buffer filled, passed and taken again
 odp         routing ranges and interleave table, routing errors, steering, retry
             then credit grant oldest first, lane routing errors within their
             bound beside a stream of ordered ones, credits in both directions,
@@ -44,9 +46,11 @@ odp         routing ranges and interleave table, routing errors, steering, retry
             only at the bank writes of a bank model that is slow in alternate
             phases, with no staging FIFO past 32 beats, an ordered write behind
             a pending predecessor leaving its lane within 16 cycles while
-            ordered and lane routing errors take the other lanes' turns, and
-            an ordered write to a class past its 64 records retried at once
-            with the reads to other homes behind it forwarded
+            ordered and lane routing errors take the other lanes' turns, an
+            ordered write to a class past its 64 records retried at once
+            with the reads to other homes behind it forwarded, the ordered bit
+            on other requests ending them as routing errors, and the CD's txn,
+            agent and stamp on the WR_GO and COMPs of ordered writes
 rt          requester flows with each read's GRANT in the tag of its beat 0 and
             beat 1 before or after beat 0, acknowledgement order, writeback
             answers to snoops, line serialization, snoop-entry backpressure, reset
