@@ -762,6 +762,80 @@ module tb_rt #(
     end
   endtask
 
+  // The home is fenced with a read outstanding. A read not yet answered ends with an error COMP.
+  // A read whose GRANT came with beat 0 alone gets beat 1 made up, poisoned and zero.
+  task automatic test_read_fenced(bit answered);
+    acb_msg_t                   msg;
+    acb_beat_t                  beat;
+    acb_grant_tag_t             grant;
+    logic      [     TXN_W-1:0] cd_txn;
+    logic      [     TXN_W-1:0] rt_txn;
+    logic      [   AGENT_W-1:0] agent;
+    logic      [           1:0] got;
+    data_t                      data0;
+    int unsigned                link;
+    string                      what;
+
+    link   = $urandom_range(NP - 1);
+    cd_txn = new_cd_txn();
+    agent  = AGENT_W'($urandom);
+    data0  = random_data();
+    what   = $sformatf("fenced read link %0d%s", link, answered ? " after its GRANT" : "");
+
+    send_request(OP_RD_SHARED, slice_addr(1850 + 4 * answered + link), link, agent, cd_txn);
+    get_msg(CH_LINK_REQ, link, msg);
+    rt_txn = msg.txn;
+    if (answered) begin
+      grant                = '{valid: 1'b1, state: ST_S, resp: RESP_OK, rtxn: new_ht_txn()};
+      beat                 = '0;
+      beat.tag.txn         = rt_txn;
+      beat.tag.agent       = agent;
+      beat.tag.byte_en     = '1;
+      beat.data            = data0;
+      home_dat_queue[link].push_back(beat);
+      home_grant_queue[link].push_back(grant);
+      get_msg(CH_DIE_RSP, 0, msg);
+      check(msg.opcode == OP_GRANT && msg.txn == cd_txn && msg.data_follows, {what, ": GRANT"});
+    end
+    repeat (10) @(posedge clk);
+
+    @(posedge clk);
+    fence <= NP'(1) << link;
+    if (answered) begin
+      got = '0;
+      for (int index = 0; index < 2; index++) begin
+        get_beat(1'b0, 0, beat);
+        check(beat.tag.txn == cd_txn && !got[beat.tag.beat], {what, ": beat tag"});
+        got[beat.tag.beat] = 1'b1;
+        if (beat.tag.beat) begin
+          check(beat.tag.poison && beat.data == '0 && beat.tag.byte_en == '1,
+                {what, ": missing beat not poisoned with zero data"});
+        end else begin
+          check(!beat.tag.poison && beat.data == data0, {what, ": beat 0"});
+        end
+      end
+      // the packer of the fenced link drops whatever the entry still sends
+      send_cd(OP_ACK, rt_txn, ST_I, 1'b0, 1'b0);
+    end else begin
+      get_msg(CH_DIE_RSP, 0, msg);
+      check(msg.opcode == OP_COMP && msg.txn == cd_txn && msg.agent == agent, {what, ": COMP"});
+      check(msg.resp == RESP_ERR && !msg.data_follows, {what, ": COMP resp"});
+    end
+    wait_idle();
+    expect_quiet(CH_DIE_RSP, 0, 20, {what, ": second answer"});
+
+    rst_n = 1'b0;
+    fence <= '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
   // a request the requester cannot serve is completed with an error at once
   task automatic test_local_error();
     acb_msg_t             msg;
@@ -1666,6 +1740,8 @@ module tb_rt #(
       test_write_fenced(OP_WR_DEVICE, 1'b0, home_wr_go != 0);
       test_write_fenced(OP_WB_DIRTY, 1'b0, home_wr_go != 0);
     end
+    test_read_fenced(1'b0);
+    test_read_fenced(1'b1);
 
     repeat (20) @(posedge clk);
     if (errors != 0) begin
