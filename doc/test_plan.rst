@@ -24,8 +24,8 @@ Test        What it checks
 common      FIFOs (flop and RAM), credit counters, credit return, round-robin and
             weighted arbiters, find-first, reset synchronizer and RAM wrappers
             against reference models in the testbench, the two-group picker's
-            run limit and turns within each group, and the two-stage select
-            of a picked entry's word
+            run limit and turns within each group with a quarter of its picks
+            left untaken, and the two-stage select of a picked entry's word
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, no protocol error at full

@@ -776,6 +776,8 @@ module tb_common;
   logic [GROUP_N-1:0] group_want;
   logic [GROUP_N-1:0] group_first;
   logic               group_valid;
+  logic               group_go;
+  logic               group_take;
   logic [        3:0] group_index;
   logic [GROUP_N-1:0] group_onehot;
   logic [        1:0][GROUP_N-1:0] group_held;
@@ -792,7 +794,7 @@ module tb_common;
       .rst_ni  (rst_n),
       .want_i  (group_want),
       .first_i (group_first),
-      .take_i  (group_valid),
+      .take_i  (group_take),
       .valid_o (group_valid),
       .index_o (group_index),
       .onehot_o(group_onehot),
@@ -801,6 +803,12 @@ module tb_common;
   );
 
   assign group_want  = '1;
+  assign group_take  = group_valid && group_go;
+
+  // a pick left untaken counts toward no run
+  always @(negedge clk) begin
+    group_go <= ($urandom % 4 != 0);
+  end
   assign group_first = (cycle < CYCLES / 2) ? GROUP_N'(16'h00ff) : '0;
 
   // An entry keeps the group it had when it began to wait, and every entry begins a new wait in
@@ -816,7 +824,7 @@ module tb_common;
       group_waiting_q <= '0;
       group_held_q    <= '0;
     end else begin
-      group_waiting_q <= group_want & ~(group_valid ? group_onehot : '0);
+      group_waiting_q <= group_want & ~(group_take ? group_onehot : '0);
       group_held_q    <= group_of;
     end
   end
@@ -828,7 +836,7 @@ module tb_common;
     if (cycle == CYCLES / 2) begin
       for (int entry = 0; entry < GROUP_N; entry++) group_waits[entry] = 0;
     end
-    if (rst_n && group_valid && (cycle > 10) && (cycle != CYCLES / 2)) begin
+    if (rst_n && group_take && (cycle > 10) && (cycle != CYCLES / 2)) begin
       automatic bit second = !group_of[group_index];
       if (group_onehot != (GROUP_N'(1) << group_index)) fail("group pick index");
       group_picks[second]++;
