@@ -74,6 +74,11 @@ icb         requester part of the commit buffer under random traffic with a slow
             entry, stale stamps, COMPs in stamp order per source, the home
             part's number order, and after a reset both halves ready in one
             cycle, upper half first and then in turn
+regs        register block: reset values, random timeout writes against the
+            rule, the error log with its count and interrupts for every code
+            (containment events of one cycle logged by lowest code, then each
+            kind alone), routing errors with their backlog, refused writes,
+            counters under random events, and the software fence
 cnt         fence causes and their logs, timeouts, poison, the hold after a
             fence, step boundaries, and a limit written in the middle of a step
 =========== ====================================================================

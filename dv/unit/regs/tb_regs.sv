@@ -100,6 +100,17 @@ module tb_regs;
   logic            [          NP-1:0]                 sw_fence;
   logic            [          NP-1:0]                 fenced;
 
+  // containment events, as the containment unit reports them
+  logic                                               timeout;
+  logic            [      PEER_W-1:0]                 timeout_peer;
+  logic            [ LINE_ADDR_W-1:0]                 timeout_addr;
+  logic            [       TXN_W-1:0]                 timeout_txn;
+  logic            [          NP-1:0]                 link_down;
+  logic            [          NP-1:0]                 fence_log;
+  logic                                               poison;
+  logic            [      PEER_W-1:0]                 poison_peer;
+  logic            [ LINE_ADDR_W-1:0]                 poison_addr;
+
   // expected counts
   longint unsigned                                    expected             [NP][KINDS];
 
@@ -181,15 +192,15 @@ module tb_regs;
       .route_err_addr_i (stat_route_err_addr),
       .route_err_txn_i  (stat_route_err_txn),
       .route_err_agent_i(stat_route_err_agent),
-      .timeout_i        (1'b0),
-      .timeout_peer_i   ('0),
-      .timeout_addr_i   ('0),
-      .timeout_txn_i    ('0),
-      .link_down_i      ('0),
-      .fence_log_i      ('0),
-      .poison_i         (1'b0),
-      .poison_peer_i    ('0),
-      .poison_addr_i    ('0),
+      .timeout_i        (timeout),
+      .timeout_peer_i   (timeout_peer),
+      .timeout_addr_i   (timeout_addr),
+      .timeout_txn_i    (timeout_txn),
+      .link_down_i      (link_down),
+      .fence_log_i      (fence_log),
+      .poison_i         (poison),
+      .poison_peer_i    (poison_peer),
+      .poison_addr_i    (poison_addr),
       .irq_o            (irq)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -559,6 +570,74 @@ module tb_regs;
     check(IRQ_STATUS, 32'h0);
   endtask
 
+  // containment events of one cycle, then each kind alone
+  task automatic pulse_containment(input logic with_timeout, input logic [NP-1:0] down,
+                                   input logic [NP-1:0] fenced_by_write, input logic with_poison);
+    @(negedge clk);
+    timeout      <= with_timeout;
+    timeout_peer <= PEER_W'(3);
+    timeout_addr <= 40'h5A_0000_1234;
+    timeout_txn  <= 12'h9C1;
+    link_down    <= down;
+    fence_log    <= fenced_by_write;
+    poison       <= with_poison;
+    poison_peer  <= PEER_W'(2);
+    poison_addr  <= 40'h07_8765_4321;
+    @(negedge clk);
+    timeout      <= 1'b0;
+    timeout_peer <= '0;
+    timeout_addr <= '0;
+    timeout_txn  <= '0;
+    link_down    <= '0;
+    fence_log    <= '0;
+    poison       <= 1'b0;
+    poison_peer  <= '0;
+    poison_addr  <= '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic clear_log();
+    write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
+    write_expect(IRQ_STATUS, 32'hFF, 4'hF, 1'b0);
+  endtask
+
+  task automatic check_containment_log();
+    clear_log();
+    pulse_containment(1'b1, 3'b100, 3'b010, 1'b1);
+    check(ERROR_INFO, VALID | 32'h300 | 32'(ERR_TIMEOUT));
+    check(ERROR_ADDR_LO, 32'h0000_1234);
+    check(ERROR_ADDR_HI, 32'h5A);
+    check(ERROR_TXN, {10'd0, 6'h00, 4'd0, 12'h9C1});
+    check(ERROR_COUNT, 32'd4);
+    check(IRQ_STATUS, 32'h78);
+
+    clear_log();
+    pulse_containment(1'b0, 3'b110, 3'b000, 1'b0);
+    check(ERROR_INFO, VALID | 32'h100 | 32'(ERR_LINK_DOWN));
+    check(ERROR_ADDR_LO, 32'h0);
+    check(ERROR_TXN, 32'h0);
+    check(ERROR_COUNT, 32'd2);
+    check(IRQ_STATUS, 32'h10);
+
+    clear_log();
+    pulse_containment(1'b0, 3'b000, 3'b100, 1'b1);
+    check(ERROR_INFO, VALID | 32'h200 | 32'(ERR_FENCE));
+    check(ERROR_ADDR_LO, 32'h0);
+    check(ERROR_COUNT, 32'd2);
+    check(IRQ_STATUS, 32'h60);
+
+    clear_log();
+    pulse_containment(1'b0, 3'b000, 3'b000, 1'b1);
+    check(ERROR_INFO, VALID | 32'h200 | 32'(ERR_POISON));
+    check(ERROR_ADDR_LO, 32'h8765_4321);
+    check(ERROR_ADDR_HI, 32'h07);
+    check(ERROR_TXN, 32'h0);
+    check(ERROR_COUNT, 32'd1);
+    check(IRQ_STATUS, 32'h40);
+    if (!irq) fail("irq low with a poisoned line");
+    clear_log();
+  endtask
+
   // Routing errors of every lane arrive in one cycle and count at once, while their COMPs are taken
   // one per cycle. A clear between the COMPs leaves the log empty and the count at zero.
   task automatic check_route_backlog();
@@ -737,6 +816,15 @@ module tb_regs;
     route_err_addr  = '0;
     route_err_txn   = '0;
     route_err_agent = '0;
+    timeout         = 1'b0;
+    timeout_peer    = '0;
+    timeout_addr    = '0;
+    timeout_txn     = '0;
+    link_down       = '0;
+    fence_log       = '0;
+    poison          = 1'b0;
+    poison_peer     = '0;
+    poison_addr     = '0;
     cycle           = 0;
     errors          = 0;
     for (int p = 0; p < NP; p++) begin
@@ -753,6 +841,7 @@ module tb_regs;
     check_reset_values();
     check_timeouts();
     check_error_log();
+    check_containment_log();
     drive_traffic();
     check_counters();
     check_fence();
