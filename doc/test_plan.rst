@@ -56,9 +56,10 @@ rt          requester flows with each read's GRANT in the tag of its beat 0 and
             answers to snoops, line serialization, snoop-entry backpressure, reset
             in mid-traffic, writes refused by their home or fenced after WR_GO
             (ordered and unordered WR_DEVICE, WB_DIRTY) with the CD's beats late,
-            the COMP sent only after both beats, and reads fenced before their
+            the COMP sent only after both beats, reads fenced before their
             answer (error COMP) or after a GRANT with beat 0 alone (beat 1
-            poisoned with zero data)
+            poisoned with zero data), and a silent home's wait expiring once
+            at the last step boundary of its limit
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued

@@ -67,6 +67,16 @@ module tb_rt #(
   logic                        die_dat_ready;
   logic      [    NP-1:0]      die_dat_written;
   logic      [    NP-1:0]      fence;
+  logic      [WAIT_CLASSES-1:0] step;
+  logic      [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps;
+  logic                        expire_valid;
+  logic      [    NP-1:0]      expire_peers;
+  logic      [LINE_ADDR_W-1:0] expire_addr;
+  logic      [   TXN_W-1:0]    expire_txn;
+  int unsigned                 expiries;
+  logic      [    NP-1:0]      expiry_peers;
+  logic      [LINE_ADDR_W-1:0] expiry_addr;
+  logic      [   TXN_W-1:0]    expiry_txn;
   int unsigned                 die_beats_in;
   int unsigned                 die_beats_written;
 
@@ -90,12 +100,12 @@ module tb_rt #(
       .rst_ni          (rst_n),
       .socket_id_i     (OWN),
       .fence_i         (fence),
-      .step_i          ('0),
-      .steps_i         ('1),
-      .expire_valid_o  (),
-      .expire_peers_o  (),
-      .expire_addr_o   (),
-      .expire_txn_o    (),
+      .step_i          (step),
+      .steps_i         (steps),
+      .expire_valid_o  (expire_valid),
+      .expire_peers_o  (expire_peers),
+      .expire_addr_o   (expire_addr),
+      .expire_txn_o    (expire_txn),
       .req_valid_i     (req_valid),
       .req_msg_i       (req_msg),
       .req_peer_i      (req_peer),
@@ -826,6 +836,66 @@ module tb_rt #(
 
     rst_n = 1'b0;
     fence <= '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
+  // A read whose home never answers. Its wait expires at the third step boundary of the
+  // remote-home limit and is reported once, with the home, the line and the entry's id. The bench
+  // then fences the home within a few cycles, as the containment unit does.
+  task automatic test_home_timeout();
+    acb_msg_t                   msg;
+    logic      [     TXN_W-1:0] cd_txn;
+    logic      [     TXN_W-1:0] rt_txn;
+    logic      [LINE_ADDR_W-1:0] addr;
+    int unsigned                link;
+    int unsigned                seen;
+
+    link   = $urandom_range(NP - 1);
+    cd_txn = new_cd_txn();
+    addr   = slice_addr(1870 + link);
+    @(posedge clk);
+    steps[WAIT_HOME] <= WAIT_COUNT_W'(3);
+    send_request(OP_RD_SHARED, addr, link, AGENT_W'(5), cd_txn);
+    get_msg(CH_LINK_REQ, link, msg);
+    rt_txn = msg.txn;
+    seen   = expiries;
+
+    for (int boundary = 1; boundary <= 3; boundary++) begin
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b1;
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b0;
+      for (int waited = 0; waited < 6 && expiries == seen; waited++) begin
+        @(posedge clk);
+      end
+      check(expiries - seen == ((boundary == 3) ? 1 : 0),
+            $sformatf("home timeout: %0d expiries after %0d step boundaries", expiries - seen, boundary));
+    end
+    fence <= NP'(1) << link;
+    check(expiry_peers == NP'(1) << link && expiry_addr == addr && expiry_txn == rt_txn,
+          $sformatf("home timeout: expiry peers %b line %h txn %h, expected txn %h", expiry_peers,
+                    expiry_addr, expiry_txn, rt_txn));
+    for (int boundary = 0; boundary < 2; boundary++) begin
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b1;
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b0;
+      repeat (6) @(posedge clk);
+    end
+    check(expiries - seen == 1, "home timeout: reported again after the fence");
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn && msg.resp == RESP_ERR, "home timeout: COMP");
+    wait_idle();
+    rst_n = 1'b0;
+    fence <= '0;
+    steps <= '1;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
@@ -1695,9 +1765,21 @@ module tb_rt #(
     test_random(RANDOM_REQUESTS / 2, RANDOM_SNOOPS / 2);
   endtask
 
+  always @(negedge clk) begin
+    if (rst_n && expire_valid) begin
+      expiries++;
+      expiry_peers = expire_peers;
+      expiry_addr  = expire_addr;
+      expiry_txn   = expire_txn;
+    end
+  end
+
   initial begin
     rst_n         = 1'b0;
     fence         <= '0;
+    step          <= '0;
+    steps         <= '1;
+    expiries      = 0;
     cycle         = 0;
     last_progress = 0;
     errors        = 0;
@@ -1742,6 +1824,7 @@ module tb_rt #(
     end
     test_read_fenced(1'b0);
     test_read_fenced(1'b1);
+    test_home_timeout();
 
     repeat (20) @(posedge clk);
     if (errors != 0) begin
