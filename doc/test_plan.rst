@@ -63,7 +63,9 @@ rt          requester flows with each read's GRANT in the tag of its beat 0 and
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued
-            ahead of another peer's backlog above its floor
+            ahead of another peer's backlog above its floor, and an HN wait
+            expiring at the last step of its limit, ended with an error COMP
+            to the peer and its late grant acknowledged and discarded
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line

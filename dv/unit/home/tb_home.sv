@@ -61,6 +61,16 @@ module tb_home;
   logic                     ord_issue;
   logic       [NP-1:0]      fence;
   logic       [NP-1:0]      fence_hold;
+  logic       [WAIT_CLASSES-1:0] step;
+  logic       [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps;
+  logic       [2:0]         expire_valid;
+  logic       [2:0][NP-1:0] expire_peers;
+  logic       [2:0][LINE_ADDR_W-1:0] expire_addr;
+  logic       [2:0][TXN_W-1:0] expire_txn;
+  int unsigned              expiries;
+  logic       [NP-1:0]      expiry_peers;
+  logic       [LINE_ADDR_W-1:0] expiry_addr;
+  logic       [TXN_W-1:0]   expiry_txn;
   logic       [NP-1:0][NP-1:0] link_req_hold_set;
   logic                     sweep_done;
   logic                     recovery_done;
@@ -87,12 +97,12 @@ module tb_home;
       .recovery_done_i (recovery_done),
       .fence_i         (fence),
       .fence_hold_i    (fence_hold),
-      .step_i          ('0),
-      .steps_i         ('1),
-      .expire_valid_o  (),
-      .expire_peers_o  (),
-      .expire_addr_o   (),
-      .expire_txn_o    (),
+      .step_i          (step),
+      .steps_i         (steps),
+      .expire_valid_o  (expire_valid),
+      .expire_peers_o  (expire_peers),
+      .expire_addr_o   (expire_addr),
+      .expire_txn_o    (expire_txn),
       .poison_valid_o  (),
       .poison_peer_o   (),
       .poison_addr_o   (),
@@ -236,6 +246,16 @@ module tb_home;
       evict_seen_addr <= dut.u_snp.u_hold.new_evict_addr_i;
     end
     if (rst_n && dut.u_snp.u_hold.push_valid_i) push_seen_at <= cycle;
+  end
+
+  // expired waits of the home tracker
+  always @(posedge clk) begin
+    if (rst_n && expire_valid[0]) begin
+      expiries++;
+      expiry_peers = expire_peers[0];
+      expiry_addr  = expire_addr[0];
+      expiry_txn   = expire_txn[0];
+    end
   end
 
   // watchdog
@@ -758,6 +778,9 @@ module tb_home;
     recovery_done     = 1'b0;
     fence             = '0;
     fence_hold        = '0;
+    step              = '0;
+    steps             = '1;
+    expiries          = 0;
     link_req_hold_set = '0;
     link_req_valid    = '0;
     link_req_msg      = '0;
@@ -1510,6 +1533,61 @@ module tb_home;
       serve_home(12'h07b, 300, drained);
     end
     $display("tb_home: held read kept its set past another line's eviction, narrowed by a read of its line");
+
+    // The home node never answers a read until its wait has expired at the third step of the HN
+    // limit. The peer gets an error COMP, and the late grant is acknowledged and goes no further.
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      int unsigned            seen;
+      int unsigned            start;
+      line = 40'h7f0;
+      seen = expiries;
+      steps[WAIT_HN] = WAIT_COUNT_W'(3);
+      send_link_req(1, make_msg(OP_RD_SHARED, rt_txn(60), line));
+      wait_hn_req(hn_request);
+      expect_msg("home-node read of the silent node", hn_request, OP_RD_SHARED, line);
+      for (int unsigned boundary = 1; boundary <= 3; boundary++) begin
+        @(negedge clk);
+        step[WAIT_HN] = 1'b1;
+        @(negedge clk);
+        step[WAIT_HN] = 1'b0;
+        repeat (6) @(negedge clk);
+        if (expiries - seen != ((boundary == 3) ? 1 : 0)) begin
+          fail($sformatf("HN wait: %0d expiries after %0d step boundaries", expiries - seen, boundary));
+        end
+        last_progress = cycle;
+      end
+      if (expiry_peers != '0 || expiry_addr != line || expiry_txn != hn_request.txn) begin
+        fail($sformatf("HN wait expired with peers %b line %h txn %h", expiry_peers, expiry_addr,
+                       expiry_txn));
+      end
+      wait_peer_rsp(1, msg);
+      expect_msg("error completion after the HN wait", msg, OP_COMP, line);
+      if (msg.resp != RESP_ERR || msg.txn != rt_txn(60)) fail("HN wait not ended with an error");
+
+      grant              = make_msg(OP_GRANT, hn_request.txn, line);
+      grant.rtxn         = 12'h0e7;
+      grant.state        = ST_E;
+      grant.data_follows = 1'b1;
+      fork
+        send_die_rsp(0, grant);
+        send_die_line(1, hn_request.txn, 60);
+      join
+      wait_hn_rsp(msg);
+      expect_msg("ack of the late grant", msg, OP_ACK, line);
+      if (msg.txn != grant.rtxn) fail("ack of the late grant does not echo it");
+      start = cycle;
+      while (!(&dut.u_ht.idle)) begin
+        @(posedge clk);
+        if (cycle - start > 200) fail("home entry of the late grant not freed");
+      end
+      repeat (20) @(posedge clk);
+      if (peer_rsp_q[1].size() != 0 || peer_dat_q[1].size() != 0) begin
+        fail("late grant passed on to the peer");
+      end
+      steps = '1;
+    end
+    $display("tb_home: HN wait expired, error to the peer, late grant acknowledged");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
