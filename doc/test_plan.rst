@@ -49,8 +49,10 @@ odp         routing ranges and interleave table, routing errors, steering, retry
             ordered and lane routing errors take the other lanes' turns, an
             ordered write to a class past its 64 records retried at once
             with the reads to other homes behind it forwarded, the ordered bit
-            on other requests ending them as routing errors, and the CD's txn,
-            agent and stamp on the WR_GO and COMPs of ordered writes
+            on other requests ending them as routing errors, the CD's txn,
+            agent and stamp on the WR_GO and COMPs of ordered writes, and a
+            FENCE ahead of its source's write retried and granted toward the
+            own socket with txn zero
 rt          requester flows with each read's GRANT in the tag of its beat 0 and
             beat 1 before or after beat 0, acknowledgement order, writeback
             answers to snoops, line serialization, snoop-entry backpressure, reset

@@ -939,6 +939,9 @@ module tb_odp;
                   fail($sformatf("order retry of write txn %0d names socket %0d, expected its home %0d",
                                  txn, msg.dst_socket, pending_home[txn]));
                 end
+                if ((pending_req[txn].opcode == OP_FENCE) && (msg.dst_socket != OWN)) begin
+                  fail($sformatf("order retry of FENCE txn %0d names socket %0d", txn, msg.dst_socket));
+                end
                 ord_waiting[int'(msg.ord_seq)] = pending_req[txn];
                 pending_req.delete(txn);
                 pending_home.delete(txn);
@@ -1755,6 +1758,92 @@ module tb_odp;
     ord_comp_out.push_back(comp);
   endtask
 
+  // A FENCE ahead of its source's write gets an order retry, and its order grant names the own
+  // socket with txn zero. The resent FENCE completes after the write.
+  task automatic run_fence_retry();
+    acb_msg_t    fence_msg;
+    acb_msg_t    grant;
+    acb_msg_t    comp;
+    int unsigned source;
+    int unsigned slots_before;
+    int unsigned comps_before;
+    int unsigned grants_before;
+    source        = 30;
+    slots_before  = ord_slots.size();
+    comps_before  = ord_comps.size();
+    grants_before = ord_grants.size();
+    ord_on        = 1'b1;
+
+    fence_msg         = make_read(0);
+    fence_msg.opcode  = OP_FENCE;
+    fence_msg.ordered = 1'b1;
+    fence_msg.ord_src = ORD_SRC_W'(source);
+    fence_msg.ord_seq = 8'd1;
+    fence_msg.agent   = AGENT_W'(7);
+    lane_queue[0].push_back(fence_msg);
+    requests_sent++;
+    for (int k = 0; k < 200 && !ord_waiting.exists(1); k++) begin
+      @(negedge clk);
+    end
+    if (!ord_waiting.exists(1)) begin
+      fail("fence retry: the FENCE ahead of stamp 0 was not order-retried");
+    end
+
+    lane_queue[0].push_back(make_ordered(0, 1'b0, source));
+    requests_sent++;
+    for (int k = 0; k < 200 && ord_slots.size() == slots_before; k++) begin
+      @(negedge clk);
+    end
+    if (ord_slots.size() == slots_before) begin
+      fail("fence retry: stamp 0 not accepted");
+    end else begin
+      comp         = '0;
+      comp.opcode  = OP_COMP;
+      comp.resp    = RESP_OK;
+      comp.ordered = 1'b1;
+      comp.ord_src = ORD_SRC_W'(source);
+      comp.txn     = TXN_W'(ord_slots[$]);
+      ord_comp_out.push_back(comp);
+    end
+    wait_for(ord_grants, grants_before + 1, "order grant of the FENCE");
+    if (ord_grants.size() == grants_before + 1) begin
+      grant = ord_grants.pop_back();
+      if (int'(grant.ord_src) != source || grant.ord_seq != 8'd1 || grant.dst_socket != OWN
+          || grant.txn != '0 || grant.agent != AGENT_W'(7)) begin
+        fail($sformatf("fence retry: order grant source %0d stamp %0d socket %0d txn %0d",
+                       grant.ord_src, grant.ord_seq, grant.dst_socket, grant.txn));
+      end
+    end
+    fence_msg.granted = 1'b1;
+    resend.push_back(fence_msg);
+    ord_waiting.delete(1);
+
+    wait_for(ord_comps, comps_before + 2, "completions of the write and the FENCE");
+    if (ord_comps.size() == comps_before + 2
+        && (ord_comps[comps_before].ord_seq != 0 || ord_comps[comps_before + 1].ord_seq != 1
+            || ord_comps[comps_before].resp != RESP_OK || ord_comps[comps_before + 1].resp != RESP_OK))
+    begin
+      fail("fence retry: completions out of order or with an error");
+    end
+
+    // the FENCE never reaches a tracker, so it leaves the scoreboard here
+    begin
+      int fences[$];
+      foreach (pending_req[txn]) begin
+        if (pending_req[txn].opcode == OP_FENCE && int'(pending_req[txn].ord_src) == source) begin
+          fences.push_back(txn);
+        end
+      end
+      foreach (fences[i]) begin
+        pending_req.delete(fences[i]);
+        pending_home.delete(fences[i]);
+        pending_error.delete(fences[i]);
+      end
+    end
+    wait_drained();
+    ord_on = 1'b0;
+  endtask
+
   // A write behind a pending predecessor while lane 1 carries ordered routing errors and lane 2
   // routing errors of its own, so presentation to the commit buffer comes round only now and then.
   // The write must still leave its lane within SEND_WAIT cycles of reaching the check.
@@ -2221,6 +2310,7 @@ module tb_odp;
 
     run_route_error_stream();
     run_ordered();
+    run_fence_retry();
     run_ordered_hold();
     run_ordered_full_class();
     run_fence_counted_agent();
