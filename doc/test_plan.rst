@@ -67,7 +67,8 @@ home        one slice: home reads, dirty forwarding, writebacks, home-node snoop
             weighted issue to the HN, a read of a peer within its floor issued
             ahead of another peer's backlog above its floor, and an HN wait
             expiring at the last step of its limit, ended with an error COMP
-            to the peer and its late grant acknowledged and discarded
+            to the peer and its late grant acknowledged and discarded, and an
+            error COMP of the HN passed on to the peer without a record
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line

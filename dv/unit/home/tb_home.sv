@@ -1589,6 +1589,29 @@ module tb_home;
     end
     $display("tb_home: HN wait expired, error to the peer, late grant acknowledged");
 
+    // an error COMP from the home node is passed on, with no snoop and no record
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = 40'h7e0;
+      send_link_req(1, make_msg(OP_RD_SHARED, rt_txn(61), line));
+      wait_hn_req(hn_request);
+      expect_msg("home-node read refused", hn_request, OP_RD_SHARED, line);
+      msg      = make_msg(OP_COMP, hn_request.txn, line);
+      msg.resp = RESP_ERR;
+      send_die_rsp(0, msg);
+      wait_peer_rsp(1, msg);
+      expect_msg("error completion from the home node", msg, OP_COMP, line);
+      if (msg.resp != RESP_ERR || msg.txn != rt_txn(61) || msg.data_follows) begin
+        fail("error COMP of the home node not passed on");
+      end
+      repeat (20) @(posedge clk);
+      if (hn_rsp_q.size() != 0) fail("refused read acknowledged to the home node");
+      home_read(2, OP_RD_SHARED, 62, line, ST_E, 62, hn_request);
+      finish_read(2, 62, line, ST_E, 62);
+      if (peer_snp_q[1].size() != 0) fail("refused read left a record of its peer");
+    end
+    $display("tb_home: error COMP of the home node passed on without a record");
+
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
 
