@@ -1612,6 +1612,28 @@ module tb_home;
     end
     $display("tb_home: error COMP of the home node passed on without a record");
 
+    // a sharer's WB_CLEAN takes it out of the record, with a COMP and nothing to the home node
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = 40'h7d0;
+      home_read(2, OP_RD_SHARED, 64, line, ST_S, 64, hn_request);
+      finish_read(2, 64, line, ST_S, 64);
+      repeat (20) @(posedge clk);
+      send_link_req(2, make_msg(OP_WB_CLEAN, rt_txn(65), line));
+      wait_peer_rsp(2, msg);
+      expect_msg("completion of the clean writeback", msg, OP_COMP, line);
+      if (msg.resp != RESP_OK || msg.txn != rt_txn(65)) fail("clean writeback not completed");
+      repeat (20) @(posedge clk);
+      if (hn_req_q.size() != 0) fail("clean writeback of a peer reached the home node");
+      msg = make_msg(OP_SNP_UNIQUE, 12'h079, line);
+      send_die_snp(msg);
+      wait_hn_rsp(msg);
+      expect_msg("snoop answer after the clean writeback", msg, OP_SNP_RESP, line);
+      if (msg.txn != 12'h079 || msg.data_follows) fail("snoop answer after the clean writeback");
+      if (peer_snp_q[2].size() != 0) fail("peer snooped after its clean writeback");
+    end
+    $display("tb_home: clean writeback of a sharer completed without the home node");
+
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
 
