@@ -350,6 +350,8 @@ module tb_regs;
     check_unmapped(12'h03C);
     check(FENCE, 32'h0);
     check_unmapped(12'h054);
+    check_unmapped(counter_offset(NP, FLITS));
+    check_unmapped(counter_offset(NP, DATA_FLITS));
     check_unmapped(counter_offset(NP, REQUESTS));
     check_unmapped(counter_offset(NP, POISONED));
     check_unmapped(12'h480);
