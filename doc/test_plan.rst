@@ -68,8 +68,9 @@ home        one slice: home reads, dirty forwarding, writebacks, home-node snoop
             ahead of another peer's backlog above its floor, and an HN wait
             expiring at the last step of its limit, ended with an error COMP
             to the peer and its late grant acknowledged and discarded, an
-            error COMP of the HN passed on to the peer without a record, and
-            a sharer's WB_CLEAN completed without the HN and leaving the record
+            error COMP of the HN passed on to the peer without a record, a
+            sharer's WB_CLEAN completed without the HN and leaving the record,
+            and an owner's writeback beside a sharer sent to the HN as S
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line

@@ -1634,6 +1634,57 @@ module tb_home;
     end
     $display("tb_home: clean writeback of a sharer completed without the home node");
 
+    // the owner writes back while another peer shares the line: state S to the home node
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = 40'h7c0;
+      home_read(1, OP_RD_UNIQUE, 66, line, ST_E, 66, hn_request);
+      finish_read(1, 66, line, ST_E, 66);
+      home_read(2, OP_RD_SHARED, 67, line, ST_E, 67, hn_request);
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the owner before its writeback", snoop, OP_SNP_SHARED, line);
+      msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state        = ST_O;
+      msg.data_follows = 1'b1;
+      msg.dirty        = 1'b1;
+      fork
+        send_link_rsp(1, msg);
+        send_link_line(1, snoop.txn, 68);
+      join
+      finish_read(2, 67, line, ST_S, 68);
+
+      send_link_req(1, make_msg(OP_WB_DIRTY, rt_txn(69), line));
+      wait_peer_rsp(1, wr_go);
+      expect_msg("write go to the owner", wr_go, OP_WR_GO, line);
+      send_link_line(1, wr_go.rtxn, 69);
+      wait_hn_req(hn_request);
+      expect_msg("writeback beside a sharer", hn_request, OP_WB_DIRTY, line);
+      if (hn_request.state != ST_S) fail("writeback beside a sharer not sent as S");
+      msg      = make_msg(OP_WR_GO, hn_request.txn, line);
+      msg.rtxn = 12'h0e9;
+      send_die_rsp(2, msg);
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.data != pattern(69, beat.tag.beat)) fail("writeback beside a sharer: beat data");
+      end
+      send_die_rsp(0, make_msg(OP_COMP, hn_request.txn, line));
+      wait_peer_rsp(1, msg);
+      expect_msg("completion of the writeback beside a sharer", msg, OP_COMP, line);
+
+      // the record keeps the sharer alone
+      msg = make_msg(OP_SNP_UNIQUE, 12'h07a, line);
+      send_die_snp(msg);
+      wait_peer_snp(2, snoop);
+      expect_msg("snoop of the remaining sharer", snoop, OP_SNP_UNIQUE, line);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state = ST_I;
+      send_link_rsp(2, msg);
+      wait_hn_rsp(msg);
+      expect_msg("snoop answer after the writeback", msg, OP_SNP_RESP, line);
+      if (peer_snp_q[1].size() != 0) fail("former owner snooped after its writeback");
+    end
+    $display("tb_home: owner's writeback beside a sharer sent as S");
+
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
 
