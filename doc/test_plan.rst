@@ -24,8 +24,8 @@ Test        What it checks
 common      FIFOs (flop and RAM), credit counters, credit return, round-robin and
             weighted arbiters, find-first, reset synchronizer and RAM wrappers
             against reference models in the testbench, the two-group picker's
-            run limit and turns within each group, and the two-stage select
-            of a picked entry's word
+            run limit and turns within each group with a quarter of its picks
+            left untaken, and the two-stage select of a picked entry's word
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, no protocol error at full
@@ -35,8 +35,10 @@ link        two packer and unpacker pairs back to back through a delay line:
             (also after the link held it) and never by a fenced packer
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
-            hazards, sweep after reset, fixed latency, and at four ways every
-            victim of one set against a tree pseudo-LRU model
+            hazards, sweep after reset, fixed latency, at four ways every
+            victim of one set against a tree pseudo-LRU model, and with a peer
+            held the record without it displaced first and the held share of
+            the victim buffer filled, passed and taken again
 odp         routing ranges and interleave table, routing errors, steering, retry
             then credit grant oldest first, lane routing errors within their
             bound beside a stream of ordered ones, credits in both directions,
@@ -44,15 +46,22 @@ odp         routing ranges and interleave table, routing errors, steering, retry
             only at the bank writes of a bank model that is slow in alternate
             phases, with no staging FIFO past 32 beats, an ordered write behind
             a pending predecessor leaving its lane within 16 cycles while
-            ordered and lane routing errors take the other lanes' turns, and
-            an ordered write to a class past its 64 records retried at once
-            with the reads to other homes behind it forwarded
+            ordered and lane routing errors take the other lanes' turns, an
+            ordered write to a class past its 64 records retried at once
+            with the reads to other homes behind it forwarded, the ordered bit
+            on other requests ending them as routing errors, the CD's txn,
+            agent and stamp on the WR_GO and COMPs of ordered writes, and a
+            FENCE ahead of its source's write retried and granted toward the
+            own socket with txn zero
 rt          requester flows with each read's GRANT in the tag of its beat 0 and
             beat 1 before or after beat 0, acknowledgement order, writeback
             answers to snoops, line serialization, snoop-entry backpressure, reset
             in mid-traffic, writes refused by their home or fenced after WR_GO
             (ordered and unordered WR_DEVICE, WB_DIRTY) with the CD's beats late,
-            the COMP sent only after both beats, and beat 0 of a read with a
+            the COMP sent only after both beats, reads fenced before their
+            answer (error COMP) or after a GRANT with beat 0 alone (beat 1
+            poisoned with zero data), a silent home's wait expiring once
+            at the last step boundary of its limit, and beat 0 of a read with a
             GRANT tag of ``RESP_ERR`` or a state never granted, which stays at
             the port, is reported as naming an idle entry and ends the read
             with COMP ``RESP_ERR`` at the fence. An idle-entry report anywhere
@@ -60,8 +69,13 @@ rt          requester flows with each read's GRANT in the tag of its beat 0 and
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued
-            ahead of another peer's backlog above its floor, and a request
-            waiting at its peer's cap dropped at the fence without an entry
+            ahead of another peer's backlog above its floor, a request
+            waiting at its peer's cap dropped at the fence without an entry, an HN wait
+            expiring at the last step of its limit, ended with an error COMP
+            to the peer and its late grant acknowledged and discarded, an
+            error COMP of the HN passed on to the peer without a record, a
+            sharer's WB_CLEAN completed without the HN and leaving the record,
+            and an owner's writeback beside a sharer sent to the HN as S
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line
@@ -79,6 +93,11 @@ icb         requester part of the commit buffer under random traffic with a slow
             entry, stale stamps, COMPs in stamp order per source, the home
             part's number order, and after a reset both halves ready in one
             cycle, upper half first and then in turn
+regs        register block: reset values, random timeout writes against the
+            rule, the error log with its count and interrupts for every code
+            (containment events of one cycle logged by lowest code, then each
+            kind alone), routing errors with their backlog, refused writes,
+            counters under random events, and the software fence
 cnt         fence causes and their logs, timeouts, poison, the hold after a
             fence, step boundaries, and a limit written in the middle of a step
 =========== ====================================================================
@@ -903,10 +922,10 @@ Lines that no test can reach are listed in ``dv/cov/exclusions``, one line or
 range per row as ``FILE:LINE`` or ``FILE:FIRST-LAST`` followed by the reason.
 A row without a reason fails the target, and so does a row whose file is
 missing or whose lines hold no coverage point, because its lines have moved.
-The report ``BUILD/cov/coverage.txt`` lists the uncovered lines of each file
-as ranges, every uncovered branch, the count of every bin and the top-level
-rows not run. The target also prints the build time and the simulation time
-of each build.
+The report ``BUILD/cov/coverage.txt`` gives the line and branch figures of
+each file, lists the uncovered lines of each file as ranges, every uncovered
+branch, the count of every bin and the top-level rows not run. The target
+also prints the build time and the simulation time of each build.
 
 Cover bins
 ~~~~~~~~~~

@@ -388,6 +388,9 @@ module tb_odp;
     end
     // ordered requests carry a stamp 128 away from the expected one, so they end at once
     error = (home == OWN) || ((msg.ordered || (msg.opcode == OP_FENCE)) && !ord_on);
+    if (msg.ordered && !(msg.opcode inside {OP_WR_DEVICE, OP_FENCE})) begin
+      error = 1'b1;
+    end
     // a request to a fenced home fails the routing check, unless it resends with a reservation
     if ((home != OWN) && fenced[peer_index(home)] && !msg.granted) begin
       error = 1'b1;
@@ -514,6 +517,8 @@ module tb_odp;
   acb_msg_t                     ord_waiting       [int];
   int unsigned                  ord_slots         [         $];
   acb_msg_t                     ord_comps         [         $];
+  acb_msg_t                     ord_wr_gos        [         $];
+  int unsigned                  ord_cd_txns       [         $];
   acb_msg_t                     ord_comp_out      [         $];
   acb_msg_t                     ord_grants        [         $];
   int unsigned                  ord_entry_retries;
@@ -574,6 +579,8 @@ module tb_odp;
       msg.opcode  = OP_WR_DEVICE;
       msg.ordered = 1'b1;
       msg.ord_seq = 8'd128;
+    end else if (kind < 8 && msg.opcode != OP_WR_DEVICE) begin
+      msg.ordered = 1'b1;
     end
     pick = $urandom % 5;
     unique case (pick)
@@ -724,6 +731,7 @@ module tb_odp;
                 txn = t;
               end
             end
+            ord_cd_txns.push_back(txn);
           end
           if (!pending_req.exists(txn)) begin
             fail($sformatf("rt %0d: unknown txn %0d", s, txn));
@@ -931,6 +939,9 @@ module tb_odp;
                   fail($sformatf("order retry of write txn %0d names socket %0d, expected its home %0d",
                                  txn, msg.dst_socket, pending_home[txn]));
                 end
+                if ((pending_req[txn].opcode == OP_FENCE) && (msg.dst_socket != OWN)) begin
+                  fail($sformatf("order retry of FENCE txn %0d names socket %0d", txn, msg.dst_socket));
+                end
                 ord_waiting[int'(msg.ord_seq)] = pending_req[txn];
                 pending_req.delete(txn);
                 pending_home.delete(txn);
@@ -1029,6 +1040,13 @@ module tb_odp;
                     rate_last_grant = cycle;
                   end
                 end
+              end
+            end
+            OP_WR_GO: begin
+              if (ord_on && msg.ordered) begin
+                ord_wr_gos.push_back(msg);
+              end else begin
+                fail($sformatf("unexpected WR_GO for txn %0d", msg.txn));
               end
             end
             default: fail($sformatf("unexpected response opcode %0d", msg.opcode));
@@ -1443,6 +1461,7 @@ module tb_odp;
   task automatic run_ordered();
     acb_msg_t grant;
     acb_msg_t comp;
+    acb_msg_t wr_go;
     ord_on = 1'b1;
     lane_queue[0].push_back(make_ordered(1));
     lane_queue[0].push_back(make_ordered(0));
@@ -1498,17 +1517,44 @@ module tb_odp;
     end
     rt_release = 1'b0;
     if (ord_slots.size() == 2) begin
+      wr_go         = '0;
+      wr_go.opcode  = OP_WR_GO;
+      wr_go.ordered = 1'b1;
+      wr_go.txn     = TXN_W'(ord_slots[1]);
+      wr_go.rtxn    = TXN_W'(77);
+      ord_comp_out.push_back(wr_go);
       comp.resp = RESP_OK;
       comp.txn  = TXN_W'(ord_slots[1]);
       ord_comp_out.push_back(comp);
     end else begin
       fail("ordered writes: stamp 1 never accepted");
     end
+
+    // the die sees the CD's txn, agent and stamp again
+    wait_for(ord_wr_gos, 1, "WR_GO of stamp 1");
+    if (ord_cd_txns.size() != 2) begin
+      fail($sformatf("ordered writes: %0d writes accepted, expected 2", ord_cd_txns.size()));
+    end else if (ord_wr_gos.size() == 1) begin
+      wr_go = ord_wr_gos.pop_front();
+      if (int'(wr_go.txn) != ord_cd_txns[1] || wr_go.agent != AGENT_W'(7)
+          || wr_go.ord_src != ORD_SRC_W'(5) || wr_go.ord_seq != ORD_SEQ_W'(1)
+          || wr_go.rtxn != TXN_W'(77)) begin
+        fail($sformatf("ordered writes: WR_GO txn %0d agent %0d source %0d stamp %0d rtxn %0d",
+                       wr_go.txn, wr_go.agent, wr_go.ord_src, wr_go.ord_seq, wr_go.rtxn));
+      end
+    end
     wait_for(ord_comps, 2, "completions of stamps 0 and 1");
     if (ord_comps.size() == 2 && (ord_comps[0].ord_seq != 0 || ord_comps[0].resp != RESP_ERR
                                   || ord_comps[1].ord_seq != 1 || ord_comps[1].resp != RESP_OK))
     begin
       fail("ordered writes: completions out of order or with the wrong response");
+    end
+    foreach (ord_comps[k]) begin
+      if (ord_cd_txns.size() == 2 && (int'(ord_comps[k].txn) != ord_cd_txns[k]
+                                       || ord_comps[k].agent != AGENT_W'(7))) begin
+        fail($sformatf("ordered writes: COMP of stamp %0d carries txn %0d agent %0d", k,
+                       ord_comps[k].txn, ord_comps[k].agent));
+      end
     end
     wait_drained();
     ord_on = 1'b0;
@@ -1710,6 +1756,92 @@ module tb_odp;
     comp.ord_src = ORD_SRC_W'(source);
     comp.txn     = TXN_W'(ord_slots[$]);
     ord_comp_out.push_back(comp);
+  endtask
+
+  // A FENCE ahead of its source's write gets an order retry, and its order grant names the own
+  // socket with txn zero. The resent FENCE completes after the write.
+  task automatic run_fence_retry();
+    acb_msg_t    fence_msg;
+    acb_msg_t    grant;
+    acb_msg_t    comp;
+    int unsigned source;
+    int unsigned slots_before;
+    int unsigned comps_before;
+    int unsigned grants_before;
+    source        = 30;
+    slots_before  = ord_slots.size();
+    comps_before  = ord_comps.size();
+    grants_before = ord_grants.size();
+    ord_on        = 1'b1;
+
+    fence_msg         = make_read(0);
+    fence_msg.opcode  = OP_FENCE;
+    fence_msg.ordered = 1'b1;
+    fence_msg.ord_src = ORD_SRC_W'(source);
+    fence_msg.ord_seq = 8'd1;
+    fence_msg.agent   = AGENT_W'(7);
+    lane_queue[0].push_back(fence_msg);
+    requests_sent++;
+    for (int k = 0; k < 200 && !ord_waiting.exists(1); k++) begin
+      @(negedge clk);
+    end
+    if (!ord_waiting.exists(1)) begin
+      fail("fence retry: the FENCE ahead of stamp 0 was not order-retried");
+    end
+
+    lane_queue[0].push_back(make_ordered(0, 1'b0, source));
+    requests_sent++;
+    for (int k = 0; k < 200 && ord_slots.size() == slots_before; k++) begin
+      @(negedge clk);
+    end
+    if (ord_slots.size() == slots_before) begin
+      fail("fence retry: stamp 0 not accepted");
+    end else begin
+      comp         = '0;
+      comp.opcode  = OP_COMP;
+      comp.resp    = RESP_OK;
+      comp.ordered = 1'b1;
+      comp.ord_src = ORD_SRC_W'(source);
+      comp.txn     = TXN_W'(ord_slots[$]);
+      ord_comp_out.push_back(comp);
+    end
+    wait_for(ord_grants, grants_before + 1, "order grant of the FENCE");
+    if (ord_grants.size() == grants_before + 1) begin
+      grant = ord_grants.pop_back();
+      if (int'(grant.ord_src) != source || grant.ord_seq != 8'd1 || grant.dst_socket != OWN
+          || grant.txn != '0 || grant.agent != AGENT_W'(7)) begin
+        fail($sformatf("fence retry: order grant source %0d stamp %0d socket %0d txn %0d",
+                       grant.ord_src, grant.ord_seq, grant.dst_socket, grant.txn));
+      end
+    end
+    fence_msg.granted = 1'b1;
+    resend.push_back(fence_msg);
+    ord_waiting.delete(1);
+
+    wait_for(ord_comps, comps_before + 2, "completions of the write and the FENCE");
+    if (ord_comps.size() == comps_before + 2
+        && (ord_comps[comps_before].ord_seq != 0 || ord_comps[comps_before + 1].ord_seq != 1
+            || ord_comps[comps_before].resp != RESP_OK || ord_comps[comps_before + 1].resp != RESP_OK))
+    begin
+      fail("fence retry: completions out of order or with an error");
+    end
+
+    // the FENCE never reaches a tracker, so it leaves the scoreboard here
+    begin
+      int fences[$];
+      foreach (pending_req[txn]) begin
+        if (pending_req[txn].opcode == OP_FENCE && int'(pending_req[txn].ord_src) == source) begin
+          fences.push_back(txn);
+        end
+      end
+      foreach (fences[i]) begin
+        pending_req.delete(fences[i]);
+        pending_home.delete(fences[i]);
+        pending_error.delete(fences[i]);
+      end
+    end
+    wait_drained();
+    ord_on = 1'b0;
   endtask
 
   // A write behind a pending predecessor while lane 1 carries ordered routing errors and lane 2
@@ -2178,6 +2310,7 @@ module tb_odp;
 
     run_route_error_stream();
     run_ordered();
+    run_fence_retry();
     run_ordered_hold();
     run_ordered_full_class();
     run_fence_counted_agent();

@@ -70,6 +70,16 @@ module tb_rt #(
   logic      [    NP-1:0]      link_idle;
   bit                          idle_expected;
   int unsigned                 idle_reports;
+  logic      [WAIT_CLASSES-1:0] step;
+  logic      [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] steps;
+  logic                        expire_valid;
+  logic      [    NP-1:0]      expire_peers;
+  logic      [LINE_ADDR_W-1:0] expire_addr;
+  logic      [   TXN_W-1:0]    expire_txn;
+  int unsigned                 expiries;
+  logic      [    NP-1:0]      expiry_peers;
+  logic      [LINE_ADDR_W-1:0] expiry_addr;
+  logic      [   TXN_W-1:0]    expiry_txn;
   int unsigned                 die_beats_in;
   int unsigned                 die_beats_written;
 
@@ -93,12 +103,12 @@ module tb_rt #(
       .rst_ni          (rst_n),
       .socket_id_i     (OWN),
       .fence_i         (fence),
-      .step_i          ('0),
-      .steps_i         ('1),
-      .expire_valid_o  (),
-      .expire_peers_o  (),
-      .expire_addr_o   (),
-      .expire_txn_o    (),
+      .step_i          (step),
+      .steps_i         (steps),
+      .expire_valid_o  (expire_valid),
+      .expire_peers_o  (expire_peers),
+      .expire_addr_o   (expire_addr),
+      .expire_txn_o    (expire_txn),
       .req_valid_i     (req_valid),
       .req_msg_i       (req_msg),
       .req_peer_i      (req_peer),
@@ -785,6 +795,140 @@ module tb_rt #(
     // a fence holds until reset
     rst_n = 1'b0;
     fence <= '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
+  // The home is fenced with a read outstanding. A read not yet answered ends with an error COMP.
+  // A read whose GRANT came with beat 0 alone gets beat 1 made up, poisoned and zero.
+  task automatic test_read_fenced(bit answered);
+    acb_msg_t                   msg;
+    acb_beat_t                  beat;
+    acb_grant_tag_t             grant;
+    logic      [     TXN_W-1:0] cd_txn;
+    logic      [     TXN_W-1:0] rt_txn;
+    logic      [   AGENT_W-1:0] agent;
+    logic      [           1:0] got;
+    data_t                      data0;
+    int unsigned                link;
+    string                      what;
+
+    link   = $urandom_range(NP - 1);
+    cd_txn = new_cd_txn();
+    agent  = AGENT_W'($urandom);
+    data0  = random_data();
+    what   = $sformatf("fenced read link %0d%s", link, answered ? " after its GRANT" : "");
+
+    send_request(OP_RD_SHARED, slice_addr(1850 + 4 * answered + link), link, agent, cd_txn);
+    get_msg(CH_LINK_REQ, link, msg);
+    rt_txn = msg.txn;
+    if (answered) begin
+      grant                = '{valid: 1'b1, state: ST_S, resp: RESP_OK, rtxn: new_ht_txn()};
+      beat                 = '0;
+      beat.tag.txn         = rt_txn;
+      beat.tag.agent       = agent;
+      beat.tag.byte_en     = '1;
+      beat.data            = data0;
+      home_dat_queue[link].push_back(beat);
+      home_grant_queue[link].push_back(grant);
+      get_msg(CH_DIE_RSP, 0, msg);
+      check(msg.opcode == OP_GRANT && msg.txn == cd_txn && msg.data_follows, {what, ": GRANT"});
+    end
+    repeat (10) @(posedge clk);
+
+    @(posedge clk);
+    fence <= NP'(1) << link;
+    if (answered) begin
+      got = '0;
+      for (int index = 0; index < 2; index++) begin
+        get_beat(1'b0, 0, beat);
+        check(beat.tag.txn == cd_txn && !got[beat.tag.beat], {what, ": beat tag"});
+        got[beat.tag.beat] = 1'b1;
+        if (beat.tag.beat) begin
+          check(beat.tag.poison && beat.data == '0 && beat.tag.byte_en == '1,
+                {what, ": missing beat not poisoned with zero data"});
+        end else begin
+          check(!beat.tag.poison && beat.data == data0, {what, ": beat 0"});
+        end
+      end
+      // the packer of the fenced link drops whatever the entry still sends
+      send_cd(OP_ACK, rt_txn, ST_I, 1'b0, 1'b0);
+    end else begin
+      get_msg(CH_DIE_RSP, 0, msg);
+      check(msg.opcode == OP_COMP && msg.txn == cd_txn && msg.agent == agent, {what, ": COMP"});
+      check(msg.resp == RESP_ERR && !msg.data_follows, {what, ": COMP resp"});
+    end
+    wait_idle();
+    expect_quiet(CH_DIE_RSP, 0, 20, {what, ": second answer"});
+
+    rst_n = 1'b0;
+    fence <= '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
+  // A read whose home never answers. Its wait expires at the third step boundary of the
+  // remote-home limit and is reported once, with the home, the line and the entry's id. The bench
+  // then fences the home within a few cycles, as the containment unit does.
+  task automatic test_home_timeout();
+    acb_msg_t                   msg;
+    logic      [     TXN_W-1:0] cd_txn;
+    logic      [     TXN_W-1:0] rt_txn;
+    logic      [LINE_ADDR_W-1:0] addr;
+    int unsigned                link;
+    int unsigned                seen;
+
+    link   = $urandom_range(NP - 1);
+    cd_txn = new_cd_txn();
+    addr   = slice_addr(1870 + link);
+    @(posedge clk);
+    steps[WAIT_HOME] <= WAIT_COUNT_W'(3);
+    send_request(OP_RD_SHARED, addr, link, AGENT_W'(5), cd_txn);
+    get_msg(CH_LINK_REQ, link, msg);
+    rt_txn = msg.txn;
+    seen   = expiries;
+
+    for (int boundary = 1; boundary <= 3; boundary++) begin
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b1;
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b0;
+      for (int waited = 0; waited < 6 && expiries == seen; waited++) begin
+        @(posedge clk);
+      end
+      check(expiries - seen == ((boundary == 3) ? 1 : 0),
+            $sformatf("home timeout: %0d expiries after %0d step boundaries", expiries - seen, boundary));
+    end
+    fence <= NP'(1) << link;
+    check(expiry_peers == NP'(1) << link && expiry_addr == addr && expiry_txn == rt_txn,
+          $sformatf("home timeout: expiry peers %b line %h txn %h, expected txn %h", expiry_peers,
+                    expiry_addr, expiry_txn, rt_txn));
+    for (int boundary = 0; boundary < 2; boundary++) begin
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b1;
+      @(posedge clk);
+      step[WAIT_HOME] <= 1'b0;
+      repeat (6) @(posedge clk);
+    end
+    check(expiries - seen == 1, "home timeout: reported again after the fence");
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn && msg.resp == RESP_ERR, "home timeout: COMP");
+    wait_idle();
+    rst_n = 1'b0;
+    fence <= '0;
+    steps <= '1;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
@@ -1655,7 +1799,6 @@ module tb_rt #(
       send_request(opcode, slice_addr(2000 + $urandom_range(requests / 2)), link,
                    AGENT_W'($urandom), cd_txn);
     end
-
   endtask
 
   task automatic test_random(int unsigned requests, int unsigned snoop_count);
@@ -1711,9 +1854,21 @@ module tb_rt #(
     test_random(RANDOM_REQUESTS / 2, RANDOM_SNOOPS / 2);
   endtask
 
+  always @(negedge clk) begin
+    if (rst_n && expire_valid) begin
+      expiries++;
+      expiry_peers = expire_peers;
+      expiry_addr  = expire_addr;
+      expiry_txn   = expire_txn;
+    end
+  end
+
   initial begin
     rst_n         = 1'b0;
     fence         <= '0;
+    step          <= '0;
+    steps         <= '1;
+    expiries      = 0;
     cycle         = 0;
     last_progress = 0;
     errors        = 0;
@@ -1756,6 +1911,9 @@ module tb_rt #(
       test_write_fenced(OP_WR_DEVICE, 1'b0, home_wr_go != 0);
       test_write_fenced(OP_WB_DIRTY, 1'b0, home_wr_go != 0);
     end
+    test_read_fenced(1'b0);
+    test_read_fenced(1'b1);
+    test_home_timeout();
     test_grant_refused(OP_RD_SHARED, ST_I, RESP_OK, 1'b0);
     test_grant_refused(OP_RD_UNIQUE, ST_S, RESP_OK, 1'b1);
     test_grant_refused(OP_CLEAN_UNIQUE, ST_O, RESP_OK, 1'b0);
