@@ -175,6 +175,7 @@ class acb_coverage;
       bins grant_beat1 = {19};
       bins grant_missing = {20};
       bins credit_messages = {21};
+      bins comp_state = {22};
     }
   endgroup
 
@@ -488,6 +489,7 @@ class acb_coverage;
       "grant_beat1": protocol_error_cg.sample(19);
       "grant_missing": protocol_error_cg.sample(20);
       "credit_messages": protocol_error_cg.sample(21);
+      "comp_state": protocol_error_cg.sample(22);
       default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction

@@ -1182,6 +1182,25 @@
           end
           spend_injected(victim, offender, 0, 1);
         end
+        // A healthy home completes a CLEAN_UNIQUE that is still present with COMP RESP_OK of state E
+        // or M. Any other state names no waiting entry, and the upgrade ends as one of a fenced home.
+        "comp_state": begin
+          acb_state_e state;
+          logic [7:0] granted;
+          state = state_plusarg(kind, OP_CLEAN_UNIQUE);
+          granted = granted_states(OP_CLEAN_UNIQUE);
+          if (granted[state]) $fatal(1, "%s: COMP RESP_OK of state %0d completes a CLEAN_UNIQUE", kind, state);
+          open_read_of(victim, offender, OP_CLEAN_UNIQUE, 104, request_hold);
+          m.opcode = OP_COMP;
+          m.resp = RESP_OK;
+          m.state = state;
+          m.addr = request_hold.la;
+          m.txn = request_hold.item.msg.txn;
+          m.rtxn = TXN_W'((int'(UNIT_HT) << (TXN_W - 2)) | 5);
+          flit.hdr.hdr_valid[0] = 1'b1;
+          flit.hdr.hdr_msg[0] = m;
+          spend_injected(victim, offender, 1, 0);
+        end
         // A beat reaches the requester tracker a cycle after a message of the same flit, so beat 1
         // goes a flit ahead of the COMP and both name the read in one cycle.
         "comp_beat1": begin
@@ -1398,7 +1417,7 @@
       endcase
     endfunction
 
-    // GRANT tag state of a protocol-error kind, given by +STATE as a letter or an encoding
+    // GRANT tag or COMP state of a protocol-error kind, given by +STATE as a letter or an encoding
     function automatic acb_state_e state_plusarg(string kind, acb_opcode_e opcode);
       string name;
       int value;
