@@ -1183,16 +1183,24 @@
           spend_injected(victim, offender, 0, 1);
         end
         // A healthy home completes a CLEAN_UNIQUE that is still present with COMP RESP_OK of state E
-        // or M. Any other state names no waiting entry, and the upgrade ends as one of a fenced home.
+        // or M. Any other state, or a resp of 2 or 3 (+RESP), names no waiting entry, and the
+        // upgrade ends as one of a fenced home.
         "comp_state": begin
           acb_state_e state;
+          acb_resp_e resp;
           logic [7:0] granted;
+          int value;
+          if (!$value$plusargs("RESP=%d", value)) value = int'(RESP_OK);
+          resp = acb_resp_e'(2'(value));
           state = state_plusarg(kind, OP_CLEAN_UNIQUE);
           granted = granted_states(OP_CLEAN_UNIQUE);
-          if (granted[state]) $fatal(1, "%s: COMP RESP_OK of state %0d completes a CLEAN_UNIQUE", kind, state);
+          if (resp == RESP_OK && granted[state]) begin
+            $fatal(1, "%s: COMP RESP_OK of state %0d completes a CLEAN_UNIQUE", kind, state);
+          end
+          if (resp == RESP_ERR) $fatal(1, "%s: COMP RESP_ERR ends a CLEAN_UNIQUE", kind);
           open_read_of(victim, offender, OP_CLEAN_UNIQUE, 104, request_hold);
           m.opcode = OP_COMP;
-          m.resp = RESP_OK;
+          m.resp = resp;
           m.state = state;
           m.addr = request_hold.la;
           m.txn = request_hold.item.msg.txn;

@@ -852,6 +852,53 @@ module tb_rt #(
     end
   endtask
 
+  // A CLEAN_UNIQUE's COMP with a state other than E or M, or with a resp that is neither RESP_OK
+  // nor RESP_ERR, names no waiting entry. Nothing reaches the die, and the fence ends the upgrade.
+  task automatic test_comp_refused(acb_state_e state, acb_resp_e resp);
+    acb_msg_t                 msg;
+    logic     [  TXN_W-1:0] cd_txn;
+    logic     [  TXN_W-1:0] rt_txn;
+    logic     [AGENT_W-1:0] agent;
+    int unsigned            link;
+    int unsigned            reports;
+    string                  what;
+
+    link   = $urandom_range(NP - 1);
+    cd_txn = new_cd_txn();
+    agent  = AGENT_W'($urandom);
+    what   = $sformatf("CLEAN_UNIQUE COMP state %0d resp %0d link %0d", state, resp, link);
+
+    send_request(OP_CLEAN_UNIQUE, slice_addr(1950 + link), link, agent, cd_txn);
+    get_msg(CH_LINK_REQ, link, msg);
+    rt_txn = msg.txn;
+
+    idle_expected = 1'b1;
+    reports       = idle_reports;
+    send_home(link, OP_COMP, rt_txn, new_ht_txn(), state, resp, 1'b0);
+    expect_quiet(CH_DIE_RSP, 0, 100, {what, ": answer before the fence"});
+    check(idle_reports == reports + 1, {what, ": COMP not reported once"});
+
+    @(posedge clk);
+    fence <= NP'(1) << link;
+    get_msg(CH_DIE_RSP, 0, msg);
+    check(msg.opcode == OP_COMP && msg.txn == cd_txn, {what, ": COMP"});
+    check(msg.resp == RESP_ERR, {what, ": COMP resp"});
+    expect_quiet(CH_LINK_RSP, link, 20, {what, ": ack"});
+    wait_idle();
+
+    rst_n = 1'b0;
+    fence <= '0;
+    repeat (5) @(posedge clk);
+    idle_expected = 1'b0;
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
   // a request the requester cannot serve is completed with an error at once
   task automatic test_local_error();
     acb_msg_t             msg;
@@ -1762,6 +1809,9 @@ module tb_rt #(
     test_grant_refused(OP_RD_DEVICE, ST_E, RESP_OK, 1'b1);
     test_grant_refused(OP_RD_UNIQUE, ST_M, RESP_ERR, 1'b0);
     test_grant_refused(OP_RD_SHARED, acb_state_e'(3'd6), RESP_OK, 1'b0);
+    test_comp_refused(ST_S, RESP_OK);
+    test_comp_refused(acb_state_e'(3'd5), RESP_OK);
+    test_comp_refused(ST_E, acb_resp_e'(2'd2));
 
     repeat (20) @(posedge clk);
     if (errors != 0) begin
