@@ -626,6 +626,11 @@ module acb_rt
     `ACB_ASSERT(grant_taken_granted,
                 home_arrive[entry] && (home_msg[entry].opcode == OP_GRANT)
                 |-> (home_msg[entry].resp == RESP_OK) && granted[home_msg[entry].state])
+    `ACB_ASSERT(comp_taken_granted,
+                home_arrive[entry] && (home_msg[entry].opcode == OP_COMP)
+                && (home_msg[entry].resp != RESP_ERR)
+                && (request_q[entry].opcode == OP_CLEAN_UNIQUE)
+                |-> (home_msg[entry].resp == RESP_OK) && granted[home_msg[entry].state])
     `ACB_ASSERT(write_beat_for_open_entry,
                 (beat_arrive[entry] != '0) && (kind_q[entry] == KIND_WRITE)
                 |-> busy_q[entry] && !cd_rsp_q[entry])

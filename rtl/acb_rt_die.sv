@@ -293,6 +293,10 @@ module acb_rt_die
   `ACB_ASSERT(die_grant_granted,
               die_rsp_push_o && (die_rsp_msg.opcode == OP_GRANT)
               |-> (die_rsp_msg.resp == RESP_OK) && picked_granted[die_rsp_msg.state])
+  `ACB_ASSERT(die_comp_granted,
+              die_rsp_push_o && (die_rsp_msg.opcode == OP_COMP) && (die_rsp_msg.resp != RESP_ERR)
+              && (rsp_picked.request.opcode == OP_CLEAN_UNIQUE)
+              |-> (die_rsp_msg.resp == RESP_OK) && picked_granted[die_rsp_msg.state])
 `endif
 
 endmodule

@@ -73,7 +73,7 @@ module acb_rt_home
   logic       [ N-1:0]               comp_ok_wait;
   logic       [ N-1:0]               wr_go_wait;
   logic       [ N-1:0]               data_wait;
-  state_set_t [ N-1:0]               granted;
+  state_set_t [ N-1:0]               answer_states;
   acb_txn_t   [NP-1:0]               ack_txn;
   logic       [NP-1:0]               answer_ok;
   logic       [NP-1:0]               beat_grant;
@@ -94,16 +94,24 @@ module acb_rt_home
       comp_ok_wait[entry] = comp_wait[entry]
                             && (!read || (request_i[entry].opcode == OP_CLEAN_UNIQUE));
       data_wait[entry] = sent && read;
-      granted[entry] = grant_states(request_i[entry].opcode);
+      // states of a read's GRANT tag or a CLEAN_UNIQUE's COMP, any for a write's COMP
+      answer_states[entry] = read ? grant_states(request_i[entry].opcode) : '1;
     end
   end
 
   // A read's GRANT comes only with its beat 0, never as a message. A read other than a
   // CLEAN_UNIQUE takes only an error COMP, because any other would complete it without data.
-  function automatic logic answer_waits(acb_opcode_e opcode, acb_resp_e resp, logic comp,
-                                        logic comp_ok, logic wr_go);
+  // A COMP RESP_OK must carry a state its entry can be given, and a COMP with a resp that is
+  // neither RESP_OK nor RESP_ERR waits nowhere.
+  function automatic logic answer_waits(acb_opcode_e opcode, acb_resp_e resp, logic state_ok,
+                                        logic comp, logic comp_ok, logic wr_go);
     case (opcode)
-      OP_COMP:  return (resp == RESP_ERR) ? comp : comp_ok;
+      OP_COMP: begin
+        if (resp == RESP_ERR) begin
+          return comp;
+        end
+        return (resp == RESP_OK) && comp_ok && state_ok;
+      end
       OP_WR_GO: return wr_go;
       default:  return 1'b0;
     endcase
@@ -119,7 +127,7 @@ module acb_rt_home
     logic                      comp_ok_wait;
     logic                      wr_go_wait;
     logic                      data_wait;
-    state_set_t                granted;
+    state_set_t                answer_states;
     logic [PEER_W-1:0]         peer;
     logic [BEATS_PER_LINE-1:0] beat_in;
     logic                      answered;
@@ -137,7 +145,7 @@ module acb_rt_home
           comp_ok_wait: comp_ok_wait[entry],
           wr_go_wait: wr_go_wait[entry],
           data_wait: data_wait[entry],
-          granted: granted[entry],
+          answer_states: answer_states[entry],
           peer: request_i[entry].peer,
           beat_in: beat_in_i[entry],
           answered: answered_i[entry],
@@ -161,12 +169,13 @@ module acb_rt_home
       beat_entry = wait_view[INDEX_W'(link_beat_txn_o[link].index)];
       answer_ok[link] = (32'(home_txn_o[link].index) < N) &&
           answer_waits(link_rsp_msg_i[link].opcode, link_rsp_msg_i[link].resp,
+                       answer_entry.answer_states[link_rsp_msg_i[link].state],
                        answer_entry.comp_wait, answer_entry.comp_ok_wait,
                        answer_entry.wr_go_wait) && (answer_entry.peer == PEER_W'(link));
       // A GRANT tag with RESP_ERR, or with a state its read is never granted, leaves beat 0
       // untaken like a beat for an idle entry, so the state never reaches the die.
       tag_ok = (link_dat_grant_tag_i[link].resp == RESP_OK)
-               && beat_entry.granted[link_dat_grant_tag_i[link].state];
+               && beat_entry.answer_states[link_dat_grant_tag_i[link].state];
 
       // beat 0 brings the GRANT, and no beat follows a COMP
       beat_ok_o[link] = (32'(link_beat_txn_o[link].index) < N) && beat_entry.data_wait
