@@ -176,7 +176,25 @@ Field        Bits      Meaning
 A line always moves as exactly two beats, one with ``beat`` 0 and one with
 ``beat`` 1, in either order and interleaved with beats of other lines. Unused
 fields are zero. Fields a receiver does not use for an opcode are ignored by
-it.
+it. The exceptions are the ``resp`` and ``state`` of a COMP and of a read's
+GRANT tag on a link, which the requester tracker checks (see "Protocol
+errors").
+
+The fields ``resp`` and ``state`` are encoded as below (``acb_resp_e`` and
+``acb_state_e``). No sender uses the ``resp`` values 2 and 3 or the ``state``
+values 5 to 7.
+
+=========== ============ =====
+Field       Name         Value
+=========== ============ =====
+``resp``    ``RESP_OK``  0
+``resp``    ``RESP_ERR`` 1
+``state``   ``ST_I``     0
+``state``   ``ST_S``     1
+``state``   ``ST_E``     2
+``state``   ``ST_O``     3
+``state``   ``ST_M``     4
+=========== ============ =====
 
 Identifiers
 ~~~~~~~~~~~
@@ -360,9 +378,11 @@ the data credit of its beat and no response credit.
 
 A home grants each read only the states below, which follow from the grant
 rules under "Home side, cacheable reads" and from the RD_DEVICE flow. A tag
-whose ``resp`` is not ``RESP_OK``, or whose ``state`` is not listed for its
-read, is a protocol error (see "Protocol errors"). The encodings 5 to 7 of
-``state`` are listed for no read.
+whose ``resp`` is not ``RESP_OK`` (``RESP_ERR``, 2 or 3), or whose ``state`` is
+not listed for its read, is a protocol error (see "Protocol errors"). The
+``state`` values 5 to 7 are listed for no read. A CLEAN_UNIQUE that completes
+with COMP ``RESP_OK`` is given E or M in the COMP in the same way, and any
+other state in that COMP is a protocol error too.
 
 ================ ==============================
 Read             States its GRANT can carry
@@ -372,6 +392,14 @@ RD_UNIQUE        E, M
 CLEAN_UNIQUE     E, M
 RD_DEVICE        I
 ================ ==============================
+
+The check refuses only states that no healthy home sends for the read. It
+gives no coherence guarantee beyond that. A faulty home can send a listed state
+that is wrong for the line, for example E for an RD_SHARED while other sockets
+share the line, and the lines homed at that peer are then not coherent. The
+requester tracker passes the state to the die and does not act on it, so such
+a grant does not disturb the traffic of other peers. The tag's ``rtxn`` is not
+checked and is echoed in the ACK.
 
 The tag is the only form of GRANT on a link. A home grants a read only
 together with its data, and a CLEAN_UNIQUE whose requester the record still
@@ -1428,6 +1456,8 @@ idle entry  a response or beat names no entry that waits for it from peer p     
 idle entry  beat 0 of a read carries a GRANT tag with a ``resp`` or ``state``    tracker
             that the table under "Flit format" does not allow for the read
             the beat names
+idle entry  a COMP carries a ``resp`` of 2 or 3, or a COMP ``RESP_OK`` for a    tracker
+            CLEAN_UNIQUE carries a ``state`` other than E or M
 =========== =================================================================== ==========
 
 The following entries wait for a message from peer p. An index at or above
@@ -1439,7 +1469,8 @@ Message               Waiting entry
 COMP                  A requester entry whose request went to home p and that has had no COMP.
                       A read must also have had no GRANT and no beat, and a write (WR_DEVICE,
                       WB_DIRTY) must have had its WR_GO. A read other than a CLEAN_UNIQUE
-                      takes only a COMP with ``RESP_ERR``.
+                      takes only a COMP with ``RESP_ERR``, and a CLEAN_UNIQUE takes a COMP
+                      with ``RESP_OK`` only when its state is E or M.
 WR_GO                 A requester entry of a write whose request went to home p and that has
                       had no WR_GO.
 read beat 0           A requester entry of a read (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE,
@@ -1489,13 +1520,29 @@ requester entry of the fenced home, so a read without its GRANT ends with COMP
 a CLEAN_UNIQUE whose requester is still present, and never sends a COMP after
 a beat.
 
+A COMP ``RESP_OK`` whose state the CLEAN_UNIQUE it names can never be given
+(S, O, I or 5 to 7), and a COMP with a ``resp`` of 2 or 3 for any entry, are
+refused by the idle-entry check in the same way. The peer is fenced and logged
+with code 2, and the die receives COMP ``RESP_ERR`` for the request and never
+the refused ``resp`` or ``state``. The COMP ``RESP_OK`` of a write or WB_CLEAN
+is taken whatever its ``state``.
+
 A beat 0 whose GRANT tag fails its check is refused as a beat for an idle
 entry. The beat is not written and its GRANT is not taken, and it stays at the
 head of the data staging FIFO until the fence drops it. The peer is fenced and
 logged with code 2, and the read ends as a requester entry of the fenced home
 that has had no GRANT. The die receives COMP ``RESP_ERR`` for the read and
-never the tag's ``resp`` or ``state``, even when beat 1 came first. Every other
-entry goes on.
+never the tag's ``resp`` or ``state``, even when beat 1 came first. The
+requester entries whose requests went to the fenced home then end as "Effects
+of a fence" describes, and every other entry goes on.
+
+The whole check of a GRANT tag, including ``resp`` and the ``state`` values 5
+to 7 that need no entry, is made by the requester tracker and not by the
+unpacker. The unpacker passes the refused beat's flit, so its header messages
+are taken as usual until the fence, which follows two cycles after the slice is
+offered the beat, as for any beat. The checks do not cover the ``resp`` of messages other than COMP
+or the ``state`` of a SNP_RESP. A SNP_RESP whose state the snoop table under
+"Coherence states and snoops" does not list for its snoop is not refused.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~
@@ -1541,6 +1588,12 @@ later transaction at the home             p is never snooped and its presence bi
                                           as owner, which keeps p until the line is poisoned. Such a record is answered
                                           for p with dirty poisoned data.
 ========================================= ==============================================================================
+
+A read counts as answered once it has taken its GRANT (with beat 0) or a COMP,
+and a write or WB_CLEAN once it has taken its COMP. Beat 1 alone does not
+answer a read. A read that holds only beat 1 at the fence ends with COMP
+``RESP_ERR``, and its beat 1 is dropped from the line buffer and never reaches
+the die.
 
 The fence also raises its IRQ_STATUS bit and with it ``irq_o`` when enabled.
 No transaction hangs on p: the error COMPs and poisoned beats leave on die as

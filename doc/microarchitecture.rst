@@ -561,10 +561,12 @@ A response for an entry that does not wait for it from that link changes no
 state, and the result is registered. Requester beats are checked in the
 requester tracker. Beat 0 passes only while its entry still waits for its
 answer and its GRANT tag has ``RESP_OK`` and a state the read can be granted,
-and beat 1 only while the entry has had no COMP. The set of states an entry can
-be granted is decoded from its registered opcode ahead of the lookup, so the
-tag check adds only a select by the tag's state beside the select by beat
-number. The tracker takes the
+and beat 1 only while the entry has had no COMP. A COMP with ``RESP_OK``
+passes only with a state its entry can be given (E or M for a CLEAN_UNIQUE,
+any for a write), and a COMP with a ``resp`` of 2 or 3 never passes. The set
+of states an entry can be given is decoded from its registered opcode ahead of
+the lookup, so the tag check and the COMP check each add only a select by the
+incoming state. The tracker takes the
 GRANT of beat 0 in the cycle the bank accepts the beat, as one more answer
 source per link beside the link's response, so an entry's answer is chosen from
 2(NUM_SOCKETS-1) sources. A COMP and a GRANT tag for the same entry in one
@@ -591,8 +593,9 @@ the line-buffer read of the line, and the reader puts them beside beat 0 in
 its output queue, from which they travel as the beat's GRANT tag through the
 packer's data queue into the flit. Concurrent assertions check that no GRANT
 message leaves the packer or the unpacker, that the requester tracker takes
-no GRANT its read cannot be granted, and that it gives the die no GRANT
-without data or with such a state.
+no GRANT its read cannot be granted and no COMP with a state its CLEAN_UNIQUE
+cannot be given, and that it gives the die no GRANT without data and no GRANT
+or CLEAN_UNIQUE COMP with such a state.
 
 Under uniform reads a link direction carries, per read it serves, two data
 flits with the GRANT in the first, and per read its socket issues, a request

@@ -55,8 +55,9 @@ rt          requester flows with each read's GRANT in the tag of its beat 0 and
             the COMP sent only after both beats, and beat 0 of a read with a
             GRANT tag of ``RESP_ERR`` or a state never granted, which stays at
             the port, is reported as naming an idle entry and ends the read
-            with COMP ``RESP_ERR`` at the fence. An idle-entry report anywhere
-            else fails the bench
+            with COMP ``RESP_ERR`` at the fence, and the same for a
+            CLEAN_UNIQUE's COMP ``RESP_OK`` of state S or 5 and a COMP with
+            ``resp`` 2. An idle-entry report anywhere else fails the bench
 home        one slice: home reads, dirty forwarding, writebacks, home-node snoops,
             eviction, device traffic, the sequencer against a per-line queue model,
             weighted issue to the HN, a read of a peer within its floor issued
@@ -267,6 +268,11 @@ protocol_error      a bad flit from one peer fences that peer only
                     RD_DEVICE). Under ``+BEAT1_FIRST`` beat 1 of the read is
                     taken first. Each fences the home with code 2, and the
                     read ends on die with COMP ``RESP_ERR`` and no GRANT.
+                    comp_state answers a waiting CLEAN_UNIQUE with COMP
+                    ``RESP_OK`` of a state other than E or M (``+STATE``), or
+                    with a COMP whose ``resp`` is 2 or 3 (``+RESP``). The home
+                    is fenced with code 2 and the upgrade ends on die with
+                    COMP ``RESP_ERR``.
                     grant_beat1 sends beat 1 of a waiting read with
                     ``grant.valid`` 1, and grant_missing sends its beat 0
                     without the GRANT tag, both of which the unpacker
