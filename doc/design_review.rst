@@ -1094,3 +1094,87 @@ forward into the requester tracker.
        bench.
      - ``icb`` bench, ``make formal`` (icb, rr_pick, group_pick), ``common``
        bench
+
+Review of the GRANT tag check
+-----------------------------
+
+The specification's list of the states a GRANT tag may carry, and the
+requester tracker's refusal of any other tag as an idle-entry protocol error,
+were reviewed from the requirements and the specification alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10-1
+     - The specification named the values of ``state`` and ``resp`` only
+       through the package, so "the encodings 5 to 7" and the ``resp``
+       values 2 and 3 could not be checked from the document.
+     - minor
+     - "Messages" gives both encodings. The tag rule names ``RESP_ERR``, 2
+       and 3 as refused values and the states 5 to 7 as listed for no read.
+     - Wording. ``protocol_error`` (kind grant_tag_state, state 7)
+   * - R10-2
+     - C's CLEAN_UNIQUE of X at A, with C still present, gets COMP
+       ``RESP_OK`` of state S or 5 from a faulty A. The tag check covered
+       GRANT tags alone, so the COMP's state reached the die, and the table's
+       CLEAN_UNIQUE row could be read either way.
+     - minor
+     - The requester tracker takes a CLEAN_UNIQUE's COMP ``RESP_OK`` only
+       with state E or M, and a COMP with ``resp`` 2 or 3 names no waiting
+       entry. Either is an idle-entry protocol error, so A is fenced with
+       code 2 and the die receives COMP ``RESP_ERR``. Assertions check that
+       no such COMP is taken or sent to the die.
+     - ``protocol_error`` (kind comp_state), ``rt`` bench
+   * - R10-3
+     - A faulty home grants a listed state that is wrong for the line, for
+       example E for an RD_SHARED while other sockets share it. The text
+       read as if the table validated the grant.
+     - minor
+     - The specification says that the check refuses only states no healthy
+       home sends and gives no coherence guarantee for lines homed at a
+       faulty peer. The tracker does not act on the state, so other peers
+       are not disturbed.
+     - Wording
+   * - R10-4
+     - The paragraph on a refused GRANT tag ended with "every other entry
+       goes on", which left out the other requester entries of the fenced
+       home.
+     - minor
+     - It takes the wording of the GRANT-message paragraph. The entries of
+       the fenced home end as "Effects of a fence" describes.
+     - Wording
+   * - R10-5
+     - A read that holds beat 1 and no GRANT at a fence was on neither side
+       of the fence table's split into answered and not yet answered.
+     - minor
+     - A read is answered once it has taken its GRANT or a COMP. Beat 1
+       alone does not answer it, and the read ends with COMP ``RESP_ERR``
+       while its beat 1 is dropped, as the tracker does.
+     - ``protocol_error`` (kind grant_tag_state with ``+BEAT1_FIRST``),
+       ``rt`` bench
+   * - R10-6
+     - The tag's ``resp`` is checked although unused fields are ignored,
+       and the fields left unchecked were not named: the tag's ``rtxn``,
+       ``resp`` of messages other than COMP, and a SNP_RESP state outside
+       the snoop table, which gives a grant that depends on the build.
+     - minor
+     - "Messages" names the checks of COMP and of the GRANT tag as the
+       exceptions, and the specification lists the unchecked fields. A check
+       of SNP_RESP states against the snoop table is open and listed among
+       the known issues of the README.
+     - Wording. SNP_RESP check open
+   * - R10-7
+     - The part of the tag check that needs no entry (``resp`` and states 5
+       to 7) could be placed in the unpacker, which drops the whole flit and
+       fences a cycle earlier, so two builds could differ at the ports.
+     - minor
+     - The whole check is made by the requester tracker. The flit's header
+       messages are taken as usual, and the fence follows two cycles after
+       the slice is offered the beat.
+     - Wording. ``protocol_error`` (kind grant_tag_state, state 7)
