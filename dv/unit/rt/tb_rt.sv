@@ -424,7 +424,7 @@ module tb_rt #(
   function automatic acb_state_e random_grant_state(acb_opcode_e opcode);
     case (opcode)
       OP_RD_DEVICE: return ST_I;
-      OP_RD_SHARED: return coin() ? ST_S : ST_E;
+      OP_RD_SHARED: return acb_state_e'(ST_S + $urandom_range(3));
       default: return coin() ? ST_E : ST_M;
     endcase
   endfunction
@@ -679,6 +679,8 @@ module tb_rt #(
   task automatic test_reads();
     for (int unsigned link = 0; link < NP; link++) begin
       run_read(OP_RD_SHARED, link, slice_addr(100 + link), ST_S, 1'b0, RESP_OK, 5);
+      run_read(OP_RD_SHARED, link, slice_addr(110 + link), ST_O, 1'b0, RESP_OK, 5);
+      run_read(OP_RD_SHARED, link, slice_addr(120 + link), ST_M, 1'b0, RESP_OK, 5);
       run_read(OP_RD_UNIQUE, link, slice_addr(200 + link), ST_M, 1'b0, RESP_OK, 5);
       run_read(OP_CLEAN_UNIQUE, link, slice_addr(300 + link), ST_E, 1'b1, RESP_OK, 5);
       run_read(OP_CLEAN_UNIQUE, link, slice_addr(310 + link), ST_E, 1'b0, RESP_OK, 5);
