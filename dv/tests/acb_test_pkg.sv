@@ -1056,13 +1056,19 @@ package acb_test_pkg;
       while ($fgets(text, fd) != 0) begin
         string event_name;
         string flag;
+        string address_text;
         int socket;
         longint address;
         int fields;
         if (text.len() == 0 || text[0] == "#" || text[0] == "\n") continue;
         flag = "";
-        fields = $sscanf(text, "%d %s %h %s", socket, event_name, address, flag);
-        if (fields < 3) $fatal(1, "%s: cannot read line: %s", path, text);
+
+        // the address is read as text, because %h stops at the 0x prefix in some simulators
+        fields = $sscanf(text, "%d %s %s %s", socket, event_name, address_text, flag);
+        if (address_text.len() > 2 && address_text.substr(0, 1) inside {"0x", "0X"}) begin
+          address_text = address_text.substr(2, address_text.len() - 1);
+        end
+        if (fields < 3 || $sscanf(address_text, "%h", address) != 1) $fatal(1, "%s: cannot read line: %s", path, text);
         if (fields == 4 && !(flag inside {"hold", "link"})) $fatal(1, "%s: unknown field %s", path, flag);
         if (flag == "link" && event_name != "ACK") $fatal(1, "%s: only an ACK can be held on the link", path);
         events.push_back(event_name);
