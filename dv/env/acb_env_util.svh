@@ -87,6 +87,27 @@ function automatic logic [BEAT_W-1:0] random_beat();
   return data;
 endfunction
 
+// message slots of a flit, the header's first
+function automatic bit flit_slot_valid(acb_flit_t flit, int slot);
+  return slot < HDR_SLOTS ? flit.hdr.hdr_valid[slot]
+                          : flit.hdr.kind == FLIT_MSG && flit.hdr.body_valid[slot-HDR_SLOTS];
+endfunction
+
+function automatic acb_msg_t flit_slot_msg(acb_flit_t flit, int slot);
+  return slot < HDR_SLOTS ? flit.hdr.hdr_msg[slot] : flit.body[MSG_W*(slot-HDR_SLOTS)+:MSG_W];
+endfunction
+
+function automatic acb_flit_t flit_with_msg(acb_flit_t flit, int slot, acb_msg_t msg);
+  if (slot < HDR_SLOTS) begin
+    flit.hdr.hdr_valid[slot] = 1'b1;
+    flit.hdr.hdr_msg[slot] = msg;
+  end else begin
+    flit.hdr.body_valid[slot-HDR_SLOTS] = 1'b1;
+    flit.body[MSG_W*(slot-HDR_SLOTS)+:MSG_W] = msg;
+  end
+  return flit;
+endfunction
+
 function automatic bit is_request(acb_opcode_e opcode);
   return opcode inside {OP_RD_SHARED, OP_RD_UNIQUE, OP_CLEAN_UNIQUE, OP_RD_DEVICE, OP_WR_DEVICE,
                         OP_WB_DIRTY, OP_WB_CLEAN, OP_FENCE};

@@ -323,13 +323,7 @@ class acb_link_model;
       if (vc == VC_REQ) begin
         foreach (holds[i]) if (holds[i].item != null && longint'(item.msg.addr) == holds[i].la) holds[i].passed++;
       end
-      if (slots < HDR_SLOTS) begin
-        flit.hdr.hdr_valid[slots] = 1'b1;
-        flit.hdr.hdr_msg[slots] = item.msg;
-      end else begin
-        flit.hdr.body_valid[slots-HDR_SLOTS] = 1'b1;
-        flit.body[MSG_W*(slots-HDR_SLOTS)+:MSG_W] = item.msg;
-      end
+      flit = flit_with_msg(flit, slots, item.msg);
       slots++;
     end
     return flit.hdr.kind == FLIT_DATA || slots != 0;
@@ -387,11 +381,9 @@ class acb_link_model;
     credit_queue.push_back(c);
     for (int i = 0; i < FLIT_SLOTS; i++) begin
       acb_link_item item;
-      bit valid;
-      valid = i < HDR_SLOTS ? flit.hdr.hdr_valid[i] : flit.hdr.kind == FLIT_MSG && flit.hdr.body_valid[i-HDR_SLOTS];
-      if (!valid) continue;
+      if (!flit_slot_valid(flit, i)) continue;
       item = new();
-      item.msg = i < HDR_SLOTS ? flit.hdr.hdr_msg[i] : flit.body[MSG_W*(i-HDR_SLOTS)+:MSG_W];
+      item.msg = flit_slot_msg(flit, i);
       item.vc = int'(vc_of(item.msg.opcode));
       queue_item(item);
     end

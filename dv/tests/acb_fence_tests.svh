@@ -755,13 +755,8 @@
         f = link_vif[k].tx_flit;
         for (int i = 0; i < FLIT_SLOTS; i++) begin
           acb_msg_t m;
-          if (i < HDR_SLOTS) begin
-            if (!f.hdr.hdr_valid[i]) continue;
-            m = f.hdr.hdr_msg[i];
-          end else begin
-            if (f.hdr.kind != FLIT_MSG || !f.hdr.body_valid[i-HDR_SLOTS]) continue;
-            m = f.body[MSG_W*(i-HDR_SLOTS)+:MSG_W];
-          end
+          if (!flit_slot_valid(f, i)) continue;
+          m = flit_slot_msg(f, i);
           if (m.opcode == OP_WR_GO && longint'(m.addr) == la) begin
             rtxn = m.rtxn;
             seen = 1;
@@ -1337,7 +1332,7 @@
           fill[$].hdr.kind = FLIT_MSG;
         end
         la = i == 0 ? first : env.line_at(victim, 0, 700 + i);
-        put_slot(fill[$], i % FLIT_SLOTS, fill_request(victim, offender, i, la));
+        fill[$] = flit_with_msg(fill[$], i % FLIT_SLOTS, fill_request(victim, offender, i, la));
       end
       link.credits[VC_REQ] -= msgs;
       returned = 0;
@@ -1363,7 +1358,7 @@
       flit.hdr.kind = FLIT_MSG;
       for (int i = 0; i <= count; i++) begin
         la = env.line_at(victim, 0, 770 + i);
-        put_slot(flit, i, fill_request(victim, offender, msgs + i, la));
+        flit = flit_with_msg(flit, i, fill_request(victim, offender, msgs + i, la));
       end
     endtask
 
@@ -1374,16 +1369,6 @@
       m.src_socket = SOCKET_W'(offender);
       m.dst_socket = SOCKET_W'(victim);
       return m;
-    endfunction
-
-    function automatic void put_slot(ref acb_flit_t flit, input int slot, input acb_msg_t m);
-      if (slot < HDR_SLOTS) begin
-        flit.hdr.hdr_valid[slot] = 1'b1;
-        flit.hdr.hdr_msg[slot] = m;
-      end else begin
-        flit.hdr.body_valid[slot-HDR_SLOTS] = 1'b1;
-        flit.body[MSG_W*(slot-HDR_SLOTS)+:MSG_W] = m;
-      end
     endfunction
 
     // a read of the victim that waits on the link for the injected answer and must end in error
