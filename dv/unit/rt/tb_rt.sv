@@ -675,6 +675,21 @@ module tb_rt #(
     end
   endtask
 
+  // a fence holds until reset, which ends each fenced case
+  task automatic reset_after_fence();
+    rst_n = 1'b0;
+    fence <= '0;
+    repeat (5) @(posedge clk);
+    idle_expected = 1'b0;
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    for (int port = 0; port < NP; port++) begin
+      link_req_seen[port].delete();
+      link_rsp_seen[port].delete();
+      link_dat_seen[port].delete();
+    end
+  endtask
+
   // directed tests
   task automatic test_reads();
     for (int unsigned link = 0; link < NP; link++) begin
@@ -794,17 +809,7 @@ module tb_rt #(
     wait_idle();
     expect_quiet(CH_DIE_RSP, 0, 20, {what, ": second answer"});
 
-    // a fence holds until reset
-    rst_n = 1'b0;
-    fence <= '0;
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
-    for (int port = 0; port < NP; port++) begin
-      link_req_seen[port].delete();
-      link_rsp_seen[port].delete();
-      link_dat_seen[port].delete();
-    end
+    reset_after_fence();
   endtask
 
   // The home is fenced with a read outstanding. A read not yet answered ends with an error COMP.
@@ -869,16 +874,7 @@ module tb_rt #(
     wait_idle();
     expect_quiet(CH_DIE_RSP, 0, 20, {what, ": second answer"});
 
-    rst_n = 1'b0;
-    fence <= '0;
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
-    for (int port = 0; port < NP; port++) begin
-      link_req_seen[port].delete();
-      link_rsp_seen[port].delete();
-      link_dat_seen[port].delete();
-    end
+    reset_after_fence();
   endtask
 
   // A read whose home never answers. Its wait expires at the third step boundary of the
@@ -928,17 +924,8 @@ module tb_rt #(
     get_msg(CH_DIE_RSP, 0, msg);
     check(msg.opcode == OP_COMP && msg.txn == cd_txn && msg.resp == RESP_ERR, "home timeout: COMP");
     wait_idle();
-    rst_n = 1'b0;
-    fence <= '0;
     steps <= '1;
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
-    for (int port = 0; port < NP; port++) begin
-      link_req_seen[port].delete();
-      link_rsp_seen[port].delete();
-      link_dat_seen[port].delete();
-    end
+    reset_after_fence();
   endtask
 
   // Beat 0 whose GRANT tag has RESP_ERR or a state the read is never granted names no waiting
@@ -983,19 +970,9 @@ module tb_rt #(
     wait_idle();
 
     // the unpacker would drop the beat at the fence, and reset clears the held one here
-    rst_n = 1'b0;
-    fence <= '0;
     home_dat_queue[link].delete();
     home_grant_queue[link].delete();
-    repeat (5) @(posedge clk);
-    idle_expected = 1'b0;
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
-    for (int port = 0; port < NP; port++) begin
-      link_req_seen[port].delete();
-      link_rsp_seen[port].delete();
-      link_dat_seen[port].delete();
-    end
+    reset_after_fence();
   endtask
 
   // A CLEAN_UNIQUE's COMP with a state other than E or M, or with a resp that is neither RESP_OK
@@ -1032,17 +1009,7 @@ module tb_rt #(
     expect_quiet(CH_LINK_RSP, link, 20, {what, ": ack"});
     wait_idle();
 
-    rst_n = 1'b0;
-    fence <= '0;
-    repeat (5) @(posedge clk);
-    idle_expected = 1'b0;
-    rst_n = 1'b1;
-    repeat (5) @(posedge clk);
-    for (int port = 0; port < NP; port++) begin
-      link_req_seen[port].delete();
-      link_rsp_seen[port].delete();
-      link_dat_seen[port].delete();
-    end
+    reset_after_fence();
   endtask
 
   // a request the requester cannot serve is completed with an error at once
