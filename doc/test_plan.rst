@@ -1125,3 +1125,69 @@ predecessor has ended, but with the entries toward its home held.
 
 Ordered device writes interleaved with ordinary traffic to the same page are
 run by ``ordered_page``.
+
+Test time
+---------
+
+Each top-level run compiles the design with its testbench and then simulates
+it cycle by cycle. The runs below split that time. Each is the simulator
+command that ``make test`` gives the named run, started by hand outside the
+runner, or the same command on a copy of the testbench whose test is
+replaced by a wait (no traffic) or whose bridges leave reset with no
+testbench at all. Times are the simulator's CPU time on the shared machine,
+with its load average beside them, so they are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - CPU time
+     - Load average
+   * - ``top_random_mixed_n4_h64_r64_sf1024_w4_s4`` (10,981 cycles)
+     - 192 s
+     - 30
+   * - least four-socket build, compile alone
+     - 37 s
+     - 45
+   * - the same build, testbench without traffic, 11,000 cycles, compiled design from the cache
+     - 130 s
+     - 55
+   * - the same build, bridges alone, 11,000 cycles, compiled design from the cache
+     - 138 s
+     - 44
+   * - ``top_read_shared_n2_h64_r64_sf1024_w4_s1``
+     - 48 to 51 s, or 14 to 17 s with the compiled design from the cache
+     - 30 to 50
+   * - ``top_round_trip_n4_h384_r384_sf262144_w16_s1``
+     - 337 s, 4.7 GB
+     - 30
+   * - default build, compile alone
+     - 54 s, 2.6 GB
+     - 37
+   * - default build, bridges alone, 2,000 cycles
+     - 253 s, 4.0 GB
+     - 35
+   * - ``top_flood_n4_h384_r384_sf262144_w16_s90``, run by ``tools/run_tests.py --only``
+     - stopped at the 1800 s wall-clock limit after 1,456 s, in the simulator's slower mode
+     - 30 to 55
+   * - default build, bridges alone, 5,000 cycles
+     - stopped after 1,102 s short of its cycles, in the simulator's slower mode
+     - 28 to 50
+
+At the least four-socket build the bridges take about 12 ms of CPU time a
+cycle whether traffic flows or not, and the testbench's own work is within
+the scatter of these runs. Of the random run's 192 s, about 37 s are compile
+and about 130 s the design's evaluation of idle cycles, so traffic adds at
+most about 25 s for the design and the testbench together. The test step's
+time is therefore the design's evaluation of every cycle, and a faster test
+step needs a design that evaluates less each cycle (RTL), not a faster
+testbench. The testbench formats its trace text only for the traced line.
+The runner compiles each small build once and shares it through the
+simulator's cache, which takes 34 s off each short two-socket run. Runs of
+the default build compile on their own (tools README), and the longest
+start first. At the default size the compile takes about 60 s and the
+bridges about 95 ms a cycle, eight times the least build's cost, so the round
+trip's 337 s are mostly evaluation as well. The cost a cycle grows with the
+tracker depths, which points at logic evaluated over every tracker entry in
+each cycle. Two of the five default-size runs fell back to a slower mode of
+the simulator, with about half the memory, and did not finish (tools README).
