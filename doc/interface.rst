@@ -811,7 +811,11 @@ example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
 stay clear of the slice-hash bits (11, 12, 22, 23, 33 and 34). An allocation
 takes an invalid way first, else a way by tree pseudo-LRU, except that while a
 peer is held a way whose record lists a held peer is taken only when every way
-does (see "Lines held by a fenced socket"). Which valid way is chosen is not
+does (see "Lines held by a fenced socket"). A way is pinned from a read's
+allocation to its record update and is never taken. At most SF_WAYS-1 ways of a
+set are pinned, so a set always has a way to take. A read pins no way when its
+line is in the victim buffer, when its record lists a held peer, or when the
+way would be the last unpinned way of its set. Which valid way is chosen is not
 part of the interface.
 
 A record is allocated only for a cacheable read from a peer, after its HN

@@ -384,10 +384,71 @@ bank before it.
 Operation       Ports    Effect
 =============== ======== ==============================================================
 ``LOOKUP``      both     returns the record and marks a way hit as recently used
-``ALLOC``       0        as a lookup, and a miss takes a way with an empty record
-``UPDATE``      both     writes the record, and an empty record frees its way
+``ALLOC``       0        as a lookup, and a miss takes a way with an empty record, the
+                         way is pinned for the read (see below)
+``UPDATE``      both     writes the record, and an empty record frees its way unless it
+                         is pinned
 ``VB_FREE``     both     frees the victim-buffer entry of the line (used by evictions)
 =============== ======== ==============================================================
+
+Every operation answers with the record it found, except an ``UPDATE`` that
+writes a pinned way without reading it, which answers a hit with the record it
+writes.
+
+An operation costs the bank of its line one RAM cycle for its read and one for
+its write. The read is skipped when the answer does not need the ways:
+
+=============================================== ===== =====
+Operation                                       Read  Write
+=============================================== ===== =====
+``ALLOC``                                       1     1
+``LOOKUP`` or ``UPDATE`` of a buffered record   0     0
+``VB_FREE``                                     0     0
+``UPDATE`` of a pinned way by its read          0     1
+``UPDATE`` of any other record in a way         1     1
+``LOOKUP`` of a way, hit                        1     1
+``LOOKUP``, miss                                1     0
+=============================================== ===== =====
+
+A read with its eviction therefore costs three cycles: the read and write of
+its ``ALLOC``, the write of its ``UPDATE``, and nothing for the engine's
+``LOOKUP`` and ``VB_FREE`` of the victim, whose record is in the buffer. Stage
+0 takes the buffer compare of the request, so a ``LOOKUP`` or ``UPDATE`` that
+finds its line there leaves the bank's RAM cycle to a held write. An ``ALLOC``
+always reads, because an operation ahead may free the buffered record and
+leave the allocation a new line that needs the set.
+
+Pinned ways
+~~~~~~~~~~~
+
+Each way holds a pin bit beside its tag and record. A read's ``ALLOC`` sets it
+on the way of its line, and the port keeps the way in a pin table indexed by the
+request id (``PIN_IDS`` entries, one per home entry of the slice). The read's
+``UPDATE`` with the same id finds the pin in the table in stage 0, writes the
+way in stage 3 with the pin clear and reads nothing. The rules are:
+
+* The victim choice never takes a pinned way. It takes an invalid way first,
+  else the pseudo-LRU way if that way is neither pinned nor lists a held peer,
+  else the first way that is neither, else the first way that is not pinned.
+* At most ``SF_WAYS`` - 1 ways of a set are pinned. An ``ALLOC`` whose way
+  would be the last unpinned way of its set allocates it unpinned, so an
+  allocation never waits for pins and a victim always exists.
+* An ``ALLOC`` takes no pin when it finds the line in the victim buffer, when
+  the line's way is already pinned, or when the record lists a held peer. A
+  read held for a fenced peer then holds no way while it waits, so a fence's
+  hold cannot fill a set against reads outside its hold set.
+* An ``ALLOC`` with an id of ``PIN_IDS`` or more takes no pin.
+* An ``UPDATE`` that reads keeps the pin of the way it writes, and an empty
+  record does not free a pinned way. On-die snoops and writebacks therefore
+  update a pinned line as before, and the read's own write still finds its
+  line in the way.
+* An ``UPDATE`` without a pin table entry reads first, as before.
+
+The home tracker sends the ``UPDATE`` on every path that ends a read after its
+``ALLOC``: the ACK, a fence of the requester, and an error answer. An error
+read writes back the record it found, which only clears the pin (and frees a
+newly taken way, whose record is empty). Reads that end before their
+``ALLOC`` (a timed-out or late HN answer) hold no pin.
 
 The pipeline has four stages. The unit is split into ``acb_sf`` (arbitration,
 banks and stage 0), ``acb_sf_port`` (stages 1 to 3 of one port) and
@@ -396,13 +457,15 @@ banks and stage 0), ``acb_sf_port`` (stages 1 to 3 of one port) and
 ===== ======================================== ============================================
 Stage Ways                                     Victim buffer
 ===== ======================================== ============================================
-0     bank read, set matches for forwarding    line compare against every entry and
-                                               against the buffer writes of this cycle
+0     pin table read, bank read unless the     line compare against every entry and
+      buffer or a pin makes it needless, set   against the buffer writes of this cycle
+      matches for forwarding
 1     tag compare against every way            OR and record AND-OR within each group of
                                                64 entries
 2     merge of the operation one ahead, way    pick of the group, merge of the operation
-      and victim choice                        one ahead
-3     RAM and buffer writes, response          free-entry group pick, retry
+      and victim choice, pin choice            one ahead
+3     RAM and buffer writes, pin table write,  free-entry group pick, retry
+      response
 ===== ======================================== ============================================
 
 The buffer compare of stage 0 gives the entries that hold the line once the
