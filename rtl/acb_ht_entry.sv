@@ -142,6 +142,7 @@ module acb_ht_entry
   acb_state_e  [ENTRIES-1:0]                  hn_state_q;
   logic        [ENTRIES-1:0]                  error_q;
   logic        [ENTRIES-1:0]                  lost_q;
+  logic        [ENTRIES-1:0]                  rec_owed_q;
   logic        [ENTRIES-1:0]                  granted_q;
   logic        [ENTRIES-1:0]                  ack_owed_q;
   logic        [ENTRIES-1:0]                  late_q;
@@ -423,10 +424,11 @@ module acb_ht_entry
             state_d = HT_REPLY;
           end
         end
+        // an error read past its allocation still updates the record to clear its pin
         HT_REPLY: begin
           if (take_me_reply) begin
             state_d = (is_cacheable_read(opcode_q[entry]) && !error_q[entry]) ? HT_ACK_WAIT :
-                HT_RELEASE;
+                rec_owed_q[entry] ? HT_REC_REQ : HT_RELEASE;
           end
         end
         HT_ACK_WAIT: begin
@@ -479,6 +481,7 @@ module acb_ht_entry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[entry]      <= HT_IDLE;
+        rec_owed_q[entry]   <= 1'b0;
         granted_q[entry]    <= 1'b0;
         ack_owed_q[entry]   <= 1'b0;
         late_q[entry]       <= 1'b0;
@@ -488,6 +491,14 @@ module acb_ht_entry
       end else begin
         state_q[entry] <= state_d;
         beats_q[entry] <= written;
+
+        // a read owes the filter its update from its allocation on
+        if (sf_event && !sf_rsp_retry_i && (state_q[entry] == HT_SF_WAIT)) begin
+          rec_owed_q[entry] <= is_cacheable_read(opcode_q[entry]);
+        end
+        if (sf_event && !sf_rsp_retry_i && (state_q[entry] == HT_REC_WAIT)) begin
+          rec_owed_q[entry] <= 1'b0;
+        end
         if (alloc_me) begin
           granted_q[entry] <= 1'b0;
           late_q[entry]    <= 1'b0;
@@ -633,6 +644,8 @@ module acb_ht_entry
                 sf_event |-> ((state_q[entry] == HT_SF_WAIT) || (state_q[entry] == HT_WB_READ_WAIT)
                               || (state_q[entry] == HT_REC_WAIT)))
     `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
+    `ACB_ASSERT(read_updates_record,
+                ((state_q[entry] == HT_RELEASE) || (state_q[entry] == HT_IDLE)) |-> !rec_owed_q[entry])
     `ACB_ASSERT(hold_for_fenced,
                 (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
     `ACB_ASSERT(held_by_own_set,

@@ -6,6 +6,8 @@ module acb_sf
     parameter int unsigned SF_WAYS = DEF_SF_WAYS,
     parameter int unsigned VB_DEPTH = SF_VB_DEPTH,
     parameter int unsigned PORTS = 2,
+    // port-0 ids that may hold a pin, one per home entry
+    parameter int unsigned PIN_IDS = DEF_HT_DEPTH / NUM_SLICES,
     localparam int unsigned VB_W = $clog2(VB_DEPTH)
 ) (
     input  logic clk_i,
@@ -63,6 +65,7 @@ module acb_sf
 
   typedef struct packed {
     logic             valid;
+    logic             pin;
     logic [TAG_W-1:0] tag;
     acb_sf_rec_t      rec;
   } entry_t;
@@ -99,6 +102,7 @@ module acb_sf
   logic        [   PORTS-1:0][   SET_W-1:0] s3_set;
   logic        [   PORTS-1:0]               s3_way_we;
   logic        [   PORTS-1:0][   WAY_W-1:0] s3_way;
+  logic        [   PORTS-1:0]               s3_pin_take;
   entry_t      [   PORTS-1:0]               s3_entry;
   logic        [   PORTS-1:0]               s3_plru_we;
   logic        [   PORTS-1:0][  PLRU_W-1:0] s3_plru;
@@ -254,14 +258,71 @@ module acb_sf
     end
   end
 
-  // A buffer free touches only the victim buffer, so it leaves its RAM cycle to a held write.
+  // pin table of the reads on port 0, set by an allocation and cleared by the read's update
+  localparam int unsigned PIN_W = (PIN_IDS > 1) ? $clog2(PIN_IDS) : 1;
+
+  logic [PIN_IDS-1:0]             pin_valid_q;
+  logic [PIN_IDS-1:0][ WAY_W-1:0] pin_way_q;
+  logic                           pin_set;
+  logic [  PIN_W-1:0]             pin_set_id;
+  logic                           pin_clear;
+  logic [  PIN_W-1:0]             pin_clear_id;
+
+  logic [  PORTS-1:0][VB_DEPTH-1:0] req_vb_hit;
+  logic [  PORTS-1:0]             req_pin;
+  logic [  PORTS-1:0][ WAY_W-1:0] req_pin_way;
+  logic [  PORTS-1:0]             req_read;
+
+  always_comb begin
+    req_pin     = '0;
+    req_pin_way = '0;
+    if ((req_op_i[0] == SF_OP_UPDATE) && (32'(req_id_i[0]) < PIN_IDS)) begin
+      req_pin[0]     = pin_valid_q[PIN_W'(req_id_i[0])];
+      req_pin_way[0] = pin_way_q[PIN_W'(req_id_i[0])];
+    end
+  end
+
+  assign pin_set      = s3_valid[0] && s3_pin_take[0] && !s3_retry[0];
+  assign pin_set_id   = PIN_W'(rsp_id_o[0]);
+  assign pin_clear    = accept[0] && req_pin[0];
+  assign pin_clear_id = PIN_W'(req_id_i[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_valid_q <= '0;
+    end else begin
+      if (pin_clear) begin
+        pin_valid_q[pin_clear_id] <= 1'b0;
+      end
+      if (pin_set) begin
+        pin_valid_q[pin_set_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pin_set) begin
+      pin_way_q[pin_set_id] <= s3_way[0];
+    end
+  end
+
+  // A buffer free, a lookup or update of a buffered record and a read's update of its pinned way
+  // need no way from the RAM, so they leave its cycle to a held write. An allocation always
+  // reads, because an operation ahead may free the buffered record it found.
+  always_comb begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      req_read[port] = (req_op_i[port] == SF_OP_ALLOC)
+                       || (((req_op_i[port] == SF_OP_LOOKUP) || (req_op_i[port] == SF_OP_UPDATE))
+                           && (req_vb_hit[port] == '0) && !req_pin[port]);
+    end
+  end
+
   always_comb begin
     bank_read     = '0;
     bank_read_set = '0;
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (accept[port] && (req_op_i[port] != SF_OP_VB_FREE)
-            && (req_line[port].bank == BANK_W'(bank))) begin
+        if (accept[port] && req_read[port] && (req_line[port].bank == BANK_W'(bank))) begin
           bank_read[bank]     = 1'b1;
           bank_read_set[bank] = req_line[port].set;
         end
@@ -314,7 +375,6 @@ module acb_sf
   assign s3_vb_write_held = s3_vb_write & s3_vb_insert & s3_vb_held & {PORTS{!vb_share_full}};
 
   // the buffer compare of stage 0, one wide compare per entry
-  logic        [PORTS-1:0][VB_DEPTH-1:0] req_vb_hit;
   logic        [PORTS-1:0]               vb_insert;
   logic        [PORTS-1:0]               vb_entry_valid;
   line_t       [PORTS-1:0]               vb_entry_addr;
@@ -359,13 +419,17 @@ module acb_sf
         .SF_WAYS   (SF_WAYS),
         .VB_DEPTH  (VB_DEPTH),
         .PORTS     (PORTS),
-        .PORT      (port)
+        .PORT      (port),
+        .PIN_IDS   (PIN_IDS)
     ) u_port (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .hold_i            (PEERS_MAX'(hold_i)),
         .accept_i          (accept[port]),
         .req_op_i          (req_op_i[port]),
+        .req_read_i        (req_read[port]),
+        .req_pin_i         (req_pin[port]),
+        .req_pin_way_i     (req_pin_way[port]),
         .req_addr_i        (req_addr_i[port]),
         .req_rec_i         (req_rec_i[port]),
         .req_id_i          (req_id_i[port]),
@@ -398,6 +462,7 @@ module acb_sf
         .s3_set_o          (s3_set[port]),
         .s3_way_we_o       (s3_way_we[port]),
         .s3_way_o          (s3_way[port]),
+        .s3_pin_take_o     (s3_pin_take[port]),
         .s3_entry_o        (s3_entry[port]),
         .s3_plru_we_o      (s3_plru_we[port]),
         .s3_plru_o         (s3_plru[port]),
@@ -473,7 +538,49 @@ module acb_sf
                 |-> (req_rec_i[port].present & ~PEER_MASK) == '0)
   end
 
+  // A read's pin: its id holds one pin at a time, and the read's blind write goes to the way and
+  // line that its allocation pinned.
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [SET_W-1:0]  set;
+    logic [TAG_W-1:0]  tag;
+  } pin_line_t;
+
+  pin_line_t [PIN_IDS-1:0] pin_line_q;
+  pin_line_t               s3_line;
+  logic                    s1_blind_q;
+  logic                    s2_blind_q;
+  logic                    s3_blind_q;
+
+  assign s3_line = '{bank: s3_bank[0], set: s3_set[0], tag: s3_entry[0].tag};
+
+  always_ff @(posedge clk_i) begin
+    if (pin_set) begin
+      pin_line_q[pin_set_id] <= s3_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_blind_q <= 1'b0;
+      s2_blind_q <= 1'b0;
+      s3_blind_q <= 1'b0;
+    end else begin
+      s1_blind_q <= pin_clear;
+      s2_blind_q <= s1_blind_q;
+      s3_blind_q <= s2_blind_q;
+    end
+  end
+
   `ACB_ASSERT(one_read_per_bank, !bank_clash)
+  `ACB_ASSERT(pin_per_read,
+              accept[0] && (req_op_i[0] == SF_OP_ALLOC) && (32'(req_id_i[0]) < PIN_IDS)
+              |-> !pin_valid_q[PIN_W'(req_id_i[0])])
+  `ACB_ASSERT(pin_take_by_port_0, (s3_valid & s3_pin_take & ~PORTS'(1)) == '0)
+  `ACB_ASSERT(blind_write_on_pin,
+              s3_blind_q |-> s3_way_write[0] && !s3_entry[0].pin
+                                && (s3_way[0] == pin_way_q[PIN_W'(rsp_id_o[0])]))
+  `ACB_ASSERT(blind_write_on_line, s3_blind_q |-> s3_line == pin_line_q[PIN_W'(rsp_id_o[0])])
   `ACB_ASSERT(evict_into_free_entry, evict_valid_o |-> !vb_valid[vb_free_index])
   `ACB_COVER(evict_seen, evict_valid_o)
   `ACB_COVER(retry_seen, s3_retry[0])

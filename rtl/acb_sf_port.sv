@@ -6,6 +6,7 @@ module acb_sf_port
     parameter int unsigned VB_DEPTH = SF_VB_DEPTH,
     parameter int unsigned PORTS = 2,
     parameter int unsigned PORT = 0,
+    parameter int unsigned PIN_IDS = DEF_HT_DEPTH / NUM_SLICES,
     localparam int unsigned BANKS = SF_BANKS_PER_SLICE,
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS),
@@ -13,7 +14,7 @@ module acb_sf_port
     localparam int unsigned WAY_W = $clog2(SF_WAYS),
     localparam int unsigned TAG_W = LINE_ADDR_W - BANK_W - SET_W,
     localparam int unsigned PLRU_W = SF_WAYS - 1,
-    localparam int unsigned ENTRY_W = 1 + TAG_W + $bits(acb_sf_rec_t),
+    localparam int unsigned ENTRY_W = 2 + TAG_W + $bits(acb_sf_rec_t),
     localparam int unsigned VB_ENTRY_W = 1 + LINE_ADDR_W + $bits(acb_sf_rec_t)
 ) (
     input logic clk_i,
@@ -28,6 +29,9 @@ module acb_sf_port
 
     input logic                          accept_i,
     input acb_sf_op_e                    req_op_i,
+    input logic                          req_read_i,
+    input logic                          req_pin_i,
+    input logic        [      WAY_W-1:0] req_pin_way_i,
     input logic        [LINE_ADDR_W-1:0] req_addr_i,
     input acb_sf_rec_t                   req_rec_i,
     input logic        [    SF_ID_W-1:0] req_id_i,
@@ -67,6 +71,7 @@ module acb_sf_port
     output logic [      SET_W-1:0] s3_set_o,
     output logic                   s3_way_we_o,
     output logic [      WAY_W-1:0] s3_way_o,
+    output logic                   s3_pin_take_o,
     output logic [    ENTRY_W-1:0] s3_entry_o,
     output logic                   s3_plru_we_o,
     output logic [     PLRU_W-1:0] s3_plru_o,
@@ -96,6 +101,7 @@ module acb_sf_port
 
   typedef struct packed {
     logic             valid;
+    logic             pin;
     logic [TAG_W-1:0] tag;
     acb_sf_rec_t      rec;
   } entry_t;
@@ -154,6 +160,8 @@ module acb_sf_port
   logic                       s1_valid_q;
   acb_sf_op_e                 s1_op_q;
   logic                       s1_read_q;
+  logic                       s1_pin_q;
+  logic        [   WAY_W-1:0] s1_pin_way_q;
   line_t                      s1_addr_q;
   logic        [   BANKS-1:0] s1_bank_onehot_q;
   logic        [ SF_WAYS-1:0] s1_pending_way_q;
@@ -175,7 +183,9 @@ module acb_sf_port
   always_ff @(posedge clk_i) begin
     if (accept_i) begin
       s1_op_q           <= req_op_i;
-      s1_read_q         <= (req_op_i != SF_OP_VB_FREE);
+      s1_read_q         <= req_read_i;
+      s1_pin_q          <= req_pin_i;
+      s1_pin_way_q      <= req_pin_way_i;
       s1_addr_q         <= line_t'(req_addr_i);
       s1_bank_onehot_q  <= req_bank_onehot_i;
       s1_pending_way_q  <= req_pending_way_i;
@@ -325,6 +335,9 @@ module acb_sf_port
   logic        [  SF_ID_W-1:0]            s2_id_q;
   logic        [  SF_WAYS-1:0]            s2_way_valid_q;
   logic        [  SF_WAYS-1:0]            s2_way_hit_q;
+  logic        [  SF_WAYS-1:0]            s2_way_pin_q;
+  logic                                   s2_pin_q;
+  logic        [    WAY_W-1:0]            s2_pin_way_q;
   logic        [  SF_WAYS-1:0][TAG_W-1:0] s2_way_tag_q;
   acb_sf_rec_t [  SF_WAYS-1:0]            s2_way_rec_q;
   logic        [   PLRU_W-1:0]            s2_plru_q;
@@ -353,6 +366,8 @@ module acb_sf_port
       s2_id_q              <= s1_id_q;
       s2_way_valid_q       <= s1_way_valid;
       s2_way_hit_q         <= s1_way_hit;
+      s2_pin_q             <= s1_pin_q;
+      s2_pin_way_q         <= s1_pin_way_q;
       s2_plru_q            <= s1_plru;
       s2_vb_group_found_q  <= s1_vb_group_found;
       s2_vb_group_rec_q    <= s1_vb_group_rec;
@@ -364,6 +379,7 @@ module acb_sf_port
       s2_ahead_q           <= s1_ahead;
       for (int unsigned way = 0; way < SF_WAYS; way++) begin
         s2_way_tag_q[way] <= s1_entry[way].tag;
+        s2_way_pin_q[way] <= s1_way_valid[way] && s1_entry[way].pin;
         s2_way_rec_q[way] <= s1_entry[way].rec;
       end
     end
@@ -378,6 +394,7 @@ module acb_sf_port
   logic        [   TAG_W-1:0]            s2_tag;
   logic        [ SF_WAYS-1:0]            s2_way_valid;
   logic        [ SF_WAYS-1:0]            s2_way_hit;
+  logic        [ SF_WAYS-1:0]            s2_way_pin;
   logic        [ SF_WAYS-1:0][TAG_W-1:0] s2_way_tag;
   acb_sf_rec_t [ SF_WAYS-1:0]            s2_way_rec;
   logic        [  PLRU_W-1:0]            s2_plru;
@@ -392,6 +409,7 @@ module acb_sf_port
   always_comb begin
     s2_way_valid = s2_way_valid_q;
     s2_way_hit   = s2_way_hit_q;
+    s2_way_pin   = s2_way_pin_q;
     s2_way_tag   = s2_way_tag_q;
     s2_way_rec   = s2_way_rec_q;
     s2_plru      = s2_plru_q;
@@ -409,6 +427,7 @@ module acb_sf_port
       if (s2_ahead_q[other] && s3_way_write_i[other]) begin
         s2_way_valid[s3_way_i[other]] = s3_entry[other].valid;
         s2_way_hit[s3_way_i[other]]   = s3_entry[other].valid && s2_same_line_q;
+        s2_way_pin[s3_way_i[other]]   = s3_entry[other].valid && s3_entry[other].pin;
         s2_way_tag[s3_way_i[other]]   = s3_entry[other].tag;
         s2_way_rec[s3_way_i[other]]   = s3_entry[other].rec;
       end
@@ -441,6 +460,14 @@ module acb_sf_port
   logic        [  WAY_W-1:0] s2_plru_way;
   logic        [SF_WAYS-1:0] s2_way_held;
   logic                      s2_way_open;
+  logic                      s2_way_loose;
+  logic        [  WAY_W-1:0] s2_loose_way;
+  logic        [SF_WAYS-1:0] s2_loose_onehot;
+  logic                      s2_plru_pick;
+  logic                      s2_hit_held;
+  logic                      s2_hit_pinned;
+  logic        [SF_WAYS-1:0] s2_target_onehot;
+  logic                      s2_pin_take;
   logic        [  WAY_W-1:0] s2_open_way;
   logic        [SF_WAYS-1:0] s2_open_onehot;
   logic        [  WAY_W-1:0] s2_full_way;
@@ -466,13 +493,23 @@ module acb_sf_port
     end
   end
 
+  // a pinned way is never a victim, and at most SF_WAYS - 1 are pinned
   acb_find_first #(
       .N(SF_WAYS)
   ) u_open_way (
-      .req_i   (~s2_way_held),
+      .req_i   (~s2_way_held & ~s2_way_pin),
       .found_o (s2_way_open),
       .index_o (s2_open_way),
       .onehot_o(s2_open_onehot)
+  );
+
+  acb_find_first #(
+      .N(SF_WAYS)
+  ) u_loose_way (
+      .req_i   (~s2_way_pin),
+      .found_o (s2_way_loose),
+      .index_o (s2_loose_way),
+      .onehot_o(s2_loose_onehot)
   );
 
   // hits are one-hot, so records and tags are picked with and-or trees
@@ -480,12 +517,13 @@ module acb_sf_port
     s2_found_way    = |s2_way_hit;
     s2_hit_way      = way_index(s2_way_hit);
     s2_plru_way     = plru_victim(s2_plru);
-    // a record of a held peer is displaced only when every way holds one
-    s2_full_way     = (s2_way_held[s2_plru_way] && s2_way_open) ? s2_open_way : s2_plru_way;
+    // a record of a held peer is displaced only when every unpinned way holds one
+    s2_plru_pick    = !s2_way_pin[s2_plru_way] && (!s2_way_held[s2_plru_way] || !s2_way_open);
+    s2_full_way     = s2_plru_pick ? s2_plru_way : s2_way_open ? s2_open_way : s2_loose_way;
     s2_alloc_way    = s2_way_free ? s2_free_way : s2_full_way;
     s2_alloc_onehot = s2_way_free ? s2_free_onehot
-                    : (s2_way_held[s2_plru_way] && s2_way_open) ? s2_open_onehot
-                    : (SF_WAYS'(1) << s2_plru_way);
+                    : s2_plru_pick ? (SF_WAYS'(1) << s2_plru_way)
+                    : s2_way_open ? s2_open_onehot : s2_loose_onehot;
     s2_hit_rec      = s2_found_way ? '0 : s2_vb_rec;
     s2_victim_tag   = '0;
     s2_victim_rec   = '0;
@@ -496,6 +534,17 @@ module acb_sf_port
     end
     s2_new_line  = (PORT == 0) && (s2_op_q == SF_OP_ALLOC) && !s2_found_way && !s2_found_vb;
     s2_touch_way = s2_new_line ? s2_alloc_way : s2_hit_way;
+  end
+
+  // A read pins its way unless that way would be the last unpinned one of the set, is pinned
+  // already or holds a record of a held peer, which keeps a held read from taking a way.
+  always_comb begin
+    s2_hit_held      = s2_found_way && ((s2_hit_rec.present & hold_i) != '0);
+    s2_hit_pinned    = (s2_way_hit & s2_way_pin) != '0;
+    s2_target_onehot = s2_new_line ? s2_alloc_onehot : s2_way_hit;
+    s2_pin_take      = (PORT == 0) && (s2_op_q == SF_OP_ALLOC) && (32'(s2_id_q) < PIN_IDS)
+                       && !s2_found_vb && (s2_found_way || s2_new_line) && !s2_hit_held
+                       && !s2_hit_pinned && ((s2_way_pin | s2_target_onehot) != '1);
   end
 
   logic      s2_rec_empty;
@@ -515,7 +564,12 @@ module acb_sf_port
     s2_plru_we   = 1'b0;
     s2_vb_we     = 1'b0;
     s2_vb_insert = 1'b0;
-    s2_entry     = '{valid: !s2_rec_empty, tag: s2_tag, rec: s2_rec_q};
+    s2_entry     = '{
+        valid: !s2_rec_empty || (s2_way_hit & s2_way_pin) != '0,
+        pin: (s2_way_hit & s2_way_pin) != '0,
+        tag: s2_tag,
+        rec: s2_rec_q
+    };
     s2_vb_entry  = '{valid: 1'b1, addr: s2_addr_q, rec: s2_rec_q};
     case (s2_op_q)
       SF_OP_LOOKUP: begin
@@ -523,9 +577,13 @@ module acb_sf_port
       end
       SF_OP_ALLOC: begin
         s2_plru_we = !s2_found_vb;
+        if (s2_found_way && s2_pin_take) begin
+          s2_way_we = 1'b1;
+          s2_entry  = '{valid: 1'b1, pin: 1'b1, tag: s2_tag, rec: s2_hit_rec};
+        end
         if (s2_new_line) begin
           s2_way_we = 1'b1;
-          s2_entry  = '{valid: 1'b1, tag: s2_tag, rec: '0};
+          s2_entry  = '{valid: 1'b1, pin: s2_pin_take, tag: s2_tag, rec: '0};
           if (!s2_way_free) begin
             s2_vb_we = 1'b1;
             s2_vb_insert = 1'b1;
@@ -542,9 +600,15 @@ module acb_sf_port
           end
         end
       end
+      // the read's own update writes its pinned way blind and clears the pin
       SF_OP_UPDATE: begin
-        s2_way_we = s2_found_way;
-        s2_vb_we  = !s2_found_way && s2_found_vb;
+        if (s2_pin_q) begin
+          s2_way_we = 1'b1;
+          s2_entry  = '{valid: !s2_rec_empty, pin: 1'b0, tag: s2_tag, rec: s2_rec_q};
+        end else begin
+          s2_way_we = s2_found_way;
+          s2_vb_we  = !s2_found_way && s2_found_vb;
+        end
       end
       SF_OP_VB_FREE: begin
         s2_vb_we    = s2_found_vb;
@@ -574,10 +638,11 @@ module acb_sf_port
       s3_id_q        <= s2_id_q;
       s3_bank_o      <= s2_bank;
       s3_set_o       <= s2_set;
-      s3_hit_q       <= s2_found_way || s2_found_vb;
-      s3_rec_q       <= (s2_found_way || s2_found_vb) ? s2_hit_rec : '0;
+      s3_hit_q       <= s2_found_way || s2_found_vb || s2_pin_q;
+      s3_rec_q       <= s2_pin_q ? s2_rec_q : (s2_found_way || s2_found_vb) ? s2_hit_rec : '0;
       s3_way_we_o    <= s2_way_we;
-      s3_way_o       <= s2_new_line ? s2_alloc_way : s2_hit_way;
+      s3_way_o       <= s2_pin_q ? s2_pin_way_q : s2_new_line ? s2_alloc_way : s2_hit_way;
+      s3_pin_take_o  <= s2_pin_take;
       s3_entry_o     <= s2_entry;
       s3_plru_we_o   <= s2_plru_we;
       s3_plru_o      <= plru_touch(s2_plru, s2_touch_way);
@@ -628,10 +693,23 @@ module acb_sf_port
   `ACB_ASSERT(vb_rec_staged, s2_valid_q && s2_found_vb |-> s2_vb_rec == s2_vb_rec_check)
   `ACB_ASSERT(set_tags_distinct, s2_valid_q |-> !s2_tag_clash)
   `ACB_ASSERT(update_has_record,
-              s2_valid_q && (s2_op_q == SF_OP_UPDATE) |-> s2_found_way || s2_found_vb)
+              s2_valid_q && (s2_op_q == SF_OP_UPDATE) |-> s2_found_way || s2_found_vb || s2_pin_q)
+  `ACB_ASSERT(pin_only_update, s2_valid_q && s2_pin_q |-> (s2_op_q == SF_OP_UPDATE) && !s2_found_vb)
+  `ACB_ASSERT(victim_not_pinned,
+              s2_valid_q && s2_new_line && !s2_way_free
+              |-> s2_way_loose && ((s2_alloc_onehot & s2_way_pin) == '0))
+  `ACB_ASSERT(set_not_all_pinned,
+              s2_valid_q |-> (s2_way_pin | (s2_pin_take ? s2_target_onehot : '0)) != '1)
+  `ACB_ASSERT(pinned_way_keeps_line,
+              s2_valid_q && s2_way_we && !s2_pin_q && ((s2_target_onehot & s2_way_pin) != '0)
+              |-> s2_found_way)
   `ACB_ASSERT(free_has_buffered_record, s2_valid_q && (s2_op_q == SF_OP_VB_FREE) |-> s2_found_vb)
   `ACB_COVER(forward_one_ahead, s2_valid_q && ((s2_ahead_q & s3_way_write_i) != '0))
   `ACB_COVER(update_buffered, s2_valid_q && (s2_op_q == SF_OP_UPDATE) && s2_found_vb)
+  `ACB_COVER(update_pinned_blind, s2_valid_q && s2_pin_q)
+  `ACB_COVER(last_way_unpinned,
+             s2_valid_q && s2_new_line && !s2_pin_take && ((s2_way_pin | s2_target_onehot) == '1))
+  `ACB_COVER(update_keeps_pin, s2_valid_q && !s2_pin_q && s2_way_we && s2_entry.pin)
   `ACB_COVER(insert_seen_in_stage_1,
              s1_valid_q && s1_vb_override && s1_vb_override_hit && (s1_vb_hit != s1_vb_hit_q))
 `endif

@@ -345,7 +345,8 @@ module acb_slice
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS),
       .VB_DEPTH   (SF_VB_DEPTH),
-      .PORTS      (SF_PORTS)
+      .PORTS      (SF_PORTS),
+      .PIN_IDS    (HT_ENTRIES)
   ) u_sf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
