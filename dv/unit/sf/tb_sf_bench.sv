@@ -44,6 +44,10 @@ module tb_sf_bench
   localparam int unsigned HOT_TAGS = SF_WAYS + 6;
   localparam int unsigned RATE_OPS = 4000;
   localparam int unsigned EVICT_SETS = (SETS < 16) ? SETS - 1 : 16;
+  // tracker ids below PIN_IDS are reads that may pin a way, the others never pin
+  localparam int unsigned PIN_IDS = 32;
+  // reads in flight in the rate run, each in a set of its own
+  localparam int unsigned RATE_READS = 8;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -97,7 +101,8 @@ module tb_sf_bench
   acb_sf #(
       .SF_ENTRIES(SF_ENTRIES),
       .SF_WAYS   (SF_WAYS),
-      .PORTS     (PORTS)
+      .PORTS     (PORTS),
+      .PIN_IDS   (PIN_IDS)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -161,6 +166,37 @@ module tb_sf_bench
   int unsigned                count_cross_set;
   int unsigned                count_accept;
   int unsigned                count_port      [ PORTS];
+
+  // pins of the reads, by line and by id, and the reads that are open
+  int unsigned                pin_id_of       [line_t];
+  line_t                      pin_line        [int unsigned];
+  int unsigned                set_pins        [int unsigned];
+  int unsigned                free_reads      [     $];
+  int unsigned                open_reads      [     $];
+  line_t                      read_line       [int unsigned];
+  int unsigned                read_answered   [int unsigned];
+  int unsigned                count_pin;
+  int unsigned                count_blind;
+  int unsigned                count_keep_pin;
+  int unsigned                count_last_unpinned;
+  int unsigned                count_held_no_pin;
+  int unsigned                count_read_done;
+
+  // RAM cycles of the banks, from the enables the banks drive
+  logic        [   BANKS-1:0] bank_ram_busy;
+  logic                       bank_counting;
+  int unsigned                bank_cycles;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_probe
+    assign bank_ram_busy[bank] = (u_dut.gen_bank[bank].u_bank.way_en != '0)
+                                 || u_dut.gen_bank[bank].u_bank.plru_en;
+  end
+
+  always @(posedge clk_i) begin
+    if (bank_counting) begin
+      bank_cycles += $countones(bank_ram_busy);
+    end
+  end
 
   // victim order of one watched set
   logic                       plru_watch;
@@ -241,10 +277,30 @@ module tb_sf_bench
     return (rec.present & hold) != '0;
   endfunction
 
-  // a line of the set, in a way, whose record lists no held peer
+  function automatic int unsigned pins_of(int unsigned key);
+    return set_pins.exists(key) ? set_pins[key] : 0;
+  endfunction
+
+  function automatic void pin(line_t addr, int unsigned id);
+    pin_id_of[addr] = id;
+    pin_line[id] = addr;
+    set_pins[set_key(addr)] = pins_of(set_key(addr)) + 1;
+    count_pin++;
+  endfunction
+
+  function automatic void unpin(int unsigned id);
+    line_t addr;
+    addr = pin_line[id];
+    pin_id_of.delete(addr);
+    pin_line.delete(id);
+    set_pins[set_key(addr)]--;
+  endfunction
+
+  // a line of the set, in an unpinned way, whose record lists no held peer
   function automatic logic unheld_way(int unsigned key, output line_t found);
     foreach (model_rec[line]) begin
-      if (set_key(line) == key && model_vb[line] < 0 && !lists_held(model_rec[line])) begin
+      if (set_key(line) == key && model_vb[line] < 0 && !lists_held(model_rec[line])
+          && !pin_id_of.exists(line)) begin
         found = line;
         return 1'b1;
       end
@@ -253,6 +309,10 @@ module tb_sf_bench
   endfunction
 
   function automatic void model_remove(line_t addr);
+    if (pin_id_of.exists(addr)) begin
+      $error("%s: model removes pinned line %h", NAME, addr);
+      errors++;
+    end
     if (model_vb[addr] >= 0) begin
       vb_used[model_vb[addr]] = 1'b0;
       vb_held[model_vb[addr]] = 1'b0;
@@ -272,6 +332,8 @@ module tb_sf_bench
     logic        held;
     int unsigned key;
     plru_event_t event_seen;
+    logic        reading;
+    logic        pin_expected;
 
     empty = '0;
     if (rsp_valid[port] !== 1'b1) begin
@@ -284,6 +346,8 @@ module tb_sf_bench
     end
     item = expected[port].pop_front();
     key  = set_key(item.addr);
+    reading = (port == TRACKER) && (32'(item.id) < PIN_IDS);
+    pin_expected = 1'b0;
     if (!set_fill.exists(key)) begin
       set_fill[key] = 0;
     end
@@ -328,9 +392,16 @@ module tb_sf_bench
         end
       end
 
+      // A read pins its way unless the line is buffered or pinned, its record lists a held peer,
+      // or the way would be the last unpinned one of the set.
       SF_OP_ALLOC: begin
         if (model_rec.exists(item.addr)) begin
           count_hit++;
+          pin_expected = reading && model_vb[item.addr] < 0 && !pin_id_of.exists(item.addr)
+                         && !lists_held(model_rec[item.addr]) && pins_of(key) + 1 < SF_WAYS;
+          if (reading && model_vb[item.addr] < 0 && lists_held(model_rec[item.addr])) begin
+            count_held_no_pin++;
+          end
           if (rsp_hit[port] !== 1'b1 || rsp_retry[port] !== 1'b0 || evict_valid !== 1'b0 ||
               rsp_rec[port] !== model_rec[item.addr]) begin
             fail($sformatf(
@@ -358,6 +429,7 @@ module tb_sf_bench
           model_rec[item.addr] = empty;
           model_vb[item.addr]  = -1;
           set_fill[key]++;
+          pin_expected = reading && pins_of(key) + 1 < SF_WAYS;
 `ifdef ACB_COVERAGE
           alloc_cov.sample(0);
 `endif
@@ -395,6 +467,9 @@ module tb_sf_bench
             fail($sformatf("alloc %h evicted %h, which has no record in a way", item.addr, victim));
           end else if (set_key(victim) != key) begin
             fail($sformatf("alloc %h evicted %h from another set", item.addr, victim));
+          end else if (pin_id_of.exists(victim)) begin
+            fail($sformatf("alloc %h evicted %h, pinned by read %0d", item.addr, victim,
+                           pin_id_of[victim]));
           end else if (evict_rec !== model_rec[victim]) begin
             fail($sformatf(
                  "eviction of %h carries %h, expected %h", victim, evict_rec, model_rec[victim]));
@@ -421,12 +496,44 @@ module tb_sf_bench
             vb_held[evict_vb_index] = held;
             model_rec[item.addr] = empty;
             model_vb[item.addr] = -1;
+            pin_expected = reading && pins_of(key) + 1 < SF_WAYS;
           end
+        end
+        if (reading && model_rec.exists(item.addr) && model_vb[item.addr] < 0 && !pin_expected
+            && pins_of(key) + 1 == SF_WAYS) begin
+          count_last_unpinned++;
+        end
+        if (pin_expected) begin
+          pin(item.addr, item.id);
+        end
+        if (reading && rsp_retry[port] === 1'b1) begin
+          free_reads.push_back(item.id);
+        end else if (reading) begin
+          open_reads.push_back(item.id);
+          read_line[item.id] = item.addr;
+          read_answered[item.id] = cycle;
         end
       end
 
+      // a read's update of its pinned way is written without a read and answers its own record
       SF_OP_UPDATE: begin
-        if (!model_rec.exists(item.addr)) begin
+        if (reading && pin_line.exists(item.id)) begin
+          count_blind++;
+          if (pin_line[item.id] != item.addr) begin
+            fail($sformatf("read %0d updates %h but pinned %h", item.id, item.addr,
+                           pin_line[item.id]));
+          end
+          if (rsp_hit[port] !== 1'b1 || rsp_rec[port] !== item.rec) begin
+            fail($sformatf("pinned update %h: hit %b rec %h, expected its own rec %h", item.addr,
+                           rsp_hit[port], rsp_rec[port], item.rec));
+          end
+          unpin(item.id);
+          if (rec_empty(item.rec) && model_vb[item.addr] < 0) begin
+            model_remove(item.addr);
+          end else begin
+            model_rec[item.addr] = item.rec;
+          end
+        end else if (!model_rec.exists(item.addr)) begin
           fail($sformatf("update %h issued for a line without a record", item.addr));
         end else begin
           if (rsp_hit[port] !== 1'b1 || rsp_rec[port] !== model_rec[item.addr]) begin
@@ -438,14 +545,21 @@ module tb_sf_bench
                  model_rec[item.addr]
                  ));
           end
-          if (rec_empty(item.rec) && model_vb[item.addr] < 0) begin
+          if (rec_empty(item.rec) && model_vb[item.addr] < 0 && !pin_id_of.exists(item.addr)) begin
             model_remove(item.addr);
           end else begin
-            if (rec_empty(item.rec)) begin
+            if (rec_empty(item.rec) && model_vb[item.addr] >= 0) begin
               count_vb_kept++;
+            end
+            if (pin_id_of.exists(item.addr)) begin
+              count_keep_pin++;
             end
             model_rec[item.addr] = item.rec;
           end
+        end
+        if (reading) begin
+          count_read_done++;
+          free_reads.push_back(item.id);
         end
         if (rec_empty(item.rec)) begin
           count_down(freeing, item.addr);
@@ -569,8 +683,10 @@ module tb_sf_bench
 
   // present one request and hold it until it is taken
   task automatic issue(input int unsigned port, input acb_sf_op_e op, input line_t addr,
-                       input acb_sf_rec_t rec = '0);
-    expect_t item;
+                       input acb_sf_rec_t rec = '0, input int read_id = -1);
+    expect_t            item;
+    logic [SF_ID_W-1:0] id;
+    id = (read_id >= 0) ? SF_ID_W'(read_id) : next_id[port];
     if (op == SF_OP_VB_FREE || (op == SF_OP_UPDATE && rec_empty(rec))) begin
       count_up(freeing, addr);
     end else if (op == SF_OP_UPDATE) begin
@@ -580,15 +696,20 @@ module tb_sf_bench
     req_op[port]    = op;
     req_addr[port]  = addr;
     req_rec[port]   = rec;
-    req_id[port]    = next_id[port];
+    req_id[port]    = id;
     #1;
     while (req_ready[port] !== 1'b1) begin
       next_cycle();
       #1;
     end
-    item = '{op: op, addr: addr, rec: rec, id: next_id[port], cycle: cycle};
+    item = '{op: op, addr: addr, rec: rec, id: id, cycle: cycle};
     expected[port].push_back(item);
-    next_id[port]++;
+    if (read_id < 0) begin
+      next_id[port]++;
+      if (port == TRACKER && next_id[port] == '0) begin
+        next_id[port] = SF_ID_W'(PIN_IDS);
+      end
+    end
     last_progress = cycle;
     accept_cycle[port] = cycle;
     count_accept++;
@@ -623,6 +744,42 @@ module tb_sf_bench
     next_cycle();
   endtask
 
+  // a read allocates under a free read id, and ends with its update once the allocation is answered
+  task automatic open_read(input line_t addr, output int unsigned id);
+    id = free_reads.pop_front();
+    issue(TRACKER, SF_OP_ALLOC, addr, '0, int'(id));
+  endtask
+
+  // A read without a pin may find its line gone, and then sends nothing. Its record is emptied
+  // only when no other update of the line is queued. As in the home tracker, the update comes in
+  // a cycle after the answer to the allocation.
+  task automatic close_read(input int unsigned index, input acb_sf_rec_t rec);
+    int unsigned id;
+    line_t       addr;
+    id = open_reads[index];
+    if (read_answered[id] == cycle) begin
+      next_cycle();
+    end
+    open_reads.delete(index);
+    addr = read_line[id];
+    if (!pin_line.exists(id) && (!model_rec.exists(addr) || freeing.exists(addr))) begin
+      free_reads.push_back(id);
+      return;
+    end
+    if (rec_empty(rec) && (updating.exists(addr) || freeing.exists(addr))) begin
+      rec = held_rec();
+    end
+    issue(TRACKER, SF_OP_UPDATE, addr, rec, int'(id));
+  endtask
+
+  task automatic close_reads();
+    drain();
+    while (open_reads.size() != 0) begin
+      close_read(0, held_rec());
+    end
+    drain();
+  endtask
+
   task automatic reset_and_sweep();
     int unsigned waited;
     next_cycle();
@@ -643,6 +800,15 @@ module tb_sf_bench
     end
     vb_used = '0;
     vb_held = '0;
+    pin_id_of.delete();
+    pin_line.delete();
+    set_pins.delete();
+    open_reads.delete();
+    read_line.delete();
+    free_reads.delete();
+    for (int unsigned id = 0; id < PIN_IDS; id++) begin
+      free_reads.push_back(id);
+    end
     waited = 0;
     last_progress = cycle;
     while (sweep_done !== 1'b1) begin
@@ -1297,7 +1463,15 @@ module tb_sf_bench
     if (choice < 25) begin
       issue(port, SF_OP_LOOKUP, pick_line());
     end else if (choice < 60 && port == TRACKER) begin
-      issue(port, SF_OP_ALLOC, pick_line());
+      if ($urandom_range(1, 0) == 1 && free_reads.size() != 0) begin
+        int unsigned id;
+        open_read(pick_line(), id);
+      end else begin
+        issue(port, SF_OP_ALLOC, pick_line());
+      end
+    end else if (choice < 75 && port == TRACKER && open_reads.size() != 0) begin
+      close_read($urandom_range(open_reads.size() - 1, 0),
+                 ($urandom_range(99, 0) < 20) ? acb_sf_rec_t'('0) : random_rec());
     end else if (choice < 60) begin
       if ($urandom_range(99, 0) < free_percent) begin
         pick_present(addr, found, 1'b1, 1'b1);
@@ -1381,17 +1555,20 @@ module tb_sf_bench
     free_victim_buffer();
   endtask
 
-  // A read served with a full filter: the tracker allocates over a victim and later updates the
-  // line, and the engine looks up each buffered victim and frees it, or else looks up another
-  // line. Both ports always busy.
+  // A read served with a full filter: the tracker allocates over a victim and updates the line
+  // once the allocation is answered, and the engine looks up each buffered victim and frees it.
+  // The banks' RAM cycles per read must stay at three or fewer.
   task automatic eviction_rate();
     int unsigned start;
     int unsigned taken        [PORTS];
     int unsigned cycles;
-    line_t       lines        [    $];
+    int unsigned reads;
+    int unsigned started;
     logic        tracker_done;
+    real         per_read;
 
     free_victim_buffer();
+    close_reads();
     for (int unsigned set = 0; set < EVICT_SETS; set++) begin
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
         for (int unsigned way = 0; way < SF_WAYS; way++) begin
@@ -1399,20 +1576,31 @@ module tb_sf_bench
         end
       end
     end
+    // a bank may still hold two writes after the last answer
     drain();
+    idle(2);
     start = cycle;
     for (int unsigned port = 0; port < 2; port++) begin
       taken[port] = count_port[port];
     end
+    reads = count_read_done;
+    bank_cycles = 0;
+    bank_counting = 1'b1;
     tracker_done = 1'b0;
+    started = 0;
     fork
       begin
-        for (int unsigned count = 0; count < RATE_OPS / 2; count++) begin
-          lines.push_back(
-              make_line(
-              $urandom_range(BANKS - 1, 0), $urandom_range(EVICT_SETS - 1, 0), random_tag()));
-          issue(TRACKER, SF_OP_ALLOC, lines[$]);
-          issue(TRACKER, SF_OP_UPDATE, lines[$], held_rec());
+        while (started < RATE_OPS / 2 || open_reads.size() != 0
+               || free_reads.size() != PIN_IDS) begin
+          if (open_reads.size() != 0) begin
+            close_read(0, held_rec());
+          end else if (started < RATE_OPS / 2 && PIN_IDS - free_reads.size() < RATE_READS) begin
+            int unsigned id;
+            open_read(make_line(started % BANKS, (started / BANKS) % EVICT_SETS, random_tag()), id);
+            started++;
+          end else begin
+            next_cycle();
+          end
         end
         tracker_done = 1'b1;
       end
@@ -1424,15 +1612,155 @@ module tb_sf_bench
           issue(ENGINE, SF_OP_LOOKUP, addr);
           issue(ENGINE, SF_OP_VB_FREE, addr);
         end else begin
-          issue(ENGINE, SF_OP_LOOKUP, make_line(
-                $urandom_range(BANKS - 1, 0), $urandom_range(EVICT_SETS - 1, 0), random_tag()));
+          next_cycle();
         end
       end
     join
+    drain();
+    idle(2);
+    bank_counting = 1'b0;
     cycles = cycle - start;
+    reads = count_read_done - reads;
+    per_read = real'(bank_cycles) / real'(reads);
+    $display("%s: reads with evictions, %0d reads in %0d cycles, %.2f bank cycles per read", NAME,
+             reads, cycles, per_read);
     $display("%s: reads with evictions, %.2f tracker and %.2f engine operations per cycle", NAME,
              real'(count_port[TRACKER] - taken[TRACKER]) / real'(cycles),
              real'(count_port[ENGINE] - taken[ENGINE]) / real'(cycles));
+    if (reads == 0 || bank_cycles > 3 * reads) begin
+      fail($sformatf("reads with evictions: %0d bank cycles for %0d reads, more than three each",
+                     bank_cycles, reads));
+    end
+    free_victim_buffer();
+  endtask
+
+  // a set of the given bank and index, emptied by a reset beforehand
+  function automatic void pin_lines(int unsigned bank, int unsigned set, int unsigned count,
+                                    output line_t lines[$]);
+    lines.delete();
+    for (int unsigned index = 0; index < count; index++) begin
+      lines.push_back(make_line(bank, set, random_tag()));
+    end
+  endfunction
+
+  function automatic int unsigned open_index(int unsigned id);
+    foreach (open_reads[index]) begin
+      if (open_reads[index] == id) begin
+        return index;
+      end
+    end
+    $error("%s: read %0d is not open", NAME, id);
+    errors++;
+    return 0;
+  endfunction
+
+  // Pins against the model: the last unpinned way, a held record in a set with pins, snoops and
+  // writebacks of a pinned line, and a fence while a read holds its pin.
+  task automatic pin_cases();
+    line_t       lines [$];
+    int unsigned ids   [$];
+    int unsigned id;
+    int unsigned key;
+    acb_sf_rec_t rec;
+
+    // every way taken by reads: the last one unpinned, then the only victim, and its update reads
+    pin_lines(0, 2 % SETS, SF_WAYS + 1, lines);
+    key = set_key(lines[0]);
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      open_read(lines[way], id);
+      ids.push_back(id);
+    end
+    drain();
+    if (pins_of(key) != SF_WAYS - 1 || pin_line.exists(ids[SF_WAYS-1])) begin
+      fail($sformatf("last way: %0d pins in the set", pins_of(key)));
+    end
+    issue(TRACKER, SF_OP_ALLOC, lines[SF_WAYS]);
+    drain();
+    if (!model_vb.exists(lines[SF_WAYS-1]) || model_vb[lines[SF_WAYS-1]] < 0) begin
+      fail("last way: the unpinned way was not the victim");
+    end
+    close_read(open_index(ids[SF_WAYS-1]), held_rec());
+    while (open_reads.size() != 0) begin
+      close_read(0, random_rec());
+    end
+    free_victim_buffer();
+    ids.delete();
+
+    // a held record in a set with pins: its read takes no pin, and victims spare it while others
+    // are free of held peers
+    pin_lines(1 % BANKS, 3 % SETS, SF_WAYS + 2, lines);
+    issue(TRACKER, SF_OP_ALLOC, lines[0]);
+    rec = random_rec();
+    rec.present[1] = 1'b1;
+    issue(TRACKER, SF_OP_UPDATE, lines[0], rec);
+    drain();
+    hold = PEERS_MAX'(2);
+    for (int unsigned way = 1; way < SF_WAYS - 1; way++) begin
+      open_read(lines[way], id);
+    end
+    open_read(lines[0], id);
+    drain();
+    if (pin_line.exists(id)) begin
+      fail("held record: its read took a pin");
+    end
+    for (int unsigned way = SF_WAYS - 1; way < SF_WAYS + 2; way++) begin
+      issue(TRACKER, SF_OP_ALLOC, lines[way]);
+      drain();
+    end
+    close_reads();
+    hold = '0;
+    free_victim_buffer();
+
+    // on-die snoops and a writeback of a pinned line keep its pin, then its read writes it blind
+    pin_lines(0, 4 % SETS, SF_WAYS + 3, lines);
+    open_read(lines[0], id);
+    drain();
+    issue(ENGINE, SF_OP_LOOKUP, lines[0]);
+    issue(ENGINE, SF_OP_UPDATE, lines[0], held_rec());
+    issue(ENGINE, SF_OP_UPDATE, lines[0], '0);
+    issue(TRACKER, SF_OP_LOOKUP, lines[0]);
+    rec = random_rec();
+    rec.present[2] = 1'b1;
+    issue(TRACKER, SF_OP_UPDATE, lines[0], rec);
+    for (int unsigned way = 1; way < SF_WAYS + 3; way++) begin
+      issue(TRACKER, SF_OP_ALLOC, lines[way]);
+      issue(ENGINE, SF_OP_LOOKUP, lines[0]);
+    end
+    drain();
+    if (!pin_line.exists(id) || model_vb[lines[0]] >= 0) begin
+      fail("snoops of a pinned line: the pin or the way was lost");
+    end
+    close_read(open_index(id), random_rec());
+    issue(ENGINE, SF_OP_LOOKUP, lines[0]);
+    drain();
+    free_victim_buffer();
+
+    // the requester of a pinned read is fenced: the pin holds through the fence, and the read's
+    // update drops the peer and frees the way for victims
+    pin_lines(1 % BANKS, 5 % SETS, SF_WAYS + 3, lines);
+    issue(TRACKER, SF_OP_ALLOC, lines[0]);
+    rec = random_rec();
+    rec.present = 3'b010;
+    issue(TRACKER, SF_OP_UPDATE, lines[0], rec);
+    drain();
+    open_read(lines[0], id);
+    drain();
+    hold = PEERS_MAX'(2);
+    for (int unsigned way = 1; way < SF_WAYS + 1; way++) begin
+      issue(TRACKER, SF_OP_ALLOC, lines[way]);
+    end
+    drain();
+    if (!pin_line.exists(id) || model_vb[lines[0]] >= 0) begin
+      fail("fenced read: its pinned way was taken");
+    end
+    rec.present = 3'b000;
+    rec.bridge_state = ST_S;
+    close_read(open_index(id), rec);
+    hold = '0;
+    drain();
+    for (int unsigned way = SF_WAYS + 1; way < SF_WAYS + 3; way++) begin
+      issue(TRACKER, SF_OP_ALLOC, lines[way]);
+    end
     drain();
     free_victim_buffer();
   endtask
@@ -1462,7 +1790,7 @@ module tb_sf_bench
     req_rec = '0;
     req_id = '0;
     for (int unsigned port = 0; port < PORTS; port++) begin
-      next_id[port] = '0;
+      next_id[port] = (port == TRACKER) ? SF_ID_W'(PIN_IDS) : '0;
       since[port] = 0;
       accept_cycle[port] = 0;
       count_port[port] = 0;
@@ -1480,6 +1808,14 @@ module tb_sf_bench
     count_collision = 0;
     count_cross_set = 0;
     count_accept = 0;
+    count_pin = 0;
+    count_blind = 0;
+    count_keep_pin = 0;
+    count_last_unpinned = 0;
+    count_held_no_pin = 0;
+    count_read_done = 0;
+    bank_counting = 1'b0;
+    bank_cycles = 0;
     rst_n = 1'b0;
 
     // two hot sets share a bank and two share a set index
@@ -1523,7 +1859,7 @@ module tb_sf_bench
       join_none
     end
     wait fork;
-    drain();
+    close_reads();
     free_victim_buffer();
 
     // a second reset forgets every record
@@ -1536,6 +1872,8 @@ module tb_sf_bench
     end
     drain();
     held_victims();
+    reset_and_sweep();
+    pin_cases();
     reset_and_sweep();
 
     rate("lookups", 0);
@@ -1553,9 +1891,13 @@ module tb_sf_bench
              count_cross_set);
     $display("%s: %0d held evictions, %0d held victims past the held share", NAME,
              count_held_evict, count_share_full);
+    $display("%s: %0d pins, %0d updates without a read, %0d updates kept a pin, %0d last ways",
+             NAME, count_pin, count_blind, count_keep_pin, count_last_unpinned);
+    $display("%s: %0d reads of held records without a pin", NAME, count_held_no_pin);
     if (count_evict == 0 || count_retry == 0 || count_vb_free == 0 || count_vb_kept == 0 ||
         count_stall == 0 || count_parallel == 0 || count_collision == 0 || count_cross_set == 0 ||
-        count_held_evict == 0 || count_share_full == 0) begin
+        count_held_evict == 0 || count_share_full == 0 || count_pin == 0 || count_blind == 0 ||
+        count_keep_pin == 0 || count_last_unpinned == 0 || count_held_no_pin == 0) begin
       fail("stream did not reach every case");
     end
     done_o = 1'b1;
