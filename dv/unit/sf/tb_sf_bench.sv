@@ -1592,7 +1592,7 @@ module tb_sf_bench
       begin
         while (started < RATE_OPS / 2 || open_reads.size() != 0
                || free_reads.size() != PIN_IDS) begin
-          if (open_reads.size() != 0) begin
+          if (open_reads.size() != 0 && read_answered[open_reads[0]] != cycle) begin
             close_read(0, held_rec());
           end else if (started < RATE_OPS / 2 && PIN_IDS - free_reads.size() < RATE_READS) begin
             int unsigned id;
