@@ -54,7 +54,8 @@ module fv_sf
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS),
       .VB_DEPTH   (VB_DEPTH),
-      .PORTS      (PORTS)
+      .PORTS      (PORTS),
+      .PIN_IDS    (LINES)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -78,8 +79,12 @@ module fv_sf
       .vb_busy_o       ()
   );
 
-  // reference: a line has a record from its allocation to its victim-buffer free
+  // Reference: a line has a record from its allocation to its victim-buffer free. A port-0
+  // allocation pins its line unless the set would have no unpinned way left, and the port-0 update
+  // of the line clears the pin. A pinned record emptied by another update stays.
   logic       [LINES-1:0]             recorded_q;
+  logic       [LINES-1:0]             pinned_q;
+  logic       [LINES-1:0]             pinned_d;
   logic       [LINES-1:0]             buffered_q;
   logic       [LINES-1:0]             busy_q;
   logic       [LINES-1:0]             emptying_q;
@@ -91,14 +96,41 @@ module fv_sf
 
   assign accept = req_valid_i & ready;
 
+  function automatic int unsigned pin_count(input logic [LINES-1:0] pins);
+    int unsigned count;
+    count = 0;
+    for (int unsigned line = 0; line < LINES; line++) begin
+      count += 32'(pins[line]);
+    end
+    return count;
+  endfunction
+
+  // every line shares one set, so at most one response comes per cycle
+  always_comb begin
+    pinned_d = pinned_q;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (rsp_valid[port] && (32'(rsp_id[port]) < LINES) && (port == 0)) begin
+        if ((op_q[rsp_id[port]] == SF_OP_ALLOC) && !rsp_retry[port]
+            && (pin_count(pinned_q) < SF_WAYS - 1)) begin
+          pinned_d[rsp_id[port]] = 1'b1;
+        end
+        if (op_q[rsp_id[port]] == SF_OP_UPDATE) begin
+          pinned_d[rsp_id[port]] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       recorded_q <= '0;
+      pinned_q   <= '0;
       buffered_q <= '0;
       busy_q     <= '0;
       waiting_q  <= '0;
     end else begin
       waiting_q      <= req_valid_i & ~ready;
+      pinned_q       <= pinned_d;
       waiting_op_q   <= req_op_i;
       waiting_line_q <= req_line_i;
       if (evict_valid) begin
@@ -116,7 +148,7 @@ module fv_sf
           end
           // an update to an empty record drops it from its way, but a buffered one stays
           if ((op_q[rsp_id[port]] == SF_OP_UPDATE) && emptying_q[rsp_id[port]]
-              && !buffered_q[rsp_id[port]]) begin
+              && !buffered_q[rsp_id[port]] && (!pinned_q[rsp_id[port]] || (port == 0))) begin
             recorded_q[rsp_id[port]] <= 1'b0;
           end
           if (op_q[rsp_id[port]] == SF_OP_VB_FREE) begin
@@ -173,6 +205,20 @@ module fv_sf
           assert (rsp_hit[port] == recorded_q[rsp_id[port]]);
         end
       end
+      // a pin is never a victim, a set keeps an unpinned way, and the pin table matches
+      if (evict_valid) begin
+        for (int unsigned line = 0; line < LINES; line++) begin
+          if (evict_addr == line_addr(LINE_W'(line))) begin
+            assert (!pinned_q[line]);
+          end
+        end
+      end
+      assert (pin_count(pinned_q) < SF_WAYS);
+      for (int unsigned line = 0; line < LINES; line++) begin
+        if (!busy_q[line]) begin
+          assert (u_dut.pin_valid_q[line] == pinned_q[line]);
+        end
+      end
       for (int unsigned port = 0; port < PORTS; port++) begin
         if (u_dut.s2_valid[port]) begin
           assert ((way_hit[port] == '0) || !found_vb[port]);
@@ -184,8 +230,18 @@ module fv_sf
     end
   end
 
-  // the depth reaches a lookup that finds an evicted record
+  // the depth reaches a lookup that finds an evicted record, and a read's update without a read
   logic evicted_found_q;
+  logic blind_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      blind_seen_q <= 1'b0;
+    end else if (u_dut.gen_port[0].u_port.s2_valid_q && u_dut.gen_port[0].u_port.s2_pin_q) begin
+      blind_seen_q <= 1'b1;
+    end
+  end
+
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -198,6 +254,7 @@ module fv_sf
   always_comb begin
     if (rst_ni) begin
       cover (evicted_found_q);
+      cover (blind_seen_q);
     end
   end
 
