@@ -425,7 +425,9 @@ Each way holds a pin bit beside its tag and record. A read's ``ALLOC`` sets it
 on the way of its line, and the port keeps the way in a pin table indexed by the
 request id (``PIN_IDS`` entries, one per home entry of the slice). The read's
 ``UPDATE`` with the same id finds the pin in the table in stage 0, writes the
-way in stage 3 with the pin clear and reads nothing. The rules are:
+way in stage 3 with the pin clear and reads nothing. The table is written with
+the answer to the ``ALLOC``, so the ``UPDATE`` must come in a later cycle,
+which the home tracker's request register ensures. The rules are:
 
 * The victim choice never takes a pinned way. It takes an invalid way first,
   else the pseudo-LRU way if that way is neither pinned nor lists a held peer,
@@ -1023,9 +1025,9 @@ operation per cycle per port as built. "Bench" figures were measured by the
 unit's own bench with every source offering work each cycle, and "top" figures
 by the ``throughput`` test (``make test``).
 
-============================ ====================================== ====== ============================ ====== ===================================
-Unit                         Operation                              Needed Sustained                    Margin Obtained from
-============================ ====================================== ====== ============================ ====== ===================================
+============================ ====================================== ====== ============================ ====== =================================== =======
+Unit                         Operation                              Needed Sustained                    Margin Obtained from                       Latency
+============================ ====================================== ====== ============================ ====== =================================== =======
 response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench
                              CREDIT_GRANT, four per read
 response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a
@@ -1043,18 +1045,18 @@ requester tracker (slice)    allocation, link request, die          0.33   1    
 requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction
 requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction
                                                                            one GRANT per line
-requester tracker (bridge)   cycles an entry is held per read,      295    275 default, 349 full        1.07,  top, requester-entry monitor
-                             busy and reserved, 384 entries at 1.3         filter                       0.85
+requester tracker (bridge)   cycles an entry is held per read,      295    272 to 274 default, 284 to   1.08,  top, 384 entries over the reads
+                             busy and reserved, 384 entries at 1.3         286 full filter              1.03   completed per cycle
                              reads per cycle
 home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction
 sequencer, home half (slice) lookups of home reads and evictions    0.33   1 each, two ports            3.0    construction
                                                                     each
 sequencer, home half (slice) releases, full filter                  0.65   1, one release port          1.54   construction
-snoop filter (slice)         home port, full filter (ALLOC and      0.65   0.56                         0.86   snoop-filter bench
-                             UPDATE of each read)
-snoop filter (slice)         snoop-engine port, full filter         0.65   0.56                         0.86   snoop-filter bench
-                             (LOOKUP and VB_FREE of each eviction)
-victim buffer (slice)        records held, 0.33 evictions times a   73     96, ``SF_VB_DEPTH``          1.31   construction, eviction life from
+snoop filter (slice)         home port, full filter (ALLOC and      0.65   0.65, three RAM cycles per   1.00   snoop-filter bench, 0.67 in the     3 to 7
+                             UPDATE of each read)                          read with its eviction              full-filter ``throughput`` run
+snoop filter (slice)         snoop-engine port, full filter         0.65   0.65, no RAM cycle           1.00   snoop-filter bench, 0.67 in the     none
+                             (LOOKUP and VB_FREE of each eviction)                                             full-filter ``throughput`` run
+victim buffer (slice)        records held, 0.33 evictions times a   73     96, ``SF_VB_DEPTH``          1.31   construction, eviction life from    0
                              220-cycle eviction life                                                           the top-level monitor (211 cycles)
 snoop engine (slice)         snoop issue per link, eviction         0.33   1                            3.0    construction
                              requests to the HN
@@ -1079,7 +1081,7 @@ unpacker (link)              beats into and out of staging          0.86   1, on
 unpacker (link)              responses to the slices                0.86   1, one pop per cycle         1.16   construction
 unpacker (link)              requests, snoops to the slices         0.43   1 each                       2.33   construction
                                                                     each
-============================ ====================================== ====== ============================ ====== ===================================
+============================ ====================================== ====== ============================ ====== =================================== =======
 
 The home tracker's row counts unordered requests to the HN. Ordered writes
 wait for their turn at the home part, which is registered, so a slice issues
@@ -1090,29 +1092,37 @@ bound was not measured.
 
 The snoop-filter rows come from the bench's run of reads with evictions
 (``eviction_rate``). The home port allocates over a victim and updates the
-line, and the engine port looks up and frees each buffered victim, both always
-busy. A read with its eviction costs five RAM cycles (a read and a write for
-each home operation, a read for the engine's lookup), so at 0.33 reads per
-cycle the two single-port banks of a slice are 82% busy, and an in-order port
-that meets a busy bank waits. The requester-entry row was measured by a
-monitor of the requester tracker's states during the ``throughput`` runs. At
-the default size an entry is busy 255 cycles per read and idle 20 more while it
-is reserved for a CREDIT_GRANT, 275 in all against the 295 that 384 entries
-allow.
+line once the allocation is answered, and the engine port looks up and frees
+each buffered victim. A read with its eviction costs three RAM cycles, the
+read and write of its ``ALLOC`` and the write of its ``UPDATE``, which the
+bench counts from the banks' RAM enables and fails above three. At 0.33 reads
+per cycle the two single-port banks of a slice are then half busy. The ports
+are in order, and a bank takes one operation per cycle from either port, so
+both carry 0.65 operations per cycle in the bench. In the
+full-filter ``throughput`` run a slice served 0.34 reads per cycle, 0.67
+operations on each port.
+
+The requester-entry row is taken from the ``throughput`` runs, in which the
+die keeps every requester entry in use (almost every read is retried once), so
+an entry is held 384 cycles divided by the reads completed per cycle. The
+victim-buffer row was measured before the bank budget and was not measured
+again.
+
+The latency column gives the cycles a unit adds to a read's loop through its
+requester entry, where it is given. The snoop filter answers an ``ALLOC``
+three cycles after taking it and takes it after at most four cycles of waiting
+for its bank. The victim buffer is compared within those stages and adds
+nothing. The engine's work on an eviction is off the read's loop.
 
 The register between the port's forward and the requester tracker adds a cycle
 of latency to every request, and the register takes one request per slice in
 every cycle. A read holds its requester entry one cycle longer, because the
-quota counts it from admission, so the requester row's 275 and 349 cycles per
-read were measured before this register and are one cycle short now (``make
-test``, ``top_throughput`` is the run that shows whether the target still
-holds).
+quota counts it from admission. The requester row's figures include that
+cycle.
 
-Three rows fall short of a margin of 1.1. At the default size a requester entry
-is held 275 cycles per read against the 295 that the target allows, a margin
-of 1.07, and the ``throughput`` run there reaches 0.91 to 0.95 of the data
-slots. The other two are the snoop-filter ports with a full filter. With the
-earlier victim buffer of 60 records the buffer held 57 on average and was full
-a quarter of the time, home entries waited 75 cycles for the filter's home
-port, and a read held its requester entry 337 cycles. The next limit after the
-victim buffer is the two single-port banks of a slice.
+Four rows fall short of a margin of 1.1. A requester entry is held 274 cycles
+per read at the default size and 286 with a full filter against the 295 that
+the target allows, margins of 1.08 and 1.03, and the ``throughput`` runs reach
+0.93 to 0.95 and 0.88 to 0.92 of the data slots. The snoop-filter ports carry
+0.65 operations per cycle in the bench, a margin of 1.00, because each bank
+takes one operation per cycle from two in-order ports.
