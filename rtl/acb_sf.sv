@@ -260,9 +260,11 @@ module acb_sf
 
   // pin table of the reads on port 0, set by an allocation and cleared by the read's update
   localparam int unsigned PIN_W = (PIN_IDS > 1) ? $clog2(PIN_IDS) : 1;
+  // padded to a power of two, and entries past PIN_IDS are never set
+  localparam int unsigned PIN_SLOTS = 1 << PIN_W;
 
-  logic [PIN_IDS-1:0]             pin_valid_q;
-  logic [PIN_IDS-1:0][ WAY_W-1:0] pin_way_q;
+  logic [PIN_SLOTS-1:0]             pin_valid_q;
+  logic [PIN_SLOTS-1:0][ WAY_W-1:0] pin_way_q;
   logic                           pin_set;
   logic [  PIN_W-1:0]             pin_set_id;
   logic                           pin_clear;
@@ -546,7 +548,7 @@ module acb_sf
     logic [TAG_W-1:0]  tag;
   } pin_line_t;
 
-  pin_line_t [PIN_IDS-1:0] pin_line_q;
+  pin_line_t [PIN_SLOTS-1:0] pin_line_q;
   pin_line_t               s3_line;
   logic                    s1_blind_q;
   logic                    s2_blind_q;
