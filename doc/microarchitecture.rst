@@ -401,7 +401,8 @@ its write. The read is skipped when the answer does not need the ways:
 =============================================== ===== =====
 Operation                                       Read  Write
 =============================================== ===== =====
-``ALLOC``                                       1     1
+``ALLOC``, answered without retry               1     1
+``ALLOC``, retried                               1     0
 ``LOOKUP`` or ``UPDATE`` of a buffered record   0     0
 ``VB_FREE``                                     0     0
 ``UPDATE`` of a pinned way by its read          0     1
@@ -422,7 +423,7 @@ Pinned ways
 ~~~~~~~~~~~
 
 Each way holds a pin bit beside its tag and record. A read's ``ALLOC`` sets it
-on the way of its line, and the port keeps the way in a pin table indexed by the
+on the way of its line, and stage 0 keeps the way in a pin table indexed by the
 request id (``PIN_IDS`` entries, one per home entry of the slice). The read's
 ``UPDATE`` with the same id finds the pin in the table in stage 0, writes the
 way in stage 3 with the pin clear and reads nothing. The table is written with
@@ -442,9 +443,9 @@ which the home tracker's request register ensures. The rules are:
 * An ``ALLOC`` with an id of ``PIN_IDS`` or more takes no pin.
 * An ``UPDATE`` that reads keeps the pin of the way it writes, and an empty
   record does not free a pinned way. On-die snoops and writebacks therefore
-  update a pinned line as before, and the read's own write still finds its
-  line in the way.
-* An ``UPDATE`` without a pin table entry reads first, as before.
+  read and update a pinned line as any other, and the read's own write still
+  finds its line in the way.
+* An ``UPDATE`` without a pin table entry reads the set first.
 
 The home tracker sends the ``UPDATE`` on every path that ends a read after its
 ``ALLOC``: the ACK, a fence of the requester, and an error answer. An error
