@@ -402,7 +402,7 @@ its write. The read is skipped when the answer does not need the ways:
 Operation                                       Read  Write
 =============================================== ===== =====
 ``ALLOC``, answered without retry               1     1
-``ALLOC``, retried                               1     0
+``ALLOC``, retried                              1     0
 ``LOOKUP`` or ``UPDATE`` of a buffered record   0     0
 ``VB_FREE``                                     0     0
 ``UPDATE`` of a pinned way by its read          0     1
