@@ -35,6 +35,11 @@ foreach dir $includes {
 foreach parameter $env(SYNTH_PARAMS) {
   lappend options -parameter $parameter
 }
+if {[info exists env(SYNTH_BOXES)]} {
+  foreach module $env(SYNTH_BOXES) {
+    lappend options -blackbox $module
+  }
+}
 read_rtl {*}$options $env(SYNTH_BLACKBOXES) {*}$sources
 
 set_memory_limit $env(SYNTH_MEMORY_BITS)
