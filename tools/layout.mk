@@ -96,7 +96,7 @@ GATE_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) 
 GATE_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/gate/wrap_netlist.py syn/gate/gate.mk
 GATE_SIM = poppy sim -nospecify --timescale 1ns/10ps -f rtl/models.f -f $(GATE_DIR)/gate.f --seed $(GATE_SEED)
 
-.PHONY: gate gate-test gate-reset gate-top-reset gate-top-test
+.PHONY: gate gate-test gate-reset gate-top-netlist gate-top-reset gate-top-test
 
 gate: gate-test gate-reset
 
@@ -123,9 +123,15 @@ gate-reset: $(GATE_DIR)/gate.f
 
 # The top misses the clock by the synthesis estimate at this build, and its netlist
 # only serves the simulator here, so the slack check is left to the layout units.
-$(GATE_TOP_DIR)/gate.f: $(GATE_SOURCES) $(GATE_TOP_RESET_TB)
+gate-top-netlist: $(GATE_TOP_DIR)/synth/done
+
+$(GATE_TOP_DIR)/synth/done: $(GATE_SOURCES) tools/synth.tcl tools/synth.mk
 	rm -rf $(GATE_TOP_DIR)
 	$(call synth_run,$(GATE_TOP_DIR)/synth,$(GATE_TOP_PARAMS),acb_top,,simulation)
+	touch $@
+
+$(GATE_TOP_DIR)/gate.f: $(GATE_TOP_DIR)/synth/done $(GATE_TOP_RESET_TB)
+	rm -rf $(GATE_TOP_DIR)/wrap
 	python3 syn/gate/wrap_netlist.py --rtl rtl/acb_top.sv --module acb_top \
 	  --netlist $(GATE_TOP_DIR)/synth/acb_top.v --out $(GATE_TOP_DIR)/wrap $(GATE_TOP_PARAMS)
 	{ grep -v '^rtl/acb_top.sv$$' $(RTL_F); \
