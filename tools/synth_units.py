@@ -111,18 +111,18 @@ def main():
     if top_step["code"] != 0:
         sys.exit("synth: the top level failed, see " + str(top / "synth.log"))
     boxes = instances(top / "acb_top.v")
-    jobs = {}
+    jobs = dict.fromkeys(args.units + args.parts)
     for module, instance, params in boxes:
-        jobs.setdefault(module, (module, instance, params))
-    missing = [unit for unit in args.units if unit not in jobs]
-    if missing:
-        sys.exit("synth: units without an instance in the top: " + " ".join(missing))
+        if module in jobs and not jobs[module]:
+            jobs[module] = (module, instance, params)
 
     # parts inside a unit, at the parameters of their first instance in it
     for part in args.parts:
         parent, module = part.split(".")
         folder = out / "units" / part
         folder.mkdir(parents=True, exist_ok=True)
+        if not jobs.get(parent):
+            continue
         command = ["gatesyn", "elab", "--top", parent, "--blackbox", module,
                    "-o", str(folder / "parent.sv"), "-f", os.environ["SYNTH_FILES"],
                    os.environ["SYNTH_BLACKBOXES"]]
@@ -130,12 +130,13 @@ def main():
             command += ["-G", param]
         step = run(f"{part} parameters", command, folder / "elab.log", out, args.memory)
         found = [box for box in instances(folder / "parent.sv") if box[0] == module] if step["code"] == 0 else []
-        if not found:
-            sys.exit(f"synth: no instance of {module} in {parent}, see {folder / 'elab.log'}")
-        jobs[part] = (module, f"{jobs[parent][1]}.{found[0][1]}", found[0][2])
+        if found:
+            jobs[part] = (module, f"{jobs[parent][1]}.{found[0][1]}", found[0][2])
 
     # every unit and part alone
     def unit(name):
+        if not jobs[name]:
+            return name, None
         module, _, params = jobs[name]
         folder = out / "units" / name
         folder.mkdir(parents=True, exist_ok=True)
@@ -153,7 +154,7 @@ def main():
     (whole / "acb_top.v").write_text(netlist)
     netlists = [str(whole / "acb_top.v")] + [str(out / "units" / u / f"{u}.v") for u in args.units]
     joined = None
-    if all(steps[u]["code"] == 0 for u in args.units):
+    if all(steps[u] and steps[u]["code"] == 0 for u in args.units):
         joined = run("whole build", ["gatesyn", "tools/synth_join.tcl"], whole / "timing.log", out,
                      args.memory, {"SYNTH_NETLISTS": " ".join(netlists), "SYNTH_OUT": str(whole),
                                    "SYNTH_SDC": args.top_sdc})
@@ -163,13 +164,17 @@ def main():
     rows = [("Unit", "Instance", "Worst slack", "TNS (ns)", "Estimate", "Flops", "Cells", "Area",
              "Wall s", "Peak GB")]
     for name in args.units + args.parts:
+        if not jobs[name]:
+            failed.append(f"{name} (no instance)")
+            rows.append((name, "no instance") + ("-",) * 8)
+            continue
         module, instance, _ = jobs[name]
         figures = results(out / "units" / name)
         step = steps[name]
         slack = figures.get("worst slack", "-")
-        if step["code"] != 0 or not figures.get("worst slack"):
-            failed.append(f"{name} (synthesis exit {step['code']})")
-        elif slack != "none" and float(slack) < 0:
+        if step["code"] != 0 or slack in ("-", "none"):
+            failed.append(f"{name} (synthesis exit {step['code']}, worst slack {slack})")
+        elif float(slack) < 0:
             failed.append(name)
         rows.append((name, instance, number(slack), number(figures.get("total negative slack"), 1e3),
                      figures.get("estimate", "-"), figures.get("registers", "-"),
@@ -194,10 +199,10 @@ def main():
                      f"flops {figures.get('registers', '-')}, area {number(figures.get('area'))}, "
                      f"{joined['wall']:.0f} s, {joined['memory']:.2f} GB")
         lines += ["", "Three worst paths (paths.rpt):", ""] + worst_paths(whole / "paths.rpt", [box[1] for box in boxes])
-        slack = figures.get("worst slack")
-        if joined["code"] != 0 or slack is None:
-            failed.append(f"whole build (timing exit {joined['code']})")
-        elif slack != "none" and float(slack) < 0:
+        slack = figures.get("worst slack", "-")
+        if joined["code"] != 0 or slack in ("-", "none"):
+            failed.append(f"whole build (timing exit {joined['code']}, worst slack {slack})")
+        elif float(slack) < 0:
             failed.append("whole build")
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
