@@ -4,7 +4,6 @@ import argparse
 import concurrent.futures
 import os
 import re
-import resource
 import subprocess
 import sys
 import time
@@ -30,14 +29,13 @@ def instances(path):
 def run(name, command, log, out, memory, extra_env=None):
     """Run one step under the memory cap, with its wall time and peak memory."""
     env = dict(os.environ, **(extra_env or {}))
-    cap = lambda: resource.setrlimit(resource.RLIMIT_AS, (memory, memory))
     start = time.time()
     with open(log, "w") as handle:
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT,
-                                   env=env, preexec_fn=cap)
+        process = subprocess.Popen(["prlimit", f"--as={memory}", *command], stdout=handle,
+                                   stderr=subprocess.STDOUT, env=env)
         _, status, usage = os.wait4(process.pid, 0)
     code = os.waitstatus_to_exitcode(status)
-    step = {"step": name, "code": code, "wall": time.time() - start,
+    step = {"code": code, "wall": time.time() - start,
             "memory": usage.ru_maxrss / 1e6, "cpu": usage.ru_utime + usage.ru_stime}
     with open(out / "steps.tsv", "a") as handle:
         handle.write(f"{name}\t{code}\t{step['wall']:.0f}\t{step['cpu']:.0f}\t{step['memory']:.2f}\n")
