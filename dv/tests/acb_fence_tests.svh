@@ -38,6 +38,7 @@
         "hold_queue_full": hold_queue_full();
         "hold_second_fence": hold_second_fence();
         "hold_victim_records": hold_victim_records();
+        "hold_full_set": hold_full_set();
         "written_beats": written_beats();
         "r7_10": r7_10();
         "grant_message": grant_message();

@@ -926,3 +926,86 @@
         $display("[test] %s: snoop %0d of %h: %s to s%0d", step, i, x, snoops[i].msg.opcode.name(), snoops[i].dst);
       end
     endtask
+
+    // slice, bank and set of a line as the interface specification folds them
+    function longint sf_set_key(longint la);
+      int set_bits;
+      longint slice;
+      longint set_index;
+      set_bits = $clog2(cfg.sf_entries / (8 * cfg.sf_ways));
+      slice = (la ^ (la >> 11) ^ (la >> 22) ^ (la >> 33)) & 3;
+      set_index = (la >> 3) & ((longint'(1) << set_bits) - 1);
+      return (slice << 32) | (((la >> 2) & 1) << 31) | set_index;
+    endfunction
+
+    // Every record of one set lists C, and B's reads of those lines wait in C's hold. D's read of
+    // another line of the set must displace one of them and go on at normal latency, because a hold
+    // never reaches reads outside its hold set through a set's capacity. At three sockets B is D.
+    task automatic hold_full_set();
+      lines_queue held;
+      longint fresh;
+      longint fenced_at;
+      int a;
+      int b;
+      int c;
+      int d;
+      int unfenced;
+      int fenced;
+      int limit;
+      int kept;
+      program_all_limits();
+      cfg.hn_exclusive_pct = 0;
+      cfg.watchdog = 400000;
+      a = 0;
+      b = 1;
+      c = 2;
+      d = n > 3 ? 3 : 1;
+      for (int k = 0; k < cfg.sf_ways; k++) held.push_back(set_line(a, 20, k));
+      fresh = set_line(a, 20, cfg.sf_ways);
+
+      // the lines share one set, and the baseline set is another
+      foreach (held[k]) begin
+        if (sf_set_key(held[k]) != sf_set_key(fresh)) $fatal(1, "%h and %h are in different sets", held[k], fresh);
+      end
+      if (sf_set_key(set_line(a, 21, 0)) == sf_set_key(fresh)) $fatal(1, "baseline set equals the held set");
+
+      // a read that displaces one of C's records, without a fence
+      for (int k = 0; k < cfg.sf_ways; k++) op(c, OP_LOAD, set_line(a, 21, k));
+      op_worst = 0;
+      timed_op(d, OP_LOAD, set_line(a, 21, cfg.sf_ways), 2);
+      unfenced = op_worst;
+
+      // C's records fill the set, then C is fenced and B's reads of those lines are held
+      foreach (held[k]) op(c, OP_LOAD, held[k]);
+      env.cut_link(a, c);
+      fenced_at = fence_now;
+      wait_fence(a, index_of(a, c), 256, "home");
+      foreach (held[k]) fork_op(b, OP_LOAD, held[k], 8 + k);
+      env.wait_cycles(2000);
+      if (ops_open != cfg.sf_ways) env.sb.fail($sformatf("%0d of B's %0d reads still open before D's read", ops_open,
+                                                         cfg.sf_ways));
+
+      op_worst = 0;
+      timed_op(d, OP_LOAD, fresh, 3);
+      fenced = op_worst;
+      limit = 2 * unfenced + 256;
+      $display("[test] read of a fifth line of the set: %0d cycles without a fence, %0d with every record held, limit %0d",
+               unfenced, fenced, limit);
+      if (fence_now - fenced_at >= TICK * (hold_ticks() - 1)) env.sb.fail("D's read ended after the hold, so it waited for it");
+      if (fenced > limit) env.sb.fail($sformatf("D's read of %h took %0d cycles during the hold, limit %0d", fresh, fenced,
+                                                limit));
+      expect_state(d, fresh, ST_S, "D's read of a fifth line");
+
+      // B's reads go on after the hold, and the eviction of the displaced record takes one line back
+      wait_ops(TICK * (hold_ticks() + 4), "B's held reads");
+      check_hold(fence_now - fenced_at, "B's held reads");
+      env.wait_cycles(2000);
+      kept = state(d, fresh) != ST_I;
+      foreach (held[k]) kept += state(b, held[k]) != ST_I;
+      if (kept != cfg.sf_ways) env.sb.fail($sformatf("B and D hold %0d lines of the set, expected %0d", kept, cfg.sf_ways));
+      expect_counter(d, REG_TIMEOUTS + 4 * index_of(d, a), 0, "TIMEOUTS of the home at D");
+      expect_counter(b, REG_TIMEOUTS + 4 * index_of(b, a), 0, "TIMEOUTS of the home at B");
+      expect_fence(b, 0, "B");
+      expect_fence(d, 0, "D");
+      expect_fence(a, 1 << index_of(a, c), "home");
+    endtask
