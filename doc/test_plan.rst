@@ -362,6 +362,14 @@ hold_victim_records review row R8-2. Sixteen evictions wait at the HN behind
                     most of the rest of the victim buffer. A read over an
                     unheld victim must end within twice its unfenced latency
                     plus 256 cycles
+hold_full_set       review row D3, at SF_WAYS 4 and at three and four sockets.
+                    Every record of one set lists C, C is fenced, and B's reads
+                    of those lines wait in the hold. D's read of a fifth line
+                    of the set (B's own at three sockets) must displace one of
+                    them and end within twice its unfenced latency plus 256
+                    cycles and before the hold ends. B's reads end after the
+                    hold, the eviction then takes one line back, and no home is
+                    fenced or timed out
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
