@@ -303,7 +303,18 @@ protocol_error      a bad flit from one peer fences that peer only
                     the others wait in the request FIFO, and then sends a
                     message flit with one read more than the credits the
                     victim counts for the offender (three). The victim must
-                    return exactly one request credit during the fill
+                    return exactly one request credit during the fill.
+                    snp_state keeps the offender's SNP_RESP to the home on
+                    the link and sends a copy with a state its snoop does
+                    not allow (``+SNOOP`` SNP_SHARED, SNP_UNIQUE or SNP_INV,
+                    ``+STATE``). SNP_SHARED goes to the offender as owner of
+                    an E grant, SNP_UNIQUE and SNP_INV to it as a sharer, and
+                    the snoop comes from the home's die, from a read of
+                    socket 1 under ``+BY_PEER`` or, for SNP_INV, from an
+                    eviction. The offender is fenced with code 8, the owner's
+                    answer is taken as poison (ERROR_COUNT 2, POISONED_p 1),
+                    and the reader gets M, or S at the home after
+                    SNP_SHARED
 grant_message       a home peer answers a waiting read of another socket with
                     a GRANT message (``+DATA_FOLLOWS`` 0 or 1, with the two
                     beats sent after the fence for 1). The peer is fenced with

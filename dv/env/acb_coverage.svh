@@ -176,6 +176,7 @@ class acb_coverage;
       bins grant_missing = {20};
       bins credit_messages = {21};
       bins comp_state = {22};
+      bins snp_state = {23};
     }
   endgroup
 
@@ -490,6 +491,7 @@ class acb_coverage;
       "grant_missing": protocol_error_cg.sample(20);
       "credit_messages": protocol_error_cg.sample(21);
       "comp_state": protocol_error_cg.sample(22);
+      "snp_state": protocol_error_cg.sample(23);
       default: $error("coverage: no bin for protocol-error kind %s", kind);
     endcase
   endfunction

@@ -53,6 +53,7 @@
     localparam int ERROR_LINK_DOWN = 5;
     localparam int ERROR_FENCE = 6;
     localparam int ERROR_POISON = 7;
+    localparam int ERROR_SNP_STATE = 8;
 
     localparam int TICK = 1024;
     localparam int HOLD_SERVICE = 2048;
@@ -1275,6 +1276,7 @@
           spend_injected(victim, offender, 0, 1);
         end
         "credit_messages": fill_request_fifo(victim, offender, flit, hn_hold);
+        "snp_state": refuse_snoop_state(victim, offender, flit);
         default: $fatal(1, "unknown protocol error kind %s", kind);
       endcase
       env.sb.broken[offender] = 1;
@@ -1285,12 +1287,13 @@
       wait_fence(victim, p, 256, "protocol error");
       if (hn_hold != null) env.die[victim].port.release_hold(hn_hold);
       expect_fence(victim, 1 << p, "protocol error");
-      expect_log(victim, ERROR_PROTOCOL, p, "protocol error");
+      expect_log(victim, kind == "snp_state" ? ERROR_SNP_STATE : ERROR_PROTOCOL, p, "protocol error");
 `ifdef ACB_COVERAGE
       env.cov.protocol_error(kind);
 `endif
       expect_log_fields(victim, 0, 0, "protocol error");
-      expect_counter(victim, REG_ERROR_COUNT, 1, "ERROR_COUNT after one bad flit");
+      if (kind == "snp_state") snoop_state_outcome(victim, offender);
+      else expect_counter(victim, REG_ERROR_COUNT, 1, "ERROR_COUNT after one bad flit");
       expect_counter(victim, REG_FENCES + 4 * p, 1, "FENCES of the offender");
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets");
 
@@ -1302,6 +1305,109 @@
       // traffic of the others
       traffic_except(offender, cfg.ops_per_agent);
       for (int s = 1; s < n; s++) if (s != offender) expect_fence(s, 0, "other sockets after traffic");
+    endtask
+
+    // refused SNP_RESP states
+    acb_opcode_e snoop_sent;
+    acb_state_e snoop_refused;
+    longint snoop_line;
+    int snoop_reader;
+    bit snoop_owner;
+
+    // states a snoop's answer may carry, from the specification's snoop table
+    function automatic logic [7:0] answer_states(acb_opcode_e snoop);
+      case (snoop)
+        OP_SNP_SHARED: return (8'd1 << ST_O) | (8'd1 << ST_S) | (8'd1 << ST_I);
+        OP_SNP_UNIQUE, OP_SNP_INV: return 8'd1 << ST_I;
+        default: return 8'd0;
+      endcase
+    endfunction
+
+    // The home's snoop of the offender is answered with a state its snoop does not allow (+SNOOP,
+    // +STATE). The offender's own answer is kept on the link, and a copy with the refused state is
+    // injected in its place. SNP_SHARED goes to the owner after an E grant, SNP_UNIQUE and SNP_INV
+    // to a sharer after an S grant. The snoop comes from the home's own die, or from a read of
+    // socket 1 under +BY_PEER, and SNP_INV from the offender's reads over its own records.
+    task automatic refuse_snoop_state(int victim, int offender, output acb_flit_t flit);
+      acb_link_model link;
+      acb_link_hold answers[$];
+      acb_link_hold caught;
+      acb_msg_t m;
+      string name;
+      logic [7:0] allowed;
+      link = env.links[env.link_index(offender, victim)];
+      if (!$value$plusargs("SNOOP=%s", name)) name = "SNP_SHARED";
+      case (name)
+        "SNP_SHARED": snoop_sent = OP_SNP_SHARED;
+        "SNP_UNIQUE": snoop_sent = OP_SNP_UNIQUE;
+        "SNP_INV": snoop_sent = OP_SNP_INV;
+        default: $fatal(1, "snp_state: unknown snoop %s", name);
+      endcase
+      snoop_refused = state_plusarg("snp_state", OP_NOP);
+      allowed = answer_states(snoop_sent);
+      if (allowed[snoop_refused]) $fatal(1, "snp_state: %s may be answered with state %0d", name, snoop_refused);
+      snoop_owner = snoop_sent == OP_SNP_SHARED;
+      snoop_reader = $test$plusargs("BY_PEER") && n > 2 ? 1 : victim;
+      cfg.hn_exclusive_pct = snoop_owner ? 100 : 0;
+      cfg.hn_snp_inv_pct = 0;
+
+      if (snoop_sent == OP_SNP_INV) begin
+        // new lines of one set until an eviction snoops one of the offender's records
+        for (int k = 0; k < 4 * cfg.sf_ways && caught == null; k++) begin
+          longint la;
+          la = set_line(victim, 30, k);
+          answers.push_back(link.hold(OP_SNP_RESP, la));
+          op(offender, OP_LOAD, la, 2);
+          env.wait_cycles(400);
+          foreach (answers[i]) if (answers[i].item != null) caught = answers[i];
+        end
+        foreach (answers[i]) if (answers[i] != caught) link.release_hold(answers[i]);
+      end else begin
+        snoop_line = line(victim, 110);
+        op(offender, OP_LOAD, snoop_line, 2);
+        expect_state(offender, snoop_line, snoop_owner ? ST_E : ST_S, "offender's read");
+        answers.push_back(link.hold(OP_SNP_RESP, snoop_line));
+        fork_op(snoop_reader, snoop_owner ? OP_LOAD : OP_STORE, snoop_line, 3);
+        for (int t = 0; t < 4000 && answers[0].item == null; t += 4) env.wait_cycles(4);
+        if (answers[0].item != null) caught = answers[0];
+      end
+      if (caught == null) $fatal(1, "snp_state: no %s answer of the offender was caught", name);
+      m = caught.item.msg;
+      snoop_line = longint'(m.addr);
+      if (m.data_follows) $fatal(1, "snp_state: the offender's answer to %s carries data", name);
+      $display("[test] snp_state: %s of %h answered %s by s%0d, sent with state %0d", name, snoop_line,
+               state_name(m.state), offender, snoop_refused);
+
+      // the copy takes the credit the kept answer spent
+      m.state = snoop_refused;
+      for (int i = 0; i < link.vc_queue[VC_RSP].size(); i++) begin
+        if (link.vc_queue[VC_RSP][i] == caught.item) begin
+          link.vc_queue[VC_RSP].delete(i);
+          break;
+        end
+      end
+      link.release_hold(caught);
+      flit = '0;
+      flit.hdr.kind = FLIT_MSG;
+      flit = flit_with_msg(flit, 0, m);
+      if (snoop_owner) env.sb.mark_poisoned(snoop_line);
+    endtask
+
+    // The slot takes the offender as a fenced peer that has not answered, so an owner's answer is
+    // poison and the reader's grant follows the tables without the refused state.
+    task automatic snoop_state_outcome(int victim, int offender);
+      int p;
+      p = index_of(victim, offender);
+      wait_ops(TICK * 8, "the snooping transaction");
+      env.wait_cycles(500);
+      expect_counter(victim, REG_ERROR_COUNT, snoop_owner ? 2 : 1, "ERROR_COUNT after a refused SNP_RESP state");
+      expect_counter(victim, REG_POISONED + 4 * p, snoop_owner ? 1 : 0, "POISONED of the offender");
+      if (snoop_sent == OP_SNP_INV) return;
+      if (snoop_reader != victim) begin
+        expect_state(snoop_reader, snoop_line, ST_M, "reader after the refused answer");
+      end else begin
+        expect_state(victim, snoop_line, snoop_owner ? ST_S : ST_M, "home after the refused answer");
+      end
     endtask
 
     // The offender may keep one home entry of slice 0, whose read is held at the HN, so the rest of
