@@ -684,11 +684,13 @@ cycles holds about 1300 reads per link direction at the target rate.
 Flooding
 ~~~~~~~~
 
-The flood test runs at four sockets and the default build, with the link and
-HN latencies of the functional tests. The three peers of one home (``+HOME``,
-socket 0 by default) read lines homed there. Every read is
-an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
-no two reads conflict and no record is evicted. A reader issues a read in a
+The flood test runs at four sockets, at the default build and at the least
+sizes, with the link and HN latencies of the functional tests. The three peers
+of one home (``+HOME``, socket 0 by default) read lines homed there. Every read
+is an RD_SHARED of a line read nowhere else, so no two reads conflict. The
+lines of equal count share a set, and only 128 sets of each bank are used, so
+at 4096 snoop-filter entries the sets fill during the first run and from then
+on nearly every read evicts a record. A reader issues a read in a
 cycle with a fixed probability (``+RATE`` per mille), and the flooder
 (``+FLOODER``, peer 0 by default) with four times that probability. A reader
 keeps at most 192 reads outstanding (``+FLOOD_LIMIT``), which stays below its
@@ -708,7 +710,7 @@ the next. Everything is measured from port events:
   is not counted again.
 * Served S_p is the number of RD_SHARED that the home bridge sends to its HN on
   ``die_req_valid_o`` in the window for lines of peer p. The reader is taken
-  from bits 35:34 of the line address.
+  from bits 36:35 of the line address.
 * The share of peer p is X_p = S_p / (S_0 + S_1 + S_2).
 * The expected share Y_p divides the served total by weighted max-min
   fairness with the offered counts as demands. A peer whose demand is below its
@@ -725,7 +727,40 @@ The test passes when, for every peer other than the flooder, X_p is within 5%
 of Y_p (0.95 Y_p to 1.05 Y_p) in the run with the flooder and its p99 with the
 flooder is at most 1.20 times its p99 without. It prints
 ``FIGURE flood share peer p X (expected Y)`` and
-``FIGURE flood p99 peer p A cycles absent, B present, ratio R``.
+``FIGURE flood p99 peer p A cycles absent, B present, ratio R``. For each run
+it also prints, from port events, the reads and eviction writebacks the home
+sent its HN in the window against the HN's credit rate, the evictions in flight
+(first SNP_INV, or the writeback when no peer was present, up to the HN's COMP
+of the writeback), the RETRYs and back-invalidations each reader received, and
+how long the reads of the other peers waited at the home between their arrival
+and their request to the HN, with the writebacks and flooder reads issued
+meanwhile.
+
+A reader's offered rate is compared with the capacity that the partitions
+guarantee it, with every quota, weight and limit at its reset value. At the
+least sizes (HT_DEPTH and RT_DEPTH 64, 4096 entries, four ways) the figures per
+peer are these:
+
+===================================== ============================================ ============================
+Resource                              Guaranteed to one of three equal peers       Reads per cycle
+===================================== ============================================ ============================
+home entries                          floor 2 and a third of the pool of 10 per    about 0.16 at the 129-cycle
+                                      slice, 5.3 per slice and 21 per bridge       read latency without the
+                                                                                   flooder
+requester entries of the reader       cap 12 per slice toward the home, 48, not    0.37
+                                      shared with the flooder's socket
+requests to the HN (``+HN_GAP`` 9)    a third of 3/9 requests per cycle, 0.11      0.056, because every read
+                                                                                   also costs an eviction's
+                                                                                   writeback
+victim buffer                         a third of the allocations, 32 of 96 records not binding, at most 58 of
+                                      per slice                                    384 in flight were measured
+snoop-filter home port                a third of 0.56 operations per cycle per     0.37, two operations per
+                                      slice (rate table, full filter)              read
+===================================== ============================================ ============================
+
+The HN's credits bind. A row with ``+RATE`` 80 offers each other peer 0.08
+reads per cycle, above its 0.056, so its latency rises whatever the partitions
+do. With ``+RATE`` 40 each other peer offers 0.04, inside its capacity.
 
 Rounds
 ~~~~~~

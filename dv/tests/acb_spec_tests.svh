@@ -85,6 +85,7 @@
       txn = acb_txn_t'(m.txn);
       if (arrived) begin
         if (name inside {"four_rounds", "dr13"}) rounds_arrival(src, dst, m);
+        if (name == "flood" && dst == flood_home && m.opcode == OP_RD_SHARED) flood_home_arrival(longint'(m.addr));
         return;
       end
       p = peer_index(src, dst);
@@ -92,6 +93,7 @@
       if (is_snoop(m.opcode)) begin
         snoops_out[src][p]++;
         if (m.opcode == OP_SNP_INV) evictions_out[src][p]++;
+        if (name == "flood" && m.opcode == OP_SNP_INV && src == flood_home) flood_eviction_start(longint'(m.addr));
         if (m.opcode == OP_SNP_UNIQUE && txn.unit == UNIT_SNP && int'(txn.index) >= cfg.ht_depth / NUM_SLICES) begin
           back_invalidations_out[src][p]++;
         end
@@ -759,6 +761,29 @@
     int flood_served[SOCKETS_MAX];
     int flood_latency[SOCKETS_MAX][$];
 
+    // home-side figures of the window: requests to the HN and evictions in flight
+    int flood_hn_reads;
+    int flood_hn_writebacks;
+    int flood_evicting;
+    int flood_evicting_max;
+    longint flood_evicting_sum;
+    longint flood_evicted[longint];
+    longint flood_writeback_line[int];
+
+    // HN requests that pass a read of the other peers between its arrival at the home and its issue
+    int flood_issued_writebacks;
+    int flood_issued_flooder;
+    longint flood_arrival[longint];
+    int flood_arrival_writebacks[longint];
+    int flood_arrival_flooder[longint];
+    int flood_waits;
+    longint flood_wait_sum;
+    longint flood_passed_writebacks;
+    longint flood_passed_flooder;
+    int flood_wait_max;
+    int flood_wait_max_writebacks;
+    int flood_wait_max_flooder;
+
     // Each line is read once, and bits 12:11 pick the slice. The reader and the phase are kept in bits
     // 36:35 and 38:37 so that the home can tell whose read it serves.
     function longint flood_line(int socket, int phase, int count);
@@ -776,6 +801,21 @@
       key = longint'(s) * 4096 + longint'(m.txn);
       if (s == flood_home) begin
         if (outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && flood_window) flood_served[int'(m.addr >> 35) % 4]++;
+        if (outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && flood_window) flood_hn_reads++;
+        if (outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED) flood_home_issue(longint'(m.addr));
+        if (outbound && ch == CH_REQ && m.opcode inside {OP_WB_CLEAN, OP_WB_DIRTY}) begin
+          if (flood_window) flood_hn_writebacks++;
+          flood_issued_writebacks++;
+          flood_eviction_start(longint'(m.addr));
+          flood_writeback_line[int'(m.txn)] = longint'(m.addr);
+        end
+        if (!outbound && ch == CH_RSP && m.opcode == OP_COMP && flood_writeback_line.exists(int'(m.txn))) begin
+          if (flood_evicted.exists(flood_writeback_line[int'(m.txn)])) begin
+            flood_evicted.delete(flood_writeback_line[int'(m.txn)]);
+            flood_evicting--;
+          end
+          flood_writeback_line.delete(int'(m.txn));
+        end
         return;
       end
       if (!outbound && ch == CH_REQ && m.opcode == OP_RD_SHARED && !flood_started.exists(key)) begin
@@ -792,6 +832,56 @@
         flood_in_window.delete(key);
       end
     endfunction
+
+    function void flood_home_arrival(longint la);
+      flood_arrival[la] = now;
+      flood_arrival_writebacks[la] = flood_issued_writebacks;
+      flood_arrival_flooder[la] = flood_issued_flooder;
+    endfunction
+
+    function void flood_home_issue(longint la);
+      int reader;
+      int waited;
+      int writebacks;
+      int flooder;
+      reader = int'(la >> 35) % 4;
+      if (!flood_arrival.exists(la)) return;
+      waited = int'(now - flood_arrival[la]);
+      writebacks = flood_issued_writebacks - flood_arrival_writebacks[la];
+      flooder = flood_issued_flooder - flood_arrival_flooder[la];
+      flood_arrival.delete(la);
+      flood_arrival_writebacks.delete(la);
+      flood_arrival_flooder.delete(la);
+      if (reader == peer(flood_home, flood_peer)) begin
+        flood_issued_flooder++;
+        return;
+      end
+      if (!flood_window) return;
+      flood_waits++;
+      flood_wait_sum += waited;
+      flood_passed_writebacks += writebacks;
+      flood_passed_flooder += flooder;
+      if (waited > flood_wait_max) begin
+        flood_wait_max = waited;
+        flood_wait_max_writebacks = writebacks;
+        flood_wait_max_flooder = flooder;
+      end
+    endfunction
+
+    // an eviction is counted from its first SNP_INV, or from its writeback when no peer was present
+    function void flood_eviction_start(longint la);
+      if (flood_evicted.exists(la)) return;
+      flood_evicted[la] = now;
+      flood_evicting++;
+      if (flood_evicting > flood_evicting_max) flood_evicting_max = flood_evicting;
+    endfunction
+
+    task automatic flood_sample_evictions();
+      forever begin
+        @(posedge die_vif[0].clk);
+        if (flood_window) flood_evicting_sum += flood_evicting;
+      end
+    endtask
 
     // The HN returns request credits in one cycle of every gap, so issue to the HN is what peers compete for.
     task automatic flood_throttle(int gap);
@@ -871,6 +961,16 @@
         flood_latency[s].delete();
         flood_outstanding[s] = 0;
       end
+      flood_hn_reads = 0;
+      flood_hn_writebacks = 0;
+      flood_evicting_max = flood_evicting;
+      flood_evicting_sum = 0;
+      flood_waits = 0;
+      flood_wait_sum = 0;
+      flood_passed_writebacks = 0;
+      flood_passed_flooder = 0;
+      flood_wait_max = 0;
+      clear_port_counts();
       flood_gate = gap > 1;
       if (flood_gate) begin
         fork
@@ -893,9 +993,25 @@
       flood_window = 1;
       env.wait_cycles(window);
       flood_window = 0;
+      $display("[test] flood %s: in the window the home sent its HN %0d reads and %0d writebacks (%0.3f per cycle against %0.3f credits), evictions in flight mean %0.1f, most %0d",
+               present ? "present" : "absent", flood_hn_reads, flood_hn_writebacks,
+               real'(flood_hn_reads + flood_hn_writebacks) / real'(window), real'(n - 1) / real'(gap > 1 ? gap : 1),
+               real'(flood_evicting_sum) / real'(window), flood_evicting_max);
+      if (flood_waits != 0) begin
+        $display("[test] flood %s: reads of the other peers wait %0.1f cycles at the home for the HN, passed by %0.2f writebacks and %0.2f reads of the flooder, at most %0d cycles with %0d and %0d",
+                 present ? "present" : "absent", real'(flood_wait_sum) / real'(flood_waits),
+                 real'(flood_passed_writebacks) / real'(flood_waits), real'(flood_passed_flooder) / real'(flood_waits),
+                 flood_wait_max, flood_wait_max_writebacks, flood_wait_max_flooder);
+      end
       while (flood_live != 0) env.wait_cycles(16);
       flood_gate = 0;
       env.drain();
+      for (int s = 0; s < n; s++) begin
+        if (s == flood_home) continue;
+        $display("[test] flood %s: s%0d retried %0d reads, was sent %0d back-invalidations by the home",
+                 present ? "present" : "absent", s, retries_out[s][peer_index(s, flood_home)],
+                 evictions_out[flood_home][peer_index(flood_home, s)]);
+      end
       for (int s = 0; s < n; s++) begin
         p99[s] = percentile(flood_latency[s], 99);
         served[s] = real'(flood_served[s]);
@@ -959,6 +1075,9 @@
         end
       end
 
+      fork
+        flood_sample_evictions();
+      join_none
       flood_phase(0, 0, warmup, window, gap, p99_absent, unused, unused);
       flood_phase(1, 1, warmup, window, gap, p99_present, served, offered);
 
