@@ -1095,6 +1095,79 @@ forward into the requester tracker.
      - ``icb`` bench, ``make formal`` (icb, rr_pick, group_pick), ``common``
        bench
 
+Review of the snoop-filter bank budget and the registered boundaries
+--------------------------------------------------------------------
+
+The architecture's changes after the fourth build were reviewed from the
+requirements, the architecture, the specification and the microarchitecture
+alone. The reviewer found the blind write to a pinned way safe under the
+stated rules and counted three bank cycles per read at about half of the
+banks' time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Default build, uniform reads. A requester entry is held 276 cycles per
+       read against the 295 that 384 entries allow (margin 1.07). The
+       boundary registers on the read's loop (port, requester tracker,
+       packer, unpacker, home tracker, sequencer, snoop filter, line buffer,
+       release, quota, credit grant) add about ten cycles and bring the
+       margin near 1.03, and no table adds them up.
+     - serious, target 1
+     - The rate table gains a latency column, the cycles each unit adds to a
+       read's loop through its requester entry. Registers added on that loop
+       are paid back, for example by sending the CREDIT_GRANT as soon as the
+       entry's release is certain.
+     - ``throughput`` at the default build (suite ci) and with ``+SF_FULL``
+       (suite known). The latency column is not yet in the rate table, so
+       the added cycles are not yet covered.
+   * - D2
+     - A staging head is offered to a line-buffer front end in cycle t, the
+       grant is registered and the head pops in t+1, so the next offer
+       leaves a flop in t+2. A stream then moves 0.5 beats per cycle against
+       0.86, and so does any queue that advances on another unit's grant.
+     - serious, target 1
+     - The asker presents its head and the entry behind it, so the owner,
+       knowing its own last grant, can grant back to back. An exchange that
+       cannot is a listed exception with path delays of its own.
+     - Not yet covered. The ``odp`` bench offers staging heads to line-buffer
+       banks that are slow in alternate phases, but no case checks one beat
+       per cycle back to back.
+   * - D3
+     - SF_WAYS = 4. C is fenced, and B's four reads of lines in one set whose
+       records list C hit, pin their ways and wait in the hold. D's read of
+       another line of the set, outside the hold set, is retried until the
+       hold ends, passes its requester's remote-home limit and gets the
+       healthy home fenced. Retries on an all-pinned set also had no aging.
+     - serious, target 4 and containment
+     - At most SF_WAYS - 1 ways of a set are pinned, and the last way is
+       allocated unpinned, so its update reads first. An allocation that
+       finds a held peer in the record takes no pin, so no allocation waits
+       for pins.
+     - ``hold_full_set`` at three and four sockets with SF_WAYS 4 (suite
+       ci). D's read must end within twice its unfenced latency plus 256
+       cycles and before the hold ends, and no home is fenced or timed out.
+       It passes on this design, whose reads pin no ways.
+   * - D4
+     - A listed exception that passes through a unit is timed with a 35%
+       input delay and a 75% output delay, which leaves a negative budget,
+       and the wire between the slices and the shared units is never timed.
+       The requirements ask for the full-size design synthesized and timed.
+     - serious, clock
+     - ``make synth`` joins the unit netlists under the top without
+       flattening and times the whole default build at the slow corner. Each
+       exception gets path delays of its own in the constraints.
+     - Not yet covered. ``make synth`` still synthesizes the default build
+       in one run, which the machine's memory stopped twice (see the known
+       issues).
+
 Findings of the top-level tests
 -------------------------------
 
@@ -1211,76 +1284,3 @@ were reviewed from the requirements and the specification alone.
        messages are taken as usual, and the fence follows two cycles after
        the slice is offered the beat.
      - Wording. ``protocol_error`` (kind grant_tag_state, state 7)
-
-Review of the snoop-filter bank budget and the registered boundaries
---------------------------------------------------------------------
-
-The architecture's changes after the fourth build were reviewed from the
-requirements, the architecture, the specification and the microarchitecture
-alone. The reviewer found the blind write to a pinned way safe under the
-stated rules and counted three bank cycles per read at about half of the
-banks' time.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 36 10 30 18
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - D1
-     - Default build, uniform reads. A requester entry is held 276 cycles per
-       read against the 295 that 384 entries allow (margin 1.07). The
-       boundary registers on the read's loop (port, requester tracker,
-       packer, unpacker, home tracker, sequencer, snoop filter, line buffer,
-       release, quota, credit grant) add about ten cycles and bring the
-       margin near 1.03, and no table adds them up.
-     - serious, target 1
-     - The rate table gains a latency column, the cycles each unit adds to a
-       read's loop through its requester entry. Registers added on that loop
-       are paid back, for example by sending the CREDIT_GRANT as soon as the
-       entry's release is certain.
-     - ``throughput`` at the default build (suite ci) and with ``+SF_FULL``
-       (suite known). The latency column is not yet in the rate table, so
-       the added cycles are not yet covered.
-   * - D2
-     - A staging head is offered to a line-buffer front end in cycle t, the
-       grant is registered and the head pops in t+1, so the next offer
-       leaves a flop in t+2. A stream then moves 0.5 beats per cycle against
-       0.86, and so does any queue that advances on another unit's grant.
-     - serious, target 1
-     - The asker presents its head and the entry behind it, so the owner,
-       knowing its own last grant, can grant back to back. An exchange that
-       cannot is a listed exception with path delays of its own.
-     - Not yet covered. The ``odp`` bench offers staging heads to line-buffer
-       banks that are slow in alternate phases, but no case checks one beat
-       per cycle back to back.
-   * - D3
-     - SF_WAYS = 4. C is fenced, and B's four reads of lines in one set whose
-       records list C hit, pin their ways and wait in the hold. D's read of
-       another line of the set, outside the hold set, is retried until the
-       hold ends, passes its requester's remote-home limit and gets the
-       healthy home fenced. Retries on an all-pinned set also had no aging.
-     - serious, target 4 and containment
-     - At most SF_WAYS - 1 ways of a set are pinned, and the last way is
-       allocated unpinned, so its update reads first. An allocation that
-       finds a held peer in the record takes no pin, so no allocation waits
-       for pins.
-     - ``hold_full_set`` at three and four sockets with SF_WAYS 4 (suite
-       ci). D's read must end within twice its unfenced latency plus 256
-       cycles and before the hold ends, and no home is fenced or timed out.
-       It passes on this design, whose reads pin no ways.
-   * - D4
-     - A listed exception that passes through a unit is timed with a 35%
-       input delay and a 75% output delay, which leaves a negative budget,
-       and the wire between the slices and the shared units is never timed.
-       The requirements ask for the full-size design synthesized and timed.
-     - serious, clock
-     - ``make synth`` joins the unit netlists under the top without
-       flattening and times the whole default build at the slow corner. Each
-       exception gets path delays of its own in the constraints.
-     - Not yet covered. ``make synth`` still synthesizes the default build
-       in one run, which the machine's memory stopped twice (see the known
-       issues).
