@@ -873,7 +873,7 @@
       if (flood_evicted.exists(la)) return;
       flood_evicted[la] = now;
       flood_evicting++;
-      if (flood_evicting > flood_evicting_max) flood_evicting_max = flood_evicting;
+      if (flood_window && flood_evicting > flood_evicting_max) flood_evicting_max = flood_evicting;
     endfunction
 
     task automatic flood_sample_evictions();
@@ -963,7 +963,6 @@
       end
       flood_hn_reads = 0;
       flood_hn_writebacks = 0;
-      flood_evicting_max = flood_evicting;
       flood_evicting_sum = 0;
       flood_waits = 0;
       flood_wait_sum = 0;
@@ -990,6 +989,7 @@
         join_none
       end
       env.wait_cycles(warmup);
+      flood_evicting_max = flood_evicting;
       flood_window = 1;
       env.wait_cycles(window);
       flood_window = 0;
@@ -1008,7 +1008,7 @@
       env.drain();
       for (int s = 0; s < n; s++) begin
         if (s == flood_home) continue;
-        $display("[test] flood %s: s%0d retried %0d reads, was sent %0d back-invalidations by the home",
+        $display("[test] flood %s: s%0d received %0d RETRYs for the home and %0d back-invalidations from it",
                  present ? "present" : "absent", s, retries_out[s][peer_index(s, flood_home)],
                  evictions_out[flood_home][peer_index(flood_home, s)]);
       end
