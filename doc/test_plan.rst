@@ -752,7 +752,7 @@ requester entries of the reader       cap 12 per slice toward the home, 48, not 
 requests to the HN (``+HN_GAP`` 9)    a third of 3/9 requests per cycle, 0.11      0.056, because every read
                                                                                    also costs an eviction's
                                                                                    writeback
-victim buffer                         a third of the allocations, 32 of 96 records not binding, at most 58 of
+victim buffer                         a third of the allocations, 32 of 96 records not binding, at most 57 of
                                       per slice                                    384 in flight were measured
 snoop-filter home port                a third of 0.56 operations per cycle per     0.37, two operations per
                                       slice (rate table, full filter)              read
