@@ -306,7 +306,18 @@ protocol_error      a bad flit from one peer fences that peer only
                     the others wait in the request FIFO, and then sends a
                     message flit with one read more than the credits the
                     victim counts for the offender (three). The victim must
-                    return exactly one request credit during the fill
+                    return exactly one request credit during the fill.
+                    snp_state keeps the offender's SNP_RESP to the home on
+                    the link and sends a copy with a state its snoop does
+                    not allow (``+SNOOP`` SNP_SHARED, SNP_UNIQUE or SNP_INV,
+                    ``+STATE``). SNP_SHARED goes to the offender as owner of
+                    an E grant, SNP_UNIQUE and SNP_INV to it as a sharer, and
+                    the snoop comes from the home's die, from a read of
+                    socket 1 under ``+BY_PEER`` or, for SNP_INV, from an
+                    eviction. The offender is fenced with code 8, the owner's
+                    answer is taken as poison (ERROR_COUNT 2, POISONED_p 1),
+                    and the reader gets M, or S at the home after
+                    SNP_SHARED
 grant_message       a home peer answers a waiting read of another socket with
                     a GRANT message (``+DATA_FOLLOWS`` 0 or 1, with the two
                     beats sent after the fence for 1). The peer is fenced with
@@ -365,6 +376,14 @@ hold_victim_records review row R8-2. Sixteen evictions wait at the HN behind
                     most of the rest of the victim buffer. A read over an
                     unheld victim must end within twice its unfenced latency
                     plus 256 cycles
+hold_full_set       review row D3, at SF_WAYS 4 and at three and four sockets.
+                    Every record of one set lists C, C is fenced, and B's reads
+                    of those lines wait in the hold. D's read of a fifth line
+                    of the set (B's own at three sockets) must displace one of
+                    them and end within twice its unfenced latency plus 256
+                    cycles and before the hold ends. B's reads end after the
+                    hold, the eviction then takes one line back, and no home is
+                    fenced or timed out
 reset_first_cycle   the whole system reset in mid-traffic, with an APB access,
                     an on-die snoop and a request toward every peer queued for
                     the first cycle after the sweep
@@ -668,11 +687,13 @@ cycles holds about 1300 reads per link direction at the target rate.
 Flooding
 ~~~~~~~~
 
-The flood test runs at four sockets and the default build, with the link and
-HN latencies of the functional tests. The three peers of one home (``+HOME``,
-socket 0 by default) read lines homed there. Every read is
-an RD_SHARED of a line read nowhere else, spread over all snoop-filter sets, so
-no two reads conflict and no record is evicted. A reader issues a read in a
+The flood test runs at four sockets, at the default build and at the least
+sizes, with the link and HN latencies of the functional tests. The three peers
+of one home (``+HOME``, socket 0 by default) read lines homed there. Every read
+is an RD_SHARED of a line read nowhere else, so no two reads conflict. The
+lines of equal count share a set, and only 128 sets of each bank are used, so
+at 4096 snoop-filter entries the sets fill during the first run and from then
+on nearly every read evicts a record. A reader issues a read in a
 cycle with a fixed probability (``+RATE`` per mille), and the flooder
 (``+FLOODER``, peer 0 by default) with four times that probability. A reader
 keeps at most 192 reads outstanding (``+FLOOD_LIMIT``), which stays below its
@@ -692,7 +713,7 @@ the next. Everything is measured from port events:
   is not counted again.
 * Served S_p is the number of RD_SHARED that the home bridge sends to its HN on
   ``die_req_valid_o`` in the window for lines of peer p. The reader is taken
-  from bits 35:34 of the line address.
+  from bits 36:35 of the line address.
 * The share of peer p is X_p = S_p / (S_0 + S_1 + S_2).
 * The expected share Y_p divides the served total by weighted max-min
   fairness with the offered counts as demands. A peer whose demand is below its
@@ -709,7 +730,40 @@ The test passes when, for every peer other than the flooder, X_p is within 5%
 of Y_p (0.95 Y_p to 1.05 Y_p) in the run with the flooder and its p99 with the
 flooder is at most 1.20 times its p99 without. It prints
 ``FIGURE flood share peer p X (expected Y)`` and
-``FIGURE flood p99 peer p A cycles absent, B present, ratio R``.
+``FIGURE flood p99 peer p A cycles absent, B present, ratio R``. For each run
+it also prints, from port events, the reads and eviction writebacks the home
+sent its HN in the window against the HN's credit rate, the evictions in flight
+(first SNP_INV, or the writeback when no peer was present, up to the HN's COMP
+of the writeback), the RETRYs and back-invalidations each reader received, and
+how long the reads of the other peers waited at the home between their arrival
+and their request to the HN, with the writebacks and flooder reads issued
+meanwhile.
+
+A reader's offered rate is compared with the capacity that the partitions
+guarantee it, with every quota, weight and limit at its reset value. At the
+least sizes (HT_DEPTH and RT_DEPTH 64, 4096 entries, four ways) the figures per
+peer are these:
+
+===================================== ============================================ ============================
+Resource                              Guaranteed to one of three equal peers       Reads per cycle
+===================================== ============================================ ============================
+home entries                          floor 2 and a third of the pool of 10 per    about 0.16 at the 129-cycle
+                                      slice, 5.3 per slice and 21 per bridge       read latency without the
+                                                                                   flooder
+requester entries of the reader       cap 12 per slice toward the home, 48, not    0.37
+                                      shared with the flooder's socket
+requests to the HN (``+HN_GAP`` 9)    a third of 3/9 requests per cycle, 0.11      0.056, because every read
+                                                                                   also costs an eviction's
+                                                                                   writeback
+victim buffer                         a third of the allocations, 32 of 96 records not binding, at most 57 of
+                                      per slice                                    384 in flight were measured
+snoop-filter home port                a third of 0.56 operations per cycle per     0.37, two operations per
+                                      slice (rate table, full filter)              read
+===================================== ============================================ ============================
+
+The HN's credits bind. A row with ``+RATE`` 80 offers each other peer 0.08
+reads per cycle, above its 0.056, so its latency rises whatever the partitions
+do. With ``+RATE`` 40 each other peer offers 0.04, inside its capacity.
 
 Rounds
 ~~~~~~
