@@ -57,25 +57,14 @@ module acb_fpk
   `include "acb_assert.svh"
 
   // A fenced peer's traffic is taken from the slices and dropped, so nothing waits on its link.
-  logic               link_open;
-  logic [REQ_SRC-1:0] req_valid;
-  logic [REQ_SRC-1:0] req_ready;
-  logic [SNP_SRC-1:0] snp_valid;
-  logic [SNP_SRC-1:0] snp_ready;
-  logic [RSP_SRC-1:0] rsp_valid;
-  logic [RSP_SRC-1:0] rsp_ready;
-  logic [DAT_SRC-1:0] dat_valid;
-  logic [DAT_SRC-1:0] dat_ready;
+  // Every ready is set while fenced, and fence_q drops what is taken in the cycle after a fence
+  // ends, when those readies are still set.
+  logic link_open;
+  logic fence_q;
+  logic drop;
 
-  assign link_open   = link_up_i && !fence_i;
-  assign req_valid   = fence_i ? '0 : req_valid_i;
-  assign snp_valid   = fence_i ? '0 : snp_valid_i;
-  assign rsp_valid   = fence_i ? '0 : rsp_valid_i;
-  assign dat_valid   = fence_i ? '0 : dat_valid_i;
-  assign req_ready_o = fence_i ? req_valid_i : req_ready;
-  assign snp_ready_o = fence_i ? snp_valid_i : snp_ready;
-  assign rsp_ready_o = fence_i ? rsp_valid_i : rsp_ready;
-  assign dat_ready_o = fence_i ? dat_valid_i : dat_ready;
+  assign link_open = link_up_i && !fence_i;
+  assign drop      = fence_i || fence_q;
 
   // Each message queue is two interleaved banks so that two messages of one VC can leave in a
   // flit. Two entries per bank and two beats cover a flit every cycle.
@@ -101,27 +90,67 @@ module acb_fpk
   };
 
   // source arbitration, one message per VC per cycle
-  logic     [    MSG_VCS-1:0] in_valid;
-  acb_msg_t [    MSG_VCS-1:0] in_msg;
-  logic     [    MSG_VCS-1:0] in_full;
-  logic     [    MSG_VCS-1:0] in_push;
+  // The readies are registered. Each cycle the arbiters pick, from the sources valid now, the one
+  // to take in the next cycle, and only if the queue will have room for it then.
+  logic     [MSG_VCS-1:0] in_valid;
+  acb_msg_t [MSG_VCS-1:0] in_msg;
+  logic     [MSG_VCS-1:0] in_push;
+  logic     [MSG_VCS-1:0] in_room;
 
-  logic     [    REQ_SRC-1:0] req_grant;
-  logic     [REQ_INDEX_W-1:0] req_grant_index;
-  logic     [    SNP_SRC-1:0] snp_grant;
-  logic     [SNP_INDEX_W-1:0] snp_grant_index;
-  logic     [    RSP_SRC-1:0] rsp_grant;
-  logic     [RSP_INDEX_W-1:0] rsp_grant_index;
-  logic     [    DAT_SRC-1:0] dat_grant;
-  logic     [DAT_INDEX_W-1:0] dat_grant_index;
+  logic [REQ_SRC-1:0] req_grant;
+  logic [SNP_SRC-1:0] snp_grant;
+  logic [RSP_SRC-1:0] rsp_grant;
+  logic [DAT_SRC-1:0] dat_grant;
+  logic [REQ_INDEX_W-1:0] req_grant_index;
+  logic [SNP_INDEX_W-1:0] snp_grant_index;
+  logic [RSP_INDEX_W-1:0] rsp_grant_index;
+  logic [DAT_INDEX_W-1:0] dat_grant_index;
+  logic [REQ_SRC-1:0] req_ready_q;
+  logic [SNP_SRC-1:0] snp_ready_q;
+  logic [RSP_SRC-1:0] rsp_ready_q;
+  logic [DAT_SRC-1:0] dat_ready_q;
+  logic [REQ_INDEX_W-1:0] req_index_q;
+  logic [SNP_INDEX_W-1:0] snp_index_q;
+  logic [RSP_INDEX_W-1:0] rsp_index_q;
+  logic [DAT_INDEX_W-1:0] dat_index_q;
+  logic                   dat_room;
 
-  assign in_valid[VC_REQ] = |req_valid;
-  assign in_valid[VC_SNP] = |snp_valid;
-  assign in_valid[VC_RSP] = |rsp_valid;
-  assign in_msg[VC_REQ]   = req_msg_i[req_grant_index];
-  assign in_msg[VC_SNP]   = snp_msg_i[snp_grant_index];
-  assign in_msg[VC_RSP]   = rsp_msg_i[rsp_grant_index];
-  assign in_push          = in_valid & ~in_full;
+  assign req_ready_o = req_ready_q;
+  assign snp_ready_o = snp_ready_q;
+  assign rsp_ready_o = rsp_ready_q;
+  assign dat_ready_o = dat_ready_q;
+
+  assign in_valid[VC_REQ] = (req_valid_i & req_ready_q) != '0;
+  assign in_valid[VC_SNP] = (snp_valid_i & snp_ready_q) != '0;
+  assign in_valid[VC_RSP] = (rsp_valid_i & rsp_ready_q) != '0;
+  assign in_msg[VC_REQ]   = req_msg_i[req_index_q];
+  assign in_msg[VC_SNP]   = snp_msg_i[snp_index_q];
+  assign in_msg[VC_RSP]   = rsp_msg_i[rsp_index_q];
+  assign in_push          = drop ? '0 : in_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q     <= 1'b0;
+      req_ready_q <= '0;
+      snp_ready_q <= '0;
+      rsp_ready_q <= '0;
+      dat_ready_q <= '0;
+      req_index_q <= '0;
+      snp_index_q <= '0;
+      rsp_index_q <= '0;
+      dat_index_q <= '0;
+    end else begin
+      fence_q     <= fence_i;
+      req_ready_q <= fence_i ? '1 : (in_room[VC_REQ] ? req_grant : '0);
+      snp_ready_q <= fence_i ? '1 : (in_room[VC_SNP] ? snp_grant : '0);
+      rsp_ready_q <= fence_i ? '1 : (in_room[VC_RSP] ? rsp_grant : '0);
+      dat_ready_q <= fence_i ? '1 : (dat_room ? dat_grant : '0);
+      req_index_q <= req_grant_index;
+      snp_index_q <= snp_grant_index;
+      rsp_index_q <= rsp_grant_index;
+      dat_index_q <= dat_grant_index;
+    end
+  end
 
   // Response and beat sources alternate home side (even index, serving the peer) and requester
   // side (odd index, serving this socket). The home side gets the peer's weight, the other side 1.
@@ -137,19 +166,15 @@ module acb_fpk
     end
   end
 
-  assign req_ready      = in_full[VC_REQ] ? '0 : req_grant;
-  assign snp_ready      = in_full[VC_SNP] ? '0 : snp_grant;
-  assign rsp_ready      = in_full[VC_RSP] ? '0 : rsp_grant;
-
   acb_rr_arb #(
       .N(REQ_SRC)
   ) u_req_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (req_valid),
+      .req_i        (req_valid_i),
       .grant_o      (req_grant),
       .grant_index_o(req_grant_index),
-      .advance_i    (in_push[VC_REQ])
+      .advance_i    (in_room[VC_REQ] && !fence_i)
   );
 
   acb_rr_arb #(
@@ -157,10 +182,10 @@ module acb_fpk
   ) u_snp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (snp_valid),
+      .req_i        (snp_valid_i),
       .grant_o      (snp_grant),
       .grant_index_o(snp_grant_index),
-      .advance_i    (in_push[VC_SNP])
+      .advance_i    (in_room[VC_SNP] && !fence_i)
   );
 
   acb_wrr_arb #(
@@ -169,11 +194,11 @@ module acb_fpk
   ) u_rsp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rsp_valid),
+      .req_i        (rsp_valid_i),
       .weight_i     (rsp_weight),
       .grant_o      (rsp_grant),
       .grant_index_o(rsp_grant_index),
-      .advance_i    (in_push[VC_RSP])
+      .advance_i    (in_room[VC_RSP] && !fence_i)
   );
 
   // data queue
@@ -182,17 +207,19 @@ module acb_fpk
     acb_beat_t      beat;
   } queued_beat_t;
 
-  logic         dat_full;
-  logic         dat_empty;
-  logic         dat_push;
-  logic         dat_pop;
-  queued_beat_t dat_in;
-  queued_beat_t dat_head;
+  localparam int unsigned DAT_COUNT_W = $clog2(DAT_DEPTH + 1);
 
-  assign dat_in = '{grant: dat_grant_tag_i[dat_grant_index], beat: dat_beat_i[dat_grant_index]};
+  logic                   dat_empty;
+  logic                   dat_push;
+  logic                   dat_pop;
+  logic [DAT_COUNT_W-1:0] dat_count;
+  queued_beat_t           dat_in;
+  queued_beat_t           dat_head;
 
-  assign dat_push    = (|dat_valid) && !dat_full;
-  assign dat_ready = dat_full ? '0 : dat_grant;
+  assign dat_in   = '{grant: dat_grant_tag_i[dat_index_q], beat: dat_beat_i[dat_index_q]};
+  assign dat_push = ((dat_valid_i & dat_ready_q) != '0) && !drop;
+  assign dat_room = DAT_COUNT_W'(dat_count + DAT_COUNT_W'(dat_push) - DAT_COUNT_W'(dat_pop))
+                    < DAT_COUNT_W'(DAT_DEPTH);
 
   acb_wrr_arb #(
       .N       (DAT_SRC),
@@ -200,11 +227,11 @@ module acb_fpk
   ) u_dat_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (dat_valid),
+      .req_i        (dat_valid_i),
       .weight_i     (dat_weight),
       .grant_o      (dat_grant),
       .grant_index_o(dat_grant_index),
-      .advance_i    (dat_push)
+      .advance_i    (dat_room && !fence_i)
   );
 
   // verilator lint_off PINCONNECTEMPTY
@@ -216,11 +243,11 @@ module acb_fpk
       .rst_ni (rst_ni),
       .push_i (dat_push),
       .data_i (dat_in),
-      .full_o (dat_full),
+      .full_o (),
       .pop_i  (dat_pop),
       .data_o (dat_head),
       .empty_o(dat_empty),
-      .count_o()
+      .count_o(dat_count)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -230,15 +257,21 @@ module acb_fpk
   logic     [MSG_VCS-1:0][TAKE_W-1:0] take;
 
   for (genvar vc = 0; vc < MSG_VCS; vc++) begin : g_queue
-    logic                 write_sel_q;
-    logic                 read_sel_q;
-    logic     [BANKS-1:0] bank_push;
-    logic     [BANKS-1:0] bank_pop;
-    logic     [BANKS-1:0] bank_full;
-    logic     [BANKS-1:0] bank_empty;
-    acb_msg_t [BANKS-1:0] bank_head;
+    localparam int unsigned COUNT_W = $clog2(BANKS * BANK_DEPTH + 1);
 
-    assign in_full[vc] = bank_full[write_sel_q];
+    logic                                    write_sel_q;
+    logic                                    read_sel_q;
+    logic     [BANKS-1:0]                    bank_push;
+    logic     [BANKS-1:0]                    bank_pop;
+    logic     [BANKS-1:0]                    bank_empty;
+    logic     [BANKS-1:0][$clog2(BANK_DEPTH+1)-1:0] bank_count;
+    acb_msg_t [BANKS-1:0]                    bank_head;
+    logic     [COUNT_W-1:0]                  count_next;
+
+    // the banks fill in turn, so one has room while the queue has
+    assign count_next  = COUNT_W'(bank_count[0]) + COUNT_W'(bank_count[1]) + COUNT_W'(in_push[vc])
+                         - COUNT_W'(take[vc]);
+    assign in_room[vc] = count_next < COUNT_W'(BANKS * BANK_DEPTH);
 
     always_comb begin
       bank_push = '0;
@@ -263,11 +296,11 @@ module acb_fpk
           .rst_ni (rst_ni),
           .push_i (bank_push[bank]),
           .data_i (in_msg[vc]),
-          .full_o (bank_full[bank]),
+          .full_o (),
           .pop_i  (bank_pop[bank]),
           .data_o (bank_head[bank]),
           .empty_o(bank_empty[bank]),
-          .count_o()
+          .count_o(bank_count[bank])
       );
       // verilator lint_on PINCONNECTEMPTY
     end
@@ -287,6 +320,7 @@ module acb_fpk
     end
 
 `ifndef SYNTHESIS
+    `ACB_ASSERT(push_room, in_push[vc] |-> 32'(bank_count[write_sel_q]) < BANK_DEPTH)
     `ACB_ASSERT(take_within_queue,
                 take[vc] <= TAKE_W'(head_valid[vc][0]) + TAKE_W'(head_valid[vc][1]))
     `ACB_ASSERT(banks_balanced, bank_empty[read_sel_q] |-> bank_empty[!read_sel_q])
@@ -295,19 +329,29 @@ module acb_fpk
 
   // credit counters for the peer receive buffers
   // The check is against the count before this cycle's sends, which a healthy peer can never
-  // pass, so the error comes from registers alone and no port reaches it.
-  acb_credit_ret_t             peer_credit_q;
-  credit_count_t [NUM_VCS-1:0] credit_q;
+  // pass. It is made a cycle ahead, on the next count and the return being registered, so the
+  // error leaves a flop in the cycle the return is counted.
+  acb_credit_ret_t                      peer_credit;
+  acb_credit_ret_t                      peer_credit_q;
+  credit_count_t   [NUM_VCS-1:0]        credit_q;
+  credit_count_t   [NUM_VCS-1:0]        credit_next;
   logic [NUM_VCS-1:0][CREDIT_RET_W-1:0] credit_return;
-  logic [NUM_VCS-1:0][TAKE_W-1:0] credit_used;
-  logic [CREDIT_SUM_W-1:0] credit_sum[NUM_VCS];
-  logic [NUM_VCS-1:0] credit_over;
+  logic [NUM_VCS-1:0][CREDIT_RET_W-1:0] credit_return_next;
+  logic [NUM_VCS-1:0][TAKE_W-1:0]       credit_used;
+  logic [CREDIT_SUM_W-1:0]              credit_sum[NUM_VCS];
+  logic [NUM_VCS-1:0]                   credit_over;
+  logic [NUM_VCS-1:0]                   credit_over_next;
+  logic                                 credit_err_q;
+
+  assign peer_credit = (rx_valid_i && link_open) ? rx_credit_i : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       peer_credit_q <= '0;
+      credit_err_q  <= 1'b0;
     end else begin
-      peer_credit_q <= (rx_valid_i && link_open) ? rx_credit_i : '0;
+      peer_credit_q <= peer_credit;
+      credit_err_q  <= credit_over_next != '0;
     end
   end
 
@@ -315,6 +359,10 @@ module acb_fpk
   assign credit_return[VC_SNP] = peer_credit_q.snp;
   assign credit_return[VC_RSP] = peer_credit_q.rsp;
   assign credit_return[VC_DAT] = peer_credit_q.dat;
+  assign credit_return_next[VC_REQ] = peer_credit.req;
+  assign credit_return_next[VC_SNP] = peer_credit.snp;
+  assign credit_return_next[VC_RSP] = peer_credit.rsp;
+  assign credit_return_next[VC_DAT] = peer_credit.dat;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_credit
     assign credit_sum[vc] = CREDIT_SUM_W'(credit_q[vc]) + CREDIT_SUM_W'(credit_return[vc])
@@ -323,13 +371,17 @@ module acb_fpk
                              > CREDIT_SUM_W'(CREDIT_LIMIT[vc]);
 
     // an excess return is not counted
+    assign credit_next[vc] = credit_over[vc] ? credit_q[vc] - LINK_CREDIT_W'(credit_used[vc])
+                                             : LINK_CREDIT_W'(credit_sum[vc]);
+    assign credit_over_next[vc] = CREDIT_SUM_W'(credit_next[vc])
+                                  + CREDIT_SUM_W'(credit_return_next[vc])
+                                  > CREDIT_SUM_W'(CREDIT_LIMIT[vc]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         credit_q[vc] <= '0;
-      end else if (credit_over[vc]) begin
-        credit_q[vc] <= credit_q[vc] - LINK_CREDIT_W'(credit_used[vc]);
       end else begin
-        credit_q[vc] <= LINK_CREDIT_W'(credit_sum[vc]);
+        credit_q[vc] <= credit_next[vc];
       end
     end
 
@@ -424,6 +476,16 @@ module acb_fpk
     end
   end
 
+  // The unpacker takes the credits of a loaded flit off its count a cycle later, so the count it
+  // shows in the next cycle still holds them.
+  acb_credit_ret_t owe;
+  acb_credit_ret_t owe_taken_q;
+
+  assign owe.req = owe_i.req - owe_taken_q.req;
+  assign owe.snp = owe_i.snp - owe_taken_q.snp;
+  assign owe.rsp = owe_i.rsp - owe_taken_q.rsp;
+  assign owe.dat = owe_i.dat - owe_taken_q.dat;
+
   // next flit
   acb_flit_t next_flit;
   logic      next_valid;
@@ -431,7 +493,7 @@ module acb_fpk
   always_comb begin
     next_flit                = '0;
     next_flit.hdr.kind       = data_go ? FLIT_DATA : FLIT_MSG;
-    next_flit.hdr.credit     = owe_i;
+    next_flit.hdr.credit     = owe;
     next_flit.hdr.hdr_valid  = slot_valid[HDR_SLOTS-1:0];
     next_flit.hdr.hdr_msg[0] = slot_msg[0];
     next_flit.hdr.hdr_msg[1] = slot_msg[1];
@@ -443,7 +505,7 @@ module acb_fpk
       next_flit.hdr.body_valid = slot_valid[FLIT_SLOTS-1:HDR_SLOTS];
       next_flit.body           = {slot_msg[3], slot_msg[2]};
     end
-    next_valid = link_open && !hold && (data_go || (taken != '0) || (owe_i != '0));
+    next_valid = link_open && !hold && (data_go || (taken != '0) || (owe != '0));
   end
 
   // output register: the flit holds until the link takes it
@@ -485,8 +547,29 @@ module acb_fpk
     end
     dat_pop             = load && data_go;
     credit_used[VC_DAT] = TAKE_W'(dat_pop);
-    owe_taken_o         = load ? owe_i : '0;
   end
+
+  // reports of the transferred flit, a cycle after the transfer
+  logic [FLIT_SLOTS-1:0]                ord_sent_valid_q;
+  logic [FLIT_SLOTS-1:0][ORD_SRC_W-1:0] ord_sent_src_q;
+  logic                                 stat_flit_q;
+  logic                                 stat_data_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owe_taken_q      <= '0;
+      ord_sent_valid_q <= '0;
+      stat_flit_q      <= 1'b0;
+      stat_data_flit_q <= 1'b0;
+    end else begin
+      owe_taken_q      <= load ? owe : '0;
+      ord_sent_valid_q <= accept ? out_ordered_q : '0;
+      stat_flit_q      <= accept;
+      stat_data_flit_q <= accept && (out_flit_q.hdr.kind == FLIT_DATA);
+    end
+  end
+
+  assign owe_taken_o = owe_taken_q;
 
   // ordered writes entering the link
   acb_msg_t [FLIT_SLOTS-1:0] out_slot_msg;
@@ -498,16 +581,21 @@ module acb_fpk
     for (int unsigned slot = 0; slot < BODY_SLOTS; slot++) begin
       out_slot_msg[HDR_SLOTS+slot] = out_flit_q.body[slot*MSG_W+:MSG_W];
     end
-    for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
-      ord_sent_src_o[slot] = out_slot_msg[slot].ord_src;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      for (int unsigned slot = 0; slot < FLIT_SLOTS; slot++) begin
+        ord_sent_src_q[slot] <= out_slot_msg[slot].ord_src;
+      end
     end
   end
 
-  assign ord_sent_valid_o = accept ? out_ordered_q : '0;
-
-  assign credit_err_o     = credit_over != '0;
-  assign stat_flit_o      = accept;
-  assign stat_data_flit_o = accept && (out_flit_q.hdr.kind == FLIT_DATA);
+  assign ord_sent_valid_o = ord_sent_valid_q;
+  assign ord_sent_src_o   = ord_sent_src_q;
+  assign credit_err_o     = credit_err_q;
+  assign stat_flit_o      = stat_flit_q;
+  assign stat_data_flit_o = stat_data_flit_q;
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(flit_held, out_valid_q && !accept |=> out_valid_q && $stable(out_flit_q))
@@ -524,12 +612,17 @@ module acb_fpk
   `ACB_ASSERT(
       sockets_in_range,
       tx_valid_o |-> (!out_flit_q.hdr.hdr_valid[0] || 32'(out_flit_q.hdr.hdr_msg[0].dst_socket) < NUM_SOCKETS))
-  `ACB_ASSERT(req_ready_valid, (req_ready_o & ~req_valid_i) == '0)
-  `ACB_ASSERT(snp_ready_valid, (snp_ready_o & ~snp_valid_i) == '0)
-  `ACB_ASSERT(rsp_ready_valid, (rsp_ready_o & ~rsp_valid_i) == '0)
-  `ACB_ASSERT(dat_ready_valid, (dat_ready_o & ~dat_valid_i) == '0)
-  `ACB_ASSERT(owe_taken_whole, owe_taken_o == '0 || owe_taken_o == owe_i)
-  `ACB_ASSERT(no_report_fenced, fence_i |-> ord_sent_valid_o == '0)
+  `ACB_ASSERT(req_ready_single, !fence_q |-> $onehot0(req_ready_o))
+  `ACB_ASSERT(snp_ready_single, !fence_q |-> $onehot0(snp_ready_o))
+  `ACB_ASSERT(rsp_ready_single, !fence_q |-> $onehot0(rsp_ready_o))
+  `ACB_ASSERT(dat_ready_single, !fence_q |-> $onehot0(dat_ready_o))
+  `ACB_ASSERT(credit_err_now, credit_err_o == (credit_over != '0))
+  `ACB_ASSERT(dat_push_room, dat_push |-> 32'(dat_count) < DAT_DEPTH)
+  `ACB_ASSERT(owe_taken_whole, load |=> owe_taken_o == $past(owe))
+  `ACB_ASSERT(owe_taken_none, !load |=> owe_taken_o == '0)
+  `ACB_ASSERT(owe_taken_held, owe_taken_q.req <= owe_i.req && owe_taken_q.snp <= owe_i.snp
+                              && owe_taken_q.rsp <= owe_i.rsp && owe_taken_q.dat <= owe_i.dat)
+  `ACB_ASSERT(no_report_fenced, fence_q |-> ord_sent_valid_o == '0)
 
   // report against the transferred flit
   for (genvar slot = 0; slot < FLIT_SLOTS; slot++) begin : g_report_check
@@ -545,8 +638,8 @@ module acb_fpk
     assign out_slot_ordered = out_slot_valid && out_slot_msg[slot].ordered
                               && (out_slot_msg[slot].opcode == OP_WR_DEVICE);
 
-    `ACB_ASSERT(report_ordered_write, ord_sent_valid_o[slot] |-> accept && out_slot_ordered)
-    `ACB_ASSERT(ordered_write_reported, accept && out_slot_ordered |-> ord_sent_valid_o[slot])
+    `ACB_ASSERT(report_ordered_write, ord_sent_valid_o[slot] |-> $past(accept && out_slot_ordered))
+    `ACB_ASSERT(ordered_write_reported, accept && out_slot_ordered |=> ord_sent_valid_o[slot])
     `ACB_ASSERT(no_grant_in_slot,
                 accept && out_slot_valid |-> out_slot_msg[slot].opcode != OP_GRANT)
   end

@@ -234,6 +234,8 @@ module tb_link;
   int unsigned ordered_taken   [SIDES] [REQ_SRC];
   int unsigned ordered_reported[SIDES] [REQ_SRC];
   logic        ordered_held    [SIDES];
+  logic        report_due      [SIDES];
+  acb_flit_t   report_flit     [SIDES];
   int unsigned held_reports    [SIDES];
   int unsigned fenced_dropped;
 
@@ -641,16 +643,17 @@ module tb_link;
         if (tx_valid[side] && tx_fence[side])
           fail($sformatf("side %0d: flit sent while fenced", side));
 
-        // ordered-write reports: the ordered writes of the transferred flit and nothing else
+        // ordered-write reports: the ordered writes of the flit transferred in the cycle before
+        // and nothing else
         begin
           automatic logic [FLIT_SLOTS-1:0] expected = '0;
-          if (tx_valid[side] && tx_ready[side]) expected = ordered_slots(tx_flit[side]);
+          if (report_due[side]) expected = ordered_slots(report_flit[side]);
           if (ord_sent_valid[side] !== expected)
             fail($sformatf("side %0d: ordered writes reported %b, transferred %b", side,
                            ord_sent_valid[side], expected));
           for (int slot = 0; slot < FLIT_SLOTS; slot++) begin
             if (expected[slot]) begin
-              automatic int src = int'(slot_msg(tx_flit[side], slot).ord_src);
+              automatic int src = int'(slot_msg(report_flit[side], slot).ord_src);
               if (ord_sent_src[side][slot] !== ORD_SRC_W'(src))
                 fail($sformatf("side %0d slot %0d: reported source %0d, flit holds %0d", side, slot,
                                ord_sent_src[side][slot], src));
@@ -658,11 +661,13 @@ module tb_link;
             end
           end
           if (tx_valid[side] && tx_ready[side]) begin
-            if (ordered_held[side] && expected != '0) held_reports[side]++;
+            if (ordered_held[side] && ordered_slots(tx_flit[side]) != '0) held_reports[side]++;
             ordered_held[side] = 1'b0;
           end else if (tx_valid[side] && ordered_slots(tx_flit[side]) != '0) begin
             ordered_held[side] = 1'b1;
           end
+          report_due[side]  = tx_valid[side] && tx_ready[side];
+          report_flit[side] = tx_flit[side];
         end
 
         // deliveries at the unpacker
@@ -897,6 +902,7 @@ module tb_link;
     ordered_taken       = '{default: 0};
     ordered_reported    = '{default: 0};
     ordered_held        = '{default: 1'b0};
+    report_due          = '{default: 1'b0};
     held_reports        = '{default: 0};
     fenced_dropped      = 0;
     repeat (5) @(posedge clk);
