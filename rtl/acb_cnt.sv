@@ -65,18 +65,22 @@ module acb_cnt
   localparam logic [PEER_W-1:0] HN_PEER = PEER_W'(PEERS_MAX);
 
   // tick every 1024 cycles
+  // The tick is registered, a cycle ahead of the count it marks, which is exact because start_i
+  // stays high once set.
   logic [TICK_W-1:0] cycle_q;
-  logic              tick;
+  logic              tick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q <= '0;
-    end else if (start_i) begin
-      cycle_q <= cycle_q + 1'b1;
+      tick_q  <= 1'b0;
+    end else begin
+      if (start_i) begin
+        cycle_q <= cycle_q + 1'b1;
+      end
+      tick_q <= start_i && (cycle_q == TICK_W'({TICK_W{1'b1}} - 1'b1));
     end
   end
-
-  assign tick = start_i && (cycle_q == '1);
 
   // Snoop and HN waits end by their limit, so their steps round down. Remote-home waits must not
   // end before their limit, because the home side may legitimately use all of it.
@@ -114,7 +118,7 @@ module acb_cnt
     end else begin
       step_q <= '0;
       for (int unsigned c = 0; c < WAIT_CLASSES; c++) begin
-        if (tick) begin
+        if (tick_q) begin
           if (step_ticks_q[c] + 1'b1 >= step_len_q[c]) begin
             step_ticks_q[c] <= '0;
             step_q[c]       <= 1'b1;
@@ -163,34 +167,54 @@ module acb_cnt
 
   // Lines a fenced peer may hold are held back for the slack of the remote-home limit, so a
   // requester elsewhere still gets its answer within that limit.
-  logic [BOUND_W-1:0]            home_side;
+  // The bound is summed from registered limits over two cycles. The tick_q count is loaded in the
+  // cycle after the fence, from registers alone, and a tick_q in that cycle is taken off as it is
+  // loaded.
+  logic [BOUND_W-1:0]            home_side_q;
+  logic [TIMEOUT_W-1:0]          limit_home_q;
   logic [BOUND_W-1:0]            hold_len;
+  logic [BOUND_W-1:0]            hold_len_q;
+  logic [TIMEOUT_W-1:0]          hold_len_less_q;
+  logic [NP-1:0]                 hold_load_q;
   logic [NP-1:0]                 hold_q;
   logic [NP-1:0][TIMEOUT_W-1:0]  hold_ticks_q;
 
   always_comb begin
-    home_side = BOUND_W'(fifo_wait_i) + BOUND_W'(round_trip_i)
-                + (BOUND_W'(limit_snoop_i) << 2) + (BOUND_W'(limit_hn_i) << 3);
-    hold_len = BOUND_W'(limit_home_i) - home_side - 1'b1;
-    if (BOUND_W'(limit_home_i) <= home_side) begin
+    hold_len = BOUND_W'(limit_home_q) - home_side_q - 1'b1;
+    if (BOUND_W'(limit_home_q) <= home_side_q) begin
       hold_len = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q       <= '0;
-      hold_ticks_q <= '0;
+      home_side_q     <= '0;
+      limit_home_q    <= '0;
+      hold_len_q      <= '0;
+      hold_len_less_q <= '0;
+      hold_load_q     <= '0;
+      hold_q          <= '0;
+      hold_ticks_q    <= '0;
     end else begin
+      home_side_q     <= BOUND_W'(fifo_wait_i) + BOUND_W'(round_trip_i)
+                         + (BOUND_W'(limit_snoop_i) << 2) + (BOUND_W'(limit_hn_i) << 3);
+      limit_home_q    <= limit_home_i;
+      hold_len_q      <= hold_len;
+      hold_len_less_q <= TIMEOUT_W'(hold_len) - 1'b1;
+      hold_load_q     <= fence_new & {NP{hold_len_q != '0}};
+      // a peer not yet fenced holds nothing, so its count is left alone in the fence cycle
       for (int unsigned p = 0; p < NP; p++) begin
-        if (fence_new[p]) begin
-          hold_q[p]       <= (hold_len != '0);
-          hold_ticks_q[p] <= TIMEOUT_W'(hold_len);
-        end else if (tick && hold_q[p]) begin
+        if (hold_load_q[p]) begin
+          hold_ticks_q[p] <= tick_q ? hold_len_less_q : TIMEOUT_W'(hold_len_q);
+        end else if (tick_q && hold_q[p]) begin
           hold_ticks_q[p] <= hold_ticks_q[p] - 1'b1;
-          if (hold_ticks_q[p] == TIMEOUT_W'(1)) begin
-            hold_q[p] <= 1'b0;
-          end
+        end
+
+        if (fence_new[p]) begin
+          hold_q[p] <= (hold_len_q != '0);
+        end else if (tick_q && (hold_load_q[p] ? (hold_len_q == BOUND_W'(1))
+                                             : (hold_q[p] && (hold_ticks_q[p] == TIMEOUT_W'(1))))) begin
+          hold_q[p] <= 1'b0;
         end
       end
     end
@@ -204,34 +228,54 @@ module acb_cnt
   logic [LINE_ADDR_W-1:0] expire_addr;
   logic [TXN_W-1:0]       expire_txn;
 
-  function automatic logic [PEER_W-1:0] lowest_peer(logic [NP-1:0] peers);
-    lowest_peer = HN_PEER;
-    for (int unsigned p = NP; p > 0; p--) begin
-      if (peers[p-1]) begin
-        lowest_peer = PEER_W'(p - 1);
+  // Of the expiries of one cycle, the lowest peer newly fenced is logged, and a wait on the HN
+  // counts as peer 3. A wait on a peer already fenced is not logged again. Ties go to the lowest
+  // source. The choice is made by peer first and then by source, not by a chain of compares over
+  // the sources.
+  logic [SOURCES-1:0][NP-1:0] fresh;
+  logic [SOURCES-1:0][NP-1:0] fresh_first;
+  logic [SOURCES-1:0]         expire_logged;
+  logic [NP:0][SOURCES-1:0]   by_peer;
+  logic [NP:0]                peer_any;
+  logic [NP:0]                peer_pick;
+  logic [SOURCES-1:0]         source_pick;
+
+  // a named peer is newly fenced now unless fenced before or by a protocol error
+  always_comb begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      fresh[s]         = expire_peers_i[s] & ~fenced_q & {NP{start_i}} & ~proto_err_i;
+      fresh_first[s]   = fresh[s] & (~fresh[s] + 1'b1);
+      expire_logged[s] = expire_valid_i[s] && ((expire_peers_i[s] == '0) || (fresh[s] != '0));
+      for (int unsigned p = 0; p < NP; p++) begin
+        by_peer[p][s] = expire_logged[s] && fresh_first[s][p];
+      end
+      by_peer[NP][s] = expire_logged[s] && (fresh[s] == '0);
+    end
+    for (int unsigned p = 0; p <= NP; p++) begin
+      peer_any[p] = (by_peer[p] != '0);
+    end
+    peer_pick   = peer_any & (~peer_any + 1'b1);
+    source_pick = '0;
+    for (int unsigned p = 0; p <= NP; p++) begin
+      if (peer_pick[p]) begin
+        source_pick = by_peer[p] & (~by_peer[p] + 1'b1);
       end
     end
-  endfunction
+  end
 
-  // Of the expiries of one cycle, the lowest peer newly fenced is logged, and a wait on the HN
-  // counts as peer 3. A wait on a peer already fenced is not logged again.
   always_comb begin
-    expire_log  = 1'b0;
+    expire_log  = (expire_logged != '0);
     expire_peer = HN_PEER;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (peer_pick[p]) begin
+        expire_peer = PEER_W'(p);
+      end
+    end
     expire_addr = '0;
     expire_txn  = '0;
-    for (int unsigned s = SOURCES; s > 0; s--) begin
-      logic [NP-1:0]     fresh;
-      logic [PEER_W-1:0] peer;
-      fresh = expire_peers_i[s-1] & fence_new & ~proto_err_i;
-      peer  = lowest_peer(fresh);
-      if (expire_valid_i[s-1] && ((expire_peers_i[s-1] == '0) || (fresh != '0))
-          && (!expire_log || (peer <= expire_peer))) begin
-        expire_log  = 1'b1;
-        expire_peer = peer;
-        expire_addr = expire_addr_i[s-1];
-        expire_txn  = expire_txn_i[s-1];
-      end
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      expire_addr = expire_addr | ({LINE_ADDR_W{source_pick[s]}} & expire_addr_i[s]);
+      expire_txn  = expire_txn | ({TXN_W{source_pick[s]}} & expire_txn_i[s]);
     end
   end
 
@@ -292,6 +336,8 @@ module acb_cnt
   end
 
 `ifndef SYNTHESIS
+  `ACB_ASSERT(start_stays, $past(start_i) |-> start_i)
+  `ACB_ASSERT(tick_at_count_end, tick_q == (start_i && (cycle_q == '1)))
   `ACB_ASSERT(fence_sticky, $past(start_i) |-> (fenced_q & $past(fenced_q)) == $past(fenced_q))
   `ACB_ASSERT(no_fence_before_start, !start_i |=> fenced_q == $past(fenced_q))
   `ACB_ASSERT(hold_only_fenced, (hold_q & ~fenced_q) == '0)
