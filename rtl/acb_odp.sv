@@ -124,6 +124,7 @@ module acb_odp
   logic     [         NP-1:0][   CLASS_W-1:0]         check_class;
   logic     [         NP-1:0][   SLICE_W-1:0]         check_slice;
   logic     [         NP-1:0]                         check_error;
+  logic     [         NP-1:0]                         check_ordered_msg;
   logic     [         NP-1:0]                         route_error;
   logic     [         NP-1:0]                         home_fenced;
   logic     [         NP-1:0]                         use_reservation;
@@ -275,6 +276,8 @@ module acb_odp
         .msg_o        (check_msg[l]),
         .home_o       (check_home[l]),
         .peer_o       (check_peer[l]),
+        .slice_o      (check_slice[l]),
+        .ordered_o    (check_ordered_msg[l]),
         .error_o      (route_error[l])
     );
 
@@ -282,7 +285,6 @@ module acb_odp
 
     // admission
     assign check_class[l] = CLASS_W'(check_peer[l]);
-    assign check_slice[l] = slice_of(check_msg[l].addr);
 
     // An ordered resend whose order grant reserved no entry is admitted like a new request.
     assign entry_granted[l] = check_msg[l].granted
@@ -314,8 +316,7 @@ module acb_odp
     // is unfenced meanwhile, so the error count and the COMPs agree.
     assign check_error[l] = route_error[l] || (home_fenced[l] && !use_reservation[l]) || reject_held[l];
 
-    assign check_ordered[l] = check_valid[l] && ((check_msg[l].opcode == OP_FENCE)
-                           || ((check_msg[l].opcode == OP_WR_DEVICE) && check_msg[l].ordered));
+    assign check_ordered[l] = check_valid[l] && check_ordered_msg[l];
     assign want_forward[l] = check_valid[l] && !check_ordered[l] && !check_error[l]
                           && (use_reservation[l] || may_alloc[l]);
     assign want_retry[l] = check_valid[l] && !check_ordered[l] && !check_error[l] && !want_forward[l];

@@ -29,9 +29,12 @@ module acb_odp_retry
   localparam int unsigned FILL_W = $clog2(DEPTH + LANES + 1);
   localparam int unsigned RANK_W = $clog2(LANES + 1);
   localparam int unsigned AGENTS = 1 << AGENT_W;
-  // The full flag lags the count by a cycle, so it rises two cycles of pushes early.
-  localparam logic [COUNT_W-1:0] COUNT_LIMIT = COUNT_W'((1 << COUNT_W) - 2 * LANES);
+  // The full flag lags the count by a cycle and the count lags the push, so it rises three
+  // cycles of pushes early.
+  localparam logic [COUNT_W-1:0] COUNT_LIMIT = COUNT_W'((1 << COUNT_W) - 3 * LANES);
 
+  logic [  LANES-1:0]              push_q;
+  logic [  LANES-1:0][AGENT_W-1:0] push_agent_q;
   logic [AGENT_W-1:0]              queue_q      [DEPTH];
   logic [  PTR_W-1:0]              write_ptr_q;
   logic [  PTR_W-1:0]              read_ptr_q;
@@ -55,12 +58,26 @@ module acb_odp_retry
   logic                            spill_head_valid_q;
   logic [AGENT_W-1:0]              spill_head_q;
 
+  // Pushes are registered here and recorded in the next cycle, and the record does not show
+  // empty while one is in that register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= '0;
+    end else begin
+      push_q <= push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    push_agent_q <= push_agent_i;
+  end
+
   // place of each push among this cycle's pushes
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       rank[l] = '0;
       for (int unsigned k = 0; k < l; k++) begin
-        rank[l] = rank[l] + RANK_W'(push_i[k]);
+        rank[l] = rank[l] + RANK_W'(push_q[k]);
       end
     end
   end
@@ -70,8 +87,8 @@ module acb_odp_retry
   always_comb begin
     queued = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
-      to_queue[l] = push_i[l] && !spilled && ((fill_q + FILL_W'(rank[l])) < FILL_W'(DEPTH));
-      to_spill[l] = push_i[l] && !to_queue[l];
+      to_queue[l] = push_q[l] && !spilled && ((fill_q + FILL_W'(rank[l])) < FILL_W'(DEPTH));
+      to_spill[l] = push_q[l] && !to_queue[l];
       queued      = queued + RANK_W'(to_queue[l]);
     end
   end
@@ -83,7 +100,7 @@ module acb_odp_retry
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < LANES; l++) begin
       if (to_queue[l]) begin
-        queue_q[PTR_W'(write_ptr_q+PTR_W'(rank[l]))] <= push_agent_i[l];
+        queue_q[PTR_W'(write_ptr_q+PTR_W'(rank[l]))] <= push_agent_q[l];
       end
     end
   end
@@ -120,7 +137,7 @@ module acb_odp_retry
         logic [COUNT_W-1:0] count;
         count = count_q[a];
         for (int unsigned l = 0; l < LANES; l++) begin
-          count = count + COUNT_W'(to_spill[l] && (32'(push_agent_i[l]) == a));
+          count = count + COUNT_W'(to_spill[l] && (32'(push_agent_q[l]) == a));
         end
         count = count - COUNT_W'(spill_pop && (32'(spill_head_q) == a));
         count_q[a]     <= count;
@@ -181,7 +198,7 @@ module acb_odp_retry
   // oldest record first, then the spilled ones
   assign head_valid_o = !queue_empty || spill_head_valid_q;
   assign head_agent_o = queue_empty ? spill_head_q : queue_q[read_ptr_q];
-  assign empty_o      = queue_empty && !spilled;
+  assign empty_o      = queue_empty && !spilled && (push_q == '0);
 
 `ifndef SYNTHESIS
   // pops of this class since each counted agent last became waiting or was served

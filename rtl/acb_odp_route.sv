@@ -23,6 +23,8 @@ module acb_odp_route
     output acb_msg_t                msg_o,
     output logic     [SOCKET_W-1:0] home_o,
     output logic     [  PEER_W-1:0] peer_o,
+    output logic     [ SLICE_W-1:0] slice_o,
+    output logic                    ordered_o,
     output logic                    error_o
 );
 
@@ -53,6 +55,8 @@ module acb_odp_route
   logic        [            SOCKET_W-1:0] check_home_q;
   logic        [              PEER_W-1:0] check_peer_q;
   logic                                   check_error_q;
+  logic        [             SLICE_W-1:0] check_slice_q;
+  logic                                   check_ordered_q;
 
   // range compare stage
   assign decode_page = decode_msg_q.addr[LINE_ADDR_W-1:PAGE_OFFSET_W-LINE_OFFSET_W];
@@ -133,6 +137,8 @@ module acb_odp_route
       check_home_q  <= home;
       check_peer_q  <= peer_of(socket_id_i, home, 3'(NUM_SOCKETS));
       check_error_q <= error;
+      check_slice_q <= slice_of(resolve_msg_q.addr);
+      check_ordered_q <= (opcode == OP_FENCE) || ((opcode == OP_WR_DEVICE) && resolve_msg_q.ordered);
     end
   end
 
@@ -141,6 +147,8 @@ module acb_odp_route
   assign home_o  = check_home_q;
   assign peer_o  = check_peer_q;
   assign error_o = check_error_q;
+  assign slice_o = check_slice_q;
+  assign ordered_o = check_ordered_q;
 
 `ifndef SYNTHESIS
   `ACB_ASSERT(range_onehot_match, range_found |-> range_onehot[range_index])
