@@ -22,6 +22,18 @@ set_input_delay -min $input_delay_min -clock clk_i $data_inputs
 set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
 set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
+# exceptions
+# The packer gates its registered flit valid with the link state and the fence in the cycle the
+# flit leaves, so those inputs reach the valid through one gate, which is given 150 ps here. The
+# list of exceptions is in the microarchitecture under "Pipelining".
+set gate_delay_max 150
+set gated_inputs [get_ports -quiet {link_up_i* fence_i}]
+set gated_outputs [get_ports -quiet {link_tx_valid_o* tx_valid_o}]
+if {[llength $gated_inputs] > 0 && [llength $gated_outputs] > 0} {
+  set_max_delay [expr {$input_delay_max + $gate_delay_max + $output_delay_max}] \
+    -from $gated_inputs -to $gated_outputs
+}
+
 # port drive and load (fF)
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
