@@ -93,7 +93,9 @@ entries (``acb_odp_reject``) and the outbound channels (``acb_odp_out``) are
 modules of their own.
 
 Each lane's inbound requests pass a pipeline of their own, with three routing
-stages (range compare, resolve, check) and the admission check. At admission a
+stages (range compare, resolve, check) and the admission check. The resolve
+stage also registers the request's slice and whether it is an ordered write or
+a fence, so the admission check starts from registers. At admission a
 request is forwarded to the requester tracker of its slice, retried, or ended
 with a routing error. A slice takes one request per cycle, so lanes that
 forward to the same slice in one cycle are served in round robin and the others
@@ -115,10 +117,17 @@ passed over a COMP that could be taken keeps the ordered requests from the
 commit buffer in the next cycle, so the two alternate.
 
 Retried requesters are kept per class, a home and slice, in a queue of 64
-agents, which takes one push per lane per cycle in lane order. Past that, they
+agents, which takes one push per lane per cycle in lane order. The pushes are
+registered at the record and written in the next cycle, and while one is in
+that register the class does not show an empty record, so a new request of the
+class is still retried behind it. The record's head appears a cycle later, which
+delays a credit grant by a cycle only when an entry frees in the cycle after the
+retry. Past that, they
 are counted per agent and the counted agents are served in round robin. A count
-is eight bits wide, and a retry of an agent whose count has reached 250 holds
-at the admission check until grants lower it. Once a requester is counted,
+is eight bits wide, and a retry of an agent whose count has reached 247 holds
+at the admission check until grants lower it. The limit leaves room for three
+cycles of pushes, because the full flag lags the count by a cycle and the count
+lags the push by one more. Once a requester is counted,
 every later one of its class is counted too until all counts are zero, so the
 queue cannot refill ahead of a counted requester. A counted agent is therefore
 served before 128 pops of its class (64 records and 64 turns of agents), which
@@ -550,9 +559,11 @@ check both). A flit that fails a check is dropped whole, and the error goes to
 containment in the same cycle, which fences the peer in the next. The packer
 registers the credit field of each received flit itself, in the same cycle as
 the unpacker's input register, and compares the return with its count before
-that cycle's sends. A healthy peer can never pass that count, and the error
-comes from registers alone. A return that would pass the receiver's buffer
-size is not counted.
+that cycle's sends. A healthy peer can never pass that count. The compare is
+made a cycle ahead, on the next count and the field being registered, and its
+result is registered, so the error is reported in the same cycle as before and
+leaves a flop. A return that would pass the receiver's buffer size is not
+counted.
 
 Responses and beats that pass the unpacker are checked against the entry they
 name. The requester tracker, the home tracker and the gather of the snoop
@@ -587,6 +598,27 @@ message flit only if the waiting messages would not fit in the header of the
 beat entering the queue in that cycle. Otherwise it sends nothing for a cycle,
 and the messages leave with the beat in the next, because the beat then is at
 the head and its credit is held. A message flit carries up to four messages.
+
+Every output of the packer leaves a flop, apart from the flit valid (see
+"Pipelining"). The readies toward the slices are registered. In each cycle the
+arbiter of a VC picks, among the sources valid in that cycle, the one to take in
+the next, and only when the VC's queue will have room then, counting the pushes
+and pops of the current cycle. A ready is therefore no promise that the source
+is valid, and a source moves its message only on valid and ready together (all
+slice sources did already). A source that stays valid is picked again at once,
+so one source streams one message or beat per cycle, and two sources
+alternate. A message waits one cycle longer than before to enter the queue.
+While the peer is fenced every ready is set and what is taken is dropped, and
+the cycle after a fence falls still drops, because its readies were set under
+the fence.
+
+The reports of a transferred flit leave registers in the cycle after the
+transfer: the ordered writes it carried with their sources (to the commit
+buffer) and the flit and data-flit counts. The credits that a loaded flit takes
+from the unpacker's owed count are registered too, so the unpacker takes them
+off a cycle later. The count it shows in that cycle still holds them, and the
+packer subtracts its registered copy before it puts owed credits into the next
+flit. No credit is sent twice or later than before.
 
 The home tracker never sends a GRANT as a message. Its GRANT fields go with
 the line-buffer read of the line, and the reader puts them beside beat 0 in
@@ -755,7 +787,10 @@ Hold of fenced lines
 
 The unit keeps one hold bit per peer. It is set at the fence and falls at the
 Q-th tick after it, Q being the slack that the remote-home limit leaves above
-the home side's worst case. Every home entry, eviction and on-die snoop keeps
+the home side's worst case. Q is summed from the limit registers over two
+registered cycles, so a written limit sets the hold of a fence two cycles
+later. The tick count is loaded in the cycle after the fence, less one if a
+tick falls in that cycle, so the fence of a cycle drives only the hold bit. Every home entry, eviction and on-die snoop keeps
 a hold set. An on-die snoop copies the hold bits when it is taken from the
 lane, and an eviction over a marked victim (see below) takes the hold bits
 that the victim's presence bits list. A peer request copies them when its
@@ -835,7 +870,9 @@ Timers
 ~~~~~~
 
 The unit counts a tick every 1024 cycles and derives one step pulse per wait
-class (snoop, HN, remote home) from the limits. The step length and number are
+class (snoop, HN, remote home) from the limits. The tick is registered a cycle
+ahead of the count it marks, which is exact because the start signal stays
+high once set. The step length and number are
 taken from the limit registers every cycle, and the ticks of the step in
 progress are compared with the current length, so a written limit applies to
 running waits at once. Each tracker has an
@@ -849,8 +886,11 @@ ACK or write data and the HN, and the gather the snooped peers that have not
 answered in full and the HN waits of evictions, each in the eviction's own
 slot. Six sources reach the unit, three per slice. Of the expiries of one
 cycle, the unit logs the one with the lowest peer it newly fences and counts
-a wait on the HN as peer 3. An expiry on a peer that is already fenced is
-skipped, so it never hides an HN expiry of the same cycle.
+a wait on the HN as peer 3, and of equal peers the lowest source. An expiry on
+a peer that is already fenced is skipped, so it never hides an HN expiry of the
+same cycle. The choice is made by peer first, as a find-first over the peers
+that some expiry names, and then by source within that peer, rather than by a
+chain of compares over the sources.
 
 An expired HN wait fences nobody, and the tracker that owns the wait ends the
 transaction itself. The timer marks the entry it reports in the cycle of the
@@ -941,6 +981,21 @@ its pick. The padding holds values that are never acted on (an entry that
 waits on nothing, a class that never steps), so no logic depends on a value the
 RTL leaves undefined. ``make elab`` reports every
 read that can pass the end of its array.
+
+Every output of the flit packer, the containment unit and the on-die port's
+retry records leaves a flop, with one exception, which has a path delay of its
+own in the constraints:
+
+================ ==================================== ========================= ===========
+Unit             From                                 To                        Logic depth
+================ ==================================== ========================= ===========
+flit packer      ``link_up_i``, the peer's fence bit  ``tx_valid_o``            one gate
+================ ==================================== ========================= ===========
+
+The packer's flit valid is its registered valid gated by the link state and
+the fence in the cycle the flit leaves, because a flit must not be offered to a
+link that is down or fenced in that cycle. The constraints give the gate
+150 ps between the port budgets.
 
 Rates
 -----
@@ -1044,6 +1099,27 @@ quota counts it from admission, so the requester row's 275 and 349 cycles per
 read were measured before this register and are one cycle short now (``make
 test``, ``top_throughput`` is the run that shows whether the target still
 holds).
+
+The table below gives the cycles that the registered boundaries of the packer,
+the on-die port and the containment unit add to a read's loop through its
+requester entry, from the entry's allocation to its release. None of them is
+paid back yet.
+
+================================== ============================================= ==============
+Unit                               Register                                      Cycles per read
+================================== ============================================= ==============
+flit packer (both sockets)         registered ready, a message or beat enters    2
+                                   its queue a cycle later (the request at the
+                                   requester's socket, beat 0 with its GRANT at
+                                   the home's)
+flit packer                        registered transfer reports, flit counts and  0
+                                   credit error
+on-die port                        slice and ordered bit in the resolve stage    0
+on-die port                        registered push of a retry record             0, 1 for a retried read
+                                                                                 that could be granted in
+                                                                                 the cycle after its retry
+containment                        registered tick and hold bound                0
+================================== ============================================= ==============
 
 Three rows fall short of a margin of 1.1. At the default size a requester entry
 is held 275 cycles per read against the 295 that the target allows, a margin

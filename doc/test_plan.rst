@@ -31,8 +31,9 @@ link        two packer and unpacker pairs back to back through a delay line:
             right slice, credits never exceeded, no protocol error at full
             rate, each class of protocol error flagged and its flit dropped,
             data flits favoured, home-side beat share w/(w+1) under saturation,
-            ordered writes reported exactly with the transfer of their flit
-            (also after the link held it) and never by a fenced packer
+            ordered writes reported exactly in the cycle after the transfer of
+            their flit (also after the link held it) and never by a fenced
+            packer
 sf          snoop filter at the smallest and default sizes: records, allocation
             and victim choice, victim buffer, retry when it is full, same-set
             hazards, sweep after reset, fixed latency, at four ways every
