@@ -46,7 +46,7 @@ module tb_odp;
   // cycles until an ordered write at a full class is answered, and until the reads behind it leave
   localparam int unsigned FULL_CLASS_WAIT = 32;
   localparam int unsigned FULL_CLASS_READS = 3;
-  localparam int unsigned AGENT_COUNT_LIMIT = 250;
+  localparam int unsigned AGENT_COUNT_LIMIT = 247;
   localparam int unsigned COUNTED_READS = 175;
   localparam int unsigned FENCE_WAIT = 64;
 
