@@ -177,8 +177,8 @@ A line always moves as exactly two beats, one with ``beat`` 0 and one with
 ``beat`` 1, in either order and interleaved with beats of other lines. Unused
 fields are zero. Fields a receiver does not use for an opcode are ignored by
 it. The exceptions are the ``resp`` and ``state`` of a COMP and of a read's
-GRANT tag on a link, which the requester tracker checks (see "Protocol
-errors").
+GRANT tag on a link, which the requester tracker checks, and the ``state`` of
+a SNP_RESP on a link, which the snoop engine checks (see "Protocol errors").
 
 The fields ``resp`` and ``state`` are encoded as below (``acb_resp_e`` and
 ``acb_state_e``). No sender uses the ``resp`` values 2 and 3 or the ``state``
@@ -1405,12 +1405,15 @@ a timed-out wait on peer p                         4 TIMEOUT        TIMEOUTS_p, 
 since the end of the sweep
 a protocol error in the traffic of link p          2 PROTOCOL       FENCES_p
 a write of 1 to ``FENCE`` bit p                    6 FENCE          FENCES_p
+a SNP_RESP from link p whose ``state`` its snoop   8 SNP_STATE      FENCES_p
+does not allow
 ================================================== ================ ============================
 
 A peer is fenced once, and FENCES_p counts 1. TIMEOUTS_p counts 1 when the
-fence was for a timeout. Of several causes for one peer in one cycle, only the
-one with the lowest code is logged, and causes that arrive for a peer already
-fenced are neither logged nor counted. A timed-out HN wait
+fence was for a timeout. Of several causes for one peer in one cycle, only one
+is logged and counted. A protocol error comes first, code 2 ahead of code 8,
+and otherwise the cause with the lowest code is taken. Causes that arrive for a
+peer already fenced are neither logged nor counted. A timed-out HN wait
 fences nobody. It is logged with code 4 and peer 3, and no counter counts it.
 The logged fields are listed under "Error log and interrupts". A link that has
 not yet come up after reset is not fenced for being down, and its requests
@@ -1428,9 +1431,9 @@ it waits at the head of the data staging FIFO. The entry lookup takes one
 cycle, so the peer is fenced two cycles after the slice takes or is offered the
 message.
 
-=========== =================================================================== ==========
+=========== =================================================================== ============
 Class       The traffic fails the check when                                    Checked by
-=========== =================================================================== ==========
+=========== =================================================================== ============
 opcode      a valid slot holds an opcode outside the opcode table, or a          unpacker
             ``src_socket`` or ``dst_socket`` at or above NUM_SOCKETS
 class       a valid slot holds RETRY, CREDIT_GRANT or FENCE, which never         unpacker
@@ -1458,7 +1461,9 @@ idle entry  beat 0 of a read carries a GRANT tag with a ``resp`` or ``state``   
             the beat names
 idle entry  a COMP carries a ``resp`` of 2 or 3, or a COMP ``RESP_OK`` for a    tracker
             CLEAN_UNIQUE carries a ``state`` other than E or M
-=========== =================================================================== ==========
+snoop state a SNP_RESP that a waiting gather slot or snoop-engine entry takes      snoop engine
+            carries a ``state`` that its snoop does not allow (table below)
+=========== =================================================================== ============
 
 The following entries wait for a message from peer p. An index at or above
 the unit's number of entries names no entry.
@@ -1540,9 +1545,36 @@ The whole check of a GRANT tag, including ``resp`` and the ``state`` values 5
 to 7 that need no entry, is made by the requester tracker and not by the
 unpacker. The unpacker passes the refused beat's flit, so its header messages
 are taken as usual until the fence, which follows two cycles after the slice is
-offered the beat, as for any beat. The checks do not cover the ``resp`` of messages other than COMP
-or the ``state`` of a SNP_RESP. A SNP_RESP whose state the snoop table under
-"Coherence states and snoops" does not list for its snoop is not refused.
+offered the beat, as for any beat.
+
+The ``state`` of a SNP_RESP from peer p is checked against the snoop that the
+waiting gather slot or snoop-engine entry sent to p. The allowed states follow
+the table under "Coherence states and snoops". A snoop of the HN that is
+SNP_INV goes to the peers as SNP_UNIQUE, and a back-invalidation goes to them
+as SNP_INV.
+
+=============== =============================
+Snoop sent      States its SNP_RESP can carry
+=============== =============================
+``SNP_SHARED``  O, S, I
+``SNP_UNIQUE``  I
+``SNP_INV``     I
+=============== =============================
+
+A SNP_RESP with any other state (E, M or 5 to 7 after any snoop, O or S after
+SNP_UNIQUE or SNP_INV) is refused like a response for an idle entry. It is
+dropped without effect on the slot, and the peer is fenced two cycles after
+the snoop engine is offered the answer. The peer is logged with code 8
+SNP_STATE, or with code 2 when another protocol error of the same peer occurs
+in the same cycle. The slot then treats p as a fenced peer that has not
+answered, as "Effects of a fence" describes, so neither the snoop-filter
+record nor a grant takes the refused state. Beats that p sends for the slot
+before the fence are taken as for a peer that has not answered yet. A
+SNP_RESP that names no waiting slot fails the idle-entry check with code 2,
+whatever its state.
+
+The checks do not cover the ``resp`` of messages other than COMP, nor the
+``data_follows`` and ``dirty`` of a SNP_RESP.
 
 Effects of a fence
 ~~~~~~~~~~~~~~~~~~
@@ -1749,8 +1781,8 @@ Offset                Name                  Access Fields
 0x024                 TIMEOUT_HN            RW     [15:0] HN limit H in ticks, reset 64
 0x028                 TIMEOUT_HOME          RW     [15:0] remote-home limit R in ticks, reset 1024
 0x02C                 TIMEOUT_MARGIN        RW     [15:0] request-FIFO wait F in ticks, reset 64, [31:16] round trip T in ticks, reset 4
-0x030                 IRQ_STATUS            W1C    [6:0] one bit per error code, bit c-1 for code c, reset 0
-0x034                 IRQ_ENABLE            RW     [6:0] enable of the matching IRQ_STATUS bit, reset 0x7F
+0x030                 IRQ_STATUS            W1C    [7:0] one bit per error code, bit c-1 for code c, reset 0
+0x034                 IRQ_ENABLE            RW     [7:0] enable of the matching IRQ_STATUS bit, reset 0xFF
 0x038                 FENCE                 W1S    [NP-1:0] bit p reads 1 while peer p is fenced, for any cause, reset 0
 0x040                 ERROR_INFO            W1C    [3:0] code, [9:8] peer, [31] valid (W1C, clears the log and ERROR_COUNT), reset 0
 0x044                 ERROR_ADDR_LO         RO     [31:0] ``la[31:0]`` of the logged error, or the register offset of a refused write
@@ -1924,12 +1956,15 @@ Code Name          Event and logged fields
 5    LINK_DOWN     A peer fenced on link-down. Peer is p, the other fields are 0.
 6    FENCE         A peer fenced by a write to ``FENCE``. Peer is p, the other fields are 0.
 7    POISON        A line poisoned for fenced peer p. Peer is p, address is the line, ``txn`` and agent are 0.
+8    SNP_STATE     A SNP_RESP from link p refused for its ``state``. Peer is p, the other fields are 0.
 ==== ============= ========================================================================================================
 
 Each flit with a protocol error counts once, whatever the number of bad slots
-in it. An access to an unmapped address and a write to a read-only register
-are not logged. A peer fenced for a protocol error is logged with code 2
-only.
+in it. The refused SNP_RESP states of one peer in one cycle count once as code
+8, and not at all when that peer has an error of code 2 in the same cycle. An
+access to an unmapped address and a write to a read-only register are not
+logged. A peer fenced for a protocol error is logged with code 2, or with code
+8 when a refused SNP_RESP state was its only protocol error in that cycle.
 
 IRQ_STATUS bit c-1 is set by every error of code c, whether or not it is
 logged. ``irq_o`` is high while any IRQ_STATUS bit is set together with its

@@ -121,11 +121,12 @@
 #define ACB_ERROR_LINK_DOWN         5u
 #define ACB_ERROR_FENCE             6u
 #define ACB_ERROR_POISON            7u
+#define ACB_ERROR_SNP_STATE         8u
 
 /* IRQ_STATUS (W1C) and IRQ_ENABLE */
 #define ACB_IRQ_BIT(code)           (1u << ((code) - 1u))
-#define ACB_IRQ_MASK                0x0000007Fu
-#define ACB_IRQ_ENABLE_RESET        0x0000007Fu
+#define ACB_IRQ_MASK                0x000000FFu
+#define ACB_IRQ_ENABLE_RESET        0x000000FFu
 
 /* FENCE (W1S), bit p reads 1 while peer p is fenced */
 #define ACB_FENCE_PEER(p)           (1u << (p))
