@@ -257,7 +257,7 @@ package acb_pkg;
   localparam int unsigned STAT_INC_W = $clog2(NUM_SLICES + 1);
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_TICK_W = 10;
-  localparam int unsigned ERROR_CODES = 7;
+  localparam int unsigned ERROR_CODES = 8;
   localparam int unsigned ROUTE_ERR_W = $clog2(PEERS_MAX + 2);
 
   // containment timers, indexes of the wait classes
@@ -288,7 +288,8 @@ package acb_pkg;
     ERR_TIMEOUT   = 4'd4,
     ERR_LINK_DOWN = 4'd5,
     ERR_FENCE     = 4'd6,
-    ERR_POISON    = 4'd7
+    ERR_POISON    = 4'd7,
+    ERR_SNP_STATE = 4'd8
   } acb_error_e;
 
   // helpers

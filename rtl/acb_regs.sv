@@ -62,6 +62,7 @@ module acb_regs
     input  logic                        poison_i,
     input  logic      [     PEER_W-1:0] poison_peer_i,
     input  logic      [LINE_ADDR_W-1:0] poison_addr_i,
+    input  logic      [         NP-1:0] snp_state_i,
     output logic                        irq_o
 );
 
@@ -594,6 +595,7 @@ module acb_regs
       .poison_i         (poison_i),
       .poison_peer_i    (poison_peer_i),
       .poison_addr_i    (poison_addr_i),
+      .snp_state_i      (snp_state_i),
       .clear_i          (log_clear),
       .irq_clear_i      (irq_clear),
       .log_valid_o      (log_valid),

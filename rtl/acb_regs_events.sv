@@ -25,6 +25,7 @@ module acb_regs_events
     // verilator lint_on UNUSEDSIGNAL
     input logic     [NP-1:0][   SNP_SRC-1:0] link_snp_ready_i,
     input logic     [NP-1:0]                 proto_err_i,
+    input logic     [NP-1:0]                 snp_state_i,
 
     // responses leaving on die
     input logic     [NP-1:0][DIE_RSP_SLOTS-1:0] die_rsp_valid_i,
@@ -47,6 +48,7 @@ module acb_regs_events
 
     output acb_stat_t [         NP-1:0] stat_o,
     output logic      [         NP-1:0] proto_err_o,
+    output logic      [         NP-1:0] snp_state_o,
     output logic                        route_err_o,
     output logic      [ROUTE_ERR_W-1:0] route_err_new_o,
     output logic      [LINE_ADDR_W-1:0] route_err_addr_o,
@@ -112,11 +114,13 @@ module acb_regs_events
     if (!rst_ni) begin
       stat_o          <= '0;
       proto_err_o     <= '0;
+      snp_state_o     <= '0;
       route_err_o     <= 1'b0;
       route_err_new_o <= '0;
     end else begin
       stat_o          <= stat_d;
       proto_err_o     <= proto_err_i;
+      snp_state_o     <= snp_state_i;
       route_err_o     <= route_err_i;
       route_err_new_o <= route_err_new_i;
     end

@@ -27,6 +27,7 @@ module acb_regs_log
     input logic                   poison_i,
     input logic [     PEER_W-1:0] poison_peer_i,
     input logic [LINE_ADDR_W-1:0] poison_addr_i,
+    input logic [         NP-1:0] snp_state_i,
 
     // register writes
     input logic                   clear_i,
@@ -74,7 +75,7 @@ module acb_regs_log
                    + ERROR_INC_W'(poison_i);
     for (int unsigned p = 0; p < NP; p++) begin
       error_events = error_events + ERROR_INC_W'(proto_err_i[p]) + ERROR_INC_W'(link_down_i[p])
-                     + ERROR_INC_W'(sw_fence_i[p]);
+                     + ERROR_INC_W'(sw_fence_i[p]) + ERROR_INC_W'(snp_state_i[p]);
     end
     error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
   end
@@ -121,6 +122,9 @@ module acb_regs_log
       new_code = ERR_POISON;
       new_peer = poison_peer_i;
       new_addr = poison_addr_i;
+    end else if (snp_state_i != '0) begin
+      new_code = ERR_SNP_STATE;
+      new_peer = lowest_peer(snp_state_i);
     end
   end
 
@@ -170,6 +174,7 @@ module acb_regs_log
     irq_set[ERR_LINK_DOWN-1] = (link_down_i != '0);
     irq_set[ERR_FENCE-1]    = (sw_fence_i != '0);
     irq_set[ERR_POISON-1]   = poison_i;
+    irq_set[ERR_SNP_STATE-1] = (snp_state_i != '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

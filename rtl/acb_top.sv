@@ -126,6 +126,7 @@ module acb_top
   // register events
   acb_stat_t [NP-1:0] stat;
   logic [NP-1:0] stat_proto_err;
+  logic [NP-1:0] stat_snp_state;
   logic stat_route_err;
   logic [ROUTE_ERR_W-1:0] stat_route_err_new;
   logic [LINE_ADDR_W-1:0] stat_route_err_addr;
@@ -152,6 +153,9 @@ module acb_top
   logic [NP-1:0] credit_err;
   logic [NP-1:0] idle_err;
   logic [NUM_SLICES-1:0][NP-1:0] slice_idle_err;
+  logic [NP-1:0] snp_state_log;
+
+  assign snp_state_log = '0;
 
   always_comb begin
     idle_err = '0;
@@ -276,6 +280,7 @@ module acb_top
     .poison_i         (cnt_poison_log),
     .poison_peer_i    (cnt_poison_peer),
     .poison_addr_i    (cnt_poison_addr),
+    .snp_state_i      (stat_snp_state),
     .irq_o            (irq_o)
   );
 
@@ -295,6 +300,7 @@ module acb_top
     .link_snp_msg_i   (fpk_snp_msg),
     .link_snp_ready_i (fpk_snp_ready),
     .proto_err_i      (proto_err),
+    .snp_state_i      (snp_state_log),
     .die_rsp_valid_i  (die_rsp_valid_o),
     .die_rsp_msg_i    (die_rsp_msg_o),
     .route_err_i      (route_err),
@@ -307,6 +313,7 @@ module acb_top
     .count_poison_i   (cnt_count_poison),
     .stat_o           (stat),
     .proto_err_o      (stat_proto_err),
+    .snp_state_o      (stat_snp_state),
     .route_err_o      (stat_route_err),
     .route_err_new_o  (stat_route_err_new),
     .route_err_addr_o (stat_route_err_addr),

@@ -579,6 +579,6 @@
         env.sb.fail($sformatf("ERROR_COUNT %0d after the backlog, expected %0d", data, (per_lane - 5) * lanes));
       end
       check_route_log(s, "after the backlog", behind, requests.sent_lane, requests.sent_txn, agent_of, 0);
-      env.apb_write(s, REG_IRQ_STATUS, 32'h7F);
+      env.apb_write(s, REG_IRQ_STATUS, 32'hFF);
       settle();
     endtask

@@ -934,7 +934,7 @@
 
       // the poison of code 7 would be cleared by the fence interrupt, so its interrupt stays off
       clear_log(a);
-      env.apb_write(a, REG_IRQ_ENABLE, 32'h3F);
+      env.apb_write(a, REG_IRQ_ENABLE, 32'hBF);
 
       // B's answer leaves with its first beat only
       hold = env.die[b].port.hold(CH_RSP, OP_SNP_RESP, x);
@@ -961,7 +961,7 @@
       expect_counter(a, REG_ERROR_COUNT, 2, "ERROR_COUNT after the fence and the poison");
       env.apb_read(a, REG_IRQ_STATUS, data);
       if (data[ERROR_POISON-1] != 1'b1) env.sb.fail($sformatf("IRQ_STATUS %h without the poison bit", data));
-      env.apb_write(a, REG_IRQ_ENABLE, 32'h7F);
+      env.apb_write(a, REG_IRQ_ENABLE, 32'hFF);
 
       // poisoned once
       op(3, OP_LOAD, x);

@@ -311,7 +311,7 @@
       clear_log(a);
 
       // the poison of code 7 would be cleared by the fence interrupt, so its interrupt stays off
-      env.apb_write(a, REG_IRQ_ENABLE, 32'h3F);
+      env.apb_write(a, REG_IRQ_ENABLE, 32'hBF);
 
       // D's read evicts one of B's lines of each set, and the home's stores snoop every one of them
       fork_op(d, OP_LOAD, set_line(a, sets[0], cfg.sf_ways), 4);
@@ -347,7 +347,7 @@
       wait_ops(TICK * 8, "stores of the fenced owner's lines");
       expect_counter(a, REG_POISONED + 4 * p, 3 * cfg.sf_ways, "POISONED after the stores");
       expect_counter(a, REG_ERROR_COUNT, 3 * cfg.sf_ways, "ERROR_COUNT after the stores");
-      env.apb_write(a, REG_IRQ_ENABLE, 32'h7F);
+      env.apb_write(a, REG_IRQ_ENABLE, 32'hFF);
       foreach (sets[i]) for (int k = 0; k <= cfg.sf_ways; k++) op(c, OP_LOAD, set_line(a, sets[i], k));
       expect_counter(a, REG_POISONED + 4 * p, 3 * cfg.sf_ways, "POISONED after later reads");
     endtask

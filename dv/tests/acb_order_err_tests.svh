@@ -67,7 +67,7 @@
 
     task automatic clear_errors(int s);
       env.apb_write(s, REG_ERROR_INFO, 32'h8000_0000);
-      env.apb_write(s, REG_IRQ_STATUS, 32'h7F);
+      env.apb_write(s, REG_IRQ_STATUS, 32'hFF);
     endtask
 
     function acb_msg_t ordered_msg(int socket, int agent, acb_opcode_e opcode, longint la, int id, int src, int seq);

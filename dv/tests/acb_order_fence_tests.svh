@@ -497,7 +497,7 @@
       fenced_at = port_cycle();
       env.wait_cycles(20);
       clear_log(a);
-      env.apb_write(a, REG_IRQ_STATUS, 32'h7F);
+      env.apb_write(a, REG_IRQ_STATUS, 32'hFF);
       env.apb_read(a, REG_ROUTE_ERRS, route_errs);
       expect_fenced_end(a, 0, stamp);
       env.die[a].port.release_hold(resend);
@@ -550,7 +550,7 @@
       fenced_at = port_cycle();
       env.wait_cycles(20);
       clear_log(a);
-      env.apb_write(a, REG_IRQ_STATUS, 32'h7F);
+      env.apb_write(a, REG_IRQ_STATUS, 32'hFF);
       env.apb_read(a, REG_ROUTE_ERRS, route_errs);
       expect_fenced_end(a, 0, stamp);
       env.die[a].port.release_hold(resend);

@@ -340,7 +340,7 @@
       reg_expect(s, REG_TIMEOUT_HOME, 1024, "TIMEOUT_HOME");
       reg_expect(s, REG_TIMEOUT_MARGIN, 32'h0004_0040, "TIMEOUT_MARGIN");
       reg_expect(s, REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
-      reg_expect(s, REG_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE");
+      reg_expect(s, REG_IRQ_ENABLE, 32'hFF, "IRQ_ENABLE");
       reg_expect(s, 'h038, 32'h0, "FENCE");
       reg_expect(s, REG_ERROR_INFO, 32'h0, "ERROR_INFO");
       reg_expect(s, REG_ERROR_ADDR_LO, 32'h0, "ERROR_ADDR_LO");
@@ -689,7 +689,7 @@
 
         // interrupt enables and status
         if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low with status bits set", s));
-        reg_write(s, REG_IRQ_ENABLE, 32'hFFFF_FF80, 0);
+        reg_write(s, REG_IRQ_ENABLE, 32'hFFFF_FF00, 0);
         reg_expect(s, REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
         if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o high with every source disabled", s));
         reg_write(s, REG_IRQ_ENABLE, 32'h1, 0);
@@ -700,7 +700,7 @@
         reg_write(s, REG_IRQ_STATUS, 32'h1, 0, 4'b0001);
         reg_expect(s, REG_IRQ_STATUS, 32'h4, "IRQ_STATUS after clearing the routing bit");
         if (die_vif[s].irq !== 1'b0) env.sb.fail($sformatf("s%0d: irq_o high after its status bit cleared", s));
-        reg_write(s, REG_IRQ_ENABLE, 32'h7F, 0);
+        reg_write(s, REG_IRQ_ENABLE, 32'hFF, 0);
         if (die_vif[s].irq !== 1'b1) env.sb.fail($sformatf("s%0d: irq_o low with the refused-write bit enabled", s));
         reg_write(s, REG_IRQ_STATUS, 32'hFFFF_FFFF, 0);
         reg_expect(s, REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing every bit");

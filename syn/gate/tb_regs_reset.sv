@@ -80,6 +80,7 @@ module tb_regs_reset;
       .poison_i         (1'b0),
       .poison_peer_i    ('0),
       .poison_addr_i    ('0),
+      .snp_state_i      ('0),
       .irq_o            (irq)
   );
 

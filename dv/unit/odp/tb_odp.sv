@@ -194,6 +194,7 @@ module tb_odp;
       .poison_i         (1'b0),
       .poison_peer_i    ('0),
       .poison_addr_i    ('0),
+      .snp_state_i      ('0),
       .irq_o            (irq)
   );
 

@@ -66,6 +66,7 @@ module tb_regs;
   acb_msg_t        [          NP-1:0][   SNP_SRC-1:0] snp_msg;
   logic            [          NP-1:0][   SNP_SRC-1:0] snp_ready;
   logic            [          NP-1:0]                 proto_err;
+  logic            [          NP-1:0]                 snp_state;
   logic            [          NP-1:0]                 rsp_valid;
   acb_msg_t        [          NP-1:0]                 rsp_msg;
   // the bench drives slot 0 of each response lane
@@ -89,6 +90,7 @@ module tb_regs;
   // between the two units
   acb_stat_t       [          NP-1:0]                 stat;
   logic            [          NP-1:0]                 stat_proto_err;
+  logic            [          NP-1:0]                 stat_snp_state;
   logic                                               stat_route_err;
   logic            [ ROUTE_ERR_W-1:0]                 stat_route_err_new;
   logic            [ LINE_ADDR_W-1:0]                 stat_route_err_addr;
@@ -130,6 +132,7 @@ module tb_regs;
       .link_snp_msg_i   (snp_msg),
       .link_snp_ready_i (snp_ready),
       .proto_err_i      (proto_err),
+      .snp_state_i      (snp_state),
       .die_rsp_valid_i  (rsp_slot_valid),
       .die_rsp_msg_i    (rsp_slot_msg),
       .route_err_i      (route_err),
@@ -142,6 +145,7 @@ module tb_regs;
       .count_poison_i   ('0),
       .stat_o           (stat),
       .proto_err_o      (stat_proto_err),
+      .snp_state_o      (stat_snp_state),
       .route_err_o      (stat_route_err),
       .route_err_new_o  (stat_route_err_new),
       .route_err_addr_o (stat_route_err_addr),
@@ -201,6 +205,7 @@ module tb_regs;
       .poison_i         (poison),
       .poison_peer_i    (poison_peer),
       .poison_addr_i    (poison_addr),
+      .snp_state_i      (stat_snp_state),
       .irq_o            (irq)
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -333,7 +338,7 @@ module tb_regs;
     check(TIMEOUT_HOME, 32'd1024);
     check(TIMEOUT_MARGIN, {16'd4, 16'd64});
     check(IRQ_STATUS, 32'h0);
-    check(IRQ_ENABLE, 32'h7F);
+    check(IRQ_ENABLE, 32'hFF);
     check(ERROR_INFO, 32'h0);
     check(ERROR_ADDR_LO, 32'h0);
     check(ERROR_ADDR_HI, 32'h0);
@@ -444,7 +449,7 @@ module tb_regs;
     if (refused < 20 || accepted < 20) begin
       fail($sformatf("timeout writes: %0d refused, %0d accepted", refused, accepted));
     end
-    write_expect(IRQ_STATUS, 32'h7F, 4'hF, 1'b0);
+    write_expect(IRQ_STATUS, 32'hFF, 4'hF, 1'b0);
     check(IRQ_STATUS, 32'h0);
   endtask
 
@@ -497,10 +502,10 @@ module tb_regs;
     if (!irq) fail("irq low with a routing error");
 
     // masked and cleared
-    write_expect(IRQ_ENABLE, 32'h7E, 4'hF, 1'b0);
+    write_expect(IRQ_ENABLE, 32'hFE, 4'hF, 1'b0);
     @(negedge clk);
     if (irq) fail("irq high with its source disabled");
-    write_expect(IRQ_ENABLE, 32'h7F, 4'hF, 1'b0);
+    write_expect(IRQ_ENABLE, 32'hFF, 4'hF, 1'b0);
     write_expect(IRQ_STATUS, 32'h1, 4'h2, 1'b0);
     check(IRQ_STATUS, 32'h1);
     write_expect(IRQ_STATUS, 32'h1, 4'h1, 1'b0);
@@ -601,6 +606,59 @@ module tb_regs;
   task automatic clear_log();
     write_expect(ERROR_INFO, VALID, 4'hF, 1'b0);
     write_expect(IRQ_STATUS, 32'hFF, 4'hF, 1'b0);
+  endtask
+
+  // refused snoop answers, code 8, last among the codes of one cycle
+  task automatic pulse_snp_state(input logic [NP-1:0] peers, input logic [NP-1:0] protocol,
+                                 input logic with_poison);
+    @(negedge clk);
+    snp_state   <= peers;
+    proto_err   <= protocol;
+    poison      <= with_poison;
+    poison_peer <= PEER_W'(1);
+    poison_addr <= 40'h00_0000_0077;
+    @(negedge clk);
+    snp_state   <= '0;
+    proto_err   <= '0;
+    poison      <= 1'b0;
+    poison_peer <= '0;
+    poison_addr <= '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic check_snp_state_log();
+    clear_log();
+    pulse_snp_state(3'b110, 3'b000, 1'b0);
+    check(ERROR_INFO, VALID | 32'h100 | 32'(ERR_SNP_STATE));
+    check(ERROR_ADDR_LO, 32'h0);
+    check(ERROR_TXN, 32'h0);
+    check(ERROR_COUNT, 32'd2);
+    check(IRQ_STATUS, 32'h80);
+    if (!irq) fail("irq low with a refused snoop answer");
+
+    clear_log();
+    pulse_snp_state(3'b001, 3'b000, 1'b1);
+    check(ERROR_INFO, VALID | 32'h100 | 32'(ERR_POISON));
+    check(ERROR_ADDR_LO, 32'h77);
+    check(ERROR_COUNT, 32'd2);
+    check(IRQ_STATUS, 32'hC0);
+
+    clear_log();
+    pulse_snp_state(3'b010, 3'b100, 1'b0);
+    check(ERROR_INFO, VALID | 32'h200 | 32'(ERR_PROTOCOL));
+    check(ERROR_COUNT, 32'd2);
+    check(IRQ_STATUS, 32'h82);
+
+    write_expect(IRQ_STATUS, 32'h02, 4'hF, 1'b0);
+    @(negedge clk);
+    if (!irq) fail("irq low with only the code 8 bit set");
+    write_expect(IRQ_ENABLE, 32'h7F, 4'hF, 1'b0);
+    @(negedge clk);
+    if (irq) fail("irq high with only the disabled code 8 bit set");
+    write_expect(IRQ_ENABLE, 32'hFF, 4'hF, 1'b0);
+    @(negedge clk);
+    if (!irq) fail("irq low with the code 8 bit set and enabled");
+    clear_log();
   endtask
 
   task automatic check_containment_log();
@@ -811,6 +869,7 @@ module tb_regs;
     snp_ready       = '0;
     snp_msg         = '0;
     proto_err       = '0;
+    snp_state       = '0;
     rsp_valid       = '0;
     rsp_msg         = '0;
     route_err       = 1'b0;
@@ -844,6 +903,7 @@ module tb_regs;
     check_timeouts();
     check_error_log();
     check_containment_log();
+    check_snp_state_log();
     drive_traffic();
     check_counters();
     check_fence();
