@@ -578,6 +578,17 @@ slices are ORed per link into the unpacker's error output. A rejected response
 has already freed its credit, but the peer is fenced two cycles after the
 slice took it, and the packer cannot send that credit before then.
 
+The gather of the snoop engine also checks the state of a SNP_RESP that names
+a waiting slot. A one-bit flag per slot, set when its snoop is SNP_SHARED, is
+read by the answer's index beside the slot's pending bits, and the answer
+passes with state I, or with S or O when the flag is set. A refused answer
+changes no slot, so the slot still waits for that peer until the fence. The
+refusal is registered apart from the idle result and leaves the slice as a
+separate output per link. The top level ORs it over the slices, passes it to
+containment as a protocol error, and reports it to the error log as code 8
+only when the unpacker has no error of that peer in the same cycle, so a cycle
+logs and counts at most one protocol error per peer.
+
 The packer keeps per-VC queues fed from the four slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
 fills a data flit's body with a beat and its two header slots with messages,

@@ -48,8 +48,10 @@ module acb_slice
     input  acb_beat_t [NP-1:0] link_dat_beat_i,
     input  acb_grant_tag_t [NP-1:0] link_dat_grant_tag_i,
     output logic      [NP-1:0] link_dat_ready_o,
-    // a response or beat that names no entry waiting for it
+    // a response or beat that names no entry waiting for it, and a snoop answer in a state its
+    // snoop does not allow
     output logic      [NP-1:0] link_idle_o,
+    output logic      [NP-1:0] link_state_err_o,
 
     // to the packers, per link: req from rt, snp from snp, rsp and dat from ht (0) and rt (1)
     output logic      [NP-1:0]      link_req_valid_o,
@@ -573,6 +575,7 @@ module acb_slice
       .link_rsp_valid_i   (snp_link_rsp_valid),
       .link_rsp_msg_i     (link_rsp_msg_i),
       .link_idle_o        (snp_link_idle),
+      .link_state_err_o   (link_state_err_o),
       .data_wait_o        (snp_data_wait),
       .written_valid_i    (written_valid),
       .written_line_i     (written_line),

@@ -40,8 +40,10 @@ module acb_snp_gather
     input  logic     [   NP-1:0]             link_snp_ready_i,
     input  logic     [   NP-1:0]             link_rsp_valid_i,
     input  acb_msg_t [   NP-1:0]             link_rsp_msg_i,
-    // an answer that names no slot waiting for it, a cycle later, and the slots that take beats
+    // an answer that names no slot waiting for it, or whose state its snoop does not allow, a
+    // cycle later, and the slots that take beats
     output logic     [   NP-1:0]             link_idle_o,
+    output logic     [   NP-1:0]             link_state_err_o,
     output logic     [SLOTS-1:0][    NP-1:0] data_wait_o,
     input  logic     [BANKS-1:0]             written_valid_i,
     input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
@@ -100,20 +102,36 @@ module acb_snp_gather
   acb_msg_t    [   NP-1:0]              snoop_msg_q;
 
   // answers and beats a peer may send
+  logic [          NP-1:0]         answer_named;
+  logic [          NP-1:0]         answer_state_ok;
   logic [          NP-1:0]         answer_ok;
   logic [          NP-1:0]         link_idle_q;
+  logic [          NP-1:0]         link_state_err_q;
   logic [(1<<INDEX_W)-1:0][NP-1:0] pending_pad;
+  logic [(1<<INDEX_W)-1:0]         shared_pad;
 
   // padded to the index range, so an answer naming no slot reads zeros
   always_comb begin
     pending_pad            = '0;
     pending_pad[SLOTS-1:0] = pending_q;
+    shared_pad             = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      shared_pad[slot] = (opcode_q[slot] == OP_SNP_SHARED);
+    end
   end
 
+  // SNP_SHARED may leave O, S or I, and SNP_UNIQUE and SNP_INV only I
   always_comb begin
     for (int unsigned link = 0; link < NP; link++) begin
-      answer_ok[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < SLOTS)
-          && pending_pad[INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])][link];
+      logic [INDEX_W-1:0] index;
+      acb_state_e         state;
+      index = INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]);
+      state = link_rsp_msg_i[link].state;
+      answer_named[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < SLOTS)
+                           && pending_pad[index][link];
+      answer_state_ok[link] = (state == ST_I)
+                              || (shared_pad[index] && ((state == ST_S) || (state == ST_O)));
+      answer_ok[link] = answer_named[link] && answer_state_ok[link];
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       data_wait_o[slot] = '0;
@@ -125,13 +143,16 @@ module acb_snp_gather
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_idle_q <= '0;
+      link_idle_q      <= '0;
+      link_state_err_q <= '0;
     end else begin
-      link_idle_q <= link_rsp_valid_i & ~answer_ok;
+      link_idle_q      <= link_rsp_valid_i & ~answer_named;
+      link_state_err_q <= link_rsp_valid_i & answer_named & ~answer_state_ok;
     end
   end
 
-  assign link_idle_o = link_idle_q;
+  assign link_idle_o      = link_idle_q;
+  assign link_state_err_o = link_state_err_q;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -403,6 +424,8 @@ module acb_snp_gather
 
 `ifndef SYNTHESIS
     `ACB_ASSERT(response_matches_snoop, (answered & ~pending_q[slot]) == '0)
+    `ACB_ASSERT(kept_copy_only_after_shared,
+                ((answered & ~answered_gone) != '0) |-> (opcode_q[slot] == OP_SNP_SHARED))
     `ACB_ASSERT(no_start_while_active, start_i[slot] |-> !active_q[slot])
     // tracker slots share their line with the tracker, which checks its own beats
     if (slot >= SHARED) begin : g_own_beats

@@ -153,16 +153,24 @@ module acb_top
   logic [NP-1:0] credit_err;
   logic [NP-1:0] idle_err;
   logic [NUM_SLICES-1:0][NP-1:0] slice_idle_err;
+  logic [NUM_SLICES-1:0][NP-1:0] slice_state_err;
+  logic [NP-1:0] state_err;
   logic [NP-1:0] snp_state_log;
-
-  assign snp_state_log = '0;
+  logic [NP-1:0] fence_proto;
 
   always_comb begin
     idle_err = '0;
+    state_err = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      idle_err = idle_err | slice_idle_err[s];
+      idle_err  = idle_err | slice_idle_err[s];
+      state_err = state_err | slice_state_err[s];
     end
   end
+
+  // A refused snoop answer fences as a protocol error but is logged with its own code, and only
+  // when the unpacker has no error of that peer in the same cycle.
+  assign snp_state_log = state_err & ~fenced & ~proto_err;
+  assign fence_proto   = proto_err | snp_state_log;
 
   // slices to packers
   logic [NP-1:0][LINK_REQ_SRC-1:0] fpk_req_valid;
@@ -331,7 +339,7 @@ module acb_top
     .rst_ni         (rst_n),
     .start_i        (ready),
     .link_up_i      (link_up_i),
-    .proto_err_i    (proto_err),
+    .proto_err_i    (fence_proto),
     .sw_fence_i     (sw_fence),
     .limit_snoop_i  (timeout_snoop),
     .limit_hn_i     (timeout_hn),
@@ -601,6 +609,7 @@ module acb_top
       .link_dat_grant_tag_i(fup_dat_grant_tag),
       .link_dat_ready_o(link_dat_ready_out),
       .link_idle_o     (slice_idle_err[s]),
+      .link_state_err_o(slice_state_err[s]),
       .link_req_valid_o(link_req_valid_out),
       .link_req_msg_o  (link_req_msg_out),
       .link_req_ready_i(link_req_ready_in),
