@@ -76,7 +76,10 @@ home        one slice: home reads, dirty forwarding, writebacks, home-node snoop
             to the peer and its late grant acknowledged and discarded, an
             error COMP of the HN passed on to the peer without a record, a
             sharer's WB_CLEAN completed without the HN and leaving the record,
-            and an owner's writeback beside a sharer sent to the HN as S
+            an owner's writeback beside a sharer sent to the HN as S, and
+            SNP_RESP states refused for a read unique, a read shared, an on-die
+            snoop and a back-invalidation, each slot waiting on for an allowed
+            answer, with the state error of every answer checked each cycle
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line
@@ -97,7 +100,8 @@ icb         requester part of the commit buffer under random traffic with a slow
 regs        register block: reset values, random timeout writes against the
             rule, the error log with its count and interrupts for every code
             (containment events of one cycle logged by lowest code, then each
-            kind alone), routing errors with their backlog, refused writes,
+            kind alone, code 8 against lower codes of the same cycle),
+            routing errors with their backlog, refused writes,
             counters under random events, and the software fence
 cnt         fence causes and their logs, timeouts, poison, the hold after a
             fence, step boundaries, and a limit written in the middle of a step

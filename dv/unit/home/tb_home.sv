@@ -72,6 +72,8 @@ module tb_home;
   logic       [LINE_ADDR_W-1:0] expiry_addr;
   logic       [TXN_W-1:0]   expiry_txn;
   logic       [NP-1:0][NP-1:0] link_req_hold_set;
+  logic       [NP-1:0]      link_idle;
+  logic       [NP-1:0]      link_state_err;
   logic                     sweep_done;
   logic                     recovery_done;
   acb_quota_t [NP-1:0]      quota;
@@ -119,6 +121,8 @@ module tb_home;
       .link_dat_beat_i (link_dat_in_beat),
       .link_dat_grant_tag_i('0),
       .link_dat_ready_o(link_dat_in_ready),
+      .link_idle_o     (link_idle),
+      .link_state_err_o(link_state_err),
       .link_req_valid_o(link_req_out_valid),
       .link_req_msg_o  (link_req_out_msg),
       .link_req_ready_i('1),
@@ -235,6 +239,35 @@ module tb_home;
     end
   end
 
+  // Answers marked as refused must raise the state error of their link in the next cycle and
+  // never the idle error. Every other answer raises no state error.
+  logic [NP-1:0] refuse_mark;
+  logic [NP-1:0] refuse_seen;
+  logic [NP-1:0] idle_mark;
+  logic [NP-1:0] idle_seen;
+  int unsigned   refusals;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refuse_seen <= '0;
+      idle_seen   <= '0;
+    end else begin
+      refuse_seen <= link_rsp_in_valid & refuse_mark;
+      idle_seen   <= link_rsp_in_valid & idle_mark;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (link_state_err !== refuse_seen) begin
+        fail($sformatf("snoop answer state errors %b, expected %b", link_state_err, refuse_seen));
+      end
+      if ((refuse_seen & link_idle) != '0) fail("refused snoop answer reported as idle");
+      if ((idle_seen & ~link_idle) != '0) fail("snoop answer for an idle slot not reported");
+      if (refuse_seen != '0) refusals++;
+    end
+  end
+
   // timing of evictions and snoops set aside, to place snoops against evictions
   int unsigned evict_seen_at;
   int unsigned push_seen_at;
@@ -310,6 +343,27 @@ module tb_home;
     link_rsp_in_msg[link]   = msg;
     @(negedge clk);
     link_rsp_in_valid[link] = 1'b0;
+  endtask
+
+  task automatic send_refused_rsp(int unsigned link, acb_msg_t msg);
+    @(negedge clk);
+    link_rsp_in_valid[link] = 1'b1;
+    link_rsp_in_msg[link]   = msg;
+    refuse_mark[link]       = 1'b1;
+    @(negedge clk);
+    link_rsp_in_valid[link] = 1'b0;
+    refuse_mark[link]       = 1'b0;
+  endtask
+
+  task automatic expect_quiet(string what, int unsigned link, logic [LINE_ADDR_W-1:0] line);
+    repeat (30) @(posedge clk);
+    if (peer_rsp_q[link].size() != 0 || peer_dat_q[link].size() != 0 || hn_rsp_q.size() != 0) begin
+      fail($sformatf("%s moved on after a refused snoop answer", what));
+    end
+    foreach (hn_req_q[k]) begin
+      if (hn_req_q[k].addr == line) fail($sformatf("%s wrote back after a refused snoop answer", what));
+    end
+    last_progress = cycle;
   endtask
 
   task automatic send_link_line(int unsigned link, logic [TXN_W-1:0] txn, int unsigned seed);
@@ -788,6 +842,9 @@ module tb_home;
     link_snp_in_msg   = '0;
     link_rsp_in_valid = '0;
     link_rsp_in_msg   = '0;
+    refuse_mark       = '0;
+    idle_mark         = '0;
+    refusals          = 0;
     link_dat_in_valid = '0;
     link_dat_in_beat  = '0;
     die_snp_in_valid  = 1'b0;
@@ -1684,6 +1741,147 @@ module tb_home;
       if (peer_snp_q[1].size() != 0) fail("former owner snooped after its writeback");
     end
     $display("tb_home: owner's writeback beside a sharer sent as S");
+
+    // SNP_RESP states a snoop does not allow are refused and leave the slot waiting for the peer
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      int unsigned            seen;
+      seen = refusals;
+
+      // a sharer answers S to the SNP_UNIQUE of another peer's read unique
+      line = 40'h244;
+      home_read(1, OP_RD_SHARED, 100, line, ST_S, 100, hn_request);
+      finish_read(1, 100, line, ST_S, 100);
+      home_read(2, OP_RD_UNIQUE, 101, line, ST_E, 101, hn_request);
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the sharer", snoop, OP_SNP_UNIQUE, line);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state = ST_S;
+      send_refused_rsp(1, msg);
+      expect_quiet("read unique", 2, line);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      finish_read(2, 101, line, ST_E, 101);
+
+      // the owner answers E, then state 7, to the SNP_SHARED of a read shared
+      line = 40'h248;
+      home_read(1, OP_RD_UNIQUE, 102, line, ST_E, 102, hn_request);
+      finish_read(1, 102, line, ST_E, 102);
+      home_read(2, OP_RD_SHARED, 103, line, ST_E, 103, hn_request);
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the owner", snoop, OP_SNP_SHARED, line);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state = ST_E;
+      send_refused_rsp(1, msg);
+      msg.state = acb_state_e'(3'd7);
+      send_refused_rsp(1, msg);
+      expect_quiet("read shared", 2, line);
+      msg.state        = ST_O;
+      msg.data_follows = 1'b1;
+      msg.dirty        = 1'b1;
+      fork
+        send_link_rsp(1, msg);
+        send_link_line(1, snoop.txn, 104);
+      join
+      finish_read(2, 103, line, ST_S, 104);
+
+      // the owner answers M to the SNP_SHARED of an on-die snoop
+      line = 40'h24c;
+      home_read(1, OP_RD_UNIQUE, 105, line, ST_E, 105, hn_request);
+      finish_read(1, 105, line, ST_E, 105);
+      send_die_snp(make_msg(OP_SNP_SHARED, 12'h0f1, line));
+      wait_peer_snp(1, snoop);
+      expect_msg("on-die snoop of the owner", snoop, OP_SNP_SHARED, line);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state = ST_M;
+      send_refused_rsp(1, msg);
+      expect_quiet("on-die snoop", 1, line);
+      msg.state = ST_S;
+      send_link_rsp(1, msg);
+      wait_hn_rsp(msg);
+      expect_msg("answer of the on-die snoop", msg, OP_SNP_RESP, line);
+      if (msg.txn != 12'h0f1 || msg.state != ST_S || msg.data_follows) begin
+        fail("on-die snoop after a refused answer not answered S without data");
+      end
+
+      // a fifth line of one set back-invalidates a line, and the holder answers O
+      for (int unsigned way = 0; way < 5; way++) begin
+        home_read(1, OP_RD_SHARED, 106 + way, 40'h068 + LINE_ADDR_W'(way << 8), ST_S, 106 + way,
+                  hn_request);
+        finish_read(1, 106 + way, 40'h068 + LINE_ADDR_W'(way << 8), ST_S, 106 + way);
+      end
+      wait_peer_snp(1, snoop);
+      if (snoop.opcode != OP_SNP_INV || snoop.addr[7:0] != 8'h68 || snoop.addr == 40'h468) begin
+        fail("fifth line of the set did not back-invalidate another line of the set");
+      end
+      line      = snoop.addr;
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state = ST_O;
+      send_refused_rsp(1, msg);
+      expect_quiet("eviction", 1, line);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+
+      // The set also held a line of peer 2, which may be evicted as well. Its snoop is answered I
+      // and its writeback completed.
+      begin
+        logic        written;
+        int unsigned quiet;
+        written = 1'b0;
+        quiet   = 0;
+        while (!(written && quiet > 50)) begin
+          quiet++;
+          if (quiet > 1000) fail("eviction writeback after a refused answer missing");
+          if (peer_snp_q[2].size() != 0) begin
+            acb_msg_t other;
+            other = peer_snp_q[2].pop_front();
+            if (other.opcode != OP_SNP_INV || other.addr[7:0] != 8'h68) fail("unexpected snoop of peer 2");
+            msg       = make_msg(OP_SNP_RESP, other.txn, other.addr);
+            msg.state = ST_I;
+            send_link_rsp(2, msg);
+            quiet = 0;
+          end
+          if (hn_req_q.size() != 0) begin
+            hn_request = hn_req_q.pop_front();
+            if (hn_request.addr == line) begin
+              expect_msg("eviction writeback after a refused answer", hn_request, OP_WB_CLEAN, line);
+              send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, line));
+              written = 1'b1;
+            end else if (hn_request.opcode == OP_WB_CLEAN && hn_request.addr[7:0] == 8'h68) begin
+              send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, hn_request.addr));
+            end else begin
+              expect_msg("writeback of another line of the set", hn_request, OP_WB_DIRTY, hn_request.addr);
+              if (hn_request.addr[7:0] != 8'h68) fail("writeback of a line outside the set");
+              wr_go      = make_msg(OP_WR_GO, hn_request.txn, hn_request.addr);
+              wr_go.rtxn = 12'h0f2;
+              send_die_rsp(2, wr_go);
+              for (int unsigned count = 0; count < 2; count++) wait_hn_dat(beat);
+              send_die_rsp(0, make_msg(OP_COMP, hn_request.txn, hn_request.addr));
+            end
+            quiet = 0;
+          end
+          @(posedge clk);
+        end
+        last_progress = cycle;
+      end
+
+      // a bad state for a slot that waits for nothing is an idle-entry error
+      while (!(&dut.u_ht.idle)) @(posedge clk);
+      msg       = make_msg(OP_SNP_RESP, acb_txn_t'{unit: UNIT_SNP, slice: '0, index: TXN_INDEX_W'(3)},
+                           40'h244);
+      msg.state = ST_M;
+      @(negedge clk);
+      link_rsp_in_valid[1] = 1'b1;
+      link_rsp_in_msg[1]   = msg;
+      idle_mark[1]         = 1'b1;
+      @(negedge clk);
+      link_rsp_in_valid[1] = 1'b0;
+      idle_mark[1]         = 1'b0;
+      repeat (2) @(negedge clk);
+
+      if (refusals - seen != 5) fail($sformatf("%0d refused snoop answers seen, 5 sent", refusals - seen));
+    end
+    $display("tb_home: snoop answers in states their snoops do not allow were refused");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
