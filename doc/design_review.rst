@@ -1211,3 +1211,16 @@ were reviewed from the requirements and the specification alone.
        messages are taken as usual, and the fence follows two cycles after
        the slice is offered the beat.
      - Wording. ``protocol_error`` (kind grant_tag_state, state 7)
+   * - R10-8
+     - R10-6 left the SNP_RESP state open. A peer that answers a SNP_UNIQUE
+       with S stays present in the record, and an answer of E, M or 5 to 7
+       to a SNP_SHARED is read as neither O nor I, so the grant and the
+       record follow a state the peer can never hold.
+     - minor
+     - The gather refuses a SNP_RESP for a waiting slot unless its state is I,
+       or S or O after SNP_SHARED. The answer changes no slot, the peer is
+       fenced two cycles later and logged with code 8 SNP_STATE, and the
+       slot treats the peer as a fenced peer that has not answered.
+     - ``home`` bench (refused answers to a read unique, a read shared, an
+       on-die snoop and a back-invalidation, and a bad state for an idle
+       slot), ``regs`` bench (code 8)
