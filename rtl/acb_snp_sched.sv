@@ -78,6 +78,8 @@ module acb_snp_sched
 
   localparam int unsigned DIE_BASE = HT_ENTRIES;
   localparam int unsigned EVICT_BASE = HT_ENTRIES + DIE_ENTRIES;
+  localparam int unsigned SELECT_SIZE = (OWN < 64) ? OWN : 64;
+  localparam int unsigned SELECT_GROUPS = (OWN + SELECT_SIZE - 1) / SELECT_SIZE;
 
   logic             pick_sf_valid;
   logic [OWN_W-1:0] pick_sf;
@@ -97,6 +99,12 @@ module acb_snp_sched
   logic [  OWN-1:0] grant_resp;
   logic [  OWN-1:0] grant_hn_req;
   logic [  OWN-1:0] grant_hn_data;
+  logic [  OWN-1:0] held_sf;
+  logic [  OWN-1:0] held_hn_req;
+  logic [  OWN-1:0] held_hn_data;
+  logic [SELECT_GROUPS-1:0] group_sf;
+  logic [SELECT_GROUPS-1:0] group_hn_req;
+  logic [SELECT_GROUPS-1:0] group_hn_data;
 
   assign resp_data      = resp_data_i;
   assign take_sf_o      = take_sf;
@@ -108,7 +116,7 @@ module acb_snp_sched
   assign take_hn_data_o = take_hn_data;
   assign pick_hn_data_o = pick_hn_data;
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(OWN)
   ) u_sf_pick (
       .clk_i   (clk_i),
@@ -117,7 +125,9 @@ module acb_snp_sched
       .take_i  (take_sf),
       .valid_o (pick_sf_valid),
       .index_o (pick_sf),
-      .onehot_o(grant_sf)
+      .onehot_o(grant_sf),
+      .held_o  (held_sf),
+      .group_o (group_sf)
   );
 
   acb_rr_pick #(
@@ -132,7 +142,7 @@ module acb_snp_sched
       .onehot_o(grant_resp)
   );
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(OWN)
   ) u_hn_req_pick (
       .clk_i   (clk_i),
@@ -141,10 +151,12 @@ module acb_snp_sched
       .take_i  (take_hn_req),
       .valid_o (pick_hn_req_valid),
       .index_o (pick_hn_req),
-      .onehot_o(grant_hn_req)
+      .onehot_o(grant_hn_req),
+      .held_o  (held_hn_req),
+      .group_o (group_hn_req)
   );
 
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(OWN)
   ) u_hn_data_pick (
       .clk_i   (clk_i),
@@ -153,7 +165,9 @@ module acb_snp_sched
       .take_i  (take_hn_data),
       .valid_o (pick_hn_data_valid),
       .index_o (pick_hn_data),
-      .onehot_o(grant_hn_data)
+      .onehot_o(grant_hn_data),
+      .held_o  (held_hn_data),
+      .group_o (group_hn_data)
   );
 
   // snoop filter requests; an eviction releases its line when its buffer free is accepted
@@ -166,7 +180,7 @@ module acb_snp_sched
   acb_sf_rec_t                   sf_rec;
   logic                          sf_release;
 
-  // fields of the picks, read through their one-hot grants
+  // fields of the picks, read through the two stages of their pickers
   typedef struct packed {
     logic                   lookup;
     logic [LINE_ADDR_W-1:0] addr;
@@ -184,8 +198,8 @@ module acb_snp_sched
   } hn_data_view_t;
 
   sf_view_t      [     OWN-1:0] sf_view;
-  hn_req_view_t  [VB_DEPTH-1:0] hn_req_view;
-  hn_data_view_t [VB_DEPTH-1:0] hn_data_view;
+  hn_req_view_t  [     OWN-1:0] hn_req_view;
+  hn_data_view_t [     OWN-1:0] hn_data_view;
   sf_view_t                     sf_picked;
   hn_req_view_t                 hn_req_picked;
   hn_data_view_t                hn_data_picked;
@@ -194,9 +208,12 @@ module acb_snp_sched
     for (int unsigned own = 0; own < OWN; own++) begin
       sf_view[own] = '{lookup: lookup_i[own], addr: own_addr_i[own]};
     end
+    // on-die snoops never write back, so their places read zeros
+    hn_req_view  = '0;
+    hn_data_view = '0;
     for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
-      hn_req_view[evict] = '{dirty: evict_dirty_i[evict], addr: evict_addr_i[evict]};
-      hn_data_view[evict] = '{
+      hn_req_view[DIE_ENTRIES+evict] = '{dirty: evict_dirty_i[evict], addr: evict_addr_i[evict]};
+      hn_data_view[DIE_ENTRIES+evict] = '{
           poison: evict_poison_i[evict],
           agent: evict_hn_agent_i[evict],
           txn: evict_hn_txn_i[evict]
@@ -204,37 +221,40 @@ module acb_snp_sched
     end
   end
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(sf_view_t),
       .N(OWN)
   ) u_sf_read (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(grant_sf),
-      .data_i  (sf_view),
-      .data_o  (sf_picked)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (held_sf),
+      .group_i(group_sf),
+      .data_i (sf_view),
+      .data_o (sf_picked)
   );
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(hn_req_view_t),
-      .N(VB_DEPTH)
+      .N(OWN)
   ) u_hn_req_read (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(grant_hn_req[OWN-1:DIE_ENTRIES]),
-      .data_i  (hn_req_view),
-      .data_o  (hn_req_picked)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (held_hn_req),
+      .group_i(group_hn_req),
+      .data_i (hn_req_view),
+      .data_o (hn_req_picked)
   );
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(hn_data_view_t),
-      .N(VB_DEPTH)
+      .N(OWN)
   ) u_hn_data_read (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(grant_hn_data[OWN-1:DIE_ENTRIES]),
-      .data_i  (hn_data_view),
-      .data_o  (hn_data_picked)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (held_hn_data),
+      .group_i(group_hn_data),
+      .data_i (hn_data_view),
+      .data_o (hn_data_picked)
   );
 
   logic                   pick_sf_lookup;
@@ -300,15 +320,17 @@ module acb_snp_sched
   assign seq_release_id_o = SEQ_ID_W'(HT_ENTRIES) + SEQ_ID_W'(sf_index_q) - SEQ_ID_W'(DIE_ENTRIES);
 
   // answers to home-node snoops, with data through the line buffer
-  logic     resp_valid_q;
-  acb_msg_t resp_msg_q;
+  logic     resp_full;
+  logic     resp_empty;
 
   // Snoop answers and eviction data take turns at the line buffer when both want it.
   logic     resp_wants_read;
   logic     data_turn_q;
 
-  assign resp_wants_read = pick_resp_valid && resp_data && (!resp_valid_q || die_rsp_ready_i);
-  assign take_resp = pick_resp_valid && (!resp_valid_q || die_rsp_ready_i)
+  // The answers and writebacks leave through queues of two, so a pick never waits for the
+  // on-die port's grant of the same cycle.
+  assign resp_wants_read = pick_resp_valid && resp_data && !resp_full;
+  assign take_resp = pick_resp_valid && !resp_full
                      && (!resp_data || (lb_read_ready_i && !(data_turn_q && pick_hn_data_valid)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,56 +341,61 @@ module acb_snp_sched
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resp_valid_q <= 1'b0;
-    end else if (take_resp) begin
-      resp_valid_q <= 1'b1;
-    end else if (die_rsp_ready_i) begin
-      resp_valid_q <= 1'b0;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo #(
+      .T    (acb_msg_t),
+      .DEPTH(2)
+  ) u_resp_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (take_resp),
+      .data_i (resp_msg_i),
+      .full_o (resp_full),
+      .pop_i  (die_rsp_valid_o && die_rsp_ready_i),
+      .data_o (die_rsp_msg_o),
+      .empty_o(resp_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
-  always_ff @(posedge clk_i) begin
-    if (take_resp) begin
-      resp_msg_q <= resp_msg_i;
-    end
-  end
-
-  assign die_rsp_valid_o = resp_valid_q;
-  assign die_rsp_msg_o   = resp_msg_q;
+  assign die_rsp_valid_o = !resp_empty;
 
   // eviction writebacks
-  logic     hn_req_valid_q;
-  acb_msg_t hn_req_msg_q;
+  logic     hn_req_full;
+  logic     hn_req_empty;
+  acb_msg_t hn_req_msg;
 
-  assign take_hn_req = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
+  assign take_hn_req = pick_hn_req_valid && !hn_req_full;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hn_req_valid_q <= 1'b0;
-    end else if (take_hn_req) begin
-      hn_req_valid_q <= 1'b1;
-    end else if (die_req_ready_i) begin
-      hn_req_valid_q <= 1'b0;
-    end
+  always_comb begin
+    hn_req_msg            = '0;
+    hn_req_msg.opcode     = hn_req_dirty ? OP_WB_DIRTY : OP_WB_CLEAN;
+    hn_req_msg.dirty      = hn_req_dirty;
+    hn_req_msg.state      = ST_I;
+    hn_req_msg.txn        = {UNIT_SNP, SLICE, TXN_INDEX_W'(DIE_BASE) + TXN_INDEX_W'(pick_hn_req)};
+    hn_req_msg.addr       = hn_req_addr;
+    hn_req_msg.src_socket = socket_id_i;
+    hn_req_msg.dst_socket = socket_id_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take_hn_req) begin
-      hn_req_msg_q <= '0;
-      hn_req_msg_q.opcode <= hn_req_dirty ? OP_WB_DIRTY : OP_WB_CLEAN;
-      hn_req_msg_q.dirty <= hn_req_dirty;
-      hn_req_msg_q.state <= ST_I;
-      hn_req_msg_q.txn <= {UNIT_SNP, SLICE, TXN_INDEX_W'(DIE_BASE) + TXN_INDEX_W'(pick_hn_req)};
-      hn_req_msg_q.addr <= hn_req_addr;
-      hn_req_msg_q.src_socket <= socket_id_i;
-      hn_req_msg_q.dst_socket <= socket_id_i;
-    end
-  end
+  // verilator lint_off PINCONNECTEMPTY
+  acb_fifo #(
+      .T    (acb_msg_t),
+      .DEPTH(2)
+  ) u_hn_req_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (take_hn_req),
+      .data_i (hn_req_msg),
+      .full_o (hn_req_full),
+      .pop_i  (die_req_valid_o && die_req_ready_i),
+      .data_o (die_req_msg_o),
+      .empty_o(hn_req_empty),
+      .count_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
-  assign die_req_valid_o = hn_req_valid_q;
-  assign die_req_msg_o   = hn_req_msg_q;
+  assign die_req_valid_o = !hn_req_empty;
 
   // line buffer reads: snoop answers first, then eviction data
   logic [VB_W-1:0] hn_data_evict;
