@@ -64,6 +64,8 @@ module acb_snp_gather
   `include "acb_assert.svh"
 
   localparam int unsigned INDEX_W = $clog2(SLOTS);
+  localparam int unsigned PICK_SIZE = (SLOTS < 64) ? SLOTS : 64;
+  localparam int unsigned PICK_GROUPS = (SLOTS + PICK_SIZE - 1) / PICK_SIZE;
 
   logic        [SLOTS-1:0]              active_q;
   logic        [SLOTS-1:0][     NP-1:0] send_q;
@@ -97,6 +99,8 @@ module acb_snp_gather
   logic        [   NP-1:0]              pick_send_valid;
   logic        [   NP-1:0][INDEX_W-1:0] pick_send;
   logic        [   NP-1:0][  SLOTS-1:0] pick_send_onehot;
+  logic        [   NP-1:0][  SLOTS-1:0] pick_send_held;
+  logic        [   NP-1:0][PICK_GROUPS-1:0] pick_send_group;
   logic        [   NP-1:0]              take_send;
   logic        [   NP-1:0]              snoop_valid_q;
   acb_msg_t    [   NP-1:0]              snoop_msg_q;
@@ -165,7 +169,7 @@ module acb_snp_gather
       assign want_send[link][slot] = send_q[slot][link];
     end
 
-    acb_rr_pick #(
+    acb_rr_pick_staged #(
         .N(SLOTS)
     ) u_send_pick (
         .clk_i   (clk_i),
@@ -174,7 +178,9 @@ module acb_snp_gather
         .take_i  (take_send[link]),
         .valid_o (pick_send_valid[link]),
         .index_o (pick_send[link]),
-        .onehot_o(pick_send_onehot[link])
+        .onehot_o(pick_send_onehot[link]),
+        .held_o  (pick_send_held[link]),
+        .group_o (pick_send_group[link])
     );
 
     assign take_send[link] = pick_send_valid[link]
@@ -192,15 +198,16 @@ module acb_snp_gather
 
     send_view_t send;
 
-    acb_onehot_mux #(
+    acb_staged_mux #(
         .T(send_view_t),
         .N(SLOTS)
     ) u_send_read (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .select_i(pick_send_onehot[link]),
-        .data_i  (send_view),
-        .data_o  (send)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .held_i (pick_send_held[link]),
+        .group_i(pick_send_group[link]),
+        .data_i (send_view),
+        .data_o (send)
     );
 
     always_ff @(posedge clk_i) begin
@@ -446,15 +453,17 @@ module acb_snp_gather
   // poison reports
   logic                   report_valid;
   logic [      SLOTS-1:0] report_onehot;
+  logic [      SLOTS-1:0] report_held;
+  logic [PICK_GROUPS-1:0] report_group;
   logic [     PEER_W-1:0] report_peer_d;
   logic [LINE_ADDR_W-1:0] report_addr_d;
   logic                   report_valid_q;
   logic [     PEER_W-1:0] report_peer_q;
   logic [LINE_ADDR_W-1:0] report_addr_q;
 
-  // the fields are read through the one-hot pick
+  // the fields are read through the two stages of the pick
   // verilator lint_off PINCONNECTEMPTY
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(SLOTS)
   ) u_report_pick (
       .clk_i   (clk_i),
@@ -463,32 +472,36 @@ module acb_snp_gather
       .take_i  (report_valid),
       .valid_o (report_valid),
       .index_o (),
-      .onehot_o(report_onehot)
+      .onehot_o(report_onehot),
+      .held_o  (report_held),
+      .group_o (report_group)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign report_take = report_onehot & {SLOTS{report_valid}};
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(logic [LINE_ADDR_W-1:0]),
       .N(SLOTS)
   ) u_report_addr (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(report_onehot),
-      .data_i  (slot_addr_i),
-      .data_o  (report_addr_d)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (report_held),
+      .group_i(report_group),
+      .data_i (slot_addr_i),
+      .data_o (report_addr_d)
   );
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(logic [PEER_W-1:0]),
       .N(SLOTS)
   ) u_report_peer (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(report_onehot),
-      .data_i  (owner_q),
-      .data_o  (report_peer_d)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (report_held),
+      .group_i(report_group),
+      .data_i (owner_q),
+      .data_o (report_peer_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
