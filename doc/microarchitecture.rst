@@ -901,7 +901,8 @@ leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
 over the registered one-hot pick, with no index decode on the path. In the
-home tracker this select takes two stages. The member stage reads each
+home tracker and in the snoop engine's gather and schedulers this select takes
+two stages. The member stage reads each
 group's held pick straight from its register, and the group stage chooses
 among the groups' results by the group grant (and by the peer grant for
 requests to the HN, or the turn of the two groups at the snoop-filter port).
@@ -936,7 +937,10 @@ off the picker's path. A request of the second group waits for at most
 (NP - 1) x 16 + 1 turns of its group, each after the longest run of the first
 group, and an assertion checks this bound for both groups and the parking
 register. Snoop answers and eviction data take turns at the snoop engine's
-line-buffer reader when both are waiting.
+line-buffer reader when both are waiting. The snoop engine's answers to the HN
+and its writebacks each leave through a queue of two, and a pick is taken only
+while its queue has room at the start of the cycle. The on-die port's grant
+therefore only pops the queue and never reaches the pickers or the entries.
 
 The home tracker and the gather see a beat written into the home line buffer
 one cycle after the write, which takes the staging FIFOs and the bank
