@@ -655,6 +655,17 @@ slices are ORed per link into the unpacker's error output. A rejected response
 has already freed its credit, but the peer is fenced two cycles after the
 slice took it, and the packer cannot send that credit before then.
 
+The gather of the snoop engine also checks the state of a SNP_RESP that names
+a waiting slot. A one-bit flag per slot, set when its snoop is SNP_SHARED, is
+read by the answer's index beside the slot's pending bits, and the answer
+passes with state I, or with S or O when the flag is set. A refused answer
+changes no slot, so the slot still waits for that peer until the fence. The
+refusal is registered apart from the idle result and leaves the slice as a
+separate output per link. The top level ORs it over the slices, passes it to
+containment as a protocol error, and reports it to the error log as code 8
+only when the unpacker has no error of that peer in the same cycle, so a cycle
+logs and counts at most one protocol error per peer.
+
 The packer keeps per-VC queues fed from the four slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
 fills a data flit's body with a beat and its two header slots with messages,
@@ -996,7 +1007,8 @@ leaves that entry out of the search, so a scheduler sustains one pick per
 cycle while two or more entries want it. A held pick whose entry no longer
 wants is dropped and replaced. The fields of the pick are read by an AND-OR
 over the registered one-hot pick, with no index decode on the path. In the
-home tracker this select takes two stages. The member stage reads each
+home tracker and in the snoop engine's gather and schedulers this select takes
+two stages. The member stage reads each
 group's held pick straight from its register, and the group stage chooses
 among the groups' results by the group grant (and by the peer grant for
 requests to the HN, or the turn of the two groups at the snoop-filter port).
@@ -1031,7 +1043,10 @@ off the picker's path. A request of the second group waits for at most
 (NP - 1) x 16 + 1 turns of its group, each after the longest run of the first
 group, and an assertion checks this bound for both groups and the parking
 register. Snoop answers and eviction data take turns at the snoop engine's
-line-buffer reader when both are waiting.
+line-buffer reader when both are waiting. The snoop engine's answers to the HN
+and its writebacks each leave through a queue of two, and a pick is taken only
+while its queue has room at the start of the cycle. The on-die port's grant
+therefore only pops the queue and never reaches the pickers or the entries.
 
 The home tracker and the gather see a beat written into the home line buffer
 one cycle after the write, which takes the staging FIFOs and the bank

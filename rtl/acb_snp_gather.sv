@@ -40,8 +40,10 @@ module acb_snp_gather
     input  logic     [   NP-1:0]             link_snp_ready_i,
     input  logic     [   NP-1:0]             link_rsp_valid_i,
     input  acb_msg_t [   NP-1:0]             link_rsp_msg_i,
-    // an answer that names no slot waiting for it, a cycle later, and the slots that take beats
+    // an answer that names no slot waiting for it, or whose state its snoop does not allow, a
+    // cycle later, and the slots that take beats
     output logic     [   NP-1:0]             link_idle_o,
+    output logic     [   NP-1:0]             link_state_err_o,
     output logic     [SLOTS-1:0][    NP-1:0] data_wait_o,
     input  logic     [BANKS-1:0]             written_valid_i,
     input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
@@ -62,6 +64,8 @@ module acb_snp_gather
   `include "acb_assert.svh"
 
   localparam int unsigned INDEX_W = $clog2(SLOTS);
+  localparam int unsigned PICK_SIZE = (SLOTS < 64) ? SLOTS : 64;
+  localparam int unsigned PICK_GROUPS = (SLOTS + PICK_SIZE - 1) / PICK_SIZE;
 
   logic        [SLOTS-1:0]              active_q;
   logic        [SLOTS-1:0][     NP-1:0] send_q;
@@ -95,25 +99,43 @@ module acb_snp_gather
   logic        [   NP-1:0]              pick_send_valid;
   logic        [   NP-1:0][INDEX_W-1:0] pick_send;
   logic        [   NP-1:0][  SLOTS-1:0] pick_send_onehot;
+  logic        [   NP-1:0][  SLOTS-1:0] pick_send_held;
+  logic        [   NP-1:0][PICK_GROUPS-1:0] pick_send_group;
   logic        [   NP-1:0]              take_send;
   logic        [   NP-1:0]              snoop_valid_q;
   acb_msg_t    [   NP-1:0]              snoop_msg_q;
 
   // answers and beats a peer may send
+  logic [          NP-1:0]         answer_named;
+  logic [          NP-1:0]         answer_state_ok;
   logic [          NP-1:0]         answer_ok;
   logic [          NP-1:0]         link_idle_q;
+  logic [          NP-1:0]         link_state_err_q;
   logic [(1<<INDEX_W)-1:0][NP-1:0] pending_pad;
+  logic [(1<<INDEX_W)-1:0]         shared_pad;
 
   // padded to the index range, so an answer naming no slot reads zeros
   always_comb begin
     pending_pad            = '0;
     pending_pad[SLOTS-1:0] = pending_q;
+    shared_pad             = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      shared_pad[slot] = (opcode_q[slot] == OP_SNP_SHARED);
+    end
   end
 
+  // SNP_SHARED may leave O, S or I, and SNP_UNIQUE and SNP_INV only I
   always_comb begin
     for (int unsigned link = 0; link < NP; link++) begin
-      answer_ok[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < SLOTS)
-          && pending_pad[INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0])][link];
+      logic [INDEX_W-1:0] index;
+      acb_state_e         state;
+      index = INDEX_W'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]);
+      state = link_rsp_msg_i[link].state;
+      answer_named[link] = (32'(link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0]) < SLOTS)
+                           && pending_pad[index][link];
+      answer_state_ok[link] = (state == ST_I)
+                              || (shared_pad[index] && ((state == ST_S) || (state == ST_O)));
+      answer_ok[link] = answer_named[link] && answer_state_ok[link];
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       data_wait_o[slot] = '0;
@@ -125,13 +147,16 @@ module acb_snp_gather
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_idle_q <= '0;
+      link_idle_q      <= '0;
+      link_state_err_q <= '0;
     end else begin
-      link_idle_q <= link_rsp_valid_i & ~answer_ok;
+      link_idle_q      <= link_rsp_valid_i & ~answer_named;
+      link_state_err_q <= link_rsp_valid_i & answer_named & ~answer_state_ok;
     end
   end
 
-  assign link_idle_o = link_idle_q;
+  assign link_idle_o      = link_idle_q;
+  assign link_state_err_o = link_state_err_q;
 
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -144,7 +169,7 @@ module acb_snp_gather
       assign want_send[link][slot] = send_q[slot][link];
     end
 
-    acb_rr_pick #(
+    acb_rr_pick_staged #(
         .N(SLOTS)
     ) u_send_pick (
         .clk_i   (clk_i),
@@ -153,7 +178,9 @@ module acb_snp_gather
         .take_i  (take_send[link]),
         .valid_o (pick_send_valid[link]),
         .index_o (pick_send[link]),
-        .onehot_o(pick_send_onehot[link])
+        .onehot_o(pick_send_onehot[link]),
+        .held_o  (pick_send_held[link]),
+        .group_o (pick_send_group[link])
     );
 
     assign take_send[link] = pick_send_valid[link]
@@ -171,15 +198,16 @@ module acb_snp_gather
 
     send_view_t send;
 
-    acb_onehot_mux #(
+    acb_staged_mux #(
         .T(send_view_t),
         .N(SLOTS)
     ) u_send_read (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .select_i(pick_send_onehot[link]),
-        .data_i  (send_view),
-        .data_o  (send)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .held_i (pick_send_held[link]),
+        .group_i(pick_send_group[link]),
+        .data_i (send_view),
+        .data_o (send)
     );
 
     always_ff @(posedge clk_i) begin
@@ -403,6 +431,8 @@ module acb_snp_gather
 
 `ifndef SYNTHESIS
     `ACB_ASSERT(response_matches_snoop, (answered & ~pending_q[slot]) == '0)
+    `ACB_ASSERT(kept_copy_only_after_shared,
+                ((answered & ~answered_gone) != '0) |-> (opcode_q[slot] == OP_SNP_SHARED))
     `ACB_ASSERT(no_start_while_active, start_i[slot] |-> !active_q[slot])
     // tracker slots share their line with the tracker, which checks its own beats
     if (slot >= SHARED) begin : g_own_beats
@@ -423,15 +453,17 @@ module acb_snp_gather
   // poison reports
   logic                   report_valid;
   logic [      SLOTS-1:0] report_onehot;
+  logic [      SLOTS-1:0] report_held;
+  logic [PICK_GROUPS-1:0] report_group;
   logic [     PEER_W-1:0] report_peer_d;
   logic [LINE_ADDR_W-1:0] report_addr_d;
   logic                   report_valid_q;
   logic [     PEER_W-1:0] report_peer_q;
   logic [LINE_ADDR_W-1:0] report_addr_q;
 
-  // the fields are read through the one-hot pick
+  // the fields are read through the two stages of the pick
   // verilator lint_off PINCONNECTEMPTY
-  acb_rr_pick #(
+  acb_rr_pick_staged #(
       .N(SLOTS)
   ) u_report_pick (
       .clk_i   (clk_i),
@@ -440,32 +472,36 @@ module acb_snp_gather
       .take_i  (report_valid),
       .valid_o (report_valid),
       .index_o (),
-      .onehot_o(report_onehot)
+      .onehot_o(report_onehot),
+      .held_o  (report_held),
+      .group_o (report_group)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign report_take = report_onehot & {SLOTS{report_valid}};
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(logic [LINE_ADDR_W-1:0]),
       .N(SLOTS)
   ) u_report_addr (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(report_onehot),
-      .data_i  (slot_addr_i),
-      .data_o  (report_addr_d)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (report_held),
+      .group_i(report_group),
+      .data_i (slot_addr_i),
+      .data_o (report_addr_d)
   );
 
-  acb_onehot_mux #(
+  acb_staged_mux #(
       .T(logic [PEER_W-1:0]),
       .N(SLOTS)
   ) u_report_peer (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .select_i(report_onehot),
-      .data_i  (owner_q),
-      .data_o  (report_peer_d)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .held_i (report_held),
+      .group_i(report_group),
+      .data_i (owner_q),
+      .data_o (report_peer_d)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

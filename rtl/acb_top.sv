@@ -126,6 +126,7 @@ module acb_top
   // register events
   acb_stat_t [NP-1:0] stat;
   logic [NP-1:0] stat_proto_err;
+  logic [NP-1:0] stat_snp_state;
   logic stat_route_err;
   logic [ROUTE_ERR_W-1:0] stat_route_err_new;
   logic [LINE_ADDR_W-1:0] stat_route_err_addr;
@@ -152,13 +153,24 @@ module acb_top
   logic [NP-1:0] credit_err;
   logic [NP-1:0] idle_err;
   logic [NUM_SLICES-1:0][NP-1:0] slice_idle_err;
+  logic [NUM_SLICES-1:0][NP-1:0] slice_state_err;
+  logic [NP-1:0] state_err;
+  logic [NP-1:0] snp_state_log;
+  logic [NP-1:0] fence_proto;
 
   always_comb begin
     idle_err = '0;
+    state_err = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      idle_err = idle_err | slice_idle_err[s];
+      idle_err  = idle_err | slice_idle_err[s];
+      state_err = state_err | slice_state_err[s];
     end
   end
+
+  // A refused snoop answer fences as a protocol error but is logged with its own code, and only
+  // when the unpacker has no error of that peer in the same cycle.
+  assign snp_state_log = state_err & ~fenced & ~proto_err;
+  assign fence_proto   = proto_err | snp_state_log;
 
   // slices to packers
   logic [NP-1:0][LINK_REQ_SRC-1:0] fpk_req_valid;
@@ -276,6 +288,7 @@ module acb_top
     .poison_i         (cnt_poison_log),
     .poison_peer_i    (cnt_poison_peer),
     .poison_addr_i    (cnt_poison_addr),
+    .snp_state_i      (stat_snp_state),
     .irq_o            (irq_o)
   );
 
@@ -295,6 +308,7 @@ module acb_top
     .link_snp_msg_i   (fpk_snp_msg),
     .link_snp_ready_i (fpk_snp_ready),
     .proto_err_i      (proto_err),
+    .snp_state_i      (snp_state_log),
     .die_rsp_valid_i  (die_rsp_valid_o),
     .die_rsp_msg_i    (die_rsp_msg_o),
     .route_err_i      (route_err),
@@ -307,6 +321,7 @@ module acb_top
     .count_poison_i   (cnt_count_poison),
     .stat_o           (stat),
     .proto_err_o      (stat_proto_err),
+    .snp_state_o      (stat_snp_state),
     .route_err_o      (stat_route_err),
     .route_err_new_o  (stat_route_err_new),
     .route_err_addr_o (stat_route_err_addr),
@@ -324,7 +339,7 @@ module acb_top
     .rst_ni         (rst_n),
     .start_i        (ready),
     .link_up_i      (link_up_i),
-    .proto_err_i    (proto_err),
+    .proto_err_i    (fence_proto),
     .sw_fence_i     (sw_fence),
     .limit_snoop_i  (timeout_snoop),
     .limit_hn_i     (timeout_hn),
@@ -594,6 +609,7 @@ module acb_top
       .link_dat_grant_tag_i(fup_dat_grant_tag),
       .link_dat_ready_o(link_dat_ready_out),
       .link_idle_o     (slice_idle_err[s]),
+      .link_state_err_o(slice_state_err[s]),
       .link_req_valid_o(link_req_valid_out),
       .link_req_msg_o  (link_req_msg_out),
       .link_req_ready_i(link_req_ready_in),
