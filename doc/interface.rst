@@ -990,16 +990,18 @@ requester entries, per slice ``RT_QUOTA_p`` floor            E minus all floors 
 line buffers, per slice side two beats per entry of the      none beyond the entries  two beats per entry of the  as the entries
                              floor, held with the entry                               cap
 on-die credits toward HNs    none                            all credits the die      one request per home entry  peers within their home-entry
-                                                             advertises                                           floor first, then weighted round
-                                                                                                                  robin at issue
+                                                             advertises               and one writeback per       floor first, then weighted round
+                                                                                      eviction charged to the     robin at issue
+                                                                                      peer
 link buffers                 the whole buffer of each link   none                     the whole buffer            none, one peer per link
 ============================ =============================== ======================== =========================== ==================================
 
 A home entry has at most one request toward the HN at a time, so a peer never
-holds more request credits than its cap of home entries. Requests to the HNs
-on behalf of different peers are issued in two groups. A peer that holds no
-more home entries of the slice than its floor issues ahead of the peers above
-their floors, which take the credits it leaves. Within each group the peers
+holds more request credits than its cap of home entries and the evictions
+charged to it. Requests to the HNs on behalf of different peers are issued in
+two groups. A peer that holds no more home entries of the slice than its floor
+issues ahead of the peers above their floors, which take the credits it
+leaves. Within each group the peers
 take turns by weighted round robin, in which peer p may issue up to w_p
 requests in a row while the others of its group wait. A request of a peer above
 its floor is passed by at most 8 requests of the first group in a row. The
@@ -1010,6 +1012,17 @@ own requests, but the reads of a peer that stays within its floor do not wait
 behind them. The link
 buffers need no partition, because each link carries one peer's traffic and a
 flooding peer fills only its own request FIFO.
+
+An eviction's writeback to the HN is charged to the peer whose allocation
+displaced the record, and it is issued as a request of that peer. It takes
+that peer's group and weight, and it counts toward the peer's turns in the
+weighted round robin like the requests of the peer's home entries. A peer's
+writebacks and its entries' requests alternate while both wait. A flooding
+peer therefore pays for the evictions its reads cause out of its own share of
+the credits, and the writebacks of its victims do not pass the reads of a peer
+within its floor. A writeback that the snoop engine offers for issue leaves
+within two turns of its peer, so every eviction ends and frees its
+victim-buffer record.
 
 Ordered writes and fences
 -------------------------

@@ -647,6 +647,16 @@ out before any other request of the second group, and its peer is left out of
 the first group while it waits, so the requests of one peer reach the die in
 the order they were picked.
 
+The snoop engine's writebacks join this picker as requests of the peer charged
+with the eviction. When the snoop filter answers an allocation that displaced
+a record, the slice reads the peer of the allocating home entry and the engine
+stores it with the eviction, whose index is also the victim-buffer record's.
+The engine's writeback register holds the peer beside the message, and the
+issue picker takes that register as one more source of the peer, alternating
+with the peer's round-robin pick of home entries. Home-entry requests and
+writebacks leave the slice through the picker's one output register, which is
+the slice's only source at the on-die request port.
+
 The home tracker's snoop-filter port is split the same way. Its scheduler keeps
 one grouped picker for the entries of peers within their floor and one for the
 others, and serves the second after at most 8 picks of the first in a row. Each
@@ -924,7 +934,13 @@ peer comes from a register in the home-entry pool, which keeps the use counts
 off the picker's path. A request of the second group waits for at most
 (NP - 1) x 16 + 1 turns of its group, each after the longest run of the first
 group, and an assertion checks this bound for both groups and the parking
-register. Snoop answers and eviction data take turns at the snoop engine's
+register. With B that bound in issues, a peer's pick of home entries and the
+writeback in the engine's register each leave within 2B + 1 issues of the
+slice, because the peer's two sources alternate. The engine offers every
+waiting writeback after at most 192 others, so an eviction leaves within
+193 x (2B + 1) issues once it waits for the HN. Every eviction therefore ends
+while the HN returns credits, and a full victim buffer delays allocations
+without stopping them. Snoop answers and eviction data take turns at the snoop engine's
 line-buffer reader when both are waiting.
 
 The home tracker and the gather see a beat written into the home line buffer
