@@ -40,6 +40,12 @@ module acb_ht_hn
     output acb_msg_t die_rsp_msg_o,
     input  logic     die_rsp_ready_i,
 
+    // eviction writebacks, each charged to a peer
+    input  logic                  evict_valid_i,
+    input  acb_msg_t              evict_msg_i,
+    input  logic     [PEER_W-1:0] evict_peer_i,
+    output logic                  evict_ready_o,
+
     // write data read from the line buffer
     output logic               lb_read_valid_o,
     input  logic               lb_read_ready_i,
@@ -120,6 +126,34 @@ module acb_ht_hn
   end
   // verilator lint_on PINCONNECTEMPTY
 
+  // A peer's writeback and its pick of entries take turns while both wait.
+  logic [NP-1:0] evict_mine;
+  logic [NP-1:0] evict_pick;
+  logic [NP-1:0] source_valid;
+  logic [NP-1:0] evict_turn_q;
+  logic          take_evict;
+
+  always_comb begin
+    for (int unsigned peer = 0; peer < NP; peer++) begin
+      evict_mine[peer] = evict_valid_i && (evict_peer_i == PEER_W'(peer));
+    end
+  end
+
+  assign evict_pick   = evict_mine & (~peer_valid | evict_turn_q);
+  assign source_valid = peer_valid | evict_mine;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_turn_q <= '0;
+    end else begin
+      for (int unsigned peer = 0; peer < NP; peer++) begin
+        if (take_req && peer_grant[peer] && peer_valid[peer] && evict_mine[peer]) begin
+          evict_turn_q[peer] <= !evict_pick[peer];
+        end
+      end
+    end
+  end
+
   // Requests of peers within their floor of home entries go ahead of the others, so that a
   // flooding peer's backlog does not take the HN credits ahead of them. A waiting request of a
   // peer above its floor is passed by at most PASS_LIMIT of them in a row.
@@ -145,8 +179,8 @@ module acb_ht_hn
 
   // A peer's requests leave in the order they were picked, so a parked peer is not offered
   // among the floor picks.
-  assign floor_valid  = peer_valid & within_floor_i & ~(park_valid_q ? park_peer_q : '0);
-  assign pool_valid   = peer_valid & ~within_floor_i;
+  assign floor_valid  = source_valid & within_floor_i & ~(park_valid_q ? park_peer_q : '0);
+  assign pool_valid   = source_valid & ~within_floor_i;
   assign pool_waiting = (pool_valid != '0) || park_valid_q;
   assign pool_turn    = pool_waiting && ((floor_valid == '0) || (32'(passed_q) >= PASS_LIMIT));
   assign out_free     = !req_valid_q || die_req_ready_i;
@@ -210,7 +244,9 @@ module acb_ht_hn
       .data_o  (req_pick)
   );
 
-  assign peer_take = peer_grant & {NP{take_req}};
+  assign peer_take     = peer_grant & ~evict_pick & {NP{take_req}};
+  assign take_evict    = take_req && ((peer_grant & evict_pick) != '0);
+  assign evict_ready_o = take_evict;
 
   // the held pick of each peer first, then the peer and its group
   acb_staged_mux #(
@@ -277,7 +313,7 @@ module acb_ht_hn
 
   always_ff @(posedge clk_i) begin
     if (take_req) begin
-      req_msg_q <= req_msg;
+      req_msg_q <= take_evict ? evict_msg_i : req_msg;
     end else if (unpark) begin
       req_msg_q <= park_msg_q;
     end
@@ -288,7 +324,7 @@ module acb_ht_hn
 
   assign die_req_valid_o = req_valid_q;
   assign die_req_msg_o   = req_msg_q;
-  assign req_take_o      = req_pick & {ENTRIES{take_req}};
+  assign req_take_o      = req_pick & {ENTRIES{take_req && !take_evict}};
 
   // acknowledgements
   logic                   ack_valid;
@@ -405,10 +441,26 @@ module acb_ht_hn
 
 `ifndef SYNTHESIS
   // every other peer's full weight, and a turn of the peers above their floor after each
-  // PASS_LIMIT requests
-  localparam int unsigned PEER_BOUND = ((NP - 1) * (1 << QOS_WEIGHT_W) + 1) * (PASS_LIMIT + 1);
+  // PASS_LIMIT requests, twice as a peer's writeback and its entries take turns
+  localparam int unsigned TURN_BOUND = ((NP - 1) * (1 << QOS_WEIGHT_W) + 1) * (PASS_LIMIT + 1);
+  localparam int unsigned PEER_BOUND = 2 * TURN_BOUND + 1;
 
   logic [NP-1:0][$clog2(PEER_BOUND+2)-1:0] peer_waits_q;
+  logic [$clog2(PEER_BOUND+2)-1:0]         evict_waits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_waits_q <= '0;
+    end else if (!evict_valid_i || take_evict) begin
+      evict_waits_q <= '0;
+    end else if (take_req && (32'(evict_waits_q) <= PEER_BOUND)) begin
+      evict_waits_q <= evict_waits_q + 1'b1;
+    end
+  end
+
+  `ACB_ASSERT(evict_wait_bounded, 32'(evict_waits_q) <= PEER_BOUND)
+  `ACB_ASSERT(evict_take_valid, take_evict |-> evict_valid_i)
+  `ACB_ASSERT(evict_held, evict_valid_i && !take_evict |=> evict_valid_i && $stable(evict_peer_i))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

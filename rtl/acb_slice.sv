@@ -81,10 +81,10 @@ module acb_slice
     // die beats written into the line buffers per lane, home side (0) and requester side (1)
     output logic      [    NP-1:0][1:0] die_dat_written_o,
 
-    // to the on-die port: req from ht (0) and snp (1); snp from rt; rsp and dat from rt (0), ht (1), snp (2)
-    output logic      [1:0] die_req_valid_o,
-    output acb_msg_t  [1:0] die_req_msg_o,
-    input  logic      [1:0] die_req_ready_i,
+    // to the on-die port: req from ht; snp from rt; rsp and dat from rt (0), ht (1), snp (2)
+    output logic            die_req_valid_o,
+    output acb_msg_t        die_req_msg_o,
+    input  logic            die_req_ready_i,
     output logic            die_snp_valid_o,
     output acb_msg_t        die_snp_msg_o,
     input  logic            die_snp_ready_i,
@@ -324,6 +324,7 @@ module acb_slice
   acb_sf_rec_t                                    sf_evict_rec;
   logic        [       VB_W-1:0]                  sf_evict_vb_index;
   logic                                           sf_evict_held;
+  logic        [     PEER_W-1:0]                  sf_evict_peer;
 
   assign sf_req_valid[SF_PORT_HT]  = ht_sf_valid;
   assign sf_req_op[SF_PORT_HT]     = ht_sf_op;
@@ -405,6 +406,23 @@ module acb_slice
   logic        [LINE_ADDR_W-1:0]                  ht_alloc_addr;
   logic        [ HT_INDEX_W-1:0]                  ht_free_index;
 
+  // Eviction writebacks issue through the tracker's HN picker as requests of the peer whose
+  // allocation displaced the record, read from the allocating entry as the filter answers.
+  localparam int unsigned HT_SLOTS = 1 << HT_INDEX_W;
+
+  logic                                           snp_hn_req_valid;
+  acb_msg_t                                       snp_hn_req_msg;
+  logic        [     PEER_W-1:0]                  snp_hn_req_peer;
+  logic                                           snp_hn_req_ready;
+  logic        [   HT_SLOTS-1:0][     PEER_W-1:0] entry_peer_pad;
+
+  always_comb begin
+    entry_peer_pad                 = '0;
+    entry_peer_pad[HT_ENTRIES-1:0] = entry_peer;
+  end
+
+  assign sf_evict_peer = entry_peer_pad[HT_INDEX_W'(sf_rsp_id[SF_PORT_HT])];
+
   acb_ht #(
       .NUM_SOCKETS(NUM_SOCKETS),
       .HT_DEPTH   (HT_DEPTH),
@@ -449,9 +467,13 @@ module acb_slice
       .link_rsp_valid_o   (ht_link_rsp_valid_out),
       .link_rsp_msg_o     (ht_link_rsp_msg_out),
       .link_rsp_ready_i   (ht_link_rsp_ready_in),
-      .die_req_valid_o    (die_req_valid_o[0]),
-      .die_req_msg_o      (die_req_msg_o[0]),
-      .die_req_ready_i    (die_req_ready_i[0]),
+      .die_req_valid_o    (die_req_valid_o),
+      .die_req_msg_o      (die_req_msg_o),
+      .die_req_ready_i    (die_req_ready_i),
+      .evict_valid_i      (snp_hn_req_valid),
+      .evict_msg_i        (snp_hn_req_msg),
+      .evict_peer_i       (snp_hn_req_peer),
+      .evict_ready_o      (snp_hn_req_ready),
       .die_rsp_valid_o    (die_rsp_valid_o[1]),
       .die_rsp_msg_o      (die_rsp_msg_o[1]),
       .die_rsp_ready_i    (die_rsp_ready_i[1]),
@@ -581,9 +603,10 @@ module acb_slice
       .die_snp_ready_o    (die_snp_ready_o),
       .die_rsp_valid_i    (snp_die_rsp_valid),
       .die_rsp_msg_i      (die_rsp_msg_i),
-      .die_req_valid_o    (die_req_valid_o[1]),
-      .die_req_msg_o      (die_req_msg_o[1]),
-      .die_req_ready_i    (die_req_ready_i[1]),
+      .die_req_valid_o    (snp_hn_req_valid),
+      .die_req_msg_o      (snp_hn_req_msg),
+      .die_req_peer_o     (snp_hn_req_peer),
+      .die_req_ready_i    (snp_hn_req_ready),
       .die_rsp_valid_o    (die_rsp_valid_o[2]),
       .die_rsp_msg_o      (die_rsp_msg_o[2]),
       .die_rsp_ready_i    (die_rsp_ready_i[2]),
@@ -608,6 +631,7 @@ module acb_slice
       .sf_evict_addr_i    (sf_evict_addr),
       .sf_evict_rec_i     (sf_evict_rec),
       .sf_evict_vb_index_i(sf_evict_vb_index),
+      .sf_evict_peer_i    (sf_evict_peer),
       .sf_evict_held_i    (sf_evict_held),
       .seq_lookup_valid_o (seq_lookup_valid[1]),
       .seq_lookup_id_o    (seq_lookup_id[1]),

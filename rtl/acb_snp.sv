@@ -85,6 +85,7 @@ module acb_snp
     input  acb_msg_t [     NP-1:0] die_rsp_msg_i,
     output logic                   die_req_valid_o,
     output acb_msg_t               die_req_msg_o,
+    output logic     [ PEER_W-1:0] die_req_peer_o,
     input  logic                   die_req_ready_i,
     output logic                   die_rsp_valid_o,
     output acb_msg_t               die_rsp_msg_o,
@@ -115,6 +116,7 @@ module acb_snp
     input  acb_sf_rec_t                   sf_evict_rec_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [       VB_W-1:0] sf_evict_vb_index_i,
+    input  logic        [     PEER_W-1:0] sf_evict_peer_i,
     input  logic                          sf_evict_held_i,
 
     // sequencer: evictions use the second lookup port
@@ -172,6 +174,7 @@ module acb_snp
   logic        [   VB_DEPTH-1:0]                  evict_answer;
   logic        [   VB_DEPTH-1:0][         NP-1:0] evict_peers;
   logic        [   VB_DEPTH-1:0]                  evict_dirty;
+  logic        [   VB_DEPTH-1:0][     PEER_W-1:0] evict_peer;
   logic        [   VB_DEPTH-1:0]                  evict_poison;
   logic        [   VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent;
   logic        [   VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn;
@@ -434,6 +437,7 @@ module acb_snp
       .sf_evict_valid_i       (sf_evict_valid_i),
       .sf_evict_addr_i        (sf_evict_addr_i),
       .sf_evict_vb_index_i    (sf_evict_vb_index_i),
+      .sf_evict_peer_i        (sf_evict_peer_i),
       .sf_evict_hold_set_i    (created_hold_set),
       .release_hold_i         (evict_release_hold),
       .hold_keep_i            (evict_keep),
@@ -487,6 +491,7 @@ module acb_snp
       .evict_answer_o         (evict_answer),
       .evict_peers_o          (evict_peers),
       .evict_dirty_o          (evict_dirty),
+      .evict_peer_o           (evict_peer),
       .evict_poison_o         (evict_poison),
       .evict_hn_agent_o       (evict_hn_agent),
       .evict_hn_txn_o         (evict_hn_txn)
@@ -529,6 +534,7 @@ module acb_snp
       .evict_addr_i       (evict_addr),
       .evict_hn_agent_i   (evict_hn_agent),
       .evict_hn_txn_i     (evict_hn_txn),
+      .evict_peer_i       (evict_peer),
       .sf_req_valid_o     (sf_req_valid_o),
       .sf_req_ready_i     (sf_req_ready_i),
       .sf_req_op_o        (sf_req_op_o),
@@ -539,6 +545,7 @@ module acb_snp
       .seq_release_id_o   (seq_release_id_o),
       .die_req_valid_o    (die_req_valid_o),
       .die_req_msg_o      (die_req_msg_o),
+      .die_req_peer_o     (die_req_peer_o),
       .die_req_ready_i    (die_req_ready_i),
       .die_rsp_valid_o    (die_rsp_valid_o),
       .die_rsp_msg_o      (die_rsp_msg_o),

@@ -20,6 +20,8 @@ module acb_snp_evict
     input logic                           sf_evict_valid_i,
     input logic [LINE_ADDR_W-1:0]         sf_evict_addr_i,
     input logic [       VB_W-1:0]         sf_evict_vb_index_i,
+    // peer of the allocation that displaced the record, charged with its writeback
+    input logic [     PEER_W-1:0]         sf_evict_peer_i,
     // held peers the victim lists if it takes a place of the held share, else none
     input logic [         NP-1:0]         sf_evict_hold_set_i,
     // held evictions that an on-die snoop of their line found the store full for
@@ -90,6 +92,7 @@ module acb_snp_evict
     output logic [VB_DEPTH-1:0]                  evict_answer_o,
     output logic [VB_DEPTH-1:0][         NP-1:0] evict_peers_o,
     output logic [VB_DEPTH-1:0]                  evict_dirty_o,
+    output logic [VB_DEPTH-1:0][     PEER_W-1:0] evict_peer_o,
     output logic [VB_DEPTH-1:0]                  evict_poison_o,
     output logic [VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_o,
     output logic [VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_o
@@ -117,6 +120,7 @@ module acb_snp_evict
   evict_state_e [VB_DEPTH-1:0]                  state_q;
   logic         [VB_DEPTH-1:0][LINE_ADDR_W-1:0] addr_q;
   logic         [VB_DEPTH-1:0]                  dirty_q;
+  logic         [VB_DEPTH-1:0][     PEER_W-1:0] peer_q;
   logic         [VB_DEPTH-1:0]                  poison_q;
   acb_sf_rec_t  [VB_DEPTH-1:0]                  rec_q;
   logic         [VB_DEPTH-1:0][         NP-1:0] hold_set_q;
@@ -127,6 +131,7 @@ module acb_snp_evict
 
   assign evict_addr_o     = addr_q;
   assign evict_dirty_o    = dirty_q;
+  assign evict_peer_o     = peer_q;
   assign evict_poison_o   = poison_q;
   assign evict_hn_agent_o = hn_agent_q;
   assign evict_hn_txn_o   = hn_txn_q;
@@ -326,6 +331,7 @@ module acb_snp_evict
       hold_set_q[evict] <= hold_set_q[evict] & hold_keep_i[evict];
       if (created) begin
         addr_q[evict]     <= sf_evict_addr_i;
+        peer_q[evict]     <= sf_evict_peer_i;
         dirty_q[evict]    <= 1'b0;
         poison_q[evict]   <= 1'b0;
         hold_set_q[evict] <= sf_evict_hold_set_i;

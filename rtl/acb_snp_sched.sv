@@ -48,6 +48,7 @@ module acb_snp_sched
     input logic [VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_i,
     input logic [VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_i,
     input logic [VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_i,
+    input logic [VB_DEPTH-1:0][     PEER_W-1:0] evict_peer_i,
 
     // snoop filter and sequencer release
     output logic                          sf_req_valid_o,
@@ -62,6 +63,7 @@ module acb_snp_sched
     // home node and line buffer
     output logic                   die_req_valid_o,
     output acb_msg_t               die_req_msg_o,
+    output logic     [ PEER_W-1:0] die_req_peer_o,
     input  logic                   die_req_ready_i,
     output logic                   die_rsp_valid_o,
     output acb_msg_t               die_rsp_msg_o,
@@ -174,6 +176,7 @@ module acb_snp_sched
 
   typedef struct packed {
     logic                   dirty;
+    logic [PEER_W-1:0]      peer;
     logic [LINE_ADDR_W-1:0] addr;
   } hn_req_view_t;
 
@@ -195,7 +198,11 @@ module acb_snp_sched
       sf_view[own] = '{lookup: lookup_i[own], addr: own_addr_i[own]};
     end
     for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
-      hn_req_view[evict] = '{dirty: evict_dirty_i[evict], addr: evict_addr_i[evict]};
+      hn_req_view[evict] = '{
+          dirty: evict_dirty_i[evict],
+          peer: evict_peer_i[evict],
+          addr: evict_addr_i[evict]
+      };
       hn_data_view[evict] = '{
           poison: evict_poison_i[evict],
           agent: evict_hn_agent_i[evict],
@@ -339,8 +346,9 @@ module acb_snp_sched
   assign die_rsp_msg_o   = resp_msg_q;
 
   // eviction writebacks
-  logic     hn_req_valid_q;
-  acb_msg_t hn_req_msg_q;
+  logic              hn_req_valid_q;
+  acb_msg_t          hn_req_msg_q;
+  logic [PEER_W-1:0] hn_req_peer_q;
 
   assign take_hn_req = pick_hn_req_valid && (!hn_req_valid_q || die_req_ready_i);
 
@@ -364,11 +372,13 @@ module acb_snp_sched
       hn_req_msg_q.addr <= hn_req_addr;
       hn_req_msg_q.src_socket <= socket_id_i;
       hn_req_msg_q.dst_socket <= socket_id_i;
+      hn_req_peer_q <= hn_req_picked.peer;
     end
   end
 
   assign die_req_valid_o = hn_req_valid_q;
   assign die_req_msg_o   = hn_req_msg_q;
+  assign die_req_peer_o  = hn_req_peer_q;
 
   // line buffer reads: snoop answers first, then eviction data
   logic [VB_W-1:0] hn_data_evict;

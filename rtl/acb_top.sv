@@ -69,7 +69,7 @@ module acb_top
   localparam int unsigned LINK_SNP_SRC = NUM_SLICES;
   localparam int unsigned LINK_RSP_SRC = NUM_SLICES * 2;
   localparam int unsigned LINK_DAT_SRC = NUM_SLICES * 2;
-  localparam int unsigned DIE_REQ_SRC = NUM_SLICES * 2;
+  localparam int unsigned DIE_REQ_SRC = NUM_SLICES;
   localparam int unsigned DIE_SNP_SRC = NUM_SLICES;
   localparam int unsigned DIE_RSP_SRC = NUM_SLICES * 3;
   localparam int unsigned DIE_DAT_SRC = NUM_SLICES * 3;
@@ -619,9 +619,9 @@ module acb_top
       .die_dat_valid_i (odp_dat_valid[s]),
       .die_dat_beat_i  (odp_dat_beat),
       .die_dat_written_o(odp_dat_written[s]),
-      .die_req_valid_o (out_req_valid[s*2+:2]),
-      .die_req_msg_o   (out_req_msg[s*2+:2]),
-      .die_req_ready_i (out_req_ready[s*2+:2]),
+      .die_req_valid_o (out_req_valid[s]),
+      .die_req_msg_o   (out_req_msg[s]),
+      .die_req_ready_i (out_req_ready[s]),
       .die_snp_valid_o (out_snp_valid[s]),
       .die_snp_msg_o   (out_snp_msg[s]),
       .die_snp_ready_i (out_snp_ready[s]),

@@ -43,9 +43,9 @@ module tb_home;
   acb_beat_t  [NP-1:0]      die_dat_in_beat;
   logic       [NP-1:0][1:0] die_dat_in_written;
   logic       [NP-1:0]      die_dat_in_taken;
-  logic       [   1:0]      die_req_out_valid;
-  logic       [   1:0]      die_req_ready;
-  acb_msg_t   [   1:0]      die_req_out_msg;
+  logic                     die_req_out_valid;
+  logic                     die_req_ready;
+  acb_msg_t                 die_req_out_msg;
   logic                     die_snp_out_valid;
   acb_msg_t                 die_snp_out_msg;
   logic       [   2:0]      die_rsp_out_valid;
@@ -214,10 +214,8 @@ module tb_home;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int unsigned source = 0; source < 2; source++) begin
-        if (die_req_out_valid[source] && die_req_ready[source]) begin
-          hn_req_q.push_back(die_req_out_msg[source]);
-        end
+      if (die_req_out_valid && die_req_ready) begin
+        hn_req_q.push_back(die_req_out_msg);
       end
       for (int unsigned source = 1; source < 3; source++) begin
         if (die_rsp_out_valid[source]) hn_rsp_q.push_back(die_rsp_out_msg[source]);
@@ -1132,7 +1130,7 @@ module tb_home;
         peer_weight[link] = (weight[link] == '0) ? 1 : int'(weight[link]);
       end
 
-      die_req_ready[0] = 1'b0;
+      die_req_ready = 1'b0;
       for (int unsigned read = 0; read < WRR_READS; read++) begin
         for (int unsigned link = 0; link < NP; link++) begin
           send_link_req(link, make_msg(OP_RD_SHARED, rt_txn(60 + link * WRR_READS + read),
@@ -1141,7 +1139,7 @@ module tb_home;
       end
       repeat (40) @(posedge clk);
       @(negedge clk);
-      die_req_ready[0] = 1'b1;
+      die_req_ready = 1'b1;
 
       current = 0;
       used    = 0;
@@ -1196,7 +1194,7 @@ module tb_home;
         candidate++;
       end
 
-      die_req_ready[0] = 1'b0;
+      die_req_ready = 1'b0;
       for (int unsigned read = 0; read < FLOOR_READS; read++) begin
         send_link_req(0, make_msg(OP_RD_SHARED, rt_txn(80 + read), lines[read]));
       end
@@ -1204,7 +1202,7 @@ module tb_home;
       send_link_req(1, make_msg(OP_RD_SHARED, rt_txn(80 + FLOOR_READS), lines[FLOOR_READS]));
       repeat (40) @(posedge clk);
       @(negedge clk);
-      die_req_ready[0] = 1'b1;
+      die_req_ready = 1'b1;
 
       for (int unsigned request = 0; request <= FLOOR_READS; request++) begin
         wait_hn_req(hn_request);
