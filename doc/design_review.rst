@@ -1200,6 +1200,27 @@ fix. The tests named first failed before the fix.
        changed.
      - ``protocol_error`` (kind credit_messages, seeds 154 and 155),
        ``protocol_error`` (kind credit), ``fence_sw``, ``home`` bench
+   * - T2
+     - Four sockets, 64 home and requester entries, a 4096-entry snoop
+       filter. B floods A at 0.16 reads per cycle while C and D read at 0.04
+       each, inside the capacity the partitions guarantee them. B's lines
+       fill the filter's sets, so nearly every read evicts a record, and A
+       sends its HN 0.334 reads and writebacks per cycle against 0.333
+       credits. The writebacks leave the slice through a source of their own
+       at the on-die port, outside the floors and weights, so C's and D's
+       reads wait 32 cycles at the home for the HN (9 without B) and their
+       99th-percentile latency rises 1.55 to 1.82 times against the limit of
+       1.20.
+     - serious, target 2
+     - A writeback is charged to the peer whose allocation displaced its
+       record and issues through the home tracker's HN picker as a request
+       of that peer, taking turns with the peer's home entries. The slice
+       has one request source at the on-die port. A writeback that the
+       snoop engine offers leaves within 2B + 1 issues of its slice
+       (microarchitecture, "Pipelining").
+     - ``flood`` at the least sizes, seeds 217 and 219 (suite known), still
+       fail at ratios 1.40 to 1.55 (README, known issues). ``flood`` seeds
+       218 and 91, ``hn_issue``, ``sf_evict``, ``home`` bench
 
 Review of the GRANT tag check
 -----------------------------
