@@ -48,6 +48,7 @@ module acb_snp_sched
     input logic [VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_i,
     input logic [VB_DEPTH-1:0][    AGENT_W-1:0] evict_hn_agent_i,
     input logic [VB_DEPTH-1:0][      TXN_W-1:0] evict_hn_txn_i,
+    input logic [VB_DEPTH-1:0][     PEER_W-1:0] evict_peer_i,
 
     // snoop filter and sequencer release
     output logic                          sf_req_valid_o,
@@ -62,6 +63,7 @@ module acb_snp_sched
     // home node and line buffer
     output logic                   die_req_valid_o,
     output acb_msg_t               die_req_msg_o,
+    output logic     [ PEER_W-1:0] die_req_peer_o,
     input  logic                   die_req_ready_i,
     output logic                   die_rsp_valid_o,
     output acb_msg_t               die_rsp_msg_o,
@@ -188,6 +190,7 @@ module acb_snp_sched
 
   typedef struct packed {
     logic                   dirty;
+    logic [PEER_W-1:0]      peer;
     logic [LINE_ADDR_W-1:0] addr;
   } hn_req_view_t;
 
@@ -212,7 +215,11 @@ module acb_snp_sched
     hn_req_view  = '0;
     hn_data_view = '0;
     for (int unsigned evict = 0; evict < VB_DEPTH; evict++) begin
-      hn_req_view[DIE_ENTRIES+evict] = '{dirty: evict_dirty_i[evict], addr: evict_addr_i[evict]};
+      hn_req_view[DIE_ENTRIES+evict] = '{
+          dirty: evict_dirty_i[evict],
+          peer: evict_peer_i[evict],
+          addr: evict_addr_i[evict]
+      };
       hn_data_view[DIE_ENTRIES+evict] = '{
           poison: evict_poison_i[evict],
           agent: evict_hn_agent_i[evict],
@@ -361,9 +368,15 @@ module acb_snp_sched
   assign die_rsp_valid_o = !resp_empty;
 
   // eviction writebacks
-  logic     hn_req_full;
-  logic     hn_req_empty;
-  acb_msg_t hn_req_msg;
+  typedef struct packed {
+    acb_msg_t          msg;
+    logic [PEER_W-1:0] peer;
+  } hn_req_out_t;
+
+  logic        hn_req_full;
+  logic        hn_req_empty;
+  acb_msg_t    hn_req_msg;
+  hn_req_out_t hn_req_out;
 
   assign take_hn_req = pick_hn_req_valid && !hn_req_full;
 
@@ -380,22 +393,24 @@ module acb_snp_sched
 
   // verilator lint_off PINCONNECTEMPTY
   acb_fifo #(
-      .T    (acb_msg_t),
+      .T    (hn_req_out_t),
       .DEPTH(2)
   ) u_hn_req_out (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (take_hn_req),
-      .data_i (hn_req_msg),
+      .data_i ('{msg: hn_req_msg, peer: hn_req_picked.peer}),
       .full_o (hn_req_full),
       .pop_i  (die_req_valid_o && die_req_ready_i),
-      .data_o (die_req_msg_o),
+      .data_o (hn_req_out),
       .empty_o(hn_req_empty),
       .count_o()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign die_req_valid_o = !hn_req_empty;
+  assign die_req_msg_o   = hn_req_out.msg;
+  assign die_req_peer_o  = hn_req_out.peer;
 
   // line buffer reads: snoop answers first, then eviction data
   logic [VB_W-1:0] hn_data_evict;
