@@ -1219,8 +1219,9 @@ Poison is a beat's ``poison`` bit. It travels with the data through all
 forwards and buffers and is never cleared by the bridge. Poisoned beats carry
 zero data when the bridge makes them. The bridge makes poisoned data only for
 an on-die snoop that finds no record before recovery-done, for lines a fenced
-peer owned (see "Poison" under "Containment"), and for read beats a fenced home
-did not deliver.
+peer owned (see "Poison" under "Containment"), for read beats a fenced home
+did not deliver, and for a snooped line that holds beats of a peer whose
+answer did not announce them (see "Protocol errors").
 
 Reset
 -----
@@ -1572,6 +1573,17 @@ record nor a grant takes the refused state. Beats that p sends for the slot
 before the fence are taken as for a peer that has not answered yet. A
 SNP_RESP that names no waiting slot fails the idle-entry check with code 2,
 whatever its state.
+
+Beats of a snoop may arrive before their SNP_RESP, and are then written into
+the slot's line before the answer is checked. They count toward the slot only
+once an accepted SNP_RESP of the same peer announces data. If the slot ends
+with beats written from a peer that has no such answer (a peer whose answer
+was refused, a peer fenced before it answered, or a peer whose accepted answer
+announced no data), the line is taken as poisoned. Every beat read from it for
+the requester, the HN or the writeback is then sent with ``poison`` set and
+zero data, and the grant or answer state follows the usual tables. A peer that
+has sent two beats for a slot without an accepted answer announcing data has
+a third beat refused as one for an idle entry.
 
 The checks do not cover the ``resp`` of messages other than COMP, nor the
 ``data_follows`` and ``dirty`` of a SNP_RESP.
