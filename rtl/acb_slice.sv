@@ -177,6 +177,8 @@ module acb_slice
   logic [NP-1:0] home_die_dat_written;
   logic [NP-1:0] rt_die_dat_written;
   logic [NP-1:0] rt_die_dat_valid;
+  logic [NP-1:0] snp_beat_valid;
+  logic [NP-1:0][LINE_W-1:0] snp_beat_line;
 
   always_comb begin
     for (int unsigned port = 0; port < NP; port++) begin
@@ -247,6 +249,15 @@ module acb_slice
       .out_grant_tag_o (lb_out_grant_tag),
       .out_ready_i     (lb_out_ready)
   );
+
+  // snoop beats taken, for the gather to tell them from announced data
+  always_comb begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      snp_beat_valid[port] = home_link_dat_valid[port] && home_link_dat_ready[port]
+                             && is_unit(link_dat_beat_i[port].tag.txn, UNIT_SNP);
+      snp_beat_line[port]  = LINE_W'(txn_unpack(link_dat_beat_i[port].tag.txn).index);
+    end
+  end
 
   // sequencer: port 0 tracker requests, port 1 evictions
   logic [         1:0]                  seq_lookup_valid;
@@ -577,6 +588,8 @@ module acb_slice
       .link_idle_o        (snp_link_idle),
       .link_state_err_o   (link_state_err_o),
       .data_wait_o        (snp_data_wait),
+      .beat_valid_i       (snp_beat_valid),
+      .beat_line_i        (snp_beat_line),
       .written_valid_i    (written_valid),
       .written_line_i     (written_line),
       .die_snp_valid_i    (die_snp_valid_i),

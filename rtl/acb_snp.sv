@@ -75,6 +75,8 @@ module acb_snp
     output logic     [            NP-1:0]             link_idle_o,
     output logic     [            NP-1:0]             link_state_err_o,
     output logic     [HT_ENTRIES+OWN-1:0][    NP-1:0] data_wait_o,
+    input  logic     [            NP-1:0]             beat_valid_i,
+    input  logic     [            NP-1:0][LINE_W-1:0] beat_line_i,
     input  logic     [         BANKS-1:0]             written_valid_i,
     input  logic     [         BANKS-1:0][LINE_W-1:0] written_line_i,
 
@@ -142,6 +144,7 @@ module acb_snp
   logic        [    ENTRIES-1:0]                  start_owner_valid;
   logic        [    ENTRIES-1:0][     PEER_W-1:0] start_owner;
   logic        [    ENTRIES-1:0]                  poison;
+  logic        [    ENTRIES-1:0]                  stray;
   logic        [    ENTRIES-1:0]                  done;
   logic        [    ENTRIES-1:0]                  dirty;
   // verilator lint_off UNUSEDSIGNAL
@@ -294,6 +297,8 @@ module acb_snp
       .link_idle_o        (link_idle_o),
       .link_state_err_o   (link_state_err_o),
       .data_wait_o        (data_wait_o),
+      .beat_valid_i       (beat_valid_i),
+      .beat_line_i        (beat_line_i),
       .written_valid_i    (written_valid_i),
       .written_line_i     (written_line_i),
       .done_o             (done),
@@ -301,6 +306,7 @@ module acb_snp
       .owned_o            (owned),
       .gone_o             (gone),
       .poison_o           (poison),
+      .stray_o            (stray),
       .poison_valid_o     (poison_valid_o),
       .poison_peer_o      (poison_peer_o),
       .poison_addr_o      (poison_addr_o)
@@ -321,7 +327,7 @@ module acb_snp
   assign gather_dirty_o = dirty[HT_ENTRIES-1:0];
   assign gather_owned_o = owned[HT_ENTRIES-1:0];
   assign gather_gone_o = gone[HT_ENTRIES-1:0];
-  assign gather_poison_o = poison[HT_ENTRIES-1:0];
+  assign gather_poison_o = poison[HT_ENTRIES-1:0] | stray[HT_ENTRIES-1:0];
 
   acb_snp_die #(
       .NUM_SOCKETS(NUM_SOCKETS),
@@ -399,6 +405,7 @@ module acb_snp
       .owned_i                 (owned[DIE_BASE+:DIE_ENTRIES]),
       .gone_i                  (gone[DIE_BASE+:DIE_ENTRIES]),
       .poison_i                (poison[DIE_BASE+:DIE_ENTRIES]),
+      .stray_i                 (stray[DIE_BASE+:DIE_ENTRIES]),
       .sf_rsp_valid_i          (sf_rsp_valid_i),
       .sf_rsp_index_i          (sf_rsp_index_i),
       .sf_rsp_hit_i            (sf_rsp_hit_i),
@@ -465,7 +472,7 @@ module acb_snp
       .start_owner_o          (start_owner[EVICT_BASE+:VB_DEPTH]),
       .done_i                 (done[EVICT_BASE+:VB_DEPTH]),
       .dirty_i                (dirty[EVICT_BASE+:VB_DEPTH]),
-      .poison_i               (poison[EVICT_BASE+:VB_DEPTH]),
+      .poison_i               (poison[EVICT_BASE+:VB_DEPTH] | stray[EVICT_BASE+:VB_DEPTH]),
       .hn_wait_o              (hn_wait[EVICT_BASE+:VB_DEPTH]),
       .hn_expire_i            (hn_expire[EVICT_BASE+:VB_DEPTH]),
       .want_sf_o              (want_sf[OWN-1:DIE_ENTRIES]),

@@ -92,6 +92,7 @@ module acb_snp_die
     input  logic        [DIE_ENTRIES-1:0]             owned_i,
     input  logic        [DIE_ENTRIES-1:0][    NP-1:0] gone_i,
     input  logic        [DIE_ENTRIES-1:0]             poison_i,
+    input  logic        [DIE_ENTRIES-1:0]             stray_i,
 
     // snoop filter answers
     input logic                    sf_rsp_valid_i,
@@ -167,6 +168,7 @@ module acb_snp_die
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_wait_peers;
   logic        [DIE_ENTRIES-1:0][   VB_DEPTH-1:0] die_evict_match;
   logic        [DIE_ENTRIES-1:0]                  die_poison;
+  logic        [DIE_ENTRIES-1:0]                  die_stray;
   logic        [DIE_ENTRIES-1:0]                  die_dirty;
   logic        [DIE_ENTRIES-1:0]                  die_owned;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_gone;
@@ -220,6 +222,7 @@ module acb_snp_die
     assign die_owned[die]  = die_gathered_q[die] && owned_i[die];
     assign die_gone[die]   = die_gathered_q[die] ? gone_i[die] : '0;
     assign die_poison[die] = die_gathered_q[die] && poison_i[die];
+    assign die_stray[die]  = die_gathered_q[die] && stray_i[die];
   end
 
   // record write of the picked entry
@@ -276,7 +279,7 @@ module acb_snp_die
   always_comb begin
     case (die_source_q[resp_die])
       SOURCE_POISON: resp_poison_o = 1'b1;
-      SOURCE_OWN: resp_poison_o = die_poison[resp_die];
+      SOURCE_OWN: resp_poison_o = die_poison[resp_die] || die_stray[resp_die];
       SOURCE_EVICT:
       resp_poison_o = evict_poison_pad[VB_W'(die_line_q[resp_die]-LINE_W'(EVICT_BASE))];
       default: resp_poison_o = 1'b0;

@@ -45,6 +45,8 @@ module acb_snp_gather
     output logic     [   NP-1:0]             link_idle_o,
     output logic     [   NP-1:0]             link_state_err_o,
     output logic     [SLOTS-1:0][    NP-1:0] data_wait_o,
+    input  logic     [   NP-1:0]             beat_valid_i,
+    input  logic     [   NP-1:0][LINE_W-1:0] beat_line_i,
     input  logic     [BANKS-1:0]             written_valid_i,
     input  logic     [BANKS-1:0][LINE_W-1:0] written_line_i,
 
@@ -54,6 +56,7 @@ module acb_snp_gather
     output logic [SLOTS-1:0]         owned_o,
     output logic [SLOTS-1:0][NP-1:0] gone_o,
     output logic [SLOTS-1:0]         poison_o,
+    output logic [SLOTS-1:0]         stray_o,
 
     // lines poisoned for a fenced owner, one per cycle
     output logic                   poison_valid_o,
@@ -86,6 +89,8 @@ module acb_snp_gather
   logic        [SLOTS-1:0]              poison_q;
   logic        [SLOTS-1:0]              report_q;
   logic        [SLOTS-1:0]              report_take;
+  logic        [SLOTS-1:0][     NP-1:0] backed_q;
+  logic        [SLOTS-1:0][NP-1:0][1:0] early_q;
 
 
   // snoop issue, per link
@@ -136,12 +141,6 @@ module acb_snp_gather
       answer_state_ok[link] = (state == ST_I)
                               || (shared_pad[index] && ((state == ST_S) || (state == ST_O)));
       answer_ok[link] = answer_named[link] && answer_state_ok[link];
-    end
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      data_wait_o[slot] = '0;
-      if (active_q[slot]) begin
-        data_wait_o[slot] = pending_q[slot] | (data_valid_q[slot] ? data_link_q[slot] : '0);
-      end
     end
   end
 
@@ -228,14 +227,20 @@ module acb_snp_gather
   // beats are counted a cycle after they are written
   logic [BANKS-1:0]             written_valid_q;
   logic [BANKS-1:0][LINE_W-1:0] written_line_q;
+  logic [   NP-1:0]             beat_valid_q;
+  logic [   NP-1:0][LINE_W-1:0] beat_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_valid_q <= '0;
       written_line_q  <= '0;
+      beat_valid_q    <= '0;
+      beat_line_q     <= '0;
     end else begin
       written_valid_q <= written_valid_i;
       written_line_q  <= written_line_i;
+      beat_valid_q    <= beat_valid_i;
+      beat_line_q     <= beat_line_i;
     end
   end
 
@@ -274,7 +279,10 @@ module acb_snp_gather
   // gather
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_gather
     logic [NP-1:0] answered;
+    logic [NP-1:0] answered_data;
     logic [NP-1:0] answered_gone;
+    logic [NP-1:0] early_beat;
+    logic [   2:0] early_count;
     logic [   1:0] data_count;
     logic [   1:0] beat_count;
     logic          answered_dirty;
@@ -292,6 +300,7 @@ module acb_snp_gather
 
     always_comb begin
       answered       = '0;
+      answered_data  = '0;
       answered_gone  = '0;
       data_count     = '0;
       answered_dirty = 1'b0;
@@ -303,9 +312,10 @@ module acb_snp_gather
             && (link_rsp_msg_i[link].txn[TXN_INDEX_W-1:0] == TXN_INDEX_W'(slot))) begin
           answered[link] = 1'b1;
           if (link_rsp_msg_i[link].data_follows) begin
-            data_count  = data_count + 1'b1;
-            data_answer = 1'b1;
-            data_link   = NP'(1) << link;
+            data_count          = data_count + 1'b1;
+            data_answer         = 1'b1;
+            data_link           = NP'(1) << link;
+            answered_data[link] = 1'b1;
           end
           if (link_rsp_msg_i[link].data_follows && link_rsp_msg_i[link].dirty) begin
             answered_dirty = 1'b1;
@@ -328,6 +338,13 @@ module acb_snp_gather
       for (int unsigned link = 0; link < NP; link++) begin
         sent[link] = take_send[link] && pick_send_onehot[link][slot];
       end
+      early_beat  = '0;
+      early_count = '0;
+      for (int unsigned link = 0; link < NP; link++) begin
+        early_beat[link] = beat_valid_q[link] && (beat_line_q[link] == LINE_W'(slot))
+                           && !backed_q[slot][link];
+        early_count      = early_count + 3'(early_q[slot][link]);
+      end
     end
 
     // A fenced peer answers nothing more. Once its answer or beats are cut off, the beat count
@@ -335,7 +352,11 @@ module acb_snp_gather
     assign fenced_pending = pending_q[slot] & fence_i;
     assign data_fenced = data_valid_q[slot] && ((data_link_q[slot] & fence_i) != '0);
     assign data_live = data_valid_q[slot] && ((data_link_q[slot] & fence_i) == '0);
-    assign beats_done = (got_q[slot] == expect_q[slot]) || (cut_q[slot] && !data_live);
+    // Beats of a peer written before its answer count once the answer announces data. Until
+    // then they are held apart in early_q, so a refused or dataless answer cannot complete the
+    // line with them.
+    assign beats_done = (got_q[slot] == (expect_q[slot] + early_count))
+                        || (cut_q[slot] && !data_live);
 
     // A fenced owner that still owes its answer or its beats is taken as a dirty answer of state
     // I with poisoned data. The slot completes only once the line has been reported.
@@ -346,6 +367,18 @@ module acb_snp_gather
                                 && ((data_link_q[slot] & owner_bit) != '0)));
     assign complete = active_q[slot] && (send_q[slot] == '0) && (pending_q[slot] == '0)
                       && beats_done && !poison_new && !report_q[slot];
+
+    // at most two beats of a peer ahead of its answer, counting the one still in flight
+    always_comb begin
+      data_wait_o[slot] = '0;
+      if (active_q[slot]) begin
+        for (int unsigned link = 0; link < NP; link++) begin
+          data_wait_o[slot][link] = pending_q[slot][link]
+                                    && ((early_q[slot][link] + 2'(early_beat[link])) < 2'd2);
+        end
+        data_wait_o[slot] = data_wait_o[slot] | (data_valid_q[slot] ? data_link_q[slot] : '0);
+      end
+    end
 
     assign timer_peers[slot] = ((pending_q[slot] & ~send_q[slot])
                                 | ((data_live && (got_q[slot] != expect_q[slot])) ? data_link_q[slot] : '0))
@@ -370,6 +403,8 @@ module acb_snp_gather
         got_q[slot]     <= '0;
         poison_q[slot]  <= 1'b0;
         report_q[slot]  <= 1'b0;
+        backed_q[slot]  <= '0;
+        early_q[slot]   <= '0;
       end else begin
         done_q[slot] <= complete;
         if (poison_new) begin
@@ -388,6 +423,8 @@ module acb_snp_gather
           pending_q[slot] <= start_peers_i[slot];
           expect_q[slot]  <= '0;
           got_q[slot]     <= '0;
+          backed_q[slot]  <= '0;
+          early_q[slot]   <= '0;
         end else begin
           if (complete) begin
             active_q[slot] <= 1'b0;
@@ -405,6 +442,14 @@ module acb_snp_gather
             lost_q[slot] <= 1'b1;
           end
           expect_q[slot]  <= expect_q[slot] + {data_count, 1'b0};
+          backed_q[slot]  <= backed_q[slot] | answered_data;
+          for (int unsigned link = 0; link < NP; link++) begin
+            if (answered_data[link]) begin
+              early_q[slot][link] <= '0;
+            end else if (early_beat[link]) begin
+              early_q[slot][link] <= early_q[slot][link] + 2'd1;
+            end
+          end
           if (active_q[slot]) begin
             got_q[slot] <= got_q[slot] + 3'(beat_count);
           end
@@ -439,6 +484,9 @@ module acb_snp_gather
       `ACB_ASSERT(no_beat_for_idle_slot, (beat_count != '0) |-> active_q[slot])
     end
     `ACB_ASSERT(beats_bounded, got_q[slot] <= 3'd6)
+    for (genvar link = 0; link < NP; link++) begin : g_early
+      `ACB_ASSERT(early_bounded, early_q[slot][link] != 2'd3)
+    end
     `ACB_ASSERT(report_while_active, report_q[slot] |-> active_q[slot])
 `endif
   end
@@ -449,6 +497,11 @@ module acb_snp_gather
   assign owned_o  = owned_q & ~poison_q;
   assign gone_o   = gone_q;
   assign poison_o = poison_q;
+
+  // beats of a peer that never announced them
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_stray
+    assign stray_o[slot] = (early_q[slot] != '0);
+  end
 
   // poison reports
   logic                   report_valid;
