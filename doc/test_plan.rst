@@ -79,7 +79,9 @@ home        one slice: home reads, dirty forwarding, writebacks, home-node snoop
             an owner's writeback beside a sharer sent to the HN as S, and
             SNP_RESP states refused for a read unique, a read shared, an on-die
             snoop and a back-invalidation, each slot waiting on for an allowed
-            answer, with the state error of every answer checked each cycle
+            answer, with the state error of every answer checked each cycle,
+            and a sharer's beats ahead of its refused answer, after which the
+            requester must get the line poisoned with zero data
 seq         sequencer with most entries on one line for long enough that stamps
             wrap many times, both lookup ports, releases in every pipeline
             position, wakes checked against the oldest arrival of each line

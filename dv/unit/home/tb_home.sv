@@ -1883,6 +1883,45 @@ module tb_home;
     end
     $display("tb_home: snoop answers in states their snoops do not allow were refused");
 
+    // A sharer sends beats ahead of a refused answer and then answers I without data. The line
+    // holds its bytes, so the requester must get it poisoned.
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      acb_beat_t              beat;
+      logic [1:0]             seen;
+      line = 40'h250;
+      home_read(1, OP_RD_SHARED, 112, line, ST_S, 112, hn_request);
+      finish_read(1, 112, line, ST_S, 112);
+      home_read(2, OP_RD_UNIQUE, 113, line, ST_E, 113, hn_request);
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the sharer", snoop, OP_SNP_UNIQUE, line);
+      send_link_line(1, snoop.txn, 114);
+      msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state        = ST_S;
+      msg.data_follows = 1'b1;
+      send_refused_rsp(1, msg);
+      expect_quiet("read unique with early beats", 2, line);
+      msg.state        = ST_I;
+      msg.data_follows = 1'b0;
+      send_link_rsp(1, msg);
+      wait_peer_rsp(2, msg);
+      expect_msg("grant after early beats", msg, OP_GRANT, line);
+      if (msg.state != ST_E) fail($sformatf("grant state %s after early beats, expected E", msg.state.name()));
+      seen = '0;
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_peer_dat(2, beat);
+        if (beat.tag.txn != rt_txn(113)) fail("beat after early beats has the wrong txn");
+        if (!beat.tag.poison || beat.data != '0) begin
+          fail($sformatf("beat %0d after a sharer's early beats not poisoned with zero data",
+                         beat.tag.beat));
+        end
+        seen[beat.tag.beat] = 1'b1;
+      end
+      if (seen != 2'b11) fail("beat index repeated after early beats");
+      send_link_rsp(2, make_msg(OP_ACK, msg.rtxn, line));
+    end
+    $display("tb_home: early beats of a refused sharer poisoned the line");
+
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
 
