@@ -1410,11 +1410,12 @@ a SNP_RESP from link p whose ``state`` its snoop   8 SNP_STATE      FENCES_p
 does not allow
 ================================================== ================ ============================
 
-A peer is fenced once, and FENCES_p counts 1. TIMEOUTS_p counts 1 when the
-fence was for a timeout. Of several causes for one peer in one cycle, only one
-is logged and counted. A protocol error comes first, code 2 ahead of code 8,
-and otherwise the cause with the lowest code is taken. Causes that arrive for a
-peer already fenced are neither logged nor counted. A timed-out HN wait
+A peer is fenced once, and FENCES_p counts 1. Of several causes for one peer
+in one cycle only one is taken, in the order 2, 8, 4, 5, 6. That cause is the
+peer's only error of the cycle. It alone counts in ERROR_COUNT, sets its
+IRQ_STATUS bit and is offered to the log, and TIMEOUTS_p counts 1 only when it
+is a timeout. The peer is fenced from the next cycle on, and causes that arrive
+for it from then are neither logged nor counted and set no IRQ_STATUS bit. A timed-out HN wait
 fences nobody. It is logged with code 4 and peer 3, and no counter counts it.
 The logged fields are listed under "Error log and interrupts". A link that has
 not yet come up after reset is not fenced for being down, and its requests
@@ -1551,7 +1552,7 @@ offered the beat, as for any beat.
 The ``state`` of a SNP_RESP from peer p is checked against the snoop that the
 waiting gather slot or snoop-engine entry sent to p. The allowed states follow
 the table under "Coherence states and snoops". A snoop of the HN that is
-SNP_INV goes to the peers as SNP_UNIQUE, and a back-invalidation goes to them
+SNP_INV goes to the peers as SNP_UNIQUE, and an eviction's snoop goes to them
 as SNP_INV.
 
 =============== =============================
@@ -1567,7 +1568,11 @@ SNP_UNIQUE or SNP_INV) is refused like a response for an idle entry. It is
 dropped without effect on the slot, and the peer is fenced two cycles after
 the snoop engine is offered the answer. The peer is logged with code 8
 SNP_STATE, or with code 2 when another protocol error of the same peer occurs
-in the same cycle. The slot then treats p as a fenced peer that has not
+in the same cycle. The answer is checked when it reaches the head of the
+response buffer, and this specification does not time that. When the unpacker
+finds a protocol error of p in a later flit, either check may fire first, so
+the log may hold code 2 or code 8 for p. Exactly one of them counts, and p is
+fenced once. The slot then treats p as a fenced peer that has not
 answered, as "Effects of a fence" describes, so neither the snoop-filter
 record nor a grant takes the refused state. Beats that p sends for the slot
 before the fence are taken as for a peer that has not answered yet. A
@@ -1911,7 +1916,9 @@ The log keeps the first error after a reset or a clear. When an error occurs
 while ERROR_INFO.valid is 0, the log takes its code, peer, address and
 transaction and sets valid. Later errors only count in ERROR_COUNT and set
 their IRQ_STATUS bit. Every error counts in ERROR_COUNT in the cycle it occurs,
-and all errors of one cycle count. Writing 1 to ERROR_INFO.valid clears all log
+and all errors of one cycle count. A peer has at most one error in a cycle,
+the cause taken for it under "Causes and records", and its other causes of
+that cycle are not errors. Writing 1 to ERROR_INFO.valid clears all log
 fields and ERROR_COUNT. An error in the same cycle as the clear is logged and
 counted. Among errors of one cycle the lowest code is logged, and among equal
 codes the lowest peer.
