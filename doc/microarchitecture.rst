@@ -579,15 +579,19 @@ has already freed its credit, but the peer is fenced two cycles after the
 slice took it, and the packer cannot send that credit before then.
 
 The gather of the snoop engine also checks the state of a SNP_RESP that names
-a waiting slot. A one-bit flag per slot, set when its snoop is SNP_SHARED, is
-read by the answer's index beside the slot's pending bits, and the answer
-passes with state I, or with S or O when the flag is set. A refused answer
-changes no slot, so the slot still waits for that peer until the fence. The
-refusal is registered apart from the idle result and leaves the slice as a
-separate output per link. The top level ORs it over the slices, passes it to
-containment as a protocol error, and reports it to the error log as code 8
-only when the unpacker has no error of that peer in the same cycle, so a cycle
-logs and counts at most one protocol error per peer.
+a waiting slot, in the cycle the slice is offered the answer. A one-bit flag
+per slot, set when its snoop is SNP_SHARED, is read by the answer's index
+beside the slot's pending bits, and the answer passes with state I, or with S
+or O when the flag is set. A refused answer changes no slot, so the slot still
+waits for that peer until the fence. The refusal is registered apart from the
+idle result and leaves the slice in the next cycle as a state-error bit per
+link (``link_state_err_o``), beside the idle-entry bit. The top level ORs the
+state-error bits over the slices. The bit of a peer that is not fenced and has
+no unpacker error in that cycle goes to containment with the protocol errors
+and to the error log and counters as code 8. Containment fences the peer in
+the cycle after, two cycles after the slice was offered the answer, so a peer
+logs and counts at most one of codes 2 and 8, and the timeout, link-down and
+software causes of that cycle give way to it.
 
 The packer keeps per-VC queues fed from the four slices, each queue in two
 interleaved banks so that two messages of one VC can leave in one flit. It
@@ -721,6 +725,21 @@ The gather clears a fenced peer from the snoops it still has to send and the
 answers it expects, as an answer of state I. If the fenced peer had announced
 data whose beats are missing, the slot completes without them and reports no
 dirty data.
+
+Beats of a snooped peer are taken while the peer's answer is pending, because
+the data VC may overtake the response VC, and they are written into the
+slot's line at once. The slice reports each taken snoop beat with its line,
+and the gather counts it, a cycle later, in a two-bit count per slot and link
+for as long as that peer has no accepted answer announcing data. An accepted
+data answer clears the count, since the beats then belong to the two it
+announces. A slot is complete when its seen beats equal the announced beats
+plus these counts, so early beats neither hold the slot nor let it end short.
+A slot that ends with a count that is not zero holds bytes nobody announced
+(the answer was refused, the peer was fenced first, or the answer had no
+data), and its results read as poisoned without changing dirty, owned or
+gone. The reader then sends poisoned zero beats as for a fenced owner, and the
+grant state follows the usual tables. The beat check stops taking a peer's
+beats once its count and the beat in flight reach two.
 
 Poison
 ~~~~~~
