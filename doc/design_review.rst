@@ -1224,3 +1224,73 @@ were reviewed from the requirements and the specification alone.
      - ``home`` bench (refused answers to a read unique, a read shared, an
        on-die snoop and a back-invalidation, and a bad state for an idle
        slot), ``regs`` bench (code 8)
+
+Review of the SNP_RESP state check
+----------------------------------
+
+The refusal of a SNP_RESP state that its snoop does not allow, with error
+code 8, was reviewed from the requirements and the changed documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11-1
+     - A sharer sends beats for a SNP_UNIQUE before its answer, as the VCs
+       allow, and they are written over the HN's data in the home entry's
+       line. Its answer is then refused (or it is fenced, or it answers I
+       without data), so the requester would get the sharer's bytes
+       unpoisoned as the HN's data. With the answer taken as I the slot
+       also never completed, because it counted the beats it never expected.
+     - serious
+     - Early beats of a peer are counted per slot and link until an accepted
+       answer of that peer announces data. Completion waits for the
+       announced beats plus these counts, and a slot that ends with a count
+       left reads as poisoned, so the line leaves with poisoned zero beats.
+       A third early beat of one peer is refused as a beat for an idle
+       entry. The rule is stated under "Protocol errors".
+     - ``home`` bench (a sharer's beats, a refused answer, then I without
+       data: the grant carries poisoned zero beats; the old RTL hung)
+   * - R11-8
+     - The containment table said one cause per peer and cycle is logged
+       and counted, protocol first, while the error log said all errors of a
+       cycle count and the lowest code is logged. Whether a cause in the
+       fence cycle counts was not stated.
+     - minor
+     - One error per peer and cycle, taken in the order 2, 8, 4, 5, 6. Only
+       it counts in ERROR_COUNT and sets its IRQ_STATUS bit. Causes from the
+       cycle after the first cause find the peer fenced and are dropped. This
+       is what the RTL does: code 8 is masked by an unpacker error and by a
+       fenced peer at the top level, and containment's logs give way to a
+       protocol error.
+     - Wording. ``regs`` bench, ``protocol_error`` rows
+   * - R11-9
+     - Code 2 or code 8 for one peer depends on how long a refused SNP_RESP
+       waits at the head of the response buffer, which the specification
+       does not time.
+     - minor
+     - Declared order-free: when the unpacker finds an error of p in a later
+       flit, the log may hold code 2 or code 8, exactly one of them counts,
+       and p is fenced once.
+     - Wording
+   * - R11-10
+     - "Back-invalidation" named an eviction's SNP_INV in the state check,
+       while BACK_INVALIDATIONS_p counts SNP_UNIQUE sent for HN snoops.
+     - minor
+     - The sentence now reads "an eviction's snoop goes to them as SNP_INV".
+     - Wording
+   * - R11-11
+     - The microarchitecture gave no account of the state check, and only
+       one error bit per link left the slices, so containment could neither
+       log code 8 nor put code 2 ahead of it.
+     - minor
+     - The slice has a separate state-error bit per link beside the idle
+       bit. The microarchitecture now describes the check in the gather, its
+       latency (fence two cycles after the slice is offered the answer) and
+       the masking at the top level.
+     - Wording. ``home`` bench (state error per answer and cycle)
