@@ -1490,7 +1490,8 @@ write beat            A home entry of peer p that waits for the data of its WR_G
 SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
                       p yet.
 snoop beat            A gather slot or snoop-engine entry that snooped p and either has no
-                      answer from p yet or had an answer from p that announced data.
+                      answer from p yet and fewer than two beats of p, or had an answer from
+                      p that announced data.
 ===================== ============================================================================
 
 A message or beat is taken only by the entry kinds listed for it, so a GRANT
