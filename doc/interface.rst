@@ -1236,8 +1236,9 @@ Poison is a beat's ``poison`` bit. It travels with the data through all
 forwards and buffers and is never cleared by the bridge. Poisoned beats carry
 zero data when the bridge makes them. The bridge makes poisoned data only for
 an on-die snoop that finds no record before recovery-done, for lines a fenced
-peer owned (see "Poison" under "Containment"), and for read beats a fenced home
-did not deliver.
+peer owned (see "Poison" under "Containment"), for read beats a fenced home
+did not deliver, and for a snooped line that holds beats of a peer whose
+answer did not announce them (see "Protocol errors").
 
 Reset
 -----
@@ -1426,11 +1427,12 @@ a SNP_RESP from link p whose ``state`` its snoop   8 SNP_STATE      FENCES_p
 does not allow
 ================================================== ================ ============================
 
-A peer is fenced once, and FENCES_p counts 1. TIMEOUTS_p counts 1 when the
-fence was for a timeout. Of several causes for one peer in one cycle, only one
-is logged and counted. A protocol error comes first, code 2 ahead of code 8,
-and otherwise the cause with the lowest code is taken. Causes that arrive for a
-peer already fenced are neither logged nor counted. A timed-out HN wait
+A peer is fenced once, and FENCES_p counts 1. Of several causes for one peer
+in one cycle only one is taken, in the order 2, 8, 4, 5, 6. That cause is the
+peer's only error of the cycle. It alone counts in ERROR_COUNT, sets its
+IRQ_STATUS bit and is offered to the log, and TIMEOUTS_p counts 1 only when it
+is a timeout. The peer is fenced from the next cycle on, and causes that arrive
+for it from then are neither logged nor counted and set no IRQ_STATUS bit. A timed-out HN wait
 fences nobody. It is logged with code 4 and peer 3, and no counter counts it.
 The logged fields are listed under "Error log and interrupts". A link that has
 not yet come up after reset is not fenced for being down, and its requests
@@ -1505,7 +1507,8 @@ write beat            A home entry of peer p that waits for the data of its WR_G
 SNP_RESP              A gather slot or snoop-engine entry that snooped p and has no answer from
                       p yet.
 snoop beat            A gather slot or snoop-engine entry that snooped p and either has no
-                      answer from p yet or had an answer from p that announced data.
+                      answer from p yet and fewer than two beats of p, or had an answer from
+                      p that announced data.
 ===================== ============================================================================
 
 A message or beat is taken only by the entry kinds listed for it, so a GRANT
@@ -1567,7 +1570,7 @@ offered the beat, as for any beat.
 The ``state`` of a SNP_RESP from peer p is checked against the snoop that the
 waiting gather slot or snoop-engine entry sent to p. The allowed states follow
 the table under "Coherence states and snoops". A snoop of the HN that is
-SNP_INV goes to the peers as SNP_UNIQUE, and a back-invalidation goes to them
+SNP_INV goes to the peers as SNP_UNIQUE, and an eviction's snoop goes to them
 as SNP_INV.
 
 =============== =============================
@@ -1583,12 +1586,27 @@ SNP_UNIQUE or SNP_INV) is refused like a response for an idle entry. It is
 dropped without effect on the slot, and the peer is fenced two cycles after
 the snoop engine is offered the answer. The peer is logged with code 8
 SNP_STATE, or with code 2 when another protocol error of the same peer occurs
-in the same cycle. The slot then treats p as a fenced peer that has not
+in the same cycle. The answer is checked when it reaches the head of the
+response buffer, and this specification does not time that. When the unpacker
+finds a protocol error of p in a later flit, either check may fire first, so
+the log may hold code 2 or code 8 for p. Exactly one of them counts, and p is
+fenced once. The slot then treats p as a fenced peer that has not
 answered, as "Effects of a fence" describes, so neither the snoop-filter
 record nor a grant takes the refused state. Beats that p sends for the slot
 before the fence are taken as for a peer that has not answered yet. A
 SNP_RESP that names no waiting slot fails the idle-entry check with code 2,
 whatever its state.
+
+Beats of a snoop may arrive before their SNP_RESP, and are then written into
+the slot's line before the answer is checked. They count toward the slot only
+once an accepted SNP_RESP of the same peer announces data. If the slot ends
+with beats written from a peer that has no such answer (a peer whose answer
+was refused, a peer fenced before it answered, or a peer whose accepted answer
+announced no data), the line is taken as poisoned. Every beat read from it for
+the requester, the HN or the writeback is then sent with ``poison`` set and
+zero data, and the grant or answer state follows the usual tables. A peer that
+has sent two beats for a slot without an accepted answer announcing data has
+a third beat refused as one for an idle entry.
 
 The checks do not cover the ``resp`` of messages other than COMP, nor the
 ``data_follows`` and ``dirty`` of a SNP_RESP.
@@ -1916,7 +1934,9 @@ The log keeps the first error after a reset or a clear. When an error occurs
 while ERROR_INFO.valid is 0, the log takes its code, peer, address and
 transaction and sets valid. Later errors only count in ERROR_COUNT and set
 their IRQ_STATUS bit. Every error counts in ERROR_COUNT in the cycle it occurs,
-and all errors of one cycle count. Writing 1 to ERROR_INFO.valid clears all log
+and all errors of one cycle count. A peer has at most one error in a cycle,
+the cause taken for it under "Causes and records", and its other causes of
+that cycle are not errors. Writing 1 to ERROR_INFO.valid clears all log
 fields and ERROR_COUNT. An error in the same cycle as the clear is logged and
 counted. Among errors of one cycle the lowest code is logged, and among equal
 codes the lowest peer.
