@@ -309,7 +309,6 @@ module acb_ht
     logic                   dirty;
     acb_state_e             hn_state;
     logic                   wb_send;
-    logic                   error;
     logic [LINE_ADDR_W-1:0] addr;
   } sf_view_t;
 
@@ -329,7 +328,6 @@ module acb_ht
           dirty: dirty_q[entry],
           hn_state: hn_state_q[entry],
           wb_send: wb_send_q[entry],
-          error: error_q[entry],
           addr: addr_q[entry]
       };
     end
@@ -363,9 +361,6 @@ module acb_ht
       sf_op = is_cacheable_read(sf_entry.opcode) ? SF_OP_ALLOC : SF_OP_LOOKUP;
     end else if (sf_entry.state == HT_WB_READ) begin
       sf_op = SF_OP_LOOKUP;
-    end else if (sf_entry.error && is_cacheable_read(sf_entry.opcode)) begin
-      // an error read leaves the record as its allocation found it
-      sf_rec = old_rec;
     end else begin
       case (sf_entry.opcode)
         // a fenced owner stays in the record until a transaction takes its answer as poison

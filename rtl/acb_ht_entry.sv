@@ -142,7 +142,6 @@ module acb_ht_entry
   acb_state_e  [ENTRIES-1:0]                  hn_state_q;
   logic        [ENTRIES-1:0]                  error_q;
   logic        [ENTRIES-1:0]                  lost_q;
-  logic        [ENTRIES-1:0]                  rec_owed_q;
   logic        [ENTRIES-1:0]                  granted_q;
   logic        [ENTRIES-1:0]                  ack_owed_q;
   logic        [ENTRIES-1:0]                  late_q;
@@ -424,11 +423,10 @@ module acb_ht_entry
             state_d = HT_REPLY;
           end
         end
-        // an error read past its allocation still updates the record to clear its pin
         HT_REPLY: begin
           if (take_me_reply) begin
             state_d = (is_cacheable_read(opcode_q[entry]) && !error_q[entry]) ? HT_ACK_WAIT :
-                rec_owed_q[entry] ? HT_REC_REQ : HT_RELEASE;
+                HT_RELEASE;
           end
         end
         HT_ACK_WAIT: begin
@@ -481,7 +479,6 @@ module acb_ht_entry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         state_q[entry]      <= HT_IDLE;
-        rec_owed_q[entry]   <= 1'b0;
         granted_q[entry]    <= 1'b0;
         ack_owed_q[entry]   <= 1'b0;
         late_q[entry]       <= 1'b0;
@@ -491,14 +488,6 @@ module acb_ht_entry
       end else begin
         state_q[entry] <= state_d;
         beats_q[entry] <= written;
-
-        // a read owes the filter its update from its allocation on
-        if (sf_event && !sf_rsp_retry_i && (state_q[entry] == HT_SF_WAIT)) begin
-          rec_owed_q[entry] <= is_cacheable_read(opcode_q[entry]);
-        end
-        if (sf_event && !sf_rsp_retry_i && (state_q[entry] == HT_REC_WAIT)) begin
-          rec_owed_q[entry] <= 1'b0;
-        end
         if (alloc_me) begin
           granted_q[entry] <= 1'b0;
           late_q[entry]    <= 1'b0;
@@ -561,7 +550,8 @@ module acb_ht_entry
         hn_txn_q[entry]   <= hn_msg.rtxn;
         hn_agent_q[entry] <= hn_msg.agent;
         hn_state_q[entry] <= hn_msg.state;
-        if (hn_msg.resp == RESP_ERR) begin
+        // only a COMP carries an error, so a granted read always reaches its ACK wait
+        if ((hn_msg.opcode == OP_COMP) && (hn_msg.resp == RESP_ERR)) begin
           error_q[entry] <= 1'b1;
         end
         if ((hn_msg.opcode == OP_COMP) && (state_q[entry] == HT_HN_WAIT)) begin
@@ -637,6 +627,19 @@ module acb_ht_entry
                                     && (state_q[entry] != HT_DATA_WAIT);
 
 `ifndef SYNTHESIS
+    // a read owes the filter its update from its allocation on
+    logic rec_owed_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rec_owed_q <= 1'b0;
+      end else if (sf_event && !sf_rsp_retry_i && (state_q[entry] == HT_SF_WAIT)) begin
+        rec_owed_q <= is_cacheable_read(opcode_q[entry]);
+      end else if (sf_event && !sf_rsp_retry_i && (state_q[entry] == HT_REC_WAIT)) begin
+        rec_owed_q <= 1'b0;
+      end
+    end
+
     `ACB_ASSERT(hn_event_expected,
                 hn_event |-> ((state_q[entry] == HT_HN_WAIT) || (state_q[entry] == HT_HN_COMP)))
     `ACB_ASSERT(ack_expected, ack_event |-> (state_q[entry] == HT_ACK_WAIT))
@@ -645,7 +648,8 @@ module acb_ht_entry
                               || (state_q[entry] == HT_REC_WAIT)))
     `ACB_ASSERT(gather_expected, gather_done_i[entry] |-> (state_q[entry] == HT_GATHER))
     `ACB_ASSERT(read_updates_record,
-                ((state_q[entry] == HT_RELEASE) || (state_q[entry] == HT_IDLE)) |-> !rec_owed_q[entry])
+                ((state_q[entry] == HT_RELEASE) || (state_q[entry] == HT_IDLE)) |-> !rec_owed_q)
+    `ACB_ASSERT(allocated_read_without_error, rec_owed_q |-> !error_q[entry])
     `ACB_ASSERT(hold_for_fenced,
                 (state_q[entry] == HT_HOLD) |-> ((rec_q[entry].present[NP-1:0] & fence_i) != '0))
     `ACB_ASSERT(held_by_own_set,

@@ -8,6 +8,9 @@ module acb_sf
     parameter int unsigned PORTS = 2,
     // port-0 ids that may hold a pin, one per home entry
     parameter int unsigned PIN_IDS = DEF_HT_DEPTH / NUM_SLICES,
+    // Ids of evictions on the ports after port 0, EVICT_ID_BASE + k for buffer entry k. The snoop
+    // engine numbers its four on-die snoops first.
+    parameter int unsigned EVICT_ID_BASE = 4,
     localparam int unsigned VB_W = $clog2(VB_DEPTH)
 ) (
     input  logic clk_i,
@@ -308,14 +311,18 @@ module acb_sf
     end
   end
 
-  // A buffer free, a lookup or update of a buffered record and a read's update of its pinned way
-  // need no way from the RAM, so they leave its cycle to a held write. An allocation always
-  // reads, because an operation ahead may free the buffered record it found.
+  // An eviction's lookup and free and a read's update of its pinned way need no way from the RAM,
+  // so they leave its cycle to a held write. Both are known from the operation and its id, which
+  // keeps the buffer compare off the path into the RAM enable.
+  logic [PORTS-1:0] req_evict;
+
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
+      req_evict[port] = (port != 0) && (32'(req_id_i[port]) >= EVICT_ID_BASE)
+                        && (32'(req_id_i[port]) < EVICT_ID_BASE + VB_DEPTH);
       req_read[port] = (req_op_i[port] == SF_OP_ALLOC)
-                       || (((req_op_i[port] == SF_OP_LOOKUP) || (req_op_i[port] == SF_OP_UPDATE))
-                           && (req_vb_hit[port] == '0) && !req_pin[port]);
+                       || ((req_op_i[port] == SF_OP_LOOKUP) && !req_evict[port])
+                       || ((req_op_i[port] == SF_OP_UPDATE) && !req_pin[port]);
     end
   end
 
@@ -574,6 +581,60 @@ module acb_sf
     end
   end
 
+  // Pin bits of the ways as stage 3 writes them, and the sweep, which writes every way invalid
+  // and unpinned. They are kept through a reset, as the RAMs keep theirs.
+  localparam int unsigned PIN_COUNT_W = $clog2(BANKS * SETS * SF_WAYS + 1);
+
+  logic [BANKS-1:0][SETS-1:0][SF_WAYS-1:0] way_pin_q;
+  logic [PIN_COUNT_W-1:0]                  way_pins_q;
+  logic [PIN_COUNT_W-1:0]                  way_pins_d;
+  logic [PIN_COUNT_W-1:0]                  pins_owed;
+
+  always_comb begin
+    way_pins_d = way_pins_q;
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      if (s3_way_write[port]) begin
+        way_pins_d = way_pins_d + PIN_COUNT_W'(s3_entry[port].pin)
+                     - PIN_COUNT_W'(way_pin_q[s3_bank[port]][s3_set[port]][s3_way[port]]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!sweep_done_q) begin
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        way_pin_q[bank][sweep_set_q] <= '0;
+      end
+      way_pins_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < PORTS; port++) begin
+        if (s3_way_write[port]) begin
+          way_pin_q[s3_bank[port]][s3_set[port]][s3_way[port]] <= s3_entry[port].pin;
+        end
+      end
+      way_pins_q <= way_pins_d;
+    end
+  end
+
+  // pins whose table entry an accepted update has cleared and whose way is not yet written
+  assign pins_owed = PIN_COUNT_W'($countones(pin_valid_q)) + PIN_COUNT_W'(s1_blind_q)
+                     + PIN_COUNT_W'(s2_blind_q) + PIN_COUNT_W'(s3_blind_q);
+
+  for (genvar port = 0; port < PORTS; port++) begin : gen_pin_check
+    `ACB_ASSERT(pin_only_valid, s3_way_write[port] && s3_entry[port].pin |-> s3_entry[port].valid)
+    `ACB_ASSERT(
+        evict_id_on_own_entry,
+        accept[port] && req_evict[port]
+        |-> (req_op_i[port] inside {SF_OP_LOOKUP, SF_OP_VB_FREE})
+            && (req_vb_hit[port] == (VB_DEPTH'(1) << (32'(req_id_i[port]) - EVICT_ID_BASE))))
+  end
+
+  `ACB_ASSERT(pin_on_free_way,
+              pin_set |-> !way_pin_q[s3_bank[0]][s3_set[0]][s3_way[0]])
+  `ACB_ASSERT(blind_write_on_pinned_way,
+              s3_blind_q |-> way_pin_q[s3_bank[0]][s3_set[0]][s3_way[0]])
+  // with the two checks above, every pinned way has exactly one pin-table entry
+  `ACB_ASSERT(pins_owned, sweep_done_q |-> way_pins_q == pins_owed)
   `ACB_ASSERT(one_read_per_bank, !bank_clash)
   `ACB_ASSERT(pin_per_read,
               accept[0] && (req_op_i[0] == SF_OP_ALLOC) && (32'(req_id_i[0]) < PIN_IDS)

@@ -160,6 +160,8 @@ module acb_sf_bank #(
 `ifndef SYNTHESIS
   `ACB_ASSERT(pending_no_overflow, !(write && read_i && pending_q))
   `ACB_ASSERT(read_not_in_sweep, !(sweep_i && (read_i || write)))
+  // the sweep leaves every way of its set invalid and unpinned
+  `ACB_ASSERT(sweep_writes_zero, sweep_i |-> (way_we == '1) && (way_wdata == '0))
 `endif
 
 endmodule

@@ -564,12 +564,7 @@ module acb_sf_port
     s2_plru_we   = 1'b0;
     s2_vb_we     = 1'b0;
     s2_vb_insert = 1'b0;
-    s2_entry     = '{
-        valid: !s2_rec_empty || (s2_way_hit & s2_way_pin) != '0,
-        pin: (s2_way_hit & s2_way_pin) != '0,
-        tag: s2_tag,
-        rec: s2_rec_q
-    };
+    s2_entry     = '{valid: !s2_rec_empty, pin: 1'b0, tag: s2_tag, rec: s2_rec_q};
     s2_vb_entry  = '{valid: 1'b1, addr: s2_addr_q, rec: s2_rec_q};
     case (s2_op_q)
       SF_OP_LOOKUP: begin
@@ -602,13 +597,8 @@ module acb_sf_port
       end
       // the read's own update writes its pinned way blind and clears the pin
       SF_OP_UPDATE: begin
-        if (s2_pin_q) begin
-          s2_way_we = 1'b1;
-          s2_entry  = '{valid: !s2_rec_empty, pin: 1'b0, tag: s2_tag, rec: s2_rec_q};
-        end else begin
-          s2_way_we = s2_found_way;
-          s2_vb_we  = !s2_found_way && s2_found_vb;
-        end
+        s2_way_we = s2_found_way || s2_pin_q;
+        s2_vb_we  = !s2_found_way && s2_found_vb;
       end
       SF_OP_VB_FREE: begin
         s2_vb_we    = s2_found_vb;
@@ -703,13 +693,15 @@ module acb_sf_port
   `ACB_ASSERT(pinned_way_keeps_line,
               s2_valid_q && s2_way_we && !s2_pin_q && ((s2_target_onehot & s2_way_pin) != '0)
               |-> s2_found_way)
+  // only the read that pinned a way updates it, because the home entry keeps the line's other work back
+  `ACB_ASSERT(update_of_pin_by_its_read,
+              s2_valid_q && (s2_op_q == SF_OP_UPDATE) && !s2_pin_q |-> (s2_way_hit & s2_way_pin) == '0)
   `ACB_ASSERT(free_has_buffered_record, s2_valid_q && (s2_op_q == SF_OP_VB_FREE) |-> s2_found_vb)
   `ACB_COVER(forward_one_ahead, s2_valid_q && ((s2_ahead_q & s3_way_write_i) != '0))
   `ACB_COVER(update_buffered, s2_valid_q && (s2_op_q == SF_OP_UPDATE) && s2_found_vb)
   `ACB_COVER(update_pinned_blind, s2_valid_q && s2_pin_q)
   `ACB_COVER(last_way_unpinned,
              s2_valid_q && s2_new_line && !s2_pin_take && ((s2_way_pin | s2_target_onehot) == '1))
-  `ACB_COVER(update_keeps_pin, s2_valid_q && !s2_pin_q && s2_way_we && s2_entry.pin)
   `ACB_COVER(insert_seen_in_stage_1,
              s1_valid_q && s1_vb_override && s1_vb_override_hit && (s1_vb_hit != s1_vb_hit_q))
 `endif
