@@ -15,7 +15,9 @@ module fv_sf
     input logic        [PORTS-1:0]             req_valid_i,
     input acb_sf_op_e  [PORTS-1:0]             req_op_i,
     input logic        [PORTS-1:0][LINE_W-1:0] req_line_i,
-    input acb_sf_rec_t [PORTS-1:0]             req_rec_i
+    input acb_sf_rec_t [PORTS-1:0]             req_rec_i,
+    // the engine's lookup or free of a buffered line comes under the eviction's id
+    input logic        [PORTS-1:0]             req_evict_i
 );
 
   localparam int unsigned SETS = SF_ENTRIES / (SF_BANKS * SF_WAYS);
@@ -41,11 +43,20 @@ module fv_sf
   logic        [PORTS-1:0]                  rsp_retry;
   logic                                     evict_valid;
   logic        [LINE_ADDR_W-1:0]            evict_addr;
+  logic        [       $clog2(VB_DEPTH)-1:0] evict_index;
+
+  // ids below LINES name a line, and LINES + k the eviction of buffer entry k
+  logic [LINES-1:0][$clog2(VB_DEPTH)-1:0] line_entry_q;
+  logic [VB_DEPTH-1:0][LINE_W-1:0]        entry_line_q;
+  logic [PORTS-1:0][LINE_W-1:0]           rsp_line;
 
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
       req_addr[port] = line_addr(req_line_i[port]);
-      req_id[port]   = SF_ID_W'(req_line_i[port]);
+      req_id[port]   = req_evict_i[port] ? SF_ID_W'(LINES + 32'(line_entry_q[req_line_i[port]]))
+                                         : SF_ID_W'(req_line_i[port]);
+      rsp_line[port] = (32'(rsp_id[port]) >= LINES) ? entry_line_q[32'(rsp_id[port]) - LINES]
+                                                    : LINE_W'(rsp_id[port]);
     end
   end
 
@@ -54,8 +65,9 @@ module fv_sf
       .SF_ENTRIES (SF_ENTRIES),
       .SF_WAYS    (SF_WAYS),
       .VB_DEPTH   (VB_DEPTH),
-      .PORTS      (PORTS),
-      .PIN_IDS    (LINES)
+      .PORTS        (PORTS),
+      .PIN_IDS      (LINES),
+      .EVICT_ID_BASE(LINES)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -75,13 +87,13 @@ module fv_sf
       .evict_valid_o   (evict_valid),
       .evict_addr_o    (evict_addr),
       .evict_rec_o     (),
-      .evict_vb_index_o(),
+      .evict_vb_index_o(evict_index),
       .vb_busy_o       ()
   );
 
   // Reference: a line has a record from its allocation to its victim-buffer free. A port-0
   // allocation pins its line unless the set would have no unpinned way left, and the port-0 update
-  // of the line clears the pin. A pinned record emptied by another update stays.
+  // of the line clears the pin. No other update reaches a pinned line.
   logic       [LINES-1:0]             recorded_q;
   logic       [LINES-1:0]             pinned_q;
   logic       [LINES-1:0]             pinned_d;
@@ -93,6 +105,7 @@ module fv_sf
   logic       [PORTS-1:0]             waiting_q;
   acb_sf_op_e [PORTS-1:0]             waiting_op_q;
   logic       [PORTS-1:0][LINE_W-1:0] waiting_line_q;
+  logic       [PORTS-1:0]             waiting_evict_q;
 
   assign accept = req_valid_i & ready;
 
@@ -110,12 +123,12 @@ module fv_sf
     pinned_d = pinned_q;
     for (int unsigned port = 0; port < PORTS; port++) begin
       if (rsp_valid[port] && (32'(rsp_id[port]) < LINES) && (port == 0)) begin
-        if ((op_q[rsp_id[port]] == SF_OP_ALLOC) && !rsp_retry[port]
+        if ((op_q[rsp_line[port]] == SF_OP_ALLOC) && !rsp_retry[port]
             && (pin_count(pinned_q) < SF_WAYS - 1)) begin
-          pinned_d[rsp_id[port]] = 1'b1;
+          pinned_d[rsp_line[port]] = 1'b1;
         end
-        if (op_q[rsp_id[port]] == SF_OP_UPDATE) begin
-          pinned_d[rsp_id[port]] = 1'b0;
+        if (op_q[rsp_line[port]] == SF_OP_UPDATE) begin
+          pinned_d[rsp_line[port]] = 1'b0;
         end
       end
     end
@@ -133,27 +146,30 @@ module fv_sf
       pinned_q       <= pinned_d;
       waiting_op_q   <= req_op_i;
       waiting_line_q <= req_line_i;
+      waiting_evict_q <= req_evict_i;
       if (evict_valid) begin
         for (int unsigned line = 0; line < LINES; line++) begin
           if (evict_addr == line_addr(LINE_W'(line))) begin
-            buffered_q[line] <= 1'b1;
+            buffered_q[line]          <= 1'b1;
+            line_entry_q[line]        <= evict_index;
+            entry_line_q[evict_index] <= LINE_W'(line);
           end
         end
       end
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (rsp_valid[port] && (32'(rsp_id[port]) < LINES)) begin
-          busy_q[rsp_id[port]] <= 1'b0;
-          if ((op_q[rsp_id[port]] == SF_OP_ALLOC) && !rsp_retry[port]) begin
-            recorded_q[rsp_id[port]] <= 1'b1;
+        if (rsp_valid[port]) begin
+          busy_q[rsp_line[port]] <= 1'b0;
+          if ((op_q[rsp_line[port]] == SF_OP_ALLOC) && !rsp_retry[port]) begin
+            recorded_q[rsp_line[port]] <= 1'b1;
           end
           // an update to an empty record drops it from its way, but a buffered one stays
-          if ((op_q[rsp_id[port]] == SF_OP_UPDATE) && emptying_q[rsp_id[port]]
-              && !buffered_q[rsp_id[port]] && (!pinned_q[rsp_id[port]] || (port == 0))) begin
-            recorded_q[rsp_id[port]] <= 1'b0;
+          if ((op_q[rsp_line[port]] == SF_OP_UPDATE) && emptying_q[rsp_line[port]]
+              && !buffered_q[rsp_line[port]] && (!pinned_q[rsp_line[port]] || (port == 0))) begin
+            recorded_q[rsp_line[port]] <= 1'b0;
           end
-          if (op_q[rsp_id[port]] == SF_OP_VB_FREE) begin
-            recorded_q[rsp_id[port]] <= 1'b0;
-            buffered_q[rsp_id[port]] <= 1'b0;
+          if (op_q[rsp_line[port]] == SF_OP_VB_FREE) begin
+            recorded_q[rsp_line[port]] <= 1'b0;
+            buffered_q[rsp_line[port]] <= 1'b0;
           end
         end
       end
@@ -190,10 +206,14 @@ module fv_sf
                   || ((port == 0) && !recorded_q[req_line_i[port]]));
           assume ((req_op_i[port] != SF_OP_UPDATE) || recorded_q[req_line_i[port]]);
           assume ((req_op_i[port] != SF_OP_VB_FREE) || buffered_q[req_line_i[port]]);
+          assume ((port == 0) || (req_op_i[port] != SF_OP_UPDATE) || !pinned_q[req_line_i[port]]);
+          assume (!req_evict_i[port] || ((port != 0) && buffered_q[req_line_i[port]]
+                  && (req_op_i[port] inside {SF_OP_LOOKUP, SF_OP_VB_FREE})));
         end
         if (waiting_q[port]) begin
           assume (req_valid_i[port] && (req_op_i[port] == waiting_op_q[port])
-                  && (req_line_i[port] == waiting_line_q[port]));
+                  && (req_line_i[port] == waiting_line_q[port])
+                  && (req_evict_i[port] == waiting_evict_q[port]));
         end
       end
       assume (!(req_valid_i[0] && req_valid_i[1] && (req_line_i[0] == req_line_i[1])));
@@ -201,8 +221,8 @@ module fv_sf
 
       // a record sits in exactly one place: a lookup finds it once, and only while it exists
       for (int unsigned port = 0; port < PORTS; port++) begin
-        if (rsp_valid[port] && (op_q[rsp_id[port]] == SF_OP_LOOKUP)) begin
-          assert (rsp_hit[port] == recorded_q[rsp_id[port]]);
+        if (rsp_valid[port] && (op_q[rsp_line[port]] == SF_OP_LOOKUP)) begin
+          assert (rsp_hit[port] == recorded_q[rsp_line[port]]);
         end
       end
       // a pin is never a victim, a set keeps an unpinned way, and the pin table matches
@@ -233,6 +253,16 @@ module fv_sf
   // the depth reaches a lookup that finds an evicted record, and a read's update without a read
   logic evicted_found_q;
   logic blind_seen_q;
+  logic evict_lookup_seen_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evict_lookup_seen_q <= 1'b0;
+    end else if (rsp_valid[1] && rsp_hit[1] && (32'(rsp_id[1]) >= LINES)
+                 && (op_q[rsp_line[1]] == SF_OP_LOOKUP)) begin
+      evict_lookup_seen_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -246,7 +276,7 @@ module fv_sf
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       evicted_found_q <= 1'b0;
-    end else if (rsp_valid[1] && rsp_hit[1] && buffered_q[rsp_id[1]]) begin
+    end else if (rsp_valid[1] && rsp_hit[1] && buffered_q[rsp_line[1]]) begin
       evicted_found_q <= 1'b1;
     end
   end
@@ -255,6 +285,7 @@ module fv_sf
     if (rst_ni) begin
       cover (evicted_found_q);
       cover (blind_seen_q);
+      cover (evict_lookup_seen_q);
     end
   end
 

@@ -48,6 +48,8 @@ module tb_sf_bench
   localparam int unsigned PIN_IDS = 32;
   // reads in flight in the rate run, each in a set of its own
   localparam int unsigned RATE_READS = 8;
+  // engine ids from here on are evictions, one per buffer entry, and the others stay below
+  localparam int unsigned EVICT_ID_BASE = 512;
 
   typedef logic [LINE_ADDR_W-1:0] line_t;
 
@@ -101,8 +103,9 @@ module tb_sf_bench
   acb_sf #(
       .SF_ENTRIES(SF_ENTRIES),
       .SF_WAYS   (SF_WAYS),
-      .PORTS     (PORTS),
-      .PIN_IDS   (PIN_IDS)
+      .PORTS        (PORTS),
+      .PIN_IDS      (PIN_IDS),
+      .EVICT_ID_BASE(EVICT_ID_BASE)
   ) u_dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -177,7 +180,7 @@ module tb_sf_bench
   int unsigned                read_answered   [int unsigned];
   int unsigned                count_pin;
   int unsigned                count_blind;
-  int unsigned                count_keep_pin;
+  logic                       open_line       [line_t];
   int unsigned                count_last_unpinned;
   int unsigned                count_held_no_pin;
   int unsigned                count_read_done;
@@ -551,9 +554,6 @@ module tb_sf_bench
             if (rec_empty(item.rec) && model_vb[item.addr] >= 0) begin
               count_vb_kept++;
             end
-            if (pin_id_of.exists(item.addr)) begin
-              count_keep_pin++;
-            end
             model_rec[item.addr] = item.rec;
           end
         end
@@ -709,6 +709,9 @@ module tb_sf_bench
       if (port == TRACKER && next_id[port] == '0) begin
         next_id[port] = SF_ID_W'(PIN_IDS);
       end
+      if (port != TRACKER && next_id[port] == SF_ID_W'(EVICT_ID_BASE)) begin
+        next_id[port] = '0;
+      end
     end
     last_progress = cycle;
     accept_cycle[port] = cycle;
@@ -744,10 +747,27 @@ module tb_sf_bench
     next_cycle();
   endtask
 
-  // a read allocates under a free read id, and ends with its update once the allocation is answered
+  // A read allocates under a free read id, and ends with its update once the allocation is
+  // answered. As in the slice, a line has one read at a time, and no other update reaches it.
   task automatic open_read(input line_t addr, output int unsigned id);
+    if (open_line.exists(addr)) begin
+      fail($sformatf("second read of %h", addr));
+    end
+    open_line[addr] = 1'b1;
     id = free_reads.pop_front();
     issue(TRACKER, SF_OP_ALLOC, addr, '0, int'(id));
+  endtask
+
+  // an eviction's lookup and free carry the id of its buffer entry, and no other port frees it
+  task automatic evict_line(input int unsigned port, input line_t addr, input logic look);
+    int id;
+    id = int'(EVICT_ID_BASE) + model_vb[addr];
+    count_up(freeing, addr);
+    if (look) begin
+      issue(port, SF_OP_LOOKUP, addr, '0, id);
+    end
+    count_down(freeing, addr);
+    issue(port, SF_OP_VB_FREE, addr, '0, id);
   endtask
 
   // A read without a pin may find its line gone, and then sends nothing. Its record is emptied
@@ -764,12 +784,14 @@ module tb_sf_bench
     addr = read_line[id];
     if (!pin_line.exists(id) && (!model_rec.exists(addr) || freeing.exists(addr))) begin
       free_reads.push_back(id);
+      open_line.delete(addr);
       return;
     end
     if (rec_empty(rec) && (updating.exists(addr) || freeing.exists(addr))) begin
       rec = held_rec();
     end
     issue(TRACKER, SF_OP_UPDATE, addr, rec, int'(id));
+    open_line.delete(addr);
   endtask
 
   task automatic close_reads();
@@ -805,6 +827,7 @@ module tb_sf_bench
     set_pins.delete();
     open_reads.delete();
     read_line.delete();
+    open_line.delete();
     free_reads.delete();
     for (int unsigned id = 0; id < PIN_IDS; id++) begin
       free_reads.push_back(id);
@@ -820,16 +843,14 @@ module tb_sf_bench
     end
   endtask
 
-  // lines with a record that no queued operation removes, in a way or in the buffer
+  // lines with a record that no queued operation removes, in a way or in the buffer, and in a way
+  // only when no read is open on it
   task automatic pick_present(output line_t addr, output logic found, input logic in_vb,
                               input logic to_remove = 1'b0);
     line_t candidates[$];
     foreach (model_rec[line]) begin
-      if (!freeing.exists(
-              line
-          ) && (!to_remove || !updating.exists(
-              line
-          )) && ((model_vb[line] >= 0) == in_vb)) begin
+      if (!freeing.exists(line) && (!to_remove || !updating.exists(line))
+          && ((model_vb[line] >= 0) == in_vb) && (in_vb || !open_line.exists(line))) begin
         candidates.push_back(line);
       end
     end
@@ -1463,9 +1484,10 @@ module tb_sf_bench
     if (choice < 25) begin
       issue(port, SF_OP_LOOKUP, pick_line());
     end else if (choice < 60 && port == TRACKER) begin
-      if ($urandom_range(1, 0) == 1 && free_reads.size() != 0) begin
+      addr = pick_line();
+      if ($urandom_range(1, 0) == 1 && free_reads.size() != 0 && !open_line.exists(addr)) begin
         int unsigned id;
-        open_read(pick_line(), id);
+        open_read(addr, id);
       end else begin
         issue(port, SF_OP_ALLOC, pick_line());
       end
@@ -1477,7 +1499,7 @@ module tb_sf_bench
         pick_present(addr, found, 1'b1, 1'b1);
       end
       if (found) begin
-        issue(port, SF_OP_VB_FREE, addr);
+        evict_line(port, addr, $urandom_range(1, 0) == 1);
       end else begin
         issue(port, SF_OP_LOOKUP, pick_line());
       end
@@ -1609,8 +1631,7 @@ module tb_sf_bench
         logic  found;
         pick_present(addr, found, 1'b1, 1'b1);
         if (found) begin
-          issue(ENGINE, SF_OP_LOOKUP, addr);
-          issue(ENGINE, SF_OP_VB_FREE, addr);
+          evict_line(ENGINE, addr, 1'b1);
         end else begin
           next_cycle();
         end
@@ -1711,17 +1732,12 @@ module tb_sf_bench
     hold = '0;
     free_victim_buffer();
 
-    // on-die snoops and a writeback of a pinned line keep its pin, then its read writes it blind
+    // lookups of a pinned line from both ports keep its pin, then its read writes it blind
     pin_lines(0, 4 % SETS, SF_WAYS + 3, lines);
     open_read(lines[0], id);
     drain();
     issue(ENGINE, SF_OP_LOOKUP, lines[0]);
-    issue(ENGINE, SF_OP_UPDATE, lines[0], held_rec());
-    issue(ENGINE, SF_OP_UPDATE, lines[0], '0);
     issue(TRACKER, SF_OP_LOOKUP, lines[0]);
-    rec = random_rec();
-    rec.present[2] = 1'b1;
-    issue(TRACKER, SF_OP_UPDATE, lines[0], rec);
     for (int unsigned way = 1; way < SF_WAYS + 3; way++) begin
       issue(TRACKER, SF_OP_ALLOC, lines[way]);
       issue(ENGINE, SF_OP_LOOKUP, lines[0]);
@@ -1762,6 +1778,49 @@ module tb_sf_bench
       issue(TRACKER, SF_OP_ALLOC, lines[way]);
     end
     drain();
+    free_victim_buffer();
+  endtask
+
+  // A reset while reads hold pins, with a read's update, a pinning allocation and a lookup in the
+  // pipeline. The sweep leaves every way unpinned, so the set takes SF_WAYS - 1 new pins and then
+  // gives up its one unpinned way to a victim.
+  task automatic reset_in_traffic();
+    line_t       lines[$];
+    line_t       extra;
+    int unsigned id;
+    int unsigned key;
+
+    pin_lines(1 % BANKS, 6 % SETS, SF_WAYS - 1, lines);
+    for (int unsigned way = 0; way < SF_WAYS - 1; way++) begin
+      open_read(lines[way], id);
+    end
+    drain();
+    fork
+      close_read(0, held_rec());
+      begin
+        int unsigned other;
+        open_read(make_line(0, 7 % SETS, random_tag()), other);
+      end
+      issue(ENGINE, SF_OP_LOOKUP, lines[SF_WAYS-2]);
+    join
+    reset_and_sweep();
+
+    pin_lines(1 % BANKS, 6 % SETS, SF_WAYS + 1, lines);
+    key = set_key(lines[0]);
+    for (int unsigned way = 0; way < SF_WAYS; way++) begin
+      open_read(lines[way], id);
+    end
+    drain();
+    if (pins_of(key) != SF_WAYS - 1) begin
+      fail($sformatf("reset in traffic: %0d pins in the set afterwards", pins_of(key)));
+    end
+    extra = lines[SF_WAYS];
+    issue(TRACKER, SF_OP_ALLOC, extra);
+    drain();
+    if (!model_vb.exists(lines[SF_WAYS-1]) || model_vb[lines[SF_WAYS-1]] < 0) begin
+      fail("reset in traffic: the unpinned way was not the victim");
+    end
+    close_reads();
     free_victim_buffer();
   endtask
 
@@ -1810,7 +1869,6 @@ module tb_sf_bench
     count_accept = 0;
     count_pin = 0;
     count_blind = 0;
-    count_keep_pin = 0;
     count_last_unpinned = 0;
     count_held_no_pin = 0;
     count_read_done = 0;
@@ -1874,6 +1932,7 @@ module tb_sf_bench
     held_victims();
     reset_and_sweep();
     pin_cases();
+    reset_in_traffic();
     reset_and_sweep();
 
     rate("lookups", 0);
@@ -1891,13 +1950,13 @@ module tb_sf_bench
              count_cross_set);
     $display("%s: %0d held evictions, %0d held victims past the held share", NAME,
              count_held_evict, count_share_full);
-    $display("%s: %0d pins, %0d updates without a read, %0d updates kept a pin, %0d last ways",
-             NAME, count_pin, count_blind, count_keep_pin, count_last_unpinned);
+    $display("%s: %0d pins, %0d updates without a read, %0d last ways", NAME, count_pin,
+             count_blind, count_last_unpinned);
     $display("%s: %0d reads of held records without a pin", NAME, count_held_no_pin);
     if (count_evict == 0 || count_retry == 0 || count_vb_free == 0 || count_vb_kept == 0 ||
         count_stall == 0 || count_parallel == 0 || count_collision == 0 || count_cross_set == 0 ||
         count_held_evict == 0 || count_share_full == 0 || count_pin == 0 || count_blind == 0 ||
-        count_keep_pin == 0 || count_last_unpinned == 0 || count_held_no_pin == 0) begin
+        count_last_unpinned == 0 || count_held_no_pin == 0) begin
       fail("stream did not reach every case");
     end
     done_o = 1'b1;
