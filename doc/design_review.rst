@@ -1211,3 +1211,107 @@ were reviewed from the requirements and the specification alone.
        messages are taken as usual, and the fence follows two cycles after
        the slice is offered the beat.
      - Wording. ``protocol_error`` (kind grant_tag_state, state 7)
+
+Review of the pinned ways
+-------------------------
+
+The pinned ways of the snoop filter, the skipped bank reads and their rates
+were reviewed from the requirements, the specification and the
+microarchitecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11-2
+     - An eviction's ``LOOKUP`` skipped its bank read when the buffer compare
+       of stage 0 found its line. The decision ran from the buffer writes of
+       stage 3 through a compare per entry and a reduction over 96 entries
+       into the RAM enable in one cycle, although such a reduction takes two
+       stages.
+     - serious, clock
+     - Stage 0 decides from the op code and the id alone. The snoop engine
+       sends an eviction's ``LOOKUP`` and ``VB_FREE`` under id 4 + k for
+       buffer entry k, which holds the line until that ``VB_FREE``, and a
+       read's ``UPDATE`` finds its pin in the pin table. Every other
+       ``LOOKUP`` and ``UPDATE`` reads. In a synthesis of ``acb_sf`` at the
+       default build the worst path into a RAM enable went from 369 ps of
+       slack through the buffer compare to 609 ps through the pin table
+       (static timing of the netlist), and the layout estimate of the whole
+       unit from 4 ps to 10 ps. An assertion checks that an eviction's id
+       names the entry of its line.
+     - ``sf`` bench (``eviction_rate``, 3.00 bank cycles per read),
+       ``formal-sf`` with eviction ids chosen freely
+   * - R11-3
+     - The snoop-filter rates did not give the cost of a read without a pin
+       or the builds in which reads go without one, so the bank budget could
+       not be judged for small filters.
+     - serious, rate
+     - The Rates section gives the measured 3.00 bank cycles per read and
+       0.65 operations per cycle on each port, four cycles for a read
+       without a pin (banks two-thirds busy at 0.33 reads per cycle), and
+       the share of reads that find their set's pins taken by build, about
+       6% at 1024 entries of 4 ways with 384 home entries and almost none in
+       the shipped builds. That share is an estimate from a random placement
+       of lines and was not simulated.
+     - ``sf`` bench (``eviction_rate``)
+   * - R11-4
+     - Ways 0 and 1 are pinned by reads whose records list no held peer, and
+       ways 2 and 3 are unpinned and list held peer q. The rule that a way
+       listing a held peer is taken only when every way does left no way to
+       take.
+     - minor
+     - Both sentences of the specification say "every unpinned way", as the
+       victim choice does.
+     - ``sf`` bench (held record in a set with pins)
+   * - R11-5
+     - The specification listed when a read pins no way, which cannot be
+       seen at the ports, and the list left out an already pinned way and a
+       read id past the pin table.
+     - minor
+     - The specification says only that a read in progress may pin its way,
+       that a pinned way is never taken and that a set always keeps an
+       unpinned way, so an allocation waits only for a full victim buffer.
+       Which reads pin is left to the microarchitecture.
+     - Wording
+   * - R11-6
+     - A reset in mid-traffic clears the pin table. The sweep was described
+       only as writing ways invalid, so a pin bit could be read as a pinned
+       way with no read left to clear it.
+     - minor
+     - The sweep writes an all-zero word, invalid and unpinned, and the bank
+       asserts it. A way that is not valid counts as unpinned, and a pin is
+       written only with the valid bit. The checks keep a copy of the pin
+       bits and assert that every pinned way has exactly one pin-table
+       entry. An allocation does not take over a stray pin, because none can
+       arise.
+     - ``sf`` bench (reset with a read's ``UPDATE``, a pinning ``ALLOC`` and
+       a ``LOOKUP`` in the pipeline), ``reset*`` rows, ``formal-sf``,
+       ``formal-sf_sweep``
+   * - R11-7
+     - The microarchitecture had a read send its ``UPDATE`` after an error
+       answer that follows its ``ALLOC``, which the specification rules out,
+       and said that on-die snoops and writebacks update a pinned line, which
+       the sequencer and the snoop ordering prevent.
+     - minor
+     - A home entry takes ``RESP_ERR`` only from a COMP, which ends a read
+       before its ``ALLOC``, and the error path to the record update is
+       removed. The microarchitecture states that no ``UPDATE`` other than the
+       read's own reaches a pinned way, and an ``UPDATE`` that reads writes
+       the pin bit clear. Assertions check both in the filter's ports and the
+       home entries.
+     - ``home`` and ``sf`` benches, ``formal-sf``, top-level rows
+   * - R11-12
+     - The word layout gave a 27-bit tag at the default size. The tag has 28
+       bits, and with the record, valid and pin bits the word fills the
+       macro's 39 bits exactly.
+     - minor
+     - The microarchitecture gives the word's fields and its width of
+       50 - log2(S) bits with a table for the shipped builds. A build with
+       1024 sets per bank now takes two macros per way.
+     - Wording

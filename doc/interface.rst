@@ -808,15 +808,15 @@ tag         ``{la[39 : 3+log2(S)], la[1:0]}``
 At the default size S is 2048 and the set is ``la[13:3]``. Lines with equal
 slice, bank and set share one set. SF_WAYS+1 such lines force an eviction, for
 example ``la = base + k*2**(3+log2(S))`` for k from 0 while the changed bits
-stay clear of the slice-hash bits (11, 12, 22, 23, 33 and 34). An allocation
-takes an invalid way first, else a way by tree pseudo-LRU, except that while a
-peer is held a way whose record lists a held peer is taken only when every way
-does (see "Lines held by a fenced socket"). A way is pinned from a read's
-allocation to its record update and is never taken. At most SF_WAYS-1 ways of a
-set are pinned, so a set always has a way to take. A read pins no way when its
-line is in the victim buffer, when its record lists a held peer, or when the
-way would be the last unpinned way of its set. Which valid way is chosen is not
-part of the interface.
+stay clear of the slice-hash bits (11, 12, 22, 23, 33 and 34). A read in
+progress at the home side may pin the way of its line from its record
+allocation to its record update, and a pinned way is never taken. An
+allocation takes an invalid way first, else a way by tree pseudo-LRU, except
+that while a peer is held a way whose record lists a held peer is taken only
+when every unpinned way does (see "Lines held by a fenced socket"). A set
+always keeps a way that is not pinned, so an allocation waits only when it
+needs a victim and the victim buffer is full. Which valid way is chosen, and
+which reads pin a way, are not part of the interface.
 
 A record is allocated only for a cacheable read from a peer, after its HN
 grant. When the set is full, the victim's record moves to the victim buffer
@@ -1695,7 +1695,8 @@ it must wait for, leaves its snoop-engine entry for a queue of 16 per slice,
 so the slice goes on taking HN snoops of other lines. When the hold ends, the
 snoop takes an engine entry again ahead of new HN snoops and reads the record
 afresh. While a peer is held, an allocation in a full set displaces a record
-that lists a held peer only if every record of the set lists one.
+that lists a held peer only if every record of the set in an unpinned way lists
+one (see "Snoop filter and evictions").
 
 The queue and the victim buffer limit the work that a slice holds:
 

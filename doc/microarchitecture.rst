@@ -368,8 +368,8 @@ way at once and an update writes one way without a mask. The tag keeps the
 slice-hash bits ``la[1:0]`` as its low bits. The tree pseudo-LRU bits of a set
 are in their own single-port RAM per bank. The tree has the ways as its leaves
 in index order, so ways 2i and 2i+1 have the same parent node. After reset the
-unit sweeps every set to invalid, one set per bank per cycle, and raises
-``sweep_done_o``.
+unit writes every way of every set with an all-zero word, which is invalid and
+unpinned, one set per bank per cycle, and raises ``sweep_done_o``.
 
 The unit has two request ports, port 0 for the home tracker and port 1 for the
 snoop engine (the port count is a parameter of the unit). Each port takes one
@@ -386,8 +386,7 @@ Operation       Ports    Effect
 ``LOOKUP``      both     returns the record and marks a way hit as recently used
 ``ALLOC``       0        as a lookup, and a miss takes a way with an empty record, the
                          way is pinned for the read (see below)
-``UPDATE``      both     writes the record, and an empty record frees its way unless it
-                         is pinned
+``UPDATE``      both     writes the record, and an empty record frees its way
 ``VB_FREE``     both     frees the victim-buffer entry of the line (used by evictions)
 =============== ======== ==============================================================
 
@@ -396,28 +395,41 @@ writes a pinned way without reading it, which answers a hit with the record it
 writes.
 
 An operation costs the bank of its line one RAM cycle for its read and one for
-its write. The read is skipped when the answer does not need the ways:
+its write. The read is skipped when the operation and its id show that the
+answer does not need the ways:
 
 =============================================== ===== =====
 Operation                                       Read  Write
 =============================================== ===== =====
 ``ALLOC``, answered without retry               1     1
 ``ALLOC``, retried                              1     0
-``LOOKUP`` or ``UPDATE`` of a buffered record   0     0
+``LOOKUP`` of an eviction                       0     0
 ``VB_FREE``                                     0     0
 ``UPDATE`` of a pinned way by its read          0     1
 ``UPDATE`` of any other record in a way         1     1
+``UPDATE`` of any other buffered record         1     0
 ``LOOKUP`` of a way, hit                        1     1
-``LOOKUP``, miss                                1     0
+any other ``LOOKUP``                            1     0
 =============================================== ===== =====
 
+The snoop engine sends the ``LOOKUP`` and ``VB_FREE`` of an eviction on port 1
+with the id ``EVICT_ID_BASE`` + k (4 + k in the slice), where k is the
+eviction's buffer entry, which it has from its creation. The buffered record
+stays in entry k until that ``VB_FREE``, so stage 0 skips the read from the op
+code and an id compare against constants. A read's ``UPDATE`` skips it by the
+pin table, a one-bit read by the request id. Neither decision waits for the
+buffer compare, whose reduction over 96 entries takes stages 0 and 1, and the
+path into a RAM enable holds no more than the pin-table read, the bank
+arbitration and the bank's port priority. Any other ``LOOKUP`` or ``UPDATE``
+reads the set, even when its line is in the buffer, and an ``ALLOC`` always
+reads, because an operation ahead may free the buffered record and leave the
+allocation a new line that needs the set. An assertion checks that an
+eviction's id names the entry that holds its line.
+
 A read with its eviction therefore costs three cycles: the read and write of
-its ``ALLOC``, the write of its ``UPDATE``, and nothing for the engine's
-``LOOKUP`` and ``VB_FREE`` of the victim, whose record is in the buffer. Stage
-0 takes the buffer compare of the request, so a ``LOOKUP`` or ``UPDATE`` that
-finds its line there leaves the bank's RAM cycle to a held write. An ``ALLOC``
-always reads, because an operation ahead may free the buffered record and
-leave the allocation a new line that needs the set.
+its ``ALLOC``, the write of its ``UPDATE``, and nothing for the eviction's
+``LOOKUP`` and ``VB_FREE``. A read that takes no pin costs four, because its
+``UPDATE`` reads the set.
 
 Pinned ways
 ~~~~~~~~~~~
@@ -433,6 +445,8 @@ which the home tracker's request register ensures. The rules are:
 * The victim choice never takes a pinned way. It takes an invalid way first,
   else the pseudo-LRU way if that way is neither pinned nor lists a held peer,
   else the first way that is neither, else the first way that is not pinned.
+  A way that is not valid counts as unpinned whatever its pin bit holds, and a
+  write that sets the pin bit always sets the valid bit.
 * At most ``SF_WAYS`` - 1 ways of a set are pinned. An ``ALLOC`` whose way
   would be the last unpinned way of its set allocates it unpinned, so an
   allocation never waits for pins and a victim always exists.
@@ -441,17 +455,31 @@ which the home tracker's request register ensures. The rules are:
   read held for a fenced peer then holds no way while it waits, so a fence's
   hold cannot fill a set against reads outside its hold set.
 * An ``ALLOC`` with an id of ``PIN_IDS`` or more takes no pin.
-* An ``UPDATE`` that reads keeps the pin of the way it writes, and an empty
-  record does not free a pinned way. On-die snoops and writebacks therefore
-  read and update a pinned line as any other, and the read's own write still
-  finds its line in the way.
-* An ``UPDATE`` without a pin table entry reads the set first.
+* An ``UPDATE`` without a pin table entry reads the set first, and writes the
+  pin bit clear.
+* No ``UPDATE`` other than the read's own reaches a pinned way. The read's home
+  entry owns the line in the sequencer until it is released, so a writeback or
+  a second read of the line waits behind it. An on-die snoop of the line waits
+  for the entry to free once the read has its HN grant (see "On-die snoops and
+  the ordering rules"), and a snoop that ran before the grant wrote its record
+  before its answer let the HN grant the read. Lookups of a pinned line are
+  allowed. An assertion in each port checks that an ``UPDATE`` that reads
+  never hits a pinned way.
 
-The home tracker sends the ``UPDATE`` on every path that ends a read after its
-``ALLOC``: the ACK, a fence of the requester, and an error answer. An error
-read writes back the record it found, which only clears the pin (and frees a
-newly taken way, whose record is empty). Reads that end before their
-``ALLOC`` (a timed-out or late HN answer) hold no pin.
+The home tracker sends the ``UPDATE`` on both paths that end a read after its
+``ALLOC``: the ACK and a fence of the requester. Only a COMP from the HN
+carries ``RESP_ERR``, and a COMP or an HN timeout ends a read before its
+``ALLOC``, so a read that errs holds no pin. An assertion in each home entry
+checks that a read between its ``ALLOC`` and its ``UPDATE`` has no error and
+that the entry is not released before the ``UPDATE`` is answered.
+
+A reset clears the pin table, and the sweep writes every pin bit clear, so a
+reset in mid-traffic leaves no pinned way without its read. The checks keep a
+copy of the pin bits as stage 3 and the sweep write them. A pin is set only on
+a way that is not pinned, a read's ``UPDATE`` writes only a pinned way, and
+the number of pinned ways equals the pin table's entries plus the ``UPDATE``
+operations in flight that have cleared theirs. Every pinned way therefore has
+exactly one pin-table entry.
 
 The pipeline has four stages. The unit is split into ``acb_sf`` (arbitration,
 banks and stage 0), ``acb_sf_port`` (stages 1 to 3 of one port) and
@@ -461,8 +489,8 @@ banks and stage 0), ``acb_sf_port`` (stages 1 to 3 of one port) and
 Stage Ways                                     Victim buffer
 ===== ======================================== ============================================
 0     pin table read, bank read unless the     line compare against every entry and
-      buffer or a pin makes it needless, set   against the buffer writes of this cycle
-      matches for forwarding
+      op code, id and pin table make it        against the buffer writes of this cycle
+      needless, set matches for forwarding
 1     tag compare against every way            OR and record AND-OR within each group of
                                                64 entries
 2     merge of the operation one ahead, way    pick of the group, merge of the operation
@@ -580,8 +608,23 @@ holds the whole beat with its tag (link and die) and, on the link, its GRANT
 tag, so no tag is kept in flops. A die staging FIFO of 32 words takes one
 macro row of five macros.
 
-At the default size a snoop-filter word holds a 27-bit tag and the 9-bit
-record, within the 39 bits of the macro.
+A snoop-filter word holds the valid bit, the pin bit, the tag and the 9-bit
+record (3 presence bits, owner valid, 2-bit owner, 3-bit state). The tag is
+``{la[39 : 3+log2(S)], la[1:0]}`` of 39 - log2(S) bits, so the word has
+50 - log2(S) bits for S sets per bank:
+
+========= ========== ======= ===== ===== ===== =============================
+Build     SF_ENTRIES SF_WAYS S     Tag   Word  RAM of a way in a bank
+========= ========== ======= ===== ===== ===== =============================
+default   262144     16      2048  28    39    one ``fakeram7_2048x39``
+three     65536      16      512   30    41    two macros side by side
+two       4096       8       64    33    44    flops
+small     1024       4       32    34    45    flops
+========= ========== ======= ===== ===== ===== =============================
+
+The default word fills the 39 bits of the macro with no spare bit. A build
+with S of 1024 (SF_ENTRIES/SF_WAYS of 8192) has a 40-bit word, which the pin
+bit took past one macro, so it needs two macros per way and bank.
 
 Links and flits
 ---------------
@@ -1094,14 +1137,30 @@ bound was not measured.
 The snoop-filter rows come from the bench's run of reads with evictions
 (``eviction_rate``). The home port allocates over a victim and updates the
 line once the allocation is answered, and the engine port looks up and frees
-each buffered victim. A read with its eviction costs three RAM cycles, the
-read and write of its ``ALLOC`` and the write of its ``UPDATE``, which the
-bench counts from the banks' RAM enables and fails above three. At 0.33 reads
-per cycle the two single-port banks of a slice are then half busy. The ports
-are in order, and a bank takes one operation per cycle from either port, so
-both carry 0.65 operations per cycle in the bench. In the
-full-filter ``throughput`` run a slice served 0.34 reads per cycle, 0.67
-operations on each port.
+each buffered victim under its eviction id. A read with its eviction costs
+three RAM cycles, the read and write of its ``ALLOC`` and the write of its
+``UPDATE``, which the bench counts from the banks' RAM enables and fails above
+three. The bench measured 3.00 in each of its builds. At 0.33 reads per cycle
+the two single-port banks of a slice are then half busy. The ports are in
+order, and a bank takes one operation per cycle from either port, so both
+carry 0.65 operations per cycle in the bench. In the full-filter
+``throughput`` run a slice served 0.34 reads per cycle, 0.67 operations on
+each port. That run predates the eviction ids and was not repeated.
+
+A read that takes no pin costs four RAM cycles, and at 0.33 reads per cycle
+the banks are then two-thirds busy, which the ports' 0.65 operations per
+cycle still cover. A read takes no pin when its line is in the victim buffer,
+when its record lists a held peer, or when its set already holds
+``SF_WAYS`` - 1 pins. The last depends on the build. A slice has
+``SF_ENTRIES``/(4 x ``SF_WAYS``) sets of ``SF_WAYS`` - 1 pinnable ways against
+at most ``HT_DEPTH``/4 reads between their ``ALLOC`` and ``UPDATE``. With the
+reads' lines spread at random over the sets and every home entry of a slice
+holding a pin, about 6% of the reads find their set's pins taken at 1024
+entries of 4 ways with 384 home entries (64 sets of three pins against 96
+reads), 1% at 2048 entries of 4 ways, under 1% in every other build, and
+almost none in the four shipped builds. Reads that crowd into a few
+sets pin at most ``SF_WAYS`` - 1 of them per set, and the rest cost four
+cycles each.
 
 The requester-entry row is taken from the ``throughput`` runs, in which the
 die keeps every requester entry in use (almost every read is retried once), so

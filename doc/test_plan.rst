@@ -40,8 +40,10 @@ sf          snoop filter at the smallest and default sizes: records, allocation
             held the record without it displaced first and the held share of
             the victim buffer filled, passed and taken again, reads that pin
             their ways (the last unpinned way, a held record in a set with
-            pins, snoops and writebacks of a pinned line, a fence while a pin
-            is held), and at most three RAM cycles per read with its eviction
+            pins, lookups of a pinned line, a fence while a pin is held, a
+            reset with pins held and operations in the pipeline), evictions'
+            lookups and frees under their eviction ids, and at most three RAM
+            cycles per read with its eviction
 odp         routing ranges and interleave table, routing errors, steering, retry
             then credit grant oldest first, lane routing errors within their
             bound beside a stream of ordered ones, credits in both directions,
