@@ -418,7 +418,7 @@ eviction's buffer entry, which it has from its creation. The buffered record
 stays in entry k until that ``VB_FREE``, so stage 0 skips the read from the op
 code and an id compare against constants. A read's ``UPDATE`` skips it by the
 pin table, a one-bit read by the request id. Neither decision waits for the
-buffer compare, whose reduction over 96 entries takes stages 0 and 1, and the
+buffer compare, whose reduction over 96 entries ends in stage 2, and the
 path into a RAM enable holds no more than the pin-table read, the bank
 arbitration and the bank's port priority. Any other ``LOOKUP`` or ``UPDATE``
 reads the set, even when its line is in the buffer, and an ``ALLOC`` always

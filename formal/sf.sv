@@ -250,19 +250,10 @@ module fv_sf
     end
   end
 
-  // the depth reaches a lookup that finds an evicted record, and a read's update without a read
+  // the depth reaches a lookup that finds an evicted record, a read's update without a read and an
+  // eviction's lookup without a read
   logic evicted_found_q;
   logic blind_seen_q;
-  logic evict_lookup_seen_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      evict_lookup_seen_q <= 1'b0;
-    end else if (rsp_valid[1] && rsp_hit[1] && (32'(rsp_id[1]) >= LINES)
-                 && (op_q[rsp_line[1]] == SF_OP_LOOKUP)) begin
-      evict_lookup_seen_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -285,7 +276,7 @@ module fv_sf
     if (rst_ni) begin
       cover (evicted_found_q);
       cover (blind_seen_q);
-      cover (evict_lookup_seen_q);
+      cover (accept[1] && req_evict_i[1] && (req_op_i[1] == SF_OP_LOOKUP));
     end
   end
 
