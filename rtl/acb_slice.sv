@@ -355,12 +355,13 @@ module acb_slice
   // outputs not needed here are left open
   // verilator lint_off PINCONNECTEMPTY
   acb_sf #(
-      .NUM_SOCKETS(NUM_SOCKETS),
-      .SF_ENTRIES (SF_ENTRIES),
-      .SF_WAYS    (SF_WAYS),
-      .VB_DEPTH   (SF_VB_DEPTH),
-      .PORTS      (SF_PORTS),
-      .PIN_IDS    (HT_ENTRIES)
+      .NUM_SOCKETS  (NUM_SOCKETS),
+      .SF_ENTRIES   (SF_ENTRIES),
+      .SF_WAYS      (SF_WAYS),
+      .VB_DEPTH     (SF_VB_DEPTH),
+      .PORTS        (SF_PORTS),
+      .PIN_IDS      (HT_ENTRIES),
+      .EVICT_ID_BASE(DIE_SNOOPS)
   ) u_sf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
