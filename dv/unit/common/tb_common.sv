@@ -769,6 +769,148 @@ module tb_common;
     // verilator lint_on BLKSEQ
   end
 
+  // staged streams: lane heads offered back to back, each lane's beats walking the banks
+  localparam int unsigned STREAM_BEATS = 24;
+  localparam int unsigned STREAM_LANES = 3;
+  localparam int unsigned STREAM_BANKS = 3;
+  localparam int unsigned STREAM_CASES = 3;
+
+  typedef logic [6:0] stream_slot_t;
+
+  typedef struct packed {
+    stream_slot_t slot;
+    logic [15:0]  word;
+  } stream_beat_t;
+
+  logic         [ STREAM_LANES-1:0] stream_push;
+  stream_beat_t [ STREAM_LANES-1:0] stream_in;
+  logic         [ STREAM_LANES-1:0] stream_go;
+  stream_beat_t [ STREAM_LANES-1:0] stream_head;
+  logic         [ STREAM_LANES-1:0] stream_empty;
+  logic         [ STREAM_LANES-1:0] stream_offer;
+  logic         [ STREAM_LANES-1:0] stream_taken;
+  logic         [ STREAM_BANKS-1:0] stream_written;
+  stream_slot_t [ STREAM_BANKS-1:0] stream_written_slot;
+  logic                             stream_done;
+
+  // lane 0 is a link, lanes 1 and 2 are die lanes
+  for (genvar lane = 0; lane < STREAM_LANES; lane++) begin : g_stream
+    // verilator lint_off PINCONNECTEMPTY
+    acb_fifo_ram #(
+        .WIDTH($bits(stream_beat_t)),
+        .DEPTH(32)
+    ) u_staging (
+        .clk_i  (clk),
+        .rst_ni (rst_n),
+        .push_i (stream_push[lane]),
+        .data_i (stream_in[lane]),
+        .full_o (),
+        .pop_i  (stream_taken[lane]),
+        .data_o (stream_head[lane]),
+        .empty_o(stream_empty[lane]),
+        .count_o()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+    assign stream_offer[lane] = stream_go[lane] && !stream_empty[lane];
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_lb_front #(
+      .SLOTS     (96),
+      .BANKS     (STREAM_BANKS),
+      .WORD_W    (16),
+      .LINK_PORTS(1),
+      .DIE_PORTS (STREAM_LANES - 1),
+      .READERS   (1)
+  ) u_stream_front (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .link_valid_i   (stream_offer[0]),
+      .link_slot_i    (stream_head[0].slot),
+      .link_word_i    (stream_head[0].word),
+      .link_ready_o   (stream_taken[0]),
+      .die_valid_i    (stream_offer[STREAM_LANES-1:1]),
+      .die_slot_i     ({stream_head[2].slot, stream_head[1].slot}),
+      .die_word_i     ({stream_head[2].word, stream_head[1].word}),
+      .die_written_o  (stream_taken[STREAM_LANES-1:1]),
+      .written_valid_o(stream_written),
+      .written_slot_o (stream_written_slot),
+      .read_valid_i   (1'b0),
+      .read_slot_i    ('0),
+      .read_grant_o   (),
+      .read_word_o    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // beat k of lane l: row k, bank (k + l) mod 3, so lanes in step never share a bank
+  function automatic stream_slot_t stream_slot(input int unsigned lane, input int unsigned beat);
+    return stream_slot_t'(STREAM_BANKS * beat + (beat + lane) % STREAM_BANKS);
+  endfunction
+
+  initial begin : stream_run
+    automatic logic [STREAM_LANES-1:0] lanes;
+    automatic int unsigned count [STREAM_LANES];
+    automatic int unsigned first [STREAM_LANES];
+    automatic int unsigned last [STREAM_LANES];
+    automatic int unsigned span;
+    stream_push = '0;
+    stream_in   = '0;
+    stream_go   = '0;
+    stream_done = 1'b0;
+    wait (rst_n);
+    repeat (4) @(negedge clk);
+    for (int unsigned run = 0; run < STREAM_CASES; run++) begin
+      // one die lane, two die lanes, a link and two die lanes
+      lanes = (run == 0) ? 3'b010 : (run == 1) ? 3'b110 : 3'b111;
+      for (int unsigned beat = 0; beat < STREAM_BEATS; beat++) begin
+        for (int unsigned lane = 0; lane < STREAM_LANES; lane++) begin
+          stream_push[lane] = lanes[lane];
+          stream_in[lane]   = '{slot: stream_slot(lane, beat), word: 16'(run * 256 + beat)};
+        end
+        @(negedge clk);
+      end
+      stream_push = '0;
+      repeat (4) @(negedge clk);
+      count = '{default: 0};
+      first = '{default: 0};
+      last  = '{default: 0};
+      stream_go = lanes;
+      for (int unsigned clock = 0; clock < 4 * STREAM_BEATS; clock++) begin
+        #1;
+        for (int unsigned lane = 0; lane < STREAM_LANES; lane++) begin
+          if (stream_taken[lane]) begin
+            automatic stream_slot_t slot = stream_head[lane].slot;
+            automatic int unsigned bank = slot % STREAM_BANKS;
+            if (!lanes[lane]) fail($sformatf("stream %0d: lane %0d taken idle", run, lane));
+            if (slot != stream_slot(lane, count[lane]))
+              fail($sformatf("stream %0d: lane %0d beat %0d out of order", run, lane, count[lane]));
+            if (!stream_written[bank] || stream_written_slot[bank] != slot)
+              fail($sformatf("stream %0d: lane %0d beat %0d not written", run, lane, count[lane]));
+            if (count[lane] == 0) first[lane] = clock;
+            last[lane] = clock;
+            count[lane]++;
+          end
+        end
+        @(negedge clk);
+      end
+      stream_go = '0;
+      for (int unsigned lane = 0; lane < STREAM_LANES; lane++) begin
+        if (lanes[lane]) begin
+          span = last[lane] - first[lane] + 1;
+          $display("stream %0d: lane %0d moved %0d beats in %0d cycles", run, lane, count[lane],
+                   span);
+          if (count[lane] != STREAM_BEATS)
+            fail($sformatf("stream %0d: lane %0d moved %0d of %0d beats", run, lane, count[lane],
+                           STREAM_BEATS));
+          else if (span > STREAM_BEATS + 1)
+            fail($sformatf("stream %0d: lane %0d took %0d cycles for %0d beats", run, lane, span,
+                           STREAM_BEATS));
+        end
+      end
+    end
+    stream_done = 1'b1;
+  end
+
   // two-group picker: 16 entries, the lower half first in the first phase, none in the second
   localparam int unsigned GROUP_N = 16;
   localparam int unsigned GROUP_PASS = 8;
@@ -1031,6 +1173,7 @@ module tb_common;
       if (front_reads[variant] < 5000) fail("too few line-buffer reads checked");
       if (front_collisions[variant] < 1000) fail("too few bank collisions");
     end
+    if (!stream_done) fail("staged streams not finished");
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
