@@ -1137,9 +1137,10 @@ banks' time.
      - The asker presents its head and the entry behind it, so the owner,
        knowing its own last grant, can grant back to back. An exchange that
        cannot is a listed exception with path delays of its own.
-     - Not yet covered. The ``odp`` bench offers staging heads to line-buffer
-       banks that are slow in alternate phases, but no case checks one beat
-       per cycle back to back.
+     - ``common``, staged streams: RAM staging FIFOs whose heads leave on
+       the bank's grant, one die lane, two, and a link with two die lanes,
+       24 beats each, fail above 25 cycles. Each moves 24 beats in 24
+       cycles. The ``odp`` bench's line-buffer model is not timed.
    * - D3
      - SF_WAYS = 4. C is fenced, and B's four reads of lines in one set whose
        records list C hit, pin their ways and wait in the hold. D's read of

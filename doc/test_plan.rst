@@ -25,7 +25,8 @@ common      FIFOs (flop and RAM), credit counters, credit return, round-robin an
             weighted arbiters, find-first, reset synchronizer and RAM wrappers
             against reference models in the testbench, the two-group picker's
             run limit and turns within each group with a quarter of its picks
-            left untaken, and the two-stage select of a picked entry's word
+            left untaken, the two-stage select of a picked entry's word, and
+            RAM staging heads into the line-buffer front end at a beat a cycle
 link        two packer and unpacker pairs back to back through a delay line:
             every message and beat once, in order per source and VC, at the
             right slice, credits never exceeded, no protocol error at full
