@@ -403,6 +403,10 @@
       end
     endtask
 
+    // A class member, because Verilator gives a process forked with join_none its own copy of a
+    // local variable that the process only reads.
+    bit first_answers_on;
+
     // Requests for one home and slice are retried while the die holds its response credits, until
     // each lane's queue holds four RETRYs and one more request waits at the lane's admission check.
     // The home is then fenced, and each waiting request becomes a routing error at once.
@@ -420,7 +424,6 @@
       longint cycle;
       int agent_of[longint];
       acb_request_log requests = new();
-      bit monitor_on;
       acb_link_hold request_hold;
       logic [31:0] data;
       logic [31:0] route_before;
@@ -433,10 +436,10 @@
       open = 0;
 
       // first answer of every request, RETRY or COMP
-      monitor_on = 1;
+      first_answers_on = 1;
       cycle = 0;
       fork
-        while (monitor_on) begin
+        while (first_answers_on) begin
           @(posedge die_vif[s].clk);
           cycle++;
           for (int l = 0; l < lanes; l++) begin
@@ -549,7 +552,7 @@
       env.links[env.link_index(s, h)].release_hold(request_hold);
       for (int c = 0; c < 20000 && open != 0; c += 16) env.wait_cycles(16);
       if (open != 0) env.sb.fail($sformatf("%0d requests still open after the fence", open));
-      monitor_on = 0;
+      first_answers_on = 0;
 
       // per lane, four RETRYs, then the request at the check and those behind it end with COMP
       for (int l = 0; l < lanes; l++) begin

@@ -162,10 +162,13 @@
       return 1;
     endfunction
 
+    // The readers and the watcher stop on class members, because Verilator gives a process forked
+    // with join_none its own copy of a local variable that the process only reads.
+    bit reading;
+    bit watching;
+
     task automatic retry_phase(string step, int a, int b, int first_src, int sources, int readers, int writes,
                                bit records_full);
-      bit reading;
-      bit watching;
       int live;
       int next_line;
       longint loads;

@@ -181,12 +181,15 @@
       end
     endtask
 
+    // A class member, because Verilator gives a process forked with join_none its own copy of a
+    // local variable that the process only reads.
+    bit flooding;
+
     // W1 to B and W2 to C while B's requester entries are kept busy
     task automatic r2_4();
       int a;
       int b;
       int c;
-      bit flooding;
       int next_line;
       a = 0;
       b = 1;
