@@ -898,13 +898,14 @@ Coverage
 
 ``make coverage`` builds the unit benches and the top level with Verilator,
 with line and branch coverage of ``rtl/`` and the testbench's covergroups,
-runs the ci rows of both test lists, merges the coverage data and prints the
-line and branch figures over ``rtl/``. The RAM models in
-``rtl/common/models`` are not counted. The target fails when either figure is
-below 90%, when a covergroup bin is never hit, when a run does not build,
-does not end with its ``PASS`` line or leaves no coverage data, or when no
-top-level run is in the data. Instances and parameter sets of one module
-count as one module, so a line is covered when any instance in any run
+runs the ci rows of the unit list and the coverage suite of the top-level
+list, merges the coverage data and prints the line and branch figures over
+``rtl/``. The RAM models in ``rtl/common/models`` are not counted. The target
+fails when either figure is below 90%, when a covergroup bin is neither hit
+nor excluded, when a run does not build, does not end with its ``PASS`` line
+or leaves no coverage data, when a line of the coverage data cannot be read,
+or when no top-level run is in the data. Instances and parameter sets of one
+module count as one module, so a line is covered when any instance in any run
 reaches it. Verilator's branch points are the arms of ``if`` and ``case``
 statements and of the conditional operator.
 
@@ -912,26 +913,37 @@ The coverage class and the covergroups are compiled only when
 ``ACB_COVERAGE`` is defined, which only the coverage builds do, so the
 simulator's test builds do not contain them.
 
-The top level is built at the least sizes (``HT_DEPTH=64``, ``RT_DEPTH=64``,
-``SF_ENTRIES=1024``, ``SF_WAYS=4``) of two, three and four sockets, and only
-the top-level rows at those sets are run. The four-socket set elaborates
-every module and generate branch, and the two- and three-socket rows hit cover
-points that no four-socket row hits (most protocol-error kinds, the software
-fence). The rows at larger sizes measure capacity and rates and are listed
-in the report as not run. Each top-level build is made without its
-concurrent assertions and its C++ is compiled at ``-O0``, because with the
-assertions the least four-socket set gave 672 MB of C++, whose compile took
-more than an hour. The assertions are checked by ``make test``. The unit
-benches keep their assertions.
+The coverage suite runs the top level at the least sizes (``HT_DEPTH=64``,
+``RT_DEPTH=64``, ``SF_ENTRIES=1024``, ``SF_WAYS=4``) of two, three and four
+sockets. It takes the first ci row of each test at each socket count, one
+seed each, and the further rows that ``dv/cov/rows`` names, each with the
+bins that need it. A name there is a run name, or a test name for all of the
+test's rows at those sizes (every ``protocol_error`` row makes its own kind of
+error). The four-socket set elaborates every module and generate branch, and
+the two- and three-socket rows hit cover points that no four-socket row hits
+(most protocol-error kinds, the software fence). The rows left out are listed
+in the report. ``make coverage-full`` runs every ci row of the top-level list
+at every size instead.
+
+Each parameter set is built once and shared by its rows. Each top-level build
+is made without its concurrent assertions and its C++ is compiled at ``-O0``,
+because the least four-socket set gives several hundred megabytes of C++.
+The assertions are checked by ``make test``. The unit benches keep their
+assertions. The builds and runs share ``COV_JOBS`` slots (all cores by
+default) through a make jobserver, so the compile of one build takes the
+slots that the others leave free, and a build goes ahead of every run.
 
 Lines that no test can reach are listed in ``dv/cov/exclusions``, one line or
 range per row as ``FILE:LINE`` or ``FILE:FIRST-LAST`` followed by the reason.
-A row without a reason fails the target, and so does a row whose file is
-missing or whose lines hold no coverage point, because its lines have moved.
-The report ``BUILD/cov/coverage.txt`` gives the line and branch figures of
-each file, lists the uncovered lines of each file as ranges, every uncovered
-branch, the count of every bin and the top-level rows not run. The target
-also prints the build time and the simulation time of each build.
+A bin that no test can reach is listed there as ``bin GROUP BIN`` followed by
+the reason, with the group and bin as the report prints them. A row without a
+reason fails the target, and so does a row whose file is missing or whose
+lines hold no coverage point, because its lines have moved, and an excluded
+bin that is hit or is not in the data. The report ``BUILD/cov/coverage.txt``
+gives the line and branch figures of each file, lists the uncovered lines of
+each file as ranges, every uncovered branch, the count of every bin and the
+top-level rows not run. The target also prints the build time and the
+simulation time of each build.
 
 Cover bins
 ~~~~~~~~~~

@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of rtl/ over the ci suite, built and run with Verilator."""
+"""Line, branch and cover-point coverage of rtl/, built and run with Verilator."""
 import argparse
 import collections
-import concurrent.futures
 import os
 import pathlib
 import re
@@ -22,15 +21,15 @@ VERILATOR_FLAGS = [
     "--output-split", "50000", "--output-split-cfuncs", "5000",
 ]
 
-# The top level is built without its concurrent assertions and its C++ is compiled at -O0, to cut a
-# compile that took more than an hour. The simulator's runs of make test check the assertions.
+# The top level is built without its concurrent assertions and its C++ is compiled at -O0, because
+# the C++ of one four-socket build is several hundred megabytes. The simulator's runs of make test
+# check the assertions.
 TOP_FLAGS = ["--no-assert"]
 UNIT_FLAGS = ["--assert"]
 TOP_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 UNIT_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
-# The top level runs at the least sizes of each socket count. Four sockets elaborate every module
-# and generate branch, and the ci rows at two and three sockets hit cover points of their own.
+# The coverage suite runs the top level at the least sizes of each socket count.
 LEAST = ("-GHT_DEPTH=64", "-GRT_DEPTH=64", "-GSF_ENTRIES=1024", "-GSF_WAYS=4")
 TOP_SETS = {tuple(sorted(LEAST + (f"-GNUM_SOCKETS={count}",))) for count in (2, 3, 4)}
 
@@ -64,8 +63,27 @@ def read_unit_list(path, suites, builds, runs):
         runs.append(Run(name, build.name, seed, plusargs, False))
 
 
-def read_top_list(path, suites, builds, runs, sets, skipped):
+def read_rows(path):
+    """Rows of the coverage suite beyond the first of each test and socket count."""
+    rows = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path}:{number}: a row needs the reason it is run")
+        rows[name] = number
+    return rows
+
+
+def read_top_list(path, suites, builds, runs, coverage_rows, skipped):
+    """Every row of the suites, or with coverage_rows the coverage suite: at the least sizes, the
+    first row of each test and socket count, and the rows that coverage_rows names (a run name,
+    or a test name for all of its rows)."""
     names = {"extended": "ext"}
+    first = set()
+    named = set()
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if line.startswith("#") or not line.strip():
             continue
@@ -77,16 +95,92 @@ def read_top_list(path, suites, builds, runs, sets, skipped):
             continue
         params = params.split()
         plusargs = [] if plusargs == "-" else plusargs.split()
-        if sets and tuple(sorted(params)) not in sets:
-            skipped.append(f"top_{name}_{short(params)}_s{seed}")
-            continue
+        run_name = f"top_{name}_{short(params)}_s{seed}"
+        if coverage_rows is not None:
+            sockets = [word for word in params if word.startswith("-GNUM_SOCKETS=")]
+            key = (name, tuple(sockets))
+            if tuple(sorted(params)) not in TOP_SETS:
+                skipped.append(run_name)
+                continue
+            if key in first and run_name not in coverage_rows and name not in coverage_rows:
+                skipped.append(run_name)
+                continue
+            first.add(key)
+            named.update({run_name, name} & set(coverage_rows))
         build = Build(f"tb_top_{short(params)}", "tb_top", ("dv/tests/tb_top.f",), tuple(params))
         builds.setdefault(build.name, build)
-        runs.append(Run(f"top_{name}_{short(params)}_s{seed}", build.name, seed,
+        runs.append(Run(run_name, build.name, seed,
                         plusargs + [f"+TEST={name}", f"+SEED={seed}"], start == "random"))
+    if coverage_rows is not None:
+        lost = sorted(set(coverage_rows) - named)
+        if lost:
+            sys.exit(f"coverage rows not in the ci suite at the least sizes: {', '.join(lost)}")
 
 
-def build_one(build, folder, make_jobs, log, reuse):
+class Scheduler:
+    """Worker threads that share CPU slots among the builds and runs. Each task holds a slot of a
+    GNU make jobserver while it runs, and the C++ compile of a build takes its further jobs from
+    the same slots, so no more than the given number of processes run at once. A build goes ahead
+    of any run, so that the builds land early and the runs fill the slots behind them."""
+
+    def __init__(self, slots, folder):
+        self.slots = slots
+        self.tasks = []
+        self.order = 0
+        self.cond = threading.Condition()
+        self.open = 0
+        folder.mkdir(parents=True, exist_ok=True)
+        self.fifo = folder / "jobserver"
+        if self.fifo.exists():
+            self.fifo.unlink()
+        os.mkfifo(self.fifo)
+        self.fd = os.open(self.fifo, os.O_RDWR)
+        os.write(self.fd, b"+" * slots)
+        self.makeflags = f"-j --jobserver-auth=fifo:{self.fifo}"
+
+    def add(self, rank, action):
+        with self.cond:
+            self.tasks.append((rank, self.order, action))
+            self.order += 1
+            self.open += 1
+            self.cond.notify_all()
+
+    def take(self):
+        with self.cond:
+            while True:
+                if self.tasks:
+                    best = min(self.tasks)
+                    self.tasks.remove(best)
+                    return best[2]
+                if self.open == 0:
+                    return None
+                self.cond.wait()
+
+    def done(self):
+        with self.cond:
+            self.open -= 1
+            self.cond.notify_all()
+
+    def run(self):
+        def worker():
+            while (action := self.take()) is not None:
+                token = os.read(self.fd, 1)
+                try:
+                    action()
+                finally:
+                    os.write(self.fd, token)
+                    self.done()
+
+        threads = [threading.Thread(target=worker) for _ in range(self.slots)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        os.close(self.fd)
+        self.fifo.unlink()
+
+
+def build_one(build, folder, makeflags, log, reuse):
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / f"V{build.top}"
     if reuse and binary.exists():
@@ -99,22 +193,27 @@ def build_one(build, folder, make_jobs, log, reuse):
     for item in RTL_LISTS + list(build.lists):
         command += ["-f", item]
 
-    # the C++ is compiled after Verilator has exited, because both at once ran the machine out of memory
-    compile_command = ["make", "-C", str(folder / "obj"), "-f", f"V{build.top}.mk", "-j", str(make_jobs)]
+    # the C++ is compiled after Verilator has exited, because both at once ran the machine out of
+    # memory, and without -j, because make then takes its jobs from the shared slots
+    compile_command = ["make", "-C", str(folder / "obj"), "-f", f"V{build.top}.mk"]
     compile_command += (TOP_OPT if top else UNIT_OPT) + [f"V{build.top}"]
+    environment = dict(os.environ, MAKEFLAGS=makeflags)
     start = time.time()
+    seconds = []
     with open(folder / "build.log", "w") as out:
         code = 0
         for step in (command, compile_command):
             out.write(" ".join(step) + "\n")
             out.flush()
-            code = subprocess.run(step, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+            begin = time.time()
+            code = subprocess.run(step, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=environment).returncode
+            seconds.append(time.time() - begin)
             if code != 0:
                 break
-    seconds = time.time() - start
     ok = code == 0 and binary.exists()
-    log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({seconds:.0f} s)")
-    return ok, seconds
+    steps = ", ".join(f"{name} {value:.0f} s" for name, value in zip(("Verilator", "C++"), seconds))
+    log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({steps})")
+    return ok, time.time() - start
 
 
 def run_one(run, build, folder, timeout, log):
@@ -183,12 +282,20 @@ def line_set(text):
 
 
 def read_exclusions(path):
+    """Lines FILE:LINE or FILE:FIRST-LAST, and bins as 'bin GROUP BIN', each with its reason."""
     if not path.exists():
         sys.exit(f"{path}: no such exclusion list")
     rules = []
+    bins = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
+            continue
+        if line.startswith("bin "):
+            words = line.split(None, 3)
+            if len(words) < 4:
+                sys.exit(f"{path}:{number}: expected bin GROUP BIN and its reason")
+            bins[(words[1], words[2])] = number
             continue
         where, _, reason = line.partition(" ")
         if not reason.strip():
@@ -196,11 +303,11 @@ def read_exclusions(path):
         file, _, lines = where.partition(":")
         first, _, last = lines.partition("-")
         if not first.isdigit() or (last and not last.isdigit()):
-            sys.exit(f"{path}:{number}: expected FILE:LINE or FILE:FIRST-LAST")
+            sys.exit(f"{path}:{number}: expected FILE:LINE, FILE:FIRST-LAST or bin GROUP BIN")
         if not (ROOT / file).is_file():
             sys.exit(f"{path}:{number}: no such file {file}")
         rules.append((file, int(first), int(last or first), reason.strip()))
-    return rules
+    return rules, bins
 
 
 def excluded(rules, file, line, used):
@@ -235,8 +342,12 @@ def summarize(points, rules, report):
             if fields.get("bin_type"):
                 continue
             key = (fields.get("page", "").partition("/")[2], fields.get("h", ""))
+            if not key[0] or not key[1]:
+                sys.exit(f"covergroup point without its group or bin: {fields}")
             bins[key] = bins.get(key, 0) + count
             continue
+        if kind not in ("line", "branch", "expr", "toggle", "") and not kind.startswith("user"):
+            sys.exit(f"coverage point of unknown type {kind}: {fields}")
         if not file.startswith("rtl/") or file.startswith(EXCLUDED_DIRS):
             continue
 
@@ -291,15 +402,16 @@ def main():
     parser.add_argument("--list", default="dv/test_list.txt")
     parser.add_argument("--top-list", default="dv/tests/test_list.txt")
     parser.add_argument("--suites", default="ci")
+    parser.add_argument("--rows", default="dv/cov/rows", help="rows of the coverage suite beyond the first")
+    parser.add_argument("--full", action="store_true", help="every top-level row of the suites, at every size")
     parser.add_argument("--build", default="build/cov")
-    parser.add_argument("--jobs", type=int, default=3, help="runs at once")
-    parser.add_argument("--compile-jobs", type=int, default=3, help="C++ compile jobs of a top-level build")
-    parser.add_argument("--all-sets", action="store_true", help="top-level runs at every parameter set of the list")
+    parser.add_argument("--jobs", type=int, default=3, help="build steps and runs at once")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--only", default="", help="comma-separated run names")
     parser.add_argument("--exclusions", default="dv/cov/exclusions")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--print", action="store_true")
+    parser.add_argument("--build-only", action="store_true")
     parser.add_argument("--report-only", action="store_true", help="merge the runs already in the build folder")
     parser.add_argument("--reuse", action="store_true", help="keep builds whose binary exists")
     args = parser.parse_args()
@@ -308,7 +420,8 @@ def main():
     builds, runs = {}, []
     read_unit_list(ROOT / args.list, suites, builds, runs)
     skipped = []
-    read_top_list(ROOT / args.top_list, suites, builds, runs, None if args.all_sets else TOP_SETS, skipped)
+    rows = None if args.full else read_rows(ROOT / args.rows)
+    read_top_list(ROOT / args.top_list, suites, builds, runs, rows, skipped)
     if args.only:
         chosen = args.only.split(",")
         unknown = sorted(set(chosen) - {run.name for run in runs})
@@ -323,7 +436,7 @@ def main():
             print(run.name, run.build)
         print(f"{len(runs)} runs on {len(builds)} builds")
         for name in skipped:
-            print(name, "not run (parameter set)")
+            print(name, "not run")
         return 0
 
     folder = (ROOT / args.build).resolve()
@@ -333,75 +446,61 @@ def main():
         with lock:
             print(text, flush=True)
 
-    names_of = collections.defaultdict(set)
-    for run in runs:
-        names_of[run.build].add(run.name)
     failures = []
     build_seconds = {}
     run_seconds = {}
     start = time.time()
     if not args.report_only:
-        # top-level builds in one lane and unit benches in the other, one C++ job for each unit bench,
-        # so that at most compile-jobs + 1 compilers run at once
-        top_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-        unit_pool = concurrent.futures.ThreadPoolExecutor(max_workers=1)
-        count = collections.Counter(run.build for run in runs)
-        order = sorted(builds.values(), key=lambda b: -count[b.name])
-        built = {}
-        for b in order:
-            pool, jobs = (top_pool, args.compile_jobs) if b.top == "tb_top" else (unit_pool, 1)
-            built[pool.submit(build_one, b, folder / "builds" / b.name, jobs, log, args.reuse)] = b
+        # runs of earlier passes, longest first
+        times = {}
+        times_file = folder / "run_times.tsv"
+        if times_file.exists():
+            for line in times_file.read_text().splitlines():
+                name, _, seconds = line.partition("\t")
+                times[name] = float(seconds or 0)
+        scheduler = Scheduler(args.jobs, folder)
 
-        # runs start as their build lands, taken from each landed build in turn, so that one large
-        # parameter set does not hold back the others
-        ready = collections.OrderedDict()
-        waiting = threading.Condition()
-        landed = []
-
-        def take():
-            with waiting:
-                while True:
-                    for name in list(ready):
-                        queue = ready.pop(name)
-                        run = queue.pop(0)
-                        if queue:
-                            ready[name] = queue
-                        return run
-                    if len(landed) == len(built):
-                        return None
-                    waiting.wait()
-
-        def worker():
-            while (run := take()) is not None:
-                ok, seconds = run_one(run, builds[run.build], folder / "runs" / run.name, args.timeout, log)
-                with waiting:
-                    run_seconds[run.name] = seconds
-                    if not ok:
-                        failures.append(run.name)
-
-        workers = [threading.Thread(target=worker) for _ in range(args.jobs)]
-        for thread in workers:
-            thread.start()
-        for future in concurrent.futures.as_completed(built):
-            build = built[future]
-            ok, build_seconds[build.name] = future.result()
-            with waiting:
-                mine = [run for run in runs if run.build == build.name]
-                if ok:
-                    ready[build.name] = mine
-                else:
+        def landed(build, ok, seconds):
+            mine = [run for run in runs if run.build == build.name]
+            with lock:
+                build_seconds[build.name] = seconds
+                if not ok:
                     failures.extend(f"{run.name} (build {build.name} failed)" for run in mine)
-                landed.append(build.name)
-                waiting.notify_all()
-        for thread in workers:
-            thread.join()
-        top_pool.shutdown()
-        unit_pool.shutdown()
+                    return
+            if args.build_only:
+                return
+            for run in mine:
+                def action(run=run):
+                    ok, seconds = run_one(run, builds[run.build], folder / "runs" / run.name, args.timeout, log)
+                    with lock:
+                        run_seconds[run.name] = seconds
+                        if not ok:
+                            failures.append(run.name)
+                scheduler.add((1, -times.get(run.name, 0.0)), action)
+
+        # the largest builds first, four sockets ahead of three and two
+        def size(build):
+            sockets = [int(word.partition("=")[2]) for word in build.params if word.startswith("-GNUM_SOCKETS=")]
+            return (build.top != "tb_top", -(sockets[0] if sockets else 4))
+
+        for rank, build in enumerate(sorted(builds.values(), key=size)):
+            def action(build=build):
+                ok, seconds = build_one(build, folder / "builds" / build.name, scheduler.makeflags, log, args.reuse)
+                landed(build, ok, seconds)
+            scheduler.add((0, rank), action)
+        scheduler.run()
+        old = dict(times)
+        old.update(run_seconds)
+        folder.mkdir(parents=True, exist_ok=True)
+        times_file.write_text("".join(f"{name}\t{seconds:.0f}\n" for name, seconds in sorted(old.items())))
+        if args.build_only:
+            for name in sorted(build_seconds):
+                print(f"{name}: build {build_seconds[name]:.0f} s")
+            return 1 if failures else 0
 
     data = [folder / "runs" / run.name / "coverage.dat" for run in runs]
-    missing = [path for path in data if not path.exists()]
-    for path in missing:
-        if args.report_only:
+    for path in data:
+        if not path.exists() and args.report_only:
             failures.append(f"{path.parent.name} (no coverage data)")
     data = [path for path in data if path.exists()]
     if not data:
@@ -411,15 +510,22 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data], check=True,
                    stdout=subprocess.DEVNULL)
 
-    rules = read_exclusions(ROOT / args.exclusions)
+    rules, bin_rules = read_exclusions(ROOT / args.exclusions)
     report = folder / "coverage.txt"
     lines, branches, bins, counts, stale, seen = summarize(read_points(merged), rules, report)
-    if skipped:
-        with open(report, "a") as out:
-            out.write("top-level runs of the list at other parameter sets, not run\n")
-            for name in skipped:
-                out.write(f"  {name}\n")
-    never = sorted(key for key, count in counts.items() if not count)
+    with open(report, "a") as out:
+        out.write("top-level rows of the suites not run\n")
+        for name in skipped:
+            out.write(f"  {name}\n")
+
+    # an excluded bin that was hit, or that names no bin, is an error in the list
+    never = sorted(key for key, count in counts.items() if not count and key not in bin_rules)
+    for key in sorted(bin_rules):
+        if key not in counts:
+            failures.append(f"excluded bin {key[0]} {key[1]} is not a bin of the coverage data")
+        elif counts[key]:
+            failures.append(f"excluded bin {key[0]} {key[1]} was hit {counts[key]} times")
+    excluded_bins = sum(1 for key in bin_rules if key in counts and not counts[key])
 
     # an exclusion that matches no point has lost its line
     for file, first, last, _ in stale:
@@ -434,18 +540,16 @@ def main():
         failures.append("no top-level run in the data, so modules reached only from the top level are not counted")
 
     for name in sorted(build_seconds):
-        mine = [seconds for run, seconds in run_seconds.items() if run in names_of[name]]
+        mine = [seconds for run, seconds in run_seconds.items() if any(r.name == run and r.build == name for r in runs)]
         print(f"{name}: build {build_seconds[name]:.0f} s, {len(mine)} runs, {sum(mine):.0f} s of simulation")
-    if build_seconds:
-        print(f"builds: {len(build_seconds)}, {sum(build_seconds.values()):.0f} s of build time")
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s of simulation time")
     print(f"wall time: {time.time() - start:.0f} s")
     if skipped:
-        print(f"top-level runs not made: {len(skipped)} at sizes other than {' '.join(LEAST)}")
+        print(f"top-level rows of the suites not run: {len(skipped)}")
     print(f"line coverage of rtl/: {percent(lines):.1f}% ({lines[0]} of {lines[1]})")
     print(f"branch coverage of rtl/: {percent(branches):.1f}% ({branches[0]} of {branches[1]})")
-    print(f"cover bins hit: {bins[0]} of {bins[1]}")
+    print(f"cover bins hit: {bins[0]} of {bins[1]}, {excluded_bins} excluded as unreachable")
     for group, name in never:
         print(f"  bin never hit: {group} {name}")
     if quiet:
@@ -456,7 +560,7 @@ def main():
 
     ok = not failures and not never and percent(lines) >= args.min and percent(branches) >= args.min
     print("coverage target met" if ok else f"coverage target missed (at least {args.min:.0f}% of lines and branches, "
-          "every bin hit, every run passing)")
+          "every bin hit or excluded, every run passing)")
     return 0 if ok else 1
 
 
