@@ -5,6 +5,7 @@ import collections
 import os
 import pathlib
 import re
+import resource
 import shlex
 import subprocess
 import sys
@@ -180,6 +181,24 @@ class Scheduler:
         self.fifo.unlink()
 
 
+def measured(command, timeout=None, **options):
+    """Exit code and CPU seconds of a command and the children it waited for."""
+    process = subprocess.Popen(command, **options)
+    start = time.time()
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if timeout and time.time() - start > timeout:
+            process.kill()
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -1
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.1)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def build_one(build, folder, makeflags, log, reuse):
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / f"V{build.top}"
@@ -199,20 +218,19 @@ def build_one(build, folder, makeflags, log, reuse):
     compile_command += (TOP_OPT if top else UNIT_OPT) + [f"V{build.top}"]
     environment = dict(os.environ, MAKEFLAGS=makeflags)
     start = time.time()
-    seconds = []
+    steps = []
     with open(folder / "build.log", "w") as out:
         code = 0
-        for step in (command, compile_command):
+        for name, step in (("Verilator", command), ("C++", compile_command)):
             out.write(" ".join(step) + "\n")
             out.flush()
             begin = time.time()
-            code = subprocess.run(step, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=environment).returncode
-            seconds.append(time.time() - begin)
+            code, cpu = measured(step, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=environment)
+            steps.append(f"{name} {time.time() - begin:.0f} s, {cpu:.0f} s of CPU")
             if code != 0:
                 break
     ok = code == 0 and binary.exists()
-    steps = ", ".join(f"{name} {value:.0f} s" for name, value in zip(("Verilator", "C++"), seconds))
-    log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({steps})")
+    log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({'; '.join(steps)})")
     return ok, time.time() - start
 
 
@@ -226,18 +244,17 @@ def run_one(run, build, folder, timeout, log):
     if run.random_start:
         command.append("+verilator+rand+reset+2")
     start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout.decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
+    log_file = folder / "sim.log"
+    with open(log_file, "w") as out:
+        out.write(" ".join(command) + "\n")
+        out.flush()
+        code, cpu = measured(command, timeout=timeout, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        if code is None:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
     seconds = time.time() - start
-    (folder / "sim.log").write_text(" ".join(command) + "\n" + output)
+    output = log_file.read_text(errors="replace")
     ok = code == 0 and data.exists() and any(line.startswith("PASS") for line in output.splitlines())
-    log(f"{'pass' if ok else 'FAIL':14s} {run.name} ({seconds:.0f} s)")
+    log(f"{'pass' if ok else 'FAIL':14s} {run.name} ({seconds:.0f} s, {cpu:.0f} s of CPU)")
     if not ok:
         log("\n".join("    " + line for line in output.strip().splitlines()[-10:]))
     return ok, seconds
@@ -544,7 +561,8 @@ def main():
         print(f"{name}: build {build_seconds[name]:.0f} s, {len(mine)} runs, {sum(mine):.0f} s of simulation")
     if run_seconds:
         print(f"runs: {len(run_seconds)}, {sum(run_seconds.values()):.0f} s of simulation time")
-    print(f"wall time: {time.time() - start:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"wall time: {time.time() - start:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} s of CPU")
     if skipped:
         print(f"top-level rows of the suites not run: {len(skipped)}")
     print(f"line coverage of rtl/: {percent(lines):.1f}% ({lines[0]} of {lines[1]})")
