@@ -22,13 +22,13 @@ VERILATOR_FLAGS = [
     "--output-split", "50000", "--output-split-cfuncs", "5000",
 ]
 
-# The top level is built without its concurrent assertions and its C++ is compiled at -O0, because
-# the C++ of one four-socket build is several hundred megabytes. The simulator's runs of make test
-# check the assertions.
+# The top level is built without its concurrent assertions, which the simulator's runs of make test
+# check. Its C++ is compiled at -O0, because one four-socket build gives several hundred megabytes of
+# it. The unit benches run for seconds, so their compile is also cut to -O0.
 TOP_FLAGS = ["--no-assert"]
 UNIT_FLAGS = ["--assert"]
 TOP_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-UNIT_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+UNIT_OPT = TOP_OPT
 
 # The coverage suite runs the top level at the least sizes of each socket count.
 LEAST = ("-GHT_DEPTH=64", "-GRT_DEPTH=64", "-GSF_ENTRIES=1024", "-GSF_WAYS=4")
@@ -199,6 +199,48 @@ def measured(command, timeout=None, **options):
     return process.returncode, usage.ru_utime + usage.ru_stime
 
 
+def bundle_small_files(obj, top, small=65536, most=2000000):
+    """Gather the small C++ files of a build into a few that include them, as Verilator's own
+    single-file build does. Each compile loads the precompiled header first, which is 171 MB at
+    the least two-socket set and takes about 1.4 s of CPU, and the testbench's classes give some
+    five hundred files of under 10 kB."""
+    path = obj / f"{top}_classes.mk"
+    lines = path.read_text().splitlines()
+    out = []
+    index = 0
+    bundles = 0
+    while index < len(lines):
+        line = lines[index]
+        out.append(line)
+        index += 1
+        if not line.startswith(("VM_CLASSES_FAST +=", "VM_CLASSES_SLOW +=")):
+            continue
+        names = []
+        while index < len(lines) and lines[index].strip() not in ("", "\\"):
+            names.append(lines[index].strip().rstrip("\\").strip())
+            index += 1
+        kept, groups, size = [], [[]], 0
+        for name in names:
+            bytes_ = (obj / f"{name}.cpp").stat().st_size
+            if bytes_ >= small:
+                kept.append(name)
+                continue
+            if size + bytes_ > most and groups[-1]:
+                groups.append([])
+                size = 0
+            groups[-1].append(name)
+            size += bytes_
+        for group in groups:
+            if not group:
+                continue
+            name = f"{top}__bundle_{bundles}"
+            bundles += 1
+            (obj / f"{name}.cpp").write_text("".join(f'#include "{member}.cpp"\n' for member in group))
+            kept.append(name)
+        out.extend(f"  {name} \\" for name in kept)
+    path.write_text("\n".join(out) + "\n")
+
+
 def build_one(build, folder, makeflags, log, reuse):
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / f"V{build.top}"
@@ -229,6 +271,8 @@ def build_one(build, folder, makeflags, log, reuse):
             steps.append(f"{name} {time.time() - begin:.0f} s, {cpu:.0f} s of CPU")
             if code != 0:
                 break
+            if name == "Verilator":
+                bundle_small_files(folder / "obj", f"V{build.top}")
     ok = code == 0 and binary.exists()
     log(f"{'built' if ok else 'BUILD FAILED':14s} {build.name} ({'; '.join(steps)})")
     return ok, time.time() - start
