@@ -7,6 +7,7 @@ import pathlib
 import re
 import resource
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -222,7 +223,7 @@ def bundle_small_files(obj, top, small=65536, most=2000000):
         kept, groups, size = [], [[]], 0
         for name in names:
             bytes_ = (obj / f"{name}.cpp").stat().st_size
-            if bytes_ >= small:
+            if bytes_ >= small or "__bundle_" in name:
                 kept.append(name)
                 continue
             if size + bytes_ > most and groups[-1]:
@@ -248,6 +249,10 @@ def build_one(build, folder, makeflags, log, reuse):
         log(f"{'reused':14s} {build.name}")
         return True, 0.0
     top = build.top == "tb_top"
+
+    # Verilator skips a build it finds up to date, and its make keeps precompiled headers made with
+    # other flags, so every build starts from an empty folder
+    shutil.rmtree(folder / "obj", ignore_errors=True)
     command = ["verilator"] + VERILATOR_FLAGS + (TOP_FLAGS if top else UNIT_FLAGS)
     command += ["--top-module", build.top, "--Mdir", str(folder / "obj")]
     command += list(build.params)
