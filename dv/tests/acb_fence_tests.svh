@@ -1745,6 +1745,18 @@
       expect_counter(home, REG_ERROR_INFO, 0, "ERROR_INFO after the late eviction");
     endtask
 
+    // A load of a line of each peer, each from its own agent. The loads are forked here rather than
+    // in the caller's fork, because Verilator gives a fork nested in another the last value of the
+    // outer fork's automatic variables.
+    task automatic peer_loads(int socket, int index);
+      for (int k = 0; k < n - 1; k++) begin
+        fork
+          automatic int h = peer(socket, k);
+          op(socket, OP_LOAD, line(h, index), 2 + k);
+        join_none
+      end
+    endtask
+
     // first accesses after a system reset
     task automatic reset_first_cycle();
       logic [31:0] data[SOCKETS_MAX];
@@ -1776,12 +1788,7 @@
                                                                            socket, fence_now - sweep_end[socket]));
               end
               op(socket, OP_LOAD, x[socket]);
-              for (int k = 0; k < n - 1; k++) begin
-                fork
-                  automatic int h = peer(socket, k);
-                  op(socket, OP_LOAD, line(h, 320 + socket), 2 + k);
-                join_none
-              end
+              peer_loads(socket, 320 + socket);
             join_none
           end
         end
