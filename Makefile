@@ -24,14 +24,17 @@ all: lint test elab
 # follow with the elaboration check, which takes the slots that the test runner gives back once its
 # queue is empty. The mutants come last, because their runner starts its own jobs outside make's
 # slots. Every make runs even when an earlier one failed, and CI fails if any did.
-# Line and branch coverage joins the tests by setting CI_COVERAGE to its target name.
+# Line and branch coverage joins the tests by setting CI_COVERAGE to its target name. It then
+# takes CI_COV_JOBS slots beside the test runner's, because one C++ job of a top-level coverage
+# build takes up to 1.6 GB and eight of them beside two default-size tests would fill the memory.
 CI_COVERAGE ?=
+CI_COV_JOBS ?= 4
 CI_STEPS := test elab $(CI_COVERAGE)
 
 ci:
 	@code=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) LINT_JOBS= FORMAL_JOBS= lint formal || code=1; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) CI_HEAD_START=1 $(CI_STEPS) || code=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) CI_HEAD_START=1 COV_JOBS=$(CI_COV_JOBS) $(CI_STEPS) || code=1; \
 	$(MAKE) --no-print-directory mutants || code=1; \
 	exit $$code
 

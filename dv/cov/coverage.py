@@ -407,7 +407,11 @@ def summarize(points, rules, report):
         if kind == "covergroup":
             if fields.get("bin_type"):
                 continue
-            key = (fields.get("page", "").partition("/")[2], fields.get("h", ""))
+            group = fields.get("page", "").partition("/")[2]
+            name = fields.get("h", "")
+            if name.startswith(group + "."):
+                name = name[len(group) + 1:]
+            key = (group.removeprefix("__vlAnonCG_"), name)
             if not key[0] or not key[1]:
                 sys.exit(f"covergroup point without its group or bin: {fields}")
             bins[key] = bins.get(key, 0) + count
