@@ -120,22 +120,12 @@ module acb_odp_reject
     end
   end
 
-  // the log sees them a cycle later, from registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      route_err_o     <= 1'b0;
-      route_err_new_o <= '0;
-    end else begin
-      route_err_o     <= (|reject) || ord_err_i;
-      route_err_new_o <= reject_new_count;
-    end
-  end
+  assign route_err_o       = (|reject) || ord_err_i;
+  assign route_err_new_o   = reject_new_count;
+  assign route_err_addr_o  = reject_msg.addr;
+  assign route_err_txn_o   = reject_msg.txn;
+  assign route_err_agent_o = reject_msg.agent;
 
-  always_ff @(posedge clk_i) begin
-    route_err_addr_o  <= reject_msg.addr;
-    route_err_txn_o   <= reject_msg.txn;
-    route_err_agent_o <= reject_msg.agent;
-  end
 
   assign reject_o          = reject;
   assign held_o            = reject_held_q;
