@@ -1305,7 +1305,6 @@ on-die port                        slice and ordered bit in the resolve stage   
 on-die port                        registered push of a retry record             0, 1 for a retried read
                                                                                  that could be granted in
                                                                                  the cycle after its retry
-on-die port                        registered routing-error log                  0
 containment                        registered tick and hold bound                0
 ================================== ============================================= ==============
 
