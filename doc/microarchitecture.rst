@@ -105,8 +105,8 @@ so the tracker has a free entry when it arrives. A resend that holds a
 reservation needs no quota. Other requests allocate from the slice's quota
 only when no credit grant takes it in the same cycle, because the quota pool
 takes one allocation per cycle. A
-routing error is passed to the register log from registers, in the cycle
-after the admission check first finds it, as a count of the errors found in that cycle together
+routing error is passed to the register log in the first cycle in which the
+admission check finds it, as a count of the errors found in that cycle together
 with the address, txn and agent of the first of them. A flag per lane marks the
 error at the check as counted, so it is neither counted again nor forwarded
 while it waits. Its COMP is taken one per cycle for ``ROUTE_ERRS``. An age
@@ -1142,9 +1142,8 @@ waits on nothing, a class that never steps), so no logic depends on a value the
 RTL leaves undefined. ``make elab`` reports every
 read that can pass the end of its array.
 
-Every output of the flit packer and the containment unit, and the on-die
-port's retry records and routing-error log outputs, leave a flop, with one
-exception, which has a path delay of its
+Every output of the flit packer, the containment unit and the on-die port's
+retry records leaves a flop, with one exception, which has a path delay of its
 own in the constraints:
 
 ================ ==================================== ========================= ===========
