@@ -1175,63 +1175,63 @@ operation per cycle per port as built. "Bench" figures were measured by the
 unit's own bench with every source offering work each cycle, and "top" figures
 by the ``throughput`` test (``make test``).
 
-============================ ====================================== ====== ============================ ====== =================================== =======
+============================ ====================================== ====== ============================ ====== =================================== ====================
 Unit                         Operation                              Needed Sustained                    Margin Obtained from                       Latency
-============================ ====================================== ====== ============================ ====== =================================== =======
-response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench
+============================ ====================================== ====== ============================ ====== =================================== ====================
+response lanes, toward die   GRANT to the CD, ACK to the HN, RETRY, 5.2    6 slots, 5.99                1.15   construction, on-die port bench     1
                              CREDIT_GRANT, four per read
-response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a
+response lanes, toward       ACK from the CD, GRANT from the HN,    5.2    6 slots, 5.80                1.12   on-die port bench, limited by a     2
 bridge                       answers to back-invalidations, COMPs                                              slice's three ports
                              of eviction notices, four per read
-admission (bridge)           first sends and resends                2.6    3, one pipeline per lane     1.15   construction, on-die port bench
-RETRY (bridge)               one per read                           1.3    3, one per lane              2.3    construction, on-die port bench
-CREDIT_GRANT (bridge)        one per read                           1.3    4, one per slice             3.1    construction, on-die port bench
-die data staging (lane)      beats in and out                       0.86   1                            1.16   construction
-requests to the HN (bridge)  home-side reads and eviction           2.6    3, one per lane              1.15   construction
+admission (bridge)           first sends and resends                2.6    3, one pipeline per lane     1.15   construction, on-die port bench     1
+RETRY (bridge)               one per read                           1.3    3, one per lane              2.3    construction, on-die port bench     off the loop
+CREDIT_GRANT (bridge)        one per read                           1.3    4, one per slice             3.1    construction, on-die port bench     off the loop
+die data staging (lane)      beats in and out                       0.86   1                            1.16   construction                        2 in, 1 out
+requests to the HN (bridge)  home-side reads and eviction           2.6    3, one per lane              1.15   construction                        1
                              writebacks, full filter
-entry pools (slice)          allocations                            0.33   1                            3.0    construction
-requester tracker (slice)    allocation, link request, die          0.33   1                            3.0    construction
+entry pools (slice)          allocations                            0.33   1                            3.0    construction                        0
+requester tracker (slice)    allocation, link request, die          0.33   1                            3.0    construction                        12
                              response, release
-requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction
-requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction
+requester tracker (slice)    read beats to the die                  0.65   1, one line-buffer reader    1.54   construction                        2
+requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, one beat per cycle,     1.16   construction                        0
                                                                            one GRANT per line
-requester tracker (bridge)   cycles an entry is held per read,      295    272 to 274 default, 284 to   1.08,  top, 384 entries over the reads
+requester tracker (bridge)   cycles an entry is held per read,      295    272 to 274 default, 284 to   1.08,  top, 384 entries over the reads     the whole loop
                              busy and reserved, 384 entries at 1.3         286 full filter              1.03   completed per cycle
                              reads per cycle
-home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction
-sequencer, home half (slice) lookups of home reads and evictions    0.33   1 each, two ports            3.0    construction
+home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction                        10
+sequencer, home half (slice) lookups of home reads and evictions    0.33   1 each, two ports            3.0    construction                        2
                                                                     each
-sequencer, home half (slice) releases, full filter                  0.65   1, one release port          1.54   construction
+sequencer, home half (slice) releases, full filter                  0.65   1, one release port          1.54   construction                        off the loop
 snoop filter (slice)         home port, full filter (ALLOC and      0.65   0.65, three RAM cycles per   1.00   snoop-filter bench, 0.67 in the     3 to 7
                              UPDATE of each read)                          read with its eviction              full-filter ``throughput`` run
-snoop filter (slice)         snoop-engine port, full filter         0.65   0.65, no RAM cycle           1.00   snoop-filter bench, 0.67 in the     none
+snoop filter (slice)         snoop-engine port, full filter         0.65   0.65, no RAM cycle           1.00   snoop-filter bench, 0.67 in the     off the loop
                              (LOOKUP and VB_FREE of each eviction)                                             full-filter ``throughput`` run
 victim buffer (slice)        records held, 0.33 evictions times a   73     96, ``SF_VB_DEPTH``          1.31   construction, eviction life from    0
                              220-cycle eviction life                                                           the top-level monitor (211 cycles)
-snoop engine (slice)         snoop issue per link, eviction         0.33   1                            3.0    construction
+snoop engine (slice)         snoop issue per link, eviction         0.33   1                            3.0    construction                        off the loop
                              requests to the HN
-line buffer (slice side)     beat writes, beat reads                0.65   3, three 1R1W banks          4.6    construction, less bank conflicts
+line buffer (slice side)     beat writes, beat reads                0.65   3, three 1R1W banks          4.6    construction, less bank conflicts   home 3, requester 2
                                                                     each                                       (the ``common`` bench counts them)
-link (direction)             data flits                             0.86   1, one flit per cycle        1.16   construction
-link (direction)             messages with a full filter: request,  1.72   2.28, two header slots in    1.33   construction, header slots filled
+link (direction)             data flits                             0.86   1, one flit per cycle        1.16   construction                        link latency
+link (direction)             messages with a full filter: request,  1.72   2.28, two header slots in    1.33   construction, header slots filled   link latency
                              ACK, back-invalidation and its answer         0.86 data flits and four in         first
                                                                            0.14 message flits
-link (direction)             request credits in flight over a       51     64, ``LINK_CREDITS_REQ``     1.25   credit loop of 118 cycles at a
+link (direction)             request credits in flight over a       51     64, ``LINK_CREDITS_REQ``     1.25   credit loop of 118 cycles at a      off the loop
                              credit loop                                                                       link latency of 54 cycles
-link (direction)             snoop credits in flight, full filter   51     64, ``LINK_CREDITS_SNP``     1.25   as above
-link (direction)             response credits in flight, full       101    128, ``LINK_CREDITS_RSP``    1.27   as above
+link (direction)             snoop credits in flight, full filter   51     64, ``LINK_CREDITS_SNP``     1.25   as above                            off the loop
+link (direction)             response credits in flight, full       101    128, ``LINK_CREDITS_RSP``    1.27   as above                            off the loop
                              filter
-packer (link direction)      messages taken per VC                  0.86   1 per VC, one source         1.16   construction
+packer (link direction)      messages taken per VC                  0.86   1 per VC, one source         1.16   construction                        3
                                                                     rsp,   arbiter per VC
                                                                     0.43
                                                                     snp,
                                                                     0.43
                                                                     req
-unpacker (link)              beats into and out of staging          0.86   1, one pop per cycle         1.16   construction
-unpacker (link)              responses to the slices                0.86   1, one pop per cycle         1.16   construction
-unpacker (link)              requests, snoops to the slices         0.43   1 each                       2.33   construction
+unpacker (link)              beats into and out of staging          0.86   1, one pop per cycle         1.16   construction                        3
+unpacker (link)              responses to the slices                0.86   1, one pop per cycle         1.16   construction                        off the loop
+unpacker (link)              requests, snoops to the slices         0.43   1 each                       2.33   construction                        2
                                                                     each
-============================ ====================================== ====== ============================ ====== =================================== =======
+============================ ====================================== ====== ============================ ====== =================================== ====================
 
 The home tracker's row counts unordered requests to the HN. Ordered writes
 wait for their turn at the home part, which is registered, so a slice issues
@@ -1274,11 +1274,48 @@ an entry is held 384 cycles divided by the reads completed per cycle. The
 victim-buffer row was measured before the bank budget and was not measured
 again.
 
-The latency column gives the cycles a unit adds to a read's loop through its
-requester entry, where it is given. The snoop filter answers an ``ALLOC``
-three cycles after taking it and takes it after at most four cycles of waiting
-for its bank. The victim buffer is compared within those stages and adds
-nothing. The engine's work on an eviction is off the read's loop.
+The latency column gives the cycles a unit adds to an unloaded read's loop
+through its requester entry, from the entry's allocation to its release. A
+unit's count runs from the cycle its input is offered to the cycle its output
+is offered, and a row that takes no part in such a read is marked off the
+loop. At the home a read asks the HN first and allocates in the snoop filter
+once both beats of the HN's data are in the line buffer. The snoop filter
+answers an ``ALLOC`` three cycles after taking it and takes it after at most
+four cycles of waiting for its bank. The victim buffer is compared within
+those stages and adds nothing. The engine's work on an eviction is off the
+loop, and so is the home entry's work after its reply has left, because the
+requester entry is released once its ACK is queued toward the link.
+
+The on-die port adds 8 cycles to the loop: 1 at admission, 1 to the HN
+request, 2 to the HN's data in staging, 1 to the GRANT, 1 to the beats toward
+the CD and 2 to the CD's ACK. Its inbound request queue and three routing
+stages take another 4 cycles before admission, which count in the round trip
+but not in the entry's hold. The requester tracker's 12 cycles are 5 from the
+forwarded request to the link request (2 of them in its own sequencer
+lookup), 3 from the beat that carries the GRANT to the GRANT offered to the
+port, and 4 from the CD's ACK to the release. The port's quota learns of the
+freed entry 3 cycles after the release. The read beats start in the cycle
+after the port takes the GRANT and take 2 cycles in the tracker and 2 in the
+line buffer's read. The home tracker's 10 cycles are 4 from allocation to the HN
+request, besides the sequencer's 2, then 4 from the write of the HN's last
+beat to the ``ALLOC`` and 2 from the snoop filter's answer to the read of the
+reply from the line buffer. A line-buffer write takes place in the cycle the
+beat is offered, and the home tracker sees it through a register of its own,
+which its count includes. A read of the home line buffer takes 3 cycles
+(request queue, RAM, output queue) and a read of the requester's takes 2.
+
+Summed along the loop, the column gives 53 unit cycles: 8 in the on-die port,
+14 in the requester tracker, 6 in the two packers, 5 in the two unpackers, 10
+in the home tracker, 2 in the sequencer, 3 in the snoop filter and 5 in the
+line buffers. The GRANT's cycle in the port runs beside the tracker's first
+cycle on the beats, and the second beat follows the first by a cycle, so the
+loop takes these 53 cycles, or 57 when the ``ALLOC`` waits the longest for
+its bank. Two link crossings, the HN's latency and the CD's time between its
+data and its ACK come on top. From the CD's request to its GRANT the path
+holds 46 unit cycles, 42 after the allocation and the port's 4 before it. With
+the performance runs' link latency of 54 cycles each way and HN latency of 48
+cycles, that is 202 cycles against the 204 that ``top_round_trip`` measures.
+The remaining 2 cycles lie outside the bridge, in the testbench's models.
 
 The register between the port's forward and the requester tracker adds a cycle
 of latency to every request, and the register takes one request per slice in
@@ -1289,7 +1326,7 @@ cycle.
 The table below gives the cycles that the registered boundaries of the packer,
 the on-die port and the containment unit add to a read's loop through its
 requester entry, from the entry's allocation to its release. None of them is
-paid back yet.
+paid back yet, and the latency column includes them.
 
 ================================== ============================================= ==============
 Unit                               Register                                      Cycles per read
