@@ -684,7 +684,13 @@ target is then not measured under the load it is defined for.
 The second throughput run uses a snoop filter of 1024 entries and 16 ways,
 which the warm-up fills. It fails unless every home sends at least 0.8
 back-invalidations per read it serves in the window, which shows that evictions
-run at their steady rate. The extended test ``dr14`` runs the same traffic at
+run at their steady rate. It also prints, per home, the life of each eviction
+that ends in the window, from its first SNP_INV on a link (its writeback when
+no peer is present) to the HN's COMP of its writeback, as ``FIGURE
+eviction_life``, with ``FIGURE evictions_per_cycle`` and the victim-buffer
+records per slice that these lives hold over the window. The ports do not show
+the wait from the displacing allocation to the first SNP_INV, so the life and
+the records are lower bounds. The extended test ``dr14`` runs the same traffic at
 the default sizes with 30% stores, so lines are also written back, and holds
 the same bound of 0.85. It keeps 48 agents with 5 reads open each, because its
 writebacks take requester entries too, and each writeback comes from the agent

@@ -282,6 +282,7 @@ class acb_die_port;
     item.msg = msg;
     item.beat = beat;
     if (ch == CH_RSP) check_answer(msg);
+    if (ch == CH_REQ) sb.evict_writeback(socket, msg, cycle);
 
     // the reference model tells a COMP held in the commit buffer from the at-once error COMP
     // of a stamp too far ahead
@@ -387,6 +388,7 @@ class acb_die_port;
 
     // the ack counts when it leaves the die, so a held ack is not yet given
     if (ch == CH_RSP && m.opcode == OP_ACK) sb.cd_ack(socket, int'(m.txn));
+    if (ch == CH_RSP) sb.evict_comp(socket, m, cycle);
     sent[ch]++;
   endfunction
 

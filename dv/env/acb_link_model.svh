@@ -412,6 +412,7 @@ class acb_link_model;
     if (cov != null) cov.link_message(src, dst, m);
 `endif
     if (window && m.opcode == OP_SNP_INV) back_invalidations++;
+    if (m.opcode == OP_SNP_INV) sb.evict_snoop(src, longint'(m.addr), cycle);
   endfunction
 
   function void take(acb_flit_t flit);

@@ -107,6 +107,13 @@ class acb_scoreboard;
   bit watched[longint];
   acb_link_seen seen[longint][$];
 
+  // eviction rounds per home: first SNP_INV, or the writeback, to the HN's COMP
+  bit evict_window;
+  longint evict_start[SOCKETS_MAX][longint];
+  longint evict_wb[SOCKETS_MAX][int];
+  longint evict_lives[SOCKETS_MAX][$];
+  longint evict_life_sum[SOCKETS_MAX][NUM_SLICES];
+
   function new(acb_cfg cfg, acb_route_model route);
     this.cfg = cfg;
     this.route = route;
@@ -684,6 +691,29 @@ class acb_scoreboard;
     link_acks.delete();
     link_snoops.delete();
     cd_acks.delete();
+  endfunction
+
+  function void evict_snoop(int home, longint la, longint cycle);
+    if (!evict_start[home].exists(la)) evict_start[home][la] = cycle;
+  endfunction
+
+  // an eviction's writeback carries the engine entry's id
+  function void evict_writeback(int home, acb_msg_t m, longint cycle);
+    if (!(m.opcode inside {OP_WB_CLEAN, OP_WB_DIRTY}) || txn_unpack(m.txn).unit != UNIT_SNP) return;
+    evict_snoop(home, longint'(m.addr), cycle);
+    evict_wb[home][int'(m.txn)] = longint'(m.addr);
+  endfunction
+
+  function void evict_comp(int home, acb_msg_t m, longint cycle);
+    longint la;
+    if (m.opcode != OP_COMP || !evict_wb[home].exists(int'(m.txn))) return;
+    la = evict_wb[home][int'(m.txn)];
+    if (evict_window) begin
+      evict_lives[home].push_back(cycle - evict_start[home][la]);
+      evict_life_sum[home][slice_of(la[LINE_ADDR_W-1:0])] += cycle - evict_start[home][la];
+    end
+    evict_start[home].delete(la);
+    evict_wb[home].delete(int'(m.txn));
   endfunction
 
   function void final_check(string test);

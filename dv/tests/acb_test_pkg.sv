@@ -721,6 +721,7 @@ package acb_test_pkg;
         env.links[k].clear_stats();
         env.links[k].window = 1;
       end
+      env.sb.evict_window = 1;
       count_lines(reads_before, writes_before);
       count_retries(sent_before, retried_before);
       retries = env.sb.retries;
@@ -739,6 +740,7 @@ package acb_test_pkg;
         samples++;
       end
       foreach (env.links[k]) env.links[k].window = 0;
+      env.sb.evict_window = 0;
       count_lines(reads, writes);
       count_retries(sent, retried);
       foreach (reads[h, r]) begin
@@ -806,6 +808,26 @@ package acb_test_pkg;
             env.sb.fail($sformatf("home %0d: %0d back-invalidations for %0d reads, below the rate of a full snoop filter",
                                   h, invalidations, served));
           end
+        end
+
+        // eviction life at the ports, and the victim records it holds per slice
+        foreach (env.die[h]) begin
+          longint lives[$];
+          longint sum;
+          real most;
+          lives = env.sb.evict_lives[h];
+          lives.sort();
+          sum = 0;
+          most = 0.0;
+          foreach (lives[i]) sum += lives[i];
+          for (int sl = 0; sl < NUM_SLICES; sl++) begin
+            if (real'(env.sb.evict_life_sum[h][sl]) / window > most) most = real'(env.sb.evict_life_sum[h][sl]) / window;
+          end
+          $display("FIGURE eviction_life home %0d mean %0.1f p99 %0d", h, lives.size() == 0 ? 0.0 : real'(sum) / lives.size(),
+                   lives.size() == 0 ? 0 : lives[(lives.size() * 99) / 100]);
+          $display("FIGURE evictions_per_cycle home %0d %0.3f", h, real'(lives.size()) / window);
+          $display("FIGURE victim_records home %0d mean %0.1f most %0.1f of %0d", h, real'(sum) / window / NUM_SLICES, most,
+                   SF_VB_DEPTH);
         end
       end
       foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(1);
