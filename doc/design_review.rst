@@ -114,7 +114,9 @@ First review
      - serious, target 3
      - Evictions are stamped when created, on-die snoops take no round, and
        the oldest parked entry gets the line at once.
-     - ``dr13``, ``four_rounds``
+     - ``four_rounds``. ``dr13`` fails since ways are pinned (suite
+       ``known``), because its eviction of a line whose read waits for its
+       ACK can no longer be created.
    * - DR14
      - Two single-port line buffer macros per slice side cap a slice at 75% of
        its read budget, and inbound data has no ready to wait on.
