@@ -202,15 +202,15 @@ Identifiers
 A bridge id is an ``acb_txn_t`` of 13 bits: ``unit`` (12:11), ``slice``
 (10:9) and ``index`` (8:0).
 
-============ ========================================================================================
-Unit         Entries
-============ ========================================================================================
-``UNIT_HT``  home entries, index below HT_DEPTH/4
-``UNIT_RT``  requester entries, index below RT_DEPTH/4
-``UNIT_SNP`` snoop engine. Index i below HT_DEPTH/4 is the gather slot of home entry i. Higher
-             indexes are the engine's own entries for on-die snoops and evictions.
-``UNIT_RTS`` requester snoop entries, which serve snoops arriving from the links
-============ ========================================================================================
+============ ===== ========================================================================================
+Unit         Value Entries
+============ ===== ========================================================================================
+``UNIT_HT``  0     home entries, index below HT_DEPTH/4
+``UNIT_RT``  1     requester entries, index below RT_DEPTH/4
+``UNIT_SNP`` 2     snoop engine. Index i below HT_DEPTH/4 is the gather slot of home entry i. Higher
+                   indexes are the engine's own entries for on-die snoops and evictions.
+``UNIT_RTS`` 3     requester snoop entries, which serve snoops arriving from the links
+============ ===== ========================================================================================
 
 The rules for ``txn`` and ``rtxn`` are the same on die and on the link.
 
@@ -563,7 +563,10 @@ Requester side
 The requester accepts a CD request into a requester entry of the line's slice
 or answers RETRY. At most one requester entry per line is active toward the
 home. A second local request for the same line is accepted but parked until
-the first entry frees.
+the first entry frees. The CD sends no request for a line while its WB_DIRTY
+of the line has had no WR_GO, or its WB_CLEAN of the line no COMP, because
+requests on different lanes and retried requests may be accepted in either
+order.
 
 **Read** (RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE, RD_DEVICE):
 
@@ -612,7 +615,9 @@ sent only once the data is in.
 A CD keeps the data of its own WB_DIRTY until it has sent the beats after
 WR_GO. A snoop that meets such a writeback in the CD, whether the request is
 still on its way, was retried or waits for WR_GO, is answered with that data
-(``dirty`` 1, state I), and the writeback still runs. Without this rule a
+(``dirty`` 1, state I), and the writeback still runs. Only the first such
+snoop gets the data, because that answer hands the data's ownership to the
+home. Later ones are answered as by a CD in I. Without this rule a
 writeback still inside the on-die port would lose its data, because the
 requester tracker cannot see it. If the CD gives no data and a requester
 WB_DIRTY entry of the same line holds, or is still to receive, the CD's data,
@@ -691,8 +696,9 @@ bridge holds X in E, and C sends RD_UNIQUE for X.
 The HN grants the bridge S or E for RD_SHARED when the bridge held I or S,
 and re-grants the bridge's own state when it held E, O or M. For RD_UNIQUE it
 grants E, or M when the bridge held O or M. It does not hand the bridge dirty
-data in a fresh grant. A peer that holds the line M or O implies a bridge
-state of E, O or M.
+data in a fresh grant. A peer that holds the line M implies a bridge state of
+E, O or M, and a peer that holds it O implies O or M, so the HN grants M to
+the bridge's RD_UNIQUE.
 
 Home side, other requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -729,9 +735,11 @@ filter, and a writeback never allocates a record.
    the beats and receives COMP. If R is not the owner (a snoop overtook the
    writeback), the data is dropped and nothing goes to the HN.
 5. H writes the record. After a writeback to the HN, R is not present, there
-   is no owner and ``bridge_state`` is the state sent. After a dropped
-   writeback, only R is removed from present, and the owner and
-   ``bridge_state`` are kept.
+   is no owner and ``bridge_state`` is the state sent. When an HN snoop took
+   R's answer from the writeback's buffer after the WB_DIRTY went to the HN,
+   only R is removed, and the owner and ``bridge_state`` that the snoop wrote
+   are kept. After a dropped writeback, only R is removed from present, and
+   the owner and ``bridge_state`` are kept.
 6. H to R: COMP.
 
 **WB_CLEAN** from R: H removes R from present and clears the owner if it was R,
@@ -1203,7 +1211,10 @@ Completions
 
 The WR_GO and COMP that the requester returns for an ordered write, and the
 COMP of a FENCE, carry ``ordered`` 1, ``ord_src``, ``ord_seq`` (the stamp) and
-the CD's ``txn`` and agent. The COMP of an ordered write or FENCE is returned
+the CD's ``txn`` and agent. The COMP leaves from a commit-buffer slot after the
+requester entry has freed, so its ``rtxn`` names the slot (unit ``UNIT_RT``,
+slice 0, index the slot). It is 0 for a request ended by the routing check or
+by its stamp. The COMP of an ordered write or FENCE is returned
 only after the COMPs of every earlier stamp of its source, so completions reach
 the source in stamp order. A write's COMP is held in its slot until then, and
 the slot frees when the COMP leaves. A FENCE is complete once every earlier

@@ -111,7 +111,7 @@
 /* a timeout write is refused unless this holds with the new value in place */
 #define ACB_TIMEOUT_LEGAL(s, h, r, f, t) \
     ((s) >= 1u && (s) < (h) && (h) < (r) && \
-     (unsigned long long)(r) > (unsigned long long)(f) + (t) + 4ull * ((unsigned long long)(h) + 2ull * (s)))
+     (unsigned long long)(r) > (unsigned long long)(f) + (t) + 4ull * ((unsigned long long)(s) + 2ull * (h)))
 
 /* error codes, in ERROR_INFO and as IRQ bit (code - 1) */
 #define ACB_ERROR_ROUTE             1u
@@ -141,7 +141,7 @@
 
 /* ERROR_ADDR_HI and ERROR_TXN */
 #define ACB_ERROR_ADDR_HI_MASK      0x000000FFu
-#define ACB_ERROR_TXN_TXN_MASK      0x00000FFFu
+#define ACB_ERROR_TXN_TXN_MASK      0x00001FFFu
 #define ACB_ERROR_TXN_TXN_SHIFT     0
 #define ACB_ERROR_TXN_AGENT_MASK    0x003F0000u
 #define ACB_ERROR_TXN_AGENT_SHIFT   16
