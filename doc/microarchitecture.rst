@@ -150,6 +150,29 @@ source served, so a waiting source is passed by every other source at most
 once. The rank is a prefix count of the valid sources, so filling six slots
 costs one count and one compare per slot rather than six chained searches.
 
+The messages the port makes itself start from zero and take only the fields
+below, so the request's other fields (``device``, ``granted``, ``src_socket``)
+never reach the die. The fields of a lane's answer are set in the cycle its
+admission check decides, next to its opcode, and the answer is written into the
+lane FIFO.
+
+=================== ==============================================================================
+Message             Fields set
+=================== ==============================================================================
+RETRY               ``txn``, ``agent``, ``addr`` and ``dst_socket`` (the home, or the own socket
+                    for an order retry of a FENCE or of a write with a routing error),
+                    ``ordered`` for an order retry, ``ord_src`` and ``ord_seq`` of an ordered
+                    write or FENCE
+routing-error COMP  ``resp`` ``RESP_ERR``, ``txn`` and ``agent``, with ``ordered``, ``ord_src`` and
+                    ``ord_seq`` for a stamp 32 or more ahead
+CREDIT_GRANT        ``agent``, ``dst_socket`` the home and ``txn`` with the slice
+order grant         ``ordered``, ``agent``, ``ord_src``, ``ord_seq``, and ``dst_socket`` and
+                    ``txn`` as for a credit grant, or the own socket and ``txn`` 0 for a FENCE
+                    or a write with a routing error
+released COMP       ``resp``, ``ordered``, ``txn``, ``agent``, ``ord_src``, ``ord_seq`` and
+                    ``rtxn`` (see "Commit buffer")
+=================== ==============================================================================
+
 Inbound responses enter a FIFO per lane that takes both slots in one cycle and
 holds the lane's 32 credits, 4096 bits in flops. Each cycle the first message of every lane goes to
 its slice on port l, the port of its lane, which no other first message uses.

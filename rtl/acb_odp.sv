@@ -345,21 +345,23 @@ module acb_odp
     assign local_push[l] = retry[l] || reject[l] || wait_retry[l]
                         || (ord_lane[l] && ord_present && (ord_order_retry || ord_entry_retry || ord_stale));
 
+    // Answers start from zero and take only the fields their form carries, so nothing else of
+    // the request (device, granted, sockets) reaches the die.
     always_comb begin
-      local_msg[l]              = check_msg[l];
-      local_msg[l].data_follows = 1'b0;
-      local_msg[l].dirty        = 1'b0;
-      local_msg[l].rtxn         = '0;
-      local_msg[l].ordered      = 1'b0;
+      local_msg[l]       = '0;
+      local_msg[l].txn   = check_msg[l].txn;
+      local_msg[l].agent = check_msg[l].agent;
+      if (check_ordered[l]) begin
+        local_msg[l].ord_src = check_msg[l].ord_src;
+        local_msg[l].ord_seq = check_msg[l].ord_seq;
+      end
       if (check_ordered[l] ? ord_stale : check_error[l]) begin
         local_msg[l].opcode  = OP_COMP;
         local_msg[l].resp    = RESP_ERR;
-        local_msg[l].state   = ST_I;
         local_msg[l].ordered = check_ordered[l];
       end else begin
         local_msg[l].opcode     = OP_RETRY;
-        local_msg[l].resp       = RESP_OK;
-        local_msg[l].src_socket = socket_id_i;
+        local_msg[l].addr       = check_msg[l].addr;
         local_msg[l].dst_socket = check_home[l];
         if (check_ordered[l] && (ord_order_retry || wait_retry[l])) begin
           local_msg[l].ordered = 1'b1;

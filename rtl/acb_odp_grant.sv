@@ -115,11 +115,8 @@ module acb_odp_grant
     always_comb begin
       grant_msg[s]            = '0;
       grant_msg[s].opcode     = OP_CREDIT_GRANT;
-      grant_msg[s].resp       = RESP_OK;
-      grant_msg[s].state      = ST_I;
       grant_msg[s].agent      = grant_agent;
       grant_msg[s].txn        = TXN_W'({UNIT_HT, SLICE_W'(s), TXN_INDEX_W'(0)});
-      grant_msg[s].src_socket = socket_id_i;
       grant_msg[s].dst_socket = socket_of(socket_id_i, PEER_W'(grant_peer[s]), SOCKETS);
     end
 

@@ -96,7 +96,6 @@ module acb_odp_ord
   logic     [     AGENT_W-1:0] lookup_agent;
   logic     [   ORD_SRC_W-1:0] lookup_src;
   logic     [   ORD_SEQ_W-1:0] lookup_seq;
-  acb_msg_t                    release_raw;
   logic     [NP-1:0][ORD_SRC_W-1:0] wait_src;
   logic     [NP-1:0][ORD_SEQ_W-1:0] wait_seq;
 
@@ -162,16 +161,10 @@ module acb_odp_ord
       .sent_valid_i     (sent_valid_i),
       .sent_src_i       (sent_src_i),
       .rel_valid_o      (release_valid_o),
-      .rel_msg_o        (release_raw),
+      .rel_msg_o        (release_msg_o),
       .rel_ready_i      (release_ready_i),
       .rel_route_err_o  (release_route_err_o)
   );
-
-  always_comb begin
-    release_msg_o            = release_raw;
-    release_msg_o.src_socket = socket_id_i;
-    release_msg_o.dst_socket = socket_id_i;
-  end
 
   // Order grants wait while an order RETRY is queued toward the die, for the same reason as
   // the credit grants.
@@ -193,13 +186,10 @@ module acb_odp_ord
   always_comb begin
     ord_grant_msg            = '0;
     ord_grant_msg.opcode     = OP_CREDIT_GRANT;
-    ord_grant_msg.resp       = RESP_OK;
-    ord_grant_msg.state      = ST_I;
     ord_grant_msg.ordered    = 1'b1;
     ord_grant_msg.agent      = ord_grant_agent;
     ord_grant_msg.ord_src    = ord_grant_src;
     ord_grant_msg.ord_seq    = ord_grant_seq;
-    ord_grant_msg.src_socket = socket_id_i;
     ord_grant_msg.dst_socket = socket_id_i;
     if (grant_write_o) begin
       ord_grant_msg.dst_socket = socket_of(socket_id_i, grant_peer_o, SOCKETS);

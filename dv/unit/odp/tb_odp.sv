@@ -407,6 +407,96 @@ module tb_odp;
     return (int'(home) - int'(OWN) - 1 + NUM_SOCKETS) % NUM_SOCKETS;
   endfunction
 
+  function automatic logic [SOCKET_W-1:0] peer_socket(int p);
+    return SOCKET_W'((int'(OWN) + 1 + p) % NUM_SOCKETS);
+  endfunction
+
+  function automatic logic is_ordered(acb_msg_t req);
+    return (req.opcode == OP_FENCE) || ((req.opcode == OP_WR_DEVICE) && req.ordered);
+  endfunction
+
+  // messages the port makes itself
+  function automatic acb_msg_t expect_retry(acb_msg_t req, logic [SOCKET_W-1:0] home, logic ordered);
+    acb_msg_t msg;
+    msg            = '0;
+    msg.opcode     = OP_RETRY;
+    msg.ordered    = ordered;
+    msg.dst_socket = home;
+    msg.agent      = req.agent;
+    msg.txn        = req.txn;
+    msg.addr       = req.addr;
+    if (is_ordered(req)) begin
+      msg.ord_src = req.ord_src;
+      msg.ord_seq = req.ord_seq;
+    end
+    return msg;
+  endfunction
+
+  function automatic acb_msg_t expect_error_comp(acb_msg_t req);
+    acb_msg_t msg;
+    msg        = '0;
+    msg.opcode = OP_COMP;
+    msg.resp   = RESP_ERR;
+    msg.agent  = req.agent;
+    msg.txn    = req.txn;
+    if (is_ordered(req)) begin
+      msg.ordered = 1'b1;
+      msg.ord_src = req.ord_src;
+      msg.ord_seq = req.ord_seq;
+    end
+    return msg;
+  endfunction
+
+  function automatic acb_msg_t expect_credit_grant(int p, int s, logic [AGENT_W-1:0] agent);
+    acb_msg_t msg;
+    msg            = '0;
+    msg.opcode     = OP_CREDIT_GRANT;
+    msg.agent      = agent;
+    msg.dst_socket = peer_socket(p);
+    msg.txn        = TXN_W'({UNIT_HT, SLICE_W'(s), TXN_INDEX_W'(0)});
+    return msg;
+  endfunction
+
+  // An order grant or a released COMP is checked for its form here, its values by the cases.
+  function automatic acb_msg_t order_form(acb_msg_t seen);
+    acb_msg_t msg;
+    msg            = '0;
+    msg.opcode     = seen.opcode;
+    msg.ordered    = 1'b1;
+    msg.agent      = seen.agent;
+    msg.txn        = seen.txn;
+    msg.ord_src    = seen.ord_src;
+    msg.ord_seq    = seen.ord_seq;
+    if (seen.opcode == OP_COMP) begin
+      msg.resp = seen.resp;
+      msg.rtxn = seen.rtxn;
+    end else begin
+      msg.dst_socket = seen.dst_socket;
+    end
+    return msg;
+  endfunction
+
+  int unsigned answers_checked;
+  int unsigned answers_wrong;
+  int unsigned device_answers;
+  int unsigned granted_answers;
+
+  function automatic void check_answer(acb_msg_t seen, acb_msg_t expected, acb_msg_t req);
+    answers_checked++;
+    if (req.device) device_answers++;
+    if (req.granted) granted_answers++;
+    if (seen !== expected) begin
+      answers_wrong++;
+      if (answers_wrong <= 4 || req.device || req.granted) begin
+        fail($sformatf("%s for txn %0d: %h, expected %h (device %0b granted %0b src %0d dst %0d addr %h)",
+                       seen.opcode.name(), seen.txn, seen, expected, seen.device, seen.granted,
+                       seen.src_socket, seen.dst_socket, seen.addr));
+      end else begin
+        errors++;
+      end
+    end
+  endfunction
+
   // request scoreboard, keyed by txn
   acb_msg_t                     pending_req       [int];
   logic        [  SOCKET_W-1:0] pending_home      [int];
@@ -919,11 +1009,13 @@ module tb_odp;
               txn = int'(msg.txn);
               if (ord_on && msg.ordered && !(pending_req.exists(txn) && pending_error[txn])) begin
                 ord_comps.push_back(msg);
+                check_answer(msg, order_form(msg), '0);
               end else if (msg.resp != RESP_ERR || !pending_req.exists(txn) || !pending_error[txn]) begin
                 fail($sformatf("unexpected COMP for txn %0d", txn));
               end else if (msg.agent != pending_req[txn].agent) begin
                 fail($sformatf("COMP for txn %0d: agent not echoed", txn));
               end else begin
+                check_answer(msg, expect_error_comp(pending_req[txn]), pending_req[txn]);
                 pending_req.delete(txn);
                 pending_home.delete(txn);
                 pending_error.delete(txn);
@@ -943,6 +1035,8 @@ module tb_odp;
                 if ((pending_req[txn].opcode == OP_FENCE) && (msg.dst_socket != OWN)) begin
                   fail($sformatf("order retry of FENCE txn %0d names socket %0d", txn, msg.dst_socket));
                 end
+                check_answer(msg, expect_retry(pending_req[txn], (pending_req[txn].opcode == OP_FENCE) ? OWN
+                                               : pending_home[txn], 1'b1), pending_req[txn]);
                 ord_waiting[int'(msg.ord_seq)] = pending_req[txn];
                 pending_req.delete(txn);
                 pending_home.delete(txn);
@@ -952,6 +1046,7 @@ module tb_odp;
               end else if (msg.agent != pending_req[txn].agent) begin
                 fail($sformatf("RETRY for txn %0d: agent not echoed", txn));
               end else begin
+                check_answer(msg, expect_retry(pending_req[txn], pending_home[txn], 1'b0), pending_req[txn]);
                 if (pending_req[txn].ordered) begin
                   ord_entry_retries++;
                 end
@@ -987,6 +1082,7 @@ module tb_odp;
               int oldest;
               if (ord_on && msg.ordered) begin
                 ord_grants.push_back(msg);
+                check_answer(msg, order_form(msg), '0);
               end else begin
                 p = peer_index(msg.dst_socket);
                 s = int'(txn_unpack(msg.txn).slice);
@@ -1028,6 +1124,7 @@ module tb_odp;
                 end else begin
                   acb_msg_t again;
                   again = retried[p][s][taken][position];
+                  check_answer(msg, expect_credit_grant(p, s, again.agent), again);
                   retried[p][s][taken].delete(position);
                   granted_class[p][s]++;
                   again.granted = 1'b1;
@@ -2105,6 +2202,57 @@ module tb_odp;
              held);
   endtask
 
+  // Device reads answered by the port itself: one retried behind another of its class at cap 1,
+  // and one to a device range homed at this socket.
+  task automatic run_device_answers();
+    acb_msg_t    msg;
+    int unsigned device_before;
+    int unsigned errors_before;
+    int unsigned retries_before;
+    program_range(4, 34'h2_0000_0000, 34'h2_0000_00FF, OWN, 1'b1);
+    apb_write(12'h20C, {7'b0, 9'd1, 7'b0, 9'd0}, 1'b0);
+    rt_hold_all    = 1'b1;
+    device_before  = device_answers;
+    errors_before  = route_errors;
+    retries_before = retries;
+    for (int k = 0; k < 2; k++) begin
+      msg                   = '0;
+      msg.opcode            = OP_RD_DEVICE;
+      msg.device            = 1'b1;
+      msg.agent             = AGENT_W'(9 + k);
+      msg.addr              = {PAGE_W'(34'h2000 + 34'(k)), 6'(3 * k)};
+      msg.addr[SLICE_W-1:0] = msg.addr[SLICE_W-1:0] ^ slice_of(msg.addr);
+      lane_queue[0].push_back(msg);
+      requests_sent++;
+      repeat (4) @(negedge clk);
+    end
+    msg        = '0;
+    msg.opcode = OP_RD_DEVICE;
+    msg.device = 1'b1;
+    msg.agent  = AGENT_W'(11);
+    msg.addr   = {PAGE_W'(34'h2_0000_0010), 6'd5};
+    lane_queue[1].push_back(msg);
+    requests_sent++;
+    while ((retries == retries_before || route_errors == errors_before) && idle_cycles < 200) begin
+      @(negedge clk);
+    end
+    if (retries != retries_before + 1 || route_errors != errors_before + 1) begin
+      fail($sformatf("device answers: %0d retries and %0d routing errors, expected one each",
+                     retries - retries_before, route_errors - errors_before));
+    end
+
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    apb_write(12'h20C, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    wait_drained();
+    rt_release = 1'b0;
+    if (device_answers != device_before + 3) begin
+      fail($sformatf("device answers: %0d of RETRY, COMP and CREDIT_GRANT checked",
+                     device_answers - device_before));
+    end
+    $display("odp: RETRY, routing-error COMP and CREDIT_GRANT of device reads checked");
+  endtask
+
   task automatic wait_drained();
     int unsigned quiet;
     quiet = 0;
@@ -2309,6 +2457,7 @@ module tb_odp;
     $display("odp: %0d grants past the record queue", spilled_grants);
     fast_credit = 1'b0;
 
+    run_device_answers();
     run_route_error_stream();
     run_ordered();
     run_fence_retry();
@@ -2325,6 +2474,11 @@ module tb_odp;
     end
 
     // summary checks
+    $display("odp: %0d answers of the port checked field by field, %0d to granted resends", answers_checked,
+             granted_answers);
+    if (granted_answers == 0) begin
+      fail("no answer to a granted resend was checked");
+    end
     if (retries == 0 || grants != retries || granted_forwarded != grants) begin
       fail($sformatf(
            "retries %0d, grants %0d, granted forwarded %0d", retries, grants, granted_forwarded));
