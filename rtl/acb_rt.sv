@@ -313,6 +313,7 @@ module acb_rt
       .write_slot_i   (write_slot),
       .write_word_i   (write_word),
       .link_ready_o   (link_dat_ready_o),
+      .link_fenced_i  (fence_i),
       .die_written_o  (die_dat_written_o),
       .written_valid_o(written_valid),
       .written_slot_o (written_slot),

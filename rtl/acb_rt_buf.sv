@@ -20,6 +20,7 @@ module acb_rt_buf
     input  logic [LINK_PORTS+DIE_PORTS-1:0][SLOT_W-1:0] write_slot_i,
     input  logic [LINK_PORTS+DIE_PORTS-1:0][WORD_W-1:0] write_word_i,
     output logic [          LINK_PORTS-1:0]             link_ready_o,
+    input  logic [          LINK_PORTS-1:0]             link_fenced_i,
     output logic [           DIE_PORTS-1:0]             die_written_o,
 
     // slots written into the banks this cycle
@@ -66,6 +67,7 @@ module acb_rt_buf
       .link_slot_i    (write_slot_i[LINK_PORTS-1:0]),
       .link_word_i    (write_word_i[LINK_PORTS-1:0]),
       .link_ready_o   (link_ready_o),
+      .link_fenced_i  (link_fenced_i),
       .die_valid_i    (write_valid_i[PORTS-1:LINK_PORTS]),
       .die_slot_i     (write_slot_i[PORTS-1:LINK_PORTS]),
       .die_word_i     (write_word_i[PORTS-1:LINK_PORTS]),

@@ -230,6 +230,7 @@ module acb_slice
       .link_dat_valid_i(home_link_dat_valid),
       .link_dat_beat_i (link_dat_beat_i),
       .link_dat_ready_o(home_link_dat_ready),
+      .link_fenced_i   (fence_i),
       .die_dat_valid_i (home_die_dat_valid),
       .die_dat_beat_i  (die_dat_beat_i),
       .die_dat_written_o(home_die_dat_written),

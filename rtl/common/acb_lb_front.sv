@@ -18,6 +18,8 @@ module acb_lb_front #(
     input  logic [LINK_PORTS-1:0][SLOT_W-1:0] link_slot_i,
     input  logic [LINK_PORTS-1:0][WORD_W-1:0] link_word_i,
     output logic [LINK_PORTS-1:0]             link_ready_o,
+    // A fenced peer's beat is dropped by its unpacker without a grant. Only the checks read this.
+    input  logic [LINK_PORTS-1:0]             link_fenced_i,
 
     // die beats, held by the on-die port's lane FIFOs until their bank takes them
     input  logic [DIE_PORTS-1:0]             die_valid_i,
@@ -231,17 +233,21 @@ module acb_lb_front #(
   end
 
 `ifndef SYNTHESIS
+  logic [PORTS-1:0] port_fenced;
+
+  assign port_fenced = {{DIE_PORTS{1'b0}}, link_fenced_i};
+
   for (genvar port = 0; port < PORTS; port++) begin : g_check_port
     `ACB_ASSERT(write_slot_in_range, port_valid[port] |-> 32'(port_slot[port]) < SLOTS)
-    `ACB_ASSERT(write_wait_bounded, port_valid[port] |-> ##[0:PORTS-1] port_taken[port])
+    `ACB_ASSERT(write_wait_bounded,
+                port_valid[port]
+                |-> ##[0:PORTS-1] (port_taken[port] || (port_fenced[port] && !port_valid[port])))
   end
   for (genvar port = 0; port < LINK_PORTS; port++) begin : g_check_link
     `ACB_ASSERT(link_beat_held,
-                link_valid_i[port] && !link_ready_o[port] |=> link_valid_i[port] && $stable(
-                    link_slot_i[port]
-                ) && $stable(
-                    link_word_i[port]
-                ))
+                link_valid_i[port] && !link_ready_o[port]
+                |=> (link_fenced_i[port] && !link_valid_i[port])
+                    || (link_valid_i[port] && $stable(link_slot_i[port]) && $stable(link_word_i[port])))
   end
   for (genvar port = 0; port < DIE_PORTS; port++) begin : g_check_die
     `ACB_ASSERT(die_beat_held,

@@ -620,6 +620,7 @@ module tb_common;
         .link_slot_i    (link_slot),
         .link_word_i    (link_word),
         .link_ready_o   (link_ready),
+        .link_fenced_i  ('0),
         .die_valid_i    (die_valid),
         .die_slot_i     (die_slot),
         .die_word_i     (die_word),
@@ -829,6 +830,7 @@ module tb_common;
       .link_slot_i    (stream_head[0].slot),
       .link_word_i    (stream_head[0].word),
       .link_ready_o   (stream_taken[0]),
+      .link_fenced_i  (1'b0),
       .die_valid_i    (stream_offer[STREAM_LANES-1:1]),
       .die_slot_i     ({stream_head[2].slot, stream_head[1].slot}),
       .die_word_i     ({stream_head[2].word, stream_head[1].word}),
@@ -909,6 +911,102 @@ module tb_common;
       end
     end
     stream_done = 1'b1;
+  end
+
+  // a link beat that waits for its bank is withdrawn as its peer is fenced
+  typedef logic [2:0] fence_slot_t;
+
+  logic                   fence_link_valid;
+  fence_slot_t            fence_link_slot;
+  logic        [15:0]     fence_link_word;
+  logic                   fence_link_ready;
+  logic                   fence_link_fenced;
+  logic                   fence_die_valid;
+  logic                   fence_die_written;
+  logic        [ 1:0]     fence_written;
+  fence_slot_t [ 1:0]     fence_written_slot;
+  logic                   fence_done;
+
+  // verilator lint_off PINCONNECTEMPTY
+  acb_lb_front #(
+      .SLOTS     (8),
+      .BANKS     (2),
+      .WORD_W    (16),
+      .LINK_PORTS(1),
+      .DIE_PORTS (1),
+      .READERS   (1)
+  ) u_fence_front (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .link_valid_i   (fence_link_valid),
+      .link_slot_i    (fence_link_slot),
+      .link_word_i    (fence_link_word),
+      .link_ready_o   (fence_link_ready),
+      .link_fenced_i  (fence_link_fenced),
+      .die_valid_i    (fence_die_valid),
+      .die_slot_i     (fence_slot_t'(0)),
+      .die_word_i     (16'h0),
+      .die_written_o  (fence_die_written),
+      .written_valid_o(fence_written),
+      .written_slot_o (fence_written_slot),
+      .read_valid_i   (1'b0),
+      .read_slot_i    ('0),
+      .read_grant_o   (),
+      .read_word_o    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Both ports write even slots, so they share bank 0 and the link beat soon loses a turn.
+  initial begin : fence_run
+    automatic logic        waiting;
+    automatic logic        withdrawn;
+    automatic fence_slot_t dropped;
+    automatic int unsigned die_writes;
+    fence_link_valid  = 1'b0;
+    fence_link_slot   = '0;
+    fence_link_word   = '0;
+    fence_link_fenced = 1'b0;
+    fence_die_valid   = 1'b0;
+    fence_done        = 1'b0;
+    withdrawn         = 1'b0;
+    dropped           = '0;
+    die_writes        = 0;
+    wait (rst_n);
+    repeat (4) @(negedge clk);
+    fence_die_valid  = 1'b1;
+    fence_link_valid = 1'b1;
+    fence_link_slot  = fence_slot_t'(2);
+    fence_link_word  = 16'h5a00;
+    for (int unsigned clock = 0; clock < 8 && !withdrawn; clock++) begin
+      #2;
+      waiting = fence_link_valid && !fence_link_ready;
+      @(negedge clk);
+      if (waiting) begin
+        dropped           = fence_link_slot;
+        fence_link_fenced = 1'b1;
+        fence_link_valid  = 1'b0;
+        withdrawn         = 1'b1;
+      end else begin
+        fence_link_slot = fence_link_slot ^ fence_slot_t'(4);
+        fence_link_word = fence_link_word + 16'h1;
+      end
+    end
+    if (!withdrawn) fail("fence: the link beat never waited for its bank");
+
+    // nothing of the withdrawn beat is written, and the die port goes on
+    for (int unsigned clock = 0; clock < 8; clock++) begin
+      #2;
+      if (fence_written[0] && (fence_written_slot[0] == dropped))
+        fail("fence: the withdrawn link beat was written");
+      if (fence_link_ready) fail("fence: link ready without a beat");
+      die_writes += int'(fence_die_written);
+      @(negedge clk);
+    end
+    if (die_writes != 8) fail($sformatf("fence: %0d die writes in 8 cycles", die_writes));
+    fence_die_valid   = 1'b0;
+    fence_link_fenced = 1'b0;
+    fence_done        = 1'b1;
+    $display("fence: link beat withdrawn while it waited, die port written meanwhile");
   end
 
   // two-group picker: 16 entries, the lower half first in the first phase, none in the second
@@ -1174,6 +1272,7 @@ module tb_common;
       if (front_collisions[variant] < 1000) fail("too few bank collisions");
     end
     if (!stream_done) fail("staged streams not finished");
+    if (!fence_done) fail("fence case not finished");
     if (errors != 0) begin
       $fatal(1, "%0d errors", errors);
     end
