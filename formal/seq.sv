@@ -52,6 +52,7 @@ module fv_seq
       .result_owner_o (result_owner),
       .release_valid_i(release_valid_i),
       .release_id_i   (release_id_i),
+      .round_done_i   ('0),
       .wake_valid_o   (wake_valid),
       .wake_id_o      (wake_id)
   );

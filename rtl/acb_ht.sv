@@ -95,6 +95,7 @@ module acb_ht
     output logic                   seq_release_valid_o,
     output logic [   SEQ_ID_W-1:0] seq_release_id_o,
     input  logic                   seq_release_ready_i,
+    output logic [    ENTRIES-1:0] seq_round_done_o,
 
     // snoop filter
     output logic                          sf_req_valid_o,
@@ -716,6 +717,24 @@ module acb_ht
       .entry_writeback_o (entry_writeback_o),
       .entry_rmw_o       (entry_rmw_o)
   );
+
+  // A read's round ends with the ACK, ahead of its record write, and a timed-out entry's round
+  // with its error COMP. Only the sequencer's checks read this, so synthesis sees a constant.
+`ifndef SYNTHESIS
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (late_q[entry]) begin
+        seq_round_done_o[entry] = late_round_q[entry] && !late_reply_q[entry];
+      end else begin
+        seq_round_done_o[entry] = (state_q[entry] == HT_RELEASE)
+            || (is_cacheable_read(opcode_q[entry])
+                && ((state_q[entry] == HT_REC_REQ) || (state_q[entry] == HT_REC_WAIT)));
+      end
+    end
+  end
+`else
+  assign seq_round_done_o = '0;
+`endif
 
 `ifndef SYNTHESIS
   for (genvar link = 0; link < NP; link++) begin : g_check_link

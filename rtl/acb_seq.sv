@@ -24,6 +24,9 @@ module acb_seq
     input logic            release_valid_i,
     input logic [ID_W-1:0] release_id_i,
 
+    // owners whose round has ended ahead of their release, for the checks only
+    input logic [ENTRIES-1:0] round_done_i,
+
     // the oldest parked transaction on a released line now owns it
     output logic            wake_valid_o,
     output logic [ID_W-1:0] wake_id_o
@@ -251,6 +254,7 @@ module acb_seq
               release_valid_i && linked_q[release_id_i] |-> (valid_q[woken] && !owner_q[woken]))
   `ACB_ASSERT(wake_alone_on_line, !wake_clash)
   `ACB_ASSERT(wake_owner_set, wake_valid_o |-> (valid_q[wake_id_o] && owner_q[wake_id_o]))
+  `ACB_ASSERT(round_done_of_owner, (round_done_i & ~(valid_q & owner_q)) == '0)
 
   // Stamps exist only here. The chains hold each line in stamp order, and these checks keep an
   // independent stamp per entry to show it. A newcomer takes the youngest stamp on its line plus

@@ -132,7 +132,8 @@ module acb_snp
     input  logic                   seq_wake_valid_i,
     input  logic [   SEQ_ID_W-1:0] seq_wake_id_i,
     output logic                   seq_release_valid_o,
-    output logic [   SEQ_ID_W-1:0] seq_release_id_o
+    output logic [   SEQ_ID_W-1:0] seq_release_id_o,
+    output logic [   VB_DEPTH-1:0] seq_round_done_o
 );
 
   localparam int unsigned ENTRIES = HT_ENTRIES + OWN;
@@ -458,6 +459,7 @@ module acb_snp
       .seq_result_owner_i     (seq_result_owner_i),
       .seq_wake_valid_i       (seq_wake_valid_i),
       .seq_wake_id_i          (seq_wake_id_i),
+      .seq_round_done_o       (seq_round_done_o),
       .sf_rsp_valid_i         (sf_rsp_valid_i),
       .sf_rsp_index_i         (sf_rsp_index_i),
       .sf_rsp_hit_i           (sf_rsp_hit_i),

@@ -38,6 +38,7 @@ module acb_snp_evict
     input  logic                   seq_result_owner_i,
     input  logic                   seq_wake_valid_i,
     input  logic [   SEQ_ID_W-1:0] seq_wake_id_i,
+    output logic [   VB_DEPTH-1:0] seq_round_done_o,
 
     // snoop filter answers
     input logic                    sf_rsp_valid_i,
@@ -392,6 +393,14 @@ module acb_snp_evict
                                    || (state_q[evict] == OWN_REC_REQ)
                                    || (state_q[evict] == OWN_REC_WAIT);
     assign evict_peers_o[evict] = rec_q[evict].present[NP-1:0];
+
+    // the round ends with the HN's answer, ahead of the record write, and only checks read it
+`ifndef SYNTHESIS
+    assign seq_round_done_o[evict] = (state_q[evict] == OWN_REC_REQ)
+                                     || (state_q[evict] == OWN_REC_WAIT);
+`else
+    assign seq_round_done_o[evict] = 1'b0;
+`endif
 
     // after a timed-out wait, a late WR_GO still gets its beats and the COMP is dropped
     always_ff @(posedge clk_i or negedge rst_ni) begin
