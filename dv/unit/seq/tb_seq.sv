@@ -54,6 +54,44 @@ module tb_seq;
       .wake_id_o      (wake_id)
   );
 
+  // Directed cases at two sockets run on a second, small sequencer with the round bound on. Its
+  // port 0 takes peer requests and port 1 evictions, as in a slice.
+  localparam int unsigned BOUND_ENTRIES = 8;
+  localparam int unsigned BOUND_ID_W = $clog2(BOUND_ENTRIES);
+  localparam int unsigned BOUND_LIMIT = 2;
+
+  logic [LOOKUPS-1:0]                      bound_lookup_valid;
+  logic [LOOKUPS-1:0][   BOUND_ID_W-1:0]   bound_lookup_id;
+  logic [LOOKUPS-1:0][  LINE_ADDR_W-1:0]   bound_lookup_addr;
+  logic [LOOKUPS-1:0]                      bound_result_valid;
+  logic [LOOKUPS-1:0][   BOUND_ID_W-1:0]   bound_result_id;
+  logic [LOOKUPS-1:0]                      bound_result_owner;
+  logic                                    bound_release_valid;
+  logic [   BOUND_ID_W-1:0]                bound_release_id;
+  logic [BOUND_ENTRIES-1:0]                bound_round_done;
+  logic                                    bound_wake_valid;
+  logic [   BOUND_ID_W-1:0]                bound_wake_id;
+
+  acb_seq #(
+      .ENTRIES    (BOUND_ENTRIES),
+      .LOOKUPS    (LOOKUPS),
+      .ROUND_LIMIT(BOUND_LIMIT)
+  ) bound (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lookup_valid_i (bound_lookup_valid),
+      .lookup_id_i    (bound_lookup_id),
+      .lookup_addr_i  (bound_lookup_addr),
+      .result_valid_o (bound_result_valid),
+      .result_id_o    (bound_result_id),
+      .result_owner_o (bound_result_owner),
+      .release_valid_i(bound_release_valid),
+      .release_id_i   (bound_release_id),
+      .round_done_i   (bound_round_done),
+      .wake_valid_o   (bound_wake_valid),
+      .wake_id_o      (bound_wake_id)
+  );
+
   // model: the transactions of each line with their arrival numbers
   typedef enum int unsigned {
     IDLE,
@@ -230,6 +268,158 @@ module tb_seq;
   end
   // verilator lint_on BLKSEQ
 
+  // Model of the bound sequencer. Each line keeps its owner first and then its parked entries in
+  // arrival order. A newcomer's rounds are those of its line that have not ended when it joins, up
+  // to its own, so it expects one for an owner still in its round, one per parked entry ahead and
+  // one for itself. Its count is compared when its own round starts.
+  int unsigned bound_line_of     [BOUND_ENTRIES];
+  int unsigned bound_queue       [LINES] [$];
+  int unsigned bound_rounds      [BOUND_ENTRIES];
+  logic        [LOOKUPS-1:0]     bound_joining_valid;
+  logic        [LOOKUPS-1:0][BOUND_ID_W-1:0] bound_joining_id;
+  logic        [LOOKUPS-1:0]     bound_expect_valid;
+  logic        [LOOKUPS-1:0][BOUND_ID_W-1:0] bound_expect_id;
+  logic        [LOOKUPS-1:0]     bound_expect_owner;
+  logic                          bound_expect_wake;
+  int unsigned                   bound_expect_wake_id;
+  int unsigned                   bound_starts;
+
+  task automatic bound_check_rounds(input int unsigned id);
+    if (bound.rounds_q[id] != bound_rounds[id]) begin
+      fail($sformatf("bound: entry %0d starts its round as round %0d, expected %0d", id,
+                     bound.rounds_q[id], bound_rounds[id]));
+    end
+    if (bound_rounds[id] > BOUND_LIMIT) begin
+      fail($sformatf("bound: entry %0d is granted in round %0d, past the limit of %0d", id,
+                     bound_rounds[id], BOUND_LIMIT));
+    end
+    bound_starts++;
+  endtask
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (bound_result_valid[port] != bound_expect_valid[port]) begin
+          fail($sformatf("bound: port %0d result valid %b, expected %b", port,
+                         bound_result_valid[port], bound_expect_valid[port]));
+        end else if (bound_expect_valid[port]) begin
+          if (bound_result_id[port] != bound_expect_id[port]
+              || bound_result_owner[port] != bound_expect_owner[port]) begin
+            fail($sformatf("bound: port %0d id %0d owner %b, expected id %0d owner %b", port,
+                           bound_result_id[port], bound_result_owner[port], bound_expect_id[port],
+                           bound_expect_owner[port]));
+          end
+          if (bound_expect_owner[port]) bound_check_rounds(bound_expect_id[port]);
+        end
+      end
+      bound_expect_valid = '0;
+
+      if (bound_wake_valid != bound_expect_wake
+          || (bound_expect_wake && int'(bound_wake_id) != bound_expect_wake_id)) begin
+        fail($sformatf("bound: wake %b id %0d, expected %b id %0d", bound_wake_valid,
+                       bound_wake_id, bound_expect_wake, bound_expect_wake_id));
+      end else if (bound_expect_wake) begin
+        bound_check_rounds(bound_expect_wake_id);
+      end
+      bound_expect_wake = 1'b0;
+
+      // release of this cycle, then the joins whose reduction is in this cycle
+      if (bound_release_valid) begin
+        automatic int unsigned line = bound_line_of[bound_release_id];
+        if (bound_queue[line].size() == 0 || bound_queue[line][0] != bound_release_id) begin
+          fail($sformatf("bound: release of %0d, which is not the owner", bound_release_id));
+        end else begin
+          void'(bound_queue[line].pop_front());
+          if (bound_queue[line].size() != 0) begin
+            bound_expect_wake    = 1'b1;
+            bound_expect_wake_id = bound_queue[line][0];
+          end
+        end
+      end
+
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (bound_joining_valid[port]) begin
+          automatic int unsigned id = bound_joining_id[port];
+          automatic int unsigned line = bound_line_of[id];
+          automatic int unsigned ahead = bound_queue[line].size();
+          bound_rounds[id] = 1;
+          if (ahead != 0) begin
+            bound_rounds[id] += ahead - 1;
+            if (!bound_round_done[bound_queue[line][0]]) bound_rounds[id] += 1;
+          end
+          bound_queue[line].push_back(id);
+          bound_expect_valid[port] = 1'b1;
+          bound_expect_id[port]    = BOUND_ID_W'(id);
+          bound_expect_owner[port] = (ahead == 0);
+        end
+      end
+
+      bound_joining_valid = bound_lookup_valid;
+      bound_joining_id    = bound_lookup_id;
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // directed steps, each followed by a few idle cycles
+  task automatic bound_join(input int unsigned port, input int unsigned id,
+                            input int unsigned line);
+    bound_line_of[id]        = line;
+    bound_lookup_valid[port] = 1'b1;
+    bound_lookup_id[port]    = BOUND_ID_W'(id);
+    bound_lookup_addr[port]  = line_addr(line);
+    @(negedge clk);
+    bound_lookup_valid = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic bound_end_round(input int unsigned id);
+    bound_round_done[id] = 1'b1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic bound_release(input int unsigned id);
+    bound_release_valid = 1'b1;
+    bound_release_id    = BOUND_ID_W'(id);
+    @(negedge clk);
+    bound_release_valid  = 1'b0;
+    bound_round_done[id] = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic bound_cases();
+    // A read owns line 0, and an eviction of the line parks behind it. The read's round ends
+    // with its ACK, and the same peer's next request arrives before the read releases. The
+    // request is granted in its second round, after the eviction's.
+    bound_join(0, 0, 0);
+    bound_join(1, 4, 0);
+    bound_end_round(0);
+    bound_join(0, 1, 0);
+    bound_release(0);
+    bound_release(4);
+    bound_release(1);
+
+    // an eviction past its writeback answer still owns line 1 when a request arrives
+    bound_join(1, 5, 1);
+    bound_end_round(5);
+    bound_join(0, 2, 1);
+    bound_release(5);
+    bound_release(2);
+
+    // A third transaction waits behind a line whose owner is still in its round, which two
+    // sockets never allow. It is granted in its third round, and both the bound's assertion
+    // and this testbench report it.
+    if ($test$plusargs("overrun")) begin
+      bound_join(0, 0, 2);
+      bound_join(1, 4, 2);
+      bound_join(0, 1, 2);
+      bound_release(0);
+      bound_release(4);
+      bound_release(1);
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
   initial begin
     automatic int unsigned drain_cycles = 0;
     rst_n         = 1'b0;
@@ -246,6 +436,16 @@ module tb_seq;
     hot_phase     = 1'b1;
     joining_valid = '0;
     expect_wake   = 1'b0;
+    bound_lookup_valid  = '0;
+    bound_lookup_id     = '0;
+    bound_lookup_addr   = '0;
+    bound_release_valid = 1'b0;
+    bound_release_id    = '0;
+    bound_round_done    = '0;
+    bound_joining_valid = '0;
+    bound_expect_valid  = '0;
+    bound_expect_wake   = 1'b0;
+    bound_starts        = 0;
     expect_result = '{valid: 1'b0, id: '0, owner: '0, used: '0};
     for (int unsigned id = 0; id < ENTRIES; id++) state[id] = IDLE;
     repeat (5) @(posedge clk);
@@ -266,6 +466,9 @@ module tb_seq;
     end
     repeat (4) @(posedge clk);
 
+    @(negedge clk);
+    bound_cases();
+
     $display("%0d arrivals, %0d from the eviction port, %0d granted, %0d by wake", arrivals,
              evictions, grants, wakes);
     $display("at most %0d parked on one line, %0d parked in a row on the hot line", most_parked,
@@ -274,6 +477,8 @@ module tb_seq;
     if (most_parked < ENTRIES - 4) fail("the hot line never held most entries");
     if (hot_run_best < HOT_RUN_MIN) fail("the hot line never stayed busy long enough for stamps to wrap");
     if (evictions < 500) fail("too few lookups on the eviction port");
+    if (bound_starts < 5) fail($sformatf("only %0d rounds started in the directed cases", bound_starts));
+    $display("%0d rounds started in the directed cases", bound_starts);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS seq");
     $finish;
