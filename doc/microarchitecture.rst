@@ -319,10 +319,22 @@ ID_W+2 bits wide and compared modulo their range, which is correct across wrap
 because the span stays below half the range. Concurrent assertions check that a
 lookup parks exactly when its line is busy, that the woken entry has the oldest
 stamp among the parked entries of its line, that no release leaves parked
-entries without an owner, and, at the home sequencer, that no entry sees more
-than NUM_SOCKETS rounds. A round ends with each release on the entry's line
-while it waits, and the count starts at one. The requester sequencer has no
-round bound, because any number of local requests may share a line there.
+entries without an owner, and, at the home sequencer, that no peer request sees
+more than NUM_SOCKETS rounds. The requester sequencer has no round bound,
+because any number of local requests may share a line there.
+
+A peer request counts the rounds of its line that have not ended when it looks
+up, up to its own. Each release while it is parked starts the next round. The
+count starts at one for an owner still in its round, or for the request's own
+round when the line is free. It starts at zero behind an owner whose round has
+ended but which still holds the line, such as a read between its ACK and its
+record write or an eviction between the HN's answer and its record write. The
+home tracker and the snoop engine report such owners to the sequencer on an
+input that only the checks read and that is a constant in synthesis. A round
+under way when the request arrives is counted although the specification leaves
+it out. It belongs to another peer or to an eviction, and neither can start a
+further round ahead of the request, so the bound still holds. Evictions are not
+checked, because the specification gives no bound for them.
 
 On-die snoops and the ordering rules
 ------------------------------------

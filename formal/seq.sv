@@ -13,7 +13,8 @@ module fv_seq
     input logic [LOOKUPS-1:0][     ID_W-1:0] lookup_id_i,
     input logic [LOOKUPS-1:0][LINE_BITS-1:0] lookup_line_i,
     input logic                              release_valid_i,
-    input logic [   ID_W-1:0]                release_id_i
+    input logic [   ID_W-1:0]                release_id_i,
+    input logic [ENTRIES-1:0]                round_done_i
 );
 
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 2);
@@ -52,7 +53,7 @@ module fv_seq
       .result_owner_o (result_owner),
       .release_valid_i(release_valid_i),
       .release_id_i   (release_id_i),
-      .round_done_i   ('0),
+      .round_done_i   (round_done_i),
       .wake_valid_o   (wake_valid),
       .wake_id_o      (wake_id)
   );
@@ -64,6 +65,22 @@ module fv_seq
   logic [ENTRIES-1:0][LINE_BITS-1:0] line_q;
   logic [ENTRIES-1:0][  ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][  COUNT_W-1:0] rounds_q;
+
+  logic [LOOKUPS-1:0] line_done;
+
+  // an owner whose round has ended and that does not release now
+  always_comb begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      line_done[port] = 1'b0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (present_q[entry] && owner_q[entry] && round_done_i[entry]
+            && (line_q[entry] == lookup_line_i[port])
+            && !(release_valid_i && (32'(release_id_i) == entry))) begin
+          line_done[port] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -100,7 +117,7 @@ module fv_seq
           owner_q[lookup_id_i[port]]    <= 1'b0;
           answered_q[lookup_id_i[port]] <= 1'b0;
           line_q[lookup_id_i[port]]     <= lookup_line_i[port];
-          rounds_q[lookup_id_i[port]]   <= COUNT_W'(1);
+          rounds_q[lookup_id_i[port]]   <= line_done[port] ? '0 : COUNT_W'(1);
         end
       end
       // a newcomer is younger than every entry present and every lower port
@@ -122,14 +139,15 @@ module fv_seq
     end
   end
 
-  // environment: ids are free when looked up, owners release, and lines stay within the limit
+  // Environment: ids are free when looked up, owners release, and lines stay within the limit.
+  // An owner past the end of its round takes no part in the limit.
   logic [LOOKUPS-1:0][COUNT_W-1:0] on_line;
 
   always_comb begin
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
       on_line[port] = '0;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (present_q[entry] && (line_q[entry] == lookup_line_i[port])) begin
+        if (present_q[entry] && (line_q[entry] == lookup_line_i[port]) && !round_done_i[entry]) begin
           on_line[port] = on_line[port] + 1'b1;
         end
       end
@@ -189,6 +207,9 @@ module fv_seq
       end
       assume (!release_valid_i || (32'(release_id_i) < ENTRIES));
       assume (!release_valid_i || (present_q[release_id_i] && owner_q[release_id_i]));
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        assume (!round_done_i[entry] || (present_q[entry] && owner_q[entry]));
+      end
 
       // one owner per line, and a wake goes to the oldest parked entry
       assert (!two_owners);

@@ -5,6 +5,8 @@ module acb_seq
     parameter int unsigned LOOKUPS = 1,
     // most rounds a transaction may see, 0 where the traffic gives no bound
     parameter int unsigned ROUND_LIMIT = 0,
+    // lookup ports whose transactions the limit applies to
+    parameter logic [LOOKUPS-1:0] ROUND_PORTS = '1,
     localparam int unsigned ID_W = $clog2(ENTRIES)
 ) (
     input logic clk_i,
@@ -269,6 +271,7 @@ module acb_seq
   stamp_t      [LOOKUPS-1:0] new_stamp;
   logic        [LOOKUPS-1:0] line_busy;
   int unsigned               rounds_q    [ENTRIES];
+  logic        [LOOKUPS-1:0] line_done;
   logic                      wake_not_oldest;
   logic                      left_parked;
   logic        [ENTRIES-1:0] round_over;
@@ -336,9 +339,21 @@ module acb_seq
     end
   end
 
-  // A round ends with each release on the line. Counting starts at one for the round under way
-  // when the entry arrives, or for its own round when it owns the line at once.
+  // An entry counts the rounds of its line that have not ended when it arrives, up to its own.
+  // Every release while it is parked wakes the next round. The owner's round can end well before
+  // its release (a read's with the ACK, ahead of its record write), and a newcomer behind such an
+  // owner starts at zero.
   always_comb begin
+    for (int unsigned port = 0; port < LOOKUPS; port++) begin
+      line_done[port] = 1'b0;
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (valid_q[entry] && owner_q[entry] && round_done_i[entry]
+            && (addr_q[entry] == reduce_addr_q[port])
+            && !(release_valid_i && (release_id_i == ID_W'(entry)))) begin
+          line_done[port] = 1'b1;
+        end
+      end
+    end
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       round_over[entry] = release_valid_i && valid_q[entry] && !owner_q[entry]
                         && (addr_q[entry] == addr_q[release_id_i]);
@@ -353,7 +368,7 @@ module acb_seq
     end
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
       if (reduce_valid_q[port]) begin
-        rounds_q[reduce_id_q[port]] <= 1;
+        rounds_q[reduce_id_q[port]] <= line_done[port] ? 0 : 1;
       end
     end
   end
@@ -366,8 +381,19 @@ module acb_seq
   `ACB_ASSERT(no_parked_left_alone, !left_parked)
 
   if (ROUND_LIMIT != 0) begin : g_round_check
+    logic [ENTRIES-1:0] bounded_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (reduce_valid_q[port]) begin
+          bounded_q[reduce_id_q[port]] <= ROUND_PORTS[port];
+        end
+      end
+    end
+
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-      `ACB_ASSERT(rounds_within_limit, valid_q[entry] |-> (rounds_q[entry] <= ROUND_LIMIT))
+      `ACB_ASSERT(rounds_within_limit,
+                  valid_q[entry] && bounded_q[entry] |-> (rounds_q[entry] <= ROUND_LIMIT))
     end
   end
 `endif

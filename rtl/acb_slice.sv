@@ -278,11 +278,13 @@ module acb_slice
   logic [HT_ENTRIES-1:0]                ht_round_done;
   logic [SF_VB_DEPTH-1:0]               snp_round_done;
 
-  // each peer has one request per line at most, and one older eviction can come first
+  // Each peer has one request per line at most, and one older eviction can come first. The
+  // bound is given for peer requests, which take port 0, and not for evictions.
   acb_seq #(
       .ENTRIES    (SEQ_ENTRIES),
       .LOOKUPS    (2),
-      .ROUND_LIMIT(NUM_SOCKETS)
+      .ROUND_LIMIT(NUM_SOCKETS),
+      .ROUND_PORTS(2'b01)
   ) u_seq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -75,7 +75,8 @@ module tb_seq;
   acb_seq #(
       .ENTRIES    (BOUND_ENTRIES),
       .LOOKUPS    (LOOKUPS),
-      .ROUND_LIMIT(BOUND_LIMIT)
+      .ROUND_LIMIT(BOUND_LIMIT),
+      .ROUND_PORTS(2'b01)
   ) bound (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -271,10 +272,12 @@ module tb_seq;
   // Model of the bound sequencer. Each line keeps its owner first and then its parked entries in
   // arrival order. A newcomer's rounds are those of its line that have not ended when it joins, up
   // to its own, so it expects one for an owner still in its round, one per parked entry ahead and
-  // one for itself. Its count is compared when its own round starts.
+  // one for itself. Its count is compared when its own round starts, and a peer request's is
+  // held to the limit.
   int unsigned bound_line_of     [BOUND_ENTRIES];
   int unsigned bound_queue       [LINES] [$];
   int unsigned bound_rounds      [BOUND_ENTRIES];
+  logic        bound_request     [BOUND_ENTRIES];
   logic        [LOOKUPS-1:0]     bound_joining_valid;
   logic        [LOOKUPS-1:0][BOUND_ID_W-1:0] bound_joining_id;
   logic        [LOOKUPS-1:0]     bound_expect_valid;
@@ -289,8 +292,8 @@ module tb_seq;
       fail($sformatf("bound: entry %0d starts its round as round %0d, expected %0d", id,
                      bound.rounds_q[id], bound_rounds[id]));
     end
-    if (bound_rounds[id] > BOUND_LIMIT) begin
-      fail($sformatf("bound: entry %0d is granted in round %0d, past the limit of %0d", id,
+    if (bound_request[id] && bound_rounds[id] > BOUND_LIMIT) begin
+      fail($sformatf("bound: request %0d is granted in round %0d, past the limit of %0d", id,
                      bound_rounds[id], BOUND_LIMIT));
     end
     bound_starts++;
@@ -343,7 +346,8 @@ module tb_seq;
           automatic int unsigned id = bound_joining_id[port];
           automatic int unsigned line = bound_line_of[id];
           automatic int unsigned ahead = bound_queue[line].size();
-          bound_rounds[id] = 1;
+          bound_rounds[id]  = 1;
+          bound_request[id] = (port == 0);
           if (ahead != 0) begin
             bound_rounds[id] += ahead - 1;
             if (!bound_round_done[bound_queue[line][0]]) bound_rounds[id] += 1;
