@@ -766,15 +766,20 @@ engine.
    data, taken once the beats are in.
 4. H gathers the answers and writes the record. After SNP_UNIQUE the record is
    freed and the bridge holds I. After SNP_SHARED a peer that answered I leaves
-   present, the owner is kept only if it answered O, and ``bridge_state``
-   becomes O if it did, else S. The snoop writes no record if an eviction of
-   the line (waiting for its lookup, parked or running) has existed in any
-   cycle from the snoop's arrival up to the cycle before its record write
-   goes to the snoop filter. The record then stays in the victim buffer as the
-   snoop found it, and the eviction reads it once it owns the line. An
-   eviction created later reads the record as the snoop wrote it. A snoop
-   that took a fenced owner's answer as poison writes the record all the
-   same, without that owner, so the owner's answer is taken once.
+   present, and so does a peer whose answer was taken from its writeback. The
+   owner is kept only if it answered O, and ``bridge_state`` becomes O if it
+   did, else S. A writeback whose answer was taken before it read the record
+   reads it after this write (step 1), finds its peer no longer the owner and
+   is dropped. A record in the victim buffer is written in the same way, but
+   it stays there until its eviction frees it, also when the write leaves it
+   empty (no present peer, no owner and ``bridge_state`` I, as after
+   SNP_UNIQUE). This holds for an eviction that waits for its lookup, is
+   parked or is created while the snoop runs. Such an eviction reads the record
+   only after the snoop has written it (step 1), and so does every transaction
+   of the line that reads it before the eviction, so none of them finds a peer
+   that the snoop invalidated or an owner that did not answer O. A snoop that
+   took a fenced owner's answer as poison removes that owner in the same
+   write, so the owner's answer is taken once.
 5. H to HN: SNP_RESP, txn HNid, agent echoed, ``state`` the bridge's new state,
    with ``data_follows`` and ``dirty`` and beats tagged HNid when a peer gave
    dirty data.
@@ -1321,9 +1326,9 @@ CLEAN_UNIQUE after R lost its copy           H finds R no longer present and ans
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
 Ordered write meets other requests to its    The sequencer orders them as for an unordered write. Stamp order binds only the
 line                                         writes and fences of one source, and the order between sources is free.
-HN snoop meets a parked eviction             Order free. If the snoop goes first, it leaves the record to the eviction (see "Snoops from
-                                             the home node"), and the eviction later snoops the peers that the record lists. Otherwise it
-                                             is handled as an eviction that owns the line.
+HN snoop meets a parked eviction             Order free. If the snoop goes first, it writes the record in the victim buffer, where it stays
+                                             for the eviction (see "Snoops from the home node"), and the eviction later snoops the peers
+                                             that the record then lists. Otherwise it is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
 
 Containment

@@ -358,6 +358,22 @@ they load toward the snoop filter, the HN and the line buffer
 (``acb_snp_sched``), the hold store (``acb_snp_hold``) and the narrowing of
 hold sets (``acb_snp_prune``).
 
+An on-die snoop that finds a record writes it back whether or not an eviction
+of its line exists. When the record is in the victim buffer, the write lands
+there and the entry stays until the eviction's ``VB_FREE``, also when the
+write empties it. An eviction that owns the line does its ``LOOKUP`` only once
+no snoop of the line is between its lookup and the answer to its write, so
+the eviction reads the record as the snoop left it, and so does a read, a
+writeback or a later snoop that comes first. None of these readers finds a
+peer that the snoop invalidated, or an owner whose answer it took as poison.
+The write costs the bank one read cycle, as any ``UPDATE`` of a buffered
+record.
+
+After SNP_SHARED the write clears the present bit of every peer that the
+gather reports gone and of a writing peer whose answer was taken from its
+writeback. The latter is kept per entry from the lookup, so the write of the
+picked entry adds no compare.
+
 Each on-die snoop entry keeps a match vector over the home entries of its
 slice. At intake the snoop's line is compared with the line of every home
 entry, and from then on the vector follows the home entries' allocations and
@@ -912,14 +928,6 @@ address is still held when the report is made. A round-robin pick over the
 slots reports one line per slice and cycle to the containment unit, which
 counts it in POISONED and logs it with code 7. The record write that follows
 removes the owner, so a line is poisoned once.
-
-An on-die snoop that has met an eviction of its line in any cycle from its
-intake until the cycle before its record write is taken by the scheduler (the
-eviction waiting for its lookup, parked or running) leaves the record alone,
-but not when it has reported poison: the owner would then be taken again
-by a read ahead of the eviction, a later snoop or the eviction itself. Its
-record write lands in the victim buffer, which keeps the record for the
-eviction, and the eviction reads it once it owns the line.
 
 Record writes drop fenced peers from the presence bits once their hold has
 ended. While the hold runs, a record write keeps the fenced peer's presence

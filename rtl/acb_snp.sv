@@ -167,7 +167,6 @@ module acb_snp
   logic        [DIE_ENTRIES-1:0]                  die_held;
   logic        [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr;
   logic        [   VB_DEPTH-1:0]                  evict_live;
-  logic        [   VB_DEPTH-1:0]                  evict_pending;
   logic        [   VB_DEPTH-1:0]                  evict_running;
   logic        [   VB_DEPTH-1:0]                  evict_held;
   logic        [   VB_DEPTH-1:0]                  evict_release_hold;
@@ -385,7 +384,6 @@ module acb_snp
       .ht_free_index_i         (ht_free_index_i),
       .evict_addr_i            (evict_addr),
       .evict_live_i            (evict_live),
-      .evict_pending_i         (evict_pending),
       .evict_running_i         (evict_running),
       .evict_held_i            (evict_held),
       .evict_hold_set_i        (evict_hold_set),
@@ -493,7 +491,6 @@ module acb_snp
       .pick_hn_data_i         (pick_hn_data),
       .evict_addr_o           (evict_addr),
       .evict_live_o           (evict_live),
-      .evict_pending_o        (evict_pending),
       .evict_running_o        (evict_running),
       .evict_held_o           (evict_held),
       .evict_hold_set_o       (evict_hold_set),

@@ -66,7 +66,6 @@ module acb_snp_die
     // evictions of the victim buffer
     input  logic [   VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_i,
     input  logic [   VB_DEPTH-1:0]                  evict_live_i,
-    input  logic [   VB_DEPTH-1:0]                  evict_pending_i,
     input  logic [   VB_DEPTH-1:0]                  evict_running_i,
     input  logic [   VB_DEPTH-1:0]                  evict_held_i,
     input  logic [   VB_DEPTH-1:0][         NP-1:0] evict_hold_set_i,
@@ -155,9 +154,9 @@ module acb_snp_die
   source_e     [DIE_ENTRIES-1:0]                  die_source_q;
   logic        [DIE_ENTRIES-1:0][     LINE_W-1:0] die_line_q;
   logic        [DIE_ENTRIES-1:0]                  die_hit_q;
-  logic        [DIE_ENTRIES-1:0]                  die_keep_rec_q;
   logic        [DIE_ENTRIES-1:0]                  die_wb_q;
   logic        [DIE_ENTRIES-1:0][     PEER_W-1:0] die_wb_peer_q;
+  logic        [DIE_ENTRIES-1:0][         NP-1:0] die_wb_gone_q;
   acb_sf_rec_t [DIE_ENTRIES-1:0]                  die_rec_q;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_hold_set_q;
   logic        [DIE_ENTRIES-1:0][         NP-1:0] die_peers_q;
@@ -225,7 +224,8 @@ module acb_snp_die
     assign die_stray[die]  = die_gathered_q[die] && stray_i[die];
   end
 
-  // record write of the picked entry
+  // Record write of the picked entry. It also goes to a record in the victim buffer, which keeps
+  // the entry for its eviction, so a later reader never finds the peers this snoop invalidated.
   logic [DIE_W-1:0] sf_die;
 
   assign sf_die = DIE_W'(pick_sf_i);
@@ -235,7 +235,7 @@ module acb_snp_die
     if (die_msg_q[sf_die].opcode == OP_SNP_SHARED) begin
       record_o = die_rec_q[sf_die];
       record_o.present[NP-1:0] = die_rec_q[sf_die].present[NP-1:0] & ~die_gone[sf_die]
-                                 & ~(fence_i & ~fence_hold_i);
+                                 & ~die_wb_gone_q[sf_die] & ~(fence_i & ~fence_hold_i);
       record_o.owner_valid = die_rec_q[sf_die].owner_valid && die_owned[sf_die];
       record_o.bridge_state = die_owned[sf_die] ? ST_O : ST_S;
     end
@@ -436,7 +436,6 @@ module acb_snp_die
     logic                        sf_event;
     logic                        evict_running;
     logic                        evict_answer;
-    logic                        evict_pending;
     logic       [      VB_W-1:0] evict_index;
     logic                        hold_any;
     logic                        held_any;
@@ -482,7 +481,6 @@ module acb_snp_die
       end
       evict_running  = 1'b0;
       evict_answer   = 1'b0;
-      evict_pending  = 1'b0;
       evict_held_any = 1'b0;
       evict_common   = '1;
       answer_peers   = '0;
@@ -493,9 +491,6 @@ module acb_snp_die
           die_evict_match[own][evict] = evict_live_i[evict];
           if (evict_live_i[evict]) begin
             evict_common = evict_common & evict_hold_set_i[evict];
-          end
-          if (evict_pending_i[evict]) begin
-            evict_pending = 1'b1;
           end
           if (evict_running_i[evict]) begin
             evict_running = 1'b1;
@@ -592,9 +587,7 @@ module acb_snp_die
           end
         end
         OWN_REC_REQ: begin
-          if (die_keep_rec_q[own] && !die_poison[own]) begin
-            state_d = DIE_RESP;
-          end else if (take_sf_i && (pick_sf_i == ME)) begin
+          if (take_sf_i && (pick_sf_i == ME)) begin
             state_d = OWN_REC_WAIT;
           end
         end
@@ -624,8 +617,8 @@ module acb_snp_die
         die_line_q[own]     <= LINE_W'(SLOT);
         die_hit_q[own]      <= 1'b0;
         die_gathered_q[own] <= 1'b0;
-        die_keep_rec_q[own] <= 1'b0;
         die_wb_q[own]       <= 1'b0;
+        die_wb_gone_q[own]  <= '0;
         die_rec_q[own]      <= '0;
       end else begin
         die_match_q[own] <= die_match[own] & ~free_mask;
@@ -651,6 +644,8 @@ module acb_snp_die
         die_hit_q[own]   <= sf_rsp_hit_i;
         die_rec_q[own]   <= sf_rsp_rec_i;
         die_peers_q[own] <= peers;
+        // the writeback's peer answers I, so it leaves the record like a snooped peer
+        die_wb_gone_q[own] <= wb_owner ? peer_bit(die_wb_peer_q[own]) : '0;
         if (!sf_rsp_hit_i) begin
           die_source_q[own] <= recovery_done_i ? SOURCE_OWN : SOURCE_POISON;
         end else if (wb_owner) begin
@@ -664,12 +659,6 @@ module acb_snp_die
       if ((own_state_q[own] == OWN_GATHER) && done_i[own] && dirty_i[own]) begin
         die_source_q[own] <= SOURCE_OWN;
         die_line_q[own]   <= LINE_W'(SLOT);
-      end
-      // An eviction of the line may appear while the snoop runs. Its victim-buffer entry must
-      // stay until the eviction frees it, so the record is then left as it is. A snoop that
-      // took a fenced owner's answer as poison still writes it, so the owner is taken once.
-      if ((own_state_q[own] != OWN_IDLE) && (evict_running || evict_answer || evict_pending)) begin
-        die_keep_rec_q[own] <= 1'b1;
       end
     end
 
@@ -691,8 +680,7 @@ module acb_snp_die
     assign start_opcode_o[own] = (die_msg_q[own].opcode == OP_SNP_SHARED) ? OP_SNP_SHARED
                                                                           : OP_SNP_UNIQUE;
     assign want_sf_o[own] = (own_state_q[own] == DIE_SF_REQ)
-                            || ((own_state_q[own] == OWN_REC_REQ)
-                                && (!die_keep_rec_q[own] || die_poison[own]) && die_hit_q[own]);
+                            || ((own_state_q[own] == OWN_REC_REQ) && die_hit_q[own]);
     assign want_resp_o[own] = (own_state_q[own] == DIE_RESP);
     assign lookup_o[own] = (own_state_q[own] == DIE_SF_REQ);
 

@@ -85,7 +85,6 @@ module acb_snp_evict
     // eviction state and the fields its writeback and answers read
     output logic [VB_DEPTH-1:0][LINE_ADDR_W-1:0] evict_addr_o,
     output logic [VB_DEPTH-1:0]                  evict_live_o,
-    output logic [VB_DEPTH-1:0]                  evict_pending_o,
     output logic [VB_DEPTH-1:0]                  evict_running_o,
     output logic [VB_DEPTH-1:0]                  evict_held_o,
     output logic [VB_DEPTH-1:0][         NP-1:0] evict_hold_set_o,
@@ -377,8 +376,6 @@ module acb_snp_evict
 
     // state seen by on-die snoops of the line
     assign evict_live_o[evict] = (state_q[evict] != OWN_IDLE);
-    assign evict_pending_o[evict] = (state_q[evict] == EVICT_LOOKUP)
-                                    || (state_q[evict] == EVICT_PARKED);
     assign evict_running_o[evict] = (state_q[evict] == EVICT_READY)
                                     || (state_q[evict] == EVICT_SF_REQ)
                                     || (state_q[evict] == EVICT_SF_WAIT)
