@@ -535,6 +535,34 @@ module tb_home;
     last_progress = cycle;
   endtask
 
+  // Takes a line out of the filter with an on-die SNP_UNIQUE, whether or not it has a record.
+  task automatic clear_line(logic [TXN_W-1:0] txn, logic [LINE_ADDR_W-1:0] addr);
+    logic answered;
+    snoop_answers.delete(txn);
+    send_die_snp(make_msg(OP_SNP_UNIQUE, txn, addr));
+    serve_home(txn, 2000, answered);
+    if (!answered) fail($sformatf("snoop clearing line %h not answered", addr));
+  endtask
+
+  // reads of a peer granted S, with their acks held back so their ways stay pinned
+  task automatic pinned_reads(int unsigned link, int unsigned rt_index,
+                              logic [LINE_ADDR_W-1:0] lines[3], output acb_msg_t grants[3]);
+    acb_msg_t request;
+    for (int unsigned read = 0; read < 3; read++) begin
+      home_read(link, OP_RD_SHARED, rt_index + read, lines[read], ST_S, rt_index + read, request);
+      wait_peer_rsp(link, grants[read]);
+      expect_msg("grant of a pinned read", grants[read], OP_GRANT, lines[read]);
+      expect_line_to_peer(link, rt_txn(rt_index + read), rt_index + read);
+    end
+  endtask
+
+  task automatic release_reads(int unsigned link, logic [LINE_ADDR_W-1:0] lines[3],
+                               acb_msg_t grants[3]);
+    for (int unsigned read = 0; read < 3; read++) begin
+      send_link_rsp(link, make_msg(OP_ACK, grants[read].rtxn, lines[read]));
+    end
+  endtask
+
   // checks
   task automatic expect_msg(string what, acb_msg_t msg, acb_opcode_e opcode,
                             logic [LINE_ADDR_W-1:0] addr);
@@ -811,6 +839,11 @@ module tb_home;
   localparam int unsigned EMPTY_TRIALS = 9;
   localparam int unsigned SPARE_SETS = SF_VB_HELD + EMPTY_TRIALS;
   localparam int unsigned EMPTY_OFFSET = 8;
+  // Lines of bank 1, set 13, where the reads of the weight tests leave one record. A read of
+  // the fifth line displaces the first while the three between are pinned.
+  localparam logic [LINE_ADDR_W-1:0] PARK_SET[5] = '{40'h16c, 40'h26c, 40'h36c, 40'h46c, 40'h56c};
+  localparam logic [LINE_ADDR_W-1:0] PARK_SET_OTHER[5] = '{
+      40'h1016c, 40'h1026c, 40'h1036c, 40'h1046c, 40'h1056c};
   localparam int unsigned SPARE_LOW[33] = '{
       'h80, 'h84, 'h88, 'h8c, 'h90, 'h94, 'h98, 'h9c, 'hac, 'hb4, 'hb8, 'hbc, 'hc4, 'hc8, 'hcc,
       'hd4, 'hd8, 'hdc, 'he4, 'he8, 'hec, 'hf4, 'hf8, 'hfc, 'h20, 'h24, 'h28, 'h2c, 'h30, 'h70,
@@ -1919,6 +1952,188 @@ module tb_home;
       send_link_rsp(2, make_msg(OP_ACK, msg.rtxn, line));
     end
     $display("tb_home: early beats of a refused sharer poisoned the line");
+
+    // A clean unique waits for the HN while an eviction of its line is parked behind it, and an
+    // on-die SNP_UNIQUE invalidates the requester. The requester is then no longer present and
+    // must get a GRANT with data.
+    begin
+      logic [LINE_ADDR_W-1:0] pinned[3];
+      acb_msg_t               grants[3];
+      acb_msg_t               request;
+
+      clear_line(12'h0f3, 40'h806c);
+      for (int unsigned line = 0; line < 5; line++) begin
+        if (slice_of(PARK_SET[line]) != 1'b0 || slice_of(PARK_SET_OTHER[line]) != 1'b0) begin
+          fail("parked-eviction lines not in slice 0");
+        end
+      end
+      pinned = '{PARK_SET[1], PARK_SET[2], PARK_SET[3]};
+      home_read(1, OP_RD_SHARED, 140, PARK_SET[0], ST_S, 140, hn_request);
+      finish_read(1, 140, PARK_SET[0], ST_S, 140);
+      send_link_req(1, make_msg(OP_CLEAN_UNIQUE, rt_txn(141), PARK_SET[0]));
+      wait_hn_req(request);
+      expect_msg("read unique of the clean unique", request, OP_RD_UNIQUE, PARK_SET[0]);
+      pinned_reads(1, 142, pinned, grants);
+      home_read(1, OP_RD_SHARED, 145, PARK_SET[4], ST_S, 145, hn_request);
+      finish_read(1, 145, PARK_SET[4], ST_S, 145);
+      repeat (30) @(posedge clk);
+      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail("eviction passed the clean unique");
+
+      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0f4, PARK_SET[0]));
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the clean unique's requester", snoop, OP_SNP_UNIQUE, PARK_SET[0]);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, PARK_SET[0]);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_rsp(msg);
+      expect_msg("answer beside the parked eviction", msg, OP_SNP_RESP, PARK_SET[0]);
+      if (msg.txn != 12'h0f4 || msg.state != ST_I || msg.data_follows) begin
+        fail("snoop beside the parked eviction not answered I without data");
+      end
+
+      grant              = make_msg(OP_GRANT, request.txn, PARK_SET[0]);
+      grant.rtxn         = 12'h0f5;
+      grant.state        = ST_E;
+      grant.data_follows = 1'b1;
+      fork
+        send_die_rsp(0, grant);
+        send_die_line(1, request.txn, 146);
+      join
+      wait_hn_rsp(msg);
+      expect_msg("ack of the clean unique's grant", msg, OP_ACK, PARK_SET[0]);
+      wait_peer_rsp(1, msg);
+      if (msg.opcode != OP_GRANT || msg.state != ST_E) begin
+        fail($sformatf("clean unique of an invalidated requester answered %s %s, expected GRANT E",
+                       msg.opcode.name(), msg.state.name()));
+      end
+      expect_line_to_peer(1, rt_txn(141), 146);
+      send_link_rsp(1, make_msg(OP_ACK, msg.rtxn, PARK_SET[0]));
+
+      // the pinned reads end and the eviction takes the line from the new owner
+      release_reads(1, pinned, grants);
+      wait_peer_snp(1, snoop);
+      expect_msg("eviction after the clean unique", snoop, OP_SNP_INV, PARK_SET[0]);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, PARK_SET[0]);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_req(hn_request);
+      expect_msg("writeback of the eviction", hn_request, OP_WB_CLEAN, PARK_SET[0]);
+      send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, PARK_SET[0]));
+    end
+    $display("tb_home: clean unique of a requester invalidated beside a parked eviction granted with data");
+
+    // An on-die SNP_SHARED takes the answer of the writing peer from its writeback, which leaves
+    // the record. A following SNP_UNIQUE snoops nobody.
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      acb_msg_t               write;
+      line = PARK_SET[4];
+      home_read(1, OP_RD_UNIQUE, 150, line, ST_E, 150, hn_request);
+      finish_read(1, 150, line, ST_E, 150);
+      send_link_req(1, make_msg(OP_WB_DIRTY, rt_txn(151), line));
+      wait_peer_rsp(1, wr_go);
+      expect_msg("write go of the snooped writeback", wr_go, OP_WR_GO, line);
+      send_link_line(1, wr_go.rtxn, 151);
+      wait_hn_req(write);
+      expect_msg("writeback of the owner", write, OP_WB_DIRTY, line);
+      if (write.state != ST_I) fail("writeback of the only holder not sent as I");
+
+      send_die_snp(make_msg(OP_SNP_SHARED, 12'h0f6, line));
+      wait_hn_rsp(msg);
+      expect_msg("shared snoop answered from the writeback", msg, OP_SNP_RESP, line);
+      if (msg.txn != 12'h0f6 || msg.state != ST_S || !msg.data_follows || !msg.dirty) begin
+        fail("shared snoop meeting a writeback not answered S with its dirty data");
+      end
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != 12'h0f6 || beat.data != pattern(151, beat.tag.beat)) begin
+          fail("shared snoop answer does not carry the writeback data");
+        end
+      end
+      if (peer_snp_q[1].size() != 0) fail("writing peer snooped by a shared snoop");
+
+      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0f7, line));
+      begin
+        int unsigned start;
+        start = cycle;
+        while (hn_rsp_q.size() == 0 && peer_snp_q[1].size() == 0) begin
+          @(posedge clk);
+          if (cycle - start > 500) fail("unique snoop after the shared snoop not answered");
+        end
+      end
+      if (peer_snp_q[1].size() != 0) fail("writing peer snooped again after its answer was taken");
+      wait_hn_rsp(msg);
+      expect_msg("unique snoop after the shared snoop", msg, OP_SNP_RESP, line);
+      if (msg.txn != 12'h0f7 || msg.state != ST_I || msg.data_follows) begin
+        fail("unique snoop after the writer left not answered I without data");
+      end
+
+      msg      = make_msg(OP_WR_GO, write.txn, line);
+      msg.rtxn = 12'h0f8;
+      send_die_rsp(2, msg);
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != 12'h0f8) fail("stale writeback beat ids");
+      end
+      send_die_rsp(0, make_msg(OP_COMP, write.txn, line));
+      wait_peer_rsp(1, msg);
+      expect_msg("completion of the snooped writeback", msg, OP_COMP, line);
+    end
+    $display("tb_home: writing peer left the record when a shared snoop took its writeback");
+
+    // A read of peer 2 waits for the HN while an eviction of its line is parked behind it, and an
+    // on-die SNP_UNIQUE invalidates peer 1. The HN refuses the read, so the eviction reads the
+    // record the snoop left and snoops nobody.
+    begin
+      logic [LINE_ADDR_W-1:0] pinned[3];
+      acb_msg_t               grants[3];
+      acb_msg_t               request;
+
+      for (int unsigned line = 1; line < 5; line++) clear_line(12'h0f9, PARK_SET[line]);
+      pinned = '{PARK_SET_OTHER[1], PARK_SET_OTHER[2], PARK_SET_OTHER[3]};
+      home_read(1, OP_RD_SHARED, 160, PARK_SET_OTHER[0], ST_S, 160, hn_request);
+      finish_read(1, 160, PARK_SET_OTHER[0], ST_S, 160);
+      send_link_req(2, make_msg(OP_RD_SHARED, rt_txn(161), PARK_SET_OTHER[0]));
+      wait_hn_req(request);
+      expect_msg("read refused later", request, OP_RD_SHARED, PARK_SET_OTHER[0]);
+      pinned_reads(1, 162, pinned, grants);
+      home_read(1, OP_RD_SHARED, 165, PARK_SET_OTHER[4], ST_S, 165, hn_request);
+      finish_read(1, 165, PARK_SET_OTHER[4], ST_S, 165);
+      repeat (30) @(posedge clk);
+      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail("eviction passed the waiting read");
+
+      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0fa, PARK_SET_OTHER[0]));
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the sharer", snoop, OP_SNP_UNIQUE, PARK_SET_OTHER[0]);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, PARK_SET_OTHER[0]);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_rsp(msg);
+      expect_msg("answer beside the parked eviction", msg, OP_SNP_RESP, PARK_SET_OTHER[0]);
+
+      msg      = make_msg(OP_COMP, request.txn, PARK_SET_OTHER[0]);
+      msg.resp = RESP_ERR;
+      send_die_rsp(0, msg);
+      wait_peer_rsp(2, msg);
+      expect_msg("error completion of the waiting read", msg, OP_COMP, PARK_SET_OTHER[0]);
+      if (msg.resp != RESP_ERR) fail("refused read not completed with an error");
+
+      begin
+        int unsigned start;
+        start = cycle;
+        while (hn_req_q.size() == 0 && peer_snp_q[1].size() == 0) begin
+          @(posedge clk);
+          if (cycle - start > 500) fail("eviction after the refused read did not go on");
+        end
+      end
+      if (peer_snp_q[1].size() != 0) fail("eviction snooped a peer the on-die snoop had invalidated");
+      wait_hn_req(hn_request);
+      expect_msg("writeback of the emptied record", hn_request, OP_WB_CLEAN, PARK_SET_OTHER[0]);
+      send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, PARK_SET_OTHER[0]));
+      release_reads(1, pinned, grants);
+      repeat (30) @(posedge clk);
+    end
+    $display("tb_home: eviction after a refused read snooped nobody the on-die snoop had invalidated");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
