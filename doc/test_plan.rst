@@ -367,10 +367,10 @@ r7_9                review row R7-9, retried requests of one home and slice
                     counts both once their COMPs enter
 r7_10               review row R7-10, an HN snoop of a line whose eviction is
                     parked behind a peer read held at the HN. The snoop writes
-                    no record, so the read snoops the owner again and the
-                    eviction snoops the reader. With the owner fenced first,
-                    the snoop takes its answer as poison and writes the
-                    record without it, so ``POISONED_p`` counts 1
+                    the buffered record without the owner, so the read snoops
+                    nobody and the eviction snoops only the reader. With the
+                    owner fenced first, the snoop takes its answer as poison,
+                    so ``POISONED_p`` counts 1
 hn_timeout_late     a peer read, a peer writeback and an eviction whose requests
                     the HN holds past the HN limit, each ended with code 4 and
                     peer 3 in the log and no fence, then completed on die when

@@ -819,8 +819,8 @@
     endtask
 
     // An HN snoop of a line whose eviction is parked behind a peer read that waits at the HN. The
-    // snoop writes no record, so the read still finds B as owner. In the second round B is fenced
-    // first, and the snoop writes the record without B, so B's poison is taken once.
+    // snoop writes the buffered record without B, so neither the read nor the eviction snoops B
+    // again. In the second round B is fenced first, and its poison is taken once.
     task automatic r7_10();
       int a;
       int b;
@@ -906,7 +906,7 @@
       env.wait_cycles(2000);
       expect_state(c, x, ST_I, {step, ": C after the eviction"});
 
-      // the read took the record as the snoop found it, and the eviction the record the read wrote
+      // the read took the record as the snoop wrote it, and the eviction the record the read wrote
       for (int i = 0; i < env.sb.seen[x].size(); i++) begin
         if (is_snoop(env.sb.seen[x][i].msg.opcode)) snoops.push_back(env.sb.seen[x][i]);
       end
@@ -916,10 +916,9 @@
         if (snoops.size() != 1 || snoops[0].dst != c || snoops[0].msg.opcode != OP_SNP_INV) begin
           env.sb.fail($sformatf("%s: %0d snoops of %h, expected SNP_INV to C only", step, snoops.size(), x));
         end
-      end else if (snoops.size() != 3 || snoops[0].dst != b || snoops[0].msg.opcode != OP_SNP_UNIQUE ||
-                   snoops[1].dst != b || snoops[1].msg.opcode != OP_SNP_SHARED ||
-                   snoops[2].dst != c || snoops[2].msg.opcode != OP_SNP_INV) begin
-        env.sb.fail($sformatf("%s: %0d snoops of %h, expected SNP_UNIQUE and SNP_SHARED to B, then SNP_INV to C", step,
+      end else if (snoops.size() != 2 || snoops[0].dst != b || snoops[0].msg.opcode != OP_SNP_UNIQUE ||
+                   snoops[1].dst != c || snoops[1].msg.opcode != OP_SNP_INV) begin
+        env.sb.fail($sformatf("%s: %0d snoops of %h, expected SNP_UNIQUE to B, then SNP_INV to C", step,
                               snoops.size(), x));
       end
       foreach (snoops[i]) begin
