@@ -224,6 +224,10 @@ The rules for ``txn`` and ``rtxn`` are the same on die and on the link.
   carries the snoop's ``txn``.
 * The bridge steers inbound responses and beats by ``txn.unit`` and
   ``txn.slice``, and inbound requests and snoops by ``slice_of(addr)``.
+* The COMP of an ordered write or FENCE is the one exception to the index
+  ranges above. Its ``rtxn`` names a commit-buffer slot (see "Completions"),
+  which is no requester entry and can be at or above RT_DEPTH/4. Nothing
+  answers that COMP, so the id is never received back.
 
 On die, ``agent`` names the die-side agent. In a message from the die it is the
 sender (a caching agent or an HN). In a message from the bridge it is the
@@ -564,7 +568,8 @@ The requester accepts a CD request into a requester entry of the line's slice
 or answers RETRY. At most one requester entry per line is active toward the
 home. A second local request for the same line is accepted but parked until
 the first entry frees. The CD sends no request for a line while its WB_DIRTY
-of the line has had no WR_GO, or its WB_CLEAN of the line no COMP, because
+of the line has had neither WR_GO nor COMP, or its WB_CLEAN of the line no
+COMP, because
 requests on different lanes and retried requests may be accepted in either
 order.
 
@@ -770,8 +775,11 @@ engine.
 2. H reads the record, in a way or in the victim buffer.
 3. H snoops peers. SNP_UNIQUE sends SNP_UNIQUE to every present peer. SNP_SHARED
    sends SNP_SHARED to the owner if there is one. A peer whose writeback owns
-   the line at H is not snooped. Its answer is state I with the writeback's
-   data, taken once the beats are in.
+   the line at H and that the record names as owner is not snooped. Its
+   answer is state I with the writeback's data, taken once the beats are in.
+   A writeback whose peer the record no longer names as owner was overtaken
+   by an earlier snoop, and its data may be older than the line, so it never
+   answers. That peer is snooped like any present peer.
 4. H gathers the answers and writes the record. After SNP_UNIQUE the record is
    freed and the bridge holds I. After SNP_SHARED a peer that answered I leaves
    present, and so does a peer whose answer was taken from its writeback. The
@@ -1140,6 +1148,8 @@ write of its source is outstanding, and it never holds its lane longer than
 16 cycles, not counting cycles in which its lane's response queue is full.
 
 A RETRY carries the request's ``ord_src`` and ``ord_seq`` in either case.
+Its ``dst_socket`` is the write's home, or the own socket for a FENCE or a
+write with a routing error, and such a RETRY counts in no ``RETRIES_p``.
 After an entry retry the CD resends the write on an ordinary CREDIT_GRANT, and
 the reserved slot makes sure it is accepted. While the write at the expected
 stamp is retried, every later write and fence of its source is at distance 1
@@ -1218,8 +1228,9 @@ The WR_GO and COMP that the requester returns for an ordered write, and the
 COMP of a FENCE, carry ``ordered`` 1, ``ord_src``, ``ord_seq`` (the stamp) and
 the CD's ``txn`` and agent. The COMP leaves from a commit-buffer slot after the
 requester entry has freed, so its ``rtxn`` names the slot (unit ``UNIT_RT``,
-slice 0, index the slot). It is 0 for a request ended by the routing check or
-by its stamp. The COMP of an ordered write or FENCE is returned
+slice 0, index the slot). A FENCE holds a slot like a write, and its COMP
+names it the same way. The ``rtxn`` is 0 for a request ended by the routing
+check or by its stamp. The COMP of an ordered write or FENCE is returned
 only after the COMPs of every earlier stamp of its source, so completions reach
 the source in stamp order. A write's COMP is held in its slot until then, and
 the slot frees when the COMP leaves. A FENCE is complete once every earlier
@@ -1300,9 +1311,9 @@ HN snoop meets a read before its HN grant    The snoop does not wait. It is answ
                                              read after the snoop, so the read reads the record after the snoop has written it.
 HN snoop meets a read after its HN grant     The snoop waits until the read's entry frees (after R's ACK) and then snoops the record
                                              written by the read, which includes R.
-HN snoop meets a peer WB_DIRTY at H          When the writeback owns the line, the snoop waits for its beats if they are not in yet and
-                                             takes that peer's answer from the writeback's buffer. Other present peers are snooped
-                                             as usual. The writeback is then either dropped at H or reaches the HN stale (order
+HN snoop meets a peer WB_DIRTY at H          When the writeback owns the line and its peer is the record's owner, the snoop waits for its
+                                             beats if they are not in yet and takes that peer's answer from the writeback's buffer.
+                                             Other present peers are snooped as usual. The writeback is then either dropped at H or reaches the HN stale (order
                                              free). A parked writeback is ignored, and R answers from its own writeback entry.
 HN snoop meets a peer WB_CLEAN at H          Order free. Either way the record ends without R.
 HN snoop meets an eviction owning the line   The snoop waits only for the eviction's SNP_INV answers, is answered from the

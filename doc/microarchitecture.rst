@@ -632,6 +632,12 @@ is busy. Staging per lane, slice and side is not kept, because it would take
 cycles without contention (two to reach the head, one for the grant, two for
 the return), well inside the 32 credits, so a lane moves a beat per cycle.
 
+A fenced peer's unpacker drops the beat at its head without a grant, so a
+link port's valid can fall while its beat waits for the bank. The front end
+takes a beat only in the cycle it grants it, so nothing of the dropped beat
+remains. The front end's hold and wait assertions allow exactly that case, and
+read the slice's fence bits for it. No logic reads them.
+
 A bank write waits on nothing but that bank's write arbitration. A link head
 whose bank is busy holds back the beats behind it, but it is written within
 one round of the bank's write ports, so the blocking cannot deadlock. The same
