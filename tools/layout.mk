@@ -5,7 +5,7 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_ROUTER = $(shell command -v laypnr)
 PNR_CORES ?= 2
-PNR_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/macros_blackbox.v syn/acb_top.sdc pnr/units.mk
+PNR_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/macros_blackbox.v $(PNR_SYNTH_SDC) pnr/units.mk
 
 PNR_LIBS := $(SYNTH_LIBS)
 PNR_BLACKBOXES := fakeram7_2048x39 fakeregfile_128x64
@@ -37,7 +37,7 @@ lec:
 # a unit is synthesized again only when its RTL changes
 $(PNR_DIR)/%/synth/done: $(PNR_SOURCES)
 	rm -rf $(PNR_DIR)/$*/synth
-	$(call synth_run,$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_TOP_$*),$(PNR_DIR)/$*/synth/stages)
+	$(call synth_run,$(PNR_DIR)/$*/synth,$(PNR_PARAMS_$*),$(PNR_TOP_$*),$(PNR_DIR)/$*/synth/stages,,$(PNR_SYNTH_SDC))
 	touch $@
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/%/synth/done

@@ -30,10 +30,11 @@ synth_env = SYNTH_FILES=$(RTL_F) SYNTH_BLACKBOXES=syn/macros_blackbox.v \
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_LATCH_CELLS="$(SYNTH_LATCH_CELLS)" \
   SYNTH_MEMORY_BITS=$(SYNTH_MEMORY_BITS)
 
-# arguments: output folder, parameters, top (acb_top if empty), folder for the stages, and
-# anything in the fifth to leave out the slack check of a netlist kept for simulation only
+# arguments: output folder, parameters, top (acb_top if empty), folder for the stages,
+# anything in the fifth to leave out the slack check of a netlist kept for simulation only,
+# and the constraints (the top's if empty)
 synth_run = mkdir -p $(1) && \
-  SYNTH_TOP=$(or $(3),acb_top) SYNTH_OUT=$(1) SYNTH_STAGES=$(4) SYNTH_SDC=syn/acb_top.sdc \
+  SYNTH_TOP=$(or $(3),acb_top) SYNTH_OUT=$(1) SYNTH_STAGES=$(4) SYNTH_SDC=$(or $(6),syn/acb_top.sdc) \
   SYNTH_PARAMS="$(2)" SYNTH_THREADS=$(JOBS) $(synth_env) \
   gatesyn tools/synth.tcl 2>&1 | tee $(1)/synth.log; test $${PIPESTATUS[0]} -eq 0 $(if $(5),,&& \
   { grep -q 'FLOW-040.* is met ' $(1)/synth.log || { echo "synth: negative setup slack by the layout estimate" >&2; false; }; })
