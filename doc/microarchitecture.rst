@@ -1143,19 +1143,56 @@ RTL leaves undefined. ``make elab`` reports every
 read that can pass the end of its array.
 
 Every output of the flit packer, the containment unit and the on-die port's
-retry records leaves a flop, with one exception, which has a path delay of its
-own in the constraints:
+retry records leaves a flop, with one exception, the packer's flit valid. The
+home tracker and the snoop filter also have paths from input ports to output
+ports. Each such path is a same-cycle exchange with the neighbouring units and
+has a path delay of its own in the unit constraints, which synthesis and
+layout both use. In place of the two port budgets, the path gets the time that
+the period leaves once the neighbours' logic on either side, a tenth of the
+period for each wire between units, and 100 ps of clock-to-output and setup
+are taken off. A logic level is counted as 45 ps at the slow corner. The
+packer's gate keeps a budget of 150 ps. Depth is that of the unit's
+netlist, in cells, and the neighbours' depths are in logic levels, read from
+their RTL.
 
-================ ==================================== ========================= ===========
-Unit             From                                 To                        Logic depth
-================ ==================================== ========================= ===========
-flit packer      ``link_up_i``, the peer's fence bit  ``tx_valid_o``            one gate
-================ ==================================== ========================= ===========
+============== ============================== ========================== ======= ================================================ ======
+Unit           From                           To                         Depth   Neighbours, drive and capture (levels)           Budget
+============== ============================== ========================== ======= ================================================ ======
+flit packer    ``link_up_i``, ``fence_i``     ``tx_valid_o``             1       registered link state and fence                  150 ps
+home tracker   ``link_req_valid_i``           ``link_req_ready_o``       5-6     unpacker's request (9), its queue pop (6)        725 ps
+home tracker   ``link_req_valid_i``,          ``alloc_valid_o``,         5-7     unpacker's request (9), snoop engine's           680 ps
+               ``link_req_msg_i``             ``alloc_addr_o``                   registered hold match (7)
+home tracker   ``lb_read_ready_i``            ``lb_read_valid_o``        1-2     line buffer's descriptor room (2), its           1130 ps
+                                                                                 descriptor push (4)
+home tracker   ``fence_i``                    ``lb_read_grant_tag_o``    9-11    containment's registered fence (0), the line     1310 ps
+                                                                                 buffer's descriptor write (2)
+home tracker   ``evict_valid_i``,             ``evict_ready_o``,         10-14   snoop engine's held lines (9) or the on-die      815 ps
+               ``evict_peer_i``,              ``ord_issue_o``                    port's grant (8), snoop engine's queue pop or
+               ``snoop_held_i``,                                                 the commit buffer's turn (4)
+               ``die_req_ready_i``
+home tracker   ``entry_pin_i``,               ``seq_release_valid_o``,   7       snoop engine's pins (11) or release, behind the  495 ps
+               ``seq_release_ready_i``        ``free_valid_o``                   snoop filter's ready, its free mask (5)
+snoop filter   ``req_valid_i``,               ``req_ready_o``            3       registered requests (0), the snoop engine's      210 ps
+               ``req_addr_i``                                                    release (2) on through the home tracker
+============== ============================== ========================== ======= ================================================ ======
 
 The packer's flit valid is its registered valid gated by the link state and
 the fence in the cycle the flit leaves, because a flit must not be offered to a
-link that is down or fenced in that cycle. The constraints give the gate
-150 ps between the port budgets.
+link that is down or fenced in that cycle. The home tracker's request ready
+and its allocation follow the unpacker's request in the same cycle, and a read
+of the line buffer is offered only when the buffer has room for its
+descriptor, and its GRANT tag carries the state that the fence sets. The
+tracker's HN requests and the snoop engine's writebacks leave through one port,
+and the choice between them, which depends on the on-die port's grant and on
+the lines the snoop engine holds, is made in the cycle of the grant. A release
+toward the sequencer yields to the snoop engine's release and waits on the
+pins of its line in the same cycle. The snoop filter's ready on one port
+depends on the other port's request and on the bank bits of both addresses.
+The snoop engine releases a record in the cycle that the filter takes its
+request, so one cycle runs from the engine's filter request through the
+filter, the engine and the tracker to the engine's free mask, over four wires.
+The 710 ps that this leaves after the engine's own 2 and 5 levels are shared by
+the filter's 3 cells and the tracker's 7.
 
 Rates
 -----

@@ -3,8 +3,9 @@
 
 The layout passes when every signal net is routed, the router reports no DRC
 violation, setup and hold slack are not negative at every corner, and the
-constraints in force at sign-off hold the clock period and separate minimum and
-maximum delays on every port.
+constraints in force at sign-off hold the clock period, separate minimum and
+maximum delays on every port and no path exception but maximum delays from
+ports to ports.
 """
 
 import argparse
@@ -18,6 +19,10 @@ PERIOD = 1875.0
 SIGNOFF_KEYS = ("nets", "unrouted", "instances", "core_area", "cell_area", "utilization")
 CRASH = re.compile(r"Segmentation fault|core dumped|Aborted|Traceback|terminate called|Signal \d+ received")
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[-+]?\d+)?|INF|-INF)"
+# the budget of a same-cycle exchange, from ports to ports only
+PORT = r"\[get_ports (?:\{[^}]*\}|[^\s\]]+)\]"
+PORTS = rf"(?:{PORT}|\[list(?: {PORT})+\])"
+PORT_TO_PORT = re.compile(rf"^set_max_delay(?: {NUMBER} -from {PORTS} -to {PORTS}| -from {PORTS} -to {PORTS} {NUMBER})$")
 
 
 class LayoutError(Exception):
@@ -128,6 +133,8 @@ def check_constraints(path, ports):
             for bound in bounds:
                 for name in names:
                     delays[(kind, bound)].update(name.split())
+        elif words[0] == "set_max_delay" and PORT_TO_PORT.search(" ".join(words)):
+            continue
         elif words[0] in ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay"):
             problems.append(f"exception left at sign-off: {statement.strip()[:80]}")
     if period is None:

@@ -1,6 +1,7 @@
 export PLATFORM = asap7
 
 export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+export UNIT_SDC = $(abspath $(dir $(DESIGN_CONFIG))../syn/unit.sdc)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 

@@ -2,6 +2,9 @@
 
 PNR_UNITS := sf fpk ht regs
 
+# synthesized with the unit constraints of make synth, which the layout's constraints also read
+PNR_SYNTH_SDC := syn/unit.sdc
+
 # snoop-filter slice at 4096 entries of 4 ways, so every way of both banks is a ram macro
 PNR_TOP_sf := acb_sf
 PNR_PARAMS_sf := SF_ENTRIES=4096 SF_WAYS=4

@@ -21,6 +21,57 @@ set_input_delay -min $input_delay_min -clock clk_i $data_inputs
 set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
 set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
 
+# same-cycle exchanges
+# A port-to-port path of a unit is one cycle from a neighbour's flop to a flop,
+# so it gets a maximum delay of its own in place of the two port budgets. Each
+# budget below is the unit's share, what is left of the period after the
+# drive and capture logic of the neighbours, a tenth of the period for each
+# wire and 100 ps of clock-to-out and setup, at 45 ps per logic level. The
+# microarchitecture lists them under "Pipelining".
+proc exchange {marker budget from to} {
+  global input_delay_max output_delay_max
+  if {[llength [get_ports -quiet $marker]] == 0} {
+    return
+  }
+  set inputs [get_ports -quiet $from]
+  set outputs [get_ports -quiet $to]
+  if {[llength $inputs] > 0 && [llength $outputs] > 0} {
+    set_max_delay [expr {$input_delay_max + $budget + $output_delay_max}] -from $inputs -to $outputs
+  }
+}
+
+# packer: its flit valid gated by the link state and the fence, one gate
+exchange tx_valid_o 150 {link_up_i* fence_i} {link_tx_valid_o* tx_valid_o}
+
+# home tracker: the unpacker's request (9 levels) and its queue pop (6)
+exchange link_req_ready_o 725 {link_req_valid_i*} {link_req_ready_o*}
+
+# home tracker: the unpacker's request (9) and the snoop engine's hold match (7)
+exchange link_req_ready_o 680 {link_req_valid_i* link_req_msg_i*} {alloc_valid_o alloc_addr_o*}
+
+# home tracker: the line buffer's descriptor room (2) and its descriptor push (4)
+exchange link_req_ready_o 1130 {lb_read_ready_i*} {lb_read_valid_o*}
+
+# home tracker: the containment's registered fence (0) and the descriptor write (2)
+exchange link_req_ready_o 1310 {fence_i*} {lb_read_grant_tag_o*}
+
+# home tracker: the snoop engine's held lines (9) or the on-die port's grant (8),
+# and the snoop engine's queue pop or the commit buffer's turn (4)
+exchange link_req_ready_o 815 {evict_valid_i evict_peer_i* snoop_held_i* die_req_ready_i} \
+  {evict_ready_o ord_issue_o}
+
+# The snoop engine's release follows the snoop filter's ready, so one cycle runs
+# from the engine's filter request through the filter, the engine, the tracker
+# and on to the engine's free mask, over four wires. The 710 ps that it leaves
+# after the engine's 2 and 5 levels are shared by the filter's 3 and the
+# tracker's 7 cells.
+
+# home tracker: the snoop engine's pins (11) or release, and its free mask (5)
+exchange link_req_ready_o 495 {entry_pin_i* seq_release_ready_i} {seq_release_valid_o free_valid_o}
+
+# snoop filter: registered requests (0), the snoop engine's release on to the tracker
+exchange req_addr_i 210 {req_valid_i* req_addr_i*} {req_ready_o*}
+
 # port drive and load (fF)
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
