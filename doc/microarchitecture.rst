@@ -267,18 +267,21 @@ keeps ``ordered``, ``ord_src`` and ``ord_seq`` per entry and shows one ordered
 write that waits for the HN to the home part per cycle, picked in round robin.
 The pick moves on while the shown write is not in turn, and once it is, the
 write joins the HN request arbitration and stays shown until it goes. The
-tracker then pulses its issue port and the expected number advances. The turn
-is registered with the entry it was given to, so the write joins the
-arbitration in the cycle after the home part answered, and the answer never
-reaches the issue port in the same cycle. The pick of ordered writes moves on
+issue port is a register, so it pulses in the cycle after the HN arbitration
+took the write. In that cycle the tracker shows the issued write again from a
+register of its own, and the home part finds it in turn once more and advances
+its expected number. The turn is registered with the entry it was given to, so
+the write joins the arbitration in the cycle after the home part answered, and
+the answer never reaches the issue port in the same cycle. The pick of ordered writes moves on
 only while the write it shows is not in turn, and it stays on a write that is
 in turn until the write is issued or loses its want (a fence of its peer), so
 a write in turn is never passed over. A turn is kept for one cycle and only for
 the entry it was given to, so a pick that lost its want finds no turn. Per
 slice, a write is shown in one cycle, answered in turn, joins the arbitration
-in the next and is issued when the HN arbitration takes it, and the pick moves
-to the next write in the cycle after the issue, so a slice issues at most one
-ordered write in three cycles (see "Rates").
+in the next and is issued when the HN arbitration takes it. The issue reaches
+the home part in the cycle after, and the pick shows the next write in the
+cycle after that, so a slice issues at most one ordered write in four cycles
+(see "Rates").
 
 Sequencer
 ---------
@@ -1115,10 +1118,12 @@ off the picker's path. A request of the second group waits for at most
 (NP - 1) x 16 + 1 turns of its group, each after the longest run of the first
 group, and an assertion checks this bound for both groups and the parking
 register. With B that bound in issues, a peer's pick of home entries and the
-writeback at the head of the engine's queue each leave within 2B + 1 issues of
-the slice, because the peer's two sources alternate. The engine offers every
-waiting writeback after at most 192 others, so an eviction leaves within
-193 x (2B + 1) issues once it waits for the HN. Every eviction therefore ends
+writeback at the head of the tracker's writeback register each leave within
+2B + 1 issues of the slice, because the peer's two sources alternate. The
+register takes the engine's writebacks in order and holds two, the head and a
+skid entry, and its ready is a flop, so a writeback can be taken in every
+cycle. The engine offers every waiting writeback after at most 192 others, so
+an eviction leaves within 193 x (2B + 1) issues once it waits for the HN. Every eviction therefore ends
 while the HN returns credits, and a full victim buffer delays allocations
 without stopping them. Snoop answers and eviction data take turns at the snoop
 engine's line-buffer reader when both are waiting. The snoop engine's answers
@@ -1162,14 +1167,6 @@ flit packer    ``link_up_i``, ``fence_i``     ``tx_valid_o``             1      
 home tracker   ``link_req_valid_i``           ``link_req_ready_o``       5-6     unpacker's request (9), its queue pop (6)        725 ps
 home tracker   ``link_req_valid_i``,          ``alloc_valid_o``,         5-7     unpacker's request (9), snoop engine's           680 ps
                ``link_req_msg_i``             ``alloc_addr_o``                   registered hold match (7)
-home tracker   ``lb_read_ready_i``            ``lb_read_valid_o``        1-2     line buffer's descriptor room (2), its           1130 ps
-                                                                                 descriptor push (4)
-home tracker   ``fence_i``                    ``lb_read_grant_tag_o``    9-11    containment's registered fence (0), the line     1310 ps
-                                                                                 buffer's descriptor write (2)
-home tracker   ``evict_valid_i``,             ``evict_ready_o``,         10-14   snoop engine's held lines (9) or the on-die      815 ps
-               ``evict_peer_i``,              ``ord_issue_o``                    port's grant (8), snoop engine's queue pop or
-               ``snoop_held_i``,                                                 the commit buffer's turn (4)
-               ``die_req_ready_i``
 home tracker   ``entry_pin_i``,               ``seq_release_valid_o``,   7       snoop engine's pins (11) or release, behind the  495 ps
                ``seq_release_ready_i``        ``free_valid_o``                   snoop filter's ready, its free mask (5)
 snoop filter   ``req_valid_i``,               ``req_ready_o``            3       registered requests (0), the snoop engine's      210 ps
@@ -1179,12 +1176,7 @@ snoop filter   ``req_valid_i``,               ``req_ready_o``            3      
 The packer's flit valid is its registered valid gated by the link state and
 the fence in the cycle the flit leaves, because a flit must not be offered to a
 link that is down or fenced in that cycle. The home tracker's request ready
-and its allocation follow the unpacker's request in the same cycle, and a read
-of the line buffer is offered only when the buffer has room for its
-descriptor, and its GRANT tag carries the state that the fence sets. The
-tracker's HN requests and the snoop engine's writebacks leave through one port,
-and the choice between them, which depends on the on-die port's grant and on
-the lines the snoop engine holds, is made in the cycle of the grant. A release
+and its allocation follow the unpacker's request in the same cycle. A release
 toward the sequencer yields to the snoop engine's release and waits on the
 pins of its line in the same cycle. The snoop filter's ready on one port
 depends on the other port's request and on the bank bits of both addresses.
@@ -1193,6 +1185,21 @@ request, so one cycle runs from the engine's filter request through the
 filter, the engine and the tracker to the engine's free mask, over four wires.
 The 710 ps that this leaves after the engine's own 2 and 5 levels are shared by
 the filter's 3 cells and the tracker's 7.
+
+The home tracker's other handshakes leave flops:
+
+=========================================== ============================================================
+Output                                      Register
+=========================================== ============================================================
+``lb_read_valid_o`` with its fields         a read of the home line buffer (write data toward the HN, or
+and ``lb_read_grant_tag_o``                 a reply's line with its GRANT tag) waits in a register while
+                                            the buffer has no room, and the next read loads it in the
+                                            cycle the buffer takes the held one
+``evict_ready_o``                           the snoop engine's writebacks enter a register with a skid
+                                            entry, and the ready is that entry's room
+``ord_issue_o``                             registered, and in its cycle the commit buffer is shown the
+                                            issued write again (see "Commit buffer")
+=========================================== ============================================================
 
 Rates
 -----
@@ -1235,7 +1242,7 @@ requester tracker (link)     GRANTs taken with beat 0               0.43   0.5, 
 requester tracker (bridge)   cycles an entry is held per read,      295    272 to 274 default, 284 to   1.08,  top, 384 entries over the reads     the whole loop
                              busy and reserved, 384 entries at 1.3         286 full filter              1.03   completed per cycle
                              reads per cycle
-home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction                        10
+home tracker (slice)         allocation, HN request, ACK, release   0.33   1                            3.0    construction                        11
 sequencer, home half (slice) lookups of home reads and evictions    0.33   1 each, two ports            3.0    construction                        2
                                                                     each
 sequencer, home half (slice) releases, full filter                  0.65   1, one release port          1.54   construction                        off the loop
@@ -1271,10 +1278,10 @@ unpacker (link)              requests, snoops to the slices         0.43   1 eac
 ============================ ====================================== ====== ============================ ====== =================================== ====================
 
 The home tracker's row counts unordered requests to the HN. Ordered writes
-wait for their turn at the home part, which is registered, so a slice issues
-at most one in three cycles, and one source's stream of ordered writes to one
-home is held to about one write in three cycles where the link would carry
-one in two. The requirements give ordered writes no rate target, and this
+wait for their turn at the home part, which is registered, and the issue is
+registered too, so a slice issues at most one in four cycles, and one source's
+stream of ordered writes to one home is held to about one write in four cycles
+where the link would carry one in two. The requirements give ordered writes no rate target, and this
 bound was not measured.
 
 The snoop-filter rows come from the bench's run of reads with evictions
@@ -1333,26 +1340,26 @@ lookup), 3 from the beat that carries the GRANT to the GRANT offered to the
 port, and 4 from the CD's ACK to the release. The port's quota learns of the
 freed entry 3 cycles after the release. The read beats start in the cycle
 after the port takes the GRANT and take 2 cycles in the tracker and 2 in the
-line buffer's read. The home tracker's 10 cycles are 4 from allocation to the HN
+line buffer's read. The home tracker's 11 cycles are 4 from allocation to the HN
 request, besides the sequencer's 2, then 4 from the write of the HN's last
-beat to the ``ALLOC`` and 2 from the snoop filter's answer to the read of the
-reply from the line buffer. A line-buffer write takes place in the cycle the
+beat to the ``ALLOC`` and 3 from the snoop filter's answer to the read of the
+reply from the line buffer, the last of them in the read's own register. A line-buffer write takes place in the cycle the
 beat is offered, and the home tracker sees it through a register of its own,
 which its count includes. A read of the home line buffer takes 3 cycles
 (request queue, RAM, output queue) and a read of the requester's takes 2.
 
-Summed along the loop, the column gives 53 unit cycles: 8 in the on-die port,
-14 in the requester tracker, 6 in the two packers, 5 in the two unpackers, 10
+Summed along the loop, the column gives 54 unit cycles: 8 in the on-die port,
+14 in the requester tracker, 6 in the two packers, 5 in the two unpackers, 11
 in the home tracker, 2 in the sequencer, 3 in the snoop filter and 5 in the
 line buffers. The GRANT's cycle in the port runs beside the tracker's first
 cycle on the beats, and the second beat follows the first by a cycle, so the
-loop takes these 53 cycles, or 57 when the ``ALLOC`` waits the longest for
+loop takes these 54 cycles, or 58 when the ``ALLOC`` waits the longest for
 its bank. Two link crossings, the HN's latency and the CD's time between its
 data and its ACK come on top. From the CD's request to its GRANT the path
-holds 46 unit cycles, 42 after the allocation and the port's 4 before it. With
+holds 47 unit cycles, 43 after the allocation and the port's 4 before it. With
 the performance runs' link latency of 54 cycles each way and HN latency of 48
-cycles, that is 202 cycles against the 204 that ``top_round_trip`` measures.
-The remaining 2 cycles lie outside the bridge, in the testbench's models.
+cycles, that is 203 cycles against the 207 that ``top_round_trip`` measures
+(``make test``). The remaining 4 cycles were not traced to a unit.
 
 The register between the port's forward and the requester tracker adds a cycle
 of latency to every request, and the register takes one request per slice in
@@ -1361,7 +1368,7 @@ quota counts it from admission. The requester row's figures include that
 cycle.
 
 The table below gives the cycles that the registered boundaries of the packer,
-the on-die port and the containment unit add to a read's loop through its
+the on-die port, the containment unit and the home tracker add to a read's loop through its
 requester entry, from the entry's allocation to its release. None of them is
 paid back yet, and the latency column includes them.
 
@@ -1379,6 +1386,10 @@ on-die port                        registered push of a retry record            
                                                                                  that could be granted in
                                                                                  the cycle after its retry
 containment                        registered tick and hold bound                0
+home tracker                       registered line-buffer read of a reply with   1
+                                   its GRANT tag
+home tracker                       registered writeback intake, HN write data    0, off the loop
+                                   read and ordered-write issue
 ================================== ============================================= ==============
 
 Four rows fall short of a margin of 1.1. A requester entry is held 274 cycles

@@ -126,16 +126,60 @@ module acb_ht_hn
   end
   // verilator lint_on PINCONNECTEMPTY
 
+  // Writebacks enter a register with a skid entry, so the engine's queue pops on a ready that
+  // leaves a flop and a writeback can still be taken in every cycle.
+  logic                  evict_valid_q;
+  acb_msg_t              evict_msg_q;
+  logic     [PEER_W-1:0] evict_peer_q;
+  logic                  skid_valid_q;
+  acb_msg_t              skid_msg_q;
+  logic     [PEER_W-1:0] skid_peer_q;
+  logic                  evict_room_q;
+  logic                  evict_accept;
+  logic                  evict_load;
+  logic                  take_evict;
+
+  assign evict_accept = evict_valid_i && evict_room_q;
+  assign evict_load   = take_evict || !evict_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_valid_q <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      evict_room_q  <= 1'b1;
+    end else begin
+      if (evict_load) begin
+        evict_valid_q <= skid_valid_q || evict_accept;
+        skid_valid_q  <= 1'b0;
+        evict_room_q  <= 1'b1;
+      end else if (evict_accept) begin
+        skid_valid_q <= 1'b1;
+        evict_room_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (evict_load) begin
+      evict_msg_q  <= skid_valid_q ? skid_msg_q : evict_msg_i;
+      evict_peer_q <= skid_valid_q ? skid_peer_q : evict_peer_i;
+    end else if (evict_accept) begin
+      skid_msg_q  <= evict_msg_i;
+      skid_peer_q <= evict_peer_i;
+    end
+  end
+
+  assign evict_ready_o = evict_room_q;
+
   // A peer's writeback and its pick of entries take turns while both wait.
   logic [NP-1:0] evict_mine;
   logic [NP-1:0] evict_pick;
   logic [NP-1:0] source_valid;
   logic [NP-1:0] evict_turn_q;
-  logic          take_evict;
 
   always_comb begin
     for (int unsigned peer = 0; peer < NP; peer++) begin
-      evict_mine[peer] = evict_valid_i && (evict_peer_i == PEER_W'(peer));
+      evict_mine[peer] = evict_valid_q && (evict_peer_q == PEER_W'(peer));
     end
   end
 
@@ -246,7 +290,6 @@ module acb_ht_hn
 
   assign peer_take     = peer_grant & ~evict_pick & {NP{take_req}};
   assign take_evict    = take_req && ((peer_grant & evict_pick) != '0);
-  assign evict_ready_o = take_evict;
 
   // the held pick of each peer first, then the peer and its group
   acb_staged_mux #(
@@ -313,7 +356,7 @@ module acb_ht_hn
 
   always_ff @(posedge clk_i) begin
     if (take_req) begin
-      req_msg_q <= take_evict ? evict_msg_i : req_msg;
+      req_msg_q <= take_evict ? evict_msg_q : req_msg;
     end else if (unpark) begin
       req_msg_q <= park_msg_q;
     end
@@ -405,6 +448,9 @@ module acb_ht_hn
   logic     [ GROUPS-1:0] data_group;
   logic                   take_data;
   data_view_t             data_view;
+  logic                   read_valid_q;
+  logic     [ LINE_W-1:0] read_line_q;
+  data_view_t             read_view_q;
 
   acb_rr_pick_staged #(
       .N(ENTRIES)
@@ -432,11 +478,30 @@ module acb_ht_hn
       .data_o (data_view)
   );
 
-  assign take_data       = data_valid && lb_read_ready_i;
-  assign lb_read_valid_o = take_data;
-  assign lb_read_line_o  = LINE_W'(data_index);
-  assign lb_read_agent_o = data_view.agent;
-  assign lb_read_txn_o   = data_view.txn;
+  // the read leaves a register and waits there for the line buffer's room
+  assign take_data = data_valid && (!read_valid_q || lb_read_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else if (take_data) begin
+      read_valid_q <= 1'b1;
+    end else if (lb_read_ready_i) begin
+      read_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_data) begin
+      read_line_q <= LINE_W'(data_index);
+      read_view_q <= data_view;
+    end
+  end
+
+  assign lb_read_valid_o = read_valid_q;
+  assign lb_read_line_o  = read_line_q;
+  assign lb_read_agent_o = read_view_q.agent;
+  assign lb_read_txn_o   = read_view_q.txn;
   assign data_take_o     = data_pick & {ENTRIES{take_data}};
 
 `ifndef SYNTHESIS
@@ -451,7 +516,7 @@ module acb_ht_hn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evict_waits_q <= '0;
-    end else if (!evict_valid_i || take_evict) begin
+    end else if (!evict_valid_q || take_evict) begin
       evict_waits_q <= '0;
     end else if (take_req && (32'(evict_waits_q) <= PEER_BOUND)) begin
       evict_waits_q <= evict_waits_q + 1'b1;
@@ -459,8 +524,12 @@ module acb_ht_hn
   end
 
   `ACB_ASSERT(evict_wait_bounded, 32'(evict_waits_q) <= PEER_BOUND)
-  `ACB_ASSERT(evict_take_valid, take_evict |-> evict_valid_i)
-  `ACB_ASSERT(evict_held, evict_valid_i && !take_evict |=> evict_valid_i && $stable(evict_peer_i))
+  `ACB_ASSERT(evict_take_valid, take_evict |-> evict_valid_q)
+  `ACB_ASSERT(evict_held, evict_valid_q && !take_evict |=> evict_valid_q && $stable(evict_peer_q))
+  `ACB_ASSERT(evict_offer_held, evict_valid_i && !evict_ready_o |=> evict_valid_i)
+  `ACB_ASSERT(evict_skid_behind, skid_valid_q |-> evict_valid_q)
+  `ACB_ASSERT(read_held, lb_read_valid_o && !lb_read_ready_i |=> lb_read_valid_o && $stable(
+              lb_read_line_o))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

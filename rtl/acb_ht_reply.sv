@@ -140,6 +140,12 @@ module acb_ht_reply
     acb_msg_t               msg_q;
     acb_msg_t               msg;
     view_t                  picked;
+    logic                   read_valid_q;
+    logic     [ LINE_W-1:0] read_line_q;
+    logic     [AGENT_W-1:0] read_agent_q;
+    logic     [  TXN_W-1:0] read_txn_q;
+    logic                   read_poison_q;
+    acb_grant_tag_t         read_grant_tag_q;
 
     acb_rr_pick_staged #(
         .N(ENTRIES)
@@ -183,9 +189,11 @@ module acb_ht_reply
 
     assign data = picked.data;
 
-    // A GRANT with data leaves with its beat 0 and takes no response slot.
+    // A GRANT with data leaves with its beat 0 and takes no response slot. Its line-buffer read
+    // leaves a register and waits there for the buffer's room.
     assign take = pick_valid
-                  && (data ? lb_read_ready_i[link] : (!valid_q || link_rsp_ready_i[link]));
+                  && (data ? (!read_valid_q || lb_read_ready_i[link])
+                           : (!valid_q || link_rsp_ready_i[link]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -203,27 +211,47 @@ module acb_ht_reply
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_valid_q <= 1'b0;
+      end else if (take && data) begin
+        read_valid_q <= 1'b1;
+      end else if (lb_read_ready_i[link]) begin
+        read_valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take && data) begin
+        read_line_q      <= LINE_W'(pick_index);
+        read_agent_q     <= picked.req_agent;
+        read_txn_q       <= picked.req_txn;
+        read_poison_q    <= picked.poison;
+        read_grant_tag_q <= '{valid: 1'b1, state: msg.state, resp: msg.resp, rtxn: msg.rtxn};
+      end
+    end
+
     assign take_o[link]           = pick & {ENTRIES{take}};
     assign state_o[link]          = msg.state;
     assign link_rsp_valid_o[link] = valid_q;
     assign link_rsp_msg_o[link]   = msg_q;
-    assign lb_read_valid_o[link]  = take && data;
-    assign lb_read_line_o[link]   = LINE_W'(pick_index);
-    assign lb_read_agent_o[link]  = picked.req_agent;
-    assign lb_read_txn_o[link]    = picked.req_txn;
-    assign lb_read_poison_o[link] = picked.poison;
-    assign lb_read_grant_tag_o[link] = '{
-            valid: 1'b1,
-            state: msg.state,
-            resp: msg.resp,
-            rtxn: msg.rtxn
-        };
+    assign lb_read_valid_o[link]     = read_valid_q;
+    assign lb_read_line_o[link]      = read_line_q;
+    assign lb_read_agent_o[link]     = read_agent_q;
+    assign lb_read_txn_o[link]       = read_txn_q;
+    assign lb_read_poison_o[link]    = read_poison_q;
+    assign lb_read_grant_tag_o[link] = read_grant_tag_q;
 
 `ifndef SYNTHESIS
     `ACB_ASSERT(reply_held,
                 link_rsp_valid_o[link] && !link_rsp_ready_i[link]
                 |=> link_rsp_valid_o[link] && $stable(
                     link_rsp_msg_o[link]
+                ))
+    `ACB_ASSERT(read_held,
+                lb_read_valid_o[link] && !lb_read_ready_i[link]
+                |=> lb_read_valid_o[link] && $stable(
+                    lb_read_grant_tag_o[link]
                 ))
 `endif
   end

@@ -148,6 +148,8 @@ module acb_ht_sched
   logic [ENTRIES-1:0] pick_ord_onehot;
   logic [ENTRIES-1:0] ord_held;
   logic [ GROUPS-1:0] ord_group;
+  logic               ord_issue;
+  logic               issue_q;
 
   acb_rr_pick_staged #(
       .N(ENTRIES)
@@ -155,7 +157,7 @@ module acb_ht_sched
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .want_i  (want_ord),
-      .take_i  (pick_ord_valid && (!ord_check_turn_i || ord_issue_o)),
+      .take_i  (pick_ord_valid && !issue_q && (!ord_check_turn_i || ord_issue)),
       .valid_o (pick_ord_valid),
       .index_o (pick_ord),
       .onehot_o(pick_ord_onehot),
@@ -171,6 +173,7 @@ module acb_ht_sched
 
   ord_view_t [ENTRIES-1:0] ord_view;
   ord_view_t               ord_check;
+  ord_view_t               issued_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -198,16 +201,36 @@ module acb_ht_sched
     if (!rst_ni) begin
       turn_q <= '0;
     end else begin
-      turn_q <= pick_ord_onehot & {ENTRIES{pick_ord_valid && ord_check_turn_i && !ord_issue_o}};
+      turn_q <= pick_ord_onehot
+                & {ENTRIES{pick_ord_valid && !issue_q && ord_check_turn_i && !ord_issue}};
     end
   end
 
-  assign ord_check_valid_o = pick_ord_valid;
-  assign ord_check_peer_o  = ord_check.peer;
-  assign ord_check_src_o   = ord_check.src;
-  assign ord_check_seq_o   = ord_check.seq;
+  // The issue is registered, and in its cycle the check shows the issued write again, so the
+  // commit buffer advances the number that it has just given the turn to. The pick waits
+  // through that cycle because the turn it reads then is the issued write's.
+  assign ord_issue = pick_ord_valid && ((hn_req_take_i & pick_ord_onehot) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= ord_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ord_issue) begin
+      issued_q <= ord_check;
+    end
+  end
+
+  assign ord_check_valid_o = pick_ord_valid || issue_q;
+  assign ord_check_peer_o  = issue_q ? issued_q.peer : ord_check.peer;
+  assign ord_check_src_o   = issue_q ? issued_q.src : ord_check.src;
+  assign ord_check_seq_o   = issue_q ? issued_q.seq : ord_check.seq;
   assign ord_go_o          = pick_ord_onehot & turn_q & {ENTRIES{pick_ord_valid}};
-  assign ord_issue_o       = pick_ord_valid && ((hn_req_take_i & pick_ord_onehot) != '0);
+  assign ord_issue_o       = issue_q;
 
   // release and free, after any pending engine release
   logic               pick_release_valid;
@@ -275,6 +298,7 @@ module acb_ht_sched
   `ACB_ASSERT(ord_pick_wanted, pick_ord_valid |-> want_ord[pick_ord])
   `ACB_ASSERT(ord_issue_in_turn, (hn_req_take_i & want_ord & ~ord_go_o) == '0)
   `ACB_ASSERT(ord_go_in_turn, (ord_go_o != '0) |-> ord_check_turn_i)
+  `ACB_ASSERT(ord_issue_in_turn_again, ord_issue_o |-> ord_check_turn_i)
 `endif
 
 endmodule

@@ -49,17 +49,6 @@ exchange link_req_ready_o 725 {link_req_valid_i*} {link_req_ready_o*}
 # home tracker: the unpacker's request (9) and the snoop engine's hold match (7)
 exchange link_req_ready_o 680 {link_req_valid_i* link_req_msg_i*} {alloc_valid_o alloc_addr_o*}
 
-# home tracker: the line buffer's descriptor room (2) and its descriptor push (4)
-exchange link_req_ready_o 1130 {lb_read_ready_i*} {lb_read_valid_o*}
-
-# home tracker: the containment's registered fence (0) and the descriptor write (2)
-exchange link_req_ready_o 1310 {fence_i*} {lb_read_grant_tag_o*}
-
-# home tracker: the snoop engine's held lines (9) or the on-die port's grant (8),
-# and the snoop engine's queue pop or the commit buffer's turn (4)
-exchange link_req_ready_o 815 {evict_valid_i evict_peer_i* snoop_held_i* die_req_ready_i} \
-  {evict_ready_o ord_issue_o}
-
 # The snoop engine's release follows the snoop filter's ready, so one cycle runs
 # from the engine's filter request through the filter, the engine, the tracker
 # and on to the engine's free mask, over four wires. The 710 ps that it leaves
