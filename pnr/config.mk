@@ -28,3 +28,11 @@ export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
 
 # the units have thousands of ports, so pins take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The snoop filter's flops spread around its macros, so its tree is deep. Larger
+# sink clusters over a wider span take a level off it.
+ifeq ($(DESIGN_NICKNAME),sf)
+export CTS_CLUSTER_SIZE = 64
+export CTS_CLUSTER_DIAMETER = 80
+export CTS_BUF_DISTANCE = 120
+endif
