@@ -14,7 +14,7 @@ module fv_seq
     input logic [LOOKUPS-1:0][LINE_BITS-1:0] lookup_line_i,
     input logic                              release_valid_i,
     input logic [   ID_W-1:0]                release_id_i,
-    input logic [ENTRIES-1:0]                round_done_i
+    input logic [ENTRIES-1:0]                round_started_i
 );
 
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 2);
@@ -53,7 +53,7 @@ module fv_seq
       .result_owner_o (result_owner),
       .release_valid_i(release_valid_i),
       .release_id_i   (release_id_i),
-      .round_done_i   (round_done_i),
+      .round_started_i(round_started_i),
       .wake_valid_o   (wake_valid),
       .wake_id_o      (wake_id)
   );
@@ -65,18 +65,28 @@ module fv_seq
   logic [ENTRIES-1:0][LINE_BITS-1:0] line_q;
   logic [ENTRIES-1:0][  ENTRIES-1:0] older_q;
   logic [ENTRIES-1:0][  COUNT_W-1:0] rounds_q;
+  logic [ENTRIES-1:0]                begun_q;
 
-  logic [LOOKUPS-1:0] line_done;
+  logic [ENTRIES-1:0] round_start;
+  logic [ENTRIES-1:0] start_on_line;
+  logic [LOOKUPS-1:0] start_at_lookup;
 
-  // an owner whose round has ended and that does not release now
+  // rounds that begin now, by line
   always_comb begin
+    round_start = round_started_i & ~begun_q & present_q;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      start_on_line[entry] = 1'b0;
+      for (int unsigned owner = 0; owner < ENTRIES; owner++) begin
+        if (round_start[owner] && (line_q[owner] == line_q[entry])) begin
+          start_on_line[entry] = 1'b1;
+        end
+      end
+    end
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
-      line_done[port] = 1'b0;
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (present_q[entry] && owner_q[entry] && round_done_i[entry]
-            && (line_q[entry] == lookup_line_i[port])
-            && !(release_valid_i && (32'(release_id_i) == entry))) begin
-          line_done[port] = 1'b1;
+      start_at_lookup[port] = 1'b0;
+      for (int unsigned owner = 0; owner < ENTRIES; owner++) begin
+        if (round_start[owner] && (line_q[owner] == lookup_line_i[port])) begin
+          start_at_lookup[port] = 1'b1;
         end
       end
     end
@@ -89,13 +99,14 @@ module fv_seq
       answered_q <= '0;
       older_q    <= '0;
       rounds_q   <= '0;
+      begun_q    <= '0;
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (release_valid_i && present_q[entry] && !owner_q[entry]
-            && (line_q[entry] == line_q[release_id_i]) && (rounds_q[entry] <= ENTRIES)) begin
+        if (present_q[entry] && start_on_line[entry] && (rounds_q[entry] <= ENTRIES)) begin
           rounds_q[entry] <= rounds_q[entry] + 1'b1;
         end
       end
+      begun_q <= begun_q | round_start;
       for (int unsigned port = 0; port < LOOKUPS; port++) begin
         if (result_valid[port]) begin
           answered_q[result_id[port]] <= 1'b1;
@@ -110,6 +121,7 @@ module fv_seq
       if (release_valid_i) begin
         present_q[release_id_i] <= 1'b0;
         owner_q[release_id_i]   <= 1'b0;
+        begun_q[release_id_i]   <= 1'b0;
       end
       for (int unsigned port = 0; port < LOOKUPS; port++) begin
         if (lookup_valid_i[port]) begin
@@ -117,7 +129,7 @@ module fv_seq
           owner_q[lookup_id_i[port]]    <= 1'b0;
           answered_q[lookup_id_i[port]] <= 1'b0;
           line_q[lookup_id_i[port]]     <= lookup_line_i[port];
-          rounds_q[lookup_id_i[port]]   <= line_done[port] ? '0 : COUNT_W'(1);
+          rounds_q[lookup_id_i[port]]   <= COUNT_W'(start_at_lookup[port]);
         end
       end
       // a newcomer is younger than every entry present and every lower port
@@ -140,14 +152,15 @@ module fv_seq
   end
 
   // Environment: ids are free when looked up, owners release, and lines stay within the limit.
-  // An owner past the end of its round takes no part in the limit.
+  // Only owners begin rounds, a round stays begun until the release, and an owner whose round
+  // began before the lookup takes no part in the limit.
   logic [LOOKUPS-1:0][COUNT_W-1:0] on_line;
 
   always_comb begin
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
       on_line[port] = '0;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (present_q[entry] && (line_q[entry] == lookup_line_i[port]) && !round_done_i[entry]) begin
+        if (present_q[entry] && (line_q[entry] == lookup_line_i[port]) && !begun_q[entry]) begin
           on_line[port] = on_line[port] + 1'b1;
         end
       end
@@ -208,7 +221,8 @@ module fv_seq
       assume (!release_valid_i || (32'(release_id_i) < ENTRIES));
       assume (!release_valid_i || (present_q[release_id_i] && owner_q[release_id_i]));
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        assume (!round_done_i[entry] || (present_q[entry] && owner_q[entry]));
+        assume (!round_started_i[entry] || (present_q[entry] && owner_q[entry]));
+        assume (!(begun_q[entry] && present_q[entry]) || round_started_i[entry]);
       end
 
       // one owner per line, and a wake goes to the oldest parked entry
@@ -222,7 +236,7 @@ module fv_seq
         assert (!present_q[entry] || led[entry]);
       end
 
-      // a parked entry owns its line by its LINE_LIMIT-th round
+      // every entry owns its line by its LINE_LIMIT-th round
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
         assert (!present_q[entry] || (LINE_LIMIT == 0) || (32'(rounds_q[entry]) <= LINE_LIMIT));
       end
@@ -277,7 +291,8 @@ module fv_seq
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       ahead[entry] = '0;
       for (int unsigned other = 0; other < ENTRIES; other++) begin
-        if (present_q[other] && same_line(other, entry) && older_q[other][entry]) begin
+        if (present_q[other] && same_line(other, entry) && older_q[other][entry]
+            && !begun_q[other]) begin
           ahead[entry] = ahead[entry] + 1'b1;
         end
       end
@@ -349,8 +364,9 @@ module fv_seq
           end
           assert (links == 1);
         end
-        if ((LINE_LIMIT != 0) && present_q[entry] && !owner_q[entry]) begin
-          assert (32'(rounds_q[entry]) + 32'(ahead[entry]) <= LINE_LIMIT);
+        assert (!begun_q[entry] || (present_q[entry] && owner_q[entry]));
+        if ((LINE_LIMIT != 0) && present_q[entry]) begin
+          assert (32'(rounds_q[entry]) + 32'(ahead[entry]) + 32'(!begun_q[entry]) <= LINE_LIMIT);
         end
         for (int unsigned other = 0; other < ENTRIES; other++) begin
           if ((other != entry) && present_q[entry] && present_q[other]) begin

@@ -239,7 +239,7 @@ module fv_snp_hold
       .seq_wake_id_i      ('0),
       .seq_release_valid_o(),
       .seq_release_id_o   (),
-      .seq_round_done_o   ()
+      .seq_round_started_o()
   );
 
   // a snoop set aside in the cycle in which an eviction of its line drops a peer it waits for

@@ -95,7 +95,7 @@ module acb_ht
     output logic                   seq_release_valid_o,
     output logic [   SEQ_ID_W-1:0] seq_release_id_o,
     input  logic                   seq_release_ready_i,
-    output logic [    ENTRIES-1:0] seq_round_done_o,
+    output logic [    ENTRIES-1:0] seq_round_started_o,
 
     // snoop filter
     output logic                          sf_req_valid_o,
@@ -718,22 +718,31 @@ module acb_ht
       .entry_rmw_o       (entry_rmw_o)
   );
 
-  // A read's round ends with the ACK, ahead of its record write, and a timed-out entry's round
-  // with its error COMP. Only the sequencer's checks read this, so synthesis sees a constant.
+  // A round begins once its first message has left the entry: the HN request of a read or
+  // RD_DEVICE, the WR_GO of a write, and the COMP of anything else. A timed-out entry stays in its
+  // round until the sequencer release. Only the sequencer's checks read this, so synthesis sees a
+  // constant.
 `ifndef SYNTHESIS
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (late_q[entry]) begin
-        seq_round_done_o[entry] = late_round_q[entry] && !late_reply_q[entry];
+        seq_round_started_o[entry] = late_round_q[entry];
       end else begin
-        seq_round_done_o[entry] = (state_q[entry] == HT_RELEASE)
-            || (is_cacheable_read(opcode_q[entry])
-                && ((state_q[entry] == HT_REC_REQ) || (state_q[entry] == HT_REC_WAIT)));
+        case (state_q[entry])
+          HT_IDLE, HT_LOOKUP, HT_PARKED: seq_round_started_o[entry] = 1'b0;
+          default: begin
+            case (first_step(opcode_q[entry]))
+              HT_HN_REQ: seq_round_started_o[entry] = (state_q[entry] != HT_HN_REQ);
+              HT_WRGO:   seq_round_started_o[entry] = (state_q[entry] != HT_WRGO);
+              default:   seq_round_started_o[entry] = (state_q[entry] == HT_RELEASE);
+            endcase
+          end
+        endcase
       end
     end
   end
 `else
-  assign seq_round_done_o = '0;
+  assign seq_round_started_o = '0;
 `endif
 
 `ifndef SYNTHESIS

@@ -195,7 +195,7 @@ module acb_rt
       .result_owner_o (result_owner),
       .release_valid_i(release_valid_q),
       .release_id_i   (release_id_q),
-      .round_done_i   ('0),
+      .round_started_i('0),
       .wake_valid_o   (wake_valid),
       .wake_id_o      (wake_id)
   );

@@ -26,8 +26,8 @@ module acb_seq
     input logic            release_valid_i,
     input logic [ID_W-1:0] release_id_i,
 
-    // owners whose round has ended ahead of their release, for the checks only
-    input logic [ENTRIES-1:0] round_done_i,
+    // owners whose round has begun at the ports, for the checks only
+    input logic [ENTRIES-1:0] round_started_i,
 
     // the oldest parked transaction on a released line now owns it
     output logic            wake_valid_o,
@@ -256,7 +256,7 @@ module acb_seq
               release_valid_i && linked_q[release_id_i] |-> (valid_q[woken] && !owner_q[woken]))
   `ACB_ASSERT(wake_alone_on_line, !wake_clash)
   `ACB_ASSERT(wake_owner_set, wake_valid_o |-> (valid_q[wake_id_o] && owner_q[wake_id_o]))
-  `ACB_ASSERT(round_done_of_owner, (round_done_i & ~(valid_q & owner_q)) == '0)
+  `ACB_ASSERT(round_started_of_owner, (round_started_i & ~(valid_q & owner_q)) == '0)
 
   // Stamps exist only here. The chains hold each line in stamp order, and these checks keep an
   // independent stamp per entry to show it. A newcomer takes the youngest stamp on its line plus
@@ -271,10 +271,13 @@ module acb_seq
   stamp_t      [LOOKUPS-1:0] new_stamp;
   logic        [LOOKUPS-1:0] line_busy;
   int unsigned               rounds_q    [ENTRIES];
-  logic        [LOOKUPS-1:0] line_done;
+  logic        [ENTRIES-1:0] started_q;
+  logic        [ENTRIES-1:0] round_start;
+  logic        [LOOKUPS-1:0] start_at_compare;
+  logic        [LOOKUPS-1:0] start_at_compare_q;
+  logic        [LOOKUPS-1:0] start_at_reduce;
   logic                      wake_not_oldest;
   logic                      left_parked;
-  logic        [ENTRIES-1:0] round_over;
 
   function automatic logic stamp_before(input stamp_t first, input stamp_t second);
     stamp_t difference;
@@ -339,36 +342,49 @@ module acb_seq
     end
   end
 
-  // An entry counts the rounds of its line that have not ended when it arrives, up to its own.
-  // Every release while it is parked wakes the next round. The owner's round can end well before
-  // its release (a read's with the ACK, ahead of its record write), and a newcomer behind such an
-  // owner starts at zero.
+  // An entry counts the rounds of its line that start in or after its lookup cycle, its own
+  // included. A round that began before the lookup is left out even if it has not ended, because
+  // a peer's next request can look up before the home takes the ACK of its last one. Starts in
+  // the compare and reduce cycles are caught before the entry is valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q          <= '0;
+      start_at_compare_q <= '0;
+    end else begin
+      started_q          <= round_started_i;
+      start_at_compare_q <= start_at_compare;
+    end
+  end
+
   always_comb begin
+    round_start = round_started_i & ~started_q & valid_q & owner_q;
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
-      line_done[port] = 1'b0;
+      start_at_compare[port] = 1'b0;
+      start_at_reduce[port]  = 1'b0;
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        if (valid_q[entry] && owner_q[entry] && round_done_i[entry]
-            && (addr_q[entry] == reduce_addr_q[port])
-            && !(release_valid_i && (release_id_i == ID_W'(entry)))) begin
-          line_done[port] = 1'b1;
+        if (round_start[entry] && (addr_q[entry] == lookup_addr_i[port])) begin
+          start_at_compare[port] = 1'b1;
+        end
+        if (round_start[entry] && (addr_q[entry] == reduce_addr_q[port])) begin
+          start_at_reduce[port] = 1'b1;
         end
       end
-    end
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      round_over[entry] = release_valid_i && valid_q[entry] && !owner_q[entry]
-                        && (addr_q[entry] == addr_q[release_id_i]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (round_over[entry]) begin
-        rounds_q[entry] <= rounds_q[entry] + 1;
+      if (round_start[entry]) begin
+        for (int unsigned other = 0; other < ENTRIES; other++) begin
+          if (valid_q[other] && (addr_q[other] == addr_q[entry])) begin
+            rounds_q[other] <= rounds_q[other] + 1;
+          end
+        end
       end
     end
     for (int unsigned port = 0; port < LOOKUPS; port++) begin
       if (reduce_valid_q[port]) begin
-        rounds_q[reduce_id_q[port]] <= line_done[port] ? 0 : 1;
+        rounds_q[reduce_id_q[port]] <= int'(start_at_compare_q[port]) + int'(start_at_reduce[port]);
       end
     end
   end

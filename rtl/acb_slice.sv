@@ -276,11 +276,12 @@ module acb_slice
   logic [SEQ_ID_W-1:0]                  ht_release_id;
   logic                                 snp_release_valid;
   logic [SEQ_ID_W-1:0]                  snp_release_id;
-  logic [HT_ENTRIES-1:0]                ht_round_done;
-  logic [SF_VB_DEPTH-1:0]               snp_round_done;
+  logic [HT_ENTRIES-1:0]                ht_round_started;
+  logic [SF_VB_DEPTH-1:0]               snp_round_started;
 
-  // Each peer has one request per line at most, and one older eviction can come first. The
-  // bound is given for peer requests, which take port 0, and not for evictions.
+  // Each peer has at most one request per line whose round has not begun, and one older
+  // eviction can come first. The bound is given for peer requests, which take port 0, and not
+  // for evictions.
   acb_seq #(
       .ENTRIES    (SEQ_ENTRIES),
       .LOOKUPS    (2),
@@ -297,7 +298,7 @@ module acb_slice
       .result_owner_o (seq_result_owner),
       .release_valid_i(seq_release_valid),
       .release_id_i   (seq_release_id),
-      .round_done_i   ({snp_round_done, ht_round_done}),
+      .round_started_i({snp_round_started, ht_round_started}),
       .wake_valid_o   (seq_wake_valid),
       .wake_id_o      (seq_wake_id)
   );
@@ -509,7 +510,7 @@ module acb_slice
       .seq_release_valid_o(ht_release_valid),
       .seq_release_id_o   (ht_release_id),
       .seq_release_ready_i(!snp_release_valid),
-      .seq_round_done_o   (ht_round_done),
+      .seq_round_started_o(ht_round_started),
       .sf_req_valid_o     (ht_sf_valid),
       .sf_req_ready_i     (ht_sf_ready),
       .sf_req_op_o        (ht_sf_op),
@@ -668,7 +669,7 @@ module acb_slice
       .seq_wake_id_i      (seq_wake_id),
       .seq_release_valid_o(snp_release_valid),
       .seq_release_id_o   (snp_release_id),
-      .seq_round_done_o   (snp_round_done)
+      .seq_round_started_o(snp_round_started)
   );
 
   assign lb_read_keep_mask[NP+1] = 1'b0;

@@ -133,7 +133,7 @@ module acb_snp
     input  logic [   SEQ_ID_W-1:0] seq_wake_id_i,
     output logic                   seq_release_valid_o,
     output logic [   SEQ_ID_W-1:0] seq_release_id_o,
-    output logic [   VB_DEPTH-1:0] seq_round_done_o
+    output logic [   VB_DEPTH-1:0] seq_round_started_o
 );
 
   localparam int unsigned ENTRIES = HT_ENTRIES + OWN;
@@ -457,7 +457,7 @@ module acb_snp
       .seq_result_owner_i     (seq_result_owner_i),
       .seq_wake_valid_i       (seq_wake_valid_i),
       .seq_wake_id_i          (seq_wake_id_i),
-      .seq_round_done_o       (seq_round_done_o),
+      .seq_round_started_o    (seq_round_started_o),
       .sf_rsp_valid_i         (sf_rsp_valid_i),
       .sf_rsp_index_i         (sf_rsp_index_i),
       .sf_rsp_hit_i           (sf_rsp_hit_i),

@@ -38,7 +38,7 @@ module acb_snp_evict
     input  logic                   seq_result_owner_i,
     input  logic                   seq_wake_valid_i,
     input  logic [   SEQ_ID_W-1:0] seq_wake_id_i,
-    output logic [   VB_DEPTH-1:0] seq_round_done_o,
+    output logic [   VB_DEPTH-1:0] seq_round_started_o,
 
     // snoop filter answers
     input logic                    sf_rsp_valid_i,
@@ -391,12 +391,16 @@ module acb_snp_evict
                                    || (state_q[evict] == OWN_REC_WAIT);
     assign evict_peers_o[evict] = rec_q[evict].present[NP-1:0];
 
-    // the round ends with the HN's answer, ahead of the record write, and only checks read it
+    // The round begins with the back-invalidations, or with the writeback when no peer holds
+    // the line. Only checks read it.
 `ifndef SYNTHESIS
-    assign seq_round_done_o[evict] = (state_q[evict] == OWN_REC_REQ)
-                                     || (state_q[evict] == OWN_REC_WAIT);
+    assign seq_round_started_o[evict] = (state_q[evict] == OWN_GATHER)
+        || ((state_q[evict] == EVICT_HN_REQ) && (rec_q[evict].present[NP-1:0] != '0))
+        || (state_q[evict] == EVICT_HN_WAIT) || (state_q[evict] == EVICT_HN_DATA)
+        || (state_q[evict] == EVICT_HN_COMP) || (state_q[evict] == OWN_REC_REQ)
+        || (state_q[evict] == OWN_REC_WAIT);
 `else
-    assign seq_round_done_o[evict] = 1'b0;
+    assign seq_round_started_o[evict] = 1'b0;
 `endif
 
     // after a timed-out wait, a late WR_GO still gets its beats and the COMP is dropped

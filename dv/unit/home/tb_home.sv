@@ -666,7 +666,7 @@ module tb_home;
       .result_owner_o (seq_result_owner),
       .release_valid_i(seq_release_valid),
       .release_id_i   (seq_release_id),
-      .round_done_i   ('0),
+      .round_started_i('0),
       .wake_valid_o   (seq_wake_valid),
       .wake_id_o      (seq_wake_id)
   );

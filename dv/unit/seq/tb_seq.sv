@@ -49,48 +49,21 @@ module tb_seq;
       .result_owner_o (result_owner),
       .release_valid_i(release_valid),
       .release_id_i   (release_id),
-      .round_done_i   ('0),
+      .round_started_i('0),
       .wake_valid_o   (wake_valid),
       .wake_id_o      (wake_id)
   );
 
-  // Directed cases at two sockets run on a second, small sequencer with the round bound on. Its
-  // port 0 takes peer requests and port 1 evictions, as in a slice.
-  localparam int unsigned BOUND_ENTRIES = 8;
-  localparam int unsigned BOUND_ID_W = $clog2(BOUND_ENTRIES);
-  localparam int unsigned BOUND_LIMIT = 2;
+  // Directed cases run on small sequencers with the round bound on, one at two sockets and one
+  // at four. Port 0 takes peer requests and port 1 evictions, as in a slice.
+  tb_seq_bound #(.LIMIT(2)) two (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
-  logic [LOOKUPS-1:0]                      bound_lookup_valid;
-  logic [LOOKUPS-1:0][   BOUND_ID_W-1:0]   bound_lookup_id;
-  logic [LOOKUPS-1:0][  LINE_ADDR_W-1:0]   bound_lookup_addr;
-  logic [LOOKUPS-1:0]                      bound_result_valid;
-  logic [LOOKUPS-1:0][   BOUND_ID_W-1:0]   bound_result_id;
-  logic [LOOKUPS-1:0]                      bound_result_owner;
-  logic                                    bound_release_valid;
-  logic [   BOUND_ID_W-1:0]                bound_release_id;
-  logic [BOUND_ENTRIES-1:0]                bound_round_done;
-  logic                                    bound_wake_valid;
-  logic [   BOUND_ID_W-1:0]                bound_wake_id;
-
-  acb_seq #(
-      .ENTRIES    (BOUND_ENTRIES),
-      .LOOKUPS    (LOOKUPS),
-      .ROUND_LIMIT(BOUND_LIMIT),
-      .ROUND_PORTS(2'b01)
-  ) bound (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .lookup_valid_i (bound_lookup_valid),
-      .lookup_id_i    (bound_lookup_id),
-      .lookup_addr_i  (bound_lookup_addr),
-      .result_valid_o (bound_result_valid),
-      .result_id_o    (bound_result_id),
-      .result_owner_o (bound_result_owner),
-      .release_valid_i(bound_release_valid),
-      .release_id_i   (bound_release_id),
-      .round_done_i   (bound_round_done),
-      .wake_valid_o   (bound_wake_valid),
-      .wake_id_o      (bound_wake_id)
+  tb_seq_bound #(.LIMIT(4)) four (
+      .clk  (clk),
+      .rst_n(rst_n)
   );
 
   // model: the transactions of each line with their arrival numbers
@@ -269,157 +242,67 @@ module tb_seq;
   end
   // verilator lint_on BLKSEQ
 
-  // Model of the bound sequencer. Each line keeps its owner first and then its parked entries in
-  // arrival order. A newcomer's rounds are those of its line that have not ended when it joins, up
-  // to its own, so it expects one for an owner still in its round, one per parked entry ahead and
-  // one for itself. Its count is compared when its own round starts, and a peer request's is
-  // held to the limit.
-  int unsigned bound_line_of     [BOUND_ENTRIES];
-  int unsigned bound_queue       [LINES] [$];
-  int unsigned bound_rounds      [BOUND_ENTRIES];
-  logic        bound_request     [BOUND_ENTRIES];
-  logic        [LOOKUPS-1:0]     bound_joining_valid;
-  logic        [LOOKUPS-1:0][BOUND_ID_W-1:0] bound_joining_id;
-  logic        [LOOKUPS-1:0]     bound_expect_valid;
-  logic        [LOOKUPS-1:0][BOUND_ID_W-1:0] bound_expect_id;
-  logic        [LOOKUPS-1:0]     bound_expect_owner;
-  logic                          bound_expect_wake;
-  int unsigned                   bound_expect_wake_id;
-  int unsigned                   bound_starts;
-
-  task automatic bound_check_rounds(input int unsigned id);
-    if (bound.rounds_q[id] != bound_rounds[id]) begin
-      fail($sformatf("bound: entry %0d starts its round as round %0d, expected %0d", id,
-                     bound.rounds_q[id], bound_rounds[id]));
-    end
-    if (bound_request[id] && bound_rounds[id] > BOUND_LIMIT) begin
-      fail($sformatf("bound: request %0d is granted in round %0d, past the limit of %0d", id,
-                     bound_rounds[id], BOUND_LIMIT));
-    end
-    bound_starts++;
-  endtask
-
-  // verilator lint_off BLKSEQ
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int unsigned port = 0; port < LOOKUPS; port++) begin
-        if (bound_result_valid[port] != bound_expect_valid[port]) begin
-          fail($sformatf("bound: port %0d result valid %b, expected %b", port,
-                         bound_result_valid[port], bound_expect_valid[port]));
-        end else if (bound_expect_valid[port]) begin
-          if (bound_result_id[port] != bound_expect_id[port]
-              || bound_result_owner[port] != bound_expect_owner[port]) begin
-            fail($sformatf("bound: port %0d id %0d owner %b, expected id %0d owner %b", port,
-                           bound_result_id[port], bound_result_owner[port], bound_expect_id[port],
-                           bound_expect_owner[port]));
-          end
-          if (bound_expect_owner[port]) bound_check_rounds(bound_expect_id[port]);
-        end
-      end
-      bound_expect_valid = '0;
-
-      if (bound_wake_valid != bound_expect_wake
-          || (bound_expect_wake && int'(bound_wake_id) != bound_expect_wake_id)) begin
-        fail($sformatf("bound: wake %b id %0d, expected %b id %0d", bound_wake_valid,
-                       bound_wake_id, bound_expect_wake, bound_expect_wake_id));
-      end else if (bound_expect_wake) begin
-        bound_check_rounds(bound_expect_wake_id);
-      end
-      bound_expect_wake = 1'b0;
-
-      // release of this cycle, then the joins whose reduction is in this cycle
-      if (bound_release_valid) begin
-        automatic int unsigned line = bound_line_of[bound_release_id];
-        if (bound_queue[line].size() == 0 || bound_queue[line][0] != bound_release_id) begin
-          fail($sformatf("bound: release of %0d, which is not the owner", bound_release_id));
-        end else begin
-          void'(bound_queue[line].pop_front());
-          if (bound_queue[line].size() != 0) begin
-            bound_expect_wake    = 1'b1;
-            bound_expect_wake_id = bound_queue[line][0];
-          end
-        end
-      end
-
-      for (int unsigned port = 0; port < LOOKUPS; port++) begin
-        if (bound_joining_valid[port]) begin
-          automatic int unsigned id = bound_joining_id[port];
-          automatic int unsigned line = bound_line_of[id];
-          automatic int unsigned ahead = bound_queue[line].size();
-          bound_rounds[id]  = 1;
-          bound_request[id] = (port == 0);
-          if (ahead != 0) begin
-            bound_rounds[id] += ahead - 1;
-            if (!bound_round_done[bound_queue[line][0]]) bound_rounds[id] += 1;
-          end
-          bound_queue[line].push_back(id);
-          bound_expect_valid[port] = 1'b1;
-          bound_expect_id[port]    = BOUND_ID_W'(id);
-          bound_expect_owner[port] = (ahead == 0);
-        end
-      end
-
-      bound_joining_valid = bound_lookup_valid;
-      bound_joining_id    = bound_lookup_id;
-    end
-  end
-  // verilator lint_on BLKSEQ
-
-  // directed steps, each followed by a few idle cycles
-  task automatic bound_join(input int unsigned port, input int unsigned id,
-                            input int unsigned line);
-    bound_line_of[id]        = line;
-    bound_lookup_valid[port] = 1'b1;
-    bound_lookup_id[port]    = BOUND_ID_W'(id);
-    bound_lookup_addr[port]  = line_addr(line);
-    @(negedge clk);
-    bound_lookup_valid = '0;
-    repeat (3) @(negedge clk);
-  endtask
-
-  task automatic bound_end_round(input int unsigned id);
-    bound_round_done[id] = 1'b1;
-    repeat (2) @(negedge clk);
-  endtask
-
-  task automatic bound_release(input int unsigned id);
-    bound_release_valid = 1'b1;
-    bound_release_id    = BOUND_ID_W'(id);
-    @(negedge clk);
-    bound_release_valid  = 1'b0;
-    bound_round_done[id] = 1'b0;
-    repeat (3) @(negedge clk);
-  endtask
-
   task automatic bound_cases();
-    // A read owns line 0, and an eviction of the line parks behind it. The read's round ends
-    // with its ACK, and the same peer's next request arrives before the read releases. The
-    // request is granted in its second round, after the eviction's.
-    bound_join(0, 0, 0);
-    bound_join(1, 4, 0);
-    bound_end_round(0);
-    bound_join(0, 1, 0);
-    bound_release(0);
-    bound_release(4);
-    bound_release(1);
+    // A read owns line 0 and is in its round. An eviction of the line parks behind it, and the
+    // same peer's next request arrives before the home has its ACK. The request is granted in
+    // its second round, after the eviction's.
+    two.arrive(0, 0, 0);
+    two.start_round(0);
+    two.arrive(1, 4, 0);
+    two.arrive(0, 1, 0);
+    two.release_line(0);
+    two.start_round(4);
+    two.release_line(4);
+    two.start_round(1);
+    two.release_line(1);
 
-    // an eviction past its writeback answer still owns line 1 when a request arrives
-    bound_join(1, 5, 1);
-    bound_end_round(5);
-    bound_join(0, 2, 1);
-    bound_release(5);
-    bound_release(2);
+    // an eviction in its round owns line 1 when a request arrives
+    two.arrive(1, 5, 1);
+    two.start_round(5);
+    two.arrive(0, 2, 1);
+    two.release_line(5);
+    two.start_round(2);
+    two.release_line(2);
 
-    // A third transaction waits behind a line whose owner is still in its round, which two
+    // a round that starts in the cycle of a lookup counts for the newcomer
+    two.arrive(0, 3, 3);
+    two.arrive(1, 6, 3, 3);
+    two.release_line(3);
+    two.start_round(6);
+    two.release_line(6);
+
+    // Four sockets: a read owns line 0 and is in its round, and the reads of two other peers
+    // and an eviction park behind it. The owner's peer takes its GRANT, and its next request
+    // looks up before the home has the ACK. That request is granted in its fourth round.
+    four.arrive(0, 0, 0);
+    four.start_round(0);
+    four.arrive(0, 1, 0);
+    four.arrive(1, 4, 0);
+    four.arrive(0, 2, 0);
+    four.arrive(0, 3, 0);
+    four.release_line(0);
+    four.start_round(1);
+    four.release_line(1);
+    four.start_round(4);
+    four.release_line(4);
+    four.start_round(2);
+    four.release_line(2);
+    four.start_round(3);
+    four.release_line(3);
+
+    // A third transaction waits behind a line whose owner has not begun its round, which two
     // sockets never allow. It is granted in its third round, and both the bound's assertion
     // and this testbench report it.
     if ($test$plusargs("overrun")) begin
-      bound_join(0, 0, 2);
-      bound_join(1, 4, 2);
-      bound_join(0, 1, 2);
-      bound_release(0);
-      bound_release(4);
-      bound_release(1);
+      two.arrive(0, 0, 2);
+      two.arrive(1, 4, 2);
+      two.arrive(0, 1, 2);
+      two.start_round(0);
+      two.release_line(0);
+      two.start_round(4);
+      two.release_line(4);
+      two.start_round(1);
+      two.release_line(1);
     end
     repeat (4) @(negedge clk);
   endtask
@@ -440,16 +323,6 @@ module tb_seq;
     hot_phase     = 1'b1;
     joining_valid = '0;
     expect_wake   = 1'b0;
-    bound_lookup_valid  = '0;
-    bound_lookup_id     = '0;
-    bound_lookup_addr   = '0;
-    bound_release_valid = 1'b0;
-    bound_release_id    = '0;
-    bound_round_done    = '0;
-    bound_joining_valid = '0;
-    bound_expect_valid  = '0;
-    bound_expect_wake   = 1'b0;
-    bound_starts        = 0;
     expect_result = '{valid: 1'b0, id: '0, owner: '0, used: '0};
     for (int unsigned id = 0; id < ENTRIES; id++) state[id] = IDLE;
     repeat (5) @(posedge clk);
@@ -481,11 +354,209 @@ module tb_seq;
     if (most_parked < ENTRIES - 4) fail("the hot line never held most entries");
     if (hot_run_best < HOT_RUN_MIN) fail("the hot line never stayed busy long enough for stamps to wrap");
     if (evictions < 500) fail("too few lookups on the eviction port");
-    if (bound_starts < 5) fail($sformatf("only %0d rounds started in the directed cases", bound_starts));
-    $display("%0d rounds started in the directed cases", bound_starts);
+    if (two.starts + four.starts < 12) begin
+      fail($sformatf("only %0d rounds started in the directed cases", two.starts + four.starts));
+    end
+    $display("%0d rounds started in the directed cases", two.starts + four.starts);
+    errors += two.errors + four.errors;
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS seq");
     $finish;
   end
+
+endmodule
+
+// A sequencer with the round bound on, driven by directed steps. The model keeps each line's
+// transactions in arrival order and counts, for every transaction, the rounds of its line that
+// start from its lookup on, its own included.
+module tb_seq_bound #(
+    parameter int unsigned LIMIT = 2
+) (
+    input logic clk,
+    input logic rst_n
+);
+  import acb_pkg::*;
+
+  // verilator lint_off UNUSEDSIGNAL
+
+  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned ID_W = $clog2(ENTRIES);
+  localparam int unsigned LOOKUPS = 2;
+  localparam int unsigned LINES = 4;
+
+  logic [LOOKUPS-1:0]                  lookup_valid = '0;
+  logic [LOOKUPS-1:0][       ID_W-1:0] lookup_id = '0;
+  logic [LOOKUPS-1:0][LINE_ADDR_W-1:0] lookup_addr = '0;
+  logic [LOOKUPS-1:0]                  result_valid;
+  logic [LOOKUPS-1:0][       ID_W-1:0] result_id;
+  logic [LOOKUPS-1:0]                  result_owner;
+  logic                                release_valid = 1'b0;
+  logic [   ID_W-1:0]                  release_id = '0;
+  logic [ENTRIES-1:0]                  round_started = '0;
+  logic                                wake_valid;
+  logic [   ID_W-1:0]                  wake_id;
+
+  acb_seq #(
+      .ENTRIES    (ENTRIES),
+      .LOOKUPS    (LOOKUPS),
+      .ROUND_LIMIT(LIMIT),
+      .ROUND_PORTS(2'b01)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lookup_valid_i (lookup_valid),
+      .lookup_id_i    (lookup_id),
+      .lookup_addr_i  (lookup_addr),
+      .result_valid_o (result_valid),
+      .result_id_o    (result_id),
+      .result_owner_o (result_owner),
+      .release_valid_i(release_valid),
+      .release_id_i   (release_id),
+      .round_started_i(round_started),
+      .wake_valid_o   (wake_valid),
+      .wake_id_o      (wake_id)
+  );
+
+  int unsigned                 line_of      [ENTRIES];
+  int unsigned                 queue        [LINES] [$];
+  int unsigned                 rounds       [ENTRIES];
+  logic                        request      [ENTRIES];
+  logic                        joined       [ENTRIES];
+  logic        [LOOKUPS-1:0]   joining_valid = '0;
+  logic        [LOOKUPS-1:0][ID_W-1:0] joining_id;
+  logic        [LOOKUPS-1:0]   expect_valid = '0;
+  logic        [LOOKUPS-1:0][ID_W-1:0] expect_id;
+  logic        [LOOKUPS-1:0]   expect_owner;
+  logic                        expect_wake = 1'b0;
+  int unsigned                 expect_wake_id;
+  int unsigned                 starts = 0;
+  int unsigned                 errors = 0;
+
+  function automatic logic [LINE_ADDR_W-1:0] line_addr(input int unsigned line);
+    return LINE_ADDR_W'(40'h12_3456_0000 + line * 40'h40);
+  endfunction
+
+  function automatic void fail(input string message);
+    $error("%m: %s", message);
+    errors++;
+  endfunction
+
+  // results and wakes against the arrival order
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (result_valid[port] != expect_valid[port]) begin
+          fail($sformatf("port %0d result valid %b, expected %b", port, result_valid[port],
+                         expect_valid[port]));
+        end else if (expect_valid[port]) begin
+          if (result_id[port] != expect_id[port] || result_owner[port] != expect_owner[port]) begin
+            fail($sformatf("port %0d id %0d owner %b, expected id %0d owner %b", port,
+                           result_id[port], result_owner[port], expect_id[port],
+                           expect_owner[port]));
+          end
+        end
+      end
+      expect_valid = '0;
+
+      if (wake_valid != expect_wake || (expect_wake && int'(wake_id) != expect_wake_id)) begin
+        fail($sformatf("wake %b id %0d, expected %b id %0d", wake_valid, wake_id, expect_wake,
+                       expect_wake_id));
+      end
+      expect_wake = 1'b0;
+
+      // release of this cycle, then the joins whose reduction is in this cycle
+      if (release_valid) begin
+        automatic int unsigned line = line_of[release_id];
+        if (queue[line].size() == 0 || queue[line][0] != release_id) begin
+          fail($sformatf("release of %0d, which is not the owner", release_id));
+        end else begin
+          void'(queue[line].pop_front());
+          if (queue[line].size() != 0) begin
+            expect_wake    = 1'b1;
+            expect_wake_id = queue[line][0];
+          end
+        end
+      end
+
+      for (int unsigned port = 0; port < LOOKUPS; port++) begin
+        if (joining_valid[port]) begin
+          automatic int unsigned id = joining_id[port];
+          automatic int unsigned line = line_of[id];
+          expect_valid[port] = 1'b1;
+          expect_id[port]    = ID_W'(id);
+          expect_owner[port] = (queue[line].size() == 0);
+          queue[line].push_back(id);
+        end
+      end
+
+      joining_valid = lookup_valid;
+      joining_id    = lookup_id;
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // the model's counts of every transaction on the line, against the sequencer's
+  task automatic check_line(input int unsigned line);
+    for (int unsigned id = 0; id < ENTRIES; id++) begin
+      if (joined[id] && line_of[id] == line && dut.rounds_q[id] != rounds[id]) begin
+        fail($sformatf("entry %0d counts %0d rounds, expected %0d", id, dut.rounds_q[id],
+                       rounds[id]));
+      end
+    end
+  endtask
+
+  function automatic void count_start(input int unsigned owner);
+    if (queue[line_of[owner]].size() == 0 || queue[line_of[owner]][0] != owner) begin
+      fail($sformatf("model started a round for %0d, which is not the owner", owner));
+    end
+    for (int unsigned id = 0; id < ENTRIES; id++) begin
+      if (joined[id] && line_of[id] == line_of[owner]) rounds[id]++;
+    end
+    starts++;
+  endfunction
+
+  // Directed steps, each followed by a few idle cycles. An arrival can be given an owner whose
+  // round begins in its lookup cycle.
+  task automatic arrive(input int unsigned port, input int unsigned id, input int unsigned line,
+                        input int owner = -1);
+    line_of[id]        = line;
+    rounds[id]         = 0;
+    request[id]        = (port == 0);
+    joined[id]         = 1'b1;
+    if (owner >= 0) begin
+      round_started[owner] = 1'b1;
+      count_start(owner);
+    end
+    lookup_valid[port] = 1'b1;
+    lookup_id[port]    = ID_W'(id);
+    lookup_addr[port]  = line_addr(line);
+    @(negedge clk);
+    lookup_valid = '0;
+    repeat (3) @(negedge clk);
+    check_line(line);
+  endtask
+
+  task automatic start_round(input int unsigned id);
+    round_started[id] = 1'b1;
+    count_start(id);
+    repeat (2) @(negedge clk);
+    check_line(line_of[id]);
+    if (request[id] && rounds[id] > LIMIT) begin
+      fail($sformatf("request %0d is granted in round %0d, past the limit of %0d", id,
+                     rounds[id], LIMIT));
+    end
+  endtask
+
+  task automatic release_line(input int unsigned id);
+    release_valid = 1'b1;
+    release_id    = ID_W'(id);
+    @(negedge clk);
+    release_valid     = 1'b0;
+    round_started[id] = 1'b0;
+    joined[id]        = 1'b0;
+    repeat (3) @(negedge clk);
+    check_line(line_of[id]);
+  endtask
 
 endmodule
