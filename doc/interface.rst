@@ -897,10 +897,16 @@ counted from the cycle it gets one, which the ports do not show.
 
 The bound follows because between a request's arrival and its own round at
 most NUM_SOCKETS-2 requests of other peers and one eviction can start rounds.
-Each peer has at most one request per line at the home, because its requester
-keeps one entry per line active toward the home. At most one eviction of a line
-exists at a time, because the line's record stays in the victim buffer until
-its eviction ends. Requests from different peers that arrive within a few
+A requester keeps one entry per line active toward the home and frees it only
+after the home has answered, which is after the request's round has started.
+Each peer therefore has at most one request per line at the home whose round
+has not started. A peer's next request for a line can reach the home before
+the home has received the ACK of its previous one, because the link does not
+order the ACK against the request, and the ACK can also wait at the home. The
+round of the previous request started before the new request arrived, so it is
+not one of the new request's rounds. At most one eviction of a line exists at a
+time, because the line's record stays in the victim buffer until its eviction
+ends. Requests from different peers that arrive within a few
 cycles of each other may reach the sequencer in either order, and the order
 they take is free. The requests of one peer reach the sequencers of both
 slices in the order they leave the link's request FIFO, because each takes its

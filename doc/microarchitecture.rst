@@ -316,9 +316,10 @@ in flight are forwarded, so back-to-back requests to one line are caught.
 
 The first transaction on a line owns it. Later ones are parked with a stamp.
 When the owner releases the line, the parked transaction with the oldest stamp
-is woken and owns it at once. A request is passed only by older requests of
-other peers and by at most one older eviction, so at four sockets it is
-granted within four rounds.
+is woken and owns it at once. A request waits only for older requests of other
+peers, at most one older eviction and, while the home has not yet taken the
+ACK, the previous request of its own peer, whose round has already begun. At
+four sockets it is therefore granted within four rounds.
 
 The stamp order is kept as a chain per line rather than as stamp values. Each
 entry holds a valid bit, an owner bit, a linked bit and the index of the next
@@ -346,18 +347,37 @@ entries without an owner, and, at the home sequencer, that no peer request sees
 more than NUM_SOCKETS rounds. The requester sequencer has no round bound,
 because any number of local requests may share a line there.
 
-A peer request counts the rounds of its line that have not ended when it looks
-up, up to its own. Each release while it is parked starts the next round. The
-count starts at one for an owner still in its round, or for the request's own
-round when the line is free. It starts at zero behind an owner whose round has
-ended but which still holds the line, such as a read between its ACK and its
-record write or an eviction between the HN's answer and its record write. The
-home tracker and the snoop engine report such owners to the sequencer on an
-input that only the checks read and that is a constant in synthesis. A round
-under way when the request arrives is counted although the specification leaves
-it out. It belongs to another peer or to an eviction, and neither can start a
-further round ahead of the request, so the bound still holds. Evictions are not
-checked, because the specification gives no bound for them.
+A peer request counts the rounds of its line that begin in or after its lookup
+cycle, up to and including its own. The home tracker and the snoop engine
+report, per entry, whether the owner's round has begun, on an input that only
+the checks read and that is a constant in synthesis. The report is set as
+listed below and stays set until the release.
+
+=============================================== =====================================================
+Owner                                           Round reported as begun
+=============================================== =====================================================
+RD_SHARED, RD_UNIQUE, CLEAN_UNIQUE, RD_DEVICE   once its request to the HN has left the entry
+WR_DEVICE, WB_DIRTY                             once WR_GO to R has left the entry
+WB_CLEAN and any other opcode                   once its COMP has left the entry
+eviction                                        from the start of its back-invalidations, or once its
+                                                writeback has left when no peer holds the line
+=============================================== =====================================================
+
+Each rise of an owner's report adds one to the count of every entry on the
+owner's line. A rise in the compare or reduce cycle of a lookup counts for the
+newcomer as well, because the newcomer is not yet valid in those cycles. A
+round that began before the lookup is never counted, even while it lasts. This
+matters when a peer's next request for a line looks up before the home has
+taken the ACK of its previous one, which can happen because the link does not
+order its channels and the ACK can wait in the response buffer.
+
+The count can fall short of the specification's count but never exceed it.
+Rounds that begin between the cycle in which the request's flit is received
+and its lookup are not counted, and the report of an eviction rises when its
+back-invalidations start, which can be before its first SNP_INV leaves. This
+is a limit of the check, and the bound at the ports is checked by the
+top-level tests. Evictions are not checked, because the specification gives no
+bound for them.
 
 On-die snoops and the ordering rules
 ------------------------------------
