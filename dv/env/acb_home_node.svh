@@ -249,15 +249,58 @@ class acb_home_node;
     status = token == 1 ? 0 : 2;
   endtask
 
-  task automatic serve_local(acb_hn_job job);
+  // One snoop of the bridge and its answer. A directed test may also call it outside the line's
+  // queue, to snoop while a bridge request of the line waits at this HN.
+  task automatic snoop_bridge(acb_opcode_e opcode, longint la, output acb_msg_t r, output bit ok);
     acb_slot slot;
     acb_msg_t s;
-    acb_msg_t r;
     acb_line_t line;
     logic [63:0] byte_en;
     bit poison;
+    bit exclusive;
     int value;
     int id;
+    ok = 0;
+    exclusive = opcode != OP_SNP_SHARED;
+    slot = new(OWNER_HN, la);
+    id = die.alloc_id(slot);
+    s = new_msg(opcode, id, la, HN_AGENT);
+    die.send(CH_SNP, s);
+    sb.hn_snoops++;
+    slot.msgs.get(r);
+    if (slot.aborted) return;
+    if (r.opcode != OP_SNP_RESP) sb.fail($sformatf("s%0d HN: %s where SNP_RESP was due for %h", socket,
+                                                   r.opcode.name(), la));
+    if (r.agent != HN_AGENT) sb.fail($sformatf("s%0d HN: SNP_RESP agent %0d not echoed", socket, r.agent));
+    if (exclusive && r.state != ST_I) sb.fail($sformatf("s%0d HN: bridge kept %s after %s of %h", socket,
+                                                     state_name(r.state), s.opcode.name(), la));
+    if (!exclusive && !(r.state inside {ST_I, ST_S, ST_O})) sb.fail($sformatf("s%0d HN: bridge answered %s to SNP_SHARED",
+                                                                          socket, state_name(r.state)));
+    if (r.data_follows) begin
+      if (!r.dirty) sb.fail($sformatf("s%0d HN: snoop data of %h not dirty", socket, la));
+      die.get_line(slot, id, HN_AGENT, 1, line, poison, byte_en);
+      if (slot.aborted) return;
+      if (poison) begin
+        if (sb.strict_hn_poison && !sb.poison_allowed(la)) begin
+          sb.fail($sformatf("s%0d HN: snoop data of %h poisoned with no fenced owner", socket, la));
+        end
+        sb.poison(la);
+        write_memory(la, memory(la), 1);
+      end else begin
+        if (!die.decode_line(la, line, value)) sb.fail($sformatf("s%0d HN: snoop data of %h corrupt: %s", socket, la,
+                                                                              describe_line(line)));
+        sb.check_value(socket, la, value, 0, "HN snoop data");
+        write_memory(la, value, 0);
+      end
+    end
+    set_dir(la, r.state);
+    die.free_id(id);
+    ok = 1;
+  endtask
+
+  task automatic serve_local(acb_hn_job job);
+    acb_msg_t r;
+    bit ok;
     longint la;
     acb_state_e held;
     acb_state_e grant;
@@ -268,46 +311,11 @@ class acb_home_node;
 
     // snoop the bridge when it may hold what the request needs
     if (exclusive ? held != ST_I : held inside {ST_E, ST_O, ST_M}) begin
-      slot = new(OWNER_HN, la);
-      id = die.alloc_id(slot);
-      s = new_msg(OP_SNP_SHARED, id, la, HN_AGENT);
-      if (exclusive) s.opcode = chance(cfg.hn_snp_inv_pct) ? OP_SNP_INV : OP_SNP_UNIQUE;
-      die.send(CH_SNP, s);
-      sb.hn_snoops++;
-      slot.msgs.get(r);
-      if (slot.aborted) begin
+      snoop_bridge(exclusive ? (chance(cfg.hn_snp_inv_pct) ? OP_SNP_INV : OP_SNP_UNIQUE) : OP_SNP_SHARED, la, r, ok);
+      if (!ok) begin
         job.done.put(0);
         return;
       end
-      if (r.opcode != OP_SNP_RESP) sb.fail($sformatf("s%0d HN: %s where SNP_RESP was due for %h", socket,
-                                                     r.opcode.name(), la));
-      if (r.agent != HN_AGENT) sb.fail($sformatf("s%0d HN: SNP_RESP agent %0d not echoed", socket, r.agent));
-      if (exclusive && r.state != ST_I) sb.fail($sformatf("s%0d HN: bridge kept %s after %s of %h", socket,
-                                                       state_name(r.state), s.opcode.name(), la));
-      if (!exclusive && !(r.state inside {ST_I, ST_S, ST_O})) sb.fail($sformatf("s%0d HN: bridge answered %s to SNP_SHARED",
-                                                                            socket, state_name(r.state)));
-      if (r.data_follows) begin
-        if (!r.dirty) sb.fail($sformatf("s%0d HN: snoop data of %h not dirty", socket, la));
-        die.get_line(slot, id, HN_AGENT, 1, line, poison, byte_en);
-        if (slot.aborted) begin
-          job.done.put(0);
-          return;
-        end
-        if (poison) begin
-          if (sb.strict_hn_poison && !sb.poison_allowed(la)) begin
-            sb.fail($sformatf("s%0d HN: snoop data of %h poisoned with no fenced owner", socket, la));
-          end
-          sb.poison(la);
-          write_memory(la, memory(la), 1);
-        end else begin
-          if (!die.decode_line(la, line, value)) sb.fail($sformatf("s%0d HN: snoop data of %h corrupt: %s", socket, la,
-                                                                                describe_line(line)));
-          sb.check_value(socket, la, value, 0, "HN snoop data");
-          write_memory(la, value, 0);
-        end
-      end
-      set_dir(la, r.state);
-      die.free_id(id);
     end
 
     // grant to the local caching domain
