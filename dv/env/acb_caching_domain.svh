@@ -305,7 +305,7 @@ class acb_caching_domain;
     m.device = opcode inside {OP_RD_DEVICE, OP_WR_DEVICE};
     m.state = ST_I;
     m.ordered = ordered;
-    m.ord_src = ORD_SRC_W'(agent);
+    if (ordered || opcode == OP_FENCE) m.ord_src = ORD_SRC_W'(agent);
     m.ord_seq = ORD_SEQ_W'(ord_seq);
     if (opcode == OP_FENCE) m.dst_socket = SOCKET_W'(socket);
     granted = 0;
