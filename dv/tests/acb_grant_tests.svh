@@ -5,6 +5,7 @@
     bit named_ended;
     bit named_error;
     bit named_granted;
+    acb_msg_t named_answer;
     longint named_end_cycle;
     bit named_watch_stop;
 
@@ -28,6 +29,7 @@
             if (r.opcode == OP_GRANT) named_granted = 1;
             if (r.opcode inside {OP_GRANT, OP_COMP} && !named_ended) begin
               named_ended = 1;
+              named_answer = r;
               named_error = r.opcode == OP_COMP && r.resp == RESP_ERR;
               named_end_cycle = fence_now;
             end

@@ -94,6 +94,7 @@ package acb_test_pkg;
         "r5_4": r5_4();
         "r7_9": r7_9();
         "registers", "reg_events", "flood", "four_rounds", "dr13", "peer_order_slices": spec_test();
+        "clean_unique_lost", "wb_snoop_twice": record_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
         "r5_5", "ordered_accept", "ordered_pool", "ordered_route_first", "ordered_slot_cap", "ordered_after_flit": order_err_test();
         "r4_1", "r4_2", "r4_6": order_fix_test();
@@ -1250,6 +1251,7 @@ package acb_test_pkg;
     `include "acb_order_fence_tests.svh"
     `include "acb_order_err_tests.svh"
     `include "acb_slice_tests.svh"
+    `include "acb_record_tests.svh"
 
     task automatic replay_event(string path, int s, string event_name, longint la, int agent);
       bit skipped;
