@@ -2,6 +2,7 @@
       case (name)
         "clean_unique_lost": clean_unique_lost();
         "wb_snoop_twice": wb_snoop_twice();
+        "bridge_fields": bridge_fields();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask
@@ -180,5 +181,204 @@
       env.die[h].port.release_hold(wr_go);
       env.drain();
       read_everywhere(x);
+    endtask
+
+    // Fields of the RETRY, CREDIT_GRANT and own COMP messages of the bridge. Expected values are built
+    // from the request and the rules of "Retry and credit grant on die", and every other field is zero.
+    acb_msg_t field_requests[longint];
+    bit field_route_error[longint];
+    int field_plain_retries;
+    int field_granted_retries;
+    int field_grants;
+    int field_comps;
+    bit field_watch_stop;
+
+    function acb_msg_t field_expect(int s, acb_msg_t got, acb_msg_t req);
+      acb_msg_t want;
+      acb_txn_t txn;
+      want = '0;
+      want.opcode = got.opcode;
+
+      // src_socket means nothing on die, so zero and the own socket are both taken
+      if (int'(got.src_socket) == s) want.src_socket = got.src_socket;
+      case (got.opcode)
+        OP_RETRY: begin
+          want.txn = req.txn;
+          want.agent = req.agent;
+          want.addr = req.addr;
+          want.dst_socket = req.dst_socket;
+          if (req.ordered || req.opcode == OP_FENCE) begin
+            want.ordered = got.ordered;
+            want.ord_src = req.ord_src;
+            want.ord_seq = req.ord_seq;
+          end
+        end
+        OP_CREDIT_GRANT: begin
+          txn = acb_txn_t'(got.txn);
+          want.agent = got.agent;
+          want.dst_socket = got.dst_socket;
+          want.ordered = got.ordered;
+          if (got.ordered) begin
+            want.ord_src = got.ord_src;
+            want.ord_seq = got.ord_seq;
+          end
+          if (!(got.ordered && got.txn == '0)) begin
+            acb_txn_t slice_only;
+            slice_only = '0;
+            slice_only.slice = txn.slice;
+            want.txn = slice_only;
+          end
+        end
+        default: begin
+          want.resp = RESP_ERR;
+          want.txn = req.txn;
+          want.agent = req.agent;
+          if (int'(got.dst_socket) == s) want.dst_socket = got.dst_socket;
+          if (got.addr == req.addr) want.addr = got.addr;
+        end
+      endcase
+      return want;
+    endfunction
+
+    function string field_text(acb_msg_t m);
+      return $sformatf("%s resp %0d state %0d data_follows %0d dirty %0d device %0d ordered %0d granted %0d src %0d dst %0d agent %0d txn %h rtxn %h ord_src %0d ord_seq %0d addr %h rsvd %h",
+                       m.opcode.name(), m.resp, m.state, m.data_follows, m.dirty, m.device, m.ordered, m.granted,
+                       m.src_socket, m.dst_socket, m.agent, m.txn, m.rtxn, m.ord_src, m.ord_seq, m.addr, m.rsvd);
+    endfunction
+
+    function void field_check(int s, acb_msg_t got);
+      acb_msg_t req;
+      acb_msg_t want;
+      longint key;
+      key = longint'(s) * 4096 + longint'(got.txn);
+      if (got.opcode == OP_RETRY || (got.opcode == OP_COMP && field_route_error.exists(key))) begin
+        if (!field_requests.exists(key)) begin
+          env.sb.fail($sformatf("s%0d: %s for id %h with no request", s, got.opcode.name(), got.txn));
+          return;
+        end
+        req = field_requests[key];
+      end else if (got.opcode != OP_CREDIT_GRANT) begin
+        return;
+      end
+      want = field_expect(s, got, req);
+      if (got !== want) begin
+        env.sb.fail($sformatf("s%0d: seen %s", s, field_text(got)));
+        env.sb.fail($sformatf("s%0d: expected %s", s, field_text(want)));
+      end
+      case (got.opcode)
+        OP_RETRY: begin
+          if (req.granted && req.ordered) field_granted_retries++;
+          else if (!req.granted && !req.ordered) field_plain_retries++;
+        end
+        OP_CREDIT_GRANT: field_grants++;
+        default: field_comps++;
+      endcase
+    endfunction
+
+    task automatic field_monitor();
+      while (!field_watch_stop) begin
+        @(posedge die_vif[0].clk);
+        for (int s = 0; s < n; s++) begin
+          if (die_vif[s].rst_status !== 1'b0) continue;
+          for (int l = 0; l < n - 1; l++) begin
+            if (die_vif[s].tx_valid[CH_REQ][l] === 1'b1) begin
+              acb_msg_t m;
+              m = die_vif[s].tx_msg[CH_REQ][l];
+              field_requests[longint'(s) * 4096 + longint'(m.txn)] = m;
+            end
+            for (int k = 0; k < DIE_RSP_SLOTS; k++) begin
+              if (die_vif[s].rx_rsp_valid[l][k] === 1'b1) field_check(s, die_vif[s].rx_rsp_msg[l][k]);
+            end
+          end
+        end
+      end
+    endtask
+
+    function int line_slice(longint la);
+      return int'(slice_of(LINE_ADDR_W'(la)));
+    endfunction
+
+    task automatic bridge_fields();
+      bit caught;
+      int s;
+      int p;
+      int q;
+      int src;
+      longint first_read;
+      longint second_read;
+      longint own_line;
+      acb_hold read_hold;
+      acb_hold write_hold;
+      acb_ord_source from;
+      s = 1;
+      p = 0;
+      q = n > 2 ? 2 : -1;
+      src = 3;
+      fork
+        field_monitor();
+      join_none
+      env.apb_write(s, REG_RT_QUOTA + 8 * peer_index(s, p), quota_value(1, 1));
+
+      // the first read keeps the only entry of its class at the HN, and the second is retried
+      first_read = device_line(p, 0);
+      second_read = first_read;
+      for (int k = 1; k < 64 && second_read == first_read; k++) begin
+        if (line_slice(device_line(p, k)) == line_slice(first_read)) second_read = device_line(p, k);
+      end
+      read_hold = env.die[p].port.hold(CH_REQ, OP_RD_DEVICE, first_read, 0, 1);
+      fork
+        op(s, OP_DEV_READ, first_read, 1);
+      join_none
+      wait_caught(read_hold, 3000, "first RD_DEVICE at the HN", caught);
+      fork
+        op(s, OP_DEV_READ, second_read, 2);
+      join_none
+      for (int c = 0; c < 500 && field_plain_retries == 0; c++) env.wait_cycles(1);
+      if (field_plain_retries == 0) env.sb.fail("the second RD_DEVICE was not retried");
+
+      // A write held at home q keeps the source's next write to home p at an order retry. Its order
+      // grant finds the class full, so the granted resend gets an entry retry.
+      if (q >= 0) begin
+        longint write_line;
+        longint held_line;
+        from = source(s, src);
+        held_line = ord_line(q, s, src, 0);
+        write_hold = env.die[q].port.hold(CH_REQ, OP_WR_DEVICE, held_line, 0, 1);
+        from.issue(0, held_line, random_line(), '1);
+        wait_caught(write_hold, 3000, "ordered write at home q", caught);
+        write_line = 0;
+        for (int k = 0; k < 16 && write_line == 0; k++) begin
+          if (line_slice(ord_line(p, s, src, k)) == line_slice(first_read)) write_line = ord_line(p, s, src, k);
+        end
+        if (write_line == 0) $fatal(1, "no ordered write line of home %0d in the slice of %h", p, first_read);
+        from.issue(0, write_line, random_line(), '1);
+        env.wait_cycles(300);
+        env.die[q].port.release_hold(write_hold);
+        for (int c = 0; c < 3000 && field_granted_retries == 0; c++) env.wait_cycles(1);
+        if (field_granted_retries == 0) env.sb.fail("no granted resend of an ordered write was retried");
+      end
+
+      env.die[p].port.release_hold(read_hold);
+      wait_sources(20000);
+
+      // routing error: a device range homed at the own socket
+      own_line = device_line(s, 3);
+      fork
+        begin
+          for (int c = 0; c < 200; c++) begin
+            foreach (field_requests[key]) begin
+              if (key / 4096 == s && longint'(field_requests[key].addr) == own_line) field_route_error[key] = 1;
+            end
+            env.wait_cycles(1);
+          end
+        end
+      join_none
+      env.die[s].cd.error_request(4, OP_RD_DEVICE, own_line);
+      env.drain();
+      field_watch_stop = 1;
+      $display("[test] checked %0d plain RETRYs, %0d RETRYs of granted ordered writes, %0d CREDIT_GRANTs, %0d own COMPs",
+               field_plain_retries, field_granted_retries, field_grants, field_comps);
+      if (field_grants == 0) env.sb.fail("no CREDIT_GRANT seen");
+      if (field_comps == 0) env.sb.fail("no COMP of a routing error seen");
     endtask
 

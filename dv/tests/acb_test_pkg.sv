@@ -45,7 +45,8 @@ package acb_test_pkg;
       foreach (link_vif[k]) env.attach_link(k, link_vif[k]);
       env.build();
       env.test_name = name;
-      if (name inside {"device_rw", "ordered", "random_mixed", "errors", "reset_all", "model_case", "one_line"}) begin
+      if (name inside {"device_rw", "ordered", "random_mixed", "errors", "reset_all", "model_case", "one_line",
+                     "bridge_fields"}) begin
         env.add_device_ranges(8);
       end
       env.start();
@@ -94,7 +95,7 @@ package acb_test_pkg;
         "r5_4": r5_4();
         "r7_9": r7_9();
         "registers", "reg_events", "flood", "four_rounds", "dr13", "peer_order_slices": spec_test();
-        "clean_unique_lost", "wb_snoop_twice": record_test();
+        "clean_unique_lost", "wb_snoop_twice", "bridge_fields": record_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
         "r5_5", "ordered_accept", "ordered_pool", "ordered_route_first", "ordered_slot_cap", "ordered_after_flit": order_err_test();
         "r4_1", "r4_2", "r4_6": order_fix_test();
