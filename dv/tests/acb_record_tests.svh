@@ -382,3 +382,84 @@
       if (field_comps == 0) env.sb.fail("no COMP of a routing error seen");
     endtask
 
+    // Rounds of a request that arrives as the line's owner ends its round, with an eviction of the line
+    // parked between them. The ACK and the RD_UNIQUE are held on the link and let go d cycles apart,
+    // d from 0 to 7. The rounds are counted at the ports by the four_rounds bookkeeping.
+    task automatic round_after_ack();
+      int h;
+      int r;
+      int fills;
+      int link;
+      bit caught;
+      int reached;
+      h = 0;
+      r = peer(h, 0);
+      round_home = h;
+      cfg.silent_drop_pct = 100;
+      cfg.rd_unique_upgrade_pct = 100;
+      cfg.hn_exclusive_pct = 0;
+      link = env.link_index(r, h);
+      fills = 0;
+      reached = 0;
+      for (int gap = 0; gap < 8; gap++) begin
+        longint x;
+        acb_hold hn_hold;
+        acb_link_hold ack;
+        acb_link_hold upgrade;
+        bit eviction_after;
+        x = set_line(h, 9, gap);
+
+        // a record of X that lists R, so the next read of X finds one
+        op(r, OP_LOAD, x, 1);
+        op(r, OP_EVICT, x, 1);
+        expect_state(r, x, ST_I, "silent drop");
+        env.drain();
+
+        // The read owns X while its HN grant is held, before it looks up the record, and misses in
+        // X's set then move the record to the victim buffer.
+        hn_hold = env.die[h].port.hold(CH_REQ, OP_RD_SHARED, x, 0, 1);
+        ack = env.links[link].hold(OP_ACK, x);
+        upgrade = env.links[link].hold(OP_RD_UNIQUE, x);
+        fork
+          op(r, OP_LOAD, x, 2);
+        join_none
+        wait_caught(hn_hold, 3000, "RD_SHARED of X at the HN", caught);
+        evict_record(x, fills);
+        evict_record(x, fills);
+        env.wait_cycles(200);
+        if (eviction_rounds(x) != 0) env.sb.fail($sformatf("gap %0d: the eviction of X started while the read owned X", gap));
+        env.die[h].port.release_hold(hn_hold);
+
+        // the ACK, and the RD_UNIQUE gap cycles behind it
+        for (int c = 0; c < 3000 && ack.item == null; c++) env.wait_cycles(1);
+        fork
+          op(r, OP_STORE, x, 3);
+        join_none
+        for (int c = 0; c < 3000 && upgrade.item == null; c++) env.wait_cycles(1);
+        if (ack.item == null || upgrade.item == null) env.sb.fail($sformatf("gap %0d: ACK or RD_UNIQUE not held on the link", gap));
+        env.links[link].release_hold(ack);
+        if (gap > 0) env.wait_cycles(gap);
+        env.links[link].release_hold(upgrade);
+        env.drain();
+
+        eviction_after = 0;
+        if (!line_rounds.exists(x)) line_rounds[x] = {};
+        for (int i = 0; i < line_rounds[x].size(); i++) begin
+          int id;
+          id = line_rounds[x][i];
+          if (round_kind[id] == ROUND_EVICTION && line_arrival.exists(x) && round_start[id] >= line_arrival[x]) begin
+            eviction_after = 1;
+          end
+          $display("[test] gap %0d, round %0d of %h: kind %0d, cycles %0d to %0d", gap, i, x, round_kind[id],
+                   round_start[id], round_end[id]);
+        end
+        $display("[test] gap %0d: RD_UNIQUE received at cycle %0d", gap, line_arrival.exists(x) ? line_arrival[x] : -1);
+        if (eviction_rounds(x) == 0) env.sb.fail($sformatf("gap %0d: no eviction of X was created", gap));
+        else if (!eviction_after) env.sb.fail($sformatf("gap %0d: the RD_UNIQUE did not arrive ahead of the eviction's round", gap));
+        else reached++;
+        read_everywhere(x);
+      end
+      $display("[test] %0d of 8 passes had the eviction's round between the read and the RD_UNIQUE", reached);
+      rounds_report();
+    endtask
+

@@ -7,6 +7,7 @@
         "reg_events": reg_events();
         "flood": flood();
         "four_rounds", "dr13": four_rounds();
+        "round_after_ack": round_after_ack();
         "peer_order_slices": peer_order_slices();
         default: $fatal(1, "unknown test %s", name);
       endcase
@@ -84,7 +85,7 @@
       int p;
       txn = acb_txn_t'(m.txn);
       if (arrived) begin
-        if (name inside {"four_rounds", "dr13"}) rounds_arrival(src, dst, m);
+        if (name inside {"four_rounds", "dr13", "round_after_ack"}) rounds_arrival(src, dst, m);
         if (name == "flood" && dst == flood_home && m.opcode == OP_RD_SHARED) flood_home_arrival(longint'(m.addr));
         return;
       end
@@ -98,7 +99,7 @@
           back_invalidations_out[src][p]++;
         end
       end
-      if (name inside {"four_rounds", "dr13"}) rounds_link(src, dst, m);
+      if (name inside {"four_rounds", "dr13", "round_after_ack"}) rounds_link(src, dst, m);
       if (name == "peer_order_slices") slice_order_link(src, dst, m);
     endfunction
 
@@ -106,7 +107,7 @@
       if (outbound && m.opcode == OP_RETRY) retries_out[s][peer_index(s, int'(m.dst_socket))]++;
       if (!outbound && ch == CH_REQ) last_error_txn[s] = int'(m.txn);
       if (name == "flood") flood_die(s, outbound, ch, m);
-      if (name inside {"four_rounds", "dr13"}) rounds_die(s, outbound, m);
+      if (name inside {"four_rounds", "dr13", "round_after_ack"}) rounds_die(s, outbound, m);
     endfunction
 
     // register map
@@ -1126,6 +1127,7 @@
     int open_eviction[longint];
     longint eviction_writeback[int];
     longint arrival[longint];
+    longint line_arrival[longint];
     acb_opcode_e arrival_opcode[longint];
     int request_rounds[$];
     longint completed_at[longint][$];
@@ -1180,6 +1182,7 @@
       if (is_request(m.opcode)) begin
         arrival[key] = now;
         arrival_opcode[key] = m.opcode;
+        line_arrival[longint'(m.addr)] = now;
       end else if (m.opcode == OP_ACK && open_read.exists(int'(m.txn))) begin
         round_end[open_read[int'(m.txn)]] = now;
         open_read.delete(int'(m.txn));

@@ -94,7 +94,7 @@ package acb_test_pkg;
         "r3_8": r3_8();
         "r5_4": r5_4();
         "r7_9": r7_9();
-        "registers", "reg_events", "flood", "four_rounds", "dr13", "peer_order_slices": spec_test();
+        "registers", "reg_events", "flood", "four_rounds", "dr13", "peer_order_slices", "round_after_ack": spec_test();
         "clean_unique_lost", "wb_snoop_twice", "bridge_fields": record_test();
         "dr6", "dr7", "r2_4", "ordered_page", "ordered_wrap", "ordered_errors", "ordered_full", "ordered_mixed": order_test();
         "r5_5", "ordered_accept", "ordered_pool", "ordered_route_first", "ordered_slot_cap", "ordered_after_flit": order_err_test();
