@@ -383,8 +383,9 @@
     endtask
 
     // Rounds of a request that arrives as the line's owner ends its round, with an eviction of the line
-    // parked between them. The ACK and the RD_UNIQUE are held on the link and let go d cycles apart,
-    // d from 0 to 7. The rounds are counted at the ports by the four_rounds bookkeeping.
+    // parked between them and reads of the other peers parked ahead of the eviction. The ACK and the
+    // RD_UNIQUE are held on the link and let go d cycles apart, d from 0 to 7. The rounds are counted
+    // at the ports by the four_rounds bookkeeping.
     task automatic round_after_ack();
       int h;
       int r;
@@ -428,6 +429,16 @@
         evict_record(x, fills);
         env.wait_cycles(200);
         if (eviction_rounds(x) != 0) env.sb.fail($sformatf("gap %0d: the eviction of X started while the read owned X", gap));
+
+        // reads of the other peers park behind the read too, so R's RD_UNIQUE meets the bound
+        for (int q = 0; q < n; q++) begin
+          if (q == h || q == r) continue;
+          fork
+            automatic int reader = q;
+            op(reader, OP_LOAD, x, 4);
+          join_none
+        end
+        env.wait_cycles(200);
         env.die[h].port.release_hold(hn_hold);
 
         // the ACK, and the RD_UNIQUE gap cycles behind it
@@ -460,6 +471,14 @@
         read_everywhere(x);
       end
       $display("[test] %0d of 8 passes had the eviction's round between the read and the RD_UNIQUE", reached);
+      env.drain();
       rounds_report();
     endtask
+
+    function int beats_on_wire(acb_link_model link);
+      int count;
+      count = link.vc_queue[VC_DAT].size();
+      foreach (link.pipe[i]) count += link.pipe[i].flit.hdr.kind == FLIT_DATA;
+      return count;
+    endfunction
 

@@ -1244,6 +1244,9 @@
       foreach (histogram[r]) $display("[test] %0d peer requests completed within %0d rounds", histogram[r], r);
       $display("FIGURE max rounds %0d", worst_rounds);
       if (request_rounds.size() == 0) env.sb.fail("no peer request reached the round home");
+      foreach (open_read[txn]) begin
+        $display("[test] read round open since cycle %0d, home entry %h", round_start[open_read[txn]], txn);
+      end
       if (open_read.size() != 0 || open_writeback.size() != 0 || open_eviction.size() != 0) begin
         env.sb.fail($sformatf("rounds still open: %0d reads, %0d writebacks, %0d evictions", open_read.size(),
                               open_writeback.size(), open_eviction.size()));
