@@ -43,6 +43,7 @@
         "r7_10": r7_10();
         "grant_message": grant_message();
         "bad_flit": bad_flit();
+        "link_down_beats": link_down_beats();
         default: $fatal(1, "unknown test %s", name);
       endcase
     endtask

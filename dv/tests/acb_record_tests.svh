@@ -475,10 +475,116 @@
       rounds_report();
     endtask
 
-    function int beats_on_wire(acb_link_model link);
-      int count;
-      count = link.vc_queue[VC_DAT].size();
-      foreach (link.pipe[i]) count += link.pipe[i].flit.hdr.kind == FLIT_DATA;
-      return count;
+    function bit hot_beat(acb_beat_tag_t tag, int slice);
+      acb_txn_t txn;
+      txn = acb_txn_t'(tag.txn);
+      return int'(txn.slice) == slice;
     endfunction
 
+    // Links of the home fall one after another, each in the cycle after a beat of its peer met beats
+    // of other sources for the slice, while the writebacks and snoop answers of every peer go to one
+    // slice of the home and keep it busy. From three sockets on, every link of the home falls in turn.
+    task automatic link_down_beats();
+      int home;
+      int first;
+      int slice;
+      int delay;
+      int crowd;
+      bit cut[SOCKETS_MAX];
+      logic [31:0] home_fences;
+      longint hot[$];
+      home = 0;
+      first = $urandom % (n - 1);
+      slice = $urandom % NUM_SLICES;
+      if (!$value$plusargs("FALL_DELAY=%d", delay)) delay = 1;
+      if (!$value$plusargs("CROWD=%d", crowd)) crowd = n > 2 ? 2 : 1;
+      program_all_limits();
+      for (int i = 0; i < 24; i++) hot.push_back(env.line_at(home, slice, 300 + i));
+      foreach (env.die[s]) env.die[s].cd.lines = hot;
+      cfg.cache_lines = 12;
+      cfg.store_pct = 60;
+      cfg.evict_pct = 25;
+      cfg.silent_drop_pct = 0;
+      cfg.hn_snp_inv_pct = 30;
+      cfg.num_agents = 16;
+      cfg.agent_outstanding = 8;
+      cfg.issue_gap_max = 0;
+      cfg.ack_delay_max = 0;
+      cfg.snoop_delay_max = 0;
+      fork
+        env.traffic(cfg.ops_per_agent);
+      join_none
+      env.wait_cycles(1500 + $urandom % 1500);
+
+      home_fences = 0;
+      for (int round = 0; round < n - 1; round++) begin
+        int p;
+        int k;
+        int beats;
+        int skip;
+        int wait_after;
+        int most;
+        int busy_before;
+        int in_flight;
+        int needed;
+        p = peer(home, (first + round) % (n - 1));
+        k = env.link_index(p, home);
+        skip = 20 + $urandom % 200;
+        wait_after = delay;
+        needed = crowd > round + 1 ? crowd - round : 1;
+        beats = 0;
+        in_flight = 0;
+        busy_before = 0;
+        most = 0;
+        for (int c = 0; c < 50000 && in_flight == 0; c++) begin
+          int others;
+          bit from_peer;
+          @(posedge die_vif[0].clk);
+          others = 0;
+          for (int l = 0; l < n - 1; l++) begin
+            if (die_vif[home].tx_dat_valid[l] === 1'b1 && hot_beat(die_vif[home].tx_dat_beat[l].tag, slice)) others++;
+          end
+          for (int q = 0; q < n; q++) begin
+            int m;
+            if (q == home || q == p) continue;
+            m = env.link_index(q, home);
+            if (link_vif[m].up === 1'b1 && link_vif[m].rx_valid === 1'b1 && link_vif[m].rx_flit.hdr.kind == FLIT_DATA &&
+                hot_beat(link_vif[m].rx_flit.hdr.tag, slice)) others++;
+          end
+          from_peer = link_vif[k].up === 1'b1 && link_vif[k].rx_valid === 1'b1 &&
+                      link_vif[k].rx_flit.hdr.kind == FLIT_DATA && hot_beat(link_vif[k].rx_flit.hdr.tag, slice);
+          if (from_peer) begin
+            beats++;
+            if (others > most) most = others;
+            if (others >= needed && busy_before >= needed && beats >= skip) in_flight = others + 1;
+          end
+          busy_before = others + from_peer;
+        end
+        if (in_flight == 0) begin
+          env.sb.fail($sformatf("no beat of s%0d for slice %0d of s%0d came with %0d others after a busy cycle, at most %0d",
+                                p, slice, home, needed, most));
+        end
+        if (wait_after > 0) env.wait_cycles(wait_after);
+        env.cut_link(home, p);
+        cut[p] = 1;
+        home_fences |= 32'd1 << index_of(home, p);
+        $display("[test] link between s%0d and s%0d down at cycle %0d, %0d cycles after beat %0d of s%0d for slice %0d came with %0d beats for the slice",
+                 home, p, fence_now, wait_after, beats, p, slice, in_flight);
+        wait_fence(home, index_of(home, p), 512, "home");
+        wait_fence(p, index_of(p, home), 512, "peer");
+        if (round == 0) expect_log(home, ERROR_LINK_DOWN, index_of(home, p), "home");
+        expect_log(p, ERROR_LINK_DOWN, index_of(p, home), "peer");
+      end
+
+      foreach (env.die[s]) while (env.die[s].cd.agents_live != 0) env.wait_cycles(16);
+      env.drain(200000);
+      foreach (txn_issue[key]) begin
+        if (!txn_end.exists(key)) env.sb.fail($sformatf("s%0d id %h issued at cycle %0d never ended", key / 4096,
+                                                        key % 4096, txn_issue[key]));
+      end
+      expect_fence(home, home_fences, "home");
+      for (int s = 0; s < n; s++) begin
+        if (s == home) continue;
+        expect_fence(s, cut[s] ? 32'd1 << index_of(s, home) : 32'd0, "peer");
+      end
+    endtask

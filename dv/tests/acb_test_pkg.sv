@@ -100,7 +100,7 @@ package acb_test_pkg;
         "r5_5", "ordered_accept", "ordered_pool", "ordered_route_first", "ordered_slot_cap", "ordered_after_flit": order_err_test();
         "r4_1", "r4_2", "r4_6": order_fix_test();
         "ht_cap", "ht_floor", "rt_cap", "ht_shares", "line_buffers", "hn_issue", "rt_shares", "rt_floor": limit_test();
-        "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "write_data_timeout", "fence_silent_ack", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5", "hold_other_lines", "hold_parked_read", "hold_evict_hn_wait", "hold_evict_poison_once", "hold_request_fifo", "hold_victim_share", "hold_queue_full", "hold_second_fence", "hold_victim_records", "hold_full_set", "written_beats", "r7_10", "grant_message", "bad_flit": fence_test();
+        "silent_peer", "fence_modified", "dr8", "dr9", "dr10_peer", "r2_2", "r2_3", "write_data_timeout", "fence_silent_ack", "protocol_error", "reset_alone", "reset_first_cycle", "hn_timeout", "hn_timeout_late", "r4_3", "r4_4", "r4_5", "hold_other_lines", "hold_parked_read", "hold_evict_hn_wait", "hold_evict_poison_once", "hold_request_fifo", "hold_victim_share", "hold_queue_full", "hold_second_fence", "hold_victim_records", "hold_full_set", "written_beats", "r7_10", "grant_message", "bad_flit", "link_down_beats": fence_test();
         "r6_1", "r6_2", "r6_5": order_fence_test();
         "page_slices", "slice_full", "grant_slices", "rsp_slots", "fence_records", "ordered_slices": slice_test();
         default: $fatal(1, "unknown test %s", name);
