@@ -870,9 +870,9 @@ alone. Findings without a fix are in the README's known-issues list.
      - The documents disagree on what an on-die snoop does to a record that a
        pending eviction has not read.
      - minor
-     - Stated once, under snoops from the home node: while an eviction of the
-       line exists the snoop writes no record, unless it took a fenced
-       owner's answer as poison, as the snoop engine does.
+     - Stated once, under snoops from the home node. The rule then was that
+       the snoop writes no record while an eviction of the line exists. Row
+       H1 replaced it.
      - ``dr4`` for an eviction that owns the line, ``r7_10`` for one parked
        in the sequencer, with a healthy and a fenced owner. An eviction
        waiting for its lookup is not covered.
@@ -954,9 +954,8 @@ were reviewed from the documents alone.
        one created after the record write.
      - minor
      - The wait ends when the snoop has written the record or goes on to
-       its answer without one. The snoop writes no record if an eviction of
-       the line has existed in any cycle up to the one before its record
-       write goes to the snoop filter, as the snoop engine does.
+       its answer without one. The rule for a snoop's record write beside an
+       eviction is that of row H1.
      - Wording. ``dr4`` and ``hold_evict_poison_once`` run snoops beside
        evictions.
    * - R8-5
@@ -1480,4 +1479,149 @@ microarchitecture alone.
      - The microarchitecture gives the word's fields and its width of
        50 - log2(S) bits with a table for the shipped builds. A build with
        1024 sets per bank now takes two macros per way.
+     - Wording
+
+Record faults of the home side
+------------------------------
+
+Directed cases at the ports found the faults below. Each has a unit-bench
+case and a top-level row that failed before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - B holds X in S. B's CLEAN_UNIQUE waits at the HN, B's reads of X's set
+       displace X's record into the victim buffer and park an eviction of X.
+       The HN snoops X and B answers I, but the snoop writes no record beside
+       an eviction, so the CLEAN_UNIQUE still finds B present and completes
+       with COMP E and no data.
+     - serious, corruption
+     - An HN snoop writes its record also while an eviction of the line
+       exists. The victim-buffer entry stays until the eviction frees it, so
+       every later reader, the eviction included, finds the record without
+       the invalidated peers.
+     - ``home`` bench, ``clean_unique_lost``, ``r7_10``
+   * - H2
+     - B's WB_DIRTY waits at the HN for WR_GO. An HN SNP_SHARED takes B's
+       answer from the writeback's buffer, but the record keeps B present,
+       so a second HN snoop snoops B again.
+     - major
+     - The SNP_SHARED record write also removes the peer whose answer came
+       from its writeback.
+     - ``home`` bench, ``wb_snoop_twice``
+   * - H3
+     - A RETRY or routing-error COMP made by the on-die port carried the
+       request's ``device`` and ``granted`` bits (and a COMP its address).
+     - minor
+     - Every message the port makes starts from zero and takes only the
+       fields the specification gives it.
+     - ``odp`` bench, ``bridge_fields``
+   * - H4
+     - At two sockets a read's ACK ends its round before its record write.
+       B's next request of the line parks behind an eviction, and the
+       sequencer's round check counts the ended round and fires.
+     - minor, false check
+     - The check counts the rounds that start from the request's lookup on,
+       from round-start reports of the owners.
+     - ``seq`` bench, ``round_after_ack``
+   * - H5
+     - A link goes down while a beat of its peer waits at a line-buffer
+       front end. The unpacker drops the beat, and the front end's hold
+       assertion fires.
+     - minor, false check
+     - The front end's hold and wait assertions allow a beat withdrawn by a
+       fenced link, and nothing else.
+     - ``common`` bench, ``link_down_beats``
+   * - H6
+     - The layout gave every port 400 ps, but the home tracker's unpacker
+       drives its request valid from logic and pops on the ready in the same
+       cycle, so the layout figure did not describe the tracker in the bridge.
+     - major, sign-off
+     - Layout reads the unit constraints of synthesis, each same-cycle
+       exchange has a budget of its own, and the tracker's line-buffer reads,
+       writeback ready and ordered-write issue leave flops. The home tracker
+       and the snoop-filter slice still miss (README, known issues).
+     - ``make pnr``, ``make lec``
+
+Review of the record writes of HN snoops
+----------------------------------------
+
+The changes above to the specification and microarchitecture (record writes
+beside an eviction, the writeback's record after an HN snoop, the CD's rules
+for its pending writebacks, the round count, the on-die port's own messages)
+were reviewed from the requirements and the changed documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 10 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R12-1
+     - B's CD answers a snoop from its pending WB_DIRTY, C takes the dirty
+       data and writes the line. B's WB_DIRTY then owns X at H with its old
+       beats, and an HN snoop would take B's answer from the writeback and
+       hand the HN stale data.
+     - serious, corruption
+     - A writeback answers an HN snoop only while the record names its peer
+       as owner, as the snoop engine does. The specification now says so.
+     - ``home`` bench (writeback that lost ownership, two HN snoops)
+   * - R12-2
+     - B's ACK and B's next request of X travel on different channels. The
+       request looks up before H takes the ACK, and the round check counted
+       B's ended round, five against four.
+     - major, false check
+     - A round that began before the request's lookup is not counted. The
+       specification allows one request per peer and line whose round has
+       not begun.
+     - ``seq`` bench
+   * - R12-3
+     - A round that starts and ends between a request's arrival and its
+       lookup is not counted by the sequencer's check.
+     - minor
+     - Stated as a limit of that check. The bound at the ports is counted by
+       the top-level tests.
+     - ``four_rounds``, ``round_after_ack``
+   * - R12-4
+     - An eviction that owns its line but waits for the late COMP of an
+       earlier eviction in its victim-buffer slot held an HN snoop of the line,
+       a wait that depends on the HN. The text also left open from which
+       point an eviction owns the line for an HN snoop.
+     - minor
+     - An eviction owns the line for an HN snoop from its filter lookup.
+       Before it, the snoop goes on as for a parked eviction.
+     - ``home`` bench (late COMP in the slot)
+   * - R12-5
+     - A WB_DIRTY ended by a routing-error COMP gets no WR_GO, so the CD's
+       new rule would keep the line closed for good.
+     - minor
+     - The CD waits for WR_GO or COMP.
+     - Wording
+   * - R12-6
+     - The ``rtxn`` of an ordered COMP names a commit-buffer slot, which can
+       pass the index range of requester entries.
+     - minor
+     - Listed as the one exception in "Identifiers", with the FENCE's COMP.
+     - Wording
+   * - R12-7
+     - The ``dst_socket`` of an order RETRY of a FENCE or a routing-error
+       write was given only in the microarchitecture.
+     - minor
+     - Stated under "Acceptance on die", with its count.
+     - Wording. ``odp`` bench
+   * - R12-8
+     - The line-buffer front end's handling of a dropped link beat was not
+       described.
+     - minor
+     - Described under "Line buffers".
      - Wording
