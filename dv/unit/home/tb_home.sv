@@ -2136,6 +2136,115 @@ module tb_home;
     end
     $display("tb_home: eviction after a refused read snooped nobody the on-die snoop had invalidated");
 
+    // P owns a line and writes it back late, after answering the SNP_SHARED of Q's read from its
+    // writeback, so Q owns the line with P's data and writes it. An on-die snoop that meets P's
+    // writeback must snoop Q and carry Q's data, and the writeback must be dropped. A second
+    // snoop must not take P's data either.
+    for (int unsigned trial = 0; trial < 2; trial++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      acb_opcode_e            first;
+      logic [TXN_W-1:0]       txn;
+      int unsigned            base;
+      int unsigned            seed_p;
+      int unsigned            seed_q;
+      acb_msg_t               write;
+
+      line   = (trial == 0) ? 40'h440 : 40'h448;
+      first  = (trial == 0) ? OP_SNP_UNIQUE : OP_SNP_SHARED;
+      txn    = 12'h0e1 + TXN_W'(2 * trial);
+      base   = 170 + 4 * trial;
+      seed_p = base + 1;
+      seed_q = base + 2;
+      if (slice_of(line) != 1'b0) fail("overtaken-writeback line not in slice 0");
+
+      // P owns the line, Q's shared read takes P's dirty data from its writeback
+      home_read(1, OP_RD_UNIQUE, base, line, ST_E, base, hn_request);
+      finish_read(1, base, line, ST_E, base);
+      home_read(2, OP_RD_SHARED, base + 1, line, ST_E, base + 3, hn_request);
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the writing owner", snoop, OP_SNP_SHARED, line);
+      msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state        = ST_I;
+      msg.data_follows = 1'b1;
+      msg.dirty        = 1'b1;
+      fork
+        send_link_rsp(1, msg);
+        send_link_line(1, snoop.txn, seed_p);
+      join
+      finish_read(2, base + 1, line, ST_M, seed_p);
+
+      // P's writeback owns the line, and the snoop comes before its beats
+      send_link_req(1, make_msg(OP_WB_DIRTY, rt_txn(base + 2), line));
+      wait_peer_rsp(1, wr_go);
+      expect_msg("write go of the overtaken writeback", wr_go, OP_WR_GO, line);
+      send_die_snp(make_msg(first, txn, line));
+      repeat (30) @(posedge clk);
+      if (hn_rsp_q.size() != 0) fail("snoop answered before the writeback's beats");
+      send_link_line(1, wr_go.rtxn, seed_p);
+
+      // Q is snooped and answers with the data it wrote
+      wait_peer_snp(2, snoop);
+      expect_msg("snoop of the new owner", snoop, first, line);
+      msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state        = (first == OP_SNP_SHARED) ? ST_O : ST_I;
+      msg.data_follows = 1'b1;
+      msg.dirty        = 1'b1;
+      fork
+        send_link_rsp(2, msg);
+        send_link_line(2, snoop.txn, seed_q);
+      join
+      wait_hn_rsp(msg);
+      expect_msg("snoop meeting an overtaken writeback", msg, OP_SNP_RESP, line);
+      if (msg.txn != txn || !msg.data_follows || !msg.dirty
+          || msg.state != ((first == OP_SNP_SHARED) ? ST_O : ST_I)) begin
+        fail($sformatf("snoop meeting an overtaken writeback answered %s, data %0d",
+                       msg.state.name(), msg.data_follows));
+      end
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != txn || beat.data != pattern(seed_q, beat.tag.beat)) begin
+          fail("snoop meeting an overtaken writeback did not carry the new owner's data");
+        end
+      end
+      if (peer_snp_q[1].size() != 0) fail("peer of the overtaken writeback snooped");
+
+      // the writeback is dropped
+      wait_peer_rsp(1, write);
+      expect_msg("completion of the overtaken writeback", write, OP_COMP, line);
+      if (write.txn != rt_txn(base + 2) || write.resp != RESP_OK) fail("overtaken writeback completion");
+
+      // a second snoop finds Q, or no record, and never the writeback's data
+      send_die_snp(make_msg(OP_SNP_UNIQUE, txn + 1, line));
+      if (first == OP_SNP_SHARED) begin
+        wait_peer_snp(2, snoop);
+        expect_msg("second snoop of the new owner", snoop, OP_SNP_UNIQUE, line);
+        msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+        msg.state        = ST_I;
+        msg.data_follows = 1'b1;
+        msg.dirty        = 1'b1;
+        fork
+          send_link_rsp(2, msg);
+          send_link_line(2, snoop.txn, seed_q);
+        join
+      end
+      wait_hn_rsp(msg);
+      expect_msg("second snoop after the overtaken writeback", msg, OP_SNP_RESP, line);
+      if (msg.txn != txn + 1 || msg.state != ST_I || !msg.data_follows) fail("second snoop answer");
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != txn + 1) fail("second snoop beat ids");
+        if ((first == OP_SNP_SHARED) ? (beat.data != pattern(seed_q, beat.tag.beat))
+                                     : !beat.tag.poison) begin
+          fail("second snoop did not carry the new owner's data or poison");
+        end
+      end
+      repeat (30) @(posedge clk);
+      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) begin
+        fail("overtaken writeback snooped or sent to the home node");
+      end
+    end
+    $display("tb_home: snoops meeting an overtaken writeback carried the new owner's data");
+
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
 
