@@ -375,9 +375,11 @@ module acb_snp_evict
     assign hn_wait_o[evict] = ((state_q[evict] == EVICT_HN_WAIT)
                                || (state_q[evict] == EVICT_HN_COMP)) && !hn_event && !snoop_held;
 
-    // state seen by on-die snoops of the line
+    // State seen by on-die snoops of the line. An eviction that waits for a late COMP of its slot
+    // is passed as a parked one, because that wait depends on the HN. It cannot leave for its
+    // lookup in the cycle a snoop passes it, and afterwards it waits for that snoop.
     assign evict_live_o[evict] = (state_q[evict] != OWN_IDLE);
-    assign evict_running_o[evict] = (state_q[evict] == EVICT_READY)
+    assign evict_running_o[evict] = ((state_q[evict] == EVICT_READY) && !late_q[evict])
                                     || (state_q[evict] == EVICT_SF_REQ)
                                     || (state_q[evict] == EVICT_SF_WAIT)
                                     || (state_q[evict] == OWN_GATHER)

@@ -279,6 +279,15 @@ module tb_home;
     if (rst_n && dut.u_snp.u_hold.push_valid_i) push_seen_at <= cycle;
   end
 
+  // victim-buffer slot of the last eviction made
+  int unsigned evict_seen_slot;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_snp.u_evict.sf_evict_valid_i) begin
+      evict_seen_slot <= dut.u_snp.u_evict.sf_evict_vb_index_i;
+    end
+  end
+
   // expired waits of the home tracker
   always @(posedge clk) begin
     if (rst_n && expire_valid[0]) begin
@@ -2244,6 +2253,92 @@ module tb_home;
       end
     end
     $display("tb_home: snoops meeting an overtaken writeback carried the new owner's data");
+
+    // An eviction's writeback times out at the HN, and a new eviction takes its victim-buffer
+    // slot and owns its line while the late COMP is withheld. An on-die snoop of that line must
+    // be answered without the late COMP, and the eviction then reads the record it left.
+    begin
+      logic [LINE_ADDR_W-1:0] lines[6];
+      logic [LINE_ADDR_W-1:0] victim;
+      acb_msg_t               late;
+      int unsigned            slot;
+      int unsigned            start;
+
+      for (int unsigned line = 0; line < 6; line++) begin
+        lines[line] = 40'h1f0 + LINE_ADDR_W'(line << 8);
+        if (slice_of(lines[line]) != 1'b0) fail("late-COMP lines not in slice 0");
+      end
+      for (int unsigned line = 0; line < 5; line++) begin
+        home_read(1, OP_RD_SHARED, 180 + line, lines[line], ST_S, 180 + line, hn_request);
+        finish_read(1, 180 + line, lines[line], ST_S, 180 + line);
+      end
+
+      // the first eviction's HN wait expires
+      wait_peer_snp(1, snoop);
+      expect_msg("first eviction", snoop, OP_SNP_INV, evict_seen_addr);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, snoop.addr);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_req(late);
+      expect_msg("writeback of the first eviction", late, OP_WB_CLEAN, snoop.addr);
+      slot = evict_seen_slot;
+      steps[WAIT_HN] = WAIT_COUNT_W'(3);
+      for (int unsigned boundary = 0; boundary < 3; boundary++) begin
+        @(negedge clk);
+        step[WAIT_HN] = 1'b1;
+        @(negedge clk);
+        step[WAIT_HN] = 1'b0;
+        repeat (6) @(negedge clk);
+      end
+      steps = '1;
+      start = cycle;
+      while (dut.u_snp.u_evict.evict_live_o[slot]) begin
+        @(posedge clk);
+        if (cycle - start > 200) fail("eviction not ended by its HN wait");
+      end
+      if (!dut.u_snp.u_evict.late_q[slot]) fail("timed-out eviction expects no late answer");
+      last_progress = cycle;
+
+      // the second eviction takes the same slot and waits for the late COMP
+      home_read(1, OP_RD_SHARED, 185, lines[5], ST_S, 185, hn_request);
+      finish_read(1, 185, lines[5], ST_S, 185);
+      victim = evict_seen_addr;
+      if (evict_seen_slot != slot) fail("second eviction did not reuse the timed-out slot");
+      repeat (30) @(posedge clk);
+      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail("eviction passed the late COMP");
+      if (!dut.u_snp.u_evict.evict_live_o[slot] || !dut.u_snp.u_evict.late_q[slot]) begin
+        fail("second eviction not waiting for the late COMP");
+      end
+
+      // the snoop goes ahead of the eviction
+      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0e5, victim));
+      start = cycle;
+      while (peer_snp_q[1].size() == 0 && hn_rsp_q.size() == 0) begin
+        @(posedge clk);
+        if (cycle - start > 500) fail("snoop beside an eviction waited for its slot's late COMP");
+      end
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop beside the eviction held by a late COMP", snoop, OP_SNP_UNIQUE, victim);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, victim);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_rsp(msg);
+      expect_msg("answer beside the eviction held by a late COMP", msg, OP_SNP_RESP, victim);
+      if (msg.txn != 12'h0e5 || msg.state != ST_I || msg.data_follows) begin
+        fail("snoop beside the eviction held by a late COMP not answered I without data");
+      end
+
+      // the late COMP frees the slot, and the eviction finds the record the snoop emptied
+      send_die_rsp(1, make_msg(OP_COMP, late.txn, late.addr));
+      wait_hn_req(hn_request);
+      expect_msg("writeback of the second eviction", hn_request, OP_WB_CLEAN, victim);
+      if (hn_request.txn != late.txn) fail("second eviction wrote back from another slot");
+      if (peer_snp_q[1].size() != 0) fail("eviction snooped a peer the on-die snoop had invalidated");
+      send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, victim));
+      repeat (30) @(posedge clk);
+      if (dut.u_snp.u_evict.evict_live_o[slot]) fail("second eviction not ended");
+    end
+    $display("tb_home: snoop answered beside an eviction held by a late COMP");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
