@@ -781,11 +781,17 @@ engine.
    is dropped. A record in the victim buffer is written in the same way, but
    it stays there until its eviction frees it, also when the write leaves it
    empty (no present peer, no owner and ``bridge_state`` I, as after
-   SNP_UNIQUE). This holds for an eviction that waits for its lookup, is
-   parked or is created while the snoop runs. Such an eviction reads the record
-   only after the snoop has written it (step 1), and so does every transaction
-   of the line that reads it before the eviction, so none of them finds a peer
-   that the snoop invalidated or an owner that did not answer O. A snoop that
+   SNP_UNIQUE). For an HN snoop, an eviction owns the line from the cycle in
+   which it goes on to its filter LOOKUP. It does so as soon as it owns the
+   line in the sequencer, unless a snoop of the line is at or past its record
+   read or the late COMP of an earlier eviction in its victim-buffer slot is
+   still to come (see "Timed waits"). Until that cycle the snoop treats the
+   eviction as parked, and the order of the two is as for a parked eviction.
+   An eviction that is parked, that waits for such a late COMP or that is
+   created while the snoop runs reads the record only after the snoop has
+   written it (step 1), and so does every transaction of the line that reads
+   it before the eviction, so none of them finds a peer that the snoop
+   invalidated or an owner that did not answer O. A snoop that
    took a fenced owner's answer as poison removes that owner in the same
    write, so the owner's answer is taken once.
 5. H to HN: SNP_RESP, txn HNid, agent echoed, ``state`` the bridge's new state,
@@ -1305,8 +1311,10 @@ HN snoop meets a peer WB_DIRTY at H          When the writeback owns the line, t
                                              as usual. The writeback is then either dropped at H or reaches the HN stale (order
                                              free). A parked writeback is ignored, and R answers from its own writeback entry.
 HN snoop meets a peer WB_CLEAN at H          Order free. Either way the record ends without R.
-HN snoop meets an eviction owning the line   The snoop waits only for the eviction's SNP_INV answers, is answered from the
-                                             eviction's buffer with the bridge left I, and the eviction's writeback reaches the HN stale.
+HN snoop meets an eviction owning the line   The eviction owns the line from the cycle in which it goes on to its filter LOOKUP
+                                             (see "Snoops from the home node"). The snoop waits only for the eviction's SNP_INV
+                                             answers, is answered from the eviction's buffer with the bridge left I, and the
+                                             eviction's writeback reaches the HN stale.
 Peer snoop meets a CD writeback at R         R answers with the writeback's data, dirty, with the CD's new state (I). The writeback
                                              reaches H, where R is no longer owner, and its data is dropped.
 Peer read and a peer writeback at H          Order free. If the writeback goes first, its data reaches the HN and the read gets it from
@@ -1337,9 +1345,11 @@ CLEAN_UNIQUE after R lost its copy           H finds R no longer present and ans
 Snoop at R meets a local read                The snoop does not wait for the read and is answered from the CD's state.
 Ordered write meets other requests to its    The sequencer orders them as for an unordered write. Stamp order binds only the
 line                                         writes and fences of one source, and the order between sources is free.
-HN snoop meets a parked eviction             Order free. If the snoop goes first, it writes the record in the victim buffer, where it stays
-                                             for the eviction (see "Snoops from the home node"), and the eviction later snoops the peers
-                                             that the record then lists. Otherwise it is handled as an eviction that owns the line.
+HN snoop meets a parked eviction             This also holds for an eviction that owns the line in the sequencer but has not gone on to
+                                             its filter LOOKUP, as while it waits for a late COMP of its victim-buffer slot. Order free.
+                                             If the snoop goes first, it writes the record in the victim buffer, where it stays for the
+                                             eviction (see "Snoops from the home node"), and the eviction later snoops the peers that the
+                                             record then lists. Otherwise it is handled as an eviction that owns the line.
 ============================================ ==============================================================================================
 
 Containment

@@ -377,8 +377,9 @@ read after its HN grant           waits for the entry to free, because the entry
                                   on peers
 peer writeback, data in           answered from the writeback's line buffer
 peer writeback, data not in       waits for the beats, then as above
-eviction                          waits for the eviction's back-invalidation answers, then is
+eviction, from its ``LOOKUP``     waits for the eviction's back-invalidation answers, then is
                                   answered from the eviction's buffer with the bridge left I
+eviction waiting for a late COMP  runs at once, as beside a parked eviction
 ================================= ===================================================================
 
 Parked transactions are never considered, because they have sent nothing
@@ -403,6 +404,15 @@ writeback or a later snoop that comes first. None of these readers finds a
 peer that the snoop invalidated, or an owner whose answer it took as poison.
 The write costs the bank one read cycle, as any ``UPDATE`` of a buffered
 record.
+
+An eviction that owns its line in the sequencer is counted as running by the
+snoops of the line from the cycle it leaves for its ``LOOKUP``. It stays in
+its ready state while a late COMP of its victim-buffer entry is outstanding,
+and such an eviction is not counted, because that wait depends on the HN.
+The snoop then passes it as a parked eviction. Both decide from registered
+state. In the cycle the snoop passes the eviction the late flag is still set,
+so the eviction stays, and from the next cycle on it waits for the snoop's
+record write.
 
 After SNP_SHARED the write clears the present bit of every peer that the
 gather reports gone and of a writing peer whose answer was taken from its
