@@ -279,6 +279,15 @@ module tb_home;
     if (rst_n && dut.u_snp.u_hold.push_valid_i) push_seen_at <= cycle;
   end
 
+  // victim-buffer slot of the last eviction made
+  int unsigned evict_seen_slot;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_snp.u_evict.sf_evict_valid_i) begin
+      evict_seen_slot <= dut.u_snp.u_evict.sf_evict_vb_index_i;
+    end
+  end
+
   // expired waits of the home tracker
   always @(posedge clk) begin
     if (rst_n && expire_valid[0]) begin
@@ -2135,6 +2144,201 @@ module tb_home;
       repeat (30) @(posedge clk);
     end
     $display("tb_home: eviction after a refused read snooped nobody the on-die snoop had invalidated");
+
+    // P owns a line and writes it back late, after answering the SNP_SHARED of Q's read from its
+    // writeback, so Q owns the line with P's data and writes it. An on-die snoop that meets P's
+    // writeback must snoop Q and carry Q's data, and the writeback must be dropped. A second
+    // snoop must not take P's data either.
+    for (int unsigned trial = 0; trial < 2; trial++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      acb_opcode_e            first;
+      logic [TXN_W-1:0]       txn;
+      int unsigned            base;
+      int unsigned            seed_p;
+      int unsigned            seed_q;
+      acb_msg_t               write;
+
+      line   = (trial == 0) ? 40'h440 : 40'h448;
+      first  = (trial == 0) ? OP_SNP_UNIQUE : OP_SNP_SHARED;
+      txn    = 12'h0e1 + TXN_W'(2 * trial);
+      base   = 170 + 4 * trial;
+      seed_p = base + 1;
+      seed_q = base + 2;
+      if (slice_of(line) != 1'b0) fail("overtaken-writeback line not in slice 0");
+
+      // P owns the line, Q's shared read takes P's dirty data from its writeback
+      home_read(1, OP_RD_UNIQUE, base, line, ST_E, base, hn_request);
+      finish_read(1, base, line, ST_E, base);
+      home_read(2, OP_RD_SHARED, base + 1, line, ST_E, base + 3, hn_request);
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop of the writing owner", snoop, OP_SNP_SHARED, line);
+      msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state        = ST_I;
+      msg.data_follows = 1'b1;
+      msg.dirty        = 1'b1;
+      fork
+        send_link_rsp(1, msg);
+        send_link_line(1, snoop.txn, seed_p);
+      join
+      finish_read(2, base + 1, line, ST_M, seed_p);
+
+      // P's writeback owns the line, and the snoop comes before its beats
+      send_link_req(1, make_msg(OP_WB_DIRTY, rt_txn(base + 2), line));
+      wait_peer_rsp(1, wr_go);
+      expect_msg("write go of the overtaken writeback", wr_go, OP_WR_GO, line);
+      send_die_snp(make_msg(first, txn, line));
+      repeat (30) @(posedge clk);
+      if (hn_rsp_q.size() != 0) fail("snoop answered before the writeback's beats");
+      send_link_line(1, wr_go.rtxn, seed_p);
+
+      // Q is snooped and answers with the data it wrote
+      wait_peer_snp(2, snoop);
+      expect_msg("snoop of the new owner", snoop, first, line);
+      msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+      msg.state        = (first == OP_SNP_SHARED) ? ST_O : ST_I;
+      msg.data_follows = 1'b1;
+      msg.dirty        = 1'b1;
+      fork
+        send_link_rsp(2, msg);
+        send_link_line(2, snoop.txn, seed_q);
+      join
+      wait_hn_rsp(msg);
+      expect_msg("snoop meeting an overtaken writeback", msg, OP_SNP_RESP, line);
+      if (msg.txn != txn || !msg.data_follows || !msg.dirty
+          || msg.state != ((first == OP_SNP_SHARED) ? ST_O : ST_I)) begin
+        fail($sformatf("snoop meeting an overtaken writeback answered %s, data %0d",
+                       msg.state.name(), msg.data_follows));
+      end
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != txn || beat.data != pattern(seed_q, beat.tag.beat)) begin
+          fail("snoop meeting an overtaken writeback did not carry the new owner's data");
+        end
+      end
+      if (peer_snp_q[1].size() != 0) fail("peer of the overtaken writeback snooped");
+
+      // the writeback is dropped
+      wait_peer_rsp(1, write);
+      expect_msg("completion of the overtaken writeback", write, OP_COMP, line);
+      if (write.txn != rt_txn(base + 2) || write.resp != RESP_OK) fail("overtaken writeback completion");
+
+      // a second snoop finds Q, or no record, and never the writeback's data
+      send_die_snp(make_msg(OP_SNP_UNIQUE, txn + 1, line));
+      if (first == OP_SNP_SHARED) begin
+        wait_peer_snp(2, snoop);
+        expect_msg("second snoop of the new owner", snoop, OP_SNP_UNIQUE, line);
+        msg              = make_msg(OP_SNP_RESP, snoop.txn, line);
+        msg.state        = ST_I;
+        msg.data_follows = 1'b1;
+        msg.dirty        = 1'b1;
+        fork
+          send_link_rsp(2, msg);
+          send_link_line(2, snoop.txn, seed_q);
+        join
+      end
+      wait_hn_rsp(msg);
+      expect_msg("second snoop after the overtaken writeback", msg, OP_SNP_RESP, line);
+      if (msg.txn != txn + 1 || msg.state != ST_I || !msg.data_follows) fail("second snoop answer");
+      for (int unsigned count = 0; count < 2; count++) begin
+        wait_hn_dat(beat);
+        if (beat.tag.txn != txn + 1) fail("second snoop beat ids");
+        if ((first == OP_SNP_SHARED) ? (beat.data != pattern(seed_q, beat.tag.beat))
+                                     : !beat.tag.poison) begin
+          fail("second snoop did not carry the new owner's data or poison");
+        end
+      end
+      repeat (30) @(posedge clk);
+      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) begin
+        fail("overtaken writeback snooped or sent to the home node");
+      end
+    end
+    $display("tb_home: snoops meeting an overtaken writeback carried the new owner's data");
+
+    // An eviction's writeback times out at the HN, and a new eviction takes its victim-buffer
+    // slot and owns its line while the late COMP is withheld. An on-die snoop of that line must
+    // be answered without the late COMP, and the eviction then reads the record it left.
+    begin
+      logic [LINE_ADDR_W-1:0] lines[6];
+      logic [LINE_ADDR_W-1:0] victim;
+      acb_msg_t               late;
+      int unsigned            slot;
+      int unsigned            start;
+
+      for (int unsigned line = 0; line < 6; line++) begin
+        lines[line] = 40'h1f0 + LINE_ADDR_W'(line << 8);
+        if (slice_of(lines[line]) != 1'b0) fail("late-COMP lines not in slice 0");
+      end
+      for (int unsigned line = 0; line < 5; line++) begin
+        home_read(1, OP_RD_SHARED, 180 + line, lines[line], ST_S, 180 + line, hn_request);
+        finish_read(1, 180 + line, lines[line], ST_S, 180 + line);
+      end
+
+      // the first eviction's HN wait expires
+      wait_peer_snp(1, snoop);
+      expect_msg("first eviction", snoop, OP_SNP_INV, evict_seen_addr);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, snoop.addr);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_req(late);
+      expect_msg("writeback of the first eviction", late, OP_WB_CLEAN, snoop.addr);
+      slot = evict_seen_slot;
+      steps[WAIT_HN] = WAIT_COUNT_W'(3);
+      for (int unsigned boundary = 0; boundary < 3; boundary++) begin
+        @(negedge clk);
+        step[WAIT_HN] = 1'b1;
+        @(negedge clk);
+        step[WAIT_HN] = 1'b0;
+        repeat (6) @(negedge clk);
+      end
+      steps = '1;
+      start = cycle;
+      while (dut.u_snp.u_evict.evict_live_o[slot]) begin
+        @(posedge clk);
+        if (cycle - start > 200) fail("eviction not ended by its HN wait");
+      end
+      if (!dut.u_snp.u_evict.late_q[slot]) fail("timed-out eviction expects no late answer");
+      last_progress = cycle;
+
+      // the second eviction takes the same slot and waits for the late COMP
+      home_read(1, OP_RD_SHARED, 185, lines[5], ST_S, 185, hn_request);
+      finish_read(1, 185, lines[5], ST_S, 185);
+      victim = evict_seen_addr;
+      if (evict_seen_slot != slot) fail("second eviction did not reuse the timed-out slot");
+      repeat (30) @(posedge clk);
+      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail("eviction passed the late COMP");
+      if (!dut.u_snp.u_evict.evict_live_o[slot] || !dut.u_snp.u_evict.late_q[slot]) begin
+        fail("second eviction not waiting for the late COMP");
+      end
+
+      // the snoop goes ahead of the eviction
+      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0e5, victim));
+      start = cycle;
+      while (peer_snp_q[1].size() == 0 && hn_rsp_q.size() == 0) begin
+        @(posedge clk);
+        if (cycle - start > 500) fail("snoop beside an eviction waited for its slot's late COMP");
+      end
+      wait_peer_snp(1, snoop);
+      expect_msg("snoop beside the eviction held by a late COMP", snoop, OP_SNP_UNIQUE, victim);
+      msg       = make_msg(OP_SNP_RESP, snoop.txn, victim);
+      msg.state = ST_I;
+      send_link_rsp(1, msg);
+      wait_hn_rsp(msg);
+      expect_msg("answer beside the eviction held by a late COMP", msg, OP_SNP_RESP, victim);
+      if (msg.txn != 12'h0e5 || msg.state != ST_I || msg.data_follows) begin
+        fail("snoop beside the eviction held by a late COMP not answered I without data");
+      end
+
+      // the late COMP frees the slot, and the eviction finds the record the snoop emptied
+      send_die_rsp(1, make_msg(OP_COMP, late.txn, late.addr));
+      wait_hn_req(hn_request);
+      expect_msg("writeback of the second eviction", hn_request, OP_WB_CLEAN, victim);
+      if (hn_request.txn != late.txn) fail("second eviction wrote back from another slot");
+      if (peer_snp_q[1].size() != 0) fail("eviction snooped a peer the on-die snoop had invalidated");
+      send_die_rsp(1, make_msg(OP_COMP, hn_request.txn, victim));
+      repeat (30) @(posedge clk);
+      if (dut.u_snp.u_evict.evict_live_o[slot]) fail("second eviction not ended");
+    end
+    $display("tb_home: snoop answered beside an eviction held by a late COMP");
 
     while (!seq_done) @(posedge clk);
     $display("tb_home: sequencer matched the queue model, %0d parks", seq_parks);
