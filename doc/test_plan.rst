@@ -412,6 +412,21 @@ ht_shares           home-entry pool shared among peers by weight
 rt_shares           requester-entry pool shared among homes by weight
 line_buffers        line data held with the entries at a cap, on both sides
 hn_issue            issue to the HN by weight when request credits are scarce
+clean_unique_lost   a CLEAN_UNIQUE waits at the HN while the requester's reads
+                    of the set park an eviction of the line and an HN snoop
+                    invalidates the requester, which then gets GRANT with data
+wb_snoop_twice      an HN SNP_SHARED takes a writeback's answer while its
+                    WB_DIRTY waits at the HN, and a second HN snoop reaches no
+                    peer
+bridge_fields       every field of the RETRY, CREDIT_GRANT and routing-error
+                    COMP that the bridge makes, device requests and granted
+                    ordered resends included
+round_after_ack     a peer's request of a line arrives 0 to 7 cycles after its
+                    ACK and parks behind an eviction, its rounds counted at the
+                    ports against NUM_SOCKETS
+link_down_beats     each link of the home falls one cycle after a beat of its
+                    peer reaches a busy slice, and the run fails if no beat was
+                    waiting at the fall
 =================== ============================================================
 
 The die model sends up to two responses per lane and cycle. In half of the
