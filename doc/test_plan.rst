@@ -1144,7 +1144,10 @@ checks the sequencer's results and wakes against it. Its round check limits
 the transactions of one line that are present at once to ``limit``, which is
 NUM_SOCKETS at the home (one request per peer and one eviction, as the
 interface specification gives under "Line order and rounds"), so the bound is
-two rounds at two sockets and three at three. The k-induction proofs carry
+two rounds at two sockets and three at three. The owners' round starts are
+free inputs, raised only by an owner and held until its release, and a start
+counts for every entry of its line from that entry's lookup on. The
+k-induction proofs carry
 helper assertions that tie the reference state to the block's registers.
 
 The grouped picker's bound is also proved with a floor state that changes
