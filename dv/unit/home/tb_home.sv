@@ -572,6 +572,40 @@ module tb_home;
     end
   endtask
 
+  // Peer 1 shares set[0], a request of the waiting peer for it is held at the HN, and peer 1's
+  // pinned reads and a read of set[4] park an eviction of set[0] behind it. An on-die SNP_UNIQUE
+  // of set[0] then invalidates peer 1 beside the parked eviction.
+  task automatic park_and_snoop(logic [LINE_ADDR_W-1:0] set[5], int unsigned rt_base,
+                                int unsigned waiting_link, acb_opcode_e waiting_opcode,
+                                acb_opcode_e hn_opcode, logic [TXN_W-1:0] snoop_txn,
+                                string what, output logic [LINE_ADDR_W-1:0] pinned[3],
+                                output acb_msg_t grants[3], output acb_msg_t request,
+                                output acb_msg_t answer);
+    acb_msg_t hn_request;
+    acb_msg_t snoop;
+    acb_msg_t msg;
+    pinned = '{set[1], set[2], set[3]};
+    home_read(1, OP_RD_SHARED, rt_base, set[0], ST_S, rt_base, hn_request);
+    finish_read(1, rt_base, set[0], ST_S, rt_base);
+    send_link_req(waiting_link, make_msg(waiting_opcode, rt_txn(rt_base + 1), set[0]));
+    wait_hn_req(request);
+    expect_msg({what, ": request at the HN"}, request, hn_opcode, set[0]);
+    pinned_reads(1, rt_base + 2, pinned, grants);
+    home_read(1, OP_RD_SHARED, rt_base + 5, set[4], ST_S, rt_base + 5, hn_request);
+    finish_read(1, rt_base + 5, set[4], ST_S, rt_base + 5);
+    repeat (30) @(posedge clk);
+    if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail({what, ": eviction passed the waiting request"});
+
+    send_die_snp(make_msg(OP_SNP_UNIQUE, snoop_txn, set[0]));
+    wait_peer_snp(1, snoop);
+    expect_msg({what, ": snoop of peer 1"}, snoop, OP_SNP_UNIQUE, set[0]);
+    msg       = make_msg(OP_SNP_RESP, snoop.txn, set[0]);
+    msg.state = ST_I;
+    send_link_rsp(1, msg);
+    wait_hn_rsp(answer);
+    expect_msg({what, ": answer beside the parked eviction"}, answer, OP_SNP_RESP, set[0]);
+  endtask
+
   // checks
   task automatic expect_msg(string what, acb_msg_t msg, acb_opcode_e opcode,
                             logic [LINE_ADDR_W-1:0] addr);
@@ -1977,26 +2011,8 @@ module tb_home;
           fail("parked-eviction lines not in slice 0");
         end
       end
-      pinned = '{PARK_SET[1], PARK_SET[2], PARK_SET[3]};
-      home_read(1, OP_RD_SHARED, 140, PARK_SET[0], ST_S, 140, hn_request);
-      finish_read(1, 140, PARK_SET[0], ST_S, 140);
-      send_link_req(1, make_msg(OP_CLEAN_UNIQUE, rt_txn(141), PARK_SET[0]));
-      wait_hn_req(request);
-      expect_msg("read unique of the clean unique", request, OP_RD_UNIQUE, PARK_SET[0]);
-      pinned_reads(1, 142, pinned, grants);
-      home_read(1, OP_RD_SHARED, 145, PARK_SET[4], ST_S, 145, hn_request);
-      finish_read(1, 145, PARK_SET[4], ST_S, 145);
-      repeat (30) @(posedge clk);
-      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail("eviction passed the clean unique");
-
-      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0f4, PARK_SET[0]));
-      wait_peer_snp(1, snoop);
-      expect_msg("snoop of the clean unique's requester", snoop, OP_SNP_UNIQUE, PARK_SET[0]);
-      msg       = make_msg(OP_SNP_RESP, snoop.txn, PARK_SET[0]);
-      msg.state = ST_I;
-      send_link_rsp(1, msg);
-      wait_hn_rsp(msg);
-      expect_msg("answer beside the parked eviction", msg, OP_SNP_RESP, PARK_SET[0]);
+      park_and_snoop(PARK_SET, 140, 1, OP_CLEAN_UNIQUE, OP_RD_UNIQUE, 12'h0f4, "clean unique",
+                     pinned, grants, request, msg);
       if (msg.txn != 12'h0f4 || msg.state != ST_I || msg.data_follows) begin
         fail("snoop beside the parked eviction not answered I without data");
       end
@@ -2100,26 +2116,8 @@ module tb_home;
       acb_msg_t               request;
 
       for (int unsigned line = 1; line < 5; line++) clear_line(12'h0f9, PARK_SET[line]);
-      pinned = '{PARK_SET_OTHER[1], PARK_SET_OTHER[2], PARK_SET_OTHER[3]};
-      home_read(1, OP_RD_SHARED, 160, PARK_SET_OTHER[0], ST_S, 160, hn_request);
-      finish_read(1, 160, PARK_SET_OTHER[0], ST_S, 160);
-      send_link_req(2, make_msg(OP_RD_SHARED, rt_txn(161), PARK_SET_OTHER[0]));
-      wait_hn_req(request);
-      expect_msg("read refused later", request, OP_RD_SHARED, PARK_SET_OTHER[0]);
-      pinned_reads(1, 162, pinned, grants);
-      home_read(1, OP_RD_SHARED, 165, PARK_SET_OTHER[4], ST_S, 165, hn_request);
-      finish_read(1, 165, PARK_SET_OTHER[4], ST_S, 165);
-      repeat (30) @(posedge clk);
-      if (peer_snp_q[1].size() != 0 || hn_req_q.size() != 0) fail("eviction passed the waiting read");
-
-      send_die_snp(make_msg(OP_SNP_UNIQUE, 12'h0fa, PARK_SET_OTHER[0]));
-      wait_peer_snp(1, snoop);
-      expect_msg("snoop of the sharer", snoop, OP_SNP_UNIQUE, PARK_SET_OTHER[0]);
-      msg       = make_msg(OP_SNP_RESP, snoop.txn, PARK_SET_OTHER[0]);
-      msg.state = ST_I;
-      send_link_rsp(1, msg);
-      wait_hn_rsp(msg);
-      expect_msg("answer beside the parked eviction", msg, OP_SNP_RESP, PARK_SET_OTHER[0]);
+      park_and_snoop(PARK_SET_OTHER, 160, 2, OP_RD_SHARED, OP_RD_SHARED, 12'h0fa, "read refused later",
+                     pinned, grants, request, msg);
 
       msg      = make_msg(OP_COMP, request.txn, PARK_SET_OTHER[0]);
       msg.resp = RESP_ERR;

@@ -1703,11 +1703,7 @@ module tb_odp;
       fail("classes: a grant for a class without records");
     end
 
-    rt_release  = 1'b1;
-    rt_hold_all = 1'b0;
-    apb_write(12'h20C, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
-    wait_drained();
-    rt_release = 1'b0;
+    restore_quota_and_drain();
     $display("odp: classes of one home kept apart, %0d grants on a raised cap", 2);
   endtask
 
@@ -2241,16 +2237,21 @@ module tb_odp;
                      retries - retries_before, route_errors - errors_before));
     end
 
-    rt_release  = 1'b1;
-    rt_hold_all = 1'b0;
-    apb_write(12'h20C, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
-    wait_drained();
-    rt_release = 1'b0;
+    restore_quota_and_drain();
     if (device_answers != device_before + 3) begin
       fail($sformatf("device answers: %0d of RETRY, COMP and CREDIT_GRANT checked",
                      device_answers - device_before));
     end
     $display("odp: RETRY, routing-error COMP and CREDIT_GRANT of device reads checked");
+  endtask
+
+  // the requester side takes its grants again at the bench's quota until the port drains
+  task automatic restore_quota_and_drain();
+    rt_release  = 1'b1;
+    rt_hold_all = 1'b0;
+    apb_write(12'h20C, {7'b0, 9'(RT_CAP), 7'b0, 9'(RT_FLOOR)}, 1'b0);
+    wait_drained();
+    rt_release = 1'b0;
   endtask
 
   task automatic wait_drained();
