@@ -138,19 +138,19 @@ A request, snoop or response is one ``acb_msg_t`` of 128 bits, the same on
 die and in a link message slot. Fields are listed from the most significant
 bit.
 
-================ ========= ===========================================================================
+================ ========= ==========================================================================================
 Field            Bits      Meaning
-================ ========= ===========================================================================
+================ ========= ==========================================================================================
 ``opcode``       127:122   ``acb_opcode_e``
 ``resp``         121:120   ``RESP_OK`` or ``RESP_ERR``, in COMP only, else ``RESP_OK``
 ``state``        119:117   ``acb_state_e``, see the opcode table
 ``data_follows`` 116       two beats follow this message (GRANT, SNP_RESP with data)
-``dirty``        115       the following data is dirty (SNP_RESP)
+``dirty``        115       the following data is dirty (SNP_RESP), free in WB_DIRTY
 ``device``       114       the request is to a device range (RD_DEVICE, WR_DEVICE)
 ``ordered``      113       ordered device write, or an ordered RETRY, CREDIT_GRANT, WR_GO or COMP
 ``granted``      112       request resent after CREDIT_GRANT
-``src_socket``   111:110   sending socket, on the link
-``dst_socket``   109:108   receiving socket on the link, home socket in RETRY and CREDIT_GRANT
+``src_socket``   111:110   sending socket on the link, free on die
+``dst_socket``   109:108   receiving socket on the link, home socket in RETRY and CREDIT_GRANT, otherwise free on die
 ``agent``        107:102   die-side agent, see identifiers
 ``txn``          101:89    transaction id, see identifiers
 ``rtxn``         88:76     responder id for the reply, see identifiers
@@ -158,7 +158,7 @@ Field            Bits      Meaning
 ``ord_seq``      69:62     stamp on die, sequence number on the link, else 0
 ``addr``         61:22     line address ``la``
 ``rsvd``         21:0      zero
-================ ========= ===========================================================================
+================ ========= ==========================================================================================
 
 A data beat is one ``acb_beat_t`` of 309 bits, a 53-bit tag over 256 data bits.
 
@@ -175,8 +175,8 @@ Field        Bits      Meaning
 
 A line always moves as exactly two beats, one with ``beat`` 0 and one with
 ``beat`` 1, in either order and interleaved with beats of other lines. Unused
-fields are zero. Fields a receiver does not use for an opcode are ignored by
-it. The exceptions are the ``resp`` and ``state`` of a COMP and of a read's
+fields are zero. A field the table calls free may hold any value and is
+ignored. Fields a receiver does not use for an opcode are ignored by it. The exceptions are the ``resp`` and ``state`` of a COMP and of a read's
 GRANT tag on a link, which the requester tracker checks, and the ``state`` of
 a SNP_RESP on a link, which the snoop engine checks (see "Protocol errors").
 
