@@ -176,9 +176,10 @@ Field        Bits      Meaning
 A line always moves as exactly two beats, one with ``beat`` 0 and one with
 ``beat`` 1, in either order and interleaved with beats of other lines. Unused
 fields are zero. A field the table calls free may hold any value and is
-ignored. Fields a receiver does not use for an opcode are ignored by it. The exceptions are the ``resp`` and ``state`` of a COMP and of a read's
-GRANT tag on a link, which the requester tracker checks, and the ``state`` of
-a SNP_RESP on a link, which the snoop engine checks (see "Protocol errors").
+ignored. Fields a receiver does not use for an opcode are ignored by it. The
+exceptions are the ``resp`` and ``state`` of a COMP and of a read's GRANT tag
+on a link, which the requester tracker checks, and the ``state`` of a SNP_RESP
+on a link, which the snoop engine checks (see "Protocol errors").
 
 The fields ``resp`` and ``state`` are encoded as below (``acb_resp_e`` and
 ``acb_state_e``). No sender uses the ``resp`` values 2 and 3 or the ``state``
