@@ -11,7 +11,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 4 4
 
 # corners
 export CORNER = WC
