@@ -4,7 +4,7 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := $(abspath pnr/config.mk)
 PNR_ROUTER = $(shell command -v laypnr)
-PNR_CORES ?= 2
+PNR_CORES ?= $(JOBS)
 PNR_SOURCES := $(filter rtl/%,$(shell cat $(RTL_F))) syn/macros_blackbox.v $(PNR_SYNTH_SDC) pnr/units.mk
 
 PNR_LIBS := $(SYNTH_LIBS)
@@ -15,11 +15,16 @@ pnr_space := $(subst x,,x x)
 
 .PHONY: pnr lec $(addprefix pnr-,$(PNR_UNITS)) $(addprefix lec-,$(PNR_UNITS))
 
-# one layout at a time; every unit is run and the target fails if any failed
+# one layout at a time, each followed by the equivalence of its routed netlist; every unit is
+# run and the target fails if any layout or equivalence failed
 pnr:
 	@mkdir -p $(PNR_DIR); rm -f $(PNR_DIR)/summary.tsv; failed=; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit BUILD=$(BUILD) || failed="$$failed $$unit"; \
+	  if $(MAKE) --no-print-directory pnr-$$unit BUILD=$(BUILD); then \
+	    $(MAKE) --no-print-directory lec-$$unit BUILD=$(BUILD) || failed="$$failed $$unit(equivalence)"; \
+	  else \
+	    failed="$$failed $$unit"; \
+	  fi; \
 	done; \
 	printf 'unit\tWC setup\tWC hold\tBC setup\tBC hold\tDRC\tcell area\tcore area\tutil\tresult\n'; \
 	cat $(PNR_DIR)/summary.tsv 2>/dev/null; \
