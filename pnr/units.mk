@@ -58,7 +58,8 @@ PNR_TOP_snp := acb_snp
 PNR_PARAMS_snp := NUM_SOCKETS=4 HT_DEPTH=64 SLICE=0 DIE_ENTRIES=4 VB_DEPTH=96 SEQ_ID_W=7 LINE_W=7
 PNR_UTILIZATION_snp := 50
 
-# on-die port with its commit buffer, at two sockets and the least requester depth
+# on-die port with its commit buffer, at two sockets and the least requester depth; the pins
+# of its staging macros need room, which left 18 router violations at 35% utilization
 PNR_TOP_odp := acb_odp
 PNR_PARAMS_odp := NUM_SOCKETS=2 RT_DEPTH=64 REQ_SRC=4 SNP_SRC=4 RSP_SRC=12 DAT_SRC=12
-PNR_UTILIZATION_odp := 50
+PNR_UTILIZATION_odp := 30
