@@ -166,7 +166,11 @@ module acb_regs
   logic                                            accept;
   logic                                            refused;
   logic       [      DATA_W-1:0]                   read_value;
+  logic       [      DATA_W-1:0]                   config_value;
   logic       [      DATA_W-1:0]                   byte_mask;
+  logic       [      DATA_W-1:0]                   write_data_q;
+  logic       [      STRB_W-1:0]                   write_strobe_q;
+  logic       [      DATA_W-1:0]                   write_mask;
   logic       [      DATA_W-1:0]                   write_value;
   logic                                            quota_bad;
   logic                                            intlv_bad;
@@ -216,7 +220,20 @@ module acb_regs
 
   always_comb begin
     for (int unsigned b = 0; b < STRB_W; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+      byte_mask[8*b+:8]  = {8{pstrb_i[b]}};
+      write_mask[8*b+:8] = {8{write_strobe_q[b]}};
+    end
+  end
+
+  // Write data is stable from the setup phase on, like the address, so the copy taken in the
+  // previous cycle is the data of the access. It keeps the late data inputs off the write enables.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_data_q   <= '0;
+      write_strobe_q <= '0;
+    end else begin
+      write_data_q   <= pwdata_i;
+      write_strobe_q <= pstrb_i;
     end
   end
 
@@ -301,52 +318,32 @@ module acb_regs
     endcase
   end
 
-  // read side
+  // registers that merge with write data
   always_comb begin
-    read_value = '0;
+    config_value = '0;
     case (decode_q.target)
-      REG_ID:             read_value = ID_VALUE;
-      REG_CONFIG: begin
-        read_value      = CONFIG_VALUE;
-        read_value[5:4] = socket_id_i;
-      end
-      REG_STATUS:         read_value[1:0] = {recovery_done_q, ready_i};
-      REG_CTRL:           read_value[0] = recovery_done_q;
-      REG_ROUTE_SHIFT:    read_value[5:0] = shift_q;
-      REG_ROUTE_INTLV:    read_value = DATA_W'(intlv_q);
-      REG_TIMEOUT_SNOOP:  read_value[TIMEOUT_W-1:0] = snoop_limit_q;
-      REG_TIMEOUT_HN:     read_value[TIMEOUT_W-1:0] = hn_limit_q;
-      REG_TIMEOUT_HOME:   read_value[TIMEOUT_W-1:0] = home_limit_q;
-      REG_TIMEOUT_MARGIN: read_value = DATA_W'({round_trip_q, fifo_wait_q});
-      REG_IRQ_STATUS:     read_value[ERROR_CODES-1:0] = irq_status;
-      REG_IRQ_ENABLE:     read_value[ERROR_CODES-1:0] = irq_enable_q;
-      REG_FENCE:          read_value[NP-1:0] = fenced_i;
-      REG_ERROR_INFO: begin
-        read_value[31]  = log_valid;
-        read_value[9:8] = log_peer;
-        read_value[3:0] = log_code;
-      end
-      REG_ERROR_ADDR_LO:  read_value = log_addr[31:0];
-      REG_ERROR_ADDR_HI:  read_value[7:0] = log_addr[LINE_ADDR_W-1:32];
-      REG_ERROR_TXN: begin
-        read_value[21:16] = log_agent;
-        read_value[TXN_W-1:0] = log_txn;
-      end
-      REG_ERROR_COUNT:    read_value = error_count;
+      REG_CTRL:           config_value[0] = recovery_done_q;
+      REG_ROUTE_SHIFT:    config_value[5:0] = shift_q;
+      REG_ROUTE_INTLV:    config_value = DATA_W'(intlv_q);
+      REG_TIMEOUT_SNOOP:  config_value[TIMEOUT_W-1:0] = snoop_limit_q;
+      REG_TIMEOUT_HN:     config_value[TIMEOUT_W-1:0] = hn_limit_q;
+      REG_TIMEOUT_HOME:   config_value[TIMEOUT_W-1:0] = home_limit_q;
+      REG_TIMEOUT_MARGIN: config_value = DATA_W'({round_trip_q, fifo_wait_q});
+      REG_IRQ_ENABLE:     config_value[ERROR_CODES-1:0] = irq_enable_q;
       REG_RANGE: begin
         for (int unsigned i = 0; i < ROUTE_RANGES; i++) begin
           if (decode_q.index == INDEX_W'(i)) begin
             case (decode_q.word)
-              2'd0: read_value = range_q[i].base[31:0];
-              2'd1: read_value = range_q[i].limit[31:0];
+              2'd0: config_value = range_q[i].base[31:0];
+              2'd1: config_value = range_q[i].limit[31:0];
               2'd2: begin
-                read_value[1:0] = range_q[i].base[PAGE_W-1:32];
-                read_value[9:8] = range_q[i].limit[PAGE_W-1:32];
+                config_value[1:0] = range_q[i].base[PAGE_W-1:32];
+                config_value[9:8] = range_q[i].limit[PAGE_W-1:32];
               end
               default: begin
-                read_value[0]   = range_q[i].valid;
-                read_value[1]   = range_q[i].device;
-                read_value[5:4] = range_q[i].home;
+                config_value[0]   = range_q[i].valid;
+                config_value[1]   = range_q[i].device;
+                config_value[5:4] = range_q[i].home;
               end
             endcase
           end
@@ -356,11 +353,11 @@ module acb_regs
         for (int unsigned p = 0; p < NP; p++) begin
           if (decode_q.index == INDEX_W'(p)) begin
             if (decode_q.target == REG_RT_QUOTA) begin
-              read_value[24:16] = rt_quota_q[p].cap;
-              read_value[8:0]   = rt_quota_q[p].floor;
+              config_value[24:16] = rt_quota_q[p].cap;
+              config_value[8:0]   = rt_quota_q[p].floor;
             end else begin
-              read_value[24:16] = ht_quota_q[p].cap;
-              read_value[8:0]   = ht_quota_q[p].floor;
+              config_value[24:16] = ht_quota_q[p].cap;
+              config_value[8:0]   = ht_quota_q[p].floor;
             end
           end
         end
@@ -368,15 +365,46 @@ module acb_regs
       REG_WEIGHT: begin
         for (int unsigned p = 0; p < NP; p++) begin
           if (decode_q.index == INDEX_W'(p)) begin
-            read_value[QOS_WEIGHT_W-1:0] = weight_q[p];
+            config_value[QOS_WEIGHT_W-1:0] = weight_q[p];
           end
         end
       end
-      default:            read_value = counter_value;
+      default: begin
+      end
     endcase
   end
 
-  assign write_value = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
+  // read side
+  always_comb begin
+    read_value = config_value;
+    case (decode_q.target)
+      REG_ID:            read_value = ID_VALUE;
+      REG_CONFIG: begin
+        read_value      = CONFIG_VALUE;
+        read_value[5:4] = socket_id_i;
+      end
+      REG_STATUS:        read_value[1:0] = {recovery_done_q, ready_i};
+      REG_IRQ_STATUS:    read_value[ERROR_CODES-1:0] = irq_status;
+      REG_FENCE:         read_value[NP-1:0] = fenced_i;
+      REG_ERROR_INFO: begin
+        read_value[31]  = log_valid;
+        read_value[9:8] = log_peer;
+        read_value[3:0] = log_code;
+      end
+      REG_ERROR_ADDR_LO: read_value = log_addr[31:0];
+      REG_ERROR_ADDR_HI: read_value[7:0] = log_addr[LINE_ADDR_W-1:32];
+      REG_ERROR_TXN: begin
+        read_value[21:16] = log_agent;
+        read_value[TXN_W-1:0] = log_txn;
+      end
+      REG_ERROR_COUNT:   read_value = error_count;
+      REG_NONE:          read_value = counter_value;
+      default: begin
+      end
+    endcase
+  end
+
+  assign write_value = (config_value & ~write_mask) | (write_data_q & write_mask);
 
   // value checks of refused writes
   acb_regs_checks #(
@@ -391,7 +419,9 @@ module acb_regs
       .rt_target_i  (decode_q.target == REG_RT_QUOTA),
       .byte_mask_i  (byte_mask),
       .pwdata_i     (pwdata_i),
-      .low_strobe_i (pstrb_i[0]),
+      .write_mask_i (write_mask),
+      .write_data_i (write_data_q),
+      .write_low_i  (write_strobe_q[0]),
       .ht_quota_i   (ht_quota_q),
       .rt_quota_i   (rt_quota_q),
       .intlv_i      (intlv_q),
@@ -524,6 +554,36 @@ module acb_regs
     end
   end
 
+  // The timeout limits also feed the write checks and the read side, so the outputs are driven from
+  // separate copies with a light load. keep stops synthesis from merging them with the originals.
+  (* keep *)logic [TIMEOUT_W-1:0] snoop_limit_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] hn_limit_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] home_limit_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] fifo_wait_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] round_trip_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_limit_out_q <= SNOOP_LIMIT;
+      hn_limit_out_q    <= HN_LIMIT;
+      home_limit_out_q  <= HOME_LIMIT;
+      fifo_wait_out_q   <= FIFO_WAIT;
+      round_trip_out_q  <= ROUND_TRIP;
+    end else if (accept) begin
+      case (decode_q.target)
+        REG_TIMEOUT_SNOOP: snoop_limit_out_q <= write_value[TIMEOUT_W-1:0];
+        REG_TIMEOUT_HN: hn_limit_out_q <= write_value[TIMEOUT_W-1:0];
+        REG_TIMEOUT_HOME: home_limit_out_q <= write_value[TIMEOUT_W-1:0];
+        REG_TIMEOUT_MARGIN: begin
+          fifo_wait_out_q  <= write_value[TIMEOUT_W-1:0];
+          round_trip_out_q <= write_value[DATA_W-1:TIMEOUT_W];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // event counters
   acb_regs_counters #(
       .NUM_SOCKETS(NUM_SOCKETS)
@@ -627,11 +687,11 @@ module acb_regs
   assign rt_quota_o      = rt_quota_q;
   assign weight_o        = weight_q;
   assign recovery_done_o = recovery_done_q;
-  assign timeout_snoop_o = snoop_limit_q;
-  assign timeout_hn_o    = hn_limit_q;
-  assign timeout_home_o  = home_limit_q;
-  assign fifo_wait_o     = fifo_wait_q;
-  assign round_trip_o    = round_trip_q;
+  assign timeout_snoop_o = snoop_limit_out_q;
+  assign timeout_hn_o    = hn_limit_out_q;
+  assign timeout_home_o  = home_limit_out_q;
+  assign fifo_wait_o     = fifo_wait_out_q;
+  assign round_trip_o    = round_trip_out_q;
 
 `ifndef SYNTHESIS
   // apb handshake
@@ -646,6 +706,12 @@ module acb_regs
   `ACB_ASSERT(ready_for_one_cycle, pready_o |=> !pready_o)
   `ACB_ASSERT(one_wait_state, $rose(penable_i) && ready_i |-> !pready_o ##1 pready_o)
   `ACB_ASSERT(error_with_ready, pslverr_o |-> pready_o)
+
+  `ACB_ASSERT(
+      limit_copies_equal,
+      {snoop_limit_out_q, hn_limit_out_q, home_limit_out_q, fifo_wait_out_q, round_trip_out_q} == {snoop_limit_q, hn_limit_q, home_limit_q, fifo_wait_q, round_trip_q})
+  `ACB_ASSERT(write_data_current,
+              respond && pwrite_i |-> write_data_q == pwdata_i && write_strobe_q == pstrb_i)
 
   // registered decode matches the access
   `ACB_ASSERT(decode_current, respond |-> decode_q == decode_d)

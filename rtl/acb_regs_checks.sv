@@ -19,7 +19,11 @@ module acb_regs_checks
     input logic                  rt_target_i,
     input logic [APB_DATA_W-1:0] byte_mask_i,
     input logic [APB_DATA_W-1:0] pwdata_i,
-    input logic                  low_strobe_i,
+
+    // write data and strobes registered in the setup phase
+    input logic [APB_DATA_W-1:0] write_mask_i,
+    input logic [APB_DATA_W-1:0] write_data_i,
+    input logic                  write_low_i,
 
     // current register values
     input acb_quota_t [         NP-1:0]               ht_quota_i,
@@ -85,8 +89,8 @@ module acb_regs_checks
         old_cap   = rt_target_i ? rt_quota_i[p].cap : ht_quota_i[p].cap;
       end
     end
-    new_floor = (old_floor & ~byte_mask_i[8:0]) | (pwdata_i[8:0] & byte_mask_i[8:0]);
-    new_cap   = (old_cap & ~byte_mask_i[24:16]) | (pwdata_i[24:16] & byte_mask_i[24:16]);
+    new_floor = (old_floor & ~write_mask_i[8:0]) | (write_data_i[8:0] & write_mask_i[8:0]);
+    new_cap   = (old_cap & ~write_mask_i[24:16]) | (write_data_i[24:16] & write_mask_i[24:16]);
     limit     = rt_target_i ? QOS_CNT_W'(RT_LIMIT) : QOS_CNT_W'(HT_LIMIT);
     floor_sum = '0;
     for (int unsigned p = 0; p < NP; p++) begin
@@ -101,7 +105,7 @@ module acb_regs_checks
     quota_bad_o = (new_cap == '0) || (new_cap < new_floor) || (new_cap > limit)
                   || (floor_sum > FLOOR_SUM_W'(limit));
 
-    merged_intlv = (DATA_W'(intlv_i) & ~byte_mask_i) | (pwdata_i & byte_mask_i);
+    merged_intlv = (DATA_W'(intlv_i) & ~write_mask_i) | (write_data_i & write_mask_i);
     intlv_bad_o = 1'b0;
     for (int unsigned i = 0; i < ROUTE_INTLV; i++) begin
       if (32'(merged_intlv[2*i+:2]) >= NUM_SOCKETS) begin
@@ -109,7 +113,7 @@ module acb_regs_checks
       end
     end
 
-    shift_bad_o = (32'(low_strobe_i ? pwdata_i[5:0] : shift_i) > MAX_SHIFT);
+    shift_bad_o = (32'(write_low_i ? write_data_i[5:0] : shift_i) > MAX_SHIFT);
   end
 
   // Each timeout register is checked as if the current write data went to it. The four results

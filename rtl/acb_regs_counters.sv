@@ -48,11 +48,13 @@ module acb_regs_counters
     logic [COUNTER_W-1:0] counter;
   } select_t;
 
-  select_t                                            select_d;
-  select_t                                            select_q;
-  logic    [    NP-1:0][COUNTERS-1:0][STAT_INC_W-1:0] increment;
-  logic    [    NP-1:0][COUNTERS-1:0][    DATA_W-1:0] counter_q;
-  logic    [DATA_W-1:0]                               route_errs_q;
+  select_t                                              select_d;
+  select_t                                              select_q;
+  acb_stat_t [    NP-1:0]                               stat_q;
+  logic      [    NP-1:0][COUNTERS-1:0][STAT_INC_W-1:0] increment;
+  logic      [    NP-1:0][COUNTERS-1:0][    DATA_W-1:0] counter_q;
+  logic      [    NP-1:0][COUNTERS-1:0][    DATA_W-1:0] counter_next;
+  logic      [DATA_W-1:0]                               route_errs_q;
 
   // address decode
   always_comb begin
@@ -108,19 +110,43 @@ module acb_regs_counters
 
   assign hit_o = select_q.counter_hit || select_q.route_errs_hit;
 
+  // The events are registered once more here, so a counter shows an event one cycle after the
+  // event reaches the block. Late event inputs would otherwise feed the 32-bit increments.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= stat_i;
+    end
+  end
+
   // event counters
   always_comb begin
     for (int unsigned p = 0; p < NP; p++) begin
-      increment[p][CNT_FLITS]              = STAT_INC_W'(stat_i[p].flit);
-      increment[p][CNT_DATA_FLITS]         = STAT_INC_W'(stat_i[p].data_flit);
-      increment[p][CNT_REQUESTS]           = stat_i[p].request;
-      increment[p][CNT_RETRIES]            = stat_i[p].retry;
-      increment[p][CNT_SNOOPS]             = stat_i[p].snoop;
-      increment[p][CNT_EVICTIONS]          = stat_i[p].eviction;
-      increment[p][CNT_BACK_INVALIDATIONS] = stat_i[p].back_invalidation;
-      increment[p][CNT_TIMEOUTS]           = STAT_INC_W'(stat_i[p].timeout);
-      increment[p][CNT_FENCES]             = STAT_INC_W'(stat_i[p].fence);
-      increment[p][CNT_POISONED]           = STAT_INC_W'(stat_i[p].poisoned);
+      increment[p][CNT_FLITS]              = STAT_INC_W'(stat_q[p].flit);
+      increment[p][CNT_DATA_FLITS]         = STAT_INC_W'(stat_q[p].data_flit);
+      increment[p][CNT_REQUESTS]           = stat_q[p].request;
+      increment[p][CNT_RETRIES]            = stat_q[p].retry;
+      increment[p][CNT_SNOOPS]             = stat_q[p].snoop;
+      increment[p][CNT_EVICTIONS]          = stat_q[p].eviction;
+      increment[p][CNT_BACK_INVALIDATIONS] = stat_q[p].back_invalidation;
+      increment[p][CNT_TIMEOUTS]           = STAT_INC_W'(stat_q[p].timeout);
+      increment[p][CNT_FENCES]             = STAT_INC_W'(stat_q[p].fence);
+      increment[p][CNT_POISONED]           = STAT_INC_W'(stat_q[p].poisoned);
+    end
+  end
+
+  for (genvar p = 0; p < NP; p++) begin : g_peer
+    for (genvar k = 0; k < COUNTERS; k++) begin : g_counter
+      acb_count_add #(
+          .WIDTH   (DATA_W),
+          .INC_W   (STAT_INC_W),
+          .SATURATE(SATURATING[k])
+      ) u_add (
+          .count_i(counter_q[p][k]),
+          .inc_i  (increment[p][k]),
+          .count_o(counter_next[p][k])
+      );
     end
   end
 
@@ -129,17 +155,7 @@ module acb_regs_counters
       counter_q    <= '0;
       route_errs_q <= '0;
     end else begin
-      for (int unsigned p = 0; p < NP; p++) begin
-        for (int unsigned k = 0; k < COUNTERS; k++) begin
-          logic [DATA_W:0] sum;
-          sum = {1'b0, counter_q[p][k]} + (DATA_W + 1)'(increment[p][k]);
-          if (SATURATING[k] && sum[DATA_W]) begin
-            counter_q[p][k] <= '1;
-          end else begin
-            counter_q[p][k] <= sum[DATA_W-1:0];
-          end
-        end
-      end
+      counter_q <= counter_next;
       if (route_err_i && (route_errs_q != '1)) begin
         route_errs_q <= route_errs_q + 1'b1;
       end

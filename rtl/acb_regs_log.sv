@@ -62,8 +62,9 @@ module acb_regs_log
   logic       [    AGENT_W-1:0] log_agent_q;
   logic                         route_err;
   logic       [ERROR_INC_W-1:0] error_events;
-  logic       [       DATA_W:0] error_sum;
+  logic       [ERROR_INC_W-1:0] error_events_q;
   logic       [     DATA_W-1:0] error_count_q;
+  logic       [     DATA_W-1:0] error_count;
   logic       [ERROR_CODES-1:0] irq_set;
   logic       [ERROR_CODES-1:0] irq_status_q;
 
@@ -77,8 +78,19 @@ module acb_regs_log
       error_events = error_events + ERROR_INC_W'(proto_err_i[p]) + ERROR_INC_W'(link_down_i[p])
                      + ERROR_INC_W'(sw_fence_i[p]) + ERROR_INC_W'(snp_state_i[p]);
     end
-    error_sum = {1'b0, error_count_q} + (DATA_W + 1)'(error_events);
   end
+
+  // The errors of a cycle are added to the count one cycle later, to keep the late error inputs
+  // off the 32-bit add. ERROR_COUNT reads the count plus the held errors and is exact in every cycle.
+  acb_count_add #(
+      .WIDTH   (DATA_W),
+      .INC_W   (ERROR_INC_W),
+      .SATURATE(1'b1)
+  ) u_count_add (
+      .count_i(error_count_q),
+      .inc_i  (error_events_q),
+      .count_o(error_count)
+  );
 
   function automatic logic [PEER_W-1:0] lowest_peer(logic [NP-1:0] peers);
     lowest_peer = '0;
@@ -132,13 +144,14 @@ module acb_regs_log
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_valid_q   <= 1'b0;
-      log_code_q    <= ERR_NONE;
-      log_peer_q    <= '0;
-      log_addr_q    <= '0;
-      log_txn_q     <= '0;
-      log_agent_q   <= '0;
-      error_count_q <= '0;
+      log_valid_q    <= 1'b0;
+      log_code_q     <= ERR_NONE;
+      log_peer_q     <= '0;
+      log_addr_q     <= '0;
+      log_txn_q      <= '0;
+      log_agent_q    <= '0;
+      error_count_q  <= '0;
+      error_events_q <= '0;
     end else begin
       if (log_capture) begin
         log_valid_q <= 1'b1;
@@ -156,24 +169,25 @@ module acb_regs_log
         log_agent_q <= '0;
       end
 
+      error_events_q <= error_events;
       if (clear_i) begin
-        error_count_q <= DATA_W'(error_events);
+        error_count_q <= '0;
       end else begin
-        error_count_q <= error_sum[DATA_W] ? '1 : error_sum[DATA_W-1:0];
+        error_count_q <= error_count;
       end
     end
   end
 
   // interrupt status
   always_comb begin
-    irq_set                 = '0;
-    irq_set[ERR_ROUTE-1]    = route_err;
-    irq_set[ERR_PROTOCOL-1] = (proto_err_i != '0);
-    irq_set[ERR_REFUSED-1]  = refused_i;
-    irq_set[ERR_TIMEOUT-1]  = timeout_i;
+    irq_set                  = '0;
+    irq_set[ERR_ROUTE-1]     = route_err;
+    irq_set[ERR_PROTOCOL-1]  = (proto_err_i != '0);
+    irq_set[ERR_REFUSED-1]   = refused_i;
+    irq_set[ERR_TIMEOUT-1]   = timeout_i;
     irq_set[ERR_LINK_DOWN-1] = (link_down_i != '0);
-    irq_set[ERR_FENCE-1]    = (sw_fence_i != '0);
-    irq_set[ERR_POISON-1]   = poison_i;
+    irq_set[ERR_FENCE-1]     = (sw_fence_i != '0);
+    irq_set[ERR_POISON-1]    = poison_i;
     irq_set[ERR_SNP_STATE-1] = (snp_state_i != '0);
   end
 
@@ -191,7 +205,7 @@ module acb_regs_log
   assign log_addr_o    = log_addr_q;
   assign log_txn_o     = log_txn_q;
   assign log_agent_o   = log_agent_q;
-  assign error_count_o = error_count_q;
+  assign error_count_o = error_count;
   assign irq_status_o  = irq_status_q;
 
 `ifndef SYNTHESIS

@@ -15,6 +15,7 @@ rtl/common/acb_rr_pick_staged.sv
 rtl/common/acb_rr_pick.sv
 rtl/common/acb_group_pick.sv
 rtl/common/acb_rst_sync.sv
+rtl/common/acb_count_add.sv
 rtl/common/acb_ram_sp.sv
 rtl/common/acb_ram_1r1w.sv
 rtl/acb_qos.sv
