@@ -40,8 +40,9 @@ module acb_cnt
     input logic [POISON_SRC-1:0][     PEER_W-1:0] poison_peer_i,
     input logic [POISON_SRC-1:0][LINE_ADDR_W-1:0] poison_addr_i,
 
-    output logic [NP-1:0] fenced_o,
-    output logic [NP-1:0] hold_o,
+    output logic [        NP-1:0]         fenced_o,
+    output logic [        NP-1:0]         hold_o,
+    output logic [NUM_SLICES-1:0][NP-1:0] slice_hold_o,
 
     // register events, registered
     output logic                   timeout_log_o,
@@ -176,13 +177,30 @@ module acb_cnt
   logic [BOUND_W-1:0]            hold_len_q;
   logic [TIMEOUT_W-1:0]          hold_len_less_q;
   logic [NP-1:0]                 hold_load_q;
+  logic [NP-1:0]                 hold_d;
   logic [NP-1:0]                 hold_q;
   logic [NP-1:0][TIMEOUT_W-1:0]  hold_ticks_q;
+
+  // Every slice reads the hold in many entries, so the slices get separate copies to split that
+  // load. keep stops synthesis from merging the equal registers.
+  (* keep *)logic [NUM_SLICES-1:0][NP-1:0] slice_hold_q;
 
   always_comb begin
     hold_len = BOUND_W'(limit_home_q) - home_side_q - 1'b1;
     if (BOUND_W'(limit_home_q) <= home_side_q) begin
       hold_len = '0;
+    end
+  end
+
+  always_comb begin
+    hold_d = hold_q;
+    for (int unsigned p = 0; p < NP; p++) begin
+      if (fence_new[p]) begin
+        hold_d[p] = (hold_len_q != '0);
+      end else if (tick_q && (hold_load_q[p] ? (hold_len_q == BOUND_W'(1))
+                                           : (hold_q[p] && (hold_ticks_q[p] == TIMEOUT_W'(1))))) begin
+        hold_d[p] = 1'b0;
+      end
     end
   end
 
@@ -194,6 +212,7 @@ module acb_cnt
       hold_len_less_q <= '0;
       hold_load_q     <= '0;
       hold_q          <= '0;
+      slice_hold_q    <= '0;
       hold_ticks_q    <= '0;
     end else begin
       home_side_q     <= BOUND_W'(fifo_wait_i) + BOUND_W'(round_trip_i)
@@ -202,6 +221,8 @@ module acb_cnt
       hold_len_q      <= hold_len;
       hold_len_less_q <= TIMEOUT_W'(hold_len) - 1'b1;
       hold_load_q     <= fence_new & {NP{hold_len_q != '0}};
+      hold_q          <= hold_d;
+      slice_hold_q    <= {NUM_SLICES{hold_d}};
       // a peer not yet fenced holds nothing, so its count is left alone in the fence cycle
       for (int unsigned p = 0; p < NP; p++) begin
         if (hold_load_q[p]) begin
@@ -209,18 +230,12 @@ module acb_cnt
         end else if (tick_q && hold_q[p]) begin
           hold_ticks_q[p] <= hold_ticks_q[p] - 1'b1;
         end
-
-        if (fence_new[p]) begin
-          hold_q[p] <= (hold_len_q != '0);
-        end else if (tick_q && (hold_load_q[p] ? (hold_len_q == BOUND_W'(1))
-                                             : (hold_q[p] && (hold_ticks_q[p] == TIMEOUT_W'(1))))) begin
-          hold_q[p] <= 1'b0;
-        end
       end
     end
   end
 
-  assign hold_o = hold_q;
+  assign hold_o       = hold_q;
+  assign slice_hold_o = slice_hold_q;
 
   // log events, lowest code first: protocol, timeout, link-down, software
   logic                   expire_log;
@@ -230,41 +245,45 @@ module acb_cnt
 
   // Of the expiries of one cycle, the lowest peer newly fenced is logged, and a wait on the HN
   // counts as peer 3. A wait on a peer already fenced is not logged again. Ties go to the lowest
-  // source. The choice is made by peer first and then by source, not by a chain of compares over
-  // the sources.
-  logic [SOURCES-1:0][NP-1:0] fresh;
-  logic [SOURCES-1:0][NP-1:0] fresh_first;
-  logic [SOURCES-1:0]         expire_logged;
-  logic [NP:0][SOURCES-1:0]   by_peer;
-  logic [NP:0]                peer_any;
-  logic [NP:0]                peer_pick;
-  logic [SOURCES-1:0]         source_pick;
+  // source. That peer is also the lowest fresh peer of every source that names it, so the first
+  // source of each peer is found from the inputs alone, beside the fence state, and the peer pick
+  // only chooses among them.
+  logic [NP:0][SOURCES-1:0] by_peer;
+  logic [NP:0][SOURCES-1:0] source_first;
+  logic [NP-1:0]            fence_open;
+  logic [NP:0]              peer_any;
+  logic [NP:0]              peer_pick;
+  logic [SOURCES-1:0]       source_pick;
+
+  // first source per peer
+  always_comb begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      for (int unsigned p = 0; p < NP; p++) begin
+        by_peer[p][s] = expire_valid_i[s] && expire_peers_i[s][p];
+      end
+      by_peer[NP][s] = expire_valid_i[s] && (expire_peers_i[s] == '0);
+    end
+    for (int unsigned p = 0; p <= NP; p++) begin
+      source_first[p] = by_peer[p] & (~by_peer[p] + 1'b1);
+    end
+  end
 
   // a named peer is newly fenced now unless fenced before or by a protocol error
   always_comb begin
-    for (int unsigned s = 0; s < SOURCES; s++) begin
-      fresh[s]         = expire_peers_i[s] & ~fenced_q & {NP{start_i}} & ~proto_err_i;
-      fresh_first[s]   = fresh[s] & (~fresh[s] + 1'b1);
-      expire_logged[s] = expire_valid_i[s] && ((expire_peers_i[s] == '0) || (fresh[s] != '0));
-      for (int unsigned p = 0; p < NP; p++) begin
-        by_peer[p][s] = expire_logged[s] && fresh_first[s][p];
-      end
-      by_peer[NP][s] = expire_logged[s] && (fresh[s] == '0);
+    fence_open = ~fenced_q & {NP{start_i}} & ~proto_err_i;
+    for (int unsigned p = 0; p < NP; p++) begin
+      peer_any[p] = fence_open[p] && (by_peer[p] != '0);
     end
+    peer_any[NP] = (by_peer[NP] != '0);
+    peer_pick    = peer_any & (~peer_any + 1'b1);
+    source_pick  = '0;
     for (int unsigned p = 0; p <= NP; p++) begin
-      peer_any[p] = (by_peer[p] != '0);
-    end
-    peer_pick   = peer_any & (~peer_any + 1'b1);
-    source_pick = '0;
-    for (int unsigned p = 0; p <= NP; p++) begin
-      if (peer_pick[p]) begin
-        source_pick = by_peer[p] & (~by_peer[p] + 1'b1);
-      end
+      source_pick = source_pick | ({SOURCES{peer_pick[p]}} & source_first[p]);
     end
   end
 
   always_comb begin
-    expire_log  = (expire_logged != '0);
+    expire_log  = (peer_any != '0);
     expire_peer = HN_PEER;
     for (int unsigned p = 0; p < NP; p++) begin
       if (peer_pick[p]) begin
@@ -341,6 +360,7 @@ module acb_cnt
   `ACB_ASSERT(fence_sticky, $past(start_i) |-> (fenced_q & $past(fenced_q)) == $past(fenced_q))
   `ACB_ASSERT(no_fence_before_start, !start_i |=> fenced_q == $past(fenced_q))
   `ACB_ASSERT(hold_only_fenced, (hold_q & ~fenced_q) == '0)
+  `ACB_ASSERT(slice_hold_copies, slice_hold_q == {NUM_SLICES{hold_q}})
   `ACB_ASSERT(steps_in_range, steps_q[WAIT_SNOOP] <= WAIT_COUNT_W'(8)
                               && steps_q[WAIT_HN] <= WAIT_COUNT_W'(8))
 `endif

@@ -101,6 +101,7 @@ module acb_top
   logic [NP-1:0] fenced;
   logic [NP-1:0] sw_fence;
   logic [NP-1:0] held;
+  logic [NUM_SLICES-1:0][NP-1:0] slice_held;
   logic [WAIT_CLASSES-1:0] wait_step;
   logic [WAIT_CLASSES-1:0][WAIT_COUNT_W-1:0] wait_steps;
   logic [NUM_SLICES*3-1:0] expire_valid;
@@ -357,6 +358,7 @@ module acb_top
     .poison_addr_i  (poison_addr),
     .fenced_o       (fenced),
     .hold_o         (held),
+    .slice_hold_o   (slice_held),
     .timeout_log_o  (cnt_timeout_log),
     .timeout_peer_o (cnt_timeout_peer),
     .timeout_addr_o (cnt_timeout_addr),
@@ -585,7 +587,7 @@ module acb_top
       .weight_i        (weight),
       .recovery_done_i (recovery_done),
       .fence_i         (fenced),
-      .fence_hold_i    (held),
+      .fence_hold_i    (slice_held[s]),
       .step_i          (wait_step),
       .steps_i         (wait_steps),
       .expire_valid_o  (expire_valid[s*3+:3]),

@@ -46,6 +46,7 @@ module tb_cnt;
   logic        [     SOURCES-1:0][ LINE_ADDR_W-1:0]     poison_addr;
   logic        [          NP-1:0]                       fenced;
   logic        [          NP-1:0]                       hold;
+  logic        [  NUM_SLICES-1:0][          NP-1:0]     slice_hold;
   logic                                                 timeout_log;
   logic        [      PEER_W-1:0]                       timeout_peer;
   logic        [ LINE_ADDR_W-1:0]                       timeout_addr;
@@ -85,6 +86,7 @@ module tb_cnt;
       .poison_addr_i  (poison_addr),
       .fenced_o       (fenced),
       .hold_o         (hold),
+      .slice_hold_o   (slice_hold),
       .timeout_log_o  (timeout_log),
       .timeout_peer_o (timeout_peer),
       .timeout_addr_o (timeout_addr),
@@ -110,6 +112,13 @@ module tb_cnt;
     errors++;
     $error("cycle %0d: %s", cycle, text);
   endfunction
+
+  // every slice sees the same hold
+  always @(negedge clk) begin
+    if (rst_n && (slice_hold != {NUM_SLICES{hold}})) begin
+      fail($sformatf("slice copies of the hold %h differ from %h", slice_hold, hold));
+    end
+  end
 
   // event tallies, kept from the outputs
   int unsigned fence_count       [NP];
