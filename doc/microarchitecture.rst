@@ -927,7 +927,15 @@ it to every unit that touches that peer. A fence bit is set by a fall of
 unpacker, its packer or a tracker finds, by a software write or by an expired
 wait on the peer, and it is
 cleared only by reset. The unit also drives the events of the error log and
-the FENCES, TIMEOUTS and POISONED counters.
+the FENCES, TIMEOUTS and POISONED counters. Each slice takes the hold of
+fenced lines from a register copy of its own, so the hold reaches the four
+slices' snoop engines and home trackers without one shared net.
+
+The register block registers the statistics events before they reach the
+counters, so a counter shows an event one cycle after it arrives, and it adds
+a cycle's errors to the error count one cycle late while ``ERROR_COUNT`` still
+reads the exact total. APB write data and strobes are sampled in the setup
+phase and used from those registers in the access phase.
 
 A fence acts at the edges and in the trackers. The unpacker of a fenced link
 drops incoming flits and drains its FIFOs without presenting them, and the
