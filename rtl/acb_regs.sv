@@ -475,18 +475,31 @@ module acb_regs
   assign prdata_o  = prdata_q;
   assign pslverr_o = pready_q && pslverr_q;
 
+  // The timeout limits also feed the write checks and the read side, so the outputs are driven from
+  // separate copies with a light load. keep stops synthesis from merging them with the originals.
+  (* keep *)logic [TIMEOUT_W-1:0] snoop_limit_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] hn_limit_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] home_limit_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] fifo_wait_out_q;
+  (* keep *)logic [TIMEOUT_W-1:0] round_trip_out_q;
+
   // configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      range_q         <= '0;
-      shift_q         <= '0;
-      recovery_done_q <= 1'b0;
-      snoop_limit_q   <= SNOOP_LIMIT;
-      hn_limit_q      <= HN_LIMIT;
-      home_limit_q    <= HOME_LIMIT;
-      fifo_wait_q     <= FIFO_WAIT;
-      round_trip_q    <= ROUND_TRIP;
-      irq_enable_q    <= '1;
+      range_q           <= '0;
+      shift_q           <= '0;
+      recovery_done_q   <= 1'b0;
+      snoop_limit_q     <= SNOOP_LIMIT;
+      hn_limit_q        <= HN_LIMIT;
+      home_limit_q      <= HOME_LIMIT;
+      fifo_wait_q       <= FIFO_WAIT;
+      round_trip_q      <= ROUND_TRIP;
+      snoop_limit_out_q <= SNOOP_LIMIT;
+      hn_limit_out_q    <= HN_LIMIT;
+      home_limit_out_q  <= HOME_LIMIT;
+      fifo_wait_out_q   <= FIFO_WAIT;
+      round_trip_out_q  <= ROUND_TRIP;
+      irq_enable_q      <= '1;
       for (int unsigned i = 0; i < ROUTE_INTLV; i++) begin
         intlv_q[i] <= SOCKET_W'(i % NUM_SOCKETS);
       end
@@ -499,17 +512,28 @@ module acb_regs
       end
     end else if (accept) begin
       case (decode_q.target)
-        REG_CTRL: recovery_done_q <= write_value[0];
+        REG_CTRL:        recovery_done_q <= write_value[0];
         REG_ROUTE_SHIFT: shift_q <= write_value[5:0];
         REG_ROUTE_INTLV: intlv_q <= (ROUTE_INTLV * SOCKET_W)'(write_value);
-        REG_TIMEOUT_SNOOP: snoop_limit_q <= write_value[TIMEOUT_W-1:0];
-        REG_TIMEOUT_HN: hn_limit_q <= write_value[TIMEOUT_W-1:0];
-        REG_TIMEOUT_HOME: home_limit_q <= write_value[TIMEOUT_W-1:0];
-        REG_TIMEOUT_MARGIN: begin
-          fifo_wait_q  <= write_value[TIMEOUT_W-1:0];
-          round_trip_q <= write_value[DATA_W-1:TIMEOUT_W];
+        REG_TIMEOUT_SNOOP: begin
+          snoop_limit_q     <= write_value[TIMEOUT_W-1:0];
+          snoop_limit_out_q <= write_value[TIMEOUT_W-1:0];
         end
-        REG_IRQ_ENABLE: irq_enable_q <= write_value[ERROR_CODES-1:0];
+        REG_TIMEOUT_HN: begin
+          hn_limit_q     <= write_value[TIMEOUT_W-1:0];
+          hn_limit_out_q <= write_value[TIMEOUT_W-1:0];
+        end
+        REG_TIMEOUT_HOME: begin
+          home_limit_q     <= write_value[TIMEOUT_W-1:0];
+          home_limit_out_q <= write_value[TIMEOUT_W-1:0];
+        end
+        REG_TIMEOUT_MARGIN: begin
+          fifo_wait_q      <= write_value[TIMEOUT_W-1:0];
+          round_trip_q     <= write_value[DATA_W-1:TIMEOUT_W];
+          fifo_wait_out_q  <= write_value[TIMEOUT_W-1:0];
+          round_trip_out_q <= write_value[DATA_W-1:TIMEOUT_W];
+        end
+        REG_IRQ_ENABLE:  irq_enable_q <= write_value[ERROR_CODES-1:0];
         REG_RANGE: begin
           for (int unsigned i = 0; i < ROUTE_RANGES; i++) begin
             if (decode_q.index == INDEX_W'(i)) begin
@@ -547,36 +571,6 @@ module acb_regs
               weight_q[p] <= write_value[QOS_WEIGHT_W-1:0];
             end
           end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // The timeout limits also feed the write checks and the read side, so the outputs are driven from
-  // separate copies with a light load. keep stops synthesis from merging them with the originals.
-  (* keep *)logic [TIMEOUT_W-1:0] snoop_limit_out_q;
-  (* keep *)logic [TIMEOUT_W-1:0] hn_limit_out_q;
-  (* keep *)logic [TIMEOUT_W-1:0] home_limit_out_q;
-  (* keep *)logic [TIMEOUT_W-1:0] fifo_wait_out_q;
-  (* keep *)logic [TIMEOUT_W-1:0] round_trip_out_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snoop_limit_out_q <= SNOOP_LIMIT;
-      hn_limit_out_q    <= HN_LIMIT;
-      home_limit_out_q  <= HOME_LIMIT;
-      fifo_wait_out_q   <= FIFO_WAIT;
-      round_trip_out_q  <= ROUND_TRIP;
-    end else if (accept) begin
-      case (decode_q.target)
-        REG_TIMEOUT_SNOOP: snoop_limit_out_q <= write_value[TIMEOUT_W-1:0];
-        REG_TIMEOUT_HN: hn_limit_out_q <= write_value[TIMEOUT_W-1:0];
-        REG_TIMEOUT_HOME: home_limit_out_q <= write_value[TIMEOUT_W-1:0];
-        REG_TIMEOUT_MARGIN: begin
-          fifo_wait_out_q  <= write_value[TIMEOUT_W-1:0];
-          round_trip_out_q <= write_value[DATA_W-1:TIMEOUT_W];
         end
         default: begin
         end
